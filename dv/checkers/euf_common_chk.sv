@@ -1,0 +1,109 @@
+// Bound checkers for the common helpers.
+module euf_fifo_chk #(
+    parameter WIDTH = 32,
+    parameter DEPTH = 4,
+    parameter PTR_W = 2
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             wr_valid,
+    input logic             wr_ready,
+    input logic             rd_valid,
+    input logic             rd_ready,
+    input logic [  PTR_W:0] count
+);
+
+  // OCCUPANCY
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH);
+
+  a_full_no_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (count == DEPTH) |-> !wr_ready);
+
+  a_empty_no_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (count == 0) |-> !rd_valid);
+
+  a_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> (count == $past(count) + ($past(wr_valid && wr_ready) ? 1 : 0)
+                        - ($past(rd_valid && rd_ready) ? 1 : 0)));
+
+endmodule
+
+module euf_credit_cnt_chk #(
+    parameter DEPTH = 6,
+    parameter CNT_W = 3
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             ret,
+    input logic             take,
+    input logic [CNT_W-1:0] count
+);
+
+  // CREDIT RANGE
+  a_no_take_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) (count == 0) |-> (!take || ret));
+
+  a_no_return_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) (count == DEPTH) |-> (!ret || take));
+
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH);
+
+endmodule
+
+module euf_rr_arb_chk #(
+    parameter N = 4
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [N-1:0] req,
+    input logic [N-1:0] grant
+);
+
+  // GRANT SHAPE
+  a_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
+
+  a_granted_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~req) == '0);
+
+  a_work_conserving :
+  assert property (@(posedge clk) disable iff (!rst_n) (|req) |-> (|grant));
+
+endmodule
+
+bind euf_fifo euf_fifo_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH),
+    .PTR_W(PTR_W)
+) u_fifo_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .wr_valid(wr_valid),
+    .wr_ready(wr_ready),
+    .rd_valid(rd_valid),
+    .rd_ready(rd_ready),
+    .count(count)
+);
+
+bind euf_credit_cnt euf_credit_cnt_chk #(
+    .DEPTH(DEPTH),
+    .CNT_W(CNT_W)
+) u_credit_cnt_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ret(ret),
+    .take(take),
+    .count(count)
+);
+
+bind euf_rr_arb euf_rr_arb_chk #(
+    .N(N)
+) u_rr_arb_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .req(req),
+    .grant(grant)
+);

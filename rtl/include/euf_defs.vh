@@ -1,0 +1,216 @@
+// Eufaula-CT shared widths, field positions and encodings.
+`ifndef EUF_DEFS_VH
+`define EUF_DEFS_VH
+
+// GEOMETRY
+`define EUF_TILE_W 4  // tile id, up to 16 tiles
+`define EUF_XY_W 2  // one mesh coordinate, up to 4
+`define EUF_NPORT 5
+`define EUF_PORT_W 3
+`define EUF_PORT_N 3'd0
+`define EUF_PORT_E 3'd1
+`define EUF_PORT_S 3'd2
+`define EUF_PORT_WEST 3'd3
+`define EUF_PORT_L 3'd4
+
+// STREAMS
+`define EUF_AXIS_W 128
+`define EUF_TS_W 64
+`define EUF_GROUP_W 9  // group index within a frame, G up to 512
+`define EUF_CHAN_W 13  // channel index within a frame, N up to 8192
+`define EUF_CBLK_W 5  // channel count in units of 512, 2 to 16
+`define EUF_RND_W 8  // round number carried in head flits
+
+// INGRESS HEADER BEAT
+`define EUF_IH_TS_LSB 0
+`define EUF_IH_PORT_LSB 64  // 4 bits
+`define EUF_IH_FMT_BIT 68
+`define EUF_IH_CBLK_LSB 69  // 5 bits
+`define EUF_IH_SYNC_LSB 96  // 32 bits
+`define EUF_IH_SYNC 32'hE0FA_C75A
+
+// EGRESS HEADER BEAT
+`define EUF_EH_TS_LSB 0
+`define EUF_EH_CHAN_LSB 64  // 13 bits
+`define EUF_EH_MASK_LSB 80  // 16 bits
+`define EUF_EH_FMT_BIT 96
+`define EUF_EH_SRC_LSB 97  // 2 bits, source count code
+`define EUF_EH_EGR_BIT 99
+`define EUF_EH_SYNC_LSB 112  // 16 bits
+`define EUF_EH_SYNC 16'hEB0C
+
+// FORMATS AND COUNT CODES
+`define EUF_FMT_8B 1'b0  // 8+8, T = 4
+`define EUF_FMT_4B 1'b1  // 4+4, T = 8
+`define EUF_SRC_FULL 2'd0  // P sources
+`define EUF_SRC_HALF 2'd1  // P/2 sources
+`define EUF_SRC_QUARTER 2'd2  // P/4 sources
+`define EUF_EGR_FULL 1'b0  // P egress ports
+`define EUF_EGR_HALF 1'b1  // P/2 egress ports
+
+// CELL AND STAGING
+`define EUF_CELL_BEATS 8
+`define EUF_CELL_FLITS 4
+`define EUF_GROUP_CELLS 16
+`define EUF_CELL_IDX_W 4
+`define EUF_STG_SLOTS 32
+`define EUF_STG_SLOT_W 5
+`define EUF_STG_WORD_W 512
+`define EUF_STG_RD_LAT 2  // request to first response word
+
+// TIME BASE
+`define EUF_SLOT_CYCLES 8
+`define EUF_PHASE_W 3
+`define EUF_ROUND_SLOTS 16
+`define EUF_KSLOT_W 4
+
+// CONFIGURATION WORD
+`define EUF_CFG_RUN_BIT 0
+`define EUF_CFG_FMT_BIT 1
+`define EUF_CFG_SRC_LSB 2  // 2 bits
+`define EUF_CFG_EGR_BIT 4
+`define EUF_CFG_CBLK_LSB 5  // 5 bits
+`define EUF_CFG_DRAIN_LSB 10  // 16 bits
+`define EUF_CFG_LTO_LSB 26  // 16 bits
+`define EUF_CFG_STS_LSB 42  // 64 bits
+`define EUF_CFG_W 106
+`define EUF_DRAIN_RST 16'd96
+`define EUF_LTO_RST 16'd2048
+
+// NOTIFICATION VECTOR, offsets above the P done bits
+`define EUF_NV_HAVE 0
+`define EUF_NV_WAIT 1
+`define EUF_NV_NEAR 2
+`define EUF_NV_PAST 3
+`define EUF_NV_FORCE 4
+`define EUF_NV_BUSY 5
+`define EUF_NV_COMMIT 6
+`define EUF_NV_NACK 7
+`define EUF_NV_HALT 8
+`define EUF_NV_EXTRA 9
+
+// LINK FLIT BUNDLE, data above the control bits
+`define EUF_LF_VALID 0
+`define EUF_LF_VN 1
+`define EUF_LF_VC 2
+`define EUF_LF_HEAD 3
+`define EUF_LF_TAIL 4
+`define EUF_LF_DATA 5
+`define EUF_LF_CTRL_W 5
+
+// LOOKAHEAD BUNDLE, one cycle ahead of its flit
+`define EUF_LA_VALID 0
+`define EUF_LA_VN 1
+`define EUF_LA_VC 2
+`define EUF_LA_HEAD 3
+`define EUF_LA_PORT_LSB 4  // output port at the receiving router
+`define EUF_LA_W 7
+
+// CREDITS, one pulse per freed buffer entry, bit = vn * 2 + vc
+`define EUF_CR_W 4
+`define EUF_VN0_DEPTH 6
+`define EUF_VN1_DEPTH 2
+
+// HEAD FLIT FIELDS
+`define EUF_HF_DX_LSB 0
+`define EUF_HF_DY_LSB 2
+`define EUF_HF_SX_LSB 4
+`define EUF_HF_SY_LSB 6
+`define EUF_HF_RND_LSB 8  // 8 bits
+`define EUF_HF_GRP_LSB 16  // 9 bits
+`define EUF_HF_J_LSB 25  // 4 bits
+`define EUF_HF_FMT_BIT 29
+`define EUF_HF_SRC_LSB 30  // 2 bits
+`define EUF_HF_EGR_BIT 32
+`define EUF_HF_TS_LSB 64  // 64 bits, only where the flit is at least 128 bits
+
+// VN1 FLIT FIELDS
+`define EUF_V1_OP_LSB 8  // 2 bits
+`define EUF_V1_ERR_BIT 10
+`define EUF_V1_ADDR_LSB 12  // 8 bits, byte offset in the tile window
+`define EUF_V1_DATA_LSB 20  // 32 bits
+`define EUF_V1_W 52
+`define EUF_V1_RD 2'd0
+`define EUF_V1_WR 2'd1
+`define EUF_V1_RDRSP 2'd2
+`define EUF_V1_WRRSP 2'd3
+
+// CENTRAL REGISTERS, byte addresses
+`define EUF_RA_ID 16'h0000
+`define EUF_RA_CTRL 16'h0004
+`define EUF_RA_STS_LO 16'h0008
+`define EUF_RA_STS_HI 16'h000C
+`define EUF_RA_DRAIN 16'h0010
+`define EUF_RA_LTO 16'h0014
+`define EUF_RA_CMD 16'h0018
+`define EUF_RA_STATUS 16'h001C
+`define EUF_RA_IRQ_STATUS 16'h0020
+`define EUF_RA_IRQ_ENABLE 16'h0024
+`define EUF_RA_ROUNDS 16'h0028
+`define EUF_RA_SKIPS 16'h002C
+`define EUF_RA_PTR_TS_LO 16'h0030
+`define EUF_RA_PTR_TS_HI 16'h0034
+`define EUF_RA_PTR_GROUP 16'h0038
+`define EUF_RA_ACTIVE 16'h003C
+`define EUF_RA_TILE_BASE 16'h1000  // tile t window at base + t * 0x100
+`define EUF_ID_VALUE 32'h4555_4601
+
+// CTRL AND ACTIVE FIELDS
+`define EUF_CTRL_RUN_BIT 0
+`define EUF_CTRL_FMT_BIT 1
+`define EUF_CTRL_SRC_LSB 2
+`define EUF_CTRL_EGR_BIT 4
+`define EUF_CTRL_CBLK_LSB 8  // 5 bits
+`define EUF_CTRL_RST 32'h0000_0200  // stopped, 8+8, 16 sources, 16 egress, 1,024 channels
+
+// CMD AND STATUS FIELDS
+`define EUF_CMD_COMMIT_BIT 0
+`define EUF_CMD_HALT_BIT 1
+`define EUF_ST_PENDING_BIT 0
+`define EUF_ST_HALTED_BIT 1
+`define EUF_ST_RUNNING_BIT 2
+`define EUF_ST_REFUSED_BIT 3
+`define EUF_ST_APPLIED_BIT 4
+
+// INTERRUPT CAUSES
+`define EUF_IRQ_APPLIED 0
+`define EUF_IRQ_REFUSED 1
+`define EUF_IRQ_HALTED 2
+`define EUF_IRQ_LATE 3
+`define EUF_IRQ_OVERFLOW 4
+`define EUF_IRQ_MASKED 5
+`define EUF_IRQ_HDR_ERR 6
+`define EUF_IRQ_LINK_DOWN 7
+`define EUF_IRQ_W 8
+
+// TILE WINDOW, byte offsets
+`define EUF_TA_CELLS_SENT 8'h00
+`define EUF_TA_CELLS_RECV 8'h04
+`define EUF_TA_BYPASS 8'h08
+`define EUF_TA_HOPS 8'h0C
+`define EUF_TA_LATE 8'h10
+`define EUF_TA_OVERFLOW 8'h14
+`define EUF_TA_MASKED 8'h18
+`define EUF_TA_GAP 8'h1C
+`define EUF_TA_DUP 8'h20
+`define EUF_TA_HDR_ERR 8'h24
+`define EUF_TA_LINK_DOWN 8'h28
+`define EUF_TA_LATE_CELL 8'h2C
+`define EUF_TA_LEN_ERR 8'h30
+`define EUF_TA_SCHED 8'h40  // shadow table, 16 words
+`define EUF_TA_SCHED_ACT 8'h80  // active table, 16 words, read only
+
+// TILE EVENTS TO THE COUNTERS
+`define EUF_EV_CELL_SENT 0
+`define EUF_EV_CELL_RECV 1
+`define EUF_EV_LATE 2
+`define EUF_EV_OVERFLOW 3
+`define EUF_EV_GAP 4
+`define EUF_EV_DUP 5
+`define EUF_EV_HDR_ERR 6
+`define EUF_EV_LINK_DOWN 7
+`define EUF_EV_LATE_CELL 8
+`define EUF_EV_LEN_ERR 9
+`define EUF_EV_W 10
+
+`endif
