@@ -1,0 +1,56 @@
+# Eufaula-CT build: lint, test, elab and model.
+
+include tools/tools.mk
+
+BUILD ?= build
+RTL_F := rtl/euf_top.f
+INC := +incdir+rtl/include
+SEED ?= 1
+
+.PHONY: all lint test elab model clean tools-check
+all: lint test elab
+
+tools-check:
+	@for c in $(TOOL_COMMANDS); do command -v $$c >/dev/null || { echo "missing tool: $$c"; exit 1; }; done
+
+# LINT
+LINT_BUILDS := 4x4 2x2
+LINT_PARAMS_4x4 := -GMESH_X=4 -GMESH_Y=4
+LINT_PARAMS_2x2 := -GMESH_X=2 -GMESH_Y=2 -GSTG_BYTES=8192
+VERILATOR_WAIVERS := -Wno-DECLFILENAME
+
+lint: $(LINT_BUILDS:%=$(BUILD)/lint/%.ok)
+
+$(BUILD)/lint/%.ok: FORCE
+	@mkdir -p $(@D)
+	verilator --lint-only -Wall $(VERILATOR_WAIVERS) -Irtl/include -f $(RTL_F) --top-module euf_top $(LINT_PARAMS_$*)
+	slang --quiet -Irtl/include -f $(RTL_F) --top euf_top $(subst -G,-G ,$(LINT_PARAMS_$*))
+	@touch $@
+
+# ELABORATION
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(ELAB) --top euf_top -f $(RTL_F)
+
+# TESTS
+# Each entry names a bench file list, its top and its plusargs. A test passes only when the
+# simulator exits 0 and the bench printed its closing "N passed, 0 failed" line.
+include dv/tests/suite.mk
+
+test: $(TESTS:%=$(BUILD)/test/%.rc)
+	@dv/scripts/summary.sh $(BUILD)/test "$(TESTS)" "$(KNOWN_FAIL)"
+
+$(BUILD)/test/%.rc: FORCE
+	@mkdir -p $(BUILD)/test/$*
+	@echo "run $*"
+	@cd $(BUILD)/test/$* && $(SIM) $(SIM_FLAGS) $(addprefix -f $(CURDIR)/,$(BENCH_$*)) \
+	  +incdir+$(CURDIR)/rtl/include --top $(TOP_$*) --seed $(SEED) $(ARGS_$*) > ../$*.log 2>&1; echo $$? > ../$*.rc
+
+# PROTOCOL MODELS
+model:
+	model/run.sh $(BUILD)/model
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

@@ -1,0 +1,27 @@
+#!/usr/bin/env bash
+# Collects the test results: a test passes on exit code 0 and a closing "N passed, 0 failed" line.
+set -u
+dir=$1
+tests=$2
+known=$3
+pass=0
+fail=0
+known_seen=0
+for t in $tests; do
+  rc=$(cat "$dir/$t.rc" 2>/dev/null || echo missing)
+  closing=$(grep -E '^[A-Za-z_]*:? ?[0-9]+ passed, 0 failed' "$dir/$t.log" 2>/dev/null | tail -n 1)
+  if [ "$rc" = "0" ] && [ -n "$closing" ]; then
+    echo "PASS  $t  ($closing)"
+    pass=$((pass + 1))
+  elif [[ " $known " == *" $t "* ]]; then
+    echo "KNOWN $t  (known issue, rc=$rc; see README)"
+    known_seen=$((known_seen + 1))
+  else
+    echo "FAIL  $t  (rc=$rc, log $dir/$t.log)"
+    tail -n 15 "$dir/$t.log" 2>/dev/null | sed 's/^/      /'
+    fail=$((fail + 1))
+  fi
+done
+echo "known issues: $known_seen"
+echo "$pass passed, $fail failed"
+[ "$fail" -eq 0 ]
