@@ -7,8 +7,11 @@ RTL_F := rtl/euf_top.f
 INC := +incdir+rtl/include
 SEED ?= 1
 
-.PHONY: all lint test elab model clean tools-check
+.PHONY: all lint test elab model clean tools-check tool-versions
 all: lint test elab
+
+tool-versions:
+	@$(TOOL_VERSIONS)
 
 tools-check:
 	@for c in $(TOOL_COMMANDS); do command -v $$c >/dev/null || { echo "missing tool: $$c"; exit 1; }; done
@@ -43,8 +46,8 @@ test: $(TESTS:%=$(BUILD)/test/%.rc)
 $(BUILD)/test/%.rc: FORCE
 	@mkdir -p $(BUILD)/test/$*
 	@echo "run $*"
-	@cd $(BUILD)/test/$* && $(SIM) $(SIM_FLAGS) $(addprefix -f $(CURDIR)/,$(BENCH_$*)) \
-	  +incdir+$(CURDIR)/rtl/include --top $(TOP_$*) --seed $(SEED) $(ARGS_$*) > ../$*.log 2>&1; echo $$? > ../$*.rc
+	@$(SIM) $(SIM_FLAGS) $(addprefix -f ,$(BENCH_$*)) --top $(TOP_$*) --seed $(SEED) $(ARGS_$*) \
+	  > $(BUILD)/test/$*.log 2>&1; echo $$? > $(BUILD)/test/$*.rc
 
 # PROTOCOL MODELS
 model:

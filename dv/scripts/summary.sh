@@ -9,7 +9,10 @@ fail=0
 known_seen=0
 for t in $tests; do
   rc=$(cat "$dir/$t.rc" 2>/dev/null || echo missing)
-  closing=$(grep -E '^[A-Za-z_]*:? ?[0-9]+ passed, 0 failed' "$dir/$t.log" 2>/dev/null | tail -n 1)
+  closing=$(grep -E '[0-9]+ passed, 0 failed' "$dir/$t.log" 2>/dev/null | tail -n 1)
+  if grep -qE '[0-9]+ passed, [1-9][0-9]* failed' "$dir/$t.log" 2>/dev/null; then
+    closing=""
+  fi
   if [ "$rc" = "0" ] && [ -n "$closing" ]; then
     echo "PASS  $t  ($closing)"
     pass=$((pass + 1))
