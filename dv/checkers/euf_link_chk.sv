@@ -1,0 +1,66 @@
+// Credit conservation and lookahead pairing on one router link.
+`include "euf_defs.vh"
+module euf_link_chk #(
+    parameter int FLIT_W = 256,
+    parameter int SEND_W = 3,
+    parameter int RECV_W = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [`EUF_LF_CTRL_W+FLIT_W-1:0] flit,
+    input logic [`EUF_LA_W-1:0] la,
+    input logic [`EUF_CR_W-1:0] credit,
+    input logic [`EUF_CR_W*SEND_W-1:0] sender_credits,  // after the take that goes with a lookahead
+    input logic [`EUF_CR_W*RECV_W-1:0] receiver_occupancy
+);
+
+  localparam int CR_W = `EUF_CR_W;
+
+  function automatic int depth(int vcid);
+    return (vcid < 2) ? `EUF_VN0_DEPTH : `EUF_VN1_DEPTH;
+  endfunction
+
+  // CONSERVATION PER VC
+  // Held by the sender, on the lookahead stage, on the link, buffered, and on the credit wire.
+  logic [CR_W-1:0] balanced;
+  int total[CR_W];
+
+  always_comb begin
+    for (int k = 0; k < CR_W; k++) begin
+      total[k] = int'(sender_credits[k*SEND_W+:SEND_W]) + int'(receiver_occupancy[k*RECV_W+:RECV_W])
+          + int'(credit[k]);
+      if (la[`EUF_LA_VALID] && ({la[`EUF_LA_VN], la[`EUF_LA_VC]} == k)) total[k] = total[k] + 1;
+      if (flit[`EUF_LF_VALID] && ({flit[`EUF_LF_VN], flit[`EUF_LF_VC]} == k)) begin
+        total[k] = total[k] + 1;
+      end
+      balanced[k] = (total[k] == depth(k));
+    end
+  end
+
+  a_credit_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n) &balanced)
+  else
+    $error(
+        "%m: credits not conserved, per VC %0d %0d %0d %0d", total[0], total[1], total[2], total[3]
+    );
+
+  // LOOKAHEAD ONE CYCLE AHEAD OF ITS FLIT
+  a_la_then_flit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      la[`EUF_LA_VALID] |=> flit[`EUF_LF_VALID]
+      && flit[`EUF_LF_VN] == $past(
+      la[`EUF_LA_VN]
+  ) && flit[`EUF_LF_VC] == $past(
+      la[`EUF_LA_VC]
+  ) && flit[`EUF_LF_HEAD] == $past(
+      la[`EUF_LA_HEAD]
+  ))
+  else $error("%m: lookahead without its flit in the next cycle");
+
+  a_flit_after_la :
+  assert property (@(posedge clk) disable iff (!rst_n) flit[`EUF_LF_VALID] |-> $past(
+      la[`EUF_LA_VALID]
+  ))
+  else $error("%m: flit without a lookahead in the cycle before");
+
+endmodule

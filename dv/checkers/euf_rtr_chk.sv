@@ -1,0 +1,271 @@
+// Bound checks of the router: buffers, packet order, XY routes, credits and lookaheads.
+`include "euf_defs.vh"
+module euf_rtr_chk #(
+    parameter int FLIT_W = 256,
+    parameter int X = 0,
+    parameter int Y = 0,
+    parameter int OCC_W = 4,
+    parameter int CNT_W = 3
+) (
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic [`EUF_NPORT*(`EUF_LF_CTRL_W+FLIT_W)-1:0] in_flit,
+    input logic [              `EUF_NPORT*`EUF_CR_W-1:0] in_credit,
+    input logic [`EUF_NPORT*(`EUF_LF_CTRL_W+FLIT_W)-1:0] out_flit,
+    input logic [              `EUF_NPORT*`EUF_LA_W-1:0] out_la,
+    input logic [              `EUF_NPORT*`EUF_CR_W-1:0] out_credit,
+    input logic [                                   2:0] stat_hops,
+    input logic [                                   2:0] stat_bypass,
+    input logic [        `EUF_NPORT*`EUF_CR_W*OCC_W-1:0] in_occupancy,
+    input logic [        `EUF_NPORT*`EUF_CR_W*CNT_W-1:0] out_credit_count
+);
+
+  localparam int NPORT = `EUF_NPORT;
+  localparam int CR_W = `EUF_CR_W;
+  localparam int LA_W = `EUF_LA_W;
+  localparam int LNK_W = `EUF_LF_CTRL_W + FLIT_W;
+  localparam int NCHK = NPORT * CR_W;
+
+  function automatic int depth(int vcid);
+    return (vcid < 2) ? `EUF_VN0_DEPTH : `EUF_VN1_DEPTH;
+  endfunction
+
+  function automatic int xy_port(int cx, int cy, int dx, int dy);
+    if (dx > cx) return `EUF_PORT_E;
+    if (dx < cx) return `EUF_PORT_WEST;
+    if (dy > cy) return `EUF_PORT_S;
+    if (dy < cy) return `EUF_PORT_N;
+    return `EUF_PORT_L;
+  endfunction
+
+  // Route at the router on the far side of output o.
+  function automatic int next_port(int o, int dx, int dy);
+    case (o)
+      `EUF_PORT_N: return xy_port(X, Y - 1, dx, dy);
+      `EUF_PORT_E: return xy_port(X + 1, Y, dx, dy);
+      `EUF_PORT_S: return xy_port(X, Y + 1, dx, dy);
+      `EUF_PORT_WEST: return xy_port(X - 1, Y, dx, dy);
+      default: return `EUF_PORT_L;
+    endcase
+  endfunction
+
+  // SHADOW STATE
+  int in_held[NPORT][CR_W];  // flits written minus credits returned
+  logic in_open[NPORT][2];  // VN0 packet between head and tail
+  int out_cred[NPORT][CR_W];
+  logic out_open[NPORT][2];
+  int out_la_port_open[NPORT][2];
+  logic [LA_W-1:0] la_prev[NPORT];
+
+  // CHECK VECTORS, one bit per port and VC
+  logic [NCHK-1:0] bad_overflow;
+  logic [NCHK-1:0] bad_occupancy;
+  logic [NCHK-1:0] bad_credit_back;
+  logic [NCHK-1:0] bad_in_order;
+  logic [NCHK-1:0] bad_out_order;
+  logic [NCHK-1:0] bad_vct;
+  logic [NCHK-1:0] bad_out_credit;
+  logic [NPORT-1:0] bad_route;
+  logic [NPORT-1:0] bad_la;
+  logic [NPORT-1:0] bad_vn1_single;
+  int hops;
+
+  always_comb begin
+    bad_overflow = '0;
+    bad_occupancy = '0;
+    bad_credit_back = '0;
+    bad_in_order = '0;
+    bad_out_order = '0;
+    bad_vct = '0;
+    bad_out_credit = '0;
+    bad_route = '0;
+    bad_la = '0;
+    bad_vn1_single = '0;
+    hops = 0;
+    for (int p = 0; p < NPORT; p++) begin
+      logic [LNK_W-1:0] fi;
+      logic [LNK_W-1:0] fo;
+      logic [LA_W-1:0] la_now;
+      int ki;
+      int ko;
+      int dx;
+      int dy;
+      fi = in_flit[p*LNK_W+:LNK_W];
+      fo = out_flit[p*LNK_W+:LNK_W];
+      ki = {fi[`EUF_LF_VN], fi[`EUF_LF_VC]};
+      ko = {fo[`EUF_LF_VN], fo[`EUF_LF_VC]};
+      dx = fo[`EUF_LF_DATA+`EUF_HF_DX_LSB+:`EUF_XY_W];
+      dy = fo[`EUF_LF_DATA+`EUF_HF_DY_LSB+:`EUF_XY_W];
+      la_now = out_la[p*LA_W+:LA_W];
+      for (int k = 0; k < CR_W; k++) begin
+        int held_now;
+        int pipe_now;
+        held_now = in_held[p][k] - int'(in_credit[p*CR_W+k]);
+        // Input buffers
+        if (in_credit[p*CR_W+k] && in_held[p][k] == 0) bad_credit_back[p*CR_W+k] = 1'b1;
+        if (int'(in_occupancy[(p*CR_W+k)*OCC_W+:OCC_W]) != held_now || held_now > depth(k)) begin
+          bad_occupancy[p*CR_W+k] = 1'b1;
+        end
+        if (fi[`EUF_LF_VALID] && ki == k && held_now >= depth(k)) bad_overflow[p*CR_W+k] = 1'b1;
+        // Output credits. The counter takes a credit two cycles before the flit is on the link.
+        pipe_now = int'(la_now[`EUF_LA_VALID] && {la_now[`EUF_LA_VN], la_now[`EUF_LA_VC]} == k)
+            + int'(fo[`EUF_LF_VALID] && ko == k);
+        if (out_cred[p][k] < 0 || out_cred[p][k] > depth(
+                k
+            ) || int'(out_credit_count[(p*CR_W+k)*CNT_W+:CNT_W]) != out_cred[p][k] - pipe_now) begin
+          bad_out_credit[p*CR_W+k] = 1'b1;
+        end
+        if (out_credit[p*CR_W+k] && out_cred[p][k] >= depth(k)) bad_out_credit[p*CR_W+k] = 1'b1;
+      end
+      // Input packet order
+      if (fi[`EUF_LF_VALID]) begin
+        if (fi[`EUF_LF_VN]) begin
+          if (!(fi[`EUF_LF_HEAD] && fi[`EUF_LF_TAIL])) bad_vn1_single[p] = 1'b1;
+        end else if (fi[`EUF_LF_HEAD]) begin
+          if (in_open[p][ki] || in_held[p][ki] - int'(in_credit[p*CR_W+ki]) != 0) begin
+            bad_in_order[p*CR_W+ki] = 1'b1;
+          end
+        end else if (!in_open[p][ki]) begin
+          bad_in_order[p*CR_W+ki] = 1'b1;
+        end
+      end
+      if (la_prev[p][`EUF_LA_VALID] && !fo[`EUF_LF_VALID]) bad_la[p] = 1'b1;
+      // Output packet order, cut-through and route
+      if (fo[`EUF_LF_VALID]) begin
+        hops++;
+        if (fo[`EUF_LF_VN]) begin
+          if (!(fo[`EUF_LF_HEAD] && fo[`EUF_LF_TAIL])) bad_vn1_single[p] = 1'b1;
+        end else if (fo[`EUF_LF_HEAD]) begin
+          if (out_open[p][ko]) bad_out_order[p*CR_W+ko] = 1'b1;
+          if (out_cred[p][ko] != depth(ko)) bad_vct[p*CR_W+ko] = 1'b1;
+        end else if (!out_open[p][ko]) begin
+          bad_out_order[p*CR_W+ko] = 1'b1;
+        end
+        if (fo[`EUF_LF_HEAD] && xy_port(X, Y, dx, dy) != p) bad_route[p] = 1'b1;
+        // Lookahead of the cycle before
+        if (!la_prev[p][`EUF_LA_VALID]) begin
+          bad_la[p] = 1'b1;
+        end else if (fo[`EUF_LF_HEAD]) begin
+          if (int'(la_prev[p][`EUF_LA_PORT_LSB+:`EUF_PORT_W]) != next_port(p, dx, dy)) begin
+            bad_la[p] = 1'b1;
+          end
+        end else if (!fo[`EUF_LF_VN]) begin
+          if (int'(la_prev[p][`EUF_LA_PORT_LSB+:`EUF_PORT_W]) != out_la_port_open[p][ko]) begin
+            bad_la[p] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // SHADOW UPDATE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NPORT; p++) begin
+        for (int k = 0; k < CR_W; k++) begin
+          in_held[p][k]  <= 0;
+          out_cred[p][k] <= depth(k);
+        end
+        for (int v = 0; v < 2; v++) begin
+          in_open[p][v] <= 1'b0;
+          out_open[p][v] <= 1'b0;
+          out_la_port_open[p][v] <= `EUF_PORT_L;
+        end
+        la_prev[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NPORT; p++) begin
+        logic [LNK_W-1:0] fi;
+        logic [LNK_W-1:0] fo;
+        fi = in_flit[p*LNK_W+:LNK_W];
+        fo = out_flit[p*LNK_W+:LNK_W];
+        la_prev[p] <= out_la[p*LA_W+:LA_W];
+        for (int k = 0; k < CR_W; k++) begin
+          in_held[p][k] <= in_held[p][k] - int'(in_credit[p*CR_W+k])
+              + int'(fi[`EUF_LF_VALID] && {fi[`EUF_LF_VN], fi[`EUF_LF_VC]} == k);
+          out_cred[p][k] <= out_cred[p][k] + int'(out_credit[p*CR_W+k])
+              - int'(fo[`EUF_LF_VALID] && {fo[`EUF_LF_VN], fo[`EUF_LF_VC]} == k);
+        end
+        if (fi[`EUF_LF_VALID] && !fi[`EUF_LF_VN]) begin
+          in_open[p][fi[`EUF_LF_VC]] <= !fi[`EUF_LF_TAIL];
+        end
+        if (fo[`EUF_LF_VALID] && !fo[`EUF_LF_VN]) begin
+          out_open[p][fo[`EUF_LF_VC]] <= !fo[`EUF_LF_TAIL];
+          if (fo[`EUF_LF_HEAD]) begin
+            out_la_port_open[p][fo[`EUF_LF_VC]] <= int'(la_prev[p][`EUF_LA_PORT_LSB+:`EUF_PORT_W]);
+          end
+        end
+      end
+    end
+  end
+
+  // INPUT BUFFERS
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) bad_overflow == '0)
+  else $error("%m: flit written into a full VC (port*4+vc mask %h)", bad_overflow);
+
+  a_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n) bad_occupancy == '0)
+  else $error("%m: buffer count differs from flits written minus credits (mask %h)", bad_occupancy);
+
+  a_credit_for_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) bad_credit_back == '0)
+  else $error("%m: credit returned for an empty VC (mask %h)", bad_credit_back);
+
+  a_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) bad_in_order == '0)
+  else $error("%m: input VN0 packet out of order or head into a busy VC (mask %h)", bad_in_order);
+
+  // OUTPUT LINKS
+  a_out_order :
+  assert property (@(posedge clk) disable iff (!rst_n) bad_out_order == '0)
+  else $error("%m: output VN0 flits of two packets interleave on one VC (mask %h)", bad_out_order);
+
+  a_cut_through :
+  assert property (@(posedge clk) disable iff (!rst_n) bad_vct == '0)
+  else $error("%m: VN0 head sent to a VC that is not empty (mask %h)", bad_vct);
+
+  a_out_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) bad_out_credit == '0)
+  else $error("%m: output credits out of range or counter mismatch (mask %h)", bad_out_credit);
+
+  a_xy_route :
+  assert property (@(posedge clk) disable iff (!rst_n) bad_route == '0)
+  else $error("%m: head left on a port XY routing does not give (mask %h)", bad_route);
+
+  a_lookahead :
+  assert property (@(posedge clk) disable iff (!rst_n) bad_la == '0)
+  else $error("%m: lookahead missing or with a wrong next-router port (mask %h)", bad_la);
+
+  a_vn1_single :
+  assert property (@(posedge clk) disable iff (!rst_n) bad_vn1_single == '0)
+  else $error("%m: VN1 flit not both head and tail (mask %h)", bad_vn1_single);
+
+  // STATISTICS
+  a_hops :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(stat_hops) == hops)
+  else $error("%m: stat_hops %0d with %0d flits on the output links", stat_hops, hops);
+
+  a_no_bypass :
+  assert property (@(posedge clk) disable iff (!rst_n) stat_bypass == 3'd0)
+  else $error("%m: bypass counted with no bypass path");
+
+endmodule
+
+bind euf_rtr euf_rtr_chk #(
+    .FLIT_W(FLIT_W),
+    .X(X),
+    .Y(Y)
+) u_rtr_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_flit(in_flit),
+    .in_credit(in_credit),
+    .out_flit(out_flit),
+    .out_la(out_la),
+    .out_credit(out_credit),
+    .stat_hops(stat_hops),
+    .stat_bypass(stat_bypass),
+    .in_occupancy(in_occupancy),
+    .out_credit_count(out_credit_count)
+);

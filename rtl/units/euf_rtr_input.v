@@ -1,0 +1,338 @@
+// Router input port: buffer write, input switch arbitration and buffer read.
+`include "euf_defs.vh"
+module euf_rtr_input #(
+    parameter FLIT_W = 256,
+    parameter X = 0,
+    parameter Y = 0,
+    parameter OCC_W = $clog2(`EUF_VN0_DEPTH) + 1
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // LINK FROM UPSTREAM
+    input  wire [`EUF_LF_CTRL_W+FLIT_W-1:0] in_flit,
+    input  wire [            `EUF_LA_W-1:0] in_la,
+    output wire [            `EUF_CR_W-1:0] in_credit,
+
+    // OUTPUT SWITCH REQUEST
+    output wire                   sa_valid,
+    output wire [`EUF_PORT_W-1:0] sa_port,
+    output wire                   sa_vn,
+    output wire                   sa_ovc,
+    output wire                   sa_need_va,
+    output wire                   sa_head,
+    output wire                   sa_tail,
+    output wire [`EUF_PORT_W-1:0] sa_la_port,
+    input  wire                   sa_grant,
+    input  wire                   sa_grant_vc,
+
+    // OUTPUT STATE NEXT CYCLE
+    input wire [`EUF_NPORT*`EUF_CR_W-1:0] out_avail_next,
+    input wire [          `EUF_NPORT-1:0] out_free_next,
+
+    // BUFFER READ REGISTER
+    output wire [`EUF_LF_CTRL_W+FLIT_W-1:0] br_flit,
+    output wire [      `EUF_CR_W*OCC_W-1:0] occupancy
+);
+
+  localparam PORT_W = `EUF_PORT_W;
+  localparam XY_W = `EUF_XY_W;
+  localparam COORD_W = XY_W + 1;
+  localparam CR_W = `EUF_CR_W;
+  localparam V1_W = `EUF_V1_W;
+  localparam VN0_W = FLIT_W + 2;  // tail, head, data
+  localparam VN1_W = V1_W + 2 * PORT_W;  // next-router port, port, data
+  localparam VN0_CNT_W = $clog2(`EUF_VN0_DEPTH) + 1;
+  localparam VN1_CNT_W = $clog2(`EUF_VN1_DEPTH + 1);
+  localparam VN0_TAIL = FLIT_W + 1;
+  localparam VN0_HEAD = FLIT_W;
+
+  // Neighbour coordinates. An edge router clamps the missing neighbour, whose route is never used.
+  localparam integer HOME_X_INT = X;
+  localparam integer HOME_Y_INT = Y;
+  localparam integer EAST_X_INT = X + 1;
+  localparam integer WEST_X_INT = (X > 0) ? X - 1 : 0;
+  localparam integer SOUTH_Y_INT = Y + 1;
+  localparam integer NORTH_Y_INT = (Y > 0) ? Y - 1 : 0;
+  localparam [COORD_W-1:0] HOME_X = HOME_X_INT[COORD_W-1:0];
+  localparam [COORD_W-1:0] HOME_Y = HOME_Y_INT[COORD_W-1:0];
+  localparam [COORD_W-1:0] EAST_X = EAST_X_INT[COORD_W-1:0];
+  localparam [COORD_W-1:0] WEST_X = WEST_X_INT[COORD_W-1:0];
+  localparam [COORD_W-1:0] SOUTH_Y = SOUTH_Y_INT[COORD_W-1:0];
+  localparam [COORD_W-1:0] NORTH_Y = NORTH_Y_INT[COORD_W-1:0];
+
+  // XY ROUTE
+  function [PORT_W-1:0] xy_port;
+    input [COORD_W-1:0] cur_x;
+    input [COORD_W-1:0] cur_y;
+    input [COORD_W-1:0] dest_x;
+    input [COORD_W-1:0] dest_y;
+    begin
+      if (dest_x > cur_x) begin
+        xy_port = `EUF_PORT_E;
+      end else if (dest_x < cur_x) begin
+        xy_port = `EUF_PORT_WEST;
+      end else if (dest_y > cur_y) begin
+        xy_port = `EUF_PORT_S;
+      end else if (dest_y < cur_y) begin
+        xy_port = `EUF_PORT_N;
+      end else begin
+        xy_port = `EUF_PORT_L;
+      end
+    end
+  endfunction
+
+  // The lookahead is taken in now and used once the bypass path is built.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`EUF_LA_W-1:0] la_unused = in_la;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // INCOMING FLIT
+  wire in_valid = in_flit[`EUF_LF_VALID];
+  wire in_vn = in_flit[`EUF_LF_VN];
+  wire in_vc = in_flit[`EUF_LF_VC];
+  wire in_head = in_flit[`EUF_LF_HEAD];
+  wire in_tail = in_flit[`EUF_LF_TAIL];
+  wire [FLIT_W-1:0] in_data = in_flit[`EUF_LF_DATA+:FLIT_W];
+  wire [COORD_W-1:0] in_dest_x = {1'b0, in_data[`EUF_HF_DX_LSB+:XY_W]};
+  wire [COORD_W-1:0] in_dest_y = {1'b0, in_data[`EUF_HF_DY_LSB+:XY_W]};
+  wire [PORT_W-1:0] in_port = xy_port(HOME_X, HOME_Y, in_dest_x, in_dest_y);
+  reg [PORT_W-1:0] in_la_port;
+  wire [CR_W-1:0] wr = {{(CR_W - 1) {1'b0}}, in_valid} << {in_vn, in_vc};
+
+  // LOOKAHEAD ROUTE FOR THE NEXT ROUTER
+  always @* begin
+    case (in_port)
+      `EUF_PORT_N: in_la_port = xy_port(HOME_X, NORTH_Y, in_dest_x, in_dest_y);
+      `EUF_PORT_E: in_la_port = xy_port(EAST_X, HOME_Y, in_dest_x, in_dest_y);
+      `EUF_PORT_S: in_la_port = xy_port(HOME_X, SOUTH_Y, in_dest_x, in_dest_y);
+      `EUF_PORT_WEST: in_la_port = xy_port(WEST_X, HOME_Y, in_dest_x, in_dest_y);
+      default: in_la_port = `EUF_PORT_L;
+    endcase
+  end
+
+  // SELECTED VC AND ITS DEQUEUE
+  reg sel_valid_reg;
+  reg [1:0] sel_vcid_reg;  // {vn, vc}
+  wire sel_vn = sel_vcid_reg[1];
+  wire sel_vc = sel_vcid_reg[0];
+  wire granted = sa_grant & sel_valid_reg;
+  wire [CR_W-1:0] deq = {{(CR_W - 1) {1'b0}}, granted} << sel_vcid_reg;
+
+  // Output state padded to every port code, so a route index never reads past the end.
+  wire [(1<<PORT_W)*CR_W-1:0] avail_pad = {
+    {(((1 << PORT_W) - `EUF_NPORT) * CR_W) {1'b0}}, out_avail_next
+  };
+  wire [(1<<PORT_W)-1:0] free_pad = {{((1 << PORT_W) - `EUF_NPORT) {1'b0}}, out_free_next};
+
+  wire [CR_W-1:0] sai_req;
+  // A one-hot grant encodes without its lowest bit.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CR_W-1:0] sai_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [2*VN0_W-1:0] vn0_entry;
+  wire [2*PORT_W-1:0] vn0_port;
+  wire [2*PORT_W-1:0] vn0_la_port;
+  wire [1:0] vn0_alloc;
+  wire [1:0] vn0_ovc;
+  wire [2*VN1_W-1:0] vn1_entry;
+
+  // VN0 VIRTUAL CHANNELS
+  genvar vc_i;
+  generate
+    for (vc_i = 0; vc_i < 2; vc_i = vc_i + 1) begin : gen_vn0
+      reg [PORT_W-1:0] port_reg;
+      reg [PORT_W-1:0] la_port_reg;
+      reg alloc_reg;  // downstream VC held by the packet in this VC
+      reg ovc_reg;
+      wire [VN0_W-1:0] entry;
+      wire [VN0_CNT_W-1:0] count;
+      wire [VN0_CNT_W-1:0] count_next;
+      wire alloc_next;
+      wire ovc_next;
+      wire [PORT_W-1:0] port_next;
+
+      // Credits guarantee room and the bound FIFO checker watches both flags.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire buf_wr_ready;
+      wire buf_rd_valid;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      euf_fifo #(
+          .WIDTH(VN0_W),
+          .DEPTH(`EUF_VN0_DEPTH)
+      ) u_buf (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_valid(wr[vc_i]),
+          .wr_ready(buf_wr_ready),
+          .wr_data({in_tail, in_head, in_data}),
+          .rd_valid(buf_rd_valid),
+          .rd_ready(deq[vc_i]),
+          .rd_data(entry),
+          .count(count)
+      );
+
+      // PACKET STATE
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          port_reg <= `EUF_PORT_L;
+          la_port_reg <= `EUF_PORT_L;
+          alloc_reg <= 1'b0;
+          ovc_reg <= 1'b0;
+        end else begin
+          if (wr[vc_i] & in_head) begin
+            port_reg <= in_port;
+            la_port_reg <= in_la_port;
+          end
+          if (deq[vc_i]) begin
+            alloc_reg <= ~sa_tail;
+            ovc_reg   <= sa_grant_vc;
+          end
+        end
+      end
+
+      // READY NEXT CYCLE
+      // The VC holds one packet only, so an unallocated VC always has a head at its front.
+      assign count_next = count + {{(VN0_CNT_W - 1) {1'b0}}, wr[vc_i]}
+          - {{(VN0_CNT_W - 1) {1'b0}}, deq[vc_i]};
+      assign alloc_next = deq[vc_i] ? ~sa_tail : alloc_reg;
+      assign ovc_next = deq[vc_i] ? sa_grant_vc : ovc_reg;
+      assign port_next = (wr[vc_i] & in_head) ? in_port : port_reg;
+      assign sai_req[vc_i] = (count_next != {VN0_CNT_W{1'b0}})
+          & (alloc_next ? avail_pad[port_next*CR_W+{1'b0, ovc_next}]
+          : free_pad[port_next]);
+
+      assign vn0_entry[vc_i*VN0_W+:VN0_W] = entry;
+      assign vn0_port[vc_i*PORT_W+:PORT_W] = port_reg;
+      assign vn0_la_port[vc_i*PORT_W+:PORT_W] = la_port_reg;
+      assign vn0_alloc[vc_i] = alloc_reg;
+      assign vn0_ovc[vc_i] = ovc_reg;
+      assign occupancy[vc_i*OCC_W+:OCC_W] = count;
+    end
+
+    // VN1 VIRTUAL CHANNELS
+    for (vc_i = 0; vc_i < 2; vc_i = vc_i + 1) begin : gen_vn1
+      wire [VN1_W-1:0] entry;
+      // Only the route of the following entry is looked at.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [VN1_W-1:0] entry_next;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [PORT_W-1:0] front_port_next;
+      wire [VN1_CNT_W-1:0] count;
+      wire [VN1_CNT_W-1:0] count_left;
+      wire [VN1_CNT_W-1:0] count_next;
+      wire [PORT_W-1:0] port_next;
+
+      euf_rtr_vcbuf #(
+          .DEPTH(`EUF_VN1_DEPTH),
+          .WIDTH(VN1_W)
+      ) u_buf (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(wr[2+vc_i]),
+          .wr_data({in_la_port, in_port, in_data[V1_W-1:0]}),
+          .rd_en(deq[2+vc_i]),
+          .rd_data(entry),
+          .rd_data_next(entry_next),
+          .count(count)
+      );
+
+      // READY NEXT CYCLE
+      // Packets are single flits, so the route is kept per entry.
+      assign count_left = count - {{(VN1_CNT_W - 1) {1'b0}}, deq[2+vc_i]};
+      assign count_next = count_left + {{(VN1_CNT_W - 1) {1'b0}}, wr[2+vc_i]};
+      assign front_port_next = deq[2+vc_i] ? entry_next[V1_W+:PORT_W] : entry[V1_W+:PORT_W];
+      assign port_next = (count_left != {VN1_CNT_W{1'b0}}) ? front_port_next : in_port;
+      assign sai_req[2+vc_i] = (count_next != {VN1_CNT_W{1'b0}}) & avail_pad[port_next*CR_W+2+vc_i];
+
+      assign vn1_entry[vc_i*VN1_W+:VN1_W] = entry;
+      assign occupancy[(2+vc_i)*OCC_W+:OCC_W] = {{(OCC_W - VN1_CNT_W) {1'b0}}, count};
+    end
+  endgenerate
+
+  // SA-I
+  // Requests are taken from the state after this cycle's SA-O grant and credit returns, so a VC
+  // that is being dequeued can be picked again and stream one flit per cycle.
+  euf_rr_arb #(
+      .N(CR_W)
+  ) u_sai_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(sai_req),
+      .advance(1'b1),
+      .grant(sai_grant)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sel_valid_reg <= 1'b0;
+      sel_vcid_reg  <= 2'd0;
+    end else begin
+      sel_valid_reg <= |sai_req;
+      if (|sai_req) begin
+        sel_vcid_reg <= {sai_grant[3] | sai_grant[2], sai_grant[3] | sai_grant[1]};
+      end
+    end
+  end
+
+  // SA-O REQUEST
+  wire [VN0_W-1:0] sel_vn0_entry = vn0_entry[sel_vc*VN0_W+:VN0_W];
+  wire [VN1_W-1:0] sel_vn1_entry = vn1_entry[sel_vc*VN1_W+:VN1_W];
+
+  assign sa_valid = sel_valid_reg;
+  assign sa_vn = sel_vn;
+  assign sa_port = sel_vn ? sel_vn1_entry[V1_W+:PORT_W] : vn0_port[sel_vc*PORT_W+:PORT_W];
+  assign sa_la_port = sel_vn ? sel_vn1_entry[V1_W+PORT_W+:PORT_W]
+      : vn0_la_port[sel_vc*PORT_W+:PORT_W];
+  assign sa_need_va = ~sel_vn & ~vn0_alloc[sel_vc];
+  assign sa_head = sel_vn | sel_vn0_entry[VN0_HEAD];
+  assign sa_tail = sel_vn | sel_vn0_entry[VN0_TAIL];
+  assign sa_ovc = sel_vn ? sel_vc : vn0_ovc[sel_vc];
+
+  // BUFFER READ
+  reg br_valid_reg;
+  reg br_vn_reg;
+  reg br_vc_reg;
+  reg br_head_reg;
+  reg br_tail_reg;
+  reg [FLIT_W-1:0] br_data_reg;
+  reg [CR_W-1:0] credit_reg;
+  wire [FLIT_W-1:0] sel_data = sel_vn ? {{(FLIT_W - V1_W) {1'b0}}, sel_vn1_entry[V1_W-1:0]}
+      : sel_vn0_entry[FLIT_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      br_valid_reg <= 1'b0;
+      br_vn_reg <= 1'b0;
+      br_vc_reg <= 1'b0;
+      br_head_reg <= 1'b0;
+      br_tail_reg <= 1'b0;
+      credit_reg <= {CR_W{1'b0}};
+    end else begin
+      br_valid_reg <= granted;
+      credit_reg   <= deq;
+      if (granted) begin
+        br_vn_reg   <= sel_vn;
+        br_vc_reg   <= sa_grant_vc;
+        br_head_reg <= sa_head;
+        br_tail_reg <= sa_tail;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (granted) begin
+      br_data_reg <= sel_data;
+    end
+  end
+
+  assign br_flit[`EUF_LF_VALID] = br_valid_reg;
+  assign br_flit[`EUF_LF_VN] = br_vn_reg;
+  assign br_flit[`EUF_LF_VC] = br_vc_reg;
+  assign br_flit[`EUF_LF_HEAD] = br_head_reg;
+  assign br_flit[`EUF_LF_TAIL] = br_tail_reg;
+  assign br_flit[`EUF_LF_DATA+:FLIT_W] = br_data_reg;
+  assign in_credit = credit_reg;
+
+endmodule

@@ -1,0 +1,62 @@
+// Small flop buffer for one virtual channel, with the head and the entry after it visible.
+`include "euf_defs.vh"
+module euf_rtr_vcbuf #(
+    parameter DEPTH = 2,
+    parameter WIDTH = 8,
+    parameter PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter CNT_W = $clog2(DEPTH + 1)
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire             wr_en,
+    input  wire [WIDTH-1:0] wr_data,
+    input  wire             rd_en,
+    output wire [WIDTH-1:0] rd_data,
+    output wire [WIDTH-1:0] rd_data_next,
+    output wire [CNT_W-1:0] count
+);
+
+  localparam [CNT_W-1:0] DEPTH_C = DEPTH;
+  localparam [PTR_W-1:0] LAST = DEPTH_C[PTR_W-1:0] - 1'b1;
+
+  reg  [WIDTH-1:0] mem_reg     [0:DEPTH-1];
+  reg  [PTR_W-1:0] wr_ptr_reg;
+  reg  [PTR_W-1:0] rd_ptr_reg;
+  reg  [CNT_W-1:0] count_reg;
+  wire [PTR_W-1:0] rd_ptr_next;
+
+  assign rd_ptr_next = (rd_ptr_reg == LAST) ? {PTR_W{1'b0}} : rd_ptr_reg + 1'b1;
+
+  // POINTERS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr_reg <= {PTR_W{1'b0}};
+      rd_ptr_reg <= {PTR_W{1'b0}};
+      count_reg  <= {CNT_W{1'b0}};
+    end else begin
+      if (wr_en) begin
+        wr_ptr_reg <= (wr_ptr_reg == LAST) ? {PTR_W{1'b0}} : wr_ptr_reg + 1'b1;
+      end
+      if (rd_en) begin
+        rd_ptr_reg <= rd_ptr_next;
+      end
+      if (wr_en & ~rd_en) begin
+        count_reg <= count_reg + 1'b1;
+      end else if (rd_en & ~wr_en) begin
+        count_reg <= count_reg - 1'b1;
+      end
+    end
+  end
+
+  // STORAGE
+  always @(posedge clk) begin
+    if (wr_en) begin
+      mem_reg[wr_ptr_reg] <= wr_data;
+    end
+  end
+
+  assign rd_data      = mem_reg[rd_ptr_reg];
+  assign rd_data_next = mem_reg[rd_ptr_next];
+  assign count        = count_reg;
+
+endmodule
