@@ -46,7 +46,7 @@ test: $(TESTS:%=$(BUILD)/test/%.rc)
 $(BUILD)/test/%.rc: FORCE
 	@mkdir -p $(BUILD)/test/$*
 	@echo "run $*"
-	@$(SIM) $(SIM_FLAGS) $(addprefix -f ,$(BENCH_$*)) --top $(TOP_$*) --seed $(SEED) $(ARGS_$*) \
+	@$(SIM) $(SIM_FLAGS) $(addprefix -f ,$(BENCH_$*)) --top $(TOP_$*) --seed $(or $(SEED_$*),$(SEED)) $(ARGS_$*) \
 	  > $(BUILD)/test/$*.log 2>&1; echo $$? > $(BUILD)/test/$*.rc
 
 # PROTOCOL MODELS

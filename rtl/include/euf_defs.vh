@@ -57,6 +57,7 @@
 `define EUF_STG_SLOT_W 5
 `define EUF_STG_WORD_W 512
 `define EUF_STG_RD_LAT 2  // request to first response word
+`define EUF_STG_TAG_W 16  // timestamp bits kept per staging slot
 
 // TIME BASE
 `define EUF_SLOT_CYCLES 8
@@ -75,7 +76,7 @@
 `define EUF_CFG_STS_LSB 42  // 64 bits
 `define EUF_CFG_W 106
 `define EUF_DRAIN_RST 16'd96
-`define EUF_LTO_RST 16'd2048
+`define EUF_LTO_RST 16'd8192
 
 // NOTIFICATION VECTOR, offsets above the P done bits
 `define EUF_NV_HAVE 0
