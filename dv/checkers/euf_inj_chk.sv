@@ -1,0 +1,188 @@
+// Bound checker for the injector's local link, staging reads and schedule tables.
+`include "euf_defs.vh"
+
+module euf_inj_chk #(
+    parameter P = 16,
+    parameter TILE = 0,
+    parameter FLIT_W = 256
+) (
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic [                    `EUF_PHASE_W-1:0] phase,
+    input logic [           `EUF_LF_CTRL_W+FLIT_W-1:0] loc_flit,
+    input logic [                       `EUF_LA_W-1:0] loc_la,
+    input logic [                       `EUF_CR_W-1:0] loc_credit,
+    input logic                                        stg_rd_req,
+    input logic                                        stg_rsp_valid,
+    input logic                                        stg_rsp_last,
+    input logic                                        cfg_activate,
+    input logic [`EUF_ROUND_SLOTS*`EUF_CELL_IDX_W-1:0] sched_pending,
+    input logic [`EUF_ROUND_SLOTS*`EUF_CELL_IDX_W-1:0] sched_active
+);
+
+  localparam int MESH_X = (P >= 16) ? 4 : 2;
+  localparam int TILE_X = TILE % MESH_X;
+  localparam int TILE_Y = TILE / MESH_X;
+  localparam int D = `EUF_LF_DATA;
+
+  // LINK FIELDS
+  wire f_valid = loc_flit[`EUF_LF_VALID];
+  wire f_vn = loc_flit[`EUF_LF_VN];
+  wire f_vc = loc_flit[`EUF_LF_VC];
+  wire f_head = loc_flit[`EUF_LF_HEAD];
+  wire f_tail = loc_flit[`EUF_LF_TAIL];
+  wire [1:0] f_dx = loc_flit[D+`EUF_HF_DX_LSB+:2];
+  wire [1:0] f_dy = loc_flit[D+`EUF_HF_DY_LSB+:2];
+  wire la_valid = loc_la[`EUF_LA_VALID];
+  wire [2:0] la_port = loc_la[`EUF_LA_PORT_LSB+:3];
+
+  function automatic logic [2:0] xy_port(input int dx, input int dy);
+    if (dx > TILE_X) return `EUF_PORT_E;
+    if (dx < TILE_X) return `EUF_PORT_WEST;
+    if (dy > TILE_Y) return `EUF_PORT_S;
+    if (dy < TILE_Y) return `EUF_PORT_N;
+    return `EUF_PORT_L;
+  endfunction
+
+  function automatic logic is_perm(input logic [`EUF_ROUND_SLOTS*`EUF_CELL_IDX_W-1:0] tbl);
+    logic [15:0] seen;
+    seen = '0;
+    for (int k = 0; k < 16; k++) seen[tbl[k*4+:4]] = 1'b1;
+    return &seen;
+  endfunction
+
+  // CELL TRACKING
+  int cell_pos;  // next payload flit of the cell on the link, 0 outside a cell
+  logic cell_vc;
+  logic [2:0] cell_port;
+  logic [2:0] la_port_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cell_pos <= 0;
+      cell_vc  <= 1'b0;
+    end else if (f_valid && !f_vn && f_head) begin
+      cell_pos  <= 1;
+      cell_vc   <= f_vc;
+      cell_port <= la_port_q;
+    end else if (cell_pos != 0) begin
+      cell_pos <= (cell_pos == `EUF_CELL_FLITS) ? 0 : cell_pos + 1;
+    end
+  end
+
+  always_ff @(posedge clk) la_port_q <= la_port;
+
+  // CREDIT MODEL
+  int cnt[`EUF_CR_W];
+  int cnt_next[`EUF_CR_W];
+  wire [3:0] take = f_valid ? (4'b0001 << {f_vn, f_vc}) : 4'b0000;
+
+  always_comb begin
+    for (int b = 0; b < `EUF_CR_W; b++) begin
+      cnt_next[b] = cnt[b] - int'(take[b]) + int'(loc_credit[b]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < `EUF_CR_W; b++) begin
+      if (!rst_n) cnt[b] <= (b < 2) ? `EUF_VN0_DEPTH : `EUF_VN1_DEPTH;
+      else cnt[b] <= cnt_next[b];
+    end
+  end
+
+  // SLOT AND READ TRACKING
+  logic req_seen;
+  int   reads_open;
+  logic bad_activation;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_seen <= 1'b0;
+      reads_open <= 0;
+      bad_activation <= 1'b0;
+    end else begin
+      if (phase == `EUF_PHASE_W'(`EUF_SLOT_CYCLES - 1)) req_seen <= 1'b0;
+      else if (stg_rd_req) req_seen <= 1'b1;
+      reads_open <= reads_open + int'(stg_rd_req) - int'(stg_rsp_valid && stg_rsp_last);
+      if (cfg_activate && !is_perm(sched_pending)) bad_activation <= 1'b1;
+    end
+  end
+
+  // CELL SHAPE
+  a_body_follows_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cell_pos != 0) |-> (f_valid && !f_vn && !f_head && f_vc == cell_vc &&
+                           f_tail == (cell_pos == `EUF_CELL_FLITS)));
+
+  a_no_stray_body :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cell_pos == 0 && f_valid && !f_vn) |-> (f_head && !f_tail));
+
+  a_vn1_single_flit :
+  assert property (@(posedge clk) disable iff (!rst_n) (f_valid && f_vn) |-> (f_head && f_tail));
+
+  // CREDITS
+  a_head_into_empty_vc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (f_valid && !f_vn && f_head) |-> cnt[{1'b0, f_vc}] == `EUF_VN0_DEPTH);
+
+  a_credit_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cnt_next[0] >= 0 && cnt_next[0] <= `EUF_VN0_DEPTH &&
+       cnt_next[1] >= 0 && cnt_next[1] <= `EUF_VN0_DEPTH &&
+       cnt_next[2] >= 0 && cnt_next[2] <= `EUF_VN1_DEPTH &&
+       cnt_next[3] >= 0 && cnt_next[3] <= `EUF_VN1_DEPTH));
+
+  // LOOKAHEAD
+  a_la_then_flit :
+  assert property (@(posedge clk) disable iff (!rst_n) la_valid |=> (f_valid && f_vn == $past(
+      loc_la[`EUF_LA_VN]
+  ) && f_vc == $past(
+      loc_la[`EUF_LA_VC]
+  ) && f_head == $past(
+      loc_la[`EUF_LA_HEAD]
+  )));
+
+  a_flit_had_la :
+  assert property (@(posedge clk) disable iff (!rst_n) f_valid |-> $past(la_valid));
+
+  a_la_port_head :
+  assert property (@(posedge clk) disable iff (!rst_n) (f_valid && f_head) |-> la_port_q == xy_port(
+      int'(f_dx), int'(f_dy)
+  ));
+
+  a_la_port_body :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (f_valid && !f_head) |-> la_port_q == cell_port);
+
+  // STAGING READS
+  a_one_read_per_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) stg_rd_req |-> !req_seen);
+
+  a_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) stg_rsp_valid |-> reads_open > 0);
+
+  // SCHEDULE TABLES
+  a_active_is_permutation :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_activation |-> is_perm(sched_active));
+
+endmodule
+
+bind euf_inj euf_inj_chk #(
+    .P(P),
+    .TILE(TILE),
+    .FLIT_W(FLIT_W)
+) u_inj_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .phase(phase),
+    .loc_flit(loc_flit),
+    .loc_la(loc_la),
+    .loc_credit(loc_credit),
+    .stg_rd_req(stg_rd_req),
+    .stg_rsp_valid(stg_rsp_valid),
+    .stg_rsp_last(stg_rsp_last),
+    .cfg_activate(cfg_activate),
+    .sched_pending(sched_pending),
+    .sched_active(sched_active)
+);

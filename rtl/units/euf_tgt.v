@@ -1,0 +1,289 @@
+// Per-tile register target for the statistics counters and the schedule window over VN1.
+`include "euf_defs.vh"
+
+module euf_tgt #(
+    parameter P = 16,
+    parameter TILE = 0,
+    parameter FLIT_W = 256
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // VN1 REQUESTS FROM THE ROUTER
+    // verilator lint_off UNUSEDSIGNAL
+    // The tile passes only VN1 VC0 flits here, so the VN, VC and end bits and the flit bits
+    // above the VN1 fields carry nothing for the target.
+    input  wire [`EUF_LF_CTRL_W+FLIT_W-1:0] v1_req_flit,
+    // verilator lint_on UNUSEDSIGNAL
+    output wire                             v1_req_credit,
+
+    // VN1 RESPONSES TO THE INJECTOR
+    output wire                 v1_rsp_valid,
+    output wire [`EUF_V1_W-1:0] v1_rsp_data,
+    input  wire                 v1_rsp_ready,
+
+    // EVENTS
+    input wire [`EUF_EV_W-1:0] ev,
+    input wire [          2:0] hops,
+    input wire [          2:0] bypass,
+    input wire [          4:0] masked_inc,
+
+    // SCHEDULE WINDOW
+    output wire                                        sched_wr_en,
+    output wire [                 `EUF_CELL_IDX_W-1:0] sched_wr_idx,
+    output wire [                 `EUF_CELL_IDX_W-1:0] sched_wr_val,
+    input  wire [`EUF_ROUND_SLOTS*`EUF_CELL_IDX_W-1:0] sched_shadow,
+    input  wire [`EUF_ROUND_SLOTS*`EUF_CELL_IDX_W-1:0] sched_active,
+
+    output wire [`EUF_IRQ_W-1:0] ev_irq
+);
+
+  localparam V1_W = `EUF_V1_W;
+  localparam XY_W = `EUF_XY_W;
+  localparam J_W = `EUF_CELL_IDX_W;
+  localparam CNT_W = 32;
+  localparam MESH_X = (P >= 16) ? 4 : 2;
+  localparam integer TILE_X_I = TILE % MESH_X;
+  localparam integer TILE_Y_I = TILE / MESH_X;
+  localparam [XY_W-1:0] TILE_X = TILE_X_I[XY_W-1:0];
+  localparam [XY_W-1:0] TILE_Y = TILE_Y_I[XY_W-1:0];
+
+  // COUNTER INDEX, word offset in the window
+  localparam [7:0] W_SENT = `EUF_TA_CELLS_SENT >> 2;
+  localparam [3:0] C_SENT = W_SENT[3:0];
+  localparam [7:0] W_RECV = `EUF_TA_CELLS_RECV >> 2;
+  localparam [3:0] C_RECV = W_RECV[3:0];
+  localparam [7:0] W_BYPASS = `EUF_TA_BYPASS >> 2;
+  localparam [3:0] C_BYPASS = W_BYPASS[3:0];
+  localparam [7:0] W_HOPS = `EUF_TA_HOPS >> 2;
+  localparam [3:0] C_HOPS = W_HOPS[3:0];
+  localparam [7:0] W_LATE = `EUF_TA_LATE >> 2;
+  localparam [3:0] C_LATE = W_LATE[3:0];
+  localparam [7:0] W_OVERFLOW = `EUF_TA_OVERFLOW >> 2;
+  localparam [3:0] C_OVERFLOW = W_OVERFLOW[3:0];
+  localparam [7:0] W_MASKED = `EUF_TA_MASKED >> 2;
+  localparam [3:0] C_MASKED = W_MASKED[3:0];
+  localparam [7:0] W_GAP = `EUF_TA_GAP >> 2;
+  localparam [3:0] C_GAP = W_GAP[3:0];
+  localparam [7:0] W_DUP = `EUF_TA_DUP >> 2;
+  localparam [3:0] C_DUP = W_DUP[3:0];
+  localparam [7:0] W_HDR_ERR = `EUF_TA_HDR_ERR >> 2;
+  localparam [3:0] C_HDR_ERR = W_HDR_ERR[3:0];
+  localparam [7:0] W_LINK_DOWN = `EUF_TA_LINK_DOWN >> 2;
+  localparam [3:0] C_LINK_DOWN = W_LINK_DOWN[3:0];
+  localparam [7:0] W_LATE_CELL = `EUF_TA_LATE_CELL >> 2;
+  localparam [3:0] C_LATE_CELL = W_LATE_CELL[3:0];
+  localparam [7:0] W_LEN_ERR = `EUF_TA_LEN_ERR >> 2;
+  localparam [3:0] C_LEN_ERR = W_LEN_ERR[3:0];
+  localparam integer NUM_CNT = {28'd0, C_LEN_ERR} + 32'd1;
+
+  // WINDOW REGIONS, by address bits [7:6]
+  localparam [7:0] BASE_CNT = `EUF_TA_CELLS_SENT;
+  localparam [7:0] BASE_SCHED = `EUF_TA_SCHED;
+  localparam [7:0] BASE_ACT = `EUF_TA_SCHED_ACT;
+  localparam [7:0] CNT_END = `EUF_TA_LEN_ERR + 8'd4;
+
+  // REQUEST BUFFER
+  // Two entries match the two VN1 credits of the local output, so the target always sinks.
+  wire req_take = v1_req_flit[`EUF_LF_VALID];
+  wire [V1_W-1:0] req_in = v1_req_flit[`EUF_LF_DATA+:V1_W];
+  wire buf_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // The request's own destination and error bits carry nothing here, and the buffer's ready
+  // is watched only by the bound checker.
+  wire [V1_W-1:0] buf_data;
+  wire buf_ready;
+  // verilator lint_on UNUSEDSIGNAL
+  wire buf_pop;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The fill level is not needed, and buf_ready is only watched by the checker.
+  euf_fifo #(
+      .WIDTH(V1_W),
+      .DEPTH(`EUF_VN1_DEPTH)
+  ) u_req_buf (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(req_take),
+      .wr_ready(buf_ready),
+      .wr_data (req_in),
+      .rd_valid(buf_valid),
+      .rd_ready(buf_pop),
+      .rd_data (buf_data),
+      .count   ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // REQUEST DECODE
+  wire [1:0] req_op = buf_data[`EUF_V1_OP_LSB+:2];
+  wire [7:0] req_addr = buf_data[`EUF_V1_ADDR_LSB+:8];
+  wire [J_W-1:0] req_wval = buf_data[`EUF_V1_DATA_LSB+:J_W];
+  wire [XY_W-1:0] req_sx = buf_data[`EUF_HF_SX_LSB+:XY_W];
+  wire [XY_W-1:0] req_sy = buf_data[`EUF_HF_SY_LSB+:XY_W];
+  wire [3:0] req_word = req_addr[5:2];
+  wire [1:0] req_region = req_addr[7:6];
+
+  wire op_rd = (req_op == `EUF_V1_RD);
+  wire op_wr = (req_op == `EUF_V1_WR);
+  wire aligned = (req_addr[1:0] == 2'b00);
+  wire hit_cnt = aligned & (req_region == BASE_CNT[7:6]) & (req_addr < CNT_END);
+  wire hit_sched = aligned & (req_region == BASE_SCHED[7:6]);
+  wire hit_act = aligned & (req_region == BASE_ACT[7:6]);
+  wire hit_any = hit_cnt | hit_sched | hit_act;
+  wire req_err = ~hit_any | (op_wr & ~hit_sched) | ~(op_rd | op_wr);
+
+  // RESPONSE REGISTER
+  // A shadow write blocks the next pop for one cycle, so a read that follows it sees the
+  // injector's updated table.
+  reg rsp_valid_reg;
+  reg [V1_W-1:0] rsp_data_reg;
+  reg credit_reg;
+  reg sched_wr_en_reg;
+  reg [J_W-1:0] sched_wr_idx_reg;
+  reg [J_W-1:0] sched_wr_val_reg;
+
+  assign buf_pop = buf_valid & (~rsp_valid_reg | v1_rsp_ready) & ~sched_wr_en_reg;
+  wire sched_write = buf_pop & op_wr & hit_sched;
+
+  // COUNTERS
+  reg [CNT_W-1:0] cnt_reg[0:NUM_CNT-1];
+  reg [4:0] cnt_inc[0:NUM_CNT-1];
+  integer i;
+
+  always @(*) begin
+    for (i = 0; i < NUM_CNT; i = i + 1) begin
+      cnt_inc[i] = 5'd0;
+    end
+    cnt_inc[C_SENT]      = {4'd0, ev[`EUF_EV_CELL_SENT]};
+    cnt_inc[C_RECV]      = {4'd0, ev[`EUF_EV_CELL_RECV]};
+    cnt_inc[C_BYPASS]    = {2'd0, bypass};
+    cnt_inc[C_HOPS]      = {2'd0, hops};
+    cnt_inc[C_LATE]      = {4'd0, ev[`EUF_EV_LATE]};
+    cnt_inc[C_OVERFLOW]  = {4'd0, ev[`EUF_EV_OVERFLOW]};
+    cnt_inc[C_MASKED]    = masked_inc;
+    cnt_inc[C_GAP]       = {4'd0, ev[`EUF_EV_GAP]};
+    cnt_inc[C_DUP]       = {4'd0, ev[`EUF_EV_DUP]};
+    cnt_inc[C_HDR_ERR]   = {4'd0, ev[`EUF_EV_HDR_ERR]};
+    cnt_inc[C_LINK_DOWN] = {4'd0, ev[`EUF_EV_LINK_DOWN]};
+    cnt_inc[C_LATE_CELL] = {4'd0, ev[`EUF_EV_LATE_CELL]};
+    cnt_inc[C_LEN_ERR]   = {4'd0, ev[`EUF_EV_LEN_ERR]};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (i = 0; i < NUM_CNT; i = i + 1) begin
+        cnt_reg[i] <= {CNT_W{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < NUM_CNT; i = i + 1) begin
+        cnt_reg[i] <= cnt_reg[i] + {{(CNT_W - 5) {1'b0}}, cnt_inc[i]};
+      end
+    end
+  end
+
+  // READ DATA
+  reg [CNT_W-1:0] cnt_rdata;
+  always @(*) begin
+    case (req_word)
+      C_SENT:      cnt_rdata = cnt_reg[C_SENT];
+      C_RECV:      cnt_rdata = cnt_reg[C_RECV];
+      C_BYPASS:    cnt_rdata = cnt_reg[C_BYPASS];
+      C_HOPS:      cnt_rdata = cnt_reg[C_HOPS];
+      C_LATE:      cnt_rdata = cnt_reg[C_LATE];
+      C_OVERFLOW:  cnt_rdata = cnt_reg[C_OVERFLOW];
+      C_MASKED:    cnt_rdata = cnt_reg[C_MASKED];
+      C_GAP:       cnt_rdata = cnt_reg[C_GAP];
+      C_DUP:       cnt_rdata = cnt_reg[C_DUP];
+      C_HDR_ERR:   cnt_rdata = cnt_reg[C_HDR_ERR];
+      C_LINK_DOWN: cnt_rdata = cnt_reg[C_LINK_DOWN];
+      C_LATE_CELL: cnt_rdata = cnt_reg[C_LATE_CELL];
+      C_LEN_ERR:   cnt_rdata = cnt_reg[C_LEN_ERR];
+      default:     cnt_rdata = {CNT_W{1'b0}};
+    endcase
+  end
+
+  reg [31:0] rdata;
+  always @(*) begin
+    rdata = 32'd0;
+    if (op_rd & hit_cnt) begin
+      rdata = cnt_rdata;
+    end else if (op_rd & hit_sched) begin
+      rdata[J_W-1:0] = sched_shadow[req_word*J_W+:J_W];
+    end else if (op_rd & hit_act) begin
+      rdata[J_W-1:0] = sched_active[req_word*J_W+:J_W];
+    end
+  end
+
+  // RESPONSE FLIT
+  reg [V1_W-1:0] rsp_next;
+  always @(*) begin
+    rsp_next = {V1_W{1'b0}};
+    rsp_next[`EUF_HF_DX_LSB+:XY_W] = req_sx;
+    rsp_next[`EUF_HF_DY_LSB+:XY_W] = req_sy;
+    rsp_next[`EUF_HF_SX_LSB+:XY_W] = TILE_X;
+    rsp_next[`EUF_HF_SY_LSB+:XY_W] = TILE_Y;
+    rsp_next[`EUF_V1_OP_LSB+:2] = op_wr ? `EUF_V1_WRRSP : `EUF_V1_RDRSP;
+    rsp_next[`EUF_V1_ERR_BIT] = req_err;
+    rsp_next[`EUF_V1_ADDR_LSB+:8] = req_addr;
+    rsp_next[`EUF_V1_DATA_LSB+:32] = rdata;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid_reg <= 1'b0;
+    end else if (buf_pop) begin
+      rsp_valid_reg <= 1'b1;
+    end else if (v1_rsp_ready) begin
+      rsp_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (buf_pop) begin
+      rsp_data_reg <= rsp_next;
+    end
+  end
+
+  // CREDIT AND SHADOW WRITE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      credit_reg      <= 1'b0;
+      sched_wr_en_reg <= 1'b0;
+    end else begin
+      credit_reg      <= buf_pop;
+      sched_wr_en_reg <= sched_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sched_write) begin
+      sched_wr_idx_reg <= req_word;
+      sched_wr_val_reg <= req_wval;
+    end
+  end
+
+  // INTERRUPT EVENTS
+  reg [`EUF_IRQ_W-1:0] ev_irq_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_irq_reg <= {`EUF_IRQ_W{1'b0}};
+    end else begin
+      ev_irq_reg <= {`EUF_IRQ_W{1'b0}};
+      ev_irq_reg[`EUF_IRQ_LATE] <= ev[`EUF_EV_LATE];
+      ev_irq_reg[`EUF_IRQ_OVERFLOW] <= ev[`EUF_EV_OVERFLOW];
+      ev_irq_reg[`EUF_IRQ_MASKED] <= |masked_inc;
+      ev_irq_reg[`EUF_IRQ_HDR_ERR] <= ev[`EUF_EV_HDR_ERR];
+      ev_irq_reg[`EUF_IRQ_LINK_DOWN] <= ev[`EUF_EV_LINK_DOWN];
+    end
+  end
+
+  // OUTPUTS
+  assign v1_req_credit = credit_reg;
+  assign v1_rsp_valid = rsp_valid_reg;
+  assign v1_rsp_data = rsp_data_reg;
+  assign sched_wr_en = sched_wr_en_reg;
+  assign sched_wr_idx = sched_wr_idx_reg;
+  assign sched_wr_val = sched_wr_val_reg;
+  assign ev_irq = ev_irq_reg;
+
+endmodule
