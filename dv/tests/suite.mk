@@ -14,3 +14,23 @@ ARGS_rtr_all_b := +PATTERN=all +SEED=2
 BENCH_rtr_all_c := dv/tb/rtr/rtr.f
 TOP_rtr_all_c := tb_rtr
 ARGS_rtr_all_c := +PATTERN=all +SEED=3
+
+# INJECTOR AND TILE TARGET
+TESTS += inj_a inj_b
+BENCH_inj_a := dv/tb/inj/inj.f
+TOP_inj_a := tb_inj
+ARGS_inj_a :=
+BENCH_inj_b := dv/tb/inj/inj.f
+TOP_inj_b := tb_inj
+ARGS_inj_b :=
+SEED_inj_b := 2
+
+# EJECTOR AND SEQUENCER
+TESTS += ejc_a ejc_b
+BENCH_ejc_a := dv/tb/ejc/ejc.f
+TOP_ejc_a := tb_ejc
+ARGS_ejc_a :=
+BENCH_ejc_b := dv/tb/ejc/ejc.f
+TOP_ejc_b := tb_ejc
+ARGS_ejc_b :=
+SEED_ejc_b := 2

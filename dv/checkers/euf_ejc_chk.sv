@@ -1,0 +1,216 @@
+// Bound checker for the ejector: credits, ring room, release order and cell integrity.
+`include "euf_defs.vh"
+
+module euf_ejc_chk #(
+    parameter int P = 16,
+    parameter int CELL_W = 6
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  in_valid,
+    input logic                  in_vc,
+    input logic                  in_head,
+    input logic                  in_tail,
+    input logic [           1:0] ej_credit,
+    input logic [      CELL_W:0] used_reg,
+    input logic [    CELL_W-1:0] ring_head_reg,
+    input logic                  rnd_start,
+    input logic [      CELL_W:0] start_need,
+    input logic                  alloc,
+    input logic                  rel_valid,
+    input logic                  rel_ready,
+    input logic                  release_fire,
+    input logic                  block_expired,
+    input logic                  order_valid,
+    input logic [`EUF_RND_W-1:0] rel_rnd,
+    input logic [           2:0] rel_blk,
+    input logic [    CELL_W-1:0] rel_base,
+    input logic [           1:0] rel_src_code,
+    input logic                  w1_live,
+    input logic                  w1_kept,
+    input logic [    CELL_W-1:0] w1_cell
+);
+
+  localparam int RingCells = 1 << CELL_W;
+  localparam int Log2P = $clog2(P);
+
+  function automatic int src_count(logic [1:0] code);
+    return P >> ((code > 2) ? 2 : code);
+  endfunction
+
+  // CREDITS
+  // The router side of the ejection link sees a credit for every flit, one cycle later.
+  int outstanding[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding[0] <= 0;
+      outstanding[1] <= 0;
+    end else begin
+      for (int v = 0; v < 2; v++) begin
+        outstanding[v] <= outstanding[v] + ((in_valid && int'(in_vc) == v) ? 1 : 0) -
+            (ej_credit[v] ? 1 : 0);
+      end
+    end
+  end
+
+  for (genvar v = 0; v < 2; v++) begin : g_vc
+    a_credit_follows_flit :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) |-> (ej_credit[v] == $past(
+        in_valid && in_vc == v
+    )));
+
+    a_no_credit_beyond_depth :
+    assert property (@(posedge clk) disable iff (!rst_n) ej_credit[v] |-> (outstanding[v] > 0));
+
+    a_flit_within_depth :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (in_valid && in_vc == v) |-> (outstanding[v] < `EUF_VN0_DEPTH));
+  end
+
+  // CELL SHAPE PER VC
+  // Every cell is a head and four payload flits on one VC, the tail last.
+  bit vc_open [2];
+  int vc_count[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      vc_open[0]  <= 0;
+      vc_open[1]  <= 0;
+      vc_count[0] <= 0;
+      vc_count[1] <= 0;
+    end else if (in_valid) begin
+      if (in_head) begin
+        vc_open[in_vc]  <= 1;
+        vc_count[in_vc] <= 0;
+      end else begin
+        vc_count[in_vc] <= vc_count[in_vc] + 1;
+        if (in_tail) vc_open[in_vc] <= 0;
+      end
+    end
+  end
+
+  a_head_on_closed_vc :
+  assert property (@(posedge clk) disable iff (!rst_n) (in_valid && in_head) |-> !vc_open[in_vc]);
+
+  a_payload_on_open_vc :
+  assert property (@(posedge clk) disable iff (!rst_n) (in_valid && !in_head) |-> vc_open[in_vc]);
+
+  a_tail_is_fourth_payload :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (in_valid && !in_head) |-> (in_tail == (vc_count[in_vc] == `EUF_CELL_FLITS - 1)));
+
+  // RING ROOM
+  a_ring_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(used_reg) <= RingCells);
+
+  // A round that starts while BUSY was clear must fit.
+  a_round_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) (rnd_start && start_need != 0) |-> alloc);
+
+  // RELEASE
+  a_release_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) (rel_valid && !rel_ready) |=> rel_valid);
+
+  a_expired_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (order_valid && block_expired) |-> rel_valid);
+
+  // Blocks leave in round order, and in block order within a round.
+  bit                    seen_release;
+  logic [`EUF_RND_W-1:0] last_rnd;
+  logic [           2:0] last_blk;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seen_release <= 0;
+    end else if (release_fire) begin
+      seen_release <= 1;
+      last_rnd <= rel_rnd;
+      last_blk <= rel_blk;
+    end
+  end
+
+  function automatic bit in_order(logic [`EUF_RND_W-1:0] rnd, logic [2:0] blk,
+                                  logic [`EUF_RND_W-1:0] prev_rnd, logic [2:0] prev_blk);
+    logic [`EUF_RND_W-1:0] step = rnd - prev_rnd;
+    if (step == 0) return blk == prev_blk + 3'd1;
+    return (step < 8'd128) && (blk == 0);
+  endfunction
+
+  a_release_order :
+  assert property (@(posedge clk) disable iff (!rst_n) (release_fire && seen_release) |-> in_order(
+      rel_rnd, rel_blk, last_rnd, last_blk
+  ));
+
+  // NO WRITE AFTER RELEASE
+  // A cell is writable from its round's allocation to its block's release. The payload stage
+  // writes at once, or one cycle later from the hold register if its cell was kept.
+  logic [RingCells-1:0] writable;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      writable <= '0;
+    end else begin
+      automatic logic [RingCells-1:0] next;
+      next = writable;
+      if (release_fire) begin
+        for (int i = 0; i < src_count(rel_src_code); i++) begin
+          next[(int'(rel_base)+i)%RingCells] = 1'b0;
+        end
+      end
+      if (alloc) begin
+        for (int i = 0; i < int'(start_need); i++) begin
+          next[(int'(ring_head_reg)+i)%RingCells] = 1'b1;
+        end
+      end
+      writable <= next;
+    end
+  end
+
+  a_write_only_open_cells :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w1_live |-> (writable[w1_cell] || release_fire));
+
+  a_held_write_only_open_cells :
+  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+      rst_n
+  ) && $past(
+      w1_kept
+  )) |-> (writable[$past(
+      w1_cell
+  )] || release_fire));
+
+endmodule
+
+bind euf_ejc euf_ejc_chk #(
+    .P(P),
+    .CELL_W(CELL_W)
+) u_ejc_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(in_valid),
+    .in_vc(in_vc),
+    .in_head(in_head),
+    .in_tail(in_tail),
+    .ej_credit(ej_credit),
+    .used_reg(used_reg),
+    .ring_head_reg(ring_head_reg),
+    .rnd_start(rnd_start),
+    .start_need(start_need),
+    .alloc(alloc),
+    .rel_valid(rel_valid),
+    .rel_ready(rel_ready),
+    .release_fire(release_fire),
+    .block_expired(block_expired),
+    .order_valid(order_valid),
+    .rel_rnd(tbl_rnd_reg[order_idx]),
+    .rel_blk(rel_blk_reg),
+    .rel_base(rel_base),
+    .rel_src_code(rel_src_code),
+    .w1_live(w1_live),
+    .w1_kept(w1_kept),
+    .w1_cell(w1_cell_reg)
+);

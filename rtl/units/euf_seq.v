@@ -1,0 +1,342 @@
+// Output sequencer: turns released blocks into header and time-major beats on the egress stream.
+`include "euf_defs.vh"
+
+module euf_seq #(
+    parameter P = 16,
+    parameter FLIT_W = 256,
+    parameter CELL_W = 6  // ring of 64 cells
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // released blocks from the ejector
+    input  wire                   rel_valid,
+    output wire                   rel_ready,
+    input  wire [     CELL_W-1:0] rel_base,
+    input  wire                   rel_fmt,
+    input  wire [            1:0] rel_src_code,
+    input  wire                   rel_egr_code,
+    input  wire [          P-1:0] rel_mask,
+    input  wire [  `EUF_TS_W-1:0] rel_ts,
+    input  wire [`EUF_CHAN_W-1:0] rel_chan,
+
+    // bank reads and cell frees
+    output wire              rd_valid,
+    input  wire              rd_ready,
+    output wire [CELL_W-1:0] rd_cell,
+    output wire [       1:0] rd_flit,
+    input  wire [FLIT_W-1:0] rd_data,
+    output wire              free_valid,
+    output wire [       4:0] free_cells,
+
+    // egress stream
+    output wire [`EUF_AXIS_W-1:0] m_axis_tdata,
+    output wire                   m_axis_tvalid,
+    input  wire                   m_axis_tready,
+    output wire                   m_axis_tlast,
+
+    output wire busy
+);
+
+  localparam BEAT_W = FLIT_W / 2;
+  localparam AXIS_W = `EUF_AXIS_W;
+  localparam DESC_DEPTH = 4;
+  localparam DPTR_W = 2;
+  localparam DATA_DEPTH = 8;  // flits read ahead of the stream
+  localparam DCNT_W = 4;
+  localparam [4:0] START_FLITS = 5'd6;
+  localparam MAX_SRCS = 16;
+  localparam LOG2P = $clog2(P);
+  localparam [2:0] LOG2P_C = LOG2P[2:0];
+  localparam [DCNT_W-1:0] DATA_DEPTH_C = DATA_DEPTH;
+
+  function [2:0] src_log2;
+    input [1:0] code;
+    begin
+      if (code[1]) begin
+        src_log2 = LOG2P_C - 3'd2;
+      end else begin
+        src_log2 = LOG2P_C - {2'b0, code[0]};
+      end
+    end
+  endfunction
+
+  // BLOCK QUEUE
+  // One queue, two read pointers: the reader runs ahead into the next block while the emitter
+  // still sends the current one.
+  reg [CELL_W-1:0] desc_base_reg[0:DESC_DEPTH-1];
+  reg [DESC_DEPTH-1:0] desc_fmt_reg;
+  reg [1:0] desc_src_reg[0:DESC_DEPTH-1];
+  reg [DESC_DEPTH-1:0] desc_egr_reg;
+  reg [P-1:0] desc_mask_reg[0:DESC_DEPTH-1];
+  reg [`EUF_TS_W-1:0] desc_ts_reg[0:DESC_DEPTH-1];
+  reg [`EUF_CHAN_W-1:0] desc_chan_reg[0:DESC_DEPTH-1];
+
+  reg [DPTR_W:0] wr_ptr_reg;
+  reg [DPTR_W:0] rdr_ptr_reg;
+  reg [DPTR_W:0] emt_ptr_reg;
+
+  wire queue_full = (wr_ptr_reg[DPTR_W] != emt_ptr_reg[DPTR_W]) &
+      (wr_ptr_reg[DPTR_W-1:0] == emt_ptr_reg[DPTR_W-1:0]);
+  assign rel_ready = ~queue_full;
+  wire rel_take = rel_valid & ~queue_full;
+
+  always @(posedge clk) begin
+    if (rel_take) begin
+      desc_base_reg[wr_ptr_reg[DPTR_W-1:0]] <= rel_base;
+      desc_fmt_reg[wr_ptr_reg[DPTR_W-1:0]]  <= rel_fmt;
+      desc_src_reg[wr_ptr_reg[DPTR_W-1:0]]  <= rel_src_code;
+      desc_egr_reg[wr_ptr_reg[DPTR_W-1:0]]  <= rel_egr_code;
+      desc_mask_reg[wr_ptr_reg[DPTR_W-1:0]] <= rel_mask;
+      desc_ts_reg[wr_ptr_reg[DPTR_W-1:0]]   <= rel_ts;
+      desc_chan_reg[wr_ptr_reg[DPTR_W-1:0]] <= rel_chan;
+    end
+  end
+
+  // READER
+  reg [3:0] rdr_src_reg;
+  reg [1:0] rdr_flit_reg;
+  reg r1_valid_reg;
+  reg r1_zero_reg;
+
+  wire [DPTR_W-1:0] rdr_slot = rdr_ptr_reg[DPTR_W-1:0];
+  wire rdr_has = (rdr_ptr_reg != wr_ptr_reg);
+  wire [2:0] rdr_l2s = src_log2(desc_src_reg[rdr_slot]);
+  wire rdr_src_last = (rdr_src_reg == ~(4'hF << rdr_l2s));
+  wire [MAX_SRCS-1:0] rdr_mask16;
+  wire rdr_present = rdr_mask16[rdr_src_reg];
+
+  wire data_rd_valid;
+  wire data_pop;
+  wire [FLIT_W-1:0] data_rd_data;
+  wire [DCNT_W-1:0] data_count;
+
+  // A read is issued only when the flit FIFO has room for it and the one in flight.
+  wire data_room = ((data_count + {{(DCNT_W - 1) {1'b0}}, r1_valid_reg}) < DATA_DEPTH_C);
+  assign rd_valid = rdr_has & data_room & rdr_present;
+  assign rd_cell  = desc_base_reg[rdr_slot] + {{(CELL_W - 4) {1'b0}}, rdr_src_reg};
+  assign rd_flit  = rdr_flit_reg;
+  wire rdr_fire = rdr_has & data_room & (~rdr_present | rd_ready);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rdr_ptr_reg  <= {(DPTR_W + 1) {1'b0}};
+      rdr_src_reg  <= 4'd0;
+      rdr_flit_reg <= 2'd0;
+      r1_valid_reg <= 1'b0;
+      r1_zero_reg  <= 1'b0;
+    end else begin
+      r1_valid_reg <= rdr_fire;
+      r1_zero_reg  <= ~rdr_present;
+      if (rdr_fire) begin
+        if (rdr_src_last) begin
+          rdr_src_reg  <= 4'd0;
+          rdr_flit_reg <= rdr_flit_reg + 1'b1;
+          if (rdr_flit_reg == 2'd3) begin
+            rdr_ptr_reg <= rdr_ptr_reg + 1'b1;
+          end
+        end else begin
+          rdr_src_reg <= rdr_src_reg + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Missing sources enter the FIFO as zero flits without a bank read.
+  wire [FLIT_W-1:0] r1_data = r1_zero_reg ? {FLIT_W{1'b0}} : rd_data;
+
+  // Reads are issued against the FIFO count, so the push side needs no ready.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire data_room_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  euf_fifo #(
+      .WIDTH(FLIT_W),
+      .DEPTH(DATA_DEPTH)
+  ) u_data (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(r1_valid_reg),
+      .wr_ready(data_room_unused),
+      .wr_data (r1_data),
+      .rd_valid(data_rd_valid),
+      .rd_ready(data_pop),
+      .rd_data (data_rd_data),
+      .count   (data_count)
+  );
+
+  // EMITTER
+  reg                 emt_hdr_reg;
+  reg  [         2:0] emt_time_reg;
+  reg  [         3:0] emt_src_reg;
+  reg                 emt_half_reg;
+  reg  [  BEAT_W-1:0] hold_reg                                                   [0:MAX_SRCS-1];
+  reg                 out_valid_reg;
+  reg                 out_last_reg;
+  reg  [  AXIS_W-1:0] out_data_reg;
+  reg                 free_valid_reg;
+  reg  [         4:0] free_cells_reg;
+
+  wire [  DPTR_W-1:0] emt_slot = emt_ptr_reg[DPTR_W-1:0];
+  wire                emt_has = (emt_ptr_reg != wr_ptr_reg);
+  wire                emt_fmt4 = (desc_fmt_reg[emt_slot] == `EUF_FMT_4B);
+  wire [         2:0] emt_l2s = src_log2(desc_src_reg[emt_slot]);
+  wire [         4:0] emt_srcs = 5'd1 << emt_l2s;
+  wire                emt_src_last = (emt_src_reg == ~(4'hF << emt_l2s));
+  wire                emt_time_last = (emt_time_reg == (emt_fmt4 ? 3'd7 : 3'd3));
+
+  // header beat
+  wire [MAX_SRCS-1:0] emt_mask16;
+  reg  [  AXIS_W-1:0] header_beat;
+  always @* begin
+    header_beat = {AXIS_W{1'b0}};
+    header_beat[`EUF_EH_TS_LSB+:`EUF_TS_W] = desc_ts_reg[emt_slot];
+    header_beat[`EUF_EH_CHAN_LSB+:`EUF_CHAN_W] = desc_chan_reg[emt_slot];
+    header_beat[`EUF_EH_MASK_LSB+:MAX_SRCS] = emt_mask16;
+    header_beat[`EUF_EH_FMT_BIT] = desc_fmt_reg[emt_slot];
+    header_beat[`EUF_EH_SRC_LSB+:2] = desc_src_reg[emt_slot];
+    header_beat[`EUF_EH_EGR_BIT] = desc_egr_reg[emt_slot];
+    header_beat[`EUF_EH_SYNC_LSB+:16] = `EUF_EH_SYNC;
+  end
+
+  // data beats, low half of a flit first
+  wire [BEAT_W-1:0] flit_low = data_rd_data[BEAT_W-1:0];
+  wire [BEAT_W-1:0] flit_high = data_rd_data[FLIT_W-1:BEAT_W];
+  wire [BEAT_W-1:0] held = hold_reg[emt_src_reg];
+
+  wire emt_odd_time = emt_fmt4 & emt_time_reg[0];
+  reg [BEAT_W-1:0] data_beat;
+  always @* begin
+    if (emt_odd_time) begin
+      data_beat = held;
+    end else if (!emt_fmt4 && emt_half_reg) begin
+      data_beat = flit_high;
+    end else begin
+      data_beat = flit_low;
+    end
+  end
+
+  // SMALL BUILDS
+  // The formal build narrows the flit and the array, and the stream fields are zero-extended.
+  wire [AXIS_W-1:0] data_beat_wide;
+  generate
+    if (BEAT_W < AXIS_W) begin : g_beat_pad
+      assign data_beat_wide = {{(AXIS_W - BEAT_W) {1'b0}}, data_beat};
+    end else begin : g_beat_full
+      assign data_beat_wide = data_beat;
+    end
+    if (P < MAX_SRCS) begin : g_mask_pad
+      assign rdr_mask16 = {{(MAX_SRCS - P) {1'b0}}, desc_mask_reg[rdr_slot]};
+      assign emt_mask16 = {{(MAX_SRCS - P) {1'b0}}, desc_mask_reg[emt_slot]};
+    end else begin : g_mask_full
+      assign rdr_mask16 = desc_mask_reg[rdr_slot];
+      assign emt_mask16 = desc_mask_reg[emt_slot];
+    end
+  endgenerate
+
+  // The header waits until the block's first flits are in the FIFO. A 4+4 block reads one flit
+  // per beat in its even time samples, so it starts with up to START_FLITS flits in hand and the
+  // bank collisions of that pass do not show on the stream.
+  wire [DCNT_W-1:0] start_flits = emt_fmt4 ?
+      ((emt_srcs < START_FLITS) ? emt_srcs[DCNT_W-1:0] : START_FLITS[DCNT_W-1:0]) :
+      {{(DCNT_W - 1) {1'b0}}, 1'b1};
+  wire emt_start_ok = (data_count >= start_flits);
+  wire beat_valid = emt_hdr_reg ? (emt_has & emt_start_ok) : (emt_odd_time | data_rd_valid);
+  wire beat_last = ~emt_hdr_reg & emt_time_last & emt_src_last & (emt_fmt4 | emt_half_reg);
+  wire out_ready = ~out_valid_reg | m_axis_tready;
+  wire beat_load = beat_valid & out_ready;
+  wire data_beat_load = beat_load & ~emt_hdr_reg;
+  wire block_done = beat_load & beat_last;
+
+  // 8+8 pops after the high half; 4+4 pops on even times and keeps the high half for the odd time.
+  assign data_pop = data_beat_load & ~emt_odd_time & (emt_fmt4 | emt_half_reg);
+  wire hold_write = data_beat_load & emt_fmt4 & ~emt_time_reg[0];
+
+  always @(posedge clk) begin
+    if (hold_write) begin
+      hold_reg[emt_src_reg] <= flit_high;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      emt_ptr_reg  <= {(DPTR_W + 1) {1'b0}};
+      emt_hdr_reg  <= 1'b1;
+      emt_time_reg <= 3'd0;
+      emt_src_reg  <= 4'd0;
+      emt_half_reg <= 1'b0;
+    end else if (beat_load) begin
+      if (emt_hdr_reg) begin
+        emt_hdr_reg  <= 1'b0;
+        emt_time_reg <= 3'd0;
+        emt_src_reg  <= 4'd0;
+        emt_half_reg <= 1'b0;
+      end else if (!emt_fmt4 && !emt_half_reg) begin
+        emt_half_reg <= 1'b1;
+      end else begin
+        emt_half_reg <= 1'b0;
+        if (emt_src_last) begin
+          emt_src_reg <= 4'd0;
+          if (emt_time_last) begin
+            emt_hdr_reg <= 1'b1;
+            emt_ptr_reg <= emt_ptr_reg + 1'b1;
+          end else begin
+            emt_time_reg <= emt_time_reg + 1'b1;
+          end
+        end else begin
+          emt_src_reg <= emt_src_reg + 1'b1;
+        end
+      end
+    end
+  end
+
+  // QUEUE WRITE POINTER
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr_reg <= {(DPTR_W + 1) {1'b0}};
+    end else if (rel_take) begin
+      wr_ptr_reg <= wr_ptr_reg + 1'b1;
+    end
+  end
+
+  // OUTPUT REGISTER
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_reg <= 1'b0;
+      out_last_reg  <= 1'b0;
+    end else if (beat_load) begin
+      out_valid_reg <= 1'b1;
+      out_last_reg  <= beat_last;
+    end else if (m_axis_tready) begin
+      out_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (beat_load) begin
+      out_data_reg <= emt_hdr_reg ? header_beat : data_beat_wide;
+    end
+  end
+
+  // CELL FREE
+  // The block's cells go back to the ring once its last beat is in the output register.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_valid_reg <= 1'b0;
+      free_cells_reg <= 5'd0;
+    end else begin
+      free_valid_reg <= block_done;
+      free_cells_reg <= block_done ? emt_srcs : 5'd0;
+    end
+  end
+
+  assign free_valid = free_valid_reg;
+  assign free_cells = free_cells_reg;
+  assign m_axis_tvalid = out_valid_reg;
+  assign m_axis_tlast = out_last_reg;
+  assign m_axis_tdata = out_data_reg;
+
+  assign busy = emt_has | (data_count != {DCNT_W{1'b0}}) | r1_valid_reg | out_valid_reg |
+      free_valid_reg;
+
+endmodule
