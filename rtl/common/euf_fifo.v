@@ -47,6 +47,21 @@ module euf_fifo #(
     end
   end
 
+  // READ MUX
+  // The mux covers the DEPTH entries only, so a depth that is not a power of two reads no
+  // undefined entry.
+  reg [WIDTH-1:0] rd_data_mux;
+  integer entry;
+
+  always @(*) begin
+    rd_data_mux = {WIDTH{1'b0}};
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      if (rd_ptr_reg == entry[PTR_W-1:0]) begin
+        rd_data_mux = mem_reg[entry];
+      end
+    end
+  end
+
   // STORAGE
   always @(posedge clk) begin
     if (push) begin
@@ -56,7 +71,7 @@ module euf_fifo #(
 
   assign wr_ready = (count_reg != DEPTH_C);
   assign rd_valid = (count_reg != {(PTR_W + 1) {1'b0}});
-  assign rd_data  = mem_reg[rd_ptr_reg];
+  assign rd_data  = rd_data_mux;
   assign count    = count_reg;
 
 endmodule
