@@ -34,3 +34,14 @@ BENCH_ejc_b := dv/tb/ejc/ejc.f
 TOP_ejc_b := tb_ejc
 ARGS_ejc_b :=
 SEED_ejc_b := 2
+
+# MODE AND NOTIFICATION
+TESTS += mode_a mode_b mode_random_state
+BENCH_mode_a := dv/tb/mode/mode.f
+TOP_mode_a := tb_mode
+BENCH_mode_b := dv/tb/mode/mode.f
+TOP_mode_b := tb_mode
+SEED_mode_b := 2
+BENCH_mode_random_state := dv/tb/mode/mode.f
+TOP_mode_random_state := tb_mode
+ARGS_mode_random_state = $(call SIM_RANDOM_STATE,7,euf_mode)
