@@ -45,3 +45,11 @@ SEED_mode_b := 2
 BENCH_mode_random_state := dv/tb/mode/mode.f
 TOP_mode_random_state := tb_mode
 ARGS_mode_random_state = $(call SIM_RANDOM_STATE,7,euf_mode)
+
+# TOP SMOKE
+TESTS += smoke_2x2 smoke_4x4
+BENCH_smoke_2x2 := dv/tb/top_smoke/smoke.f
+TOP_smoke_2x2 := tb_smoke
+BENCH_smoke_4x4 := dv/tb/top_smoke/smoke.f
+TOP_smoke_4x4 := tb_smoke
+ARGS_smoke_4x4 := -G MESH_X=4 -G MESH_Y=4

@@ -1,0 +1,178 @@
+// APB4 protocol, VN1 master and command hold checks on the central register block.
+`include "euf_defs.vh"
+
+module euf_csr_chk (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                s_apb_psel,
+    input logic                                s_apb_penable,
+    input logic                                s_apb_pwrite,
+    input logic [                        15:0] s_apb_paddr,
+    input logic [                        31:0] s_apb_pwdata,
+    input logic [                        31:0] s_apb_prdata,
+    input logic                                s_apb_pready,
+    input logic                                s_apb_pslverr,
+    input logic                                commit_req,
+    input logic                                halt_req,
+    input logic                                st_commit_taken,
+    input logic                                v1_req_valid,
+    input logic [               `EUF_V1_W-1:0] v1_req_data,
+    input logic                                v1_req_ready,
+    input logic [`EUF_LF_CTRL_W+`EUF_V1_W-1:0] v1_rsp_flit,
+    input logic                                v1_rsp_credit
+);
+
+  // ACCESS TRACKING
+  logic       in_access;  // between setup and completion
+  logic       waited;  // the access phase saw PREADY low
+  logic [1:0] req_count;  // VN1 requests sent for this access
+  logic [3:0] halt_cycles;
+
+  wire        setup = s_apb_psel && !s_apb_penable;
+  wire        complete = s_apb_psel && s_apb_penable && s_apb_pready;
+  wire        req_fire = v1_req_valid && v1_req_ready;
+  wire        rsp_valid = v1_rsp_flit[`EUF_LF_VALID];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_access <= 1'b0;
+      waited    <= 1'b0;
+      req_count <= 2'd0;
+    end else if (setup) begin
+      in_access <= 1'b1;
+      waited    <= 1'b0;
+      req_count <= {1'b0, req_fire};
+    end else begin
+      if (complete) begin
+        in_access <= 1'b0;
+      end
+      if (s_apb_psel && s_apb_penable && !s_apb_pready) begin
+        waited <= 1'b1;
+      end
+      if (req_fire && req_count != 2'd3) begin
+        req_count <= req_count + 2'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      halt_cycles <= 4'd0;
+    end else if (halt_req) begin
+      halt_cycles <= (halt_cycles == 4'hf) ? halt_cycles : halt_cycles + 4'd1;
+    end else begin
+      halt_cycles <= 4'd0;
+    end
+  end
+
+  // PREVIOUS CYCLE
+  logic                 held_access;
+  logic                 held_request;
+  logic [         15:0] prev_paddr;
+  logic                 prev_pwrite;
+  logic [         31:0] prev_pwdata;
+  logic [`EUF_V1_W-1:0] prev_req_data;
+  logic                 prev_rsp_valid;
+  logic                 prev_commit_req;
+  logic                 prev_commit_taken;
+  logic                 prev_halt_req;
+
+  always_ff @(posedge clk) begin
+    held_access       <= s_apb_psel && s_apb_penable && !s_apb_pready;
+    held_request      <= v1_req_valid && !v1_req_ready;
+    prev_paddr        <= s_apb_paddr;
+    prev_pwrite       <= s_apb_pwrite;
+    prev_pwdata       <= s_apb_pwdata;
+    prev_req_data     <= v1_req_data;
+    prev_rsp_valid    <= rsp_valid;
+    prev_commit_req   <= commit_req;
+    prev_commit_taken <= st_commit_taken;
+    prev_halt_req     <= halt_req;
+  end
+
+  wire apb_stable = (s_apb_paddr == prev_paddr) && (s_apb_pwrite == prev_pwrite)
+      && (s_apb_pwdata == prev_pwdata);
+  wire req_stable = (v1_req_data == prev_req_data);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (rst_n !== 1'b1);
+
+  // RESET
+  a_pready_reset :
+  assert property (disable iff (1'b0) rst_n === 1'b0 |=> !s_apb_pready);
+
+  a_req_reset :
+  assert property (disable iff (1'b0) rst_n === 1'b0 |=> !v1_req_valid && !commit_req && !halt_req);
+
+  // APB4 SLAVE
+  a_err_with_ready :
+  assert property (s_apb_pslverr |-> s_apb_pready);
+
+  a_rdata_with_ready :
+  assert property ((s_apb_prdata != 32'd0) |-> s_apb_pready);
+
+  a_rdata_on_read :
+  assert property (complete && s_apb_pwrite |-> s_apb_prdata == 32'd0);
+
+  a_one_request :
+  assert property (req_count <= 2'd1);
+
+  // A forwarded access waits for its response and sends exactly one request, a local one
+  // completes without waiting and sends none.
+  a_wait_has_request :
+  assert property (in_access && complete && waited |-> req_count == 2'd1);
+
+  a_local_no_request :
+  assert property (in_access && complete && !waited |-> req_count == 2'd0);
+
+  // APB4 MASTER, checks the driver
+  a_setup_then_access :
+  assert property (setup |=> s_apb_psel && s_apb_penable);
+
+  a_master_holds :
+  assert property (held_access |-> s_apb_psel && s_apb_penable && apb_stable);
+
+  // VN1 MASTER
+  a_req_hold :
+  assert property (held_request |-> v1_req_valid && req_stable);
+
+  a_req_only_in_access :
+  assert property (v1_req_valid |-> s_apb_psel);
+
+  a_credit_per_flit :
+  assert property (v1_rsp_credit == prev_rsp_valid);
+
+  // COMMIT AND HALT
+  a_commit_held :
+  assert property (commit_req && !st_commit_taken |=> commit_req);
+
+  a_commit_drop :
+  assert property (!commit_req && prev_commit_req |-> prev_commit_taken);
+
+  a_halt_one_slot :
+  assert property (!halt_req && prev_halt_req |-> halt_cycles >= 4'd8);
+
+endmodule
+
+bind euf_csr euf_csr_chk u_euf_csr_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_apb_psel(s_apb_psel),
+    .s_apb_penable(s_apb_penable),
+    .s_apb_pwrite(s_apb_pwrite),
+    .s_apb_paddr(s_apb_paddr),
+    .s_apb_pwdata(s_apb_pwdata),
+    .s_apb_prdata(s_apb_prdata),
+    .s_apb_pready(s_apb_pready),
+    .s_apb_pslverr(s_apb_pslverr),
+    .commit_req(commit_req),
+    .halt_req(halt_req),
+    .st_commit_taken(st_commit_taken),
+    .v1_req_valid(v1_req_valid),
+    .v1_req_data(v1_req_data),
+    .v1_req_ready(v1_req_ready),
+    .v1_rsp_flit(v1_rsp_flit),
+    .v1_rsp_credit(v1_rsp_credit)
+);

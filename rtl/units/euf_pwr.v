@@ -1,0 +1,112 @@
+// Clock enables of one tile's staging, injector, ejector and sequencer.
+`include "euf_defs.vh"
+
+module euf_pwr #(
+    parameter P    = 16,
+    parameter TILE = 0
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire test_en,
+
+    // CONFIGURATION
+    // verilator lint_off UNUSEDSIGNAL
+    input wire [`EUF_CFG_W-1:0] act_cfg,    // only the source and egress codes matter here
+    input wire [`EUF_CFG_W-1:0] pend_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input wire                  pend_armed,
+
+    // UNIT OCCUPANCY
+    input wire stg_busy,
+    input wire inj_busy,
+    input wire ejc_busy,
+    input wire seq_busy,
+
+    // GATED CLOCKS
+    output wire clk_stg,
+    output wire clk_inj,
+    output wire clk_ejc,
+    output wire clk_seq
+);
+
+  // PORT MEMBERSHIP
+  localparam IN_HALF = (TILE < P / 2);
+  localparam IN_QUARTER = (TILE < P / 4);
+
+  function source_member;
+    input [1:0] code;
+    begin
+      case (code)
+        `EUF_SRC_FULL: source_member = 1'b1;
+        `EUF_SRC_HALF: source_member = IN_HALF;
+        default:       source_member = IN_QUARTER;
+      endcase
+    end
+  endfunction
+
+  function egress_member;
+    input code;
+    begin
+      egress_member = (code == `EUF_EGR_FULL) ? 1'b1 : IN_HALF;
+    end
+  endfunction
+
+  wire act_source = source_member(act_cfg[`EUF_CFG_SRC_LSB+:2]);
+  wire act_egress = egress_member(act_cfg[`EUF_CFG_EGR_BIT]);
+  wire pend_source = pend_armed & source_member(pend_cfg[`EUF_CFG_SRC_LSB+:2]);
+  wire pend_egress = pend_armed & egress_member(pend_cfg[`EUF_CFG_EGR_BIT]);
+
+  // CONFIGURATION ENABLES
+  // Both enables are forced on in reset so that every unit sees its synchronous reset.
+  reg  source_en_reg;
+  reg  egress_en_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      source_en_reg <= 1'b1;
+      egress_en_reg <= 1'b1;
+    end else begin
+      source_en_reg <= act_source | pend_source;
+      egress_en_reg <= act_egress | pend_egress;
+    end
+  end
+
+  // UNIT ENABLES
+  // The busy lines reach the gates without a register, because they carry wake-ups that must
+  // clock the unit in the same cycle (schedule writes, VN1 requests, credit returns). Every
+  // busy line is driven from flops or unit inputs, so the latch sees a settled value.
+  wire stg_en = source_en_reg | stg_busy;
+  wire inj_en = source_en_reg | inj_busy;
+  wire ejc_en = egress_en_reg | ejc_busy;
+  wire seq_en = egress_en_reg | seq_busy;
+
+  // CLOCK GATES
+  euf_cg u_cg_stg (
+      .clk(clk),
+      .en(stg_en),
+      .test_en(test_en),
+      .gclk(clk_stg)
+  );
+
+  euf_cg u_cg_inj (
+      .clk(clk),
+      .en(inj_en),
+      .test_en(test_en),
+      .gclk(clk_inj)
+  );
+
+  euf_cg u_cg_ejc (
+      .clk(clk),
+      .en(ejc_en),
+      .test_en(test_en),
+      .gclk(clk_ejc)
+  );
+
+  euf_cg u_cg_seq (
+      .clk(clk),
+      .en(seq_en),
+      .test_en(test_en),
+      .gclk(clk_seq)
+  );
+
+endmodule

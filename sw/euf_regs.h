@@ -1,0 +1,104 @@
+#ifndef EUF_REGS_H
+#define EUF_REGS_H
+
+#include <stdint.h>
+
+/* CENTRAL REGISTERS, byte offsets from the block base */
+#define EUF_ID            0x0000u
+#define EUF_CTRL          0x0004u
+#define EUF_START_TS_LO   0x0008u
+#define EUF_START_TS_HI   0x000Cu
+#define EUF_DRAIN         0x0010u
+#define EUF_LTO           0x0014u
+#define EUF_CMD           0x0018u
+#define EUF_STATUS        0x001Cu
+#define EUF_IRQ_STATUS    0x0020u
+#define EUF_IRQ_ENABLE    0x0024u
+#define EUF_ROUNDS        0x0028u
+#define EUF_SKIPS         0x002Cu
+#define EUF_PTR_TS_LO     0x0030u
+#define EUF_PTR_TS_HI     0x0034u
+#define EUF_PTR_GROUP     0x0038u
+#define EUF_ACTIVE        0x003Cu
+
+#define EUF_ID_VALUE      0x45554601u
+
+/* CTRL AND ACTIVE */
+#define EUF_CTRL_RUN_SHIFT   0u
+#define EUF_CTRL_RUN_MASK    (0x1u << EUF_CTRL_RUN_SHIFT)
+#define EUF_CTRL_FMT_SHIFT   1u
+#define EUF_CTRL_FMT_MASK    (0x1u << EUF_CTRL_FMT_SHIFT)
+#define EUF_CTRL_SRC_SHIFT   2u
+#define EUF_CTRL_SRC_MASK    (0x3u << EUF_CTRL_SRC_SHIFT)
+#define EUF_CTRL_EGR_SHIFT   4u
+#define EUF_CTRL_EGR_MASK    (0x1u << EUF_CTRL_EGR_SHIFT)
+#define EUF_CTRL_CBLK_SHIFT  8u
+#define EUF_CTRL_CBLK_MASK   (0x1Fu << EUF_CTRL_CBLK_SHIFT)
+#define EUF_CTRL_RESET       0x00000200u
+
+#define EUF_FMT_8B           0u
+#define EUF_FMT_4B           1u
+#define EUF_SRC_FULL         0u
+#define EUF_SRC_HALF         1u
+#define EUF_SRC_QUARTER      2u
+#define EUF_EGR_FULL         0u
+#define EUF_EGR_HALF         1u
+#define EUF_CBLK_MIN         2u
+#define EUF_CBLK_MAX         16u
+#define EUF_CHANNELS_PER_CBLK 512u
+
+/* DRAIN AND LINK TIMEOUT, 16-bit cycle counts */
+#define EUF_DRAIN_MASK       0x0000FFFFu
+#define EUF_DRAIN_RESET      96u
+#define EUF_LTO_MASK         0x0000FFFFu
+#define EUF_LTO_RESET        2048u
+
+/* CMD */
+#define EUF_CMD_COMMIT       (0x1u << 0)
+#define EUF_CMD_HALT         (0x1u << 1)
+
+/* STATUS */
+#define EUF_STATUS_PENDING   (0x1u << 0)
+#define EUF_STATUS_HALTED    (0x1u << 1)
+#define EUF_STATUS_RUNNING   (0x1u << 2)
+#define EUF_STATUS_REFUSED   (0x1u << 3)
+#define EUF_STATUS_APPLIED   (0x1u << 4)
+
+/* IRQ_STATUS AND IRQ_ENABLE */
+#define EUF_IRQ_APPLIED      (0x1u << 0)
+#define EUF_IRQ_REFUSED      (0x1u << 1)
+#define EUF_IRQ_HALTED       (0x1u << 2)
+#define EUF_IRQ_LATE         (0x1u << 3)
+#define EUF_IRQ_OVERFLOW     (0x1u << 4)
+#define EUF_IRQ_MASKED       (0x1u << 5)
+#define EUF_IRQ_HDR_ERR      (0x1u << 6)
+#define EUF_IRQ_LINK_DOWN    (0x1u << 7)
+#define EUF_IRQ_ALL          0x000000FFu
+
+/* PTR_GROUP */
+#define EUF_PTR_GROUP_MASK   0x000001FFu
+
+/* TILE WINDOWS */
+#define EUF_TILE_BASE        0x1000u
+#define EUF_TILE_STRIDE      0x0100u
+#define EUF_TILE(t)          (EUF_TILE_BASE + (uint32_t)(t) * EUF_TILE_STRIDE)
+
+#define EUF_T_CELLS_SENT     0x00u
+#define EUF_T_CELLS_RECV     0x04u
+#define EUF_T_BYPASS         0x08u
+#define EUF_T_HOPS           0x0Cu
+#define EUF_T_LATE           0x10u
+#define EUF_T_OVERFLOW       0x14u
+#define EUF_T_MASKED         0x18u
+#define EUF_T_GAP            0x1Cu
+#define EUF_T_DUP            0x20u
+#define EUF_T_HDR_ERR        0x24u
+#define EUF_T_LINK_DOWN      0x28u
+#define EUF_T_LATE_CELL      0x2Cu
+#define EUF_T_LEN_ERR        0x30u
+#define EUF_T_SCHED(k)       (0x40u + (uint32_t)(k) * 4u)
+#define EUF_T_SCHED_ACT(k)   (0x80u + (uint32_t)(k) * 4u)
+#define EUF_T_SCHED_MASK     0x0000000Fu
+#define EUF_SCHED_SLOTS      16u
+
+#endif
