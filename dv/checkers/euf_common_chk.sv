@@ -13,18 +13,25 @@ module euf_fifo_chk #(
     input logic [  PTR_W:0] count
 );
 
+  // CHECKS LIVE
+  // Checks start one cycle after the unit's own reset releases, so $past never reaches into
+  // reset and an X reset at time zero disables them.
+  logic chk_live_reg;
+  always @(posedge clk) chk_live_reg <= (rst_n === 1'b1);
+  wire chk_off = (rst_n !== 1'b1) || (chk_live_reg !== 1'b1);
+
   // OCCUPANCY
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH);
+  assert property (@(posedge clk) disable iff (chk_off) count <= DEPTH);
 
   a_full_no_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) (count == DEPTH) |-> !wr_ready);
+  assert property (@(posedge clk) disable iff (chk_off) (count == DEPTH) |-> !wr_ready);
 
   a_empty_no_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (count == 0) |-> !rd_valid);
+  assert property (@(posedge clk) disable iff (chk_off) (count == 0) |-> !rd_valid);
 
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       $past(rst_n) |-> (count == $past(count) + ($past(wr_valid && wr_ready) ? 1 : 0)
                         - ($past(rd_valid && rd_ready) ? 1 : 0)));
 
@@ -41,15 +48,22 @@ module euf_credit_cnt_chk #(
     input logic [CNT_W-1:0] count
 );
 
+  // CHECKS LIVE
+  // Checks start one cycle after the unit's own reset releases, so $past never reaches into
+  // reset and an X reset at time zero disables them.
+  logic chk_live_reg;
+  always @(posedge clk) chk_live_reg <= (rst_n === 1'b1);
+  wire chk_off = (rst_n !== 1'b1) || (chk_live_reg !== 1'b1);
+
   // CREDIT RANGE
   a_no_take_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) (count == 0) |-> (!take || ret));
+  assert property (@(posedge clk) disable iff (chk_off) (count == 0) |-> (!take || ret));
 
   a_no_return_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) (count == DEPTH) |-> (!ret || take));
+  assert property (@(posedge clk) disable iff (chk_off) (count == DEPTH) |-> (!ret || take));
 
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH);
+  assert property (@(posedge clk) disable iff (chk_off) count <= DEPTH);
 
 endmodule
 
@@ -62,15 +76,22 @@ module euf_rr_arb_chk #(
     input logic [N-1:0] grant
 );
 
+  // CHECKS LIVE
+  // Checks start one cycle after the unit's own reset releases, so $past never reaches into
+  // reset and an X reset at time zero disables them.
+  logic chk_live_reg;
+  always @(posedge clk) chk_live_reg <= (rst_n === 1'b1);
+  wire chk_off = (rst_n !== 1'b1) || (chk_live_reg !== 1'b1);
+
   // GRANT SHAPE
   a_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
+  assert property (@(posedge clk) disable iff (chk_off) $onehot0(grant));
 
   a_granted_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~req) == '0);
+  assert property (@(posedge clk) disable iff (chk_off) (grant & ~req) == '0);
 
   a_work_conserving :
-  assert property (@(posedge clk) disable iff (!rst_n) (|req) |-> (|grant));
+  assert property (@(posedge clk) disable iff (chk_off) (|req) |-> (|grant));
 
 endmodule
 

@@ -31,6 +31,13 @@ module euf_ejc_chk #(
     input logic [    CELL_W-1:0] w1_cell
 );
 
+  // CHECKS LIVE
+  // Checks start one cycle after the unit's own reset releases, so $past never reaches into
+  // reset and an X reset at time zero disables them.
+  logic chk_live_reg;
+  always @(posedge clk) chk_live_reg <= (rst_n === 1'b1);
+  wire chk_off = (rst_n !== 1'b1) || (chk_live_reg !== 1'b1);
+
   localparam int RingCells = 1 << CELL_W;
   localparam int Log2P = $clog2(P);
 
@@ -56,17 +63,17 @@ module euf_ejc_chk #(
 
   for (genvar v = 0; v < 2; v++) begin : g_vc
     a_credit_follows_flit :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
+    assert property (@(posedge clk) disable iff (chk_off) $past(
         rst_n
     ) |-> (ej_credit[v] == $past(
         in_valid && in_vc == v
     )));
 
     a_no_credit_beyond_depth :
-    assert property (@(posedge clk) disable iff (!rst_n) ej_credit[v] |-> (outstanding[v] > 0));
+    assert property (@(posedge clk) disable iff (chk_off) ej_credit[v] |-> (outstanding[v] > 0));
 
     a_flit_within_depth :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (chk_off)
         (in_valid && in_vc == v) |-> (outstanding[v] < `EUF_VN0_DEPTH));
   end
 
@@ -93,29 +100,29 @@ module euf_ejc_chk #(
   end
 
   a_head_on_closed_vc :
-  assert property (@(posedge clk) disable iff (!rst_n) (in_valid && in_head) |-> !vc_open[in_vc]);
+  assert property (@(posedge clk) disable iff (chk_off) (in_valid && in_head) |-> !vc_open[in_vc]);
 
   a_payload_on_open_vc :
-  assert property (@(posedge clk) disable iff (!rst_n) (in_valid && !in_head) |-> vc_open[in_vc]);
+  assert property (@(posedge clk) disable iff (chk_off) (in_valid && !in_head) |-> vc_open[in_vc]);
 
   a_tail_is_fourth_payload :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       (in_valid && !in_head) |-> (in_tail == (vc_count[in_vc] == `EUF_CELL_FLITS - 1)));
 
   // RING ROOM
   a_ring_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(used_reg) <= RingCells);
+  assert property (@(posedge clk) disable iff (chk_off) int'(used_reg) <= RingCells);
 
   // A round that starts while BUSY was clear must fit.
   a_round_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) (rnd_start && start_need != 0) |-> alloc);
+  assert property (@(posedge clk) disable iff (chk_off) (rnd_start && start_need != 0) |-> alloc);
 
   // RELEASE
   a_release_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) (rel_valid && !rel_ready) |=> rel_valid);
+  assert property (@(posedge clk) disable iff (chk_off) (rel_valid && !rel_ready) |=> rel_valid);
 
   a_expired_offered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       (order_valid && block_expired) |-> rel_valid);
 
   // Blocks leave in round order, and in block order within a round.
@@ -141,7 +148,7 @@ module euf_ejc_chk #(
   endfunction
 
   a_release_order :
-  assert property (@(posedge clk) disable iff (!rst_n) (release_fire && seen_release) |-> in_order(
+  assert property (@(posedge clk) disable iff (chk_off) (release_fire && seen_release) |-> in_order(
       rel_rnd, rel_blk, last_rnd, last_blk
   ));
 
@@ -171,11 +178,11 @@ module euf_ejc_chk #(
   end
 
   a_write_only_open_cells :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       w1_live |-> (writable[w1_cell] || release_fire));
 
   a_held_write_only_open_cells :
-  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+  assert property (@(posedge clk) disable iff (chk_off) ($past(
       rst_n
   ) && $past(
       w1_kept

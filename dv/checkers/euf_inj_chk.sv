@@ -20,6 +20,13 @@ module euf_inj_chk #(
     input logic [`EUF_ROUND_SLOTS*`EUF_CELL_IDX_W-1:0] sched_active
 );
 
+  // CHECKS LIVE
+  // Checks start one cycle after the unit's own reset releases, so $past never reaches into
+  // reset and an X reset at time zero disables them.
+  logic chk_live_reg;
+  always @(posedge clk) chk_live_reg <= (rst_n === 1'b1);
+  wire chk_off = (rst_n !== 1'b1) || (chk_live_reg !== 1'b1);
+
   localparam int MESH_X = (P >= 16) ? 4 : 2;
   localparam int TILE_X = TILE % MESH_X;
   localparam int TILE_Y = TILE / MESH_X;
@@ -110,24 +117,24 @@ module euf_inj_chk #(
 
   // CELL SHAPE
   a_body_follows_head :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       (cell_pos != 0) |-> (f_valid && !f_vn && !f_head && f_vc == cell_vc &&
                            f_tail == (cell_pos == `EUF_CELL_FLITS)));
 
   a_no_stray_body :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       (cell_pos == 0 && f_valid && !f_vn) |-> (f_head && !f_tail));
 
   a_vn1_single_flit :
-  assert property (@(posedge clk) disable iff (!rst_n) (f_valid && f_vn) |-> (f_head && f_tail));
+  assert property (@(posedge clk) disable iff (chk_off) (f_valid && f_vn) |-> (f_head && f_tail));
 
   // CREDITS
   a_head_into_empty_vc :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       (f_valid && !f_vn && f_head) |-> cnt[{1'b0, f_vc}] == `EUF_VN0_DEPTH);
 
   a_credit_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       (cnt_next[0] >= 0 && cnt_next[0] <= `EUF_VN0_DEPTH &&
        cnt_next[1] >= 0 && cnt_next[1] <= `EUF_VN0_DEPTH &&
        cnt_next[2] >= 0 && cnt_next[2] <= `EUF_VN1_DEPTH &&
@@ -135,7 +142,7 @@ module euf_inj_chk #(
 
   // LOOKAHEAD
   a_la_then_flit :
-  assert property (@(posedge clk) disable iff (!rst_n) la_valid |=> (f_valid && f_vn == $past(
+  assert property (@(posedge clk) disable iff (chk_off) la_valid |=> (f_valid && f_vn == $past(
       loc_la[`EUF_LA_VN]
   ) && f_vc == $past(
       loc_la[`EUF_LA_VC]
@@ -144,27 +151,27 @@ module euf_inj_chk #(
   )));
 
   a_flit_had_la :
-  assert property (@(posedge clk) disable iff (!rst_n) f_valid |-> $past(la_valid));
+  assert property (@(posedge clk) disable iff (chk_off) f_valid |-> $past(la_valid));
 
   a_la_port_head :
-  assert property (@(posedge clk) disable iff (!rst_n) (f_valid && f_head) |-> la_port_q == xy_port(
+  assert property (@(posedge clk) disable iff (chk_off) (f_valid && f_head) |-> la_port_q == xy_port(
       int'(f_dx), int'(f_dy)
   ));
 
   a_la_port_body :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       (f_valid && !f_head) |-> la_port_q == cell_port);
 
   // STAGING READS
   a_one_read_per_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) stg_rd_req |-> !req_seen);
+  assert property (@(posedge clk) disable iff (chk_off) stg_rd_req |-> !req_seen);
 
   a_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) stg_rsp_valid |-> reads_open > 0);
+  assert property (@(posedge clk) disable iff (chk_off) stg_rsp_valid |-> reads_open > 0);
 
   // SCHEDULE TABLES
   a_active_is_permutation :
-  assert property (@(posedge clk) disable iff (!rst_n) !bad_activation |-> is_perm(sched_active));
+  assert property (@(posedge clk) disable iff (chk_off) !bad_activation |-> is_perm(sched_active));
 
 endmodule
 

@@ -14,6 +14,13 @@ module euf_link_chk #(
     input logic [`EUF_CR_W*RECV_W-1:0] receiver_occupancy
 );
 
+  // CHECKS LIVE
+  // Checks start one cycle after the unit's own reset releases, so $past never reaches into
+  // reset and an X reset at time zero disables them.
+  logic chk_live_reg;
+  always @(posedge clk) chk_live_reg <= (rst_n === 1'b1);
+  wire chk_off = (rst_n !== 1'b1) || (chk_live_reg !== 1'b1);
+
   localparam int CR_W = `EUF_CR_W;
 
   function automatic int depth(int vcid);
@@ -38,7 +45,7 @@ module euf_link_chk #(
   end
 
   a_credit_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n) &balanced)
+  assert property (@(posedge clk) disable iff (chk_off) &balanced)
   else
     $error(
         "%m: credits not conserved, per VC %0d %0d %0d %0d", total[0], total[1], total[2], total[3]
@@ -46,7 +53,7 @@ module euf_link_chk #(
 
   // LOOKAHEAD ONE CYCLE AHEAD OF ITS FLIT
   a_la_then_flit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       la[`EUF_LA_VALID] |=> flit[`EUF_LF_VALID]
       && flit[`EUF_LF_VN] == $past(
       la[`EUF_LA_VN]
@@ -58,7 +65,7 @@ module euf_link_chk #(
   else $error("%m: lookahead without its flit in the next cycle");
 
   a_flit_after_la :
-  assert property (@(posedge clk) disable iff (!rst_n) flit[`EUF_LF_VALID] |-> $past(
+  assert property (@(posedge clk) disable iff (chk_off) flit[`EUF_LF_VALID] |-> $past(
       la[`EUF_LA_VALID]
   ))
   else $error("%m: flit without a lookahead in the cycle before");

@@ -26,6 +26,13 @@ module euf_mode_chk #(
     input logic [P+`EUF_NV_EXTRA-1:0] ntf_vec
 );
 
+  // CHECKS LIVE
+  // Checks start one cycle after the unit's own reset releases, so $past never reaches into
+  // reset and an X reset at time zero disables them.
+  logic chk_live_reg;
+  always @(posedge clk) chk_live_reg <= (rst_n === 1'b1);
+  wire chk_off = (rst_n !== 1'b1) || (chk_live_reg !== 1'b1);
+
   localparam logic [1:0] CM_IDLE = 2'd0;
   localparam logic [`EUF_PHASE_W-1:0] LAST_PHASE = '1;
   localparam logic [`EUF_KSLOT_W-1:0] LAST_SLOT = '1;
@@ -65,68 +72,68 @@ module euf_mode_chk #(
 
   // TIME BASE
   a_phase_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       1'b1 |=> phase == $past(phase) + 1'b1);
 
   a_slot_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       rst_n_q && rnd_run && $past(rnd_run) && phase == 0 && !rnd_start |-> rnd_slot == $past(rnd_slot) + 1'b1);
 
   a_slot_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       rst_n_q && phase != 0 |-> $stable(rnd_slot) && $stable(rnd_run));
 
   a_start_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       rnd_start |-> rnd_run && rnd_slot == 0 && phase == 0);
 
   a_run_ends_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       rst_n_q && $fell(rnd_run) |-> $past(rnd_slot) == LAST_SLOT && $past(phase) == LAST_PHASE);
 
   a_end_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       rnd_end == (rnd_run && rnd_slot == LAST_SLOT && phase == LAST_PHASE));
 
   // ROUNDS NEVER OVERLAP
   a_start_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       rst_n_q && rnd_start |-> $past(!rnd_run || rnd_slot == LAST_SLOT));
 
   a_no_overlap :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       rnd_start |=> !rnd_start [* ROUND_CYCLES - 1]);
 
   a_start_closes_previous :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       rnd_start && ended_q |-> rnd_close);
 
   a_round_fields_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       rst_n_q && rnd_run && !rnd_start |-> $stable(rnd_num) && $stable(rnd_ts) && $stable(rnd_group)
       && $stable(rnd_cfg));
 
   // NO CLOSE BEFORE THE LAST SLOT
   a_close_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       rnd_close |-> ended_q && rnd_close_num == ended_num_q && phase == 0);
 
   // POINTER
   a_ptr_at_decision :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       rst_n_q && !$stable(ptr) |-> $past(phase) == LAST_PHASE);
 
   a_ptr_forward :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       rst_n_q && !$stable(ptr) && !cfg_activate |-> ptr > $past(ptr));
 
   // COMMIT REQUESTS
   a_commit_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       csr_commit && cm_state != CM_IDLE |-> st_commit_taken);
 
   a_commit_vec_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       phase == LAST_PHASE && ntf_vec[P+`EUF_NV_COMMIT] |-> cm_state == CM_IDLE);
 
 endmodule

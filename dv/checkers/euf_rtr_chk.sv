@@ -20,6 +20,13 @@ module euf_rtr_chk #(
     input logic [        `EUF_NPORT*`EUF_CR_W*CNT_W-1:0] out_credit_count
 );
 
+  // CHECKS LIVE
+  // Checks start one cycle after the unit's own reset releases, so $past never reaches into
+  // reset and an X reset at time zero disables them.
+  logic chk_live_reg;
+  always @(posedge clk) chk_live_reg <= (rst_n === 1'b1);
+  wire chk_off = (rst_n !== 1'b1) || (chk_live_reg !== 1'b1);
+
   localparam int NPORT = `EUF_NPORT;
   localparam int CR_W = `EUF_CR_W;
   localparam int LA_W = `EUF_LA_W;
@@ -201,53 +208,53 @@ module euf_rtr_chk #(
 
   // INPUT BUFFERS
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) bad_overflow == '0)
+  assert property (@(posedge clk) disable iff (chk_off) bad_overflow == '0)
   else $error("%m: flit written into a full VC (port*4+vc mask %h)", bad_overflow);
 
   a_occupancy :
-  assert property (@(posedge clk) disable iff (!rst_n) bad_occupancy == '0)
+  assert property (@(posedge clk) disable iff (chk_off) bad_occupancy == '0)
   else $error("%m: buffer count differs from flits written minus credits (mask %h)", bad_occupancy);
 
   a_credit_for_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) bad_credit_back == '0)
+  assert property (@(posedge clk) disable iff (chk_off) bad_credit_back == '0)
   else $error("%m: credit returned for an empty VC (mask %h)", bad_credit_back);
 
   a_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) bad_in_order == '0)
+  assert property (@(posedge clk) disable iff (chk_off) bad_in_order == '0)
   else $error("%m: input VN0 packet out of order or head into a busy VC (mask %h)", bad_in_order);
 
   // OUTPUT LINKS
   a_out_order :
-  assert property (@(posedge clk) disable iff (!rst_n) bad_out_order == '0)
+  assert property (@(posedge clk) disable iff (chk_off) bad_out_order == '0)
   else $error("%m: output VN0 flits of two packets interleave on one VC (mask %h)", bad_out_order);
 
   a_cut_through :
-  assert property (@(posedge clk) disable iff (!rst_n) bad_vct == '0)
+  assert property (@(posedge clk) disable iff (chk_off) bad_vct == '0)
   else $error("%m: VN0 head sent to a VC that is not empty (mask %h)", bad_vct);
 
   a_out_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) bad_out_credit == '0)
+  assert property (@(posedge clk) disable iff (chk_off) bad_out_credit == '0)
   else $error("%m: output credits out of range or counter mismatch (mask %h)", bad_out_credit);
 
   a_xy_route :
-  assert property (@(posedge clk) disable iff (!rst_n) bad_route == '0)
+  assert property (@(posedge clk) disable iff (chk_off) bad_route == '0)
   else $error("%m: head left on a port XY routing does not give (mask %h)", bad_route);
 
   a_lookahead :
-  assert property (@(posedge clk) disable iff (!rst_n) bad_la == '0)
+  assert property (@(posedge clk) disable iff (chk_off) bad_la == '0)
   else $error("%m: lookahead missing or with a wrong next-router port (mask %h)", bad_la);
 
   a_vn1_single :
-  assert property (@(posedge clk) disable iff (!rst_n) bad_vn1_single == '0)
+  assert property (@(posedge clk) disable iff (chk_off) bad_vn1_single == '0)
   else $error("%m: VN1 flit not both head and tail (mask %h)", bad_vn1_single);
 
   // STATISTICS
   a_hops :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(stat_hops) == hops)
+  assert property (@(posedge clk) disable iff (chk_off) int'(stat_hops) == hops)
   else $error("%m: stat_hops %0d with %0d flits on the output links", stat_hops, hops);
 
   a_no_bypass :
-  assert property (@(posedge clk) disable iff (!rst_n) stat_bypass == 3'd0)
+  assert property (@(posedge clk) disable iff (chk_off) stat_bypass == 3'd0)
   else $error("%m: bypass counted with no bypass path");
 
 endmodule

@@ -21,11 +21,18 @@ module euf_seq_chk #(
     input logic [            4:0] free_cells
 );
 
+  // CHECKS LIVE
+  // Checks start one cycle after the unit's own reset releases, so $past never reaches into
+  // reset and an X reset at time zero disables them.
+  logic chk_live_reg;
+  always @(posedge clk) chk_live_reg <= (rst_n === 1'b1);
+  wire chk_off = (rst_n !== 1'b1) || (chk_live_reg !== 1'b1);
+
   localparam int DataDepth = 8;
 
   // STREAM HANDSHAKE
   a_stream_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       (m_axis_tvalid && !m_axis_tready) |=>
       (m_axis_tvalid && $stable(
       m_axis_tdata
@@ -38,7 +45,7 @@ module euf_seq_chk #(
 
   // BANK READ HANDSHAKE
   a_read_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       (rd_valid && !rd_ready) |=> (rd_valid && $stable(
       rd_cell
   ) && $stable(
@@ -46,7 +53,7 @@ module euf_seq_chk #(
   )));
 
   a_flit_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) r1_valid_reg |-> (int'(data_count) < DataDepth));
+  assert property (@(posedge clk) disable iff (chk_off) r1_valid_reg |-> (int'(data_count) < DataDepth));
 
   // BLOCK LENGTH
   // A block is one header beat and 8 * S data beats, S read from the header.
@@ -67,19 +74,19 @@ module euf_seq_chk #(
   end
 
   a_header_sync :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       (m_axis_tvalid && beat_in_block == 0) |->
       (m_axis_tdata[`EUF_EH_SYNC_LSB+:16] == `EUF_EH_SYNC && !m_axis_tlast));
 
   a_block_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       (m_axis_tvalid && m_axis_tready && beat_in_block > 0) |->
       (m_axis_tlast == (beat_in_block == 8 * block_srcs)));
 
   // CELL FREE
   // The cells go back one cycle after the last beat entered the output register.
   a_free_with_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       free_valid |-> (m_axis_tvalid && m_axis_tlast && int'(free_cells) == block_srcs));
 
 endmodule

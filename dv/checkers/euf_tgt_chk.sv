@@ -14,6 +14,13 @@ module euf_tgt_chk #(
     input logic                             buf_ready
 );
 
+  // CHECKS LIVE
+  // Checks start one cycle after the unit's own reset releases, so $past never reaches into
+  // reset and an X reset at time zero disables them.
+  logic chk_live_reg;
+  always @(posedge clk) chk_live_reg <= (rst_n === 1'b1);
+  wire chk_off = (rst_n !== 1'b1) || (chk_live_reg !== 1'b1);
+
   localparam int D = `EUF_LF_DATA;
   localparam int MAX_OPEN = `EUF_VN1_DEPTH + 1;
 
@@ -45,25 +52,25 @@ module euf_tgt_chk #(
 
   // REQUEST SIDE
   a_always_sinks :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> buf_ready);
+  assert property (@(posedge clk) disable iff (chk_off) take |-> buf_ready);
 
   a_only_vn1_vc0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       take |-> (v1_req_flit[`EUF_LF_VN] && !v1_req_flit[`EUF_LF_VC]));
 
   a_credit_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       (credits_out + int'(take) - int'(v1_req_credit)) inside {[0 : `EUF_VN1_DEPTH]});
 
   // RESPONSE SIDE
   a_response_has_request :
-  assert property (@(posedge clk) disable iff (!rst_n) v1_rsp_valid |-> src_q.size() > 0);
+  assert property (@(posedge clk) disable iff (chk_off) v1_rsp_valid |-> src_q.size() > 0);
 
   a_open_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) src_q.size() <= MAX_OPEN);
+  assert property (@(posedge clk) disable iff (chk_off) src_q.size() <= MAX_OPEN);
 
   a_response_to_source :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       (v1_rsp_valid && src_q.size() > 0) |->
           (v1_rsp_data[`EUF_HF_DX_LSB+:4] == src_q[0] &&
            v1_rsp_data[`EUF_V1_OP_LSB+:2] == ((op_q[0] == `EUF_V1_WR) ?
@@ -71,13 +78,13 @@ module euf_tgt_chk #(
   : `EUF_V1_RDRSP)));
 
   a_response_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       (v1_rsp_valid && !v1_rsp_ready) |=> (v1_rsp_valid && $stable(
       v1_rsp_data
   )));
 
   a_request_answered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       (src_q.size() > 0 && !v1_rsp_valid) |-> ##[1:2] v1_rsp_valid);
 
 endmodule

@@ -1,4 +1,13 @@
 -f rtl/euf_top.f
+dv/checkers/euf_common_chk.sv
 dv/checkers/euf_csr_chk.sv
 dv/checkers/euf_pwr_chk.sv
+dv/checkers/euf_ejc_chk.sv
+dv/checkers/euf_seq_chk.sv
+dv/checkers/euf_inj_chk.sv
+dv/checkers/euf_tgt_chk.sv
+dv/checkers/euf_mode_chk.sv
+dv/checkers/euf_ntf_chk.sv
+dv/checkers/euf_rtr_chk.sv
+dv/checkers/euf_link_chk.sv
 dv/tb/top_smoke/tb_smoke.sv

@@ -1,0 +1,136 @@
+// Bound checker for the ingress adapter.
+`include "euf_defs.vh"
+
+module euf_ing_chk (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       s_axis_tready,
+    input logic                       ing_wr_valid,
+    input logic [   `EUF_GROUP_W-1:0] ing_wr_group,
+    input logic [`EUF_CELL_IDX_W-1:0] ing_wr_cell,
+    input logic                       ing_wr_word,
+    input logic                       ing_wr_abort,
+    input logic                       ing_up,
+    input logic                       ev_gap,
+    input logic                       ev_dup,
+    input logic                       ev_hdr_err,
+    input logic                       ev_link_down
+);
+
+  int                         errors = 0;
+
+  // WORD ORDER
+  // A word 1 follows word 0 of the same cell, and a cell start other than cell 0 follows
+  // word 1 of the previous cell of the same group.
+  logic                       last_valid;
+  logic [   `EUF_GROUP_W-1:0] last_group;
+  logic [`EUF_CELL_IDX_W-1:0] last_cell;
+  logic                       last_word;
+  logic                       down_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_valid <= 1'b0;
+      down_seen  <= 1'b0;
+    end else begin
+      if (ing_wr_valid) begin
+        last_valid <= 1'b1;
+        last_group <= ing_wr_group;
+        last_cell  <= ing_wr_cell;
+        last_word  <= ing_wr_word;
+      end
+      if (ing_wr_abort) last_valid <= 1'b0;
+      if (ev_link_down) down_seen <= 1'b1;
+      else if (ing_up) down_seen <= 1'b0;
+    end
+  end
+
+  wire word1_ok = last_valid && !last_word && (last_group == ing_wr_group)
+      && (last_cell == ing_wr_cell);
+  wire cell_ok = (ing_wr_cell == '0) || (last_valid && last_word && (last_group == ing_wr_group)
+      && (last_cell + 1'b1 == ing_wr_cell));
+
+  // READY
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axis_tready)
+  else begin
+    errors++;
+    $error("a_ready_in_reset");
+  end
+
+  a_ready_out_of_reset :
+  assert property (@(posedge clk) rst_n && $past(rst_n) |-> s_axis_tready)
+  else begin
+    errors++;
+    $error("a_ready_out_of_reset");
+  end
+
+  // WORDS
+  a_word1_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_wr_valid && ing_wr_word |-> word1_ok)
+  else begin
+    errors++;
+    $error("a_word1_order");
+  end
+
+  a_cell_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_wr_valid && !ing_wr_word |-> cell_ok)
+  else begin
+    errors++;
+    $error("a_cell_order");
+  end
+
+  a_word_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_wr_valid |-> ##1 !ing_wr_valid ##1 !ing_wr_valid ##1 !ing_wr_valid)
+  else begin
+    errors++;
+    $error("a_word_spacing");
+  end
+
+  a_abort_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_wr_abort |-> !ing_wr_valid)
+  else begin
+    errors++;
+    $error("a_abort_alone");
+  end
+
+  a_words_when_up :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_wr_valid |-> ing_up)
+  else begin
+    errors++;
+    $error("a_words_when_up");
+  end
+
+  // EVENTS
+  a_header_events :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({ev_gap, ev_dup, ev_hdr_err}))
+  else begin
+    errors++;
+    $error("a_header_events");
+  end
+
+  a_link_down_once :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_link_down |-> !down_seen && !ing_up)
+  else begin
+    errors++;
+    $error("a_link_down_once");
+  end
+
+endmodule
+
+bind euf_ing euf_ing_chk u_ing_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_axis_tready(s_axis_tready),
+    .ing_wr_valid (ing_wr_valid),
+    .ing_wr_group (ing_wr_group),
+    .ing_wr_cell  (ing_wr_cell),
+    .ing_wr_word  (ing_wr_word),
+    .ing_wr_abort (ing_wr_abort),
+    .ing_up       (ing_up),
+    .ev_gap       (ev_gap),
+    .ev_dup       (ev_dup),
+    .ev_hdr_err   (ev_hdr_err),
+    .ev_link_down (ev_link_down)
+);

@@ -1,0 +1,243 @@
+// Bound checker for the skew buffer.
+`include "euf_defs.vh"
+
+module euf_stg_chk #(
+    parameter int SLOTS  = 32,
+    parameter int SLOT_W = 5,
+    parameter int ADDR_W = 10
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       stg_rd_req,
+    input logic                       stg_rsp_valid,
+    input logic                       stg_rsp_hit,
+    input logic                       stg_rsp_last,
+    input logic                       stg_have,
+    input logic                       stg_force,
+    input logic [                1:0] slot_state   [SLOTS],
+    input logic [               15:0] slot_valid   [SLOTS],
+    input logic                       rel_act,
+    input logic [         SLOT_W-1:0] rel_slot,
+    input logic                       rf_act,
+    input logic                       w_enqueue,
+    input logic                       buf_ready,
+    input logic                       buf_pop,
+    input logic [         ADDR_W-1:0] w_addr,
+    input logic [ `EUF_STG_TAG_W-1:0] ing_wr_tag,
+    input logic [   `EUF_GROUP_W-1:0] ing_wr_group,
+    input logic [`EUF_CELL_IDX_W-1:0] ing_wr_cell,
+    input logic                       ing_wr_word,
+    input logic                       rq_hit,
+    input logic [         ADDR_W-1:0] rd0_addr,
+    input logic [ `EUF_STG_TAG_W-1:0] rq_tag,
+    input logic [   `EUF_GROUP_W-1:0] rq_group,
+    input logic [`EUF_CELL_IDX_W-1:0] rq_cell
+);
+
+  int errors = 0;
+
+  localparam int RD_LAT = `EUF_STG_RD_LAT;
+  localparam logic [1:0] SL_EMPTY = 2'd0;
+  localparam logic [1:0] SL_RELEASE = 2'd3;
+  localparam int OWNER_W = `EUF_STG_TAG_W + `EUF_GROUP_W + `EUF_CELL_IDX_W;
+  localparam int PENDING = 4;
+
+  // SLOT SUMMARY
+  logic [SLOTS-1:0] valid_in_empty;
+  logic [SLOTS-1:0] releasing;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      valid_in_empty[s] = (slot_state[s] == SL_EMPTY) && (slot_valid[s] != '0);
+      releasing[s] = slot_state[s] == SL_RELEASE;
+    end
+  end
+
+  // POSITION OWNERS
+  // Every cell position remembers the group and cell last written to it. A read hit must find
+  // the cell it asked for, so two groups never share a position.
+  logic [OWNER_W-1:0] owner[2**(ADDR_W-1)];
+  logic [ADDR_W-1:0] pending_addr[PENDING];
+  logic [PENDING-1:0] pending_valid;
+  logic pending_hit;
+
+  always_ff @(posedge clk) begin
+    if (w_enqueue && !ing_wr_word) begin
+      owner[w_addr[ADDR_W-1:1]] <= {ing_wr_tag, ing_wr_group, ing_wr_cell};
+    end
+  end
+
+  // Shadow of the write buffer, to show that no read meets a buffered write to its cell.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_valid <= '0;
+    end else begin
+      logic [ADDR_W-1:0] next_addr[PENDING];
+      logic [PENDING-1:0] next_valid;
+      int n;
+      n = 0;
+      next_valid = '0;
+      for (int i = 0; i < PENDING; i++) next_addr[i] = '0;
+      for (int i = (buf_pop ? 1 : 0); i < PENDING; i++) begin
+        if (pending_valid[i]) begin
+          next_addr[n]  = pending_addr[i];
+          next_valid[n] = 1'b1;
+          n++;
+        end
+      end
+      if (w_enqueue && (n < PENDING)) begin
+        next_addr[n]  = w_addr;
+        next_valid[n] = 1'b1;
+      end
+      pending_addr  <= next_addr;
+      pending_valid <= next_valid;
+    end
+  end
+
+  always_comb begin
+    pending_hit = 1'b0;
+    for (int i = 0; i < PENDING; i++) begin
+      if (pending_valid[i] && (pending_addr[i][ADDR_W-1:1] == rd0_addr[ADDR_W-1:1])) begin
+        pending_hit = 1'b1;
+      end
+    end
+  end
+
+  // READ PORT
+  a_req_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stg_rd_req |-> ##1 !stg_rd_req ##1 !stg_rd_req)
+  else begin
+    errors++;
+    $error("a_req_spacing");
+  end
+
+  a_rsp_follows_req :
+  assert property (@(posedge clk) disable iff (!rst_n) stg_rd_req |-> ##RD_LAT stg_rsp_valid)
+  else begin
+    errors++;
+    $error("a_rsp_follows_req");
+  end
+
+  a_rsp_first_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stg_rsp_valid && !(stg_rsp_hit && stg_rsp_last) |-> $past(
+      stg_rd_req, RD_LAT
+  ))
+  else begin
+    errors++;
+    $error("a_rsp_first_word");
+  end
+
+  a_rsp_second_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stg_rsp_valid && stg_rsp_hit && !stg_rsp_last |=> stg_rsp_valid && stg_rsp_hit
+      && stg_rsp_last)
+  else begin
+    errors++;
+    $error("a_rsp_second_word");
+  end
+
+  a_miss_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stg_rsp_valid && !stg_rsp_hit |-> stg_rsp_last)
+  else begin
+    errors++;
+    $error("a_miss_single");
+  end
+
+  a_read_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_hit |-> owner[rd0_addr[ADDR_W-1:1]] == {rq_tag, rq_group, rq_cell})
+  else begin
+    errors++;
+    $error("a_read_owner");
+  end
+
+  a_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_hit |-> !pending_hit)
+  else begin
+    errors++;
+    $error("a_read_after_write");
+  end
+
+  // WRITE BUFFER
+  a_buffer_room :
+  assert property (@(posedge clk) disable iff (!rst_n) w_enqueue |-> buf_ready)
+  else begin
+    errors++;
+    $error("a_buffer_room");
+  end
+
+  // SLOTS
+  a_valid_only_held :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_in_empty == '0)
+  else begin
+    errors++;
+    $error("a_valid_only_held");
+  end
+
+  a_one_release :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(releasing))
+  else begin
+    errors++;
+    $error("a_one_release");
+  end
+
+  a_release_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      releasing != '0 |-> rel_act && releasing[rel_slot])
+  else begin
+    errors++;
+    $error("a_release_tracked");
+  end
+
+  a_refill_in_release :
+  assert property (@(posedge clk) disable iff (!rst_n) rf_act |-> rel_act && releasing[rel_slot])
+  else begin
+    errors++;
+    $error("a_refill_in_release");
+  end
+
+  // BARRIER
+  a_force_have :
+  assert property (@(posedge clk) disable iff (!rst_n) stg_force |-> stg_have)
+  else begin
+    errors++;
+    $error("a_force_have");
+  end
+
+endmodule
+
+bind euf_stg euf_stg_chk #(
+    .SLOTS (SLOTS),
+    .SLOT_W(SLOT_W),
+    .ADDR_W(ADDR_W)
+) u_stg_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .stg_rd_req   (stg_rd_req),
+    .stg_rsp_valid(stg_rsp_valid),
+    .stg_rsp_hit  (stg_rsp_hit),
+    .stg_rsp_last (stg_rsp_last),
+    .stg_have     (stg_have),
+    .stg_force    (stg_force),
+    .slot_state   (slot_state_reg),
+    .slot_valid   (slot_valid_reg),
+    .rel_act      (rel_act_reg),
+    .rel_slot     (rel_slot_reg),
+    .rf_act       (rf_act_reg),
+    .w_enqueue    (w_enqueue),
+    .buf_ready    (buf_ready),
+    .buf_pop      (buf_pop),
+    .w_addr       (w_addr),
+    .ing_wr_tag   (ing_wr_tag),
+    .ing_wr_group (ing_wr_group),
+    .ing_wr_cell  (ing_wr_cell),
+    .ing_wr_word  (ing_wr_word),
+    .rq_hit       (rq_hit),
+    .rd0_addr     (rd0_addr),
+    .rq_tag       (rq_tag_reg),
+    .rq_group     (rq_group_reg),
+    .rq_cell      (rq_cell_reg)
+);
