@@ -198,8 +198,11 @@ module euf_mode #(
   wire refuse = resolve && v_nack;
   wire accept = resolve && !v_nack;
   wire idle_now = fabric_idle || v_halt;
-  wire act_now = (accept || (decide && cm_state_reg == CM_ARMED)) && idle_now;
-  wire act_boundary = decide && use_pend && eligible && !idle_now;
+  // A configuration changes only between rounds: a running round, or one whose cells have not
+  // all started, keeps the old one even when a halt makes the fabric idle.
+  wire round_over = eligible && all_done;
+  wire act_now = (accept || (decide && cm_state_reg == CM_ARMED)) && idle_now && round_over;
+  wire act_boundary = decide && use_pend && round_over && !idle_now;
   wire activate = act_now || act_boundary;
 
   wire go = decide && eligible && all_done && !v_busy && !idle_now && step_cfg[`EUF_CFG_RUN_BIT];

@@ -454,10 +454,12 @@ module tb_mode_env #(
     end
 
     // activation, at once on an idle or halted fabric, else at a round boundary
-    if (m_commit == CM_ARMED) begin
+    // Either way only between rounds: the running round must be at its last slot with every
+    // cell started.
+    if (m_commit == CM_ARMED && last_or_later && all_done) begin
       if (was_idle) begin
         at_once = 1;
-      end else if (armed_before && last_or_later && m_q_ts >= cfg_start(m_pending)) begin
+      end else if (armed_before && m_q_ts >= cfg_start(m_pending)) begin
         boundary = 1;
       end
     end
@@ -1036,18 +1038,23 @@ module tb_mode_env #(
     next_window();
     check(st_halted_0 && st_taken_0, "halt and commit in one window");
     next_window();
-    check(cfg_activate_0 && act_cfg_0 == c && !st_halted_0 && ptr_ts_0 == 3300 && ptr_group_0 == 0,
-          "the commit activates at once and resumes");
+    check(!cfg_activate_0 && pend_armed_0 && st_halted_0, "the commit waits for the running round");
     check(rnd_run_0 && rnd_slot_0 == 5 && rnd_group_0 == 0 && rnd_ts_0 == 3200,
           "old round still runs");
     windows(11);
-    check(rnd_start_0 && rnd_close_0 && rnd_ts_0 == 3300 && rnd_cfg_0 == c,
+    check(cfg_activate_0 && act_cfg_0 == c && !st_halted_0 && ptr_ts_0 == 3300 && ptr_group_0 == 0
+          && rnd_close_0 && !rnd_start_0,
+          "the commit activates when the round ends and resumes");
+    next_window();
+    check(rnd_start_0 && rnd_ts_0 == 3300 && rnd_cfg_0 == c,
           "next round under the new configuration");
 
     // a commit with run clear leaves the fabric halted
     csr_halt = 1;
     next_window();
     check(st_halted_0, "halted again");
+    windows(15);
+    check(!rnd_run_0 && st_halted_0, "the last round has ended");
     c = make_cfg(0, 1, 0, 0, 4, 3400);
     cfg_shadow = c;
     csr_commit = 1;
