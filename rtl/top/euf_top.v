@@ -57,6 +57,8 @@ module euf_top #(
   wire [   P*NDIR*LA_W-1:0] tile_out_la;
   wire [   P*NDIR*CR_W-1:0] tile_in_credit;
   wire [             P-1:0] tile_rst_n;
+  wire [             P-1:0] tile_tready;
+  wire                      csr_pready;
   wire [             P-1:0] tile_halted;
   wire [             P-1:0] tile_commit_taken;
   wire [             P-1:0] tile_commit_refused;
@@ -111,7 +113,7 @@ module euf_top #(
       .s_apb_pstrb(s_apb_pstrb),
       .s_apb_pprot(s_apb_pprot),
       .s_apb_prdata(s_apb_prdata),
-      .s_apb_pready(s_apb_pready),
+      .s_apb_pready(csr_pready),
       .s_apb_pslverr(s_apb_pslverr),
       .irq(irq),
       .cfg_bus(cfg_bus),
@@ -239,7 +241,7 @@ module euf_top #(
           .test_en(test_en),
           .s_axis_tdata(s_axis_tdata[t*`EUF_AXIS_W+:`EUF_AXIS_W]),
           .s_axis_tvalid(s_axis_tvalid[t]),
-          .s_axis_tready(s_axis_tready[t]),
+          .s_axis_tready(tile_tready[t]),
           .s_axis_tlast(s_axis_tlast[t]),
           .m_axis_tdata(m_axis_tdata[t*`EUF_AXIS_W+:`EUF_AXIS_W]),
           .m_axis_tvalid(m_axis_tvalid[t]),
@@ -277,5 +279,11 @@ module euf_top #(
       );
     end
   endgenerate
+
+  // READY IN RESET
+  // The units see reset through the pipeline, so the raw input also holds both ready outputs
+  // low from the first cycle of a reset.
+  assign s_axis_tready = tile_tready & {P{rst_n}};
+  assign s_apb_pready  = csr_pready & rst_n;
 
 endmodule
