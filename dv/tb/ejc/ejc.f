@@ -1,10 +1,5 @@
 --timescale 1ns/1ps
--Irtl/include
-rtl/common/euf_ram_sp.v
-rtl/common/euf_fifo.v
-rtl/units/euf_ejc_bank.v
-rtl/units/euf_ejc.v
-rtl/units/euf_seq.v
+-f rtl/euf_ejc.f
 dv/checkers/euf_common_chk.sv
 dv/checkers/euf_ejc_chk.sv
 dv/checkers/euf_seq_chk.sv

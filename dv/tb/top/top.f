@@ -1,0 +1,26 @@
+--timescale 1ps/1ps
++incdir+rtl/include
++incdir+dv/tb/top
+-f rtl/euf_top.f
+dv/checkers/euf_common_chk.sv
+dv/checkers/euf_csr_chk.sv
+dv/checkers/euf_ejc_chk.sv
+dv/checkers/euf_ing_chk.sv
+dv/checkers/euf_inj_chk.sv
+dv/checkers/euf_link_chk.sv
+dv/checkers/euf_mode_chk.sv
+dv/checkers/euf_ntf_chk.sv
+dv/checkers/euf_pwr_chk.sv
+dv/checkers/euf_rtr_chk.sv
+dv/checkers/euf_seq_chk.sv
+dv/checkers/euf_stg_chk.sv
+dv/checkers/euf_tgt_chk.sv
+dv/checkers/euf_top_chk.sv
+dv/tb/top/euf_tb_pkg.sv
+dv/model/euf_ref_model.sv
+dv/tb/top/euf_scoreboard.sv
+dv/tb/top/euf_feng_bfm.sv
+dv/tb/top/euf_xeng_bfm.sv
+dv/tb/top/euf_apb_bfm.sv
+dv/tb/top/euf_top_mon.sv
+dv/tb/top/tb_top.sv

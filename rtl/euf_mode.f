@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/units/euf_ntf.v
+rtl/units/euf_mode.v
