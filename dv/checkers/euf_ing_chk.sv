@@ -17,6 +17,13 @@ module euf_ing_chk (
     input logic                       ev_link_down
 );
 
+  // CHECKS LIVE
+  // Checks start one cycle after the unit's own reset releases, so $past never reaches into
+  // reset and an X reset at time zero disables them.
+  logic chk_live_reg;
+  always @(posedge clk) chk_live_reg <= (rst_n === 1'b1);
+  wire chk_off = (rst_n !== 1'b1) || (chk_live_reg !== 1'b1);
+
   int                         errors = 0;
 
   // WORD ORDER
@@ -59,7 +66,7 @@ module euf_ing_chk (
   end
 
   a_ready_out_of_reset :
-  assert property (@(posedge clk) rst_n && $past(rst_n) |-> s_axis_tready)
+  assert property (@(posedge clk) rst_n |-> s_axis_tready)
   else begin
     errors++;
     $error("a_ready_out_of_reset");
@@ -67,21 +74,21 @@ module euf_ing_chk (
 
   // WORDS
   a_word1_order :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_wr_valid && ing_wr_word |-> word1_ok)
+  assert property (@(posedge clk) disable iff (chk_off) ing_wr_valid && ing_wr_word |-> word1_ok)
   else begin
     errors++;
     $error("a_word1_order");
   end
 
   a_cell_order :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_wr_valid && !ing_wr_word |-> cell_ok)
+  assert property (@(posedge clk) disable iff (chk_off) ing_wr_valid && !ing_wr_word |-> cell_ok)
   else begin
     errors++;
     $error("a_cell_order");
   end
 
   a_word_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       ing_wr_valid |-> ##1 !ing_wr_valid ##1 !ing_wr_valid ##1 !ing_wr_valid)
   else begin
     errors++;
@@ -89,14 +96,14 @@ module euf_ing_chk (
   end
 
   a_abort_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_wr_abort |-> !ing_wr_valid)
+  assert property (@(posedge clk) disable iff (chk_off) ing_wr_abort |-> !ing_wr_valid)
   else begin
     errors++;
     $error("a_abort_alone");
   end
 
   a_words_when_up :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_wr_valid |-> ing_up)
+  assert property (@(posedge clk) disable iff (chk_off) ing_wr_valid |-> ing_up)
   else begin
     errors++;
     $error("a_words_when_up");
@@ -104,14 +111,14 @@ module euf_ing_chk (
 
   // EVENTS
   a_header_events :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({ev_gap, ev_dup, ev_hdr_err}))
+  assert property (@(posedge clk) disable iff (chk_off) $onehot0({ev_gap, ev_dup, ev_hdr_err}))
   else begin
     errors++;
     $error("a_header_events");
   end
 
   a_link_down_once :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_link_down |-> !down_seen && !ing_up)
+  assert property (@(posedge clk) disable iff (chk_off) ev_link_down |-> !down_seen && !ing_up)
   else begin
     errors++;
     $error("a_link_down_once");

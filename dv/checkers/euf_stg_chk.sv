@@ -14,8 +14,8 @@ module euf_stg_chk #(
     input logic                       stg_rsp_last,
     input logic                       stg_have,
     input logic                       stg_force,
-    input logic [                1:0] slot_state   [SLOTS],
-    input logic [               15:0] slot_valid   [SLOTS],
+    input logic [                1:0] slot_state     [SLOTS],
+    input logic [               15:0] slot_valid     [SLOTS],
     input logic                       rel_act,
     input logic [         SLOT_W-1:0] rel_slot,
     input logic                       rf_act,
@@ -31,8 +31,21 @@ module euf_stg_chk #(
     input logic [         ADDR_W-1:0] rd0_addr,
     input logic [ `EUF_STG_TAG_W-1:0] rq_tag,
     input logic [   `EUF_GROUP_W-1:0] rq_group,
-    input logic [`EUF_CELL_IDX_W-1:0] rq_cell
+    input logic [`EUF_CELL_IDX_W-1:0] rq_cell,
+    input logic                       late_arrival,
+    input logic                       late_stale,
+    input logic                       late_scrub,
+    input logic                       overflow_first,
+    input logic                       overflow_unsafe,
+    input logic                       overflow_end
 );
+
+  // CHECKS LIVE
+  // Checks start one cycle after the unit's own reset releases, so $past never reaches into
+  // reset and an X reset at time zero disables them.
+  logic chk_live_reg;
+  always @(posedge clk) chk_live_reg <= (rst_n === 1'b1);
+  wire chk_off = (rst_n !== 1'b1) || (chk_live_reg !== 1'b1);
 
   int errors = 0;
 
@@ -105,7 +118,7 @@ module euf_stg_chk #(
 
   // READ PORT
   a_req_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       stg_rd_req |-> ##1 !stg_rd_req ##1 !stg_rd_req)
   else begin
     errors++;
@@ -113,14 +126,14 @@ module euf_stg_chk #(
   end
 
   a_rsp_follows_req :
-  assert property (@(posedge clk) disable iff (!rst_n) stg_rd_req |-> ##RD_LAT stg_rsp_valid)
+  assert property (@(posedge clk) disable iff (chk_off) stg_rd_req |-> ##RD_LAT stg_rsp_valid)
   else begin
     errors++;
     $error("a_rsp_follows_req");
   end
 
   a_rsp_first_word :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       stg_rsp_valid && !(stg_rsp_hit && stg_rsp_last) |-> $past(
       stg_rd_req, RD_LAT
   ))
@@ -130,7 +143,7 @@ module euf_stg_chk #(
   end
 
   a_rsp_second_word :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       stg_rsp_valid && stg_rsp_hit && !stg_rsp_last |=> stg_rsp_valid && stg_rsp_hit
       && stg_rsp_last)
   else begin
@@ -139,7 +152,7 @@ module euf_stg_chk #(
   end
 
   a_miss_single :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       stg_rsp_valid && !stg_rsp_hit |-> stg_rsp_last)
   else begin
     errors++;
@@ -147,7 +160,7 @@ module euf_stg_chk #(
   end
 
   a_read_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       rq_hit |-> owner[rd0_addr[ADDR_W-1:1]] == {rq_tag, rq_group, rq_cell})
   else begin
     errors++;
@@ -155,7 +168,7 @@ module euf_stg_chk #(
   end
 
   a_read_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n) rq_hit |-> !pending_hit)
+  assert property (@(posedge clk) disable iff (chk_off) rq_hit |-> !pending_hit)
   else begin
     errors++;
     $error("a_read_after_write");
@@ -163,7 +176,7 @@ module euf_stg_chk #(
 
   // WRITE BUFFER
   a_buffer_room :
-  assert property (@(posedge clk) disable iff (!rst_n) w_enqueue |-> buf_ready)
+  assert property (@(posedge clk) disable iff (chk_off) w_enqueue |-> buf_ready)
   else begin
     errors++;
     $error("a_buffer_room");
@@ -171,21 +184,21 @@ module euf_stg_chk #(
 
   // SLOTS
   a_valid_only_held :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_in_empty == '0)
+  assert property (@(posedge clk) disable iff (chk_off) valid_in_empty == '0)
   else begin
     errors++;
     $error("a_valid_only_held");
   end
 
   a_one_release :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(releasing))
+  assert property (@(posedge clk) disable iff (chk_off) $onehot0(releasing))
   else begin
     errors++;
     $error("a_one_release");
   end
 
   a_release_tracked :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (chk_off)
       releasing != '0 |-> rel_act && releasing[rel_slot])
   else begin
     errors++;
@@ -193,15 +206,35 @@ module euf_stg_chk #(
   end
 
   a_refill_in_release :
-  assert property (@(posedge clk) disable iff (!rst_n) rf_act |-> rel_act && releasing[rel_slot])
+  assert property (@(posedge clk) disable iff (chk_off) rf_act |-> rel_act && releasing[rel_slot])
   else begin
     errors++;
     $error("a_refill_in_release");
   end
 
+  // EVENTS
+  // Each event line is a single pulse, so its sources must never meet in one cycle.
+  a_late_once :
+  assert property (@(posedge clk) disable iff (chk_off) $onehot0(
+      {late_arrival, late_stale, late_scrub}
+  ))
+  else begin
+    errors++;
+    $error("a_late_once");
+  end
+
+  a_overflow_once :
+  assert property (@(posedge clk) disable iff (chk_off) $onehot0(
+      {overflow_first, overflow_unsafe, overflow_end}
+  ))
+  else begin
+    errors++;
+    $error("a_overflow_once");
+  end
+
   // BARRIER
   a_force_have :
-  assert property (@(posedge clk) disable iff (!rst_n) stg_force |-> stg_have)
+  assert property (@(posedge clk) disable iff (chk_off) stg_force |-> stg_have)
   else begin
     errors++;
     $error("a_force_have");
@@ -214,30 +247,36 @@ bind euf_stg euf_stg_chk #(
     .SLOT_W(SLOT_W),
     .ADDR_W(ADDR_W)
 ) u_stg_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .stg_rd_req   (stg_rd_req),
-    .stg_rsp_valid(stg_rsp_valid),
-    .stg_rsp_hit  (stg_rsp_hit),
-    .stg_rsp_last (stg_rsp_last),
-    .stg_have     (stg_have),
-    .stg_force    (stg_force),
-    .slot_state   (slot_state_reg),
-    .slot_valid   (slot_valid_reg),
-    .rel_act      (rel_act_reg),
-    .rel_slot     (rel_slot_reg),
-    .rf_act       (rf_act_reg),
-    .w_enqueue    (w_enqueue),
-    .buf_ready    (buf_ready),
-    .buf_pop      (buf_pop),
-    .w_addr       (w_addr),
-    .ing_wr_tag   (ing_wr_tag),
-    .ing_wr_group (ing_wr_group),
-    .ing_wr_cell  (ing_wr_cell),
-    .ing_wr_word  (ing_wr_word),
-    .rq_hit       (rq_hit),
-    .rd0_addr     (rd0_addr),
-    .rq_tag       (rq_tag_reg),
-    .rq_group     (rq_group_reg),
-    .rq_cell      (rq_cell_reg)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .stg_rd_req     (stg_rd_req),
+    .stg_rsp_valid  (stg_rsp_valid),
+    .stg_rsp_hit    (stg_rsp_hit),
+    .stg_rsp_last   (stg_rsp_last),
+    .stg_have       (stg_have),
+    .stg_force      (stg_force),
+    .slot_state     (slot_state_reg),
+    .slot_valid     (slot_valid_reg),
+    .rel_act        (rel_act_reg),
+    .rel_slot       (rel_slot_reg),
+    .rf_act         (rf_act_reg),
+    .w_enqueue      (w_enqueue),
+    .buf_ready      (buf_ready),
+    .buf_pop        (buf_pop),
+    .w_addr         (w_addr),
+    .ing_wr_tag     (ing_wr_tag),
+    .ing_wr_group   (ing_wr_group),
+    .ing_wr_cell    (ing_wr_cell),
+    .ing_wr_word    (ing_wr_word),
+    .rq_hit         (rq_hit),
+    .rd0_addr       (rd0_addr),
+    .rq_tag         (rq_tag_reg),
+    .rq_group       (rq_group_reg),
+    .rq_cell        (rq_cell_reg),
+    .late_arrival   (ing_wr_late),
+    .late_stale     (w_take && w_stale),
+    .late_scrub     (scrub_free),
+    .overflow_first (w_drop_first),
+    .overflow_unsafe(w_unsafe),
+    .overflow_end   (end_lost)
 );

@@ -53,3 +53,14 @@ TOP_smoke_2x2 := tb_smoke
 BENCH_smoke_4x4 := dv/tb/top_smoke/smoke.f
 TOP_smoke_4x4 := tb_smoke
 ARGS_smoke_4x4 := -G MESH_X=4 -G MESH_Y=4
+
+# INGRESS AND STAGING
+TESTS += stg_a stg_small stg_random_state
+BENCH_stg_a := dv/tb/stg/stg.f
+TOP_stg_a := tb_stg
+BENCH_stg_small := dv/tb/stg/stg.f
+TOP_stg_small := tb_stg
+ARGS_stg_small := -G STG_BYTES=8192
+BENCH_stg_random_state := dv/tb/stg/stg.f
+TOP_stg_random_state := tb_stg
+ARGS_stg_random_state = $(call SIM_RANDOM_STATE,3,euf_stg)

@@ -1,10 +1,4 @@
-+incdir+rtl/include
-rtl/common/euf_fifo.v
-rtl/common/euf_ram_sp.v
-rtl/common/euf_credit_cnt.v
-rtl/common/euf_rr_arb.v
-rtl/units/euf_ing.v
-rtl/units/euf_stg.v
+-f rtl/euf_stg.f
 dv/checkers/euf_common_chk.sv
 dv/checkers/euf_ing_chk.sv
 dv/checkers/euf_stg_chk.sv

@@ -1,0 +1,1197 @@
+// Unit testbench for the ingress adapter and the skew buffer.
+`include "euf_defs.vh"
+
+module tb_stg #(
+    parameter int STG_BYTES = 65536
+);
+
+  // PARAMETERS
+  localparam int P = 16;
+  localparam int TILE = 5;
+  localparam int SLOTS = STG_BYTES / 2048;
+  localparam int CBLK = 2;  // 1,024 channels
+  localparam int GROUPS = CBLK * 32;
+  localparam int CHANNELS = CBLK * 512;
+  localparam logic [63:0] T = 64'd4;  // spectra per frame at 8+8
+  localparam int LTO = 20000;
+  localparam int LTO_SHORT = 300;
+  localparam int RD_LAT = `EUF_STG_RD_LAT;
+  localparam int WATCHDOG = 1_500_000;
+  localparam logic [63:0] START_TS = 64'h0000_0000_0001_0000;
+  localparam logic [31:0] SYNC = `EUF_IH_SYNC;
+  localparam int SOAK_SEED = 32'h50AC;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT SIGNALS
+  logic [127:0] s_axis_tdata = '0;
+  logic s_axis_tvalid = 1'b0;
+  logic s_axis_tlast = 1'b0;
+  wire s_axis_tready;
+
+  logic [`EUF_CFG_W-1:0] act_cfg;
+  logic [`EUF_CFG_W-1:0] pend_cfg;
+  logic pend_armed;
+  logic cfg_activate;
+  logic [63:0] ptr_ts;
+  logic [8:0] ptr_group;
+  logic rnd_start;
+  logic rnd_end;
+  logic [63:0] rnd_ts;
+  logic [8:0] rnd_group;
+
+  logic rd_req;
+  logic [8:0] rd_group;
+  logic [63:0] rd_ts;
+  logic [3:0] rd_cell;
+  wire rsp_valid;
+  wire rsp_hit;
+  wire rsp_last;
+  wire [511:0] rsp_data;
+
+  wire ing_wr_valid;
+  wire [511:0] ing_wr_data;
+  wire [8:0] ing_wr_group;
+  wire [15:0] ing_wr_tag;
+  wire [3:0] ing_wr_cell;
+  wire ing_wr_word;
+  wire ing_wr_abort;
+  wire ing_wr_late;
+  wire ing_up;
+  wire ing_behind;
+  wire ing_same;
+  wire [8:0] ing_group;
+  wire ing_start_passed;
+  wire ing_start_far;
+  wire ev_gap;
+  wire ev_dup;
+  wire ev_hdr_err;
+  wire ev_len_err;
+  wire ev_link_down;
+  wire stg_have;
+  wire stg_wait;
+  wire stg_near;
+  wire stg_past;
+  wire stg_force;
+  wire ev_late;
+  wire ev_overflow;
+  wire busy;
+
+  // DUT
+  euf_ing #(
+      .P   (P),
+      .TILE(TILE)
+  ) u_ing (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_axis_tdata    (s_axis_tdata),
+      .s_axis_tvalid   (s_axis_tvalid),
+      .s_axis_tready   (s_axis_tready),
+      .s_axis_tlast    (s_axis_tlast),
+      .act_cfg         (act_cfg),
+      .pend_cfg        (pend_cfg),
+      .pend_armed      (pend_armed),
+      .cfg_activate    (cfg_activate),
+      .ptr_ts          (ptr_ts),
+      .ptr_group       (ptr_group),
+      .ing_wr_valid    (ing_wr_valid),
+      .ing_wr_data     (ing_wr_data),
+      .ing_wr_group    (ing_wr_group),
+      .ing_wr_tag      (ing_wr_tag),
+      .ing_wr_cell     (ing_wr_cell),
+      .ing_wr_word     (ing_wr_word),
+      .ing_wr_abort    (ing_wr_abort),
+      .ing_wr_late     (ing_wr_late),
+      .ing_up          (ing_up),
+      .ing_behind      (ing_behind),
+      .ing_same        (ing_same),
+      .ing_group       (ing_group),
+      .ing_start_passed(ing_start_passed),
+      .ing_start_far   (ing_start_far),
+      .ev_gap          (ev_gap),
+      .ev_dup          (ev_dup),
+      .ev_hdr_err      (ev_hdr_err),
+      .ev_len_err      (ev_len_err),
+      .ev_link_down    (ev_link_down)
+  );
+
+  euf_stg #(
+      .P        (P),
+      .TILE     (TILE),
+      .STG_BYTES(STG_BYTES)
+  ) u_stg (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ing_wr_valid (ing_wr_valid),
+      .ing_wr_data  (ing_wr_data),
+      .ing_wr_group (ing_wr_group),
+      .ing_wr_tag   (ing_wr_tag),
+      .ing_wr_cell  (ing_wr_cell),
+      .ing_wr_word  (ing_wr_word),
+      .ing_wr_abort (ing_wr_abort),
+      .ing_wr_late  (ing_wr_late),
+      .ing_up       (ing_up),
+      .ing_behind   (ing_behind),
+      .ing_same     (ing_same),
+      .ing_group    (ing_group),
+      .act_cfg      (act_cfg),
+      .pend_cfg     (pend_cfg),
+      .pend_armed   (pend_armed),
+      .cfg_activate (cfg_activate),
+      .ptr_ts       (ptr_ts),
+      .ptr_group    (ptr_group),
+      .rnd_start    (rnd_start),
+      .rnd_end      (rnd_end),
+      .rnd_ts       (rnd_ts),
+      .rnd_group    (rnd_group),
+      .stg_rd_req   (rd_req),
+      .stg_rd_group (rd_group),
+      .stg_rd_ts    (rd_ts),
+      .stg_rd_cell  (rd_cell),
+      .stg_rsp_valid(rsp_valid),
+      .stg_rsp_hit  (rsp_hit),
+      .stg_rsp_last (rsp_last),
+      .stg_rsp_data (rsp_data),
+      .stg_have     (stg_have),
+      .stg_wait     (stg_wait),
+      .stg_near     (stg_near),
+      .stg_past     (stg_past),
+      .stg_force    (stg_force),
+      .ev_late      (ev_late),
+      .ev_overflow  (ev_overflow),
+      .busy         (busy)
+  );
+
+  // RESULTS
+  int passed = 0;
+  int failed = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("FAIL at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // CONFIGURATION WORDS
+  function automatic logic [`EUF_CFG_W-1:0] make_cfg(input bit run, input logic [1:0] src,
+                                                     input logic [63:0] start_ts);
+    logic [`EUF_CFG_W-1:0] cfg;
+    cfg = '0;
+    cfg[`EUF_CFG_RUN_BIT] = run;
+    cfg[`EUF_CFG_FMT_BIT] = `EUF_FMT_8B;
+    cfg[`EUF_CFG_SRC_LSB+:2] = src;
+    cfg[`EUF_CFG_EGR_BIT] = `EUF_EGR_FULL;
+    cfg[`EUF_CFG_CBLK_LSB+:5] = 5'(CBLK);
+    cfg[`EUF_CFG_DRAIN_LSB+:16] = `EUF_DRAIN_RST;
+    cfg[`EUF_CFG_LTO_LSB+:16] = 16'(LTO);
+    cfg[`EUF_CFG_STS_LSB+:64] = start_ts;
+    return cfg;
+  endfunction
+
+  // BEAT CONTENT
+  // Every beat carries its port, timestamp, channel and beat index in a mixed pattern, so a cell
+  // read back from the wrong group, channel, time or position never matches.
+  function automatic logic [127:0] beat_value(input logic [63:0] ts, input int chan, input int b);
+    logic [31:0] mix;
+    mix = ts[31:0] * 32'h9E37_79B1 ^ (chan * 32'h85EB_CA6B) ^ (b * 32'hC2B2_AE35);
+    return {ts[47:0], chan[15:0], b[7:0], TILE[7:0], mix, ~ts[15:0]};
+  endfunction
+
+  function automatic logic [511:0] word_value(input logic [63:0] ts, input int chan, input int w);
+    logic [511:0] word;
+    for (int k = 0; k < 4; k++) word[128*k+:128] = beat_value(ts, chan, 4 * w + k);
+    return word;
+  endfunction
+
+  function automatic logic [127:0] header_value(input logic [63:0] ts, input int port,
+                                                input int cblk);
+    logic [127:0] h;
+    h = '0;
+    h[`EUF_IH_TS_LSB+:64] = ts;
+    h[`EUF_IH_PORT_LSB+:4] = port[3:0];
+    h[`EUF_IH_FMT_BIT] = `EUF_FMT_8B;
+    h[`EUF_IH_CBLK_LSB+:5] = cblk[4:0];
+    h[`EUF_IH_SYNC_LSB+:32] = SYNC;
+    return h;
+  endfunction
+
+  // F-ENGINE DRIVER
+  // Sends 16 valid beats in every 17 cycles and holds a beat while tready is low.
+  int pace_count = 0;
+  longint data_beats_sent = 0;
+
+  task automatic put_beat(input logic [127:0] data, input bit last);
+    bit taken;
+    @(negedge clk);
+    if (pace_count == 16) begin
+      @(negedge clk);
+      pace_count = 0;
+    end
+    s_axis_tdata  = data;
+    s_axis_tlast  = last;
+    s_axis_tvalid = 1'b1;
+    forever begin
+      taken = s_axis_tready;
+      @(posedge clk);
+      if (taken) break;
+      @(negedge clk);
+    end
+    s_axis_tvalid <= 1'b0;
+    s_axis_tlast  <= 1'b0;
+    pace_count++;
+  endtask
+
+  task automatic idle_cycles(input int n);
+    repeat (n) @(negedge clk);
+    pace_count = 0;
+  endtask
+
+  // Frame options: data_beats < 0 sends the full frame, extra adds beats past its end,
+  // no_last drops tlast, and header overrides the header beat when nonzero.
+  task automatic send_frame(input logic [63:0] ts, input int data_beats = -1, input int extra = 0,
+                            input bit no_last = 1'b0, input logic [127:0] header = '0);
+    int total;
+    total = (data_beats < 0) ? CHANNELS * 8 : data_beats;
+    put_beat((header != '0) ? header : header_value(ts, TILE, CBLK),
+             (total + extra == 0) && !no_last);
+    for (int i = 0; i < total + extra; i++) begin
+      put_beat(beat_value(ts, i / 8, i % 8), (i == total + extra - 1) && !no_last);
+      data_beats_sent++;
+    end
+  endtask
+
+  // Short frame carrying only a header and one beat, for frames that are dropped at the header.
+  task automatic send_stub(input logic [63:0] ts, input logic [127:0] header = '0);
+    put_beat((header != '0) ? header : header_value(ts, TILE, CBLK), 1'b0);
+    put_beat(beat_value(ts, 0, 0), 1'b1);
+  endtask
+
+  // MODE MODEL
+  // A scripted stand-in for the slot timer, pointer and round logic. In auto mode it applies
+  // the barrier rule to this port's bits and to a virtual second source.
+  logic [2:0] phase;
+  bit auto_mode = 1'b0;
+  bit other_have = 1'b0;  // virtual source holds every group
+  bit other_wait = 1'b0;  // virtual source waits for every group
+  bit obey_force = 1'b1;
+  logic [15:0] read_skip = '0;  // slots of the next round that issue no read
+  logic [15:0] round_skip = '0;
+
+  bit run = 1'b0;
+  int kslot = 0;
+  int next_read = 0;
+  int read_slot = 0;
+  bit start_req = 1'b0;  // manual round start at the next window
+  bit seen_have, seen_wait, seen_near, seen_past, seen_force;
+  int skips = 0;
+
+  // Round records, by round index.
+  int rounds = 0;
+  logic [63:0] round_ts[int];
+  int round_group[int];
+  logic [15:0] round_hits[int];
+  logic [15:0] round_reads[int];
+
+  function automatic int group_index(input logic [63:0] ts, input int g);
+    return int'((ts - START_TS) / T) * GROUPS + g;
+  endfunction
+
+  task automatic advance_ptr();
+    if (int'(ptr_group) == GROUPS - 1) begin
+      ptr_group <= '0;
+      ptr_ts <= ptr_ts + T;
+    end else begin
+      ptr_group <= ptr_group + 1'b1;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      phase <= '0;
+      run <= 1'b0;
+      kslot <= 0;
+      rnd_start <= 1'b0;
+      rnd_end <= 1'b0;
+      rd_req <= 1'b0;
+      cfg_activate <= 1'b0;
+    end else begin
+      phase <= phase + 1'b1;
+      rnd_start <= 1'b0;
+      rnd_end <= 1'b0;
+      rd_req <= 1'b0;
+
+      if (phase == 3'd0) begin
+        seen_have  <= stg_have;
+        seen_wait  <= stg_wait;
+        seen_near  <= stg_near;
+        seen_past  <= stg_past;
+        seen_force <= stg_force;
+      end
+
+      // Reads go out in phase 1 of each slot of a round. Skipped slots push reads past the end
+      // of the round, and no new round starts until all 16 are made.
+      if ((rounds > 0) && (phase == 3'd1) && !((read_slot < 16) && round_skip[read_slot])
+          && (next_read < 16)) begin
+        rd_req <= 1'b1;
+        rd_group <= rnd_group;
+        rd_ts <= rnd_ts;
+        rd_cell <= 4'((TILE + next_read) % 16);
+        round_reads[rounds-1][(TILE+next_read)%16] = 1'b1;
+        next_read <= next_read + 1;
+      end
+
+      if (run && (phase == 3'd6) && (kslot == 15)) begin
+        rnd_end <= 1'b1;
+      end
+
+      if (phase == 3'd7) begin
+        read_slot <= read_slot + 1;
+        if (run && (kslot == 15)) begin
+          run <= 1'b0;
+        end else if (run) begin
+          kslot <= kslot + 1;
+        end
+        if ((!run || (kslot == 15)) && ((rounds == 0) || (next_read == 16))) begin
+          if (start_req) begin
+            start_req <= 1'b0;
+            begin_round();
+          end else if (auto_mode) begin
+            decide();
+          end
+        end
+      end
+    end
+  end
+
+  task automatic begin_round();
+    run <= 1'b1;
+    kslot <= 0;
+    next_read <= 0;
+    read_slot <= 0;
+    rnd_start <= 1'b1;
+    rnd_ts <= ptr_ts;
+    rnd_group <= ptr_group;
+    round_ts[rounds] = ptr_ts;
+    round_group[rounds] = int'(ptr_group);
+    round_hits[rounds] = '0;
+    round_reads[rounds] = '0;
+    rounds++;
+    round_skip <= read_skip;
+    advance_ptr();
+  endtask
+
+  task automatic decide();
+    bit wait_any, have_any;
+    wait_any = seen_wait || other_wait;
+    have_any = seen_have || other_have;
+    if (wait_any && !(obey_force && seen_force && seen_have)) begin
+      // idle slot
+    end else if (have_any) begin
+      begin_round();
+    end else if (seen_near) begin
+      skips++;
+      advance_ptr();
+    end else if (seen_past) begin
+      skips++;
+      ptr_group <= '0;
+      ptr_ts <= ptr_ts + T;
+    end
+  endtask
+
+  // READ RESPONSE CHECK
+  typedef struct {
+    longint at;
+    logic [63:0] ts;
+    int group;
+    int cell_index;
+    int round;
+  } read_t;
+  read_t pending[$];
+  int rsp_errors = 0;
+  int hits_total = 0;
+  bit in_word1 = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && rd_req) begin
+      pending.push_back('{cycle, rd_ts, int'(rd_group), int'(rd_cell), rounds - 1});
+    end
+    if (rst_n && rsp_valid) begin
+      read_t r;
+      if (pending.size() == 0) begin
+        rsp_errors++;
+        $error("response without a request at cycle %0d", cycle);
+      end else begin
+        r = pending[0];
+        if (cycle != r.at + longint'(RD_LAT) + (in_word1 ? 64'd1 : 64'd0)) begin
+          rsp_errors++;
+          $error("response at cycle %0d for a request at %0d", cycle, r.at);
+        end
+        if (rsp_hit) begin
+          if (rsp_data !== word_value(r.ts, r.group * 16 + r.cell_index, in_word1 ? 1 : 0)) begin
+            rsp_errors++;
+            $error("wrong data: ts %h group %0d cell %0d word %0d: %h expected %h", r.ts, r.group,
+                   r.cell_index, in_word1, rsp_data[127:0], word_value(
+                   r.ts, r.group * 16 + r.cell_index, in_word1 ? 1 : 0) [127:0]);
+          end
+        end
+        if (!rsp_hit && !rsp_last) begin
+          rsp_errors++;
+          $error("miss without last at cycle %0d", cycle);
+        end
+        if (rsp_last) begin
+          if (rsp_hit) begin
+            round_hits[r.round][r.cell_index] = 1'b1;
+            hits_total++;
+            if (!in_word1) begin
+              rsp_errors++;
+              $error("hit with a single word at cycle %0d", cycle);
+            end
+          end
+          void'(pending.pop_front());
+          in_word1 = 1'b0;
+        end else begin
+          in_word1 = 1'b1;
+        end
+      end
+    end
+    if (!rst_n) begin
+      pending.delete();
+      in_word1 = 1'b0;
+    end
+  end
+
+  // EVENT COUNTS
+  int n_gap, n_dup, n_hdr_err, n_len_err, n_link_down, n_late, n_overflow;
+  int n_refill;
+  int n_stale_take;
+  longint last_beat_cycle = 0;
+  longint down_cycle = 0;
+  longint force_rise = -1;
+
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      n_gap += ev_gap;
+      n_dup += ev_dup;
+      n_hdr_err += ev_hdr_err;
+      n_len_err += ev_len_err;
+      n_link_down += ev_link_down;
+      n_late += ev_late;
+      n_overflow += ev_overflow;
+      // white-box count of refills, to show the recycling path ran
+      n_refill += u_stg.w_refill;
+      n_stale_take += u_stg.w_take && u_stg.w_stale;
+      if (s_axis_tvalid && s_axis_tready) last_beat_cycle = cycle;
+      if (ev_link_down) down_cycle = cycle;
+      if (stg_force && (force_rise < 0)) force_rise = data_beats_sent;
+      if (!s_axis_tready) begin
+        rsp_errors++;
+        $error("tready low out of reset at cycle %0d", cycle);
+      end
+    end
+  end
+
+  task automatic clear_counts();
+    n_gap = 0;
+    n_dup = 0;
+    n_hdr_err = 0;
+    n_len_err = 0;
+    n_link_down = 0;
+    n_late = 0;
+    n_overflow = 0;
+    n_refill = 0;
+    n_stale_take = 0;
+    force_rise = -1;
+    rounds = 0;
+    round_ts.delete();
+    round_group.delete();
+    round_hits.delete();
+    round_reads.delete();
+    skips = 0;
+    data_beats_sent = 0;
+  endtask
+
+  task automatic show_counts();
+    $display(
+        "  rounds %0d skips %0d gap %0d dup %0d hdr %0d len %0d down %0d late %0d ovf %0d refill %0d",
+        rounds, skips, n_gap, n_dup, n_hdr_err, n_len_err, n_link_down, n_late, n_overflow,
+        n_refill);
+    $display("  held %0d occupied %h rel %b wr %b", u_stg.held_cells, u_stg.occupied,
+             u_stg.rel_act_reg, u_stg.wr_act_reg);
+    $display("  ptr %h/%0d have %b wait %b near %b past %b force %b busy %b up %b", ptr_ts,
+             ptr_group, stg_have, stg_wait, stg_near, stg_past, stg_force, busy, ing_up);
+  endtask
+
+  // Finds the round that released group (ts, g); -1 if none.
+  function automatic int round_of(input logic [63:0] ts, input int g);
+    for (int r = 0; r < rounds; r++) begin
+      if ((round_ts[r] == ts) && (round_group[r] == g)) return r;
+    end
+    return -1;
+  endfunction
+
+  function automatic int ones(input logic [15:0] v);
+    return $countones(v);
+  endfunction
+
+  // Checks that groups first..last of frame ts were released with every cell.
+  task automatic expect_full(input logic [63:0] ts, input int first, input int last,
+                             input string what);
+    int bad;
+    bad = 0;
+    for (int g = first; g <= last; g++) begin
+      int r;
+      r = round_of(ts, g);
+      if ((r < 0) || (round_hits[r] != 16'hFFFF)) begin
+        if (bad < 4)
+          $display("  group %0d: round %0d hits %h", g, r, (r < 0) ? 16'h0 : round_hits[r]);
+        bad++;
+      end
+    end
+    check(bad == 0, $sformatf(
+          "%s: %0d of groups %0d..%0d not released whole", what, bad, first, last));
+  endtask
+
+  // COMMON SETUP
+  task automatic restart(input logic [1:0] src = `EUF_SRC_FULL);
+    rst_n = 1'b0;
+    s_axis_tvalid <= 1'b0;
+    auto_mode = 1'b0;
+    other_have = 1'b0;
+    other_wait = 1'b0;
+    obey_force = 1'b1;
+    read_skip = '0;
+    start_req = 1'b0;
+    act_cfg = make_cfg(1'b1, src, START_TS);
+    pend_cfg = act_cfg;
+    pend_armed = 1'b0;
+    ptr_ts = START_TS;
+    ptr_group = '0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    clear_counts();
+    pace_count = 0;
+  endtask
+
+  task automatic wait_rounds_idle(input int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic settle();
+    repeat (8) @(negedge clk);
+  endtask
+
+  task automatic manual_start();
+    start_req = 1'b1;
+    while (start_req) @(negedge clk);
+  endtask
+
+  // TESTS
+  task automatic test_normal();
+    $display("test_normal");
+    restart();
+    auto_mode = 1'b1;
+    send_frame(START_TS);
+    send_frame(START_TS + T);
+    wait_rounds_idle(800);
+    expect_full(START_TS, 0, GROUPS - 1, "normal frame 0");
+    expect_full(START_TS + T, 0, GROUPS - 1, "normal frame 1");
+    check(
+        (n_late == 0) && (n_overflow == 0) && (n_gap == 0) && (n_dup == 0) && (n_hdr_err == 0)
+          && (n_len_err == 0) && (n_link_down == 0),
+        "normal: no events");
+    check(rounds == 2 * GROUPS, $sformatf("normal: %0d rounds", rounds));
+    check(!busy, "normal: staging empty at the end");
+    check(stg_wait && !stg_have && !stg_past, "normal: waits for the next frame");
+  endtask
+
+  // The virtual source waits for every group, so only force moves the pointer. The port fills
+  // 31 slots and 12 cells of the 32nd before force rises.
+  task automatic test_skew();
+    int held_cells;
+    $display("test_skew");
+    restart();
+    auto_mode  = 1'b1;
+    other_wait = 1'b1;
+    fork
+      begin
+        send_frame(START_TS);
+        send_frame(START_TS + T);
+        send_frame(START_TS + 2 * T);
+      end
+      begin
+        wait (force_rise >= 0);
+        held_cells = int'(force_rise / 8);
+        check(rounds == 0, "skew: no round before force");
+        check((held_cells >= (SLOTS - 1) * 16 + 12) && (held_cells <= (SLOTS - 1) * 16 + 13),
+              $sformatf("skew: force raised with %0d cells sent", held_cells));
+      end
+    join
+    check(force_rise >= 0, "skew: force raised");
+    expect_full(START_TS, 0, GROUPS - 1, "skew frame 0");
+    expect_full(START_TS + T, 0, GROUPS - 1, "skew frame 1");
+    check((n_overflow == 0) && (n_late == 0), $sformatf(
+          "skew: overflow %0d late %0d", n_overflow, n_late));
+    check(n_refill > 0, $sformatf("skew: %0d refills into releasing slots", n_refill));
+    wait_rounds_idle(3000);
+    check(stg_have && !stg_force, "skew: holds q without force once the stream stops");
+  endtask
+
+  // A skew of 4,096 cycles against a second source that delivers late: rounds wait for it
+  // and this port loses nothing.
+  task automatic test_skew_window();
+    longint t0;
+    int late_groups;
+    $display("test_skew_window");
+    restart();
+    auto_mode  = 1'b1;
+    other_wait = 1'b1;
+    fork
+      begin
+        send_frame(START_TS);
+        send_frame(START_TS + T);
+      end
+      begin
+        // the second source completes group n 4,096 cycles after this one does
+        wait (data_beats_sent >= 128);
+        t0 = cycle;
+        forever begin
+          int q;
+          q = group_index(ptr_ts, int'(ptr_group));
+          other_wait = (cycle - t0) < longint'(4096 + 136 * q);
+          @(negedge clk);
+        end
+      end
+    join_any
+    disable fork;
+    other_wait = 1'b0;
+    wait_rounds_idle(6000);
+    check(force_rise < 0, "skew window: force never raised");
+    expect_full(START_TS, 0, GROUPS - 1, "skew window frame 0");
+    expect_full(START_TS + T, 0, GROUPS - 1, "skew window frame 1");
+    check((n_overflow == 0) && (n_late == 0), $sformatf(
+          "skew window: overflow %0d late %0d", n_overflow, n_late));
+  endtask
+
+  // Group 0 is released with no reads in slots 3 to 8, so reads 10 to 15 slip past the end
+  // of its round, while group SLOTS refills its slot. Refill cells 0 to 2 follow reads 0 to 2.
+  // Cell 3 arrives before read 3, so the rest of the refill is dropped and one overflow is
+  // counted.
+  task automatic test_unsafe();
+    int r;
+    int missing;
+    $display("test_unsafe");
+    restart();
+    fork
+      send_frame(START_TS);
+      begin
+        // start the round three cells before the refill group begins
+        wait (data_beats_sent >= SLOTS * 128 - 24);
+        read_skip = 16'h01F8;
+        manual_start();
+        read_skip = '0;
+        auto_mode = 1'b1;
+      end
+    join
+    wait_rounds_idle(5000);
+    r = round_of(START_TS, 0);
+    check((r == 0) && (round_hits[0] == 16'hFFFF), "unsafe: old group hit on every read");
+    r = round_of(START_TS, SLOTS);
+    check((r >= 0) && (round_hits[r] == 16'h0007), $sformatf(
+          "unsafe: refill kept cells 0 to 2, hits %h", (r < 0) ? 16'h0 : round_hits[r]));
+    // The slipped reads hold back the next rounds while the staging is full, so a few groups
+    // right after the refill find their slots still held. Each of them is one overflow.
+    missing = 0;
+    for (int g = 1; g < GROUPS; g++) begin
+      r = round_of(START_TS, g);
+      if ((g != SLOTS) && ((r < 0) || (round_hits[r] != 16'hFFFF))) begin
+        missing++;
+        check((g > SLOTS) && (g <= SLOTS + 4), $sformatf("unsafe: group %0d lost", g));
+      end
+    end
+    check(n_overflow == 1 + missing, $sformatf(
+          "unsafe: %0d overflows for %0d lost groups", n_overflow, missing));
+    check(n_late == 0, "unsafe: nothing late");
+  endtask
+
+  // The pointer holds at group 0 for a whole frame. Groups SLOTS to 63 find their slot full.
+  task automatic test_overflow();
+    $display("test_overflow");
+    restart();
+    obey_force = 1'b0;
+    send_frame(START_TS);
+    repeat (20) @(negedge clk);
+    check(n_overflow == GROUPS - SLOTS, $sformatf("overflow: %0d overflows", n_overflow));
+    check(stg_force && stg_have, "overflow: force with the staging full");
+    auto_mode = 1'b1;
+    wait_rounds_idle(SLOTS * 140 + 200);
+    expect_full(START_TS, 0, SLOTS - 1, "overflow held groups");
+    check(round_of(START_TS, SLOTS) < 0, "overflow: dropped group gets no round");
+    check(n_late == 0, "overflow: nothing late");
+    check(!busy, "overflow: staging empty at the end");
+  endtask
+
+  // The pointer moves from group 0 to group 20 while the first groups are held.
+  task automatic test_late_stale();
+    localparam int HOLD = (SLOTS > 8) ? 8 : SLOTS - 1;
+    $display("test_late_stale");
+    restart();
+    fork
+      send_frame(START_TS);
+      begin
+        wait (data_beats_sent >= HOLD * 128 + 16);
+        @(negedge clk);
+        ptr_group = 9'd20;
+        repeat (40) @(negedge clk);
+        check(n_late == HOLD, $sformatf("stale: %0d late after the pointer move", n_late));
+        auto_mode = 1'b1;
+      end
+    join
+    wait_rounds_idle(600);
+    check(n_late == 20, $sformatf("late: %0d late groups", n_late));
+    check(round_of(START_TS, 3) < 0, "late: stale group never released");
+    expect_full(START_TS, 20, GROUPS - 1, "late later groups");
+    check(n_overflow == 0, "late: no overflow");
+  endtask
+
+  // The pointer passes group 0 unreleased a cycle before group SLOTS reaches its slot, so the
+  // arriving group frees the stale slot itself, ahead of the scrubber.
+  task automatic test_stale_arrival();
+    int r;
+    $display("test_stale_arrival");
+    restart();
+    obey_force = 1'b0;
+    fork
+      send_frame(START_TS);
+      begin
+        wait (data_beats_sent >= SLOTS * 128 + 3);
+        @(negedge clk);
+        ptr_group = 9'd1;
+      end
+    join
+    settle();
+    check((n_late == 1) && (n_overflow == GROUPS - SLOTS - 1), $sformatf(
+          "stale arrival: late %0d overflow %0d", n_late, n_overflow));
+    // With four slots the scrubber visits slot 0 every four cycles and may free it first.
+    if (SLOTS == 32) check(n_stale_take == 1, "stale arrival: freed by the arriving group");
+    auto_mode = 1'b1;
+    wait_rounds_idle(SLOTS * 140 + 200);
+    expect_full(START_TS, 1, SLOTS, "stale arrival groups");
+    check(round_of(START_TS, 0) < 0, "stale arrival: stale group never released");
+  endtask
+
+  // A pointer load far ahead of the held groups, as on an idle commit, flushes the staging
+  // without events. The rest of the frame is then late at the ingress.
+  task automatic test_jump();
+    $display("test_jump");
+    restart();
+    fork
+      send_frame(START_TS);
+      begin
+        wait (data_beats_sent >= 4 * 128);
+        @(negedge clk);
+        check(busy && stg_have, "jump: holds groups before the load");
+        ptr_ts = START_TS + 64'h1_0000;
+        #0;
+        check(!stg_have && !stg_near && !stg_force, "jump: no barrier bits in the load cycle");
+        repeat (2) @(negedge clk);
+        check(!busy && (n_late == 0), "jump: flushed without late events");
+      end
+    join
+    settle();
+    check((n_late == GROUPS - 4) && (n_overflow == 0), $sformatf(
+          "jump: %0d late groups after the load", n_late));
+  endtask
+
+  // NEAR from held groups alone: group SLOTS overflows, group SLOTS + 1 is held, and the
+  // stream has moved on to the next frame when the pointer reaches group SLOTS.
+  task automatic test_near();
+    $display("test_near");
+    restart();
+    obey_force = 1'b0;
+    fork
+      send_frame(START_TS);
+      begin
+        wait (data_beats_sent >= SLOTS * 128 + 8);
+        @(negedge clk);
+        ptr_group = 9'd2;
+      end
+    join
+    send_frame(START_TS + T, 0);
+    settle();
+    ptr_group = 9'(SLOTS);
+    repeat (2 * SLOTS) @(negedge clk);
+    check(stg_near && stg_past && !stg_wait && !stg_have, $sformatf(
+          "near: held later group of the frame (near %b past %b wait %b have %b)",
+          stg_near,
+          stg_past,
+          stg_wait,
+          stg_have
+          ));
+    ptr_group = 9'(GROUPS - 1);
+    @(negedge clk);
+    check(!stg_near && stg_past, "near: nothing held or expected at or after q");
+  endtask
+
+  // Random soak: the second source runs late by a random skew, the reader slips at random and
+  // the stream pauses between frames. Every hit is checked for data, and every group that is
+  // not released whole must be accounted for by a late or overflow event.
+  task automatic test_soak(input int iteration);
+    int skew;
+    int lost;
+    longint t0;
+    skew = $urandom_range((iteration + 1) * 1750, iteration * 1750);
+    $display("test_soak %0d: skew %0d", iteration, skew);
+    restart();
+    auto_mode  = 1'b1;
+    other_wait = 1'b1;
+    fork
+      begin
+        send_frame(START_TS);
+        idle_cycles($urandom_range(200));
+        send_frame(START_TS + T);
+      end
+      begin
+        wait (data_beats_sent >= 128);
+        t0 = cycle;
+        forever begin
+          int q;
+          q = group_index(ptr_ts, int'(ptr_group));
+          other_wait = (q < 2 * GROUPS) && ((cycle - t0) < longint'(skew) + longint'(136 * q));
+          other_have = (q < 2 * GROUPS) && !other_wait;
+          if (phase == 3'd2)
+            read_skip = ($urandom_range(7) == 0) ? 16'(7 << $urandom_range(12)) : '0;
+          @(negedge clk);
+        end
+      end
+    join_any
+    while (group_index(ptr_ts, int'(ptr_group)) < 2 * GROUPS) @(negedge clk);
+    disable fork;
+    wait_rounds_idle(300);
+    other_wait = 1'b0;
+    other_have = 1'b0;
+    read_skip = '0;
+    lost = 0;
+    for (int f = 0; f < 2; f++) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        int r;
+        r = round_of(START_TS + f * T, g);
+        if ((r < 0) || (round_hits[r] != 16'hFFFF)) begin
+          lost++;
+          if (lost <= 3)
+            $display("  lost frame %0d group %0d hits %h", f, g, (r < 0) ? 16'h0 : round_hits[r]);
+        end
+      end
+    end
+    $display("  %0d groups lost, %0d late, %0d overflow, %0d refills", lost, n_late, n_overflow,
+             n_refill);
+    check(lost <= n_late + n_overflow, $sformatf(
+          "soak: %0d groups lost, %0d late and %0d overflow counted", lost, n_late, n_overflow));
+    if ((skew < 3500) && (SLOTS == 32))
+      check(lost == 0, "soak: skew inside the window loses nothing");
+  endtask
+
+  // Barrier bits through one group's arrival, then PAST, an inactive port and a port added by
+  // an armed pending configuration.
+  task automatic test_barrier();
+    $display("test_barrier");
+    restart();
+    @(negedge clk);
+    check(!stg_have && !stg_wait && !stg_near && !stg_past && !stg_force,
+          "barrier: silent before the first header");
+    fork
+      send_frame(START_TS);
+      begin
+        wait (data_beats_sent >= 20);
+        check(stg_wait && !stg_have && stg_near && !stg_past, "barrier: waits while filling q");
+        wait (data_beats_sent >= 130);
+        repeat (4) @(negedge clk);
+        check(stg_have && !stg_wait && stg_near && stg_past && !stg_force,
+              "barrier: have once q is complete, past once group 1 starts");
+        ptr_group = 9'd40;
+        repeat (2) @(negedge clk);
+        check(stg_wait && !stg_have && !stg_past, "barrier: waits for a later q");
+        ptr_ts = START_TS - T;
+        ptr_group = 9'd3;
+        @(negedge clk);
+        check(stg_past && !stg_wait && !stg_have && !stg_near,
+              "barrier: past for an earlier frame");
+        ptr_ts = START_TS;
+        ptr_group = 9'd0;
+      end
+    join
+    repeat (50) @(negedge clk);
+
+    // inactive at a quarter of the sources: frames are dropped silently
+    restart(`EUF_SRC_QUARTER);
+    send_frame(START_TS);
+    repeat (20) @(negedge clk);
+    check(!stg_have && !stg_wait && !stg_past && !busy && (n_hdr_err == 0),
+          "barrier: inactive port holds nothing and reports nothing");
+
+    // armed pending adds the port from START_TS + 4T
+    restart(`EUF_SRC_QUARTER);
+    pend_cfg = make_cfg(1'b1, `EUF_SRC_FULL, START_TS + 4 * T);
+    pend_armed = 1'b1;
+    ptr_ts = START_TS + 4 * T;
+    ptr_group = 9'd5;
+    send_stub(START_TS + 3 * T);
+    check(!ing_up && (n_hdr_err == 0), "pending: frame before START_TS dropped quietly");
+    send_frame(START_TS + 4 * T, 128 + 64);
+    repeat (4) @(negedge clk);
+    check(ing_start_passed, "pending: start passed");
+    check(stg_wait && !stg_have, "pending: active for q at START_TS");
+    ptr_ts = START_TS + 3 * T;
+    @(negedge clk);
+    check(!stg_wait && !stg_past && !stg_near, "pending: inactive before START_TS");
+    ptr_ts = START_TS + 5 * T;
+    ptr_group = 9'd0;
+    send_frame(START_TS + 6 * T, 128 + 64);
+    repeat (20) @(negedge clk);
+    check(ing_start_far, "pending: stream more than a frame past START_TS");
+
+    // activation that makes the port inactive flushes the staging
+    check(busy, "pending: holds cells before the flush");
+    act_cfg = make_cfg(1'b1, `EUF_SRC_QUARTER, START_TS);
+    @(negedge clk);
+    cfg_activate = 1'b1;
+    @(negedge clk);
+    cfg_activate = 1'b0;
+    repeat (3) @(negedge clk);
+    check(!busy, "activate: inactive port flushed");
+  endtask
+
+  // Sequence rules: duplicate, gap, header errors, resynchronisation.
+  task automatic test_sequence();
+    logic [127:0] h;
+    $display("test_sequence");
+    restart();
+    auto_mode = 1'b1;
+    send_frame(START_TS);
+    send_stub(START_TS);  // duplicate
+    settle();
+    check(n_dup == 1, "sequence: duplicate counted");
+    // A gap is accepted only within one frame of the pointer's frame.
+    wait (ptr_ts == START_TS + T);
+    send_frame(START_TS + 2 * T);  // gap of one frame
+    check(n_gap == 1, "sequence: gap counted");
+    send_stub(START_TS + 64'h10_0000);  // flipped high bit, far ahead
+    settle();
+    check(n_hdr_err == 1, "sequence: far header is an error");
+    send_frame(START_TS + 3 * T);  // the true next frame resumes
+    h = header_value(START_TS + 4 * T, TILE, CBLK);
+    h[`EUF_IH_SYNC_LSB] = ~h[`EUF_IH_SYNC_LSB];
+    send_stub(START_TS + 4 * T, h);
+    h = header_value(START_TS + 4 * T, (TILE + 1) % 16, CBLK);
+    send_stub(START_TS + 4 * T, h);
+    h = header_value(START_TS + 4 * T, TILE, CBLK + 1);
+    send_stub(START_TS + 4 * T, h);
+    settle();
+    check(n_hdr_err == 4, $sformatf("sequence: sync, port and count errors (%0d)", n_hdr_err));
+    send_stub(START_TS + 4 * T + 2);  // forward by part of a frame
+    settle();
+    check(n_hdr_err == 5, "sequence: misaligned header is an error");
+    wait_rounds_idle(1000);
+    expect_full(START_TS, 0, GROUPS - 1, "sequence frame 0");
+    expect_full(START_TS + 2 * T, 0, GROUPS - 1, "sequence frame 2");
+    expect_full(START_TS + 3 * T, 0, GROUPS - 1, "sequence frame 3");
+    check(round_of(START_TS + T, 0) < 0 || round_hits[round_of(START_TS+T, 0)] == 0,
+          "sequence: skipped frame never held");
+
+    check((n_len_err == 0) && (n_late == 0) && (n_overflow == 0), "sequence: no other events");
+
+    // A stream restarted far ahead resynchronises on two headers in sequence, here header-only
+    // frames back to back. Both are still dropped as more than a frame ahead of the pointer.
+    auto_mode = 1'b0;
+    idle_cycles(1);
+    put_beat(header_value(START_TS + 64'h4000, TILE, CBLK), 1'b1);
+    put_beat(header_value(START_TS + 64'h4000 + T, TILE, CBLK), 1'b1);
+    settle();
+    check(n_hdr_err == 7, $sformatf("resync: far frames dropped (%0d)", n_hdr_err));
+    check(stg_past && !stg_wait, "resync: stream tracked past q");
+    check(n_len_err == 0, "resync: dropped frames are not length errors");
+
+    // Within the window a header error followed by its successor is accepted as a new start.
+    ptr_ts = START_TS + 64'h4000 + 3 * T;
+    ptr_group = '0;
+    send_stub(START_TS + 64'h4000 + 2 * T + 2);
+    send_stub(START_TS + 64'h4000 + 3 * T + 2);
+    settle();
+    check((n_hdr_err == 8) && (n_len_err == 1) && (n_gap == 1) && (n_dup == 1), $sformatf(
+          "resync: in-window restart accepted (hdr %0d len %0d)", n_hdr_err, n_len_err));
+  endtask
+
+  // Frame length errors.
+  task automatic test_length();
+    int r;
+    $display("test_length");
+    restart();
+    auto_mode = 1'b1;
+    send_frame(START_TS, 5 * 128 + 3 * 8 + 4);  // short inside group 5
+    settle();
+    check(n_len_err == 1, "length: short frame counted");
+    send_frame(START_TS + T, -1, 3);  // long by three beats
+    settle();
+    check(n_len_err == 2, "length: long frame counted");
+    // A header-only frame and the next header back to back, so the second header is checked
+    // against the sequence the first one set a cycle earlier.
+    idle_cycles(1);
+    send_frame(START_TS + 2 * T, 0);
+    send_frame(START_TS + 3 * T);
+    check(n_len_err == 3, "length: empty frame counted");
+    check((n_gap == 0) && (n_dup == 0), "length: back-to-back header in sequence");
+    wait_rounds_idle(1000);
+    expect_full(START_TS, 0, 4, "length short frame head");
+    r = round_of(START_TS, 5);
+    check((r < 0) || (round_hits[r] == 0), "length: cut group not held");
+    expect_full(START_TS + T, 0, GROUPS - 1, "length long frame");
+    expect_full(START_TS + 3 * T, 0, GROUPS - 1, "length after errors");
+    check(n_hdr_err == 0, "length: no header errors");
+  endtask
+
+  // Link down in the middle of a group, then garbage, then a new stream.
+  task automatic test_link();
+    int r;
+    $display("test_link");
+    restart();
+    act_cfg[`EUF_CFG_LTO_LSB+:16] = 16'(LTO_SHORT);
+    auto_mode = 1'b1;
+    send_frame(START_TS, 3 * 128 + 40, 0, 1'b1);
+    idle_cycles(LTO_SHORT - 20);
+    check(n_link_down == 0 && ing_up, "link: still up before the timeout");
+    idle_cycles(40);
+    check(n_link_down == 1 && !ing_up, "link: down once after the timeout");
+    // The port goes down after LTO_SHORT cycles without a beat, and the event follows.
+    check(down_cycle - last_beat_cycle == longint'(LTO_SHORT) + 64'd1, $sformatf(
+          "link: event %0d cycles after the last beat", down_cycle - last_beat_cycle));
+    check(!stg_wait && !stg_have, "link: down port neither waits nor has");
+    for (int i = 0; i < 20; i++) put_beat(beat_value(START_TS, 100, i % 8), i == 10);
+    check(!ing_up && (n_hdr_err == 0), "link: garbage while down is dropped quietly");
+    send_frame(START_TS + T);
+    check(ing_up && (n_link_down == 1), "link: up again after a header, one event");
+    wait_rounds_idle(1000);
+    expect_full(START_TS, 0, 2, "link groups before the loss");
+    r = round_of(START_TS, 3);
+    check((r < 0) || (round_hits[r] == 0), "link: group cut by the loss not held");
+    expect_full(START_TS + T, 0, GROUPS - 1, "link new stream");
+    check(n_link_down == 2, "link: down again once the stream stops");
+  endtask
+
+  // Reset in the middle of a frame, then a read in the first cycle after reset.
+  task automatic test_reset();
+    longint release_cycle;
+    int hits_before;
+    $display("test_reset");
+    restart();
+    auto_mode = 1'b1;
+    fork
+      send_frame(START_TS);
+      begin
+        // The driver holds its beat through the reset, so it is taken in the first cycle after.
+        wait (data_beats_sent >= 700);
+        @(posedge clk);
+        rst_n <= 1'b0;
+        repeat (4) @(negedge clk);
+        check(!s_axis_tready, "reset: tready low in reset");
+        @(posedge clk);
+        rst_n <= 1'b1;
+        release_cycle = cycle;
+        @(negedge clk);
+        check(!busy && !ing_up && !stg_wait, "reset: staging and ingress cleared");
+        @(negedge clk);
+        check(last_beat_cycle == release_cycle + 1, "reset: beat taken in the first cycle after");
+      end
+    join
+    clear_counts();
+    send_frame(START_TS + T);
+    wait_rounds_idle(600);
+    expect_full(START_TS + T, 0, GROUPS - 1, "reset next frame");
+    check(round_of(START_TS, 0) < 0, "reset: no round of the broken frame");
+
+    // read in the first cycle after reset
+    hits_before = hits_total;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(negedge clk);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(negedge clk);
+    force rd_req = 1'b1;
+    rd_group = 9'd0;
+    rd_ts = START_TS;
+    rd_cell = 4'd0;
+    @(negedge clk);
+    release rd_req;
+    rd_req = 1'b0;
+    repeat (RD_LAT + 1) @(negedge clk);
+    check((pending.size() == 0) && (rsp_errors == 0) && (hits_total == hits_before),
+          "reset: read after reset answered on time with a miss");
+  endtask
+
+  // WATCHDOG
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $error("watchdog: %0d cycles", WATCHDOG);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+  // MAIN
+  initial begin
+    act_cfg = make_cfg(1'b1, `EUF_SRC_FULL, START_TS);
+    pend_cfg = act_cfg;
+    pend_armed = 1'b0;
+    ptr_ts = START_TS;
+    ptr_group = '0;
+    rd_group = '0;
+    rd_ts = '0;
+    rd_cell = '0;
+    test_normal();
+    show_counts();
+    test_skew();
+    show_counts();
+    // The skew window needs the full staging, so the reduced build skips it.
+    if (SLOTS == 32) test_skew_window();
+    else $display("test_skew_window skipped: %0d slots hold less than the window", SLOTS);
+    show_counts();
+    test_unsafe();
+    show_counts();
+    test_overflow();
+    show_counts();
+    test_late_stale();
+    show_counts();
+    test_stale_arrival();
+    show_counts();
+    test_jump();
+    show_counts();
+    test_near();
+    show_counts();
+    test_barrier();
+    show_counts();
+    test_sequence();
+    show_counts();
+    test_length();
+    show_counts();
+    test_link();
+    show_counts();
+    test_reset();
+    void'($urandom(SOAK_SEED));
+    for (int i = 0; i < 4; i++) test_soak(i);
+    check(rsp_errors == 0, $sformatf("%0d read response errors", rsp_errors));
+    check(u_ing.u_ing_chk.errors == 0, "ingress checker clean");
+    check(u_stg.u_stg_chk.errors == 0, "staging checker clean");
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,441 @@
+// Ingress adapter: frame parsing, sequence and window checks, and packing into staging words.
+`include "euf_defs.vh"
+
+module euf_ing #(
+    parameter P    = 16,
+    parameter TILE = 0
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire [    `EUF_AXIS_W-1:0] s_axis_tdata,
+    input  wire                       s_axis_tvalid,
+    output wire                       s_axis_tready,
+    input  wire                       s_axis_tlast,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the format, count, run, timeout and start fields are used here.
+    input  wire [     `EUF_CFG_W-1:0] act_cfg,
+    input  wire [     `EUF_CFG_W-1:0] pend_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wire                       pend_armed,
+    input  wire                       cfg_activate,
+    input  wire [      `EUF_TS_W-1:0] ptr_ts,
+    input  wire [   `EUF_GROUP_W-1:0] ptr_group,
+    output wire                       ing_wr_valid,
+    output wire [`EUF_STG_WORD_W-1:0] ing_wr_data,
+    output wire [   `EUF_GROUP_W-1:0] ing_wr_group,
+    output wire [ `EUF_STG_TAG_W-1:0] ing_wr_tag,
+    output wire [`EUF_CELL_IDX_W-1:0] ing_wr_cell,
+    output wire                       ing_wr_word,
+    output wire                       ing_wr_abort,
+    output wire                       ing_wr_late,
+    output wire                       ing_up,
+    output wire                       ing_behind,
+    output wire                       ing_same,
+    output wire [   `EUF_GROUP_W-1:0] ing_group,
+    output wire                       ing_start_passed,
+    output wire                       ing_start_far,
+    output wire                       ev_gap,
+    output wire                       ev_dup,
+    output wire                       ev_hdr_err,
+    output wire                       ev_len_err,
+    output wire                       ev_link_down
+);
+
+  // CONSTANTS
+  localparam AXIS_W = `EUF_AXIS_W;
+  localparam WORD_W = `EUF_STG_WORD_W;
+  localparam TS_W = `EUF_TS_W;
+  localparam GROUP_W = `EUF_GROUP_W;
+  localparam CHAN_W = `EUF_CHAN_W;
+  localparam CBLK_W = `EUF_CBLK_W;
+  localparam CELL_W = `EUF_CELL_IDX_W;
+  localparam TAG_W = `EUF_STG_TAG_W;
+  localparam LTO_W = 16;
+  localparam DIFF_W = 6;  // sign, small and the low four bits of a difference
+  localparam CHAN_LSB = 9;  // channels per count unit, as a shift
+
+  localparam [1:0] ST_HUNT = 2'd0;
+  localparam [1:0] ST_HEAD = 2'd1;
+  localparam [1:0] ST_DATA = 2'd2;
+  localparam [1:0] ST_SKIP = 2'd3;
+
+  localparam [3:0] T_8B = 4'd4;
+  localparam [3:0] T_4B = 4'd8;
+  localparam TILE_BITS = 4;
+  localparam [TILE_BITS-1:0] TILE_ID = TILE;
+
+  // CONFIGURATION FIELDS
+  function cfg_source;
+    input run;
+    input [1:0] code;
+    reg [5:0] sources;
+    begin
+      sources = P[5:0] >> code;
+      cfg_source = run && (TILE < sources);
+    end
+  endfunction
+
+  function [3:0] cfg_t;
+    input fmt;
+    begin
+      cfg_t = (fmt == `EUF_FMT_4B) ? T_4B : T_8B;
+    end
+  endfunction
+
+  // Difference summary: d <= 0, d < 16, and d[3:0].
+  function [DIFF_W-1:0] diff_sum;
+    input [TS_W-1:0] d;
+    begin
+      diff_sum = {d[TS_W-1] || (d == {TS_W{1'b0}}), d[TS_W-1:4] == {(TS_W - 4) {1'b0}}, d[3:0]};
+    end
+  endfunction
+
+  wire [TS_W-1:0] pend_sts = pend_cfg[`EUF_CFG_STS_LSB+:TS_W];
+  wire [LTO_W-1:0] link_timeout = act_cfg[`EUF_CFG_LTO_LSB+:LTO_W];
+
+  // INPUT REGISTER
+  // tready follows the tile reset, which is itself registered, so a beat offered in the first
+  // cycle after reset is taken and none is taken during reset.
+  reg in_valid_reg;
+  reg in_last_reg;
+  reg [AXIS_W-1:0] in_data_reg;
+
+  wire beat = s_axis_tvalid && rst_n;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_reg <= 1'b0;
+      in_last_reg  <= 1'b0;
+    end else begin
+      in_valid_reg <= beat;
+      in_last_reg  <= s_axis_tlast;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (beat) begin
+      in_data_reg <= s_axis_tdata;
+    end
+  end
+
+  // HEADER PRECHECK
+  // Every beat is checked as if it were a header. The stage-two registers that these
+  // differences use can change in the same cycle, so the difference to the beat ahead is kept
+  // as well and stage two picks it when the beat ahead updated them.
+  reg [TS_W-1:0] seq_ts_reg;
+  reg [TS_W-1:0] err_ts_reg;
+  reg [1:0] frame_state_reg;
+
+  wire [TS_W-1:0] in_ts = in_data_reg[`EUF_IH_TS_LSB+:TS_W];
+  wire in_sync = in_data_reg[`EUF_IH_SYNC_LSB+:32] == `EUF_IH_SYNC;
+  wire in_port = in_data_reg[`EUF_IH_PORT_LSB+:4] == TILE_ID;
+  wire in_pend = pend_armed && (in_ts >= pend_sts);
+  wire in_run = in_pend ? pend_cfg[`EUF_CFG_RUN_BIT] : act_cfg[`EUF_CFG_RUN_BIT];
+  wire in_fmt = in_pend ? pend_cfg[`EUF_CFG_FMT_BIT] : act_cfg[`EUF_CFG_FMT_BIT];
+  wire [1:0] in_src = in_pend ? pend_cfg[`EUF_CFG_SRC_LSB+:2] : act_cfg[`EUF_CFG_SRC_LSB+:2];
+  wire [CBLK_W-1:0] in_cblk = in_pend ? pend_cfg[`EUF_CFG_CBLK_LSB+:CBLK_W]
+      : act_cfg[`EUF_CFG_CBLK_LSB+:CBLK_W];
+  wire [TS_W-1:0] in_t = {{(TS_W - 4) {1'b0}}, cfg_t(in_fmt)};
+  wire [TS_W-1:0] in_d_ptr = in_ts - ptr_ts;
+
+  reg h_valid_reg;
+  reg h_last_reg;
+  reg [AXIS_W-1:0] h_data_reg;
+  reg h_sync_reg;
+  reg h_port_reg;
+  reg h_source_reg;
+  reg h_fmt_ok_reg;
+  reg h_cblk_ok_reg;
+  reg h_far_reg;
+  reg h_4b_reg;
+  reg [CBLK_W-1:0] h_cblk_reg;
+  reg [DIFF_W-1:0] h_d_seq_reg;
+  reg [DIFF_W-1:0] h_d_err_reg;
+  reg [DIFF_W-1:0] h_d_ahead_reg;
+  reg h_seq_fwd_reg;
+  reg h_err_fwd_reg;
+
+  wire seq_update;
+  wire err_update;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      h_valid_reg <= 1'b0;
+    end else begin
+      h_valid_reg <= in_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_valid_reg) begin
+      h_last_reg <= in_last_reg;
+      h_data_reg <= in_data_reg;
+      h_sync_reg <= in_sync;
+      h_port_reg <= in_port;
+      h_source_reg <= cfg_source(in_run, in_src);
+      h_fmt_ok_reg <= in_data_reg[`EUF_IH_FMT_BIT] == in_fmt;
+      h_cblk_ok_reg <= in_data_reg[`EUF_IH_CBLK_LSB+:CBLK_W] == in_cblk;
+      h_far_reg <= !in_d_ptr[TS_W-1] && (in_d_ptr > in_t);
+      h_4b_reg <= in_fmt == `EUF_FMT_4B;
+      h_cblk_reg <= in_cblk;
+      h_d_seq_reg <= diff_sum(in_ts - seq_ts_reg);
+      h_d_err_reg <= diff_sum(in_ts - err_ts_reg);
+      h_d_ahead_reg <= diff_sum(in_ts - h_data_reg[`EUF_IH_TS_LSB+:TS_W]);
+      h_seq_fwd_reg <= seq_update;
+      h_err_fwd_reg <= err_update;
+    end
+  end
+
+  // FRAME STATE
+  reg [3:0] seq_t_reg;  // frame length of the last accepted frame, in spectra
+  reg seq_valid_reg;
+  reg [3:0] err_t_reg;
+  reg err_valid_reg;
+  reg up_reg;
+  reg pos_valid_reg;
+  reg [TS_W-1:0] pos_ts_reg;
+  reg [GROUP_W-1:0] pos_group_reg;
+  reg [CHAN_W-1:0] chan_reg;
+  reg [2:0] beat_reg;
+  reg [CBLK_W-1:0] cblk_reg;
+  reg drop_group_reg;
+  reg [LTO_W-1:0] idle_reg;
+
+  wire [DIFF_W-1:0] d_seq = h_seq_fwd_reg ? h_d_ahead_reg : h_d_seq_reg;
+  wire [DIFF_W-1:0] d_err = h_err_fwd_reg ? h_d_ahead_reg : h_d_err_reg;
+  wire [3:0] h_t = h_4b_reg ? T_4B : T_8B;
+
+  wire seq_next = d_seq[4] && (d_seq[3:0] == seq_t_reg);
+  wire seq_back = d_seq[5] || (d_seq[4] && (d_seq[3:0] < seq_t_reg));
+  wire seq_whole = (d_seq[1:0] == 2'b00) && ((seq_t_reg == T_8B) || !d_seq[2]);
+  wire err_next = err_valid_reg && !d_err[5] && d_err[4] && (d_err[3:0] == err_t_reg);
+
+  // Pointer relation of the current frame, used for the late check and the barrier.
+  wire frame_behind = pos_ts_reg < ptr_ts;
+  wire frame_same = pos_ts_reg == ptr_ts;
+
+  // LINK TIMER
+  wire timeout = up_reg && !in_valid_reg && !h_valid_reg && (link_timeout != {LTO_W{1'b0}})
+      && (idle_reg >= link_timeout - 1'b1) && !beat;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idle_reg <= {LTO_W{1'b0}};
+    end else if (beat || !up_reg) begin
+      idle_reg <= {LTO_W{1'b0}};
+    end else if (idle_reg != {LTO_W{1'b0}} - 1'b1) begin
+      idle_reg <= idle_reg + 1'b1;
+    end
+  end
+
+  // BEAT DECODE
+  wire at_header = (frame_state_reg == ST_HEAD) || (frame_state_reg == ST_HUNT);
+  wire hunting = frame_state_reg == ST_HUNT;
+  wire head_beat = h_valid_reg && at_header && (!hunting || h_sync_reg);
+  wire data_beat = h_valid_reg && (frame_state_reg == ST_DATA);
+  wire skip_beat = h_valid_reg && (frame_state_reg == ST_SKIP);
+
+  wire h_good = h_sync_reg && h_port_reg;
+  wire h_in_window = !h_far_reg;
+  wire h_checked = h_good && h_source_reg && h_fmt_ok_reg && h_cblk_ok_reg;
+  wire h_start = !seq_valid_reg || err_next;
+  wire h_accept = head_beat && h_checked && h_in_window
+      && (h_start || seq_next || (!seq_back && seq_whole));
+  wire h_gap = head_beat && h_checked && h_in_window && !h_start && !seq_next && !seq_back
+      && seq_whole;
+  wire h_dup = head_beat && h_checked && h_in_window && !h_start && seq_back;
+  wire h_resync_far = head_beat && h_checked && !h_in_window && err_next;
+  wire h_silent = h_good && !h_source_reg;
+  wire h_err = head_beat && !h_silent && (!h_checked || !h_in_window
+      || (!h_start && !seq_next && !seq_back && !seq_whole));
+
+  assign seq_update = h_accept || h_resync_far;
+  assign err_update = h_err;
+
+  wire [CHAN_W:0] chan_end = {cblk_reg, {CHAN_LSB{1'b0}}};
+  wire last_expected = ({1'b0, chan_reg} + 1'b1 == chan_end) && (beat_reg == 3'd7);
+  wire [CELL_W-1:0] cell_index = chan_reg[CELL_W-1:0];
+  wire [GROUP_W-1:0] group = chan_reg[CHAN_W-1:CELL_W];
+  wire group_first = data_beat && (beat_reg == 3'd0) && (cell_index == {CELL_W{1'b0}});
+  wire group_late = frame_behind || (frame_same && (group < ptr_group));
+  wire short_frame = data_beat && h_last_reg && !last_expected;
+  wire long_frame = data_beat && !h_last_reg && last_expected;
+  wire keep_beat = data_beat && !short_frame && !(group_first ? group_late : drop_group_reg);
+
+  // FRAME CONTROL
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frame_state_reg <= ST_HUNT;
+      seq_valid_reg <= 1'b0;
+      seq_ts_reg <= {TS_W{1'b0}};
+      seq_t_reg <= T_8B;
+      err_valid_reg <= 1'b0;
+      err_ts_reg <= {TS_W{1'b0}};
+      err_t_reg <= T_8B;
+      up_reg <= 1'b0;
+      pos_valid_reg <= 1'b0;
+      pos_ts_reg <= {TS_W{1'b0}};
+      pos_group_reg <= {GROUP_W{1'b0}};
+      chan_reg <= {CHAN_W{1'b0}};
+      beat_reg <= 3'd0;
+      cblk_reg <= {CBLK_W{1'b0}};
+      drop_group_reg <= 1'b0;
+    end else begin
+      if (head_beat) begin
+        if (h_accept) begin
+          frame_state_reg <= h_last_reg ? ST_HEAD : ST_DATA;
+          chan_reg <= {CHAN_W{1'b0}};
+          beat_reg <= 3'd0;
+          cblk_reg <= h_cblk_reg;
+          drop_group_reg <= 1'b0;
+        end else if (!h_last_reg) begin
+          frame_state_reg <= ST_SKIP;
+        end else begin
+          frame_state_reg <= (up_reg || seq_update) ? ST_HEAD : ST_HUNT;
+        end
+        if (seq_update) begin
+          seq_valid_reg <= 1'b1;
+          seq_ts_reg <= h_data_reg[`EUF_IH_TS_LSB+:TS_W];
+          seq_t_reg <= h_t;
+          up_reg <= 1'b1;
+          pos_valid_reg <= 1'b1;
+          pos_ts_reg <= h_data_reg[`EUF_IH_TS_LSB+:TS_W];
+          pos_group_reg <= {GROUP_W{1'b0}};
+        end
+        err_valid_reg <= h_err;
+        if (h_err) begin
+          err_ts_reg <= h_data_reg[`EUF_IH_TS_LSB+:TS_W];
+          err_t_reg  <= h_t;
+        end
+      end else if (data_beat) begin
+        if (group_first) begin
+          pos_group_reg  <= group;
+          drop_group_reg <= group_late;
+        end
+        beat_reg <= beat_reg + 1'b1;
+        if (beat_reg == 3'd7) begin
+          chan_reg <= chan_reg + 1'b1;
+        end
+        if (short_frame || (h_last_reg && last_expected)) begin
+          frame_state_reg <= ST_HEAD;
+        end else if (long_frame) begin
+          frame_state_reg <= ST_SKIP;
+        end
+      end else if (skip_beat && h_last_reg) begin
+        frame_state_reg <= up_reg ? ST_HEAD : ST_HUNT;
+      end
+
+      // A commit restarts the sequence so that the first header after it starts the stream.
+      if (cfg_activate) begin
+        seq_valid_reg <= 1'b0;
+      end
+
+      if (timeout) begin
+        up_reg <= 1'b0;
+        seq_valid_reg <= 1'b0;
+        err_valid_reg <= 1'b0;
+        frame_state_reg <= ST_HUNT;
+      end
+    end
+  end
+
+  // WORD PACKING
+  reg [AXIS_W*3-1:0] pack_reg;
+  reg wr_valid_reg;
+  reg [WORD_W-1:0] wr_data_reg;
+  reg [GROUP_W-1:0] wr_group_reg;
+  reg [TAG_W-1:0] wr_tag_reg;
+  reg [CELL_W-1:0] wr_cell_reg;
+  reg wr_word_reg;
+
+  always @(posedge clk) begin
+    if (data_beat && (beat_reg[1:0] != 2'b11)) begin
+      pack_reg[beat_reg[1:0]*AXIS_W+:AXIS_W] <= h_data_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_valid_reg <= 1'b0;
+    end else begin
+      wr_valid_reg <= keep_beat && (beat_reg[1:0] == 2'b11);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (keep_beat && (beat_reg[1:0] == 2'b11)) begin
+      wr_data_reg  <= {h_data_reg, pack_reg};
+      wr_group_reg <= group;
+      wr_tag_reg   <= pos_ts_reg[TAG_W-1:0];
+      wr_cell_reg  <= cell_index;
+      wr_word_reg  <= beat_reg[2];
+    end
+  end
+
+  // EVENTS
+  reg abort_reg;
+  reg late_reg;
+  reg gap_reg;
+  reg dup_reg;
+  reg hdr_err_reg;
+  reg len_err_reg;
+  reg link_down_reg;
+  reg start_passed_reg;
+  reg start_far_reg;
+  reg [TS_W-1:0] start_diff_reg;
+  reg [3:0] pend_t_reg;
+
+  wire in_group = frame_state_reg == ST_DATA;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      abort_reg <= 1'b0;
+      late_reg <= 1'b0;
+      gap_reg <= 1'b0;
+      dup_reg <= 1'b0;
+      hdr_err_reg <= 1'b0;
+      len_err_reg <= 1'b0;
+      link_down_reg <= 1'b0;
+      start_passed_reg <= 1'b0;
+      start_far_reg <= 1'b0;
+      start_diff_reg <= {TS_W{1'b0}};
+      pend_t_reg <= T_8B;
+    end else begin
+      abort_reg <= short_frame || (timeout && in_group);
+      late_reg <= group_first && group_late;
+      gap_reg <= h_gap;
+      dup_reg <= h_dup;
+      hdr_err_reg <= h_err;
+      len_err_reg <= short_frame || long_frame || (head_beat && h_accept && h_last_reg);
+      link_down_reg <= timeout;
+      start_diff_reg <= pos_ts_reg - pend_sts;
+      pend_t_reg <= cfg_t(pend_cfg[`EUF_CFG_FMT_BIT]);
+      start_passed_reg <= pos_valid_reg && (pos_ts_reg >= pend_sts);
+      start_far_reg <= pos_valid_reg && start_passed_reg
+          && (start_diff_reg > {{(TS_W - 4) {1'b0}}, pend_t_reg});
+    end
+  end
+
+  // OUTPUTS
+  assign s_axis_tready = rst_n;
+  assign ing_wr_valid = wr_valid_reg;
+  assign ing_wr_data = wr_data_reg;
+  assign ing_wr_group = wr_group_reg;
+  assign ing_wr_tag = wr_tag_reg;
+  assign ing_wr_cell = wr_cell_reg;
+  assign ing_wr_word = wr_word_reg;
+  assign ing_wr_abort = abort_reg;
+  assign ing_wr_late = late_reg;
+  assign ing_up = up_reg;
+  assign ing_behind = frame_behind;
+  assign ing_same = frame_same;
+  assign ing_group = pos_group_reg;
+  assign ing_start_passed = start_passed_reg;
+  assign ing_start_far = start_far_reg;
+  assign ev_gap = gap_reg;
+  assign ev_dup = dup_reg;
+  assign ev_hdr_err = hdr_err_reg;
+  assign ev_len_err = len_err_reg;
+  assign ev_link_down = link_down_reg;
+
+endmodule

@@ -1,0 +1,591 @@
+// Skew buffer: group slots in a one-port SRAM with release, position recycling and barrier bits.
+`include "euf_defs.vh"
+
+module euf_stg #(
+    parameter P         = 16,
+    parameter TILE      = 0,
+    parameter STG_BYTES = 65536
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       ing_wr_valid,
+    input  wire [`EUF_STG_WORD_W-1:0] ing_wr_data,
+    input  wire [   `EUF_GROUP_W-1:0] ing_wr_group,
+    input  wire [ `EUF_STG_TAG_W-1:0] ing_wr_tag,
+    input  wire [`EUF_CELL_IDX_W-1:0] ing_wr_cell,
+    input  wire                       ing_wr_word,
+    input  wire                       ing_wr_abort,
+    input  wire                       ing_wr_late,
+    input  wire                       ing_up,
+    input  wire                       ing_behind,
+    input  wire                       ing_same,
+    input  wire [   `EUF_GROUP_W-1:0] ing_group,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the run, source count and start fields are used here.
+    input  wire [     `EUF_CFG_W-1:0] act_cfg,
+    input  wire [     `EUF_CFG_W-1:0] pend_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wire                       pend_armed,
+    input  wire                       cfg_activate,
+    input  wire [      `EUF_TS_W-1:0] ptr_ts,
+    input  wire [   `EUF_GROUP_W-1:0] ptr_group,
+    input  wire                       rnd_start,
+    input  wire                       rnd_end,
+    // verilator lint_off UNUSEDSIGNAL
+    // Slots keep the low timestamp bits only.
+    input  wire [      `EUF_TS_W-1:0] rnd_ts,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wire [   `EUF_GROUP_W-1:0] rnd_group,
+    input  wire                       stg_rd_req,
+    input  wire [   `EUF_GROUP_W-1:0] stg_rd_group,
+    // verilator lint_off UNUSEDSIGNAL
+    input  wire [      `EUF_TS_W-1:0] stg_rd_ts,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wire [`EUF_CELL_IDX_W-1:0] stg_rd_cell,
+    output wire                       stg_rsp_valid,
+    output wire                       stg_rsp_hit,
+    output wire                       stg_rsp_last,
+    output wire [`EUF_STG_WORD_W-1:0] stg_rsp_data,
+    output wire                       stg_have,
+    output wire                       stg_wait,
+    output wire                       stg_near,
+    output wire                       stg_past,
+    output wire                       stg_force,
+    output wire                       ev_late,
+    output wire                       ev_overflow,
+    output wire                       busy
+);
+
+  // CONSTANTS
+  localparam SLOTS = STG_BYTES / 2048;
+  localparam SLOT_W = $clog2(SLOTS);
+  localparam DEPTH = STG_BYTES / 64;
+  localparam ADDR_W = $clog2(DEPTH);
+  localparam WORD_W = `EUF_STG_WORD_W;
+  localparam TS_W = `EUF_TS_W;
+  localparam GROUP_W = `EUF_GROUP_W;
+  localparam GHI_W = GROUP_W - SLOT_W;
+  localparam TAG_W = `EUF_STG_TAG_W;
+  localparam CELLS = `EUF_GROUP_CELLS;
+  localparam CELL_W = `EUF_CELL_IDX_W;
+  localparam MAP_W = CELLS * CELL_W;
+  localparam BUF_W = ADDR_W + WORD_W;
+  localparam BUF_DEPTH = 2;
+  localparam FORCE_CELLS = 12;  // cells of the group being written when force is raised
+  localparam [`EUF_TS_W-1:0] JUMP_MAX = 64'd4095;  // a longer or backward pointer move flushes
+
+  localparam [1:0] SL_EMPTY = 2'd0;
+  localparam [1:0] SL_FILL = 2'd1;
+  localparam [1:0] SL_CLOSED = 2'd2;
+  localparam [1:0] SL_RELEASE = 2'd3;
+
+  localparam [MAP_W-1:0] MAP_IDENTITY = 64'hFEDC_BA98_7654_3210;
+  localparam [SLOT_W:0] SLOT_COUNT = SLOTS[SLOT_W:0];
+  localparam [SLOT_W-1:0] SLOT_LAST = SLOT_COUNT[SLOT_W-1:0] - 1'b1;
+
+  // HELPERS
+  function cfg_source;
+    input run;
+    input [1:0] code;
+    reg [5:0] sources;
+    begin
+      sources = P[5:0] >> code;
+      cfg_source = run && (TILE < sources);
+    end
+  endfunction
+
+  function [CELLS-1:0] cell_bit;
+    input [CELL_W-1:0] index;
+    begin
+      cell_bit = {{(CELLS - 1) {1'b0}}, 1'b1} << index;
+    end
+  endfunction
+
+  // SLOT STATE
+  reg [1:0] slot_state_reg[0:SLOTS-1];
+  reg [TAG_W-1:0] slot_tag_reg[0:SLOTS-1];
+  reg [GHI_W-1:0] slot_ghi_reg[0:SLOTS-1];
+  reg [CELLS-1:0] slot_valid_reg[0:SLOTS-1];
+  reg [MAP_W-1:0] slot_map_reg[0:SLOTS-1];
+  reg [SLOTS-1:0] map_ok_reg;  // the slot map is a permutation
+
+  // Writer, refill and release state.
+  reg wr_act_reg;
+  reg wr_refill_reg;
+  reg [SLOT_W-1:0] wr_slot_reg;
+  reg [CELL_W-1:0] wr_pos_reg;
+  reg [CELL_W:0] wr_cells_reg;
+  reg rf_act_reg;
+  reg rf_closed_reg;
+  reg [TAG_W-1:0] rf_tag_reg;
+  reg [GHI_W-1:0] rf_ghi_reg;
+  reg [CELLS-1:0] rf_valid_reg;
+  reg rel_act_reg;
+  reg [SLOT_W-1:0] rel_slot_reg;
+  reg [CELLS-1:0] rd_mask_reg;
+  reg [CELL_W:0] rd_count_reg;
+  reg [MAP_W-1:0] freed_reg;
+  reg [SLOT_W-1:0] scrub_reg;
+  reg [TS_W-1:0] ptr_prev_reg;
+
+  // POINTER RELATION
+  wire [TAG_W-1:0] ptr_tag = ptr_ts[TAG_W-1:0];
+  wire [TS_W-1:0] ptr_move = ptr_ts - ptr_prev_reg;
+  wire ptr_jump = ptr_move > JUMP_MAX;
+
+  // A slot's group is older than the pointer when its tag is behind the pointer's, or equal
+  // with a lower group. Tags are exact because older groups are scrubbed long before the
+  // pointer can move half the tag range.
+  function older;
+    input [TAG_W-1:0] tag;
+    input [GHI_W-1:0] ghi;
+    input [SLOT_W-1:0] slot;
+    input [TAG_W-1:0] ref_tag;
+    input [GROUP_W-1:0] ref_group;
+    reg [TAG_W-1:0] diff;
+    begin
+      diff  = tag - ref_tag;
+      older = diff[TAG_W-1] || ((diff == {TAG_W{1'b0}}) && ({ghi, slot} < ref_group));
+    end
+  endfunction
+
+  wire act_source = cfg_source(act_cfg[`EUF_CFG_RUN_BIT], act_cfg[`EUF_CFG_SRC_LSB+:2]);
+  wire flush = ptr_jump || (cfg_activate && !act_source);
+
+  // RELEASE START
+  wire [SLOT_W-1:0] start_slot = rnd_group[SLOT_W-1:0];
+  wire start_hit = rnd_start && (slot_state_reg[start_slot] == SL_CLOSED)
+      && (slot_tag_reg[start_slot] == rnd_ts[TAG_W-1:0])
+      && (slot_ghi_reg[start_slot] == rnd_group[GROUP_W-1:SLOT_W]);
+  wire do_start = start_hit && !flush;
+
+  // WRITER
+  wire [SLOT_W-1:0] w_slot = ing_wr_group[SLOT_W-1:0];
+  wire [GHI_W-1:0] w_ghi = ing_wr_group[GROUP_W-1:SLOT_W];
+  wire w_first = ing_wr_valid && !ing_wr_word && (ing_wr_cell == {CELL_W{1'b0}});
+  wire w_next = ing_wr_valid && !w_first && wr_act_reg;
+
+  // The slot a round starts on this cycle counts as releasing, so a group arriving into it
+  // takes the refill path and finds read 0 not yet made.
+  wire [1:0] w_state = (start_hit && (start_slot == w_slot)) ? SL_RELEASE : slot_state_reg[w_slot];
+  wire w_held = (w_state == SL_FILL) || (w_state == SL_CLOSED);
+  wire w_stale = w_held && older(
+      slot_tag_reg[w_slot], slot_ghi_reg[w_slot], w_slot, ptr_tag, ptr_group
+  );
+  wire w_take = w_first && ((w_state == SL_EMPTY) || w_stale);
+  wire w_refill_ok = rel_act_reg && (rel_slot_reg == w_slot) && !rf_act_reg && map_ok_reg[w_slot]
+      && (rd_count_reg != {(CELL_W + 1) {1'b0}}) && !(start_hit && (start_slot == w_slot));
+  wire w_refill = w_first && (w_state == SL_RELEASE) && w_refill_ok;
+  wire w_drop_first = w_first && !w_take && !w_refill;
+
+  // A refilling cell may take position j only after read j of the old group.
+  wire w_cell_start = w_next && !ing_wr_word;
+  wire w_unsafe = w_cell_start && wr_refill_reg && ({1'b0, ing_wr_cell} >= rd_count_reg);
+  // A slot whose map was left partial by an incomplete release restarts from the identity.
+  wire [CELL_W-1:0] map_pos = (w_take && !map_ok_reg[w_slot]) ? ing_wr_cell
+      : slot_map_reg[w_slot][ing_wr_cell*CELL_W+:CELL_W];
+  wire [CELL_W-1:0] freed_pos = freed_reg[ing_wr_cell*CELL_W+:CELL_W];
+  wire in_refill = w_refill || (w_next && wr_refill_reg);
+  wire [CELL_W-1:0] w_pos = ing_wr_word ? wr_pos_reg : (in_refill ? freed_pos : map_pos);
+  wire w_enqueue = (w_take || w_refill || w_next) && !w_unsafe;
+  wire w_commit = w_next && ing_wr_word;
+  wire w_close = w_commit && (ing_wr_cell == {CELL_W{1'b1}});
+  wire w_abort = ing_wr_abort && wr_act_reg;
+
+  // Refill state as it stands after this cycle's writer step, for the release end below.
+  wire rf_set = w_commit && wr_refill_reg;
+  wire rf_drop = w_abort && wr_refill_reg;
+  wire [CELLS-1:0] rf_valid_next = rf_drop ? {CELLS{1'b0}} :
+      (w_refill ? {CELLS{1'b0}} : rf_valid_reg) | (rf_set ? cell_bit(
+      ing_wr_cell
+  ) : {CELLS{1'b0}});
+  wire rf_closed_next = !w_refill && (rf_closed_reg || (rf_set && w_close) || w_unsafe);
+  wire rf_act_next = (rf_act_reg || w_refill) && !rf_drop;
+  wire [TAG_W-1:0] rf_tag_next = w_refill ? ing_wr_tag : rf_tag_reg;
+  wire [GHI_W-1:0] rf_ghi_next = w_refill ? w_ghi : rf_ghi_reg;
+
+  // RELEASE END
+  // A release ends at rnd_end once all 16 reads are made. Reads that slip past rnd_end keep it
+  // open, and the next round start closes it whatever the reads.
+  reg rel_over_reg;
+  wire rd_complete = rd_mask_reg == {CELLS{1'b1}};
+  wire end_now = rel_act_reg && (((rnd_end || rel_over_reg) && rd_complete) || rnd_start);
+  wire end_keep = end_now && rf_act_next;
+  wire end_lost = end_keep && !rd_complete && !rf_closed_next;
+
+  // READ LOOKUP
+  reg rq_valid_reg;
+  reg [GROUP_W-1:0] rq_group_reg;
+  reg [TAG_W-1:0] rq_tag_reg;
+  reg [CELL_W-1:0] rq_cell_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rq_valid_reg <= 1'b0;
+    end else begin
+      rq_valid_reg <= stg_rd_req;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stg_rd_req) begin
+      rq_group_reg <= stg_rd_group;
+      rq_tag_reg   <= stg_rd_ts[TAG_W-1:0];
+      rq_cell_reg  <= stg_rd_cell;
+    end
+  end
+
+  wire [SLOT_W-1:0] rq_slot = rq_group_reg[SLOT_W-1:0];
+  wire rq_release = rq_valid_reg && rel_act_reg && !end_now && (rel_slot_reg == rq_slot)
+      && (slot_state_reg[rq_slot] == SL_RELEASE) && (slot_tag_reg[rq_slot] == rq_tag_reg)
+      && (slot_ghi_reg[rq_slot] == rq_group_reg[GROUP_W-1:SLOT_W]) && !rd_mask_reg[rq_cell_reg];
+  wire rq_hit = rq_release && slot_valid_reg[rq_slot][rq_cell_reg];
+  wire [CELL_W-1:0] rq_pos = slot_map_reg[rq_slot][rq_cell_reg*CELL_W+:CELL_W];
+
+  // SCRUBBER
+  // Walks the slots one per cycle and frees held groups that the pointer has passed. It
+  // yields to any other late event in the cycle so that ev_late counts each group.
+  wire scrub_own = wr_act_reg && (wr_slot_reg == scrub_reg);
+  wire scrub_hit = ((slot_state_reg[scrub_reg] == SL_CLOSED)
+      || ((slot_state_reg[scrub_reg] == SL_FILL) && !scrub_own))
+      && older(
+      slot_tag_reg[scrub_reg], slot_ghi_reg[scrub_reg], scrub_reg, ptr_tag, ptr_group
+  ) && !(start_hit && (start_slot == scrub_reg));
+  wire scrub_block = ing_wr_late || (w_take && w_stale) || (w_first && (w_slot == scrub_reg));
+  wire scrub_free = scrub_hit && !scrub_block && !flush;
+
+  // SLOT UPDATE
+  integer slot_index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
+        slot_state_reg[slot_index] <= SL_EMPTY;
+        slot_tag_reg[slot_index]   <= {TAG_W{1'b0}};
+        slot_ghi_reg[slot_index]   <= {GHI_W{1'b0}};
+        slot_valid_reg[slot_index] <= {CELLS{1'b0}};
+        slot_map_reg[slot_index]   <= MAP_IDENTITY;
+      end
+      map_ok_reg <= {SLOTS{1'b1}};
+    end else begin
+      if (rq_release) begin
+        slot_valid_reg[rq_slot][rq_cell_reg] <= 1'b0;
+      end
+
+      if (w_commit && !wr_refill_reg) begin
+        slot_valid_reg[wr_slot_reg][ing_wr_cell] <= 1'b1;
+        if (w_close) begin
+          slot_state_reg[wr_slot_reg] <= SL_CLOSED;
+        end
+      end
+
+      if (w_abort && !wr_refill_reg) begin
+        slot_state_reg[wr_slot_reg] <= SL_EMPTY;
+        slot_valid_reg[wr_slot_reg] <= {CELLS{1'b0}};
+      end
+
+      if (w_take) begin
+        if (!map_ok_reg[w_slot]) begin
+          slot_map_reg[w_slot] <= MAP_IDENTITY;
+          map_ok_reg[w_slot]   <= 1'b1;
+        end
+        slot_state_reg[w_slot] <= SL_FILL;
+        slot_tag_reg[w_slot]   <= ing_wr_tag;
+        slot_ghi_reg[w_slot]   <= w_ghi;
+        slot_valid_reg[w_slot] <= {CELLS{1'b0}};
+      end
+
+      if (do_start) begin
+        slot_state_reg[start_slot] <= SL_RELEASE;
+      end
+
+      if (scrub_free) begin
+        slot_state_reg[scrub_reg] <= SL_EMPTY;
+        slot_valid_reg[scrub_reg] <= {CELLS{1'b0}};
+      end
+
+      // Unread cells of the released group are dropped here. After an incomplete set of reads
+      // only the refill's own positions are known, so the refill is closed and the map is
+      // marked partial until the slot is next taken empty.
+      if (end_now) begin
+        slot_map_reg[rel_slot_reg] <= freed_reg;
+        map_ok_reg[rel_slot_reg]   <= map_ok_reg[rel_slot_reg] && rd_complete;
+        if (end_keep) begin
+          slot_state_reg[rel_slot_reg] <= (rf_closed_next || !rd_complete) ? SL_CLOSED : SL_FILL;
+          slot_tag_reg[rel_slot_reg]   <= rf_tag_next;
+          slot_ghi_reg[rel_slot_reg]   <= rf_ghi_next;
+          slot_valid_reg[rel_slot_reg] <= rf_valid_next;
+        end else begin
+          slot_state_reg[rel_slot_reg] <= SL_EMPTY;
+          slot_valid_reg[rel_slot_reg] <= {CELLS{1'b0}};
+        end
+      end
+
+      if (flush) begin
+        for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
+          slot_state_reg[slot_index] <= SL_EMPTY;
+          slot_valid_reg[slot_index] <= {CELLS{1'b0}};
+        end
+      end
+    end
+  end
+
+  // WRITER, REFILL AND RELEASE REGISTERS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_act_reg <= 1'b0;
+      wr_refill_reg <= 1'b0;
+      wr_slot_reg <= {SLOT_W{1'b0}};
+      wr_pos_reg <= {CELL_W{1'b0}};
+      wr_cells_reg <= {(CELL_W + 1) {1'b0}};
+      rf_act_reg <= 1'b0;
+      rf_closed_reg <= 1'b0;
+      rf_tag_reg <= {TAG_W{1'b0}};
+      rf_ghi_reg <= {GHI_W{1'b0}};
+      rf_valid_reg <= {CELLS{1'b0}};
+      rel_act_reg <= 1'b0;
+      rel_over_reg <= 1'b0;
+      rel_slot_reg <= {SLOT_W{1'b0}};
+      rd_mask_reg <= {CELLS{1'b0}};
+      rd_count_reg <= {(CELL_W + 1) {1'b0}};
+      freed_reg <= MAP_IDENTITY;
+      scrub_reg <= {SLOT_W{1'b0}};
+      ptr_prev_reg <= {TS_W{1'b0}};
+    end else begin
+      ptr_prev_reg <= ptr_ts;
+
+      // Writer
+      if (w_take || w_refill) begin
+        wr_act_reg <= 1'b1;
+        wr_refill_reg <= w_refill;
+        wr_slot_reg <= w_slot;
+        wr_cells_reg <= {(CELL_W + 1) {1'b0}};
+      end else if (w_drop_first) begin
+        wr_act_reg <= 1'b0;
+      end else if (w_close || w_unsafe || w_abort) begin
+        wr_act_reg <= 1'b0;
+      end else if (w_commit) begin
+        wr_cells_reg <= wr_cells_reg + 1'b1;
+      end
+      if (w_enqueue && !ing_wr_word) begin
+        wr_pos_reg <= w_pos;
+      end
+      if (end_now) begin
+        wr_refill_reg <= 1'b0;
+        if (end_lost && (wr_refill_reg || w_refill)) begin
+          wr_act_reg <= 1'b0;
+        end
+      end
+
+      // Refill
+      rf_valid_reg <= rf_valid_next;
+      rf_closed_reg <= rf_closed_next;
+      rf_tag_reg <= rf_tag_next;
+      rf_ghi_reg <= rf_ghi_next;
+      rf_act_reg <= rf_act_next && !end_now;
+
+      // Release
+      if (rnd_end && rel_act_reg) begin
+        rel_over_reg <= 1'b1;
+      end
+      if (end_now) begin
+        rel_over_reg <= 1'b0;
+      end
+      if (do_start) begin
+        rel_act_reg  <= 1'b1;
+        rel_slot_reg <= start_slot;
+        rd_mask_reg  <= {CELLS{1'b0}};
+        rd_count_reg <= {(CELL_W + 1) {1'b0}};
+        rf_act_reg   <= 1'b0;
+      end else if (end_now) begin
+        rel_act_reg <= 1'b0;
+      end else if (rq_release) begin
+        rd_mask_reg[rq_cell_reg] <= 1'b1;
+        rd_count_reg <= rd_count_reg + 1'b1;
+        freed_reg[rd_count_reg[CELL_W-1:0]*CELL_W+:CELL_W] <= rq_pos;
+      end
+
+      if (scrub_free || !scrub_hit) begin
+        scrub_reg <= (scrub_reg == SLOT_LAST) ? {SLOT_W{1'b0}} : scrub_reg + 1'b1;
+      end
+
+      if (flush) begin
+        wr_act_reg <= 1'b0;
+        wr_refill_reg <= 1'b0;
+        rf_act_reg <= 1'b0;
+        rel_act_reg <= 1'b0;
+        rel_over_reg <= 1'b0;
+      end
+    end
+  end
+
+  // WRITE BUFFER
+  // verilator lint_off UNUSEDSIGNAL
+  // Ready and count are watched by the bound checker only.
+  wire buf_ready;
+  wire [$clog2(BUF_DEPTH):0] buf_count;
+  // verilator lint_on UNUSEDSIGNAL
+  wire buf_valid;
+  wire [BUF_W-1:0] buf_data;
+  wire buf_pop;
+
+  wire [ADDR_W-1:0] w_addr = {
+    (in_refill ? rel_slot_reg : (w_take ? w_slot : wr_slot_reg)), w_pos, ing_wr_word
+  };
+
+  euf_fifo #(
+      .WIDTH(BUF_W),
+      .DEPTH(BUF_DEPTH)
+  ) u_wbuf (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(w_enqueue),
+      .wr_ready(buf_ready),
+      .wr_data ({w_addr, ing_wr_data}),
+      .rd_valid(buf_valid),
+      .rd_ready(buf_pop),
+      .rd_data (buf_data),
+      .count   (buf_count)
+  );
+
+  // RAM PORT
+  // Reads take the port and a buffered write waits. Each read occupies two cycles.
+  reg rd1_valid_reg;
+  reg [ADDR_W-1:0] rd1_addr_reg;
+  reg rsp_valid_reg;
+  reg rsp_hit_reg;
+  reg rsp_last_reg;
+
+  wire [ADDR_W-1:0] rd0_addr = {rq_slot, rq_pos, 1'b0};
+  wire ram_read = rq_hit || rd1_valid_reg;
+  assign buf_pop = buf_valid && !ram_read;
+  wire [ADDR_W-1:0] ram_addr = rq_hit ? rd0_addr :
+      (rd1_valid_reg ? rd1_addr_reg : buf_data[WORD_W+:ADDR_W]);
+  wire [WORD_W-1:0] ram_rdata;
+
+  euf_ram_sp #(
+      .DEPTH(DEPTH),
+      .WIDTH(WORD_W)
+  ) u_ram (
+      .clk  (clk),
+      .en   (ram_read || buf_pop),
+      .we   (!ram_read),
+      .addr (ram_addr),
+      .wdata(buf_data[WORD_W-1:0]),
+      .rdata(ram_rdata)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd1_valid_reg <= 1'b0;
+      rsp_valid_reg <= 1'b0;
+      rsp_hit_reg   <= 1'b0;
+      rsp_last_reg  <= 1'b0;
+    end else begin
+      rd1_valid_reg <= rq_hit;
+      rsp_valid_reg <= rq_valid_reg || rd1_valid_reg;
+      rsp_hit_reg   <= rq_hit || rd1_valid_reg;
+      rsp_last_reg  <= !rq_hit;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rq_hit) begin
+      rd1_addr_reg <= {rq_slot, rq_pos, 1'b1};
+    end
+  end
+
+  // BARRIER BITS
+  wire [SLOT_W-1:0] q_slot = ptr_group[SLOT_W-1:0];
+  wire q_held = (slot_state_reg[q_slot] == SL_CLOSED) && (slot_tag_reg[q_slot] == ptr_tag)
+      && (slot_ghi_reg[q_slot] == ptr_group[GROUP_W-1:SLOT_W]) && !ptr_jump;
+  wire q_pend = pend_armed && (ptr_ts >= pend_cfg[`EUF_CFG_STS_LSB+:TS_W]);
+  wire q_source = q_pend ? cfg_source(
+      pend_cfg[`EUF_CFG_RUN_BIT], pend_cfg[`EUF_CFG_SRC_LSB+:2]
+  ) : act_source;
+  wire q_past = !ing_behind && !(ing_same && (ing_group <= ptr_group));
+  wire q_expect = ing_behind || ing_same;
+
+  reg [SLOTS-1:0] occupied;
+  reg hold_near;
+  integer near_index;
+
+  always @(*) begin
+    hold_near = 1'b0;
+    for (near_index = 0; near_index < SLOTS; near_index = near_index + 1) begin
+      occupied[near_index] = slot_state_reg[near_index] != SL_EMPTY;
+      if (((slot_state_reg[near_index] == SL_FILL) || (slot_state_reg[near_index] == SL_CLOSED))
+          && (slot_tag_reg[near_index] == ptr_tag)
+          && ({slot_ghi_reg[near_index], near_index[SLOT_W-1:0]} >= ptr_group)) begin
+        hold_near = 1'b1;
+      end
+    end
+  end
+
+  // OCCUPANCY
+  // A held slot counts all 16 positions. The releasing slot counts its unread cells and the
+  // cells its refill has written, and the slot being written counts the cells written so far.
+  localparam CNT_W = $clog2(SLOTS * CELLS + 1);
+  localparam FORCE_CELLS_ALL = SLOTS * CELLS - (CELLS - FORCE_CELLS);
+  localparam [CNT_W-1:0] FORCE_LEVEL = FORCE_CELLS_ALL[CNT_W-1:0];
+  localparam PAD_W = CNT_W - CELL_W - 1;
+
+  wire [SLOTS-1:0] one_slot = {{(SLOTS - 1) {1'b0}}, 1'b1};
+  wire [SLOTS-1:0] partial_slots = (wr_act_reg ? (one_slot << wr_slot_reg) : {SLOTS{1'b0}})
+      | (rel_act_reg ? (one_slot << rel_slot_reg) : {SLOTS{1'b0}});
+  wire [SLOTS-1:0] whole_slots = occupied & ~partial_slots;
+  reg [CNT_W-1:0] whole_count;
+  reg [CELL_W:0] refill_count;
+
+  integer count_index;
+
+  always @(*) begin
+    whole_count = {CNT_W{1'b0}};
+    for (count_index = 0; count_index < SLOTS; count_index = count_index + 1) begin
+      whole_count = whole_count + {{(CNT_W - 1) {1'b0}}, whole_slots[count_index]};
+    end
+    refill_count = {(CELL_W + 1) {1'b0}};
+    for (count_index = 0; count_index < CELLS; count_index = count_index + 1) begin
+      refill_count = refill_count + {{CELL_W{1'b0}}, rf_valid_reg[count_index] && rf_act_reg};
+    end
+  end
+
+  wire [CELL_W:0] unread_count = rel_act_reg ? (CELLS[CELL_W:0] - rd_count_reg)
+      : {(CELL_W + 1) {1'b0}};
+  wire [CELL_W:0] writer_count = (wr_act_reg && !wr_refill_reg) ? wr_cells_reg
+      : {(CELL_W + 1) {1'b0}};
+  wire [CNT_W-1:0] held_cells = (whole_count << CELL_W) + {{PAD_W{1'b0}}, unread_count}
+      + {{PAD_W{1'b0}}, refill_count} + {{PAD_W{1'b0}}, writer_count};
+  wire full = held_cells >= FORCE_LEVEL;
+  wire q_live = q_source && ing_up;
+
+  assign stg_have  = q_live && q_held;
+  assign stg_wait  = q_live && !q_past && !q_held;
+  assign stg_near  = q_live && !ptr_jump && (hold_near || q_expect);
+  assign stg_past  = q_live && q_past;
+  assign stg_force = q_live && q_held && full;
+
+  // EVENTS AND OUTPUTS
+  reg late_reg;
+  reg overflow_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      late_reg <= 1'b0;
+      overflow_reg <= 1'b0;
+    end else begin
+      late_reg <= ing_wr_late || (w_take && w_stale) || scrub_free;
+      overflow_reg <= w_drop_first || w_unsafe || end_lost;
+    end
+  end
+
+  assign stg_rsp_valid = rsp_valid_reg;
+  assign stg_rsp_hit = rsp_hit_reg;
+  assign stg_rsp_last = rsp_last_reg;
+  assign stg_rsp_data = ram_rdata;
+  assign ev_late = late_reg;
+  assign ev_overflow = overflow_reg;
+  assign busy = (|occupied) || buf_valid || wr_act_reg || rq_valid_reg || rd1_valid_reg
+      || rsp_valid_reg || rel_act_reg;
+
+endmodule
