@@ -1,0 +1,610 @@
+Eufaula-CT interface specification
+==================================
+
+Eufaula-CT is a corner turn for an FX correlator. Sixteen F-engine links deliver channelized
+samples in time order, and the fabric hands sixteen X-engine links the same samples in channel
+order. A 4x4 mesh of tiles moves the data in cells under a time-division schedule, and a one-bit
+notification mesh gives every tile the same view of progress, so that every tile takes the same
+decisions in the same cycle. This document states what is seen at the ports and registers. It is
+the reference for the testbench and the reference model.
+
+We use these symbols throughout.
+
+========  ===================================================================
+Symbol    Meaning
+========  ===================================================================
+P         number of tiles and of ingress and egress ports (16, or 4 at 2x2)
+S         active sources, ports 0 to S-1 (P, P/2 or P/4)
+E         active egress ports, ports 0 to E-1 (P or P/2)
+N         channels per spectrum, a multiple of 512 from 1,024 to 8,192
+G         groups per frame, N/16
+T         time samples per cell, 4 at 8+8 and 8 at 4+4
+========  ===================================================================
+
+Parameters
+----------
+
+==========  ========  ==============================================================
+Parameter   Default   Meaning
+==========  ========  ==============================================================
+MESH_X      4         tiles per row (2 or 4)
+MESH_Y      4         tiles per column (2 or 4)
+STG_BYTES   65536     staging SRAM per port; 8192 for the layout build
+FLIT_W      256       flit payload width; the formal build shrinks it (at least 64)
+==========  ========  ==============================================================
+
+Only FLIT_W = 256 carries whole cells. A narrower flit is for proofs of the control logic and
+carries truncated payload.
+
+Ports
+-----
+
+Every port is synchronous to ``clk``. Per-port buses are flattened, port p at bits
+``[p*W +: W]``.
+
+=====================  =====  ==========  ====================================================
+Port                   Dir    Width       Meaning
+=====================  =====  ==========  ====================================================
+clk                    in     1           core clock, 425 MHz
+rst_n                  in     1           synchronous reset, active low
+test_en                in     1           forces every clock gate open (scan and test)
+s_axis_tdata           in     P x 128     ingress data, one F-engine per port
+s_axis_tvalid          in     P           ingress valid
+s_axis_tready          out    P           ingress ready, high whenever the block is out of reset
+s_axis_tlast           in     P           last beat of a frame
+m_axis_tdata           out    P x 128     egress data, one X-engine per port
+m_axis_tvalid          out    P           egress valid
+m_axis_tready          in     P           egress ready (X-engine backpressure)
+m_axis_tlast           out    P           last beat of a block
+s_apb_psel             in     1           APB4 select
+s_apb_penable          in     1           APB4 enable
+s_apb_pwrite           in     1           APB4 write
+s_apb_paddr            in     16          byte address
+s_apb_pwdata           in     32          write data
+s_apb_pstrb            in     4           write strobes
+s_apb_pprot            in     3           ignored
+s_apb_prdata           out    32          read data
+s_apb_pready           out    1           transfer done
+s_apb_pslverr          out    1           transfer refused
+irq                    out    1           interrupt, active high, level
+=====================  =====  ==========  ====================================================
+
+AXI4-Stream rules hold on both sides. The fabric never lowers ``s_axis_tready`` while it is out
+of reset, so data it cannot keep is dropped and counted, never back-pressured. The egress holds
+``m_axis_tdata`` and ``m_axis_tlast`` stable while ``m_axis_tvalid`` is high and
+``m_axis_tready`` is low.
+
+Reset
+-----
+
+There is one clock and one reset. The reset input is registered through a two-stage pipeline of
+equal depth to every tile and to the control block, so every tile leaves reset in the same cycle.
+``s_axis_tready`` and ``s_apb_pready`` are low from the first cycle in which ``rst_n`` is low.
+After ``rst_n`` rises, ``s_axis_tready`` is high from the third cycle in which ``rst_n`` is
+sampled high and ``s_apb_pready`` from the fourth. A beat or an APB access offered in the first
+cycle in which ready is high is taken normally.
+
+Reset returns every unit to its idle state.
+
+==========  ============================================================================
+Unit        State after reset
+==========  ============================================================================
+ingress     no stream, expected timestamp unknown, port up timer cleared, counters zero
+staging     every slot empty, every cell invalid
+injector    active, pending and shadow schedule tables at the rotation j = (t + k) mod 16
+router      every buffer empty, every credit counter full
+notification  node register zero
+mode        phase 0, no round, pointer (0, 0), round and skip counts zero, not halted,
+            active configuration equal to the register reset values with run clear
+ejector     ring empty, round table empty
+sequencer   idle, no beat offered
+control     registers at their reset values, no commit pending, interrupt status clear
+==========  ============================================================================
+
+The first read after reset returns the reset value of the register. The first write after reset
+is taken normally. A reset in mid-traffic discards every frame, cell and block in flight, and
+the F-engines must start a new stream after it (the first header after reset is taken as the
+start of the stream).
+
+Ingress frame
+-------------
+
+An F-engine carries 8 antennas x 2 polarizations (16 inputs). It sends frames. A frame is one
+header beat followed by N channels in ascending order. Each channel holds T consecutive time
+samples of all 16 inputs, time-major, in 8 beats. One channel of one frame is therefore 1,024
+bits, and it is exactly one cell of the fabric. ``s_axis_tlast`` is set on the last beat of the
+frame.
+
+We chose T spectra interleaved per channel behind one header because a cell needs T time samples
+of one channel. A port that sent one spectrum per header would need T-1 whole spectra buffered
+before its first cell is complete (96 KB to 768 KB), against the 64 KB staging.
+
+Header beat:
+
+=========  ======  ==================================================================
+Bits       Field   Meaning
+=========  ======  ==================================================================
+63:0       ts      timestamp of the first time sample, counts spectra
+67:64      port    ingress port number, must equal the port it arrives on
+68         fmt     0 for 8+8, 1 for 4+4
+73:69      cblk    N / 512 (2 to 16)
+95:74      0       reserved, sent as zero and ignored
+127:96     sync    0xE0FAC75A
+=========  ======  ==================================================================
+
+Consecutive frames of one stream advance ts by T. Channel c of the frame occupies beats
+1 + 8c to 8 + 8c. Within the channel, beat b holds:
+
+* 8+8: time t = b / 2 and antennas 4h to 4h+3 where h = b mod 2. Input i = (antenna mod 4) * 2
+  + pol sits at bits ``[16i +: 16]``, real part in the low byte and imaginary part in the high
+  byte, both two's complement.
+* 4+4: time t = b and all 8 antennas. Input i = antenna * 2 + pol sits at bits ``[8i +: 8]``,
+  real part in the low nibble and imaginary part in the high nibble.
+
+A group is 16 consecutive channels of one frame (channels 16g to 16g + 15), so a frame holds
+G = N / 16 groups. A group is named by (ts, g).
+
+Ingress stream rules
+--------------------
+
+The ingress checks every header in this order.
+
+#. Sync word and port id. A mismatch is a header error.
+#. The configuration for the frame's timestamp is the armed pending one when ts is at or past its
+   START_TS, otherwise the active one. A port that is not a source under it drops the frame
+   silently, without an event.
+#. Format and channel count must match that configuration. A mismatch is a header error.
+#. Window. A header more than one frame ahead of the pointer (ts - ptr_ts > T) is a header error.
+
+A header that passes is then checked against the stream. With d = ts minus the last accepted ts:
+
+* d = T: in sequence, accepted.
+* d below T (including zero and backward): duplicate or out of sequence, the frame is dropped
+  (DUP) and the expected timestamp is kept.
+* d a larger whole number of frames: gap, accepted (GAP). The skipped groups are never held.
+* anything else: header error.
+
+The first header after reset, after the port went down and after an activation is taken as the
+start of the stream, with no sequence check and no event. A header that follows a header error
+in sequence (its ts equals the erroneous ts + T) resynchronises the port. Inside the window that
+frame is accepted without an event. Outside the window it is still dropped as a header error,
+but the stream position follows it, so the port reports PAST and the pointer moves on. Because
+the window is tied to the pointer, a real gap of more than one frame is usually seen as a header
+error followed by a resynchronisation, which costs one more frame.
+
+Frame length:
+
+* tlast before the expected end (short frame): LEN_ERR. The group in progress is dropped, even
+  when the tlast beat completes it, and the next beat is taken as a header.
+* no tlast on the expected last beat (long frame): LEN_ERR. The N channels are kept, and the
+  beats that follow are discarded up to the next beat that carries a valid sync word and the
+  port's id, which is taken as a header.
+
+An active source port is presumed up from reset release and from every activation, and until it
+has accepted a header it waits for the group at the pointer. It goes down when no beat arrives
+for the link timeout (LINK_DOWN, one event, exactly link timeout + 1 cycles after the last beat,
+0 disables the timer). The group in progress is dropped. A down port reports neither HAVE nor
+WAIT, and it is up again when a header is accepted. Sources report nothing while run is clear.
+
+A group is checked for lateness at its first beat. A group older than the pointer is dropped with
+one LATE. A group that becomes late while it is arriving is written, then freed and counted late.
+
+Egress block
+------------
+
+Egress port e (e < E) receives the channels whose offset j = c mod 16 in the group satisfies
+j mod E = e. At E = P = 16 that is one block per group (j = e). At E = 8 it is two blocks per
+group, j = e and then j = e + 8. Blocks leave in ascending channel order within a frame and in
+frame order. A block is one header beat and then 8S data beats, with ``m_axis_tlast`` on the last.
+
+Header beat:
+
+=========  ======  ==================================================================
+Bits       Field   Meaning
+=========  ======  ==================================================================
+63:0       ts      timestamp of the frame
+76:64      chan    channel index in the frame, 16g + j
+79:77      0       zero
+95:80      mask    source-valid mask, bit s set when source s contributed real data
+96         fmt     0 for 8+8, 1 for 4+4
+98:97      scode   source count code (0: P, 1: P/2, 2: P/4)
+99         ecode   egress count code (0: P, 1: P/2)
+111:100    0       zero
+127:112    sync    0xEB0C
+=========  ======  ==================================================================
+
+Data beats run time-major and then by source in ascending order:
+
+* 8+8: for t in 0 to 3, for s in 0 to S-1, beats 2t and 2t + 1 of source s's channel.
+* 4+4: for t in 0 to 7, for s in 0 to S-1, beat t of source s's channel.
+
+So every data beat is a beat of the ingress frame, unchanged, placed at data beat
+``t * S * B + s * B + h`` where B = 2 at 8+8 (h = 0, 1) and B = 1 at 4+4 (h = 0). A source whose
+cell did not arrive in time gives zero beats and a clear mask bit. Mask bits of sources at or
+above S are zero. A group that the fabric skips produces no block at any egress port.
+
+Sample mapping
+--------------
+
+For the reference model, the full mapping of one sample is:
+
+* input: port p, antenna a (0 to 7), polarization q (0, 1), frame ts, channel c, time t (0 to T-1)
+* egress port: (c mod 16) mod E
+* block: the one with header (ts, c)
+* beat: 1 + t * S * B + p * B + h, with h = (a div 4) at 8+8 and 0 at 4+4
+* bit position: 16 * ((a mod 4) * 2 + q) at 8+8, 8 * (a * 2 + q) at 4+4
+
+The sample is present only if p < S in the configuration in force for the frame, the frame was
+accepted, its group was delivered before the round that carries it, and the cell reached the
+egress within the drain bound. Otherwise its beat is zero and bit p of the mask is clear, or the
+whole block is missing when the group was skipped.
+
+Configuration
+-------------
+
+Software writes a shadow configuration and commits it. A commit takes effect at one round
+boundary that is the same at every tile. These fields are configurable at run time without a
+reset.
+
+==============  ==================================================================
+Field           Values
+==============  ==================================================================
+run             0 stops the fabric, 1 runs it
+format          8+8 or 4+4
+sources S       P, P/2 or P/4 (codes 0, 1, 2)
+egress E        P or P/2 (codes 0, 1)
+channels N      512 x cblk, cblk from 2 to 16
+START_TS        first timestamp to which the configuration applies
+drain bound     cycles after a round closes before its blocks release incomplete (default 96)
+link timeout    cycles without an ingress beat before a port is down (default 8192)
+schedule        per tile, 16 entries, a permutation of 0 to 15
+==============  ==================================================================
+
+At E = P/2 with all P sources an egress needs 2 x (1 + 8P) beats per group, which is more than
+the port carries at the full ingress rate. That combination runs only with F-engines below full
+rate, and otherwise the staging overflows and the ingress drops whole groups, counted.
+
+The drain bound must exceed the worst cell latency (64 cycles at full load). With a dead source
+every block waits for the drain bound, and at S = 16 the four block slots of the ejector keep
+full rate only while the bound stays under about 250 cycles. The range 96 to 250 is therefore
+the one that keeps full rate with a dead source.
+
+Time base
+---------
+
+Every tile runs the same counters from the same reset release.
+
+* A slot is 8 cycles, phases 0 to 7.
+* A round is 16 slots. In slot k of a round, tile t (t < S) sends the cell of channel offset
+  j = sched_t[k] of the round's group to egress tile j mod E.
+* A notification window is one slot.
+
+Notification vector
+-------------------
+
+The vector has P + 9 bits. Each tile contributes its own bits, and the notification mesh ORs
+them. Every tile sees the same vector in the same cycle.
+
+=====================  ===============================  ====================================
+Bit                    Set by                           Meaning, for the group q at the pointer
+=====================  ===============================  ====================================
+done[t] (bit t)        tile t                           every cell of the running round up to
+                                                        the previous slot has started and a
+                                                        local VC is free for the last one; with
+                                                        no round, nothing is pending
+HAVE (P + 0)           any active source                holds q, complete or closed with cells
+                                                        missing
+WAIT (P + 1)           any active source                expects q and does not hold it yet
+                                                        (port up, stream not past q)
+NEAR (P + 2)           any active source                holds or expects a group of q's frame at
+                                                        or after q
+PAST (P + 3)           any active source                port up and stream already past q
+FORCE (P + 4)          any active source                staging within 4 cells of full and it
+                                                        holds q itself
+BUSY (P + 5)           any tile                         its ejector lacks room for the next
+                                                        round's blocks
+COMMIT (P + 6)         control, at tile 0               a commit was requested
+NACK (P + 7)           any tile                         refuses the commit of the previous window
+HALT (P + 8)           control, at tile 0               stop starting rounds
+=====================  ===============================  ====================================
+
+Each tile loads its own bits in phase 0 from its state after the previous decision. The node
+ORs its four neighbours' registers into its own in each of phases 1 to 6, one hop per cycle,
+which covers the mesh diameter of 6. The vector is taken at the end of phase 7 and the decision
+is in force from phase 0 of the next slot. The notification latency is therefore 8 cycles.
+
+An active source for group (ts, g) is a port below S of the configuration that governs ts: the
+armed pending configuration when ts is at or past its START_TS, otherwise the active one.
+
+Barrier rule
+------------
+
+At the end of every window every tile applies the same rule to the same vector.
+
+#. If HALT is set, the fabric is halted and no round starts until a commit with run set.
+#. A running round continues until its last slot. Windows before the last slot of a round
+   decide nothing.
+#. In the window of the last slot, or any later window, the first window with every done bit
+   set closes the round. A round cannot start in a window that lacks a done bit.
+#. A new round needs every done bit and BUSY clear. Then, in this order:
+
+   * WAIT set and FORCE clear: the slot is idle.
+   * HAVE set: the next slot starts a round carrying q, and the pointer advances one group.
+   * NEAR set: the pointer advances one group without a round. The group is skipped.
+   * PAST set: the pointer moves to group 0 of the next frame. The rest of the frame is skipped.
+   * otherwise the slot is idle and the pointer stays.
+
+The pointer is (ts, g). It wraps g at G to (ts + T, 0). With no data at all (every link silent)
+the pointer stays where it is, so a stream that returns later is not judged late. Rounds run
+back to back at 128 cycles while groups are there, and the F-engines deliver a group every
+136 cycles, so the fabric keeps 8 cycles of margin per round.
+
+A skipped group produces no block, its samples count as masked, and the skip count in the
+ROUNDS and SKIPS registers moves by one per skipped group.
+
+Commit, halt and resume
+-----------------------
+
+A commit takes two windows.
+
+#. Commit window: software has written CMD.commit, and control sets COMMIT at tile 0. Every
+   tile copies the shadow configuration into its pending copy, and its injector copies its
+   shadow schedule table into the pending table.
+#. Nack window: a tile sets NACK if its shadow schedule table is not a permutation of 0 to 15,
+   or the new configuration changes the data layout (format, channel count or source count) and
+   its port has already accepted a header at or past START_TS, or the fabric is idle (run clear
+   or halted) and its port's stream is more than one frame past START_TS. On NACK every tile
+   discards pending, STATUS.refused is set and the refused interrupt is raised. Without NACK the
+   pending configuration is armed at every tile.
+
+Armed pending becomes active at the first round boundary where the pointer is at or past
+(START_TS, 0), at every tile in the same cycle. A round boundary is a window at or after the
+running round's last slot (or any window with no round) in which every done bit is set, so a
+configuration never changes under a running round. STATUS.applied is set and the applied
+interrupt is raised. On an idle or halted fabric it becomes active at the first such boundary
+from the end of the nack window on, the pointer is loaded with (START_TS, 0), and the halt is
+cleared when run is set. A halt that arrives while a commit with run set is in its nack window
+or armed is overridden by the activation, so software stops the fabric by committing run clear.
+The COMMIT bit is loaded only while no commit is in progress at the tile.
+
+Blocks carry the configuration of their round, so cells in flight at a change finish under the
+configuration they were sent with. Ports that the new configuration drops flush their staging at
+the boundary. Ports that it adds are treated as active for frames at or past START_TS as soon as
+pending is armed, so their first frame is kept.
+
+HALT stops new rounds at every tile at the same window. Rounds that already started drain and
+close normally. A commit with run set resumes.
+
+Staging and lateness
+--------------------
+
+Each port buffers 32 groups (64 KB), slot g mod 32. The fabric absorbs 4,096 cycles of skew
+between F-engines: a port that runs ahead fills its slots while the pointer waits for a slower
+port, and only when its staging is within 4 cells of full and it holds q does it force the round
+without the slow port.
+
+* A group older than the pointer when it arrives is late, dropped and counted (LATE).
+* A slot whose group is older than the pointer is stale and is freed by the next arrival into
+  it, and the old group is counted late.
+* A group arriving into a slot whose unreleased group is at or after the pointer and has not
+  begun release is dropped whole (OVERFLOW).
+* A group arriving into a slot whose group is being released takes, for its cell j, the position
+  freed by the j-th read of the old group. If that read has not happened yet, the rest of the
+  arriving group is dropped, its cells stay invalid and one OVERFLOW is counted.
+
+Ejection and the drain bound
+----------------------------
+
+Each egress tile holds 64 cells in a ring. A round takes (16 / E) x S cells when it starts, and
+blocks release strictly in round order and then block order. A block is complete when every
+active source's cell has arrived whole. A round closes at the window described in the barrier
+rule. The drain bound in force at the close is loaded then, and once it has passed (at the
+earliest drain bound + 1 cycles after the close) the round's blocks release even if incomplete.
+The mask holds the cells that arrived whole by the release, missing sources are zero-filled, and
+MASKED counts the masked cells. A cell for a block already released, for a round that the tile
+did not allocate, of an inactive source or of another egress's channel is dropped and counted
+(LATE_CELL). A tile lacking room for the next round's cells sets BUSY, which holds the next round
+back but never the close of the current one.
+
+Cell and flit formats
+---------------------
+
+A cell is one head flit and four payload flits on one VN0 virtual channel. Payload flit f holds
+beats 2f (bits 127:0) and 2f + 1 (bits 255:128) of the channel.
+
+Head flit fields:
+
+=========  ===========  ===============================================================
+Bits       Field        Meaning
+=========  ===========  ===============================================================
+1:0        dx           destination x
+3:2        dy           destination y
+5:4        sx           source x
+7:6        sy           source y
+15:8       round        round number, low 8 bits
+24:16      group        g
+28:25      j            channel offset in the group
+29         fmt          format of the round
+31:30      scode        source count code of the round
+32         ecode        egress count code of the round
+63:33      0            zero
+127:64     ts           timestamp of the round (FLIT_W >= 128 only)
+=========  ===========  ===============================================================
+
+VN1 packets are single flits of 52 bits: dx, dy, sx, sy as above, op at 9:8 (0 read, 1 write,
+2 read response, 3 write response), err at 10, byte offset in the tile window at 19:12 and data
+at 51:20. VC0 carries requests and VC1 responses.
+
+Links carry the flit with its VN, VC, head and tail bits, a lookahead one cycle before the flit
+(VN, VC, head and the output port at the receiving router), and one credit pulse per VN and VC.
+VN0 has 2 VCs of 6 flits and VN1 2 VCs of 2 flits. Routing is XY.
+
+Registers
+---------
+
+All registers are 32 bits. The central registers answer with no wait state, and PRDATA and
+PSLVERR are valid only in the completion cycle (zero otherwise). PPROT is ignored, and PSTRB is
+ignored on reads. These accesses are refused with PSLVERR, have no effect and read zero:
+
+* an unaligned address (``paddr[1:0]`` not zero), an address outside 0x000 to 0x03C and the tile
+  windows, and a tile window of a tile number at or above P;
+* a write to a read-only register (ID, STATUS, ROUNDS, SKIPS, PTR_*, ACTIVE);
+* a tile-window write with PSTRB other than 0xF (the network carries no byte strobes).
+
+A read of CMD returns zero without an error. PSTRB selects the bytes written in the read-write
+registers (CTRL, START_TS_LO, START_TS_HI, DRAIN, LTO, IRQ_ENABLE), and CTRL is checked for
+legality after the bytes are merged. CMD and IRQ_STATUS act only when byte lane 0 is strobed.
+The C header ``sw/euf_regs.h`` lists the same map.
+
+Central registers:
+
+=======  ===========  ======  ==========  ====================================================
+Offset   Name         Access  Reset       Fields
+=======  ===========  ======  ==========  ====================================================
+0x000    ID           RO      0x45554601  block identifier and version
+0x004    CTRL         RW      0x00000200  [0] run, [1] fmt, [3:2] scode, [4] ecode,
+                                          [12:8] cblk (shadow)
+0x008    START_TS_LO  RW      0           START_TS bits 31:0 (shadow)
+0x00C    START_TS_HI  RW      0           START_TS bits 63:32 (shadow)
+0x010    DRAIN        RW      96          [15:0] drain bound in cycles (shadow)
+0x014    LTO          RW      8192        [15:0] link timeout in cycles (shadow)
+0x018    CMD          WO      0           [0] commit, [1] halt, write 1 to act
+0x01C    STATUS       RO      0           [0] commit pending, [1] halted, [2] running,
+                                          [3] last commit refused, [4] last commit applied
+0x020    IRQ_STATUS   W1C     0           one bit per cause, see below
+0x024    IRQ_ENABLE   RW      0           one bit per cause
+0x028    ROUNDS       RO      0           data rounds started
+0x02C    SKIPS        RO      0           groups skipped by the pointer
+0x030    PTR_TS_LO    RO      0           pointer timestamp bits 31:0
+0x034    PTR_TS_HI    RO      0           pointer timestamp bits 63:32
+0x038    PTR_GROUP    RO      0           [8:0] pointer group
+0x03C    ACTIVE       RO      0x00000200  active configuration, CTRL layout
+=======  ===========  ======  ==========  ====================================================
+
+CTRL writes with cblk outside 2 to 16 or scode 3 are refused with PSLVERR and change nothing.
+DRAIN and LTO take any 16-bit value. A CMD write with the commit bit sets STATUS.pending, which
+stays set until the commit is refused or applied. While it is set, writes to CTRL, START_TS,
+DRAIN, LTO and any tile's schedule entries, and a CMD write with the commit bit, are refused with
+PSLVERR and change nothing (a CMD write with both bits is refused whole). A CMD write with only
+the halt bit is accepted at any time, and the halt request is held for one slot, so exactly one
+window sees it. STATUS.refused and STATUS.applied stay set until the next accepted commit.
+STATUS.running is the active run bit with the fabric not halted. Reading PTR_TS_LO captures the
+high word, which PTR_TS_HI then returns, so a low-then-high read pair is consistent.
+
+Interrupt causes, in IRQ_STATUS and IRQ_ENABLE:
+
+====  ===========  ==========================================================
+Bit   Cause        Set when
+====  ===========  ==========================================================
+0     APPLIED      a commit became active
+1     REFUSED      a commit was refused
+2     HALTED       the fabric halted
+3     LATE         any tile counted a late group
+4     OVERFLOW     any tile counted an overflow
+5     MASKED       any tile released a block with masked sources
+6     HDR_ERR      any tile counted a header error
+7     LINK_DOWN    any port went down
+====  ===========  ==========================================================
+
+IRQ_STATUS bits are cleared by writing 1. A cause that fires in the cycle of its clear stays set.
+HALTED fires on the rising edge of the halted state. ``irq`` is registered and is high while any
+bit is set in both IRQ_STATUS and IRQ_ENABLE.
+
+Tile windows sit at 0x1000 + t x 0x100. An access to a tile window travels over the network as a
+VN1 request and PREADY stays low until the response returns. Counters are 32 bits, read-only and
+wrap.
+
+A tile-window access is refused with PSLVERR for an offset from 0x34 to 0x3F or from 0xC0 to
+0xFF, and for a write outside 0x40 to 0x7F. Schedule entries read back in bits 3:0, and a write
+uses bits 3:0.
+
+=======  ===========  ======  ====================================================
+Offset   Name         Access  Meaning
+=======  ===========  ======  ====================================================
+0x00     CELLS_SENT   RO      cells injected by the tile
+0x04     CELLS_RECV   RO      cells received by the tile's ejector
+0x08     BYPASS       RO      flit-hops that took the bypass in the tile's router
+0x0C     HOPS         RO      flit-hops through the tile's router
+0x10     LATE         RO      late groups
+0x14     OVERFLOW     RO      overflow drops
+0x18     MASKED       RO      masked cells in released blocks
+0x1C     GAP          RO      timestamp gaps
+0x20     DUP          RO      duplicate or backward headers
+0x24     HDR_ERR      RO      header errors
+0x28     LINK_DOWN    RO      link-down events
+0x2C     LATE_CELL    RO      cells that arrived after their block was released
+0x30     LEN_ERR      RO      short or long frames
+0x40     SCHED[k]     RW      shadow schedule entry k at 0x40 + 4k, [3:0]
+0x80     SCHED_ACT[k] RO      active schedule entry k at 0x80 + 4k
+=======  ===========  ======  ====================================================
+
+Error cases
+-----------
+
+=================================  ==================================================  =========================
+Case                               Outcome                                             Counter or status
+=================================  ==================================================  =========================
+bad sync, port id, format or       frame dropped, expected timestamp kept              HDR_ERR
+channel count in a header
+gap (header later by whole frames  frame accepted, skipped groups never held           GAP
+within one frame of the pointer)
+duplicate or backward header       frame dropped                                       DUP
+header more than one frame ahead   frame dropped unless the next header follows it     HDR_ERR
+of the pointer's frame             in sequence, which resynchronises the port
+short frame (tlast early)          the incomplete group is not held, the port waits    LEN_ERR
+                                   for the next header
+long frame (no tlast at the end)   beats up to the next header are discarded           LEN_ERR
+late group                         dropped                                             LATE
+overflow                           group dropped whole                                 OVERFLOW
+stale slot                         freed by the next arrival, old group counted        LATE
+unsafe recycled position           rest of the arriving group dropped                  OVERFLOW
+dead port (no beat for the link    reports neither HAVE nor WAIT, its cells are         LINK_DOWN, MASKED
+timeout)                           masked at the egress
+late cell at the egress            dropped                                             LATE_CELL
+invalid schedule table at commit   commit refused by NACK                              STATUS.refused
+shadow write during a pending      refused                                             PSLVERR
+commit
+commit while a commit is pending   refused                                             PSLVERR
+bad APB address                    read returns 0, write ignored                       PSLVERR
+=================================  ==================================================  =========================
+
+Requests that meet
+------------------
+
+==================================================  =============================================
+Case                                                Outcome
+==================================================  =============================================
+APB write to a shadow register while a commit is    refused with PSLVERR, the register keeps its
+pending                                             value
+counter read in the cycle the counter increments    the read returns the value before the
+                                                    increment, and the increment is kept
+commit and halt notified in the same window         the halt takes effect, the commit goes on to
+                                                    its nack window and then activates at once
+                                                    (the fabric is halted), so with run set the
+                                                    fabric resumes under the new configuration
+commit while halted                                 activates at the end of the nack window, the
+                                                    pointer is loaded with (START_TS, 0), and run
+                                                    set clears the halt
+two commits back to back                            the second CMD write is refused with PSLVERR
+                                                    while the first is pending
+two tiles' bits in one window                       ORed, the order is free
+==================================================  =============================================
+
+Observation points
+------------------
+
+The testbench measures latency and agreement at these signals of ``euf_tile``, which keep their
+names. Tile t is ``gen_tile[t].u_tile`` in ``euf_top``.
+
+=============================  ===========================================================
+Signal                         Meaning
+=============================  ===========================================================
+u_inj.obs_head                 a VN0 head flit enters the router's local input
+u_inj.obs_tag[15:0]            its tag {round[7:0], source tile[3:0], j[3:0]}
+u_ejc.obs_tail                 a VN0 tail flit leaves the router for the ejector
+u_ejc.obs_tag[15:0]            its tag
+u_mode.ntf_own                 the tile's own bits (loaded in phase 0)
+u_mode.obs_vec_taken           the vector taken at the last window end
+u_mode.act_cfg                 the active configuration
+u_mode.phase                   the phase within the slot
+=============================  ===========================================================
