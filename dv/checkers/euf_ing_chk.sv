@@ -11,6 +11,7 @@ module euf_ing_chk (
     input logic                       ing_wr_word,
     input logic                       ing_wr_abort,
     input logic                       ing_up,
+    input logic                       cfg_activate,
     input logic                       ev_gap,
     input logic                       ev_dup,
     input logic                       ev_hdr_err,
@@ -117,6 +118,14 @@ module euf_ing_chk (
     $error("a_header_events");
   end
 
+  // LINK STATE
+  a_up_after_activate :
+  assert property (@(posedge clk) disable iff (chk_off) cfg_activate |=> ing_up && !ev_link_down)
+  else begin
+    errors++;
+    $error("a_up_after_activate");
+  end
+
   a_link_down_once :
   assert property (@(posedge clk) disable iff (chk_off) ev_link_down |-> !down_seen && !ing_up)
   else begin
@@ -136,6 +145,7 @@ bind euf_ing euf_ing_chk u_ing_chk (
     .ing_wr_word  (ing_wr_word),
     .ing_wr_abort (ing_wr_abort),
     .ing_up       (ing_up),
+    .cfg_activate (cfg_activate),
     .ev_gap       (ev_gap),
     .ev_dup       (ev_dup),
     .ev_hdr_err   (ev_hdr_err),

@@ -12,7 +12,11 @@ module euf_stg_chk #(
     input logic                       stg_rsp_valid,
     input logic                       stg_rsp_hit,
     input logic                       stg_rsp_last,
+    input logic                       act_run,
     input logic                       stg_have,
+    input logic                       stg_wait,
+    input logic                       stg_near,
+    input logic                       stg_past,
     input logic                       stg_force,
     input logic [                1:0] slot_state     [SLOTS],
     input logic [               15:0] slot_valid     [SLOTS],
@@ -240,6 +244,14 @@ module euf_stg_chk #(
     $error("a_force_have");
   end
 
+  a_stopped_silent :
+  assert property (@(posedge clk) disable iff (chk_off)
+      !act_run |-> !(stg_have || stg_wait || stg_near || stg_past || stg_force))
+  else begin
+    errors++;
+    $error("a_stopped_silent");
+  end
+
 endmodule
 
 bind euf_stg euf_stg_chk #(
@@ -253,7 +265,11 @@ bind euf_stg euf_stg_chk #(
     .stg_rsp_valid  (stg_rsp_valid),
     .stg_rsp_hit    (stg_rsp_hit),
     .stg_rsp_last   (stg_rsp_last),
+    .act_run        (act_cfg[`EUF_CFG_RUN_BIT]),
     .stg_have       (stg_have),
+    .stg_wait       (stg_wait),
+    .stg_near       (stg_near),
+    .stg_past       (stg_past),
     .stg_force      (stg_force),
     .slot_state     (slot_state_reg),
     .slot_valid     (slot_valid_reg),

@@ -92,6 +92,10 @@ module euf_ing #(
 
   wire [TS_W-1:0] pend_sts = pend_cfg[`EUF_CFG_STS_LSB+:TS_W];
   wire [LTO_W-1:0] link_timeout = act_cfg[`EUF_CFG_LTO_LSB+:LTO_W];
+  wire act_source = cfg_source(act_cfg[`EUF_CFG_RUN_BIT], act_cfg[`EUF_CFG_SRC_LSB+:2]);
+  wire pend_source = pend_armed && cfg_source(
+      pend_cfg[`EUF_CFG_RUN_BIT], pend_cfg[`EUF_CFG_SRC_LSB+:2]
+  );
 
   // INPUT REGISTER
   // tready follows the tile reset, which is itself registered, so a beat offered in the first
@@ -192,6 +196,7 @@ module euf_ing #(
   reg [3:0] err_t_reg;
   reg err_valid_reg;
   reg up_reg;
+  reg stream_reg;  // a header was taken since the port was last down
   reg pos_valid_reg;
   reg [TS_W-1:0] pos_ts_reg;
   reg [GROUP_W-1:0] pos_group_reg;
@@ -215,13 +220,17 @@ module euf_ing #(
   wire frame_same = pos_ts_reg == ptr_ts;
 
   // LINK TIMER
-  wire timeout = up_reg && !in_valid_reg && !h_valid_reg && (link_timeout != {LTO_W{1'b0}})
-      && (idle_reg >= link_timeout - 1'b1) && !beat;
+  // A source port is presumed up from reset and from every activation, so the timer also
+  // restarts there. It runs only while the port is a source of the active or armed pending
+  // configuration, so ports left out never report a link loss.
+  wire timer_on = act_source || pend_source;
+  wire timeout = up_reg && timer_on && !cfg_activate && !in_valid_reg && !h_valid_reg
+      && (link_timeout != {LTO_W{1'b0}}) && (idle_reg >= link_timeout - 1'b1) && !beat;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       idle_reg <= {LTO_W{1'b0}};
-    end else if (beat || !up_reg) begin
+    end else if (beat || !up_reg || !timer_on || cfg_activate) begin
       idle_reg <= {LTO_W{1'b0}};
     end else if (idle_reg != {LTO_W{1'b0}} - 1'b1) begin
       idle_reg <= idle_reg + 1'b1;
@@ -229,13 +238,15 @@ module euf_ing #(
   end
 
   // BEAT DECODE
-  wire at_header = (frame_state_reg == ST_HEAD) || (frame_state_reg == ST_HUNT);
-  wire hunting = frame_state_reg == ST_HUNT;
-  wire head_beat = h_valid_reg && at_header && (!hunting || h_sync_reg);
-  wire data_beat = h_valid_reg && (frame_state_reg == ST_DATA);
-  wire skip_beat = h_valid_reg && (frame_state_reg == ST_SKIP);
-
+  // While hunting any sync word starts a header. While skipping the rest of a long frame, a
+  // beat must also carry this port's id, so that the next frame's header is not lost.
   wire h_good = h_sync_reg && h_port_reg;
+  wire at_header = (frame_state_reg == ST_HEAD) || ((frame_state_reg == ST_HUNT) && h_sync_reg)
+      || ((frame_state_reg == ST_SKIP) && h_good);
+  wire head_beat = h_valid_reg && at_header;
+  wire data_beat = h_valid_reg && (frame_state_reg == ST_DATA);
+  wire skip_beat = h_valid_reg && (frame_state_reg == ST_SKIP) && !h_good;
+
   wire h_in_window = !h_far_reg;
   wire h_checked = h_good && h_source_reg && h_fmt_ok_reg && h_cblk_ok_reg;
   wire h_start = !seq_valid_reg || err_next;
@@ -272,7 +283,8 @@ module euf_ing #(
       err_valid_reg <= 1'b0;
       err_ts_reg <= {TS_W{1'b0}};
       err_t_reg <= T_8B;
-      up_reg <= 1'b0;
+      up_reg <= 1'b1;
+      stream_reg <= 1'b0;
       pos_valid_reg <= 1'b0;
       pos_ts_reg <= {TS_W{1'b0}};
       pos_group_reg <= {GROUP_W{1'b0}};
@@ -291,13 +303,14 @@ module euf_ing #(
         end else if (!h_last_reg) begin
           frame_state_reg <= ST_SKIP;
         end else begin
-          frame_state_reg <= (up_reg || seq_update) ? ST_HEAD : ST_HUNT;
+          frame_state_reg <= (stream_reg || seq_update) ? ST_HEAD : ST_HUNT;
         end
         if (seq_update) begin
           seq_valid_reg <= 1'b1;
           seq_ts_reg <= h_data_reg[`EUF_IH_TS_LSB+:TS_W];
           seq_t_reg <= h_t;
           up_reg <= 1'b1;
+          stream_reg <= 1'b1;
           pos_valid_reg <= 1'b1;
           pos_ts_reg <= h_data_reg[`EUF_IH_TS_LSB+:TS_W];
           pos_group_reg <= {GROUP_W{1'b0}};
@@ -322,16 +335,19 @@ module euf_ing #(
           frame_state_reg <= ST_SKIP;
         end
       end else if (skip_beat && h_last_reg) begin
-        frame_state_reg <= up_reg ? ST_HEAD : ST_HUNT;
+        frame_state_reg <= stream_reg ? ST_HEAD : ST_HUNT;
       end
 
-      // A commit restarts the sequence so that the first header after it starts the stream.
+      // An activation presumes the port up and restarts the sequence, so that the first header
+      // after it starts the stream.
       if (cfg_activate) begin
         seq_valid_reg <= 1'b0;
+        up_reg <= 1'b1;
       end
 
       if (timeout) begin
         up_reg <= 1'b0;
+        stream_reg <= 1'b0;
         seq_valid_reg <= 1'b0;
         err_valid_reg <= 1'b0;
         frame_state_reg <= ST_HUNT;
@@ -373,17 +389,13 @@ module euf_ing #(
   end
 
   // EVENTS
-  reg abort_reg;
-  reg late_reg;
-  reg gap_reg;
-  reg dup_reg;
-  reg hdr_err_reg;
-  reg len_err_reg;
-  reg link_down_reg;
-  reg start_passed_reg;
-  reg start_far_reg;
-  reg [TS_W-1:0] start_diff_reg;
-  reg [3:0] pend_t_reg;
+  reg  abort_reg;
+  reg  late_reg;
+  reg  gap_reg;
+  reg  dup_reg;
+  reg  hdr_err_reg;
+  reg  len_err_reg;
+  reg  link_down_reg;
 
   wire in_group = frame_state_reg == ST_DATA;
 
@@ -396,10 +408,6 @@ module euf_ing #(
       hdr_err_reg <= 1'b0;
       len_err_reg <= 1'b0;
       link_down_reg <= 1'b0;
-      start_passed_reg <= 1'b0;
-      start_far_reg <= 1'b0;
-      start_diff_reg <= {TS_W{1'b0}};
-      pend_t_reg <= T_8B;
     end else begin
       abort_reg <= short_frame || (timeout && in_group);
       late_reg <= group_first && group_late;
@@ -408,13 +416,17 @@ module euf_ing #(
       hdr_err_reg <= h_err;
       len_err_reg <= short_frame || long_frame || (head_beat && h_accept && h_last_reg);
       link_down_reg <= timeout;
-      start_diff_reg <= pos_ts_reg - pend_sts;
-      pend_t_reg <= cfg_t(pend_cfg[`EUF_CFG_FMT_BIT]);
-      start_passed_reg <= pos_valid_reg && (pos_ts_reg >= pend_sts);
-      start_far_reg <= pos_valid_reg && start_passed_reg
-          && (start_diff_reg > {{(TS_W - 4) {1'b0}}, pend_t_reg});
     end
   end
+
+  // START CHECKS
+  // The pending configuration is loaded at the edge that ends the commit window and the nack
+  // bit is taken at the end of the next cycle, so both bits are built from registers without a
+  // register of their own.
+  wire [TS_W:0] start_diff = {1'b0, pos_ts_reg} - {1'b0, pend_sts};
+  wire start_reached = pos_valid_reg && !start_diff[TS_W];
+  wire [3:0] pend_t = cfg_t(pend_cfg[`EUF_CFG_FMT_BIT]);
+  wire start_beyond = (start_diff[TS_W-1:4] != {(TS_W - 4) {1'b0}}) || (start_diff[3:0] > pend_t);
 
   // OUTPUTS
   assign s_axis_tready = rst_n;
@@ -426,12 +438,13 @@ module euf_ing #(
   assign ing_wr_word = wr_word_reg;
   assign ing_wr_abort = abort_reg;
   assign ing_wr_late = late_reg;
+  // A port presumed up without a stream expects every group, so it reports q as ahead of it.
   assign ing_up = up_reg;
-  assign ing_behind = frame_behind;
-  assign ing_same = frame_same;
+  assign ing_behind = frame_behind || !stream_reg;
+  assign ing_same = frame_same && stream_reg;
   assign ing_group = pos_group_reg;
-  assign ing_start_passed = start_passed_reg;
-  assign ing_start_far = start_far_reg;
+  assign ing_start_passed = start_reached;
+  assign ing_start_far = start_reached && start_beyond;
   assign ev_gap = gap_reg;
   assign ev_dup = dup_reg;
   assign ev_hdr_err = hdr_err_reg;

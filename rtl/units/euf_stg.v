@@ -72,7 +72,8 @@ module euf_stg #(
   localparam BUF_W = ADDR_W + WORD_W;
   localparam BUF_DEPTH = 2;
   localparam FORCE_CELLS = 12;  // cells of the group being written when force is raised
-  localparam [`EUF_TS_W-1:0] JUMP_MAX = 64'd4095;  // a longer or backward pointer move flushes
+  localparam JUMP_W = 12;  // a pointer move of 2**JUMP_W or more, or backward, flushes
+  localparam JUMP_HI_W = `EUF_TS_W - JUMP_W;
 
   localparam [1:0] SL_EMPTY = 2'd0;
   localparam [1:0] SL_FILL = 2'd1;
@@ -91,6 +92,29 @@ module euf_stg #(
     begin
       sources = P[5:0] >> code;
       cfg_source = run && (TILE < sources);
+    end
+  endfunction
+
+  // Balanced adder tree, halving the operands at each level. Inputs are zero-padded to POP_N,
+  // twice the larger of the two counts, so no padding is empty.
+  localparam POP_N = 2 * ((SLOTS > CELLS) ? SLOTS : CELLS);
+  localparam POP_W = $clog2(POP_N) + 1;
+
+  function [POP_W-1:0] count_ones;
+    input [POP_N-1:0] bits;
+    reg [POP_N*POP_W-1:0] sums;
+    integer level;
+    integer index;
+    begin
+      for (index = 0; index < POP_N; index = index + 1) begin
+        sums[index*POP_W+:POP_W] = {{(POP_W - 1) {1'b0}}, bits[index]};
+      end
+      for (level = 1; level < POP_W; level = level + 1) begin
+        for (index = 0; index < (POP_N >> level); index = index + 1) begin
+          sums[index*POP_W+:POP_W] = sums[(2*index)*POP_W+:POP_W] + sums[(2*index+1)*POP_W+:POP_W];
+        end
+      end
+      count_ones = sums[POP_W-1:0];
     end
   endfunction
 
@@ -127,11 +151,17 @@ module euf_stg #(
   reg [MAP_W-1:0] freed_reg;
   reg [SLOT_W-1:0] scrub_reg;
   reg [TS_W-1:0] ptr_prev_reg;
+  reg [JUMP_HI_W-1:0] ptr_prev_inc_reg;
 
   // POINTER RELATION
+  // The pointer moves at the decision edge and the jump must act in the next cycle, so the
+  // high part of the previous pointer and its increment are registered. The move is below
+  // 2**JUMP_W exactly when the high part is unchanged, or one up with a borrow from the low part.
   wire [TAG_W-1:0] ptr_tag = ptr_ts[TAG_W-1:0];
-  wire [TS_W-1:0] ptr_move = ptr_ts - ptr_prev_reg;
-  wire ptr_jump = ptr_move > JUMP_MAX;
+  wire ptr_borrow = ptr_ts[JUMP_W-1:0] < ptr_prev_reg[JUMP_W-1:0];
+  wire ptr_hi_same = ptr_ts[TS_W-1:JUMP_W] == ptr_prev_reg[TS_W-1:JUMP_W];
+  wire ptr_hi_next = ptr_ts[TS_W-1:JUMP_W] == ptr_prev_inc_reg;
+  wire ptr_jump = ptr_borrow ? !ptr_hi_next : !ptr_hi_same;
 
   // A slot's group is older than the pointer when its tag is behind the pointer's, or equal
   // with a lower group. Tags are exact because older groups are scrubbed long before the
@@ -351,8 +381,10 @@ module euf_stg #(
       freed_reg <= MAP_IDENTITY;
       scrub_reg <= {SLOT_W{1'b0}};
       ptr_prev_reg <= {TS_W{1'b0}};
+      ptr_prev_inc_reg <= {JUMP_HI_W{1'b0}};
     end else begin
       ptr_prev_reg <= ptr_ts;
+      ptr_prev_inc_reg <= ptr_ts[TS_W-1:JUMP_W] + 1'b1;
 
       // Writer
       if (w_take || w_refill) begin
@@ -534,36 +566,39 @@ module euf_stg #(
   wire [SLOTS-1:0] partial_slots = (wr_act_reg ? (one_slot << wr_slot_reg) : {SLOTS{1'b0}})
       | (rel_act_reg ? (one_slot << rel_slot_reg) : {SLOTS{1'b0}});
   wire [SLOTS-1:0] whole_slots = occupied & ~partial_slots;
-  reg [CNT_W-1:0] whole_count;
-  reg [CELL_W:0] refill_count;
-
-  integer count_index;
-
-  always @(*) begin
-    whole_count = {CNT_W{1'b0}};
-    for (count_index = 0; count_index < SLOTS; count_index = count_index + 1) begin
-      whole_count = whole_count + {{(CNT_W - 1) {1'b0}}, whole_slots[count_index]};
-    end
-    refill_count = {(CELL_W + 1) {1'b0}};
-    for (count_index = 0; count_index < CELLS; count_index = count_index + 1) begin
-      refill_count = refill_count + {{CELL_W{1'b0}}, rf_valid_reg[count_index] && rf_act_reg};
-    end
-  end
+  wire [CELLS-1:0] refill_cells = rf_act_reg ? rf_valid_reg : {CELLS{1'b0}};
+  wire [POP_W-1:0] whole_sum = count_ones({{(POP_N - SLOTS) {1'b0}}, whole_slots});
+  wire [POP_W-1:0] refill_sum = count_ones({{(POP_N - CELLS) {1'b0}}, refill_cells});
+  localparam SUM_PAD_W = CNT_W - POP_W;
 
   wire [CELL_W:0] unread_count = rel_act_reg ? (CELLS[CELL_W:0] - rd_count_reg)
       : {(CELL_W + 1) {1'b0}};
   wire [CELL_W:0] writer_count = (wr_act_reg && !wr_refill_reg) ? wr_cells_reg
       : {(CELL_W + 1) {1'b0}};
-  wire [CNT_W-1:0] held_cells = (whole_count << CELL_W) + {{PAD_W{1'b0}}, unread_count}
-      + {{PAD_W{1'b0}}, refill_count} + {{PAD_W{1'b0}}, writer_count};
-  wire full = held_cells >= FORCE_LEVEL;
-  wire q_live = q_source && ing_up;
+  wire [CNT_W-1:0] held_cells = ({{SUM_PAD_W{1'b0}}, whole_sum} << CELL_W)
+      + {{SUM_PAD_W{1'b0}}, refill_sum} + {{PAD_W{1'b0}}, unread_count}
+      + {{PAD_W{1'b0}}, writer_count};
+
+  // The level is registered so that FORCE reads a flop. It lags the staging by one cycle, which
+  // is less than one word write.
+  reg full_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      full_reg <= 1'b0;
+    end else begin
+      full_reg <= held_cells >= FORCE_LEVEL;
+    end
+  end
+
+  // A source reports nothing while the active configuration is stopped.
+  wire q_live = act_cfg[`EUF_CFG_RUN_BIT] && q_source && ing_up;
 
   assign stg_have  = q_live && q_held;
   assign stg_wait  = q_live && !q_past && !q_held;
   assign stg_near  = q_live && !ptr_jump && (hold_near || q_expect);
   assign stg_past  = q_live && q_past;
-  assign stg_force = q_live && q_held && full;
+  assign stg_force = q_live && q_held && full_reg;
 
   // EVENTS AND OUTPUTS
   reg late_reg;

@@ -562,7 +562,9 @@ module tb_stg #(
   endtask
 
   // COMMON SETUP
-  task automatic restart(input logic [1:0] src = `EUF_SRC_FULL);
+  longint reset_last_cycle = 0;  // last cycle with the reset low
+
+  task automatic restart(input logic [1:0] src = `EUF_SRC_FULL, input int lto = LTO);
     rst_n = 1'b0;
     s_axis_tvalid <= 1'b0;
     auto_mode = 1'b0;
@@ -572,12 +574,14 @@ module tb_stg #(
     read_skip = '0;
     start_req = 1'b0;
     act_cfg = make_cfg(1'b1, src, START_TS);
+    act_cfg[`EUF_CFG_LTO_LSB+:16] = 16'(lto);
     pend_cfg = act_cfg;
     pend_armed = 1'b0;
     ptr_ts = START_TS;
     ptr_group = '0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+    reset_last_cycle = cycle - 1;
     @(negedge clk);
     clear_counts();
     pace_count = 0;
@@ -907,8 +911,8 @@ module tb_stg #(
     $display("test_barrier");
     restart();
     @(negedge clk);
-    check(!stg_have && !stg_wait && !stg_near && !stg_past && !stg_force,
-          "barrier: silent before the first header");
+    check(!stg_have && stg_wait && stg_near && !stg_past && !stg_force,
+          "barrier: presumed up and waiting for q before the first header");
     fork
       send_frame(START_TS);
       begin
@@ -946,7 +950,7 @@ module tb_stg #(
     ptr_ts = START_TS + 4 * T;
     ptr_group = 9'd5;
     send_stub(START_TS + 3 * T);
-    check(!ing_up && (n_hdr_err == 0), "pending: frame before START_TS dropped quietly");
+    check(!u_ing.stream_reg && (n_hdr_err == 0), "pending: frame before START_TS dropped quietly");
     send_frame(START_TS + 4 * T, 128 + 64);
     repeat (4) @(negedge clk);
     check(ing_start_passed, "pending: start passed");
@@ -1107,7 +1111,8 @@ module tb_stg #(
         rst_n <= 1'b1;
         release_cycle = cycle;
         @(negedge clk);
-        check(!busy && !ing_up && !stg_wait, "reset: staging and ingress cleared");
+        check(!busy && ing_up && stg_wait && !stg_have && !stg_past,
+              "reset: staging cleared, port presumed up and waiting");
         @(negedge clk);
         check(last_beat_cycle == release_cycle + 1, "reset: beat taken in the first cycle after");
       end
@@ -1136,6 +1141,159 @@ module tb_stg #(
     repeat (RD_LAT + 1) @(negedge clk);
     check((pending.size() == 0) && (rsp_errors == 0) && (hits_total == hits_before),
           "reset: read after reset answered on time with a miss");
+  endtask
+
+  // The nack inputs are taken at the end of the cycle after the pending configuration loads,
+  // so each case loads it at a clock edge and samples the bits half a cycle later.
+  task automatic load_pending(input logic [`EUF_CFG_W-1:0] cfg);
+    @(posedge clk);
+    pend_cfg <= cfg;
+    @(negedge clk);
+  endtask
+
+  task automatic test_start_bits();
+    logic [`EUF_CFG_W-1:0] cfg;
+    $display("test_start_bits");
+    restart();
+    auto_mode = 1'b1;
+    send_frame(START_TS, 128);
+    send_frame(START_TS + T, 128);
+    settle();
+
+    // a layout change for a later START_TS on a running fabric
+    load_pending(make_cfg(1'b1, `EUF_SRC_FULL, START_TS - 8 * T));
+    repeat (4) @(negedge clk);
+    check(ing_start_passed && ing_start_far, "start: settled on an old START_TS");
+    load_pending(make_cfg(1'b1, `EUF_SRC_HALF, START_TS + 16 * T));
+    check(!ing_start_passed && !ing_start_far, $sformatf(
+          "start: later START_TS not passed in the nack phase (passed %b far %b)",
+          ing_start_passed,
+          ing_start_far
+          ));
+
+    // a resume by commit with START_TS at the stream
+    load_pending(make_cfg(1'b1, `EUF_SRC_FULL, START_TS + T));
+    check(ing_start_passed && !ing_start_far, $sformatf(
+          "start: resume at the stream passed, not far (passed %b far %b)",
+          ing_start_passed,
+          ing_start_far
+          ));
+
+    // one frame behind is not far, a spectrum more is, and T follows the pending format
+    load_pending(make_cfg(1'b1, `EUF_SRC_FULL, START_TS));
+    check(ing_start_passed && !ing_start_far, "start: one frame behind is not far");
+    load_pending(make_cfg(1'b1, `EUF_SRC_FULL, START_TS - 1));
+    check(ing_start_passed && ing_start_far, "start: more than one frame behind is far");
+    cfg = make_cfg(1'b1, `EUF_SRC_FULL, START_TS - 1);
+    cfg[`EUF_CFG_FMT_BIT] = `EUF_FMT_4B;
+    load_pending(cfg);
+    check(ing_start_passed && !ing_start_far, "start: within one 4+4 frame is not far");
+    cfg[`EUF_CFG_STS_LSB+:64] = START_TS + T - 2 * T - 1;
+    load_pending(cfg);
+    check(ing_start_far, "start: more than one 4+4 frame behind is far");
+    load_pending(make_cfg(1'b1, `EUF_SRC_FULL, START_TS + T + 1));
+    check(!ing_start_passed && !ing_start_far, "start: a spectrum ahead of the stream");
+    pend_cfg = act_cfg;
+  endtask
+
+  // The port starts 3,000 cycles after a second source that delivers a group every 136
+  // cycles from the activation. The port is presumed up and waits, so nothing is late.
+  task automatic test_startup();
+    localparam int STARTUP_SKEW = 3000;
+    longint t0;
+    $display("test_startup");
+    restart();
+    @(negedge clk);
+    cfg_activate = 1'b1;
+    t0 = cycle;
+    @(negedge clk);
+    cfg_activate = 1'b0;
+    auto_mode = 1'b1;
+    fork
+      begin
+        idle_cycles(STARTUP_SKEW);
+        send_frame(START_TS);
+        send_frame(START_TS + T);
+      end
+      begin
+        forever begin
+          int q;
+          q = group_index(ptr_ts, int'(ptr_group));
+          other_have = (q < 2 * GROUPS) && ((cycle - t0) >= 64'd136 * longint'(q) + 64'd136);
+          other_wait = (q < 2 * GROUPS) && !other_have;
+          if ((cycle - t0 == 1000) || (cycle - t0 == 2900)) begin
+            check(stg_wait && !stg_have && !stg_past && ing_up && (rounds == 0), $sformatf(
+                  "startup: waits before its first header at %0d (wait %b rounds %0d)",
+                  cycle - t0,
+                  stg_wait,
+                  rounds
+                  ));
+          end
+          @(negedge clk);
+        end
+      end
+    join_any
+    disable fork;
+    wait_rounds_idle(600);
+    other_have = 1'b0;
+    other_wait = 1'b0;
+    expect_full(START_TS, 0, GROUPS - 1, "startup frame 0");
+    expect_full(START_TS + T, 0, GROUPS - 1, "startup frame 1");
+    check((n_late == 0) && (n_overflow == 0) && (n_link_down == 0), $sformatf(
+          "startup: late %0d overflow %0d down %0d", n_late, n_overflow, n_link_down));
+  endtask
+
+  // A port that never starts goes down exactly the link timeout after reset release and after
+  // an activation, and a stopped configuration reports nothing.
+  task automatic test_never_up();
+    longint mark;
+    $display("test_never_up");
+    restart(`EUF_SRC_FULL, LTO_SHORT);
+    idle_cycles(LTO_SHORT - 10);
+    check(ing_up && stg_wait && (n_link_down == 0), "never up: waits after reset release");
+    idle_cycles(20);
+    check((n_link_down == 1) && !ing_up && !stg_wait && !stg_have, "never up: down after reset");
+    check(down_cycle - reset_last_cycle == longint'(LTO_SHORT) + 64'd1, $sformatf(
+          "never up: down %0d cycles after reset release", down_cycle - reset_last_cycle));
+
+    @(negedge clk);
+    cfg_activate = 1'b1;
+    mark = cycle;
+    @(negedge clk);
+    cfg_activate = 1'b0;
+    check(ing_up && stg_wait && !stg_have, "never up: presumed up again after an activation");
+    idle_cycles(LTO_SHORT - 10);
+    check(ing_up && (n_link_down == 1), "never up: still up before the timeout");
+    idle_cycles(20);
+    check((n_link_down == 2) && !ing_up && !stg_wait, "never up: down again");
+    check(down_cycle - mark == longint'(LTO_SHORT) + 64'd1, $sformatf(
+          "never up: down %0d cycles after the activation", down_cycle - mark));
+
+    // stopped: presumed up but silent, and the timer does not run
+    act_cfg[`EUF_CFG_RUN_BIT] = 1'b0;
+    @(negedge clk);
+    cfg_activate = 1'b1;
+    @(negedge clk);
+    cfg_activate = 1'b0;
+    check(ing_up && !stg_wait && !stg_have && !stg_near && !stg_past,
+          "never up: stopped configuration reports nothing");
+    idle_cycles(2 * LTO_SHORT);
+    check(ing_up && (n_link_down == 2), "never up: no link loss while stopped");
+  endtask
+
+  // Frame F ends without tlast and frame F + T follows at once. Its header ends the skip.
+  task automatic test_long_next();
+    $display("test_long_next");
+    restart();
+    auto_mode = 1'b1;
+    send_frame(START_TS, -1, 0, 1'b1);
+    send_frame(START_TS + T);
+    wait_rounds_idle(800);
+    check(n_len_err == 1, $sformatf("long next: %0d length errors", n_len_err));
+    check((n_hdr_err == 0) && (n_dup == 0) && (n_gap == 0) && (n_late == 0),
+          "long next: no other events");
+    expect_full(START_TS, 0, GROUPS - 1, "long next frame F");
+    expect_full(START_TS + T, 0, GROUPS - 1, "long next frame F + T");
   endtask
 
   // WATCHDOG
@@ -1185,6 +1343,15 @@ module tb_stg #(
     test_link();
     show_counts();
     test_reset();
+    show_counts();
+    test_start_bits();
+    show_counts();
+    test_startup();
+    show_counts();
+    test_never_up();
+    show_counts();
+    test_long_next();
+    show_counts();
     void'($urandom(SOAK_SEED));
     for (int i = 0; i < 4; i++) test_soak(i);
     check(rsp_errors == 0, $sformatf("%0d read response errors", rsp_errors));
