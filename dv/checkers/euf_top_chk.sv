@@ -29,7 +29,8 @@ module euf_top_chk #(
   localparam int NV = P + `EUF_NV_EXTRA;
   localparam int CFG_W = `EUF_CFG_W;
   localparam int AW = `EUF_AXIS_W;
-  localparam int RESET_PIPE = 3;
+  localparam logic [3:0] RESET_PIPE = 4'd3;
+  localparam logic [3:0] TREADY_PIPE = 4'd2;
   localparam int LNK_W = `EUF_LF_CTRL_W + FLIT_W;
   localparam int LA_W = `EUF_LA_W;
   localparam int CR_W = `EUF_CR_W;
@@ -54,6 +55,7 @@ module euf_top_chk #(
   end
 
   wire out_of_reset = rst_n && (release_count >= RESET_PIPE);
+  wire tready_due = rst_n && (release_count >= TREADY_PIPE);
 
   a_tready_low_in_reset :
   assert property (@(posedge clk) reset_seen && !rst_n |-> s_axis_tready == '0)
@@ -66,11 +68,11 @@ module euf_top_chk #(
   a_ready_low_in_pipe :
   assert property (@(posedge clk)
       reset_seen && rst_n && (release_count < RESET_PIPE)
-      |-> s_axis_tready == '0 && !s_apb_pready)
-  else $error("%m: ready high %0d cycles after reset release", release_count);
+      |-> (tready_due || s_axis_tready == '0) && !s_apb_pready)
+  else $error("%m: ready high %0d cycles after reset release", $sampled(release_count));
 
   a_tready_high :
-  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset |-> s_axis_tready == '1)
+  assert property (@(posedge clk) disable iff (!rst_n) tready_due |-> s_axis_tready == '1)
   else $error("%m: s_axis_tready low out of reset: %b", s_axis_tready);
 
   // AXI4-STREAM

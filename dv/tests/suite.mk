@@ -64,3 +64,30 @@ ARGS_stg_small := -G STG_BYTES=8192
 BENCH_stg_random_state := dv/tb/stg/stg.f
 TOP_stg_random_state := tb_stg
 ARGS_stg_random_state = $(call SIM_RANDOM_STATE,3,euf_stg)
+
+# TOP LEVEL
+# The NumPy vectors are made at build time in dv/tests/cases and are not committed.
+MESH_2X2 := +define+EUF_TB_MESH_X=2 +define+EUF_TB_MESH_Y=2
+TOP_TESTS := top_model top_e2e top_e2e_2x2 top_numpy top_target1 top_target1_44 top_target2 \
+  top_reset top_errors top_skew top_dead top_backpressure top_random_state_a top_random_state_b
+TESTS += $(TOP_TESTS)
+$(foreach t,$(TOP_TESTS),$(eval BENCH_$(t) := dv/tb/top/top.f)$(eval TOP_$(t) := tb_top))
+ARGS_top_model := $(MESH_2X2) +TEST=model
+ARGS_top_e2e := +TEST=e2e
+ARGS_top_e2e_2x2 := $(MESH_2X2) +TEST=e2e
+ARGS_top_numpy := $(MESH_2X2) +TEST=numpy +CASES=dv/tests/cases
+ARGS_top_target1 := +TEST=target1
+ARGS_top_target1_44 := +TEST=target1 +FMT=44
+ARGS_top_target2 := +TEST=target2
+ARGS_top_reset := $(MESH_2X2) +TEST=reset
+ARGS_top_errors := $(MESH_2X2) +TEST=errors
+ARGS_top_skew := $(MESH_2X2) +TEST=skew
+ARGS_top_dead := $(MESH_2X2) +TEST=dead
+ARGS_top_backpressure := $(MESH_2X2) +TEST=backpressure
+ARGS_top_random_state_a = $(MESH_2X2) +TEST=e2e $(call SIM_RANDOM_STATE,7,euf_top)
+ARGS_top_random_state_b = $(MESH_2X2) +TEST=e2e $(call SIM_RANDOM_STATE,11,euf_top)
+
+NUMPY_CASES := dv/tests/cases/numpy_e2e_a_ingress.hex
+$(BUILD)/test/top_numpy.rc: $(NUMPY_CASES)
+$(NUMPY_CASES): dv/scripts/gen_vectors.py
+	python3 dv/scripts/gen_vectors.py --name numpy_e2e_a --out dv/tests/cases

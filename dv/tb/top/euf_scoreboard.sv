@@ -1,0 +1,175 @@
+package euf_scoreboard;
+
+  import euf_tb_pkg::*;
+  import euf_ref_model::*;
+
+  // PER EGRESS PORT STATE
+  bit     in_block[MaxPorts];
+  block_t current[MaxPorts];
+  int     beat_index[MaxPorts];
+  bit     block_bad[MaxPorts];
+  int     block_count[MaxPorts];
+  int     blocks_ok[MaxPorts];
+  int     blocks_bad[MaxPorts];
+  int     unexpected[MaxPorts];
+  int     mismatches_printed;
+
+  // Blocks seen against the second reference (NumPy), when loaded.
+  bit          use_alt;
+  bit [127:0]  alt_data[int];
+  int          alt_blocks;  // blocks per port in the file
+  int          alt_beats;   // beats per block
+  int          alt_bad;
+  int          alt_checked;
+
+  // Blocks that may arrive but are not required, after a reset in traffic.
+  bit     lenient;
+
+  function automatic void clear();
+    for (int p = 0; p < MaxPorts; p++) begin
+      in_block[p] = 1'b0;
+      beat_index[p] = 0;
+      block_bad[p] = 1'b0;
+      block_count[p] = 0;
+      blocks_ok[p] = 0;
+      blocks_bad[p] = 0;
+      unexpected[p] = 0;
+    end
+    mismatches_printed = 0;
+    alt_bad = 0;
+    alt_checked = 0;
+    lenient = 1'b0;
+  endfunction
+
+  // A reset in traffic leaves a partial block behind, so the block in progress is dropped.
+  function automatic void abandon();
+    for (int p = 0; p < MaxPorts; p++) begin
+      in_block[p] = 1'b0;
+      beat_index[p] = 0;
+      block_bad[p] = 1'b0;
+    end
+  endfunction
+
+  function automatic void mismatch(int port, string what, bit [127:0] exp, bit [127:0] seen);
+    if (mismatches_printed < 20) begin
+      $display("%0t MISMATCH port %0d block %0d beat %0d (ts %0h chan %0d): %s", $time, port,
+               block_count[port], beat_index[port], current[port].ts, current[port].chan, what);
+      $display("    expected %032h", exp);
+      $display("    seen     %032h", seen);
+      mismatches_printed++;
+    end
+  endfunction
+
+  // One handshaked egress beat.
+  function automatic void beat(int port, bit [127:0] data, bit last);
+    bit [127:0] exp;
+    int nbeats;
+    if (!in_block[port]) begin
+      if (expected[port].size() == 0) begin
+        unexpected[port]++;
+        if (mismatches_printed < 20) begin
+          $display("%0t MISMATCH port %0d block %0d: no block expected, header %032h", $time,
+                   port, block_count[port], data);
+          mismatches_printed++;
+        end
+        in_block[port] = 1'b1;
+        block_bad[port] = 1'b1;
+        current[port].cfg.sources = 0;
+        beat_index[port] = 0;
+        if (last) begin
+          in_block[port] = 1'b0;
+          blocks_bad[port]++;
+          block_count[port]++;
+        end
+        return;
+      end
+      current[port] = expected[port].pop_front();
+      in_block[port] = 1'b1;
+      block_bad[port] = 1'b0;
+      beat_index[port] = 0;
+    end
+
+    if (current[port].cfg.sources != 0) begin
+      nbeats = block_beats(current[port].cfg);
+      if (beat_index[port] < nbeats) begin
+        exp = block_beat(current[port], beat_index[port]);
+        if (exp !== data) begin
+          if (!block_bad[port]) mismatch(port, beat_index[port] == 0 ? "header" : "data", exp, data);
+          block_bad[port] = 1'b1;
+        end
+      end else if (!block_bad[port]) begin
+        mismatch(port, "beat past the end of the block", '0, data);
+        block_bad[port] = 1'b1;
+      end
+      if (last != (beat_index[port] == nbeats - 1) && !block_bad[port]) begin
+        mismatch(port, last ? "tlast early" : "tlast missing", '0, data);
+        block_bad[port] = 1'b1;
+      end
+      if (use_alt) alt_beat(port, data);
+    end
+
+    beat_index[port]++;
+    if (last) begin
+      if (block_bad[port]) blocks_bad[port]++;
+      else blocks_ok[port]++;
+      block_count[port]++;
+      in_block[port] = 1'b0;
+    end
+  endfunction
+
+  function automatic void alt_beat(int port, bit [127:0] data);
+    int b;
+    b = block_count[port];
+    if (b >= alt_blocks || beat_index[port] >= alt_beats) return;
+    alt_checked++;
+    if (!alt_data.exists((port * alt_blocks + b) * alt_beats + beat_index[port]) ||
+        alt_data[(port * alt_blocks + b) * alt_beats + beat_index[port]] !== data) begin
+      if (alt_bad < 5)
+        $display("%0t NUMPY MISMATCH port %0d block %0d beat %0d: expected %032h seen %032h",
+                 $time, port, b, beat_index[port],
+                 alt_data[(port * alt_blocks + b) * alt_beats + beat_index[port]], data);
+      alt_bad++;
+    end
+  endfunction
+
+  function automatic int pending(int ports);
+    int n;
+    n = 0;
+    for (int p = 0; p < ports; p++) n += expected[p].size() + (in_block[p] ? 1 : 0);
+    return n;
+  endfunction
+
+  // End of test: every block checked and every predicted block seen.
+  function automatic void final_check(int ports, bit require_blocks);
+    int ok, bad, missing, extra;
+    ok = 0;
+    bad = 0;
+    missing = 0;
+    extra = 0;
+    for (int p = 0; p < ports; p++) begin
+      ok += blocks_ok[p];
+      bad += blocks_bad[p];
+      extra += unexpected[p];
+      if (!lenient) begin
+        missing += expected[p].size();
+        if (expected[p].size() != 0)
+          $display("port %0d: %0d predicted blocks never arrived, first ts %0h chan %0d", p,
+                   expected[p].size(), expected[p][0].ts, expected[p][0].chan);
+      end
+    end
+    $display("scoreboard: %0d blocks matched, %0d mismatched, %0d unexpected, %0d missing", ok,
+             bad, extra, missing);
+    if (require_blocks) check(ok > 0, "scoreboard saw at least one block");
+    check(bad == 0, $sformatf("%0d blocks mismatched", bad));
+    check(extra == 0, $sformatf("%0d unexpected blocks", extra));
+    check(missing == 0, $sformatf("%0d predicted blocks missing", missing));
+    if (use_alt) begin
+      $display("numpy: %0d beats compared, %0d mismatched", alt_checked, alt_bad);
+      check(alt_checked == ports * alt_blocks * alt_beats,
+            $sformatf("numpy reference compared %0d of %0d beats", alt_checked,
+                      ports * alt_blocks * alt_beats));
+      check(alt_bad == 0, $sformatf("%0d beats differ from the numpy blocks", alt_bad));
+    end
+  endfunction
+
+endpackage

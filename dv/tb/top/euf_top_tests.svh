@@ -1,0 +1,510 @@
+  localparam longint unsigned StartTs = 64'h0000_0012_3456_7800;
+  localparam int Channels = 1024;
+
+  euf_ref_model::cfg_t cfg;
+  string               cases_dir;
+
+  // COMMON STEPS
+  task automatic reset_dut(int cycles = 16);
+    feng_abort = 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    feng_go = 1'b0;
+    feng_abort = 1'b0;
+    rst_n <= 1'b1;
+    repeat (ResetPipe + 1) @(posedge clk);
+  endtask
+
+  function automatic euf_ref_model::cfg_t make_cfg(bit fmt, int scode, int ecode, int channels,
+                                                   longint unsigned start_ts);
+    euf_ref_model::cfg_t c;
+    c.ports = P;
+    c.fmt = fmt;
+    c.sources = P >> scode;
+    c.egress = P >> ecode;
+    c.channels = channels;
+    c.start_ts = start_ts;
+    return c;
+  endfunction
+
+  task automatic start_run(euf_ref_model::cfg_t c, int drain = 96, int lto = 65535);
+    bit [31:0] status;
+    u_apb.read_expect(`EUF_RA_ID, `EUF_ID_VALUE, "ID");
+    u_apb.configure(1'b1, c.fmt, euf_ref_model::scode(c), euf_ref_model::ecode(c), c.channels,
+                    c.start_ts, drain, lto);
+    u_apb.commit(1'b1, status);
+    u_apb.read_expect(`EUF_RA_ACTIVE,
+                      u_apb.ctrl_word(1'b1, c.fmt, euf_ref_model::scode(c),
+                                      euf_ref_model::ecode(c), c.channels),
+                      "ACTIVE after commit");
+  endtask
+
+  task automatic predict_from_plan(euf_ref_model::cfg_t c);
+    euf_ref_model::clear();
+    euf_ref_model::hold_from_plan(P);
+    euf_ref_model::predict(c);
+    $display("model: %0d blocks predicted, %0d groups skipped", euf_ref_model::predicted_blocks,
+             euf_ref_model::skipped_groups);
+  endtask
+
+  // Waits for the F-engines, then for every predicted block, then a quiet spell for extras.
+  // A run that stops delivering blocks ends here after a stall, so that the scoreboard can list
+  // the missing blocks. The watchdog stays the backstop for a bench that hangs elsewhere.
+  task automatic wait_traffic(int quiet = 2000, int stall = 20000);
+    int seen;
+    int idle;
+    wait (feng_done === {P{1'b1}});
+    seen = euf_scoreboard::block_count.sum();
+    idle = 0;
+    while (euf_scoreboard::pending(P) != 0 && idle < stall) begin
+      @(posedge clk);
+      if (euf_scoreboard::block_count.sum() != seen) begin
+        seen = euf_scoreboard::block_count.sum();
+        idle = 0;
+      end else begin
+        idle++;
+      end
+    end
+    if (idle >= stall) $display("%0t no block for %0d cycles, %0d still expected", $time, stall,
+                                euf_scoreboard::pending(P));
+    repeat (quiet) @(posedge clk);
+  endtask
+
+  // COUNTERS
+  // Expected tile counters of the error kinds, zero unless a test sets them.
+  int exp_error[int];
+
+  function automatic int error_key(int tile, bit [7:0] offset);
+    return tile * 256 + int'(offset);
+  endfunction
+
+  function automatic int expected_error(int tile, bit [7:0] offset);
+    return exp_error.exists(error_key(tile, offset)) ? exp_error[error_key(tile, offset)] : 0;
+  endfunction
+
+  // Rounds, skips and cells from the model's prediction, error counters from exp_error.
+  task automatic check_counters(bit check_skips, bit check_errors);
+    bit [31:0] value;
+    bit [7:0] offsets[7];
+    string names[7];
+    offsets = '{`EUF_TA_LATE, `EUF_TA_OVERFLOW, `EUF_TA_DUP, `EUF_TA_HDR_ERR, `EUF_TA_LINK_DOWN,
+                `EUF_TA_LATE_CELL, `EUF_TA_LEN_ERR};
+    names = '{"LATE", "OVERFLOW", "DUP", "HDR_ERR", "LINK_DOWN", "LATE_CELL", "LEN_ERR"};
+    u_apb.read_expect(`EUF_RA_ROUNDS, euf_ref_model::predicted_rounds, "ROUNDS");
+    if (check_skips) u_apb.read_expect(`EUF_RA_SKIPS, euf_ref_model::skipped_groups, "SKIPS");
+`ifndef EUF_TB_IDEAL
+    for (int t = 0; t < P; t++) begin
+      u_apb.read_tile(t, `EUF_TA_CELLS_SENT, value);
+      check(value == euf_ref_model::sent_cells[t],
+            $sformatf("tile %0d CELLS_SENT %0d, expected %0d", t, value,
+                      euf_ref_model::sent_cells[t]));
+      u_apb.read_tile(t, `EUF_TA_CELLS_RECV, value);
+      check(value == euf_ref_model::recv_cells[t],
+            $sformatf("tile %0d CELLS_RECV %0d, expected %0d", t, value,
+                      euf_ref_model::recv_cells[t]));
+      u_apb.read_tile(t, `EUF_TA_MASKED, value);
+      check(value == euf_ref_model::masked_cells[t],
+            $sformatf("tile %0d MASKED %0d, expected %0d", t, value,
+                      euf_ref_model::masked_cells[t]));
+      if (check_errors) begin
+        for (int k = 0; k < 7; k++) begin
+          u_apb.read_tile(t, offsets[k], value);
+          check(value == expected_error(t, offsets[k]),
+                $sformatf("tile %0d %s %0d, expected %0d", t, names[k], value,
+                          expected_error(t, offsets[k])));
+        end
+      end
+    end
+`endif
+  endtask
+
+  task automatic check_monitors(bit full);
+    check(reset_port_errors == 0,
+          $sformatf("%0d cycles with ready high in reset or unknown after it", reset_port_errors));
+`ifndef EUF_TB_IDEAL
+    check(u_mon.orphan_tails == 0, $sformatf("%0d tails without a head", u_mon.orphan_tails));
+    check(u_mon.reused_tags == 0, $sformatf("%0d head tags reused in flight", u_mon.reused_tags));
+    check(u_mon.windows_checked > 0, "no notification window checked");
+    check(u_mon.window_errors == 0,
+          $sformatf("%0d windows where a tile took a vector other than the OR of the own bits",
+                    u_mon.window_errors));
+    if (full) u_mon.print_latency();
+`endif
+  endtask
+
+  task automatic finish_test();
+    euf_scoreboard::final_check(P, test_name != "model");
+    report_totals(test_name);
+    if (n_fail != 0) $fatal(1, "test %s failed", test_name);
+    $finish;
+  endtask
+
+  function automatic void random_skew(int max_cycles);
+    for (int p = 0; p < P; p++) port_start_delay[p] = $urandom % (max_cycles + 1);
+  endfunction
+
+  // TESTS
+
+  // Mapping of the model, no traffic.
+  task automatic test_model();
+    int errors;
+    for (int fmt = 0; fmt < 2; fmt++)
+    for (int sc = 0; sc < 3; sc++)
+    for (int ec = 0; ec < 2; ec++) begin
+      errors = euf_ref_model::mapping_errors(make_cfg(fmt[0], sc, ec, Channels, 0));
+      check(errors == 0, $sformatf("mapping fmt %0d scode %0d ecode %0d: %0d errors", fmt, sc, ec,
+                                   errors));
+    end
+    // A block beat taken straight from an ingress beat, as the specification states.
+    begin
+      euf_ref_model::block_t b;
+      b.cfg = make_cfg(1'b0, 0, 0, Channels, StartTs);
+      b.port = 3;
+      b.ts = StartTs;
+      b.chan = 16 * 5 + 3;
+      b.mask = '1;
+      for (int t = 0; t < 4; t++)
+      for (int s = 0; s < P; s++)
+      for (int h = 0; h < 2; h++)
+        check(euf_ref_model::block_beat(b, 1 + t * P * 2 + s * 2 + h) ==
+              data_beat(s, StartTs, 1'b0, 1 + 8 * b.chan + 2 * t + h), "8+8 beat copy");
+      b.cfg = make_cfg(1'b1, 1, 1, Channels, StartTs);
+      b.mask = 16'h0005;
+      for (int t = 0; t < 8; t++)
+      for (int s = 0; s < P / 2; s++)
+        check(euf_ref_model::block_beat(b, 1 + t * (P / 2) + s) ==
+              ((s == 0 || s == 2) ? data_beat(s, StartTs, 1'b1, 1 + 8 * b.chan + t) : '0),
+              "4+4 beat copy with mask");
+    end
+    euf_scoreboard::lenient = 1'b1;
+  endtask
+
+  // End to end, 16 sources, 8+8, rotation schedule, random spectra.
+  task automatic test_e2e(int frames, int skew);
+    cfg = make_cfg(1'b0, 0, 0, Channels, StartTs);
+    reset_dut();
+    start_run(cfg);
+    clear_plan();
+    plan_streams(P, StartTs, frames, cfg.fmt, Channels);
+    random_skew(skew);
+    predict_from_plan(cfg);
+    feng_go = 1'b1;
+    wait_traffic();
+    check_counters(1'b1, 1'b1);
+    check_monitors(1'b1);
+  endtask
+
+  // NumPy spectra, checked against the NumPy blocks and the model.
+  task automatic test_numpy();
+    int fd, ports, frames, fmt, channels, sources, egress, n;
+    longint unsigned start_ts;
+    string meta;
+    meta = {cases_dir, "/numpy_e2e_a.meta"};
+    fd = $fopen(meta, "r");
+    if (fd == 0) $fatal(1, "cannot open %s (run dv/scripts/gen_vectors.py first)", meta);
+    n = $fscanf(fd, "%d %d %d %d %d %d %h", ports, frames, fmt, channels, sources, egress,
+                start_ts);
+    $fclose(fd);
+    if (n != 7) $fatal(1, "%s: expected 7 fields, read %0d", meta, n);
+    if (ports != P) $fatal(1, "%s is for %0d ports, the bench has %0d", meta, ports, P);
+    cfg = make_cfg(fmt[0], (sources == P) ? 0 : ((sources == P / 2) ? 1 : 2),
+                   (egress == P) ? 0 : 1, channels, start_ts);
+    use_file_data = 1'b1;
+    file_start_ts = start_ts;
+    file_frames = frames;
+    file_beats = 1 + 8 * channels;
+    file_data.delete();
+    $readmemh({cases_dir, "/numpy_e2e_a_ingress.hex"}, file_data);
+    euf_scoreboard::use_alt = 1'b1;
+    euf_scoreboard::alt_beats = 1 + 8 * cfg.sources;
+    euf_scoreboard::alt_blocks = frames * (channels / 16) * (16 / cfg.egress);
+    euf_scoreboard::alt_data.delete();
+    $readmemh({cases_dir, "/numpy_e2e_a_egress.hex"}, euf_scoreboard::alt_data);
+    check(file_data.num() == cfg.sources * frames * file_beats,
+          $sformatf("numpy ingress vectors: %0d beats loaded", file_data.num()));
+    check(euf_scoreboard::alt_data.num() ==
+          cfg.egress * euf_scoreboard::alt_blocks * euf_scoreboard::alt_beats,
+          $sformatf("numpy egress vectors: %0d beats loaded", euf_scoreboard::alt_data.num()));
+    reset_dut();
+    start_run(cfg);
+    clear_plan();
+    plan_streams(cfg.sources, start_ts, frames, cfg.fmt, channels);
+    random_skew(32);
+    predict_from_plan(cfg);
+    feng_go = 1'b1;
+    wait_traffic();
+    check_counters(1'b1, 1'b1);
+    check_monitors(1'b0);
+  endtask
+
+  // Target 1: every port at 51.2 Gb/s for 50,000 cycles after warm-up, X-engines never stall.
+  task automatic test_target1(bit fmt);
+    localparam int Warmup = 5000;
+    localparam int Window = 50000;
+    int frames;
+    bit [31:0] rounds_start, rounds_end;
+    real in_rate, out_rate, out_expected;
+    frames = (Warmup + Window) / 8704 + 2;
+    cfg = make_cfg(fmt, 0, 0, Channels, StartTs);
+    watchdog_limit = longint'(frames + 3) * 8704 + 20000;
+    reset_dut();
+    start_run(cfg);
+    clear_plan();
+    plan_streams(P, StartTs, frames, cfg.fmt, Channels);
+    random_skew(32);
+    predict_from_plan(cfg);
+    u_mon.count_ready = 1'b1;
+    feng_go = 1'b1;
+    repeat (Warmup) @(posedge clk);
+    for (int p = 0; p < P; p++) begin
+      ingress_beats[p] = 0;
+      egress_beats[p] = 0;
+    end
+    window_cycles = 0;
+    measure_window = 1'b1;
+    u_apb.read_ok(`EUF_RA_ROUNDS, rounds_start);
+    while (window_cycles < Window) @(posedge clk);
+    measure_window = 1'b0;
+    u_apb.read_ok(`EUF_RA_ROUNDS, rounds_end);
+    @(posedge clk);
+    $display("target 1: %0d rounds in about %0d cycles, %0.1f cycles per round, the ingress delivers a group every 136",
+             rounds_end - rounds_start, Window,
+             real'(Window) / real'((rounds_end - rounds_start) == 0 ? 1 : rounds_end - rounds_start));
+    $display("target 1: %0d cycles measured, ingress tready low in %0d cycles (all ports)",
+             window_cycles, u_mon.ready_low_cycles);
+    // One group of 128 data beats per 136 cycles gives 129 egress beats at S = P.
+    out_expected = 128.0 * real'((1 + 8 * cfg.sources) * (16 / cfg.egress)) / 136.0 /
+                   (real'(ClkPeriodPs) / 1000.0);
+    for (int p = 0; p < P; p++) begin
+      in_rate = gbps(ingress_beats[p], window_cycles);
+      out_rate = gbps(egress_beats[p], window_cycles);
+      $display("  port %2d: ingress %6.2f Gb/s, egress %6.2f Gb/s", p, in_rate, out_rate);
+      check(in_rate > 51.1, $sformatf("port %0d ingress %0.2f Gb/s below 51.2", p, in_rate));
+      check(out_rate > 0.99 * out_expected,
+            $sformatf("port %0d egress %0.2f Gb/s, expected %0.2f", p, out_rate, out_expected));
+    end
+    check(u_mon.ready_low_cycles == 0,
+          $sformatf("ingress tready low in %0d cycles", u_mon.ready_low_cycles));
+    wait_traffic();
+    check_counters(1'b1, 1'b1);
+    check_monitors(1'b0);
+    $display("target 1: blocks lost %0d, unexpected %0d (see scoreboard line)",
+             euf_scoreboard::pending(P), euf_scoreboard::unexpected.sum());
+  endtask
+
+  // Target 2: cell latency at full load and notification agreement.
+  task automatic test_target2();
+    localparam int Warmup = 3000;
+    int frames;
+    frames = 3;
+    cfg = make_cfg(1'b0, 0, 0, Channels, StartTs);
+    reset_dut();
+    start_run(cfg);
+    clear_plan();
+    plan_streams(P, StartTs, frames, cfg.fmt, Channels);
+    random_skew(32);
+    predict_from_plan(cfg);
+    feng_go = 1'b1;
+    repeat (Warmup) @(posedge clk);
+`ifndef EUF_TB_IDEAL
+    u_mon.clear_latency();
+`endif
+    wait_traffic();
+    check_counters(1'b1, 1'b1);
+    check_monitors(1'b1);
+`ifndef EUF_TB_IDEAL
+    check(u_mon.latency_count > 0, "no cell latency measured");
+    check(u_mon.latency_max <= 64,
+          $sformatf("cell latency %0d cycles exceeds 64", u_mon.latency_max));
+    check(u_mon.head_cycle.num() == 0,
+          $sformatf("%0d cells injected and never ejected", u_mon.head_cycle.num()));
+    $display("notification: %0d windows checked, %0d disagreements", u_mon.windows_checked,
+             u_mon.window_errors);
+`endif
+  endtask
+
+  // Reset in mid-traffic, then an access and a beat in the first cycle after release.
+  task automatic test_reset();
+    bit [31:0] value;
+    bit err;
+    longint unsigned restart_ts;
+    cfg = make_cfg(1'b0, 0, 0, Channels, StartTs);
+    reset_dut();
+    start_run(cfg);
+    clear_plan();
+    plan_streams(P, StartTs, 2, cfg.fmt, Channels);
+    predict_from_plan(cfg);
+    feng_go = 1'b1;
+    repeat (12000) @(posedge clk);
+    check(euf_scoreboard::blocks_ok.sum() > 0, "blocks before the reset");
+
+    // Reset with beats and blocks in flight. The scoreboard is cleared away from the clock edge,
+    // so a beat taken on the last edge before reset is not seen against the cleared model.
+    @(negedge clk);
+    feng_abort = 1'b1;
+    rst_n = 1'b0;
+    euf_ref_model::clear();
+    euf_scoreboard::abandon();
+    repeat (20) @(posedge clk);
+    feng_go = 1'b0;
+    wait (feng_done === {P{1'b1}});
+    feng_abort = 1'b0;
+
+    restart_ts = StartTs + 64'h100;
+    clear_plan();
+    plan_streams(P, restart_ts - 4, 1, cfg.fmt, Channels);
+    plan_streams(P, restart_ts, 2, cfg.fmt, Channels);
+    cfg.start_ts = restart_ts;
+    euf_ref_model::hold_from_plan(P);
+    for (int p = 0; p < P; p++)
+      for (int g = 0; g < Channels / 16; g++) euf_ref_model::set_held(p, restart_ts - 4, g, 1'b0);
+    euf_ref_model::predict(cfg);
+
+    // First cycle after release: a header beat on every port and a CTRL read.
+    @(posedge clk);
+    rst_n <= 1'b1;
+    feng_go = 1'b1;
+    u_apb.read(`EUF_RA_CTRL, value, err);
+    check(!err && value == `EUF_CTRL_RST,
+          $sformatf("first read after reset: CTRL 0x%08h err %0d, expected 0x%08h", value, err,
+                    `EUF_CTRL_RST));
+    check(u_apb.transfers > 0, "APB transfer in the first cycle");
+    u_apb.read_expect(`EUF_RA_STS_LO, 0, "START_TS_LO after reset");
+    u_apb.read_expect(`EUF_RA_STS_HI, 0, "START_TS_HI after reset");
+    u_apb.read_expect(`EUF_RA_DRAIN, 96, "DRAIN after reset");
+    u_apb.read_expect(`EUF_RA_LTO, 8192, "LTO after reset");
+    u_apb.read_expect(`EUF_RA_STATUS, 0, "STATUS after reset");
+    u_apb.read_expect(`EUF_RA_IRQ_STATUS, 0, "IRQ_STATUS after reset");
+    u_apb.read_expect(`EUF_RA_ROUNDS, 0, "ROUNDS after reset");
+    u_apb.read_expect(`EUF_RA_ACTIVE, `EUF_CTRL_RST, "ACTIVE after reset");
+    start_run(cfg);
+    wait_traffic();
+    check_counters(1'b0, 1'b0);
+    check_monitors(1'b0);
+    check(reset_cycles_checked >= 20, "ready checked during reset");
+  endtask
+
+  // Header errors and duplicates on every port, so the ports stay aligned: frame 1 has a
+  // flipped sync bit and is dropped, and frame 3 is sent twice.
+  task automatic test_errors();
+    frame_t f;
+    cfg = make_cfg(1'b0, 0, 0, Channels, StartTs);
+    reset_dut();
+    start_run(cfg);
+    clear_plan();
+    plan_streams(P, StartTs, 5, cfg.fmt, Channels);
+    for (int p = 0; p < P; p++) begin
+      plan[p][1].action = FRAME_CORRUPT;
+      plan[p][1].flip_bit = 100;
+      plan[p][3].action = FRAME_DUPLICATE;
+      exp_error[error_key(p, `EUF_TA_HDR_ERR)] = 1;
+      exp_error[error_key(p, `EUF_TA_DUP)] = 1;
+    end
+    random_skew(32);
+    predict_from_plan(cfg);
+    feng_go = 1'b1;
+    wait_traffic();
+    check_counters(1'b1, 1'b1);
+    check_monitors(1'b0);
+  endtask
+
+  // Port 1 starts late by less than the staging window, so nothing may be lost.
+  task automatic test_skew(int skew);
+    cfg = make_cfg(1'b0, 0, 0, Channels, StartTs);
+    watchdog_limit = 200000 + longint'(skew);
+    reset_dut();
+    start_run(cfg);
+    clear_plan();
+    plan_streams(P, StartTs, 2, cfg.fmt, Channels);
+    port_start_delay[1] = skew;
+    predict_from_plan(cfg);
+    feng_go = 1'b1;
+    wait_traffic();
+    check_counters(1'b1, 1'b1);
+    check_monitors(1'b0);
+  endtask
+
+  // The last source stops for good at a group boundary in frame 1 and goes down after the
+  // link timeout, so its later cells are masked.
+  task automatic test_dead();
+    localparam int LinkTimeout = 512;
+    int dead_port;
+    dead_port = P - 1;
+    cfg = make_cfg(1'b0, 0, 0, Channels, StartTs);
+    reset_dut();
+    start_run(cfg, 96, LinkTimeout);
+    clear_plan();
+    plan_streams(P, StartTs, 3, cfg.fmt, Channels);
+    plan[dead_port][1].action = FRAME_DIE;
+    plan[dead_port][1].die_beat = 1 + 128 * 10;
+    predict_from_plan(cfg);
+    feng_go = 1'b1;
+    wait_traffic();
+    check_counters(1'b1, 1'b0);
+    begin
+      bit [31:0] value;
+`ifndef EUF_TB_IDEAL
+      u_apb.read_tile(dead_port, `EUF_TA_LINK_DOWN, value);
+      check(value == 1, $sformatf("tile %0d LINK_DOWN %0d, expected 1", dead_port, value));
+`endif
+    end
+    check_monitors(1'b0);
+  endtask
+
+  // F-engines below full rate, X-engines with random, burst and long-stall backpressure.
+  task automatic test_backpressure();
+    cfg = make_cfg(1'b0, 0, 0, Channels, StartTs);
+    reset_dut();
+    start_run(cfg);
+    clear_plan();
+    plan_streams(P, StartTs, 2, cfg.fmt, Channels);
+    for (int p = 0; p < P; p++) port_idle_pct[p] = 30;
+    gen_port[0].u_xeng.mode = READY_LONG_STALL;
+    gen_port[0].u_xeng.stall_start = gen_port[0].u_xeng.cycle + 3000;
+    gen_port[0].u_xeng.stall_cycles = 2000;
+    gen_port[1].u_xeng.mode = READY_RANDOM;
+    gen_port[1].u_xeng.random_pct = 10;
+    if (P > 2) begin
+      gen_port[2].u_xeng.mode = READY_BURST;
+      gen_port[2].u_xeng.burst_on = 40;
+      gen_port[2].u_xeng.burst_off = 4;
+    end
+    random_skew(32);
+    predict_from_plan(cfg);
+    feng_go = 1'b1;
+    wait_traffic();
+    check_counters(1'b1, 1'b1);
+    check_monitors(1'b0);
+  endtask
+
+  // TEST SELECTION
+  initial begin
+    int fmt_arg;
+    n_pass = 0;
+    n_fail = 0;
+    n_fail_printed = 0;
+    data_seed = seed_of_name("e2e_spectra_a");
+    use_file_data = 1'b0;
+    euf_scoreboard::clear();
+    euf_ref_model::clear();
+    clear_plan();
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "e2e";
+    if (!$value$plusargs("CASES=%s", cases_dir)) cases_dir = "dv/tests/cases";
+    if (!$value$plusargs("FMT=%d", fmt_arg)) fmt_arg = 88;
+    $display("TEST %s on a %0dx%0d mesh", test_name, MeshX, MeshY);
+    case (test_name)
+      "model": test_model();
+      "e2e": test_e2e(3, 32);
+      "numpy": test_numpy();
+      "target1": test_target1(fmt_arg == 44);
+      "target2": test_target2();
+      "reset": test_reset();
+      "errors": test_errors();
+      "skew": test_skew(3000);
+      "dead": test_dead();
+      "backpressure": test_backpressure();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    finish_test();
+  end

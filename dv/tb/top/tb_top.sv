@@ -1,0 +1,260 @@
+`timescale 1ps / 1ps
+`include "euf_defs.vh"
+
+`ifndef EUF_TB_MESH_X
+`define EUF_TB_MESH_X 4
+`endif
+`ifndef EUF_TB_MESH_Y
+`define EUF_TB_MESH_Y 4
+`endif
+
+module tb_top;
+
+  import euf_tb_pkg::*;
+
+  localparam int MeshX = `EUF_TB_MESH_X;
+  localparam int MeshY = `EUF_TB_MESH_Y;
+  localparam int P = MeshX * MeshY;
+  localparam int NV = P + `EUF_NV_EXTRA;
+  localparam int CfgW = `EUF_CFG_W;
+  localparam int ResetPipe = 3;
+
+  // CLOCK, 425 MHz
+  logic clk = 1'b0;
+  always begin
+    #1176 clk = 1'b1;
+    #1177 clk = 1'b0;
+  end
+
+  logic rst_n = 1'b0;
+
+  // DUT PORTS
+  logic [P*128-1:0] s_axis_tdata;
+  logic [    P-1:0] s_axis_tvalid;
+  logic [    P-1:0] s_axis_tready;
+  logic [    P-1:0] s_axis_tlast;
+  logic [P*128-1:0] m_axis_tdata;
+  logic [    P-1:0] m_axis_tvalid;
+  logic [    P-1:0] m_axis_tready;
+  logic [    P-1:0] m_axis_tlast;
+  logic             apb_psel;
+  logic             apb_penable;
+  logic             apb_pwrite;
+  logic [     15:0] apb_paddr;
+  logic [     31:0] apb_pwdata;
+  logic [      3:0] apb_pstrb;
+  logic [      2:0] apb_pprot;
+  logic [     31:0] apb_prdata;
+  logic             apb_pready;
+  logic             apb_pslverr;
+  logic             irq;
+
+`ifdef EUF_TB_IDEAL
+  euf_tb_ideal #(
+`else
+  euf_top #(
+`endif
+      .MESH_X(MeshX),
+      .MESH_Y(MeshY)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .test_en      (1'b0),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tlast (s_axis_tlast),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tlast (m_axis_tlast),
+      .s_apb_psel   (apb_psel),
+      .s_apb_penable(apb_penable),
+      .s_apb_pwrite (apb_pwrite),
+      .s_apb_paddr  (apb_paddr),
+      .s_apb_pwdata (apb_pwdata),
+      .s_apb_pstrb  (apb_pstrb),
+      .s_apb_pprot  (apb_pprot),
+      .s_apb_prdata (apb_prdata),
+      .s_apb_pready (apb_pready),
+      .s_apb_pslverr(apb_pslverr),
+      .irq          (irq)
+  );
+
+  // BUS FUNCTIONAL MODELS
+  logic         feng_go = 1'b0;
+  logic         feng_abort = 1'b0;
+  logic [P-1:0] feng_done;
+
+  for (genvar p = 0; p < P; p++) begin : gen_port
+    euf_feng_bfm #(
+        .PORT(p)
+    ) u_feng (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .go           (feng_go),
+        .abort        (feng_abort),
+        .m_axis_tdata (s_axis_tdata[p*128+:128]),
+        .m_axis_tvalid(s_axis_tvalid[p]),
+        .m_axis_tready(s_axis_tready[p]),
+        .m_axis_tlast (s_axis_tlast[p]),
+        .done         (feng_done[p])
+    );
+
+    euf_xeng_bfm #(
+        .PORT(p)
+    ) u_xeng (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .s_axis_tdata (m_axis_tdata[p*128+:128]),
+        .s_axis_tvalid(m_axis_tvalid[p]),
+        .s_axis_tready(m_axis_tready[p]),
+        .s_axis_tlast (m_axis_tlast[p])
+    );
+  end
+
+  euf_apb_bfm u_apb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .m_apb_psel   (apb_psel),
+      .m_apb_penable(apb_penable),
+      .m_apb_pwrite (apb_pwrite),
+      .m_apb_paddr  (apb_paddr),
+      .m_apb_pwdata (apb_pwdata),
+      .m_apb_pstrb  (apb_pstrb),
+      .m_apb_pprot  (apb_pprot),
+      .m_apb_prdata (apb_prdata),
+      .m_apb_pready (apb_pready),
+      .m_apb_pslverr(apb_pslverr)
+  );
+
+  // OBSERVATION POINTS
+  logic [     P-1:0] obs_inj_head;
+  logic [  P*16-1:0] obs_inj_tag;
+  logic [     P-1:0] obs_ejc_tail;
+  logic [  P*16-1:0] obs_ejc_tag;
+  logic [  P*NV-1:0] obs_ntf_own;
+  logic [  P*NV-1:0] obs_vec_taken;
+  logic [   P*3-1:0] obs_phase;
+  logic [P*CfgW-1:0] obs_act_cfg;
+
+`ifdef EUF_TB_IDEAL
+  assign obs_inj_head = '0;
+  assign obs_inj_tag = '0;
+  assign obs_ejc_tail = '0;
+  assign obs_ejc_tag = '0;
+  assign obs_ntf_own = '0;
+  assign obs_vec_taken = '0;
+  assign obs_phase = '0;
+  assign obs_act_cfg = '0;
+`else
+  for (genvar t = 0; t < P; t++) begin : gen_obs
+    assign obs_inj_head[t] = u_dut.gen_tile[t].u_tile.u_inj.obs_head;
+    assign obs_inj_tag[t*16+:16] = u_dut.gen_tile[t].u_tile.u_inj.obs_tag;
+    assign obs_ejc_tail[t] = u_dut.gen_tile[t].u_tile.u_ejc.obs_tail;
+    assign obs_ejc_tag[t*16+:16] = u_dut.gen_tile[t].u_tile.u_ejc.obs_tag;
+    assign obs_ntf_own[t*NV+:NV] = u_dut.gen_tile[t].u_tile.u_mode.ntf_own;
+    assign obs_vec_taken[t*NV+:NV] = u_dut.gen_tile[t].u_tile.u_mode.obs_vec_taken;
+    assign obs_phase[t*3+:3] = u_dut.gen_tile[t].u_tile.u_mode.phase;
+    assign obs_act_cfg[t*CfgW+:CfgW] = u_dut.gen_tile[t].u_tile.u_mode.act_cfg;
+  end
+`endif
+
+  euf_top_mon #(
+      .P    (P),
+      .NV   (NV),
+      .CFG_W(CfgW)
+  ) u_mon (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tready(s_axis_tready),
+      .inj_head     (obs_inj_head),
+      .inj_tag      (obs_inj_tag),
+      .ejc_tail     (obs_ejc_tail),
+      .ejc_tag      (obs_ejc_tag),
+      .ntf_own      (obs_ntf_own),
+      .vec_taken    (obs_vec_taken),
+      .phase        (obs_phase)
+  );
+
+  // POWER-UP
+  // Registers are unknown until the reset has passed the reset pipeline, so assertions start
+  // after that many edges of reset.
+  initial begin
+    $assertoff;
+    repeat (ResetPipe + 1) @(posedge clk);
+    #1 $asserton;
+  end
+
+  // CYCLE COUNT AND WATCHDOG
+  longint cycle = 0;
+  longint watchdog_limit = 200000;
+  string  test_name;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= watchdog_limit) begin
+      $display("watchdog: %0d blocks still expected, F-engines done %b", euf_scoreboard::pending(P),
+               feng_done);
+      $fatal(1, "watchdog: test %s hung at cycle %0d", test_name, cycle);
+    end
+  end
+
+  // RESET BEHAVIOUR AT THE PORTS
+  // Ready must be low while rst_n is low. After it rises tready stays low for two cycles and
+  // PREADY for three.
+  localparam int TreadyPipe = 2;
+  localparam int PreadyPipe = 3;
+  int     since_release = 0;
+  int     reset_port_errors = 0;
+  longint reset_cycles_checked = 0;
+
+  // The first edges only load the reset, so the check starts once the pipeline is full.
+  always @(posedge clk) begin
+    if (cycle <= longint'(ResetPipe)) begin
+      since_release <= 0;
+    end else if (rst_n !== 1'b1) begin
+      since_release <= 0;
+      reset_cycles_checked <= reset_cycles_checked + 1;
+      if (s_axis_tready !== '0 || apb_pready !== 1'b0) begin
+        reset_port_errors <= reset_port_errors + 1;
+        if (reset_port_errors < 5)
+          $display("%0t in reset: tready %b, PREADY %b", $time, s_axis_tready, apb_pready);
+      end
+    end else begin
+      if (since_release < 1000000) since_release <= since_release + 1;
+      if ((since_release < TreadyPipe && s_axis_tready !== '0)
+          || (since_release < PreadyPipe && apb_pready !== 1'b0)) begin
+        reset_port_errors <= reset_port_errors + 1;
+        if (reset_port_errors < 5)
+          $display("%0t cycle %0d after reset release: tready %b, PREADY %b", $time,
+                   since_release, s_axis_tready, apb_pready);
+      end
+      if (since_release >= TreadyPipe && s_axis_tready !== {P{1'b1}} && since_release < 64) begin
+        reset_port_errors <= reset_port_errors + 1;
+        if (reset_port_errors < 5)
+          $display("%0t cycle %0d after reset release: tready %b, expected all high", $time,
+                   since_release, s_axis_tready);
+      end
+    end
+  end
+
+  // THROUGHPUT WINDOW
+  bit     measure_window = 1'b0;
+  longint window_cycles = 0;
+  longint ingress_beats[P];
+  longint egress_beats[P];
+
+  always @(posedge clk) begin
+    if (measure_window) begin
+      window_cycles <= window_cycles + 1;
+      for (int p = 0; p < P; p++) begin
+        if (s_axis_tvalid[p] && s_axis_tready[p]) ingress_beats[p] <= ingress_beats[p] + 1;
+        if (m_axis_tvalid[p] && m_axis_tready[p]) egress_beats[p] <= egress_beats[p] + 1;
+      end
+    end
+  end
+
+  `include "euf_top_tests.svh"
+
+endmodule
