@@ -183,8 +183,9 @@ Frame length:
 An active source port is presumed up from reset release and from every activation, and until it
 has accepted a header it waits for the group at the pointer. It goes down when no beat arrives
 for the link timeout (LINK_DOWN, one event, exactly link timeout + 1 cycles after the last beat,
-0 disables the timer). The group in progress is dropped. A down port reports neither HAVE nor
-WAIT, and it is up again when a header is accepted. Sources report nothing while run is clear.
+0 disables the timer). The group in progress is dropped. A down port never reports WAIT or
+PAST, and it still reports HAVE, NEAR and FORCE for the groups it holds, so they are sent. It is
+up again when a header is accepted. Sources report nothing while run is clear.
 
 A group is checked for lateness at its first beat. A group older than the pointer is dropped with
 one LATE. A group that becomes late while it is arriving is written, then freed and counted late.
@@ -384,8 +385,12 @@ port, and only when its staging is within 4 cells of full and it holds q does it
 without the slow port.
 
 * A group older than the pointer when it arrives is late, dropped and counted (LATE).
-* A slot whose group is older than the pointer is stale and is freed by the next arrival into
-  it, and the old group is counted late.
+* A slot whose group is older than the pointer, and is not under release, is stale. A
+  background scrub frees it and counts the old group late, or the next arrival into the slot
+  does so if it comes first.
+* When the pointer is loaded (a commit from an idle or halted fabric) and moves backward or by
+  4,096 timestamps or more, every staging slot is emptied without an event, because the groups
+  held belong to a stream position the fabric has left.
 * A group arriving into a slot whose unreleased group is at or after the pointer and has not
   begun release is dropped whole (OVERFLOW).
 * A group arriving into a slot whose group is being released takes, for its cell j, the position

@@ -591,14 +591,17 @@ module euf_stg #(
     end
   end
 
-  // A source reports nothing while the active configuration is stopped.
-  wire q_live = act_cfg[`EUF_CFG_RUN_BIT] && q_source && ing_up;
+  // A source reports nothing while the active configuration is stopped. A port that is down
+  // still offers the groups it holds, so they are sent, but it never waits and has no stream
+  // position to report.
+  wire q_src = act_cfg[`EUF_CFG_RUN_BIT] && q_source;
+  wire q_live = q_src && ing_up;
 
-  assign stg_have  = q_live && q_held;
+  assign stg_have  = q_src && q_held;
   assign stg_wait  = q_live && !q_past && !q_held;
-  assign stg_near  = q_live && !ptr_jump && (hold_near || q_expect);
+  assign stg_near  = q_src && !ptr_jump && (hold_near || (ing_up && q_expect));
   assign stg_past  = q_live && q_past;
-  assign stg_force = q_live && q_held && full_reg;
+  assign stg_force = q_src && q_held && full_reg;
 
   // EVENTS AND OUTPUTS
   reg late_reg;

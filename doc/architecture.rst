@@ -1,0 +1,411 @@
+Eufaula-CT microarchitecture
+============================
+
+Eufaula-CT is an array of identical tiles, 4x4 by default and 2x2 for proofs and layout. Tile t
+owns ingress port t and egress port t, a five-port router and a copy of the mode state of the
+fabric. Cells cross the data mesh under a 16-slot time-division schedule. Once per slot a
+one-bit-per-tile notification mesh gives all tiles the same view of progress, and each tile
+applies the same rule to it, so the release pointer, the round number and the configuration
+stay identical without a central sequencer. The control block sits beside tile 0.
+
+The ports, formats, registers and ordering rules are stated in the Eufaula-CT interface
+specification, and we do not repeat its tables here. This note describes the design as built.
+
+Tile and units
+--------------
+
+A group of 16 cells enters at the ingress and waits in the staging buffer until its round. The
+injector then reads it out one cell per slot, and the router carries each cell to the egress
+tile of its channel. There the ejector collects the cells of all sources into blocks, and the
+sequencer turns each block into time-major beats.
+
+==============  ===================================  ================================  =======
+Unit            Job                                  Main state                        Clock
+==============  ===================================  ================================  =======
+euf_ing         frame checks, lateness, link timer,  frame state, expected timestamp,  free
+                packing beats into staging words     stream position, link timer
+euf_stg         skew buffer, cell reads, position    slot state, tags and valid bits,  gated
+                recycling, the source barrier bits   position maps, write buffer
+euf_inj         schedule tables, staging reads,      three tables, three-entry cell    gated
+                packetizing, injection, done         queue, local credit counters
+euf_rtr         five-port router, XY routing, two    VC buffers and allocation,        free
+                virtual networks, credits            credit counters
+euf_ntf         OR-merge of the notification vector  one register of P + 9 bits        free
+euf_mode        time base, barrier decision,         pointer, round, commit state,     free
+                pointer, commit and halt             pending and active configuration
+euf_ejc         reorder ring, round table, release,  ring head and count, fill bits,   gated
+                drain bound and masking, BUSY        round table, per-VC assembly
+euf_seq         egress blocks under backpressure     block queue, flit FIFO, hold      gated
+euf_pwr         clock enables of the gated units     two membership enables            free
+euf_tgt         tile window over VN1, counters       request buffer, 32-bit counters   free
+euf_csr (once)  APB4 registers, configuration bus,   shadow registers, commit status,  free
+                commit and halt, interrupt, VN1      one outstanding tile access
+                master
+==============  ===================================  ================================  =======
+
+The local router output feeds VN0 flits to the ejector, VN1 requests to the tile target and VN1
+responses (at tile 0) to the control block. The target answers through the injector of its
+tile, which is the only way into the local router input.
+
+Time base
+---------
+
+The phase counter of euf_mode runs 0 to 7 and defines the slot. A round is 16 slots, and in slot
+k of a round tile t sends channel offset sched_t[k] of the round's group. A notification window
+is exactly one slot.
+
+The own bits of a tile are formed during phase 0 from state that took the previous decision at
+the end of phase 7. The notification register loads them at the edge ending phase 0, merges the
+neighbour registers at the edges ending phases 1 to 6, and holds in phase 7. euf_mode samples
+it at the end of phase 7, and the decision is in force from phase 0 of the next slot. Six merges
+cover the diameter of the 4x4 mesh (two at 2x2), so a bit set anywhere in phase 0 reaches all
+tiles in the window. This is the 8-cycle notification latency.
+
+All tiles hold the same mode state because they leave reset in the same cycle, sample the same
+OR in the same cycle and apply the same rule to it. The configuration is copied from the same
+shadow in the same window, the shadow is locked while a commit is in progress, and euf_mode and
+euf_ntf are never clock gated. The top-level checker asserts equal phase, vector and active
+configuration at all tiles.
+
+The barrier
+-----------
+
+The vector has a done bit per tile and nine shared OR bits, each about the group q at the
+release pointer. As built, the own bits mean the following.
+
+* done[t] reports injection only. During a round it is set when the cells of earlier slots have
+  all started (or were found missing), the cell of the current slot is in hand, and an empty
+  local VN0 VC is free for it. With no round at the tile it means no read or cell is pending.
+* BUSY is separate. The ejector sets it when it lacks room for the next round. It holds back
+  the next start but never the close of the current round.
+* HAVE comes from an active source whose slot for q is closed, complete or with cells missing
+  after a refused refill.
+* WAIT comes from an active source that is up, does not hold q and is not past q in its stream.
+  A port that is up but has taken no header since reset or activation waits for any group.
+* NEAR comes from a source that holds or expects a group of q's frame at or after q.
+* PAST comes from a source that is up and already past q in its stream.
+* FORCE comes only from a source that holds q itself and whose staging is within 4 cells of
+  full.
+* COMMIT, NACK and HALT serve the commit and halt (see Configuration).
+
+A port that is down, or is not a source for q, reports none of the source bits.
+
+A window is eligible when no round runs or the running round is in its last slot. In an eligible
+window with all done bits set the running round closes. If in addition BUSY is clear, the fabric
+is not halted and run is set, euf_mode takes the first of these that applies.
+
+#. If WAIT is set and FORCE is clear, the slot is idle.
+#. If HAVE is set, a round carrying q starts in the next slot and the pointer advances one
+   group.
+#. If NEAR is set, the pointer advances one group without a round.
+#. If PAST is set, the pointer moves to group 0 of the next frame.
+#. Otherwise the slot is idle.
+
+FORCE implies that its setter holds q, so the RTL writes the first test as WAIT and not both
+FORCE and HAVE. The close of one round and the start of the next fall in the same window, so
+rounds run back to back at 128 cycles. The pointer (ts, g) wraps g at G to (ts + T, 0). The
+wrapped value, the next group and the groups left in the frame are registered during the slot,
+so the decision itself is a multiplexer. A pointer move without a round skips groups, one for a
+step and G - g for a frame jump. The skip count adds them in the next phase 0, and a skipped
+group makes no block at any egress.
+
+With all links silent no source sets WAIT, HAVE, NEAR or PAST, so the pointer stays where it is
+and a stream that resumes later is not judged late. A port that goes down stops reporting after
+its link timeout, so the barrier never waits on a dead F-engine.
+
+Staging
+-------
+
+The staging SRAM is one-port and 512 bits wide, 64 KB by default and 8 KB in the layout build.
+A cell is two words and a slot holds 16 cells, so the default build has 32 slots. Group g of a
+frame uses slot g mod 32 and is tagged with the low 16 timestamp bits and the high group bits.
+Each cell position has a valid bit. A slot is empty, filling (the ingress is writing it),
+closed (its last cell is written, or a refill was cut short) or releasing (its round has
+started).
+
+An injector read request is registered and looked up against the slot state and tag. On a hit
+the two words are read in consecutive cycles. The response follows the request by a fixed two
+cycles, as two words on a hit and one miss response otherwise. The request itself counts as the read
+of that cell, hit or miss. Reads take the RAM port ahead of writes, and ingress words wait in a
+two-entry write buffer. The injector leaves at least three idle cycles between reads, which is
+enough for the buffer since the ingress delivers one word per 4.25 cycles. A release ends with
+the round once all 16 reads are made. Reads that slip past keep it open, and the next round
+start ends it in any case.
+
+Position recycling lets the next group into a slot while the old one is still being read. The
+staging records the position freed by the n-th read, and cell n of the arriving group takes that
+position, but only once read n has happened. Otherwise the rest of the arriving group is
+dropped, its cells stay invalid, the slot closes with what it has, and one OVERFLOW is counted.
+A first cell that meets a releasing slot before any read drops its group whole. Without
+recycling the refill of channel 0 would wait for whichever slot reads it, which costs up to 15
+slots of skew.
+
+The other arrival cases follow the interface specification.
+
+* A group older than the pointer at its first beat is late, dropped and counted LATE.
+* A group arriving into a slot held by an unreleased group at or after the pointer is dropped
+  whole (OVERFLOW).
+* A held group older than the pointer is stale. A scrubber visits one slot per cycle and frees
+  such a group, counting it LATE, and an arrival frees a stale slot itself if the scrubber has
+  not reached it. The group of the running round is not stale before its last read.
+* A pointer move backward or by 4,096 timestamps or more empties all slots, because the 16-bit
+  tags would otherwise alias. An activation that removes the port from the sources does the
+  same.
+
+The barrier bits come from the slot at q, the ingress stream position and a registered fill
+level. The level counts a held slot as 16 cells, the releasing slot as its unread cells plus its
+refill, and the filling slot as the cells written so far. FORCE needs 508 cells, which is 31
+slots and 12 cells of the next.
+
+Skew arithmetic
+~~~~~~~~~~~~~~~
+
+A port delivers a group every 136 cycles. Let port A complete q at time 0 while the pointer
+waits for port B.
+
+#. A holds q to q + 30 (496 cells) at 30 x 136 = 4,080 cycles.
+#. Twelve more cells at 8.5 cycles each bring it to 508 cells at 4,182 cycles, and A raises
+   FORCE from the next window.
+#. The round for q starts by 4,182 + 16 = 4,198 cycles. Read n happens by 4,198 + 8n, ahead of
+   cell n of q + 32, which lands in the same slot at about 4,224 + 8.5n, so the refill is safe.
+#. B is still waited for if it holds q by the window in which FORCE is first loaded. Less the
+   ingress pipeline and the window alignment, about 4,170 cycles of skew are absorbed, against
+   the 4,096 required.
+
+One group past the window (about 4,232 cycles) the round is forced without B. The group from B
+then arrives late and is dropped and counted, and its cells are masked at the egress.
+
+Injector
+--------
+
+The injector holds three schedule tables of 16 four-bit entries. The shadow is written over
+VN1, the commit window copies it into pending, and the activation copies pending into active.
+All three leave reset as the rotation j = (t + k) mod 16. A permutation check of the shadow
+feeds NACK.
+
+Reads run one slot ahead. The cell of slot k + 1 is read from the start of slot k, and a round
+start reads the cells of slots 0 and 1 back to back. A read waits for a free entry in the
+three-entry cell queue, so the staging never releases a cell that has nowhere to land. A cell
+launches no earlier than its own slot, so the cells of one slot leave all tiles together and
+enter the router at the start of the slot. The first cell of a round launches with its first
+word, a few cycles into slot 0. A miss is skipped and leaves the slot empty at that tile.
+
+A cell is the head flit of the interface specification and four payload flits. Staging word 0
+gives payload flits 0 and 1, and word 1 gives flits 2 and 3. The destination is egress tile
+j mod E, and the output port at the local router is computed when the read is issued.
+
+A cell starts only into a local VN0 VC that is empty, with all six credits home, and then
+injects in five consecutive cycles. VN1 flits take the cycles between cells and any cycle in
+which no local VN0 VC is empty. The request source (tile 0) and the response source alternate
+on a tie. Each flit is chosen one cycle before it is driven, and the choice goes out as its
+lookahead (VN, VC, head, output port), so the source router sees a lookahead for every flit.
+
+The done bit follows from the read-ahead. At phase 0 of slot k the cell of slot k is normally
+in hand and all earlier cells have started. At the deciding window the last cell is therefore
+held with an empty VC reserved for it, because the next VN0 head the injector starts is always
+that cell, and a round can close in its own last slot.
+
+Router
+------
+
+The router has ports N, E, S, W and local. VN0 carries cells in 2 VCs of 6 flits. VN1 carries
+single-flit control packets in 2 VCs of 2 entries, VC0 for requests and VC1 for responses, and
+its entries hold only the 52 VN1 bits and their routes. Routing is XY. The pipeline follows
+SCORPIO: 36-Core Shared Memory Processor slides, section Scalable On-Chip Network.
+
+* BW and SA-I. The flit is written into its VC, a head gets its route, and a round-robin
+  arbiter picks one of the four VCs of the input from the state after this cycle's grants.
+* BR, SA-O, VA and lookahead route. A round-robin arbiter per output picks an input, a VN0 head
+  gets a downstream VC, the flit is read into the switch register, and the lookahead goes out
+  with the route at the next router.
+* ST. The crossbar drives the output register, which is the link.
+
+A flit spends three cycles per router, so a head crossing h links reaches the local output of
+its destination 3(h + 1) cycles after it enters.
+
+VN0 uses virtual cut-through. A head gets a downstream VC only when that VC is unallocated and
+all its credits are home, and a 6-flit VC holds a whole cell, so a cell never straddles a
+blocked link. VN1 flits keep their VC. Credits return one pulse per freed entry, in the cycle
+after the entry is read, and a credit comes back for reuse five cycles after it was taken. That
+is below the six entries of a VN0 VC, so one VC streams a cell at one flit per cycle. The tile
+sinks return credits as a router would.
+
+Deadlock freedom rests on four facts.
+
+* XY routing has no cyclic channel dependency within a VN.
+* VN0 and VN1 share no buffer.
+* The sinks always take their flits, so the network drains. The ejector never refuses a VN0
+  cell, the target's request buffer matches its credits, and the control block takes each
+  response.
+* The barrier waits only on things that progress alone. These are injection (the network
+  drains), ejector room (the X-engine or the drain bound frees it) and data (arrival, FORCE or
+  the link timeout).
+
+The lookahead is there for the bypass. It reaches the next router one cycle before its flit, so
+that router can win the output early and let the flit skip BW and BR. The bypass is not built
+yet. The router takes the lookahead in and ignores it, all flits take the buffered pipeline,
+and the BYPASS counter reads zero. When built, a flit will bypass only if its input VC is empty
+and not being written, buffered flits will win over lookaheads, and once a flit of a cell is
+buffered the rest of the cell will follow it through the buffer.
+
+Notification node
+-----------------
+
+euf_ntf is one register of P + 9 bits and an OR of the four neighbour registers (zero at the
+mesh edges), sequenced by phase as described under Time base. It follows the OR-broadcast mesh
+of SCORPIO: 36-Core Shared Memory Processor slides, section Notification Network, with one
+fixed window per slot, no flow control and a latency fixed by construction.
+
+Ejection and sequencing
+-----------------------
+
+The ejector is a ring of 64 cells (8 KB) in four one-port banks. Flit f of cell c sits in bank
+(c + f) mod 4, so both a cell and a sequencer pass across sources spread over the banks. A write
+that meets a read in its bank waits one cycle in a hold register and then goes first.
+
+When a round starts, a tile that is an egress for it takes (16 / E) x S cells at the ring head
+and writes an entry in the round table, indexed by the low four round bits. The entry holds the
+base, the layout (format, source and egress codes), the timestamp, the group and a drain timer.
+A tile that is not an egress for the round takes nothing and writes no entry. A head finds its
+cell at base + block x S + source.
+
+Blocks release strictly in round order and then block order. The oldest block goes when the
+cells of all active sources are complete, or when its round is closed and its drain timer has
+run out. The timer is loaded with the drain bound in force at the close, so release comes at the
+earliest drain bound + 1 cycles after the close. Missing sources are zero-filled, cleared in the
+mask and counted as MASKED. A cell for a released block, for a round the tile did not allocate,
+of an inactive source or of another egress is dropped and counted as LATE_CELL, and so is a cell
+still being assembled when its block is released.
+
+BUSY is set when the free cells after this cycle's allocation are fewer than the next round
+needs, or when the round table entry of the next round number is still held. While a commit is
+armed the need is the larger of the active and pending layouts. Rounds record their own layout,
+so a change of source or egress count needs no empty ejector.
+
+The drain bound must exceed the worst cell latency of 64 cycles, so its default is 96. With a
+dead source all blocks wait for the drain bound D. Round n closes about 128 cycles after its
+start, releases D cycles later and leaves the ring about 130 cycles after that. Round n + 4
+needs those cells by its deciding window, about 504 cycles after round n started, so at S = 16
+full rate holds while D stays under about 250 cycles.
+
+The sequencer keeps a queue of four released blocks with two read pointers. The reader runs
+ahead into the next block and fills an 8-flit FIFO flit by flit across sources, putting in zero
+flits for missing sources without a bank read. The emitter sends the header and then the
+time-major beats. At 8+8 a flit is one time sample of one source in two beats. At 4+4 a flit
+holds two time samples, so the emitter uses the low half at the even time and holds the high
+halves of all sources (16 x 128 bits) for the odd time. Both formats thus make one bank read per
+two egress beats. The header waits for one flit at 8+8 and up to six at 4+4, so the bank
+collisions of the first pass do not show on the stream. The cells of a block return to the ring
+once its last beat is in the output register.
+
+X-engine backpressure stops the sequencer, fills the ring, raises BUSY and so stops new rounds.
+The staging then fills and the ingress drops on overflow, while VN1 keeps working.
+
+Configuration, commit and halt
+------------------------------
+
+The control block holds the global shadow (CTRL, START_TS, DRAIN, LTO) and sends it as one
+configuration word on a registered broadcast bus, with one more register at each tile. Each
+injector holds its own shadow schedule. euf_mode keeps the pending and active configurations,
+and each round carries the configuration it started under.
+
+A commit takes two windows. A CMD write raises the commit request, which tile 0 loads as COMMIT
+only while its commit state is idle. In the commit window all tiles copy the shadow into pending,
+and all injectors copy their shadow tables. In the next window a tile sets NACK in these cases.
+
+* Its shadow schedule is not a permutation of 0 to 15.
+* The format, source count or channel count changes, and its port has already taken a header
+  at or past START_TS.
+* The fabric is idle (run clear or halted), and its port stream is more than one frame past
+  START_TS.
+
+On NACK all tiles discard pending and the control block reports the refusal. Otherwise pending
+is armed at the end of the nack window, after that window's round decision. While it is armed,
+ports it adds count as sources for frames at or past START_TS, so their ingress takes those
+frames and their staging is clocked.
+
+Armed pending becomes active only between rounds, in an eligible window with all done bits set
+and the pointer at or past START_TS. A round started in that window already runs under the new
+configuration. On an idle or halted fabric the activation comes at the first such window, the
+pointer is loaded with (START_TS, 0), and run set clears the halt. Activation also copies the
+pending schedule into the active table and restarts the sequence check at each port, so the
+first header after it starts a new stream.
+
+A CMD halt is held for one slot, so one window sees HALT. From then on no round starts and the
+pointer stays, while a running round finishes and closes normally. The halt holds until an
+activation with run set.
+
+Control path
+------------
+
+The APB4 slave runs on the core clock and serves the central registers with no wait state. A
+tile window access becomes a VN1 request that enters the mesh through the tile 0 injector on
+VC0. The tile target answers on VC1 through its own injector, and the response reaches the
+control block at the local output of tile 0. PREADY stays low until then, so one tile access is
+outstanding at a time. The request buffer of the target has two entries to match the two VN1
+credits, so it always sinks.
+
+Each target keeps the 32-bit wrapping counters of its tile, fed by event pulses from the units
+and by the hop count of the router. A schedule write holds the next request for one cycle, so a
+read that follows sees the new entry. Tiles send their interrupt events to the control block,
+which sets IRQ_STATUS.
+
+Power
+-----
+
+euf_pwr gates the clocks of the staging, the injector, the ejector and the sequencer through the
+clock gate wrapper, which test_en forces open. An enable is high while the tile is a member of
+the active or armed pending configuration for that unit (a source for the staging and the
+injector, an egress for the ejector and the sequencer), or while the unit is busy. The busy
+lines reach the gates without a register because they also carry the wake-ups. These are held
+cells and ingress words for the staging, reads, cells, credits, VN1 flits and table updates for
+the injector, used ring cells and open VCs for the ejector, and released or queued blocks for
+the sequencer. A unit also keeps its clock for one edge after its own event pulses.
+
+The ingress, router, notification node, mode unit and target are never gated. Data registers
+load only with valid data, so idle datapaths hold still. Router buffer gating is not built. In
+8-source, 8-egress mode tiles 8 to 15 carry only transit traffic, and their staging, ejector
+and sequencer get no work, so their enables stay low.
+
+Reset
+-----
+
+There is one clock and one synchronous active-low reset. The input is registered through a
+two-stage pipeline, in a separate copy of equal depth for each tile and for the control block,
+so all leave reset in the same cycle. The raw input also holds s_axis_tready and PREADY low from
+the first cycle of a reset, and the interface specification gives the cycle in which each rises
+afterwards. The membership enables of euf_pwr are forced on in reset, so the gated units see
+their reset. All control state is reset, and the RAM contents are not.
+
+Budgets
+-------
+
+The figures below are derived by arithmetic. Measured values and their shortfalls are in the
+Verification document, section Known issues.
+
+==================  ======================  ===============================================
+Item                Figure                  Arithmetic
+==================  ======================  ===============================================
+clock               425 MHz                 one domain, 128 bits x 425 MHz = 54.4 Gb/s
+group arrival       1 per 136 cycles        51.2 / 54.4 = 16 beats in 17 cycles, 128 beats
+                                            per group
+round               128 cycles              16 slots x 8 cycles, 8 cycles of margin per
+                                            group
+bisection link      62.5%                   64 cells cross each way per round on 4 links,
+                                            one 5-flit cell per 8-cycle slot each
+egress at S = 16    129 beats per 136       1 header + 8 x 16 data beats, 95% of the port
+                    cycles
+staging port        about 50%               2 writes per 8.5 cycles and 2 reads per 8
+                                            cycles per cell
+notification        8 cycles                load in phase 0, 6 merges, sample in phase 7
+skew absorbed       about 4,170 cycles      30 x 136 + 12 x 8.5 = 4,182 to FORCE, less
+                                            pipeline and window alignment (4,096 required)
+drain bound         96 to about 250 cycles  above the 64-cycle cell latency, and
+                                            128 + D + 130 within 504 cycles
+4+4 ejector reads   1 per 2 egress beats    each flit read once, second time sample held
+cell latency        64 cycles at full load  head injection to tail ejection, 3(h + 1) + 4
+                                            without contention, 25 at h = 6
+reference schedule  no link carries two     a Latin square (rows and slots are
+                    cells of one slot       permutations of 0 to 15) checked under XY
+                                            routing, made by sw/gen_ref_sched.py
+==================  ======================  ===============================================
