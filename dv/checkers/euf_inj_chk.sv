@@ -9,10 +9,14 @@ module euf_inj_chk #(
     input logic                                        clk,
     input logic                                        rst_n,
     input logic [                    `EUF_PHASE_W-1:0] phase,
+    input logic                                        rnd_run,
+    input logic [                    `EUF_KSLOT_W-1:0] rnd_slot,
+    input logic                                        rnd_start,
     input logic [           `EUF_LF_CTRL_W+FLIT_W-1:0] loc_flit,
     input logic [                       `EUF_LA_W-1:0] loc_la,
     input logic [                       `EUF_CR_W-1:0] loc_credit,
     input logic                                        stg_rd_req,
+    input logic [                 `EUF_CELL_IDX_W-1:0] stg_rd_cell,
     input logic                                        stg_rsp_valid,
     input logic                                        stg_rsp_last,
     input logic                                        cfg_activate,
@@ -98,18 +102,33 @@ module euf_inj_chk #(
   end
 
   // SLOT AND READ TRACKING
-  logic req_seen;
-  int   reads_open;
+  // slot_reads counts the reads made earlier in the current slot, req_gap the cycles since the
+  // last read, and round_reads the reads of the round, which must follow the round's table.
+  int slot_reads;
+  int req_gap;
+  int round_reads;
+  int reads_open;
   logic bad_activation;
+  logic [`EUF_ROUND_SLOTS*`EUF_CELL_IDX_W-1:0] round_tbl;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      req_seen <= 1'b0;
+      slot_reads <= 0;
+      req_gap <= `EUF_SLOT_CYCLES;
+      round_reads <= 0;
       reads_open <= 0;
       bad_activation <= 1'b0;
     end else begin
-      if (phase == `EUF_PHASE_W'(`EUF_SLOT_CYCLES - 1)) req_seen <= 1'b0;
-      else if (stg_rd_req) req_seen <= 1'b1;
+      if (phase == `EUF_PHASE_W'(`EUF_SLOT_CYCLES - 1)) slot_reads <= 0;
+      else if (stg_rd_req) slot_reads <= slot_reads + 1;
+      if (stg_rd_req) req_gap <= 1;
+      else if (req_gap < `EUF_SLOT_CYCLES) req_gap <= req_gap + 1;
+      if (rnd_start) begin
+        round_reads <= 0;
+        round_tbl   <= cfg_activate ? sched_pending : sched_active;
+      end else if (stg_rd_req) begin
+        round_reads <= round_reads + 1;
+      end
       reads_open <= reads_open + int'(stg_rd_req) - int'(stg_rsp_valid && stg_rsp_last);
       if (cfg_activate && !is_perm(sched_pending)) bad_activation <= 1'b1;
     end
@@ -163,8 +182,24 @@ module euf_inj_chk #(
       (f_valid && !f_head) |-> la_port_q == cell_port);
 
   // STAGING READS
-  a_one_read_per_slot :
-  assert property (@(posedge clk) disable iff (chk_off) stg_rd_req |-> !req_seen);
+  // The staging serves a read in two RAM cycles and drains its write buffer in between, so
+  // reads keep four cycles apart and a slot carries at most two.
+  a_two_reads_per_slot :
+  assert property (@(posedge clk) disable iff (chk_off) stg_rd_req |-> slot_reads < 2);
+
+  a_read_gap :
+  assert property (@(posedge clk) disable iff (chk_off) stg_rd_req |-> req_gap >= 4);
+
+  // Reads go in slot order, and the read of slot k comes no earlier than slot k - 1.
+  a_read_in_slot_order :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (stg_rd_req && !rnd_start) |-> (round_reads < `EUF_ROUND_SLOTS &&
+                                       stg_rd_cell == round_tbl[round_reads*4+:4]));
+
+  a_read_not_early :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (stg_rd_req && !rnd_start && round_reads >= 2) |->
+      (!rnd_run || int'(rnd_slot) + 1 >= round_reads));
 
   a_response_expected :
   assert property (@(posedge clk) disable iff (chk_off) stg_rsp_valid |-> reads_open > 0);
@@ -183,10 +218,14 @@ bind euf_inj euf_inj_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .phase(phase),
+    .rnd_run(rnd_run),
+    .rnd_slot(rnd_slot),
+    .rnd_start(rnd_start),
     .loc_flit(loc_flit),
     .loc_la(loc_la),
     .loc_credit(loc_credit),
     .stg_rd_req(stg_rd_req),
+    .stg_rd_cell(stg_rd_cell),
     .stg_rsp_valid(stg_rsp_valid),
     .stg_rsp_last(stg_rsp_last),
     .cfg_activate(cfg_activate),

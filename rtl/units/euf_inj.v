@@ -10,7 +10,11 @@ module euf_inj #(
     input wire rst_n,
 
     // ROUND TIMING
+    // verilator lint_off UNUSEDSIGNAL
+    // Kept for the unit port list: reads and launches follow the slot count, which moves at
+    // phase 0.
     input  wire [`EUF_PHASE_W-1:0] phase,
+    // verilator lint_on UNUSEDSIGNAL
     input  wire                    rnd_run,
     input  wire [`EUF_KSLOT_W-1:0] rnd_slot,
     input  wire                    rnd_start,
@@ -89,13 +93,16 @@ module euf_inj #(
   localparam [J_W-1:0] MASK_FULL = MASK_FULL_I[J_W-1:0];
   localparam [J_W-1:0] MASK_HALF = MASK_HALF_I[J_W-1:0];
   localparam [`EUF_TILE_W-1:0] TILE_ID = TILE[`EUF_TILE_W-1:0];
-  localparam [`EUF_PHASE_W-1:0] READ_PHASE = 0;
   localparam [J_W-1:0] LAST_SLOT = LAST_SLOT_I[J_W-1:0];
   localparam [2:0] LAST_FLIT = `EUF_CELL_FLITS;
   localparam CR_VN0_VC0 = 0;
   localparam CR_VN0_VC1 = 1;
   localparam CR_VN1_VC0 = 2;
   localparam CR_VN1_VC1 = 3;
+  localparam ENTRIES = 3;
+  localparam E_W = 2;
+  localparam [E_W-1:0] ENTRY_LAST = ENTRIES - 1;
+  localparam [1:0] READ_GAP = 2'd3;  // idle cycles between two staging reads
 
   // XY ROUTE AT THE LOCAL ROUTER
   // Coordinates beyond this tile are looked up in constant masks, because a plain compare
@@ -144,10 +151,20 @@ module euf_inj #(
   wire [1:0] rnd_src_code = rnd_cfg[`EUF_CFG_SRC_LSB+:2];
   wire src_active = (TILE < (P >> rnd_src_code));
   wire read_first = rnd_start & src_active;
+  wire run_source = rnd_run & src_active;
+
+  function [E_W-1:0] entry_next;
+    input [E_W-1:0] entry;
+    begin
+      entry_next = (entry == ENTRY_LAST) ? {E_W{1'b0}} : entry + 1'b1;
+    end
+  endfunction
 
   // READ SEQUENCER STATE
   reg read_active_reg;
-  reg [J_W-1:0] read_slot_reg;
+  reg [J_W-1:0] read_slot_reg;  // slot of the next read
+  reg [1:0] read_gap_reg;
+  reg epoch_reg;  // flips with every round this tile sends in
   reg [`EUF_RND_W-1:0] round_num_reg;
   reg [`EUF_TS_W-1:0] round_ts_reg;
   reg [`EUF_GROUP_W-1:0] round_group_reg;
@@ -161,32 +178,38 @@ module euf_inj #(
   reg [`EUF_TS_W-1:0] stg_rd_ts_reg;
   reg [J_W-1:0] stg_rd_cell_reg;
 
-  // CELL QUEUE, two entries
-  reg [1:0] entry_full_reg;  // data complete, not yet freed
-  reg [1:0] entry_sent_reg;  // head launched
-  reg wr_ptr_reg;
-  reg launch_ptr_reg;
-  reg read_open_reg;  // a read is in flight for entry wr_ptr
-  reg [`EUF_RND_W-1:0] entry_num_reg[0:1];
+  // CELL QUEUE
+  // Entries are taken in read order and launched in the same order. An entry is busy from
+  // its read until its tail is staged or its miss is skipped.
+  reg [ENTRIES-1:0] entry_busy_reg;
+  reg [ENTRIES-1:0] entry_ready_reg;  // first word or the miss beat returned
+  reg [ENTRIES-1:0] entry_miss_reg;
+  reg [ENTRIES-1:0] entry_sent_reg;  // head launched
+  reg [ENTRIES-1:0] entry_epoch_reg;
+  reg [E_W-1:0] alloc_ptr_reg;
+  reg [E_W-1:0] rsp_ptr_reg;
+  reg [E_W-1:0] launch_ptr_reg;
+  reg [J_W-1:0] entry_slot_reg[0:ENTRIES-1];
+  reg [`EUF_RND_W-1:0] entry_num_reg[0:ENTRIES-1];
   // verilator lint_off UNUSEDSIGNAL
   // The timestamp is dropped from heads narrower than 128 bits.
-  reg [`EUF_TS_W-1:0] entry_ts_reg[0:1];
+  reg [`EUF_TS_W-1:0] entry_ts_reg[0:ENTRIES-1];
   // verilator lint_on UNUSEDSIGNAL
-  reg [`EUF_GROUP_W-1:0] entry_group_reg[0:1];
-  reg [J_W-1:0] entry_j_reg[0:1];
-  reg entry_fmt_reg[0:1];
-  reg [1:0] entry_src_reg[0:1];
-  reg entry_egr_reg[0:1];
-  reg [XY_W-1:0] entry_dx_reg[0:1];
-  reg [XY_W-1:0] entry_dy_reg[0:1];
-  reg [`EUF_PORT_W-1:0] entry_port_reg[0:1];
-  reg [PAY_W-1:0] entry_pay_reg[0:7];  // entry * 4 + flit
+  reg [`EUF_GROUP_W-1:0] entry_group_reg[0:ENTRIES-1];
+  reg [J_W-1:0] entry_j_reg[0:ENTRIES-1];
+  reg entry_fmt_reg[0:ENTRIES-1];
+  reg [1:0] entry_src_reg[0:ENTRIES-1];
+  reg entry_egr_reg[0:ENTRIES-1];
+  reg [XY_W-1:0] entry_dx_reg[0:ENTRIES-1];
+  reg [XY_W-1:0] entry_dy_reg[0:ENTRIES-1];
+  reg [`EUF_PORT_W-1:0] entry_port_reg[0:ENTRIES-1];
+  reg [PAY_W-1:0] entry_pay_reg[0:4*ENTRIES-1];  // entry * 4 + flit
 
   // INJECTION STATE
   reg cell_act_reg;
   reg [2:0] cell_flit_reg;
   reg cell_vc_reg;
-  reg cell_entry_reg;
+  reg [E_W-1:0] cell_entry_reg;
   reg rsp_first_reg;  // VN1 response source goes first on a tie
 
   // DECISION STAGE, one cycle ahead of the flit
@@ -196,7 +219,7 @@ module euf_inj #(
   reg stage_head_reg;
   reg stage_tail_reg;
   reg [1:0] stage_pay_reg;  // payload flit index
-  reg stage_entry_reg;
+  reg [E_W-1:0] stage_entry_reg;
   reg [`EUF_V1_W-1:0] stage_v1_reg;
   reg [`EUF_LA_W-1:0] la_reg;
 
@@ -233,15 +256,18 @@ module euf_inj #(
   endgenerate
 
   // READ ISSUE
-  // A read is decided in phase 0, and only when its queue entry is free, so the staging never
-  // releases a cell that has nowhere to land. Under a two-cell backlog the read slips to a
-  // later slot and done stays low.
+  // The cell of slot k + 1 is read from the start of slot k, and a round start reads slots 0
+  // and 1. Reads keep READ_GAP idle cycles between them, so a slot carries at most two and the
+  // staging's write buffer drains between them. A read waits for a free entry, so the staging
+  // never releases a cell that has nowhere to land.
   wire read_pending = read_first | read_active_reg;
-  wire read_room = ~entry_full_reg[wr_ptr_reg] & ~read_open_reg;
-  wire read_go = read_pending & (phase == READ_PHASE) & read_room;
   wire [J_W-1:0] read_k = read_first ? {J_W{1'b0}} : read_slot_reg;
+  wire read_due = read_first | ~rnd_run | ({1'b0, read_k} <= ({1'b0, rnd_slot} + 1'b1));
+  wire read_room = ~entry_busy_reg[alloc_ptr_reg];
+  wire read_go = read_pending & read_due & read_room & (read_gap_reg == 2'd0);
   wire [TBL_W-1:0] tbl_now = cfg_activate ? sched_pending : sched_active;
   wire [J_W-1:0] read_j = tbl_now[read_k*J_W+:J_W];
+  wire read_epoch = read_first ? ~epoch_reg : epoch_reg;
 
   wire [`EUF_RND_W-1:0] read_num = read_first ? rnd_num : round_num_reg;
   wire [`EUF_TS_W-1:0] read_ts = read_first ? rnd_ts : round_ts_reg;
@@ -260,14 +286,24 @@ module euf_inj #(
   always @(posedge clk) begin
     if (!rst_n) begin
       read_active_reg <= 1'b0;
-      read_slot_reg   <= {J_W{1'b0}};
-    end else if (read_first) begin
-      read_active_reg <= 1'b1;
-      read_slot_reg   <= read_go ? {{(J_W - 1) {1'b0}}, 1'b1} : {J_W{1'b0}};
-    end else if (read_go) begin
-      read_slot_reg <= read_slot_reg + 1'b1;
-      if (read_slot_reg == LAST_SLOT) begin
-        read_active_reg <= 1'b0;
+      read_slot_reg <= {J_W{1'b0}};
+      read_gap_reg <= 2'd0;
+      epoch_reg <= 1'b0;
+    end else begin
+      if (read_first) begin
+        epoch_reg <= ~epoch_reg;
+      end
+      if (read_go) begin
+        read_active_reg <= (read_k != LAST_SLOT);
+        read_slot_reg   <= read_k + 1'b1;
+      end else if (read_first) begin
+        read_active_reg <= 1'b1;
+        read_slot_reg   <= {J_W{1'b0}};
+      end
+      if (read_go) begin
+        read_gap_reg <= READ_GAP;
+      end else if (read_gap_reg != 2'd0) begin
+        read_gap_reg <= read_gap_reg - 1'b1;
       end
     end
   end
@@ -302,40 +338,53 @@ module euf_inj #(
   // CELL CAPTURE
   wire rsp_word0 = stg_rsp_valid & stg_rsp_hit & ~stg_rsp_last;
   wire rsp_word1 = stg_rsp_valid & stg_rsp_hit & stg_rsp_last;
+  wire rsp_miss = stg_rsp_valid & ~stg_rsp_hit;
   wire rsp_end = stg_rsp_valid & stg_rsp_last;
 
   always @(posedge clk) begin
     if (read_go) begin
-      entry_num_reg[wr_ptr_reg]   <= read_num;
-      entry_ts_reg[wr_ptr_reg]    <= read_ts;
-      entry_group_reg[wr_ptr_reg] <= read_group;
-      entry_j_reg[wr_ptr_reg]     <= read_j;
-      entry_fmt_reg[wr_ptr_reg]   <= read_fmt;
-      entry_src_reg[wr_ptr_reg]   <= read_src;
-      entry_egr_reg[wr_ptr_reg]   <= read_egr;
-      entry_dx_reg[wr_ptr_reg]    <= read_dx;
-      entry_dy_reg[wr_ptr_reg]    <= read_dy;
-      entry_port_reg[wr_ptr_reg]  <= route(read_dx, read_dy);
+      entry_slot_reg[alloc_ptr_reg]  <= read_k;
+      entry_num_reg[alloc_ptr_reg]   <= read_num;
+      entry_ts_reg[alloc_ptr_reg]    <= read_ts;
+      entry_group_reg[alloc_ptr_reg] <= read_group;
+      entry_j_reg[alloc_ptr_reg]     <= read_j;
+      entry_fmt_reg[alloc_ptr_reg]   <= read_fmt;
+      entry_src_reg[alloc_ptr_reg]   <= read_src;
+      entry_egr_reg[alloc_ptr_reg]   <= read_egr;
+      entry_dx_reg[alloc_ptr_reg]    <= read_dx;
+      entry_dy_reg[alloc_ptr_reg]    <= read_dy;
+      entry_port_reg[alloc_ptr_reg]  <= route(read_dx, read_dy);
     end
   end
 
   always @(posedge clk) begin
     if (rsp_word0) begin
-      entry_pay_reg[{wr_ptr_reg, 2'd0}] <= stg_rsp_data[0+:PAY_W];
-      entry_pay_reg[{wr_ptr_reg, 2'd1}] <= stg_rsp_data[HALF_W+:PAY_W];
+      entry_pay_reg[{rsp_ptr_reg, 2'd0}] <= stg_rsp_data[0+:PAY_W];
+      entry_pay_reg[{rsp_ptr_reg, 2'd1}] <= stg_rsp_data[HALF_W+:PAY_W];
     end
     if (rsp_word1) begin
-      entry_pay_reg[{wr_ptr_reg, 2'd2}] <= stg_rsp_data[0+:PAY_W];
-      entry_pay_reg[{wr_ptr_reg, 2'd3}] <= stg_rsp_data[HALF_W+:PAY_W];
+      entry_pay_reg[{rsp_ptr_reg, 2'd2}] <= stg_rsp_data[0+:PAY_W];
+      entry_pay_reg[{rsp_ptr_reg, 2'd3}] <= stg_rsp_data[HALF_W+:PAY_W];
     end
   end
+
+  // LAUNCH
+  // A cell launches no earlier than its own slot, so cells of one slot leave every tile in the
+  // same cycle. The first cell of a round launches with its first word, which arrives two
+  // cycles ahead of the payload flit that needs it. Entries of an earlier round are overdue.
+  wire [E_W-1:0] launch_entry = launch_ptr_reg;
+  wire launch_old = entry_epoch_reg[launch_entry] != epoch_reg;
+  wire launch_due = ~rnd_run | launch_old | (entry_slot_reg[launch_entry] <= rnd_slot);
+  wire launch_wait = entry_busy_reg[launch_entry] & ~entry_sent_reg[launch_entry] & launch_due;
+  wire launch_word = (entry_ready_reg[launch_entry] & ~entry_miss_reg[launch_entry]) |
+      (rsp_word0 & (rsp_ptr_reg == launch_entry));
+  wire skip_miss = launch_wait & entry_ready_reg[launch_entry] & entry_miss_reg[launch_entry];
 
   // INJECTION DECISION
   // VN0 cells go first. VN1 flits take the cycles between cells and any cycle in which no
   // local VN0 VC is empty.
-  wire launch_ok = entry_full_reg[launch_ptr_reg] & ~entry_sent_reg[launch_ptr_reg];
   wire vn0_free = credit_full[CR_VN0_VC0] | credit_full[CR_VN0_VC1];
-  wire start_cell = ~cell_act_reg & launch_ok & vn0_free;
+  wire start_cell = ~cell_act_reg & launch_wait & launch_word & vn0_free;
   wire start_vc = ~credit_full[CR_VN0_VC0];
   wire cell_last = (cell_flit_reg == LAST_FLIT);
   wire vn1_turn = ~cell_act_reg & ~start_cell;
@@ -352,7 +401,7 @@ module euf_inj #(
   wire pick_vc = start_cell ? start_vc : (cell_act_reg ? cell_vc_reg : grant_rsp);
   wire pick_head = start_cell | grant_v1;
   wire pick_tail = (cell_act_reg & cell_last) | grant_v1;
-  wire pick_entry = start_cell ? launch_ptr_reg : cell_entry_reg;
+  wire [E_W-1:0] pick_entry = start_cell ? launch_entry : cell_entry_reg;
   wire [1:0] pick_pay = cell_flit_reg[1:0] - 2'd1;  // payload flits 1 to 4
 
   // VN1 flits leave with this tile as their source.
@@ -377,14 +426,14 @@ module euf_inj #(
       cell_act_reg <= 1'b0;
       cell_flit_reg <= 3'd0;
       cell_vc_reg <= 1'b0;
-      cell_entry_reg <= 1'b0;
+      cell_entry_reg <= {E_W{1'b0}};
       rsp_first_reg <= 1'b0;
     end else begin
       if (start_cell) begin
         cell_act_reg <= 1'b1;
         cell_flit_reg <= 3'd1;
         cell_vc_reg <= start_vc;
-        cell_entry_reg <= launch_ptr_reg;
+        cell_entry_reg <= launch_entry;
       end else if (cell_act_reg) begin
         cell_flit_reg <= cell_flit_reg + 3'd1;
         if (cell_last) begin
@@ -408,7 +457,7 @@ module euf_inj #(
       stage_head_reg  <= 1'b0;
       stage_tail_reg  <= 1'b0;
       stage_pay_reg   <= 2'd0;
-      stage_entry_reg <= 1'b0;
+      stage_entry_reg <= {E_W{1'b0}};
       la_reg          <= {`EUF_LA_W{1'b0}};
     end else begin
       stage_valid_reg <= pick_valid;
@@ -440,28 +489,41 @@ module euf_inj #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      entry_full_reg <= 2'b00;
-      entry_sent_reg <= 2'b00;
-      wr_ptr_reg     <= 1'b0;
-      launch_ptr_reg <= 1'b0;
-      read_open_reg  <= 1'b0;
+      entry_busy_reg  <= {ENTRIES{1'b0}};
+      entry_ready_reg <= {ENTRIES{1'b0}};
+      entry_miss_reg  <= {ENTRIES{1'b0}};
+      entry_sent_reg  <= {ENTRIES{1'b0}};
+      entry_epoch_reg <= {ENTRIES{1'b0}};
+      alloc_ptr_reg   <= {E_W{1'b0}};
+      rsp_ptr_reg     <= {E_W{1'b0}};
+      launch_ptr_reg  <= {E_W{1'b0}};
     end else begin
       if (read_go) begin
-        read_open_reg <= 1'b1;
-      end else if (rsp_end) begin
-        read_open_reg <= 1'b0;
+        entry_busy_reg[alloc_ptr_reg] <= 1'b1;
+        entry_ready_reg[alloc_ptr_reg] <= 1'b0;
+        entry_miss_reg[alloc_ptr_reg] <= 1'b0;
+        entry_sent_reg[alloc_ptr_reg] <= 1'b0;
+        entry_epoch_reg[alloc_ptr_reg] <= read_epoch;
+        alloc_ptr_reg <= entry_next(alloc_ptr_reg);
       end
-      if (rsp_word1) begin
-        entry_full_reg[wr_ptr_reg] <= 1'b1;
-        wr_ptr_reg <= ~wr_ptr_reg;
+      if (rsp_word0 | rsp_miss) begin
+        entry_ready_reg[rsp_ptr_reg] <= 1'b1;
+        entry_miss_reg[rsp_ptr_reg]  <= rsp_miss;
+      end
+      if (rsp_end) begin
+        rsp_ptr_reg <= entry_next(rsp_ptr_reg);
       end
       if (start_cell) begin
-        entry_sent_reg[launch_ptr_reg] <= 1'b1;
-        launch_ptr_reg <= ~launch_ptr_reg;
+        entry_sent_reg[launch_entry] <= 1'b1;
+      end
+      if (start_cell | skip_miss) begin
+        launch_ptr_reg <= entry_next(launch_ptr_reg);
+      end
+      if (skip_miss) begin
+        entry_busy_reg[launch_entry] <= 1'b0;
       end
       if (stage_free) begin
-        entry_full_reg[stage_entry_reg] <= 1'b0;
-        entry_sent_reg[stage_entry_reg] <= 1'b0;
+        entry_busy_reg[stage_entry_reg] <= 1'b0;
       end
     end
   end
@@ -536,19 +598,39 @@ module euf_inj #(
   end
 
   // DONE AND BUSY
-  // done is read in phase 0. During a round it needs every earlier slot read, no read cell
-  // waiting for its head and an empty local VN0 VC for the slot that follows.
-  wire held = (|(entry_full_reg & ~entry_sent_reg)) | read_open_reg;
-  wire read_lag = read_active_reg & (~rnd_run | (read_slot_reg != rnd_slot));
-  wire run_source = rnd_run & src_active;
+  // done is read in phase 0 of slot k. During a round it needs every cell of an earlier slot
+  // launched or missed, the cell of slot k back from the staging, and an empty local VN0 VC
+  // for it. The next VN0 head is always that cell, so the empty VC stays reserved for it.
+  // Outside a round it needs no read left and no cell waiting.
+  reg [ENTRIES-1:0] entry_open;
+  reg [ENTRIES-1:0] entry_before;
+  reg [ENTRIES-1:0] entry_now;
+  integer e;
 
-  assign done = ~held & ~read_lag & (~run_source | vn0_free);
+  always @(*) begin
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      entry_open[e] = entry_busy_reg[e] & ~entry_sent_reg[e] &
+          ~(entry_ready_reg[e] & entry_miss_reg[e]);
+      entry_before[e] = (entry_epoch_reg[e] != epoch_reg) | (entry_slot_reg[e] < rnd_slot);
+      entry_now[e] = (entry_epoch_reg[e] == epoch_reg) & (entry_slot_reg[e] == rnd_slot) &
+          entry_busy_reg[e] & ~entry_sent_reg[e] & entry_ready_reg[e];
+    end
+  end
+
+  wire slot_late = |(entry_open & entry_before);
+  wire slot_held = |entry_now;
+  wire slot_miss = |(entry_now & entry_miss_reg);
+  wire round_done = ~slot_late & slot_held & (slot_miss | vn0_free);
+  wire idle_done = ~read_active_reg & ~(|entry_open);
+
+  assign done = run_source ? round_done : idle_done;
 
   // busy feeds a latch-based clock gate directly, so it includes the pulses that must be
   // clocked in the same cycle (table writes, commit and activation, credit returns).
-  assign busy = read_active_reg | run_source | read_open_reg | stg_rd_req_reg | (|entry_full_reg) |
-      cell_act_reg | stage_valid_reg | la_reg[`EUF_LA_VALID] | out_ctrl_reg[`EUF_LF_VALID] |
-      ~(&credit_full) | v1_req_valid | v1_rsp_valid | sched_wr_en | commit_win | cfg_activate;
+  assign busy = read_active_reg | run_source | (read_gap_reg != 2'd0) | stg_rd_req_reg |
+      (|entry_busy_reg) | cell_act_reg | stage_valid_reg | la_reg[`EUF_LA_VALID] |
+      out_ctrl_reg[`EUF_LF_VALID] | ~(&credit_full) | v1_req_valid | v1_rsp_valid | sched_wr_en |
+      commit_win | cfg_activate;
 
   // OUTPUTS
   assign stg_rd_req = stg_rd_req_reg;

@@ -198,6 +198,7 @@ module tb_inj;
   int lost_windows;  // windows with a queued round and no done
   int rounds_started;
   int round_start_cyc;
+  int start_log[$];  // cycle of every round start
   int commit_req_cnt;
   int commit_ack_cnt;
   logic [63:0] tb_shadow;
@@ -258,6 +259,7 @@ module tb_inj;
           cur_src_active <= TILE < (P >> r.src);
           rounds_started <= rounds_started + 1;
           round_start_cyc <= cyc + 1;
+          start_log.push_back(cyc + 1);
           if (r.activate) begin
             cfg_activate <= 1'b1;
             tb_active <= tb_pending;
@@ -285,6 +287,7 @@ module tb_inj;
     logic [3:0] j;
     logic [511:0] w0;
     logic [511:0] w1;
+    int head_at;  // cycle of the head flit on a free network
   } cell_t;
 
   cell_t exp_cells[$];
@@ -294,6 +297,23 @@ module tb_inj;
   int nreq;  // reads of the current round
   int hits_total;
   int rsp_at;  // cycle of the first response beat, or -1
+  int last_req_cyc;
+  bit rd_hit[16];  // per read of the current round
+  int rd_rsp[16];  // cycle of its first response beat
+  int rd_hidx[16];  // its place among all hits since reset
+
+  // Slot 0 carries the reads of slots 0 and 1, four cycles apart, and slot k the read of
+  // slot k + 1. The first cell launches with its first word and the others at phase 0.
+  function automatic int read_cycle(input int start, input int n);
+    if (n == 0) return start + 1;
+    if (n == 1) return start + 5;
+    return start + 8 * (n - 1) + 1;
+  endfunction
+
+  function automatic int head_cycle(input int start, input int n);
+    if (n == 0) return read_cycle(start, 0) + LAT + 2;
+    return start + 8 * n + 2;
+  endfunction
   bit rsp_hit;
   logic [511:0] rsp_w0;
   logic [511:0] rsp_w1;
@@ -306,6 +326,7 @@ module tb_inj;
       nreq <= 0;
       hits_total <= 0;
       rsp_at <= -1;
+      last_req_cyc <= -100;
       exp_cells.delete();
     end else begin
       if (rnd_start) nreq <= 0;
@@ -319,21 +340,31 @@ module tb_inj;
               "read carries the round's group and timestamp");
         check(stg_rd_cell == round_tbl[n*4+:4], $sformatf(
               "read %0d asks for cell %0d, table says %0d", n, stg_rd_cell, round_tbl[n*4+:4]));
-        check(cyc >= round_start_cyc + 8 * n + 1, "read is not early");
+        check(cyc >= read_cycle(round_start_cyc, n), $sformatf(
+              "read %0d at cycle %0d, earlier than %0d", n, cyc, read_cycle(round_start_cyc, n)));
+        check(cyc >= last_req_cyc + 4, "reads at least four cycles apart");
+        check(rsp_at < 0 || cyc > rsp_at + 1, "read behind an open response");
         if (strict_timing) begin
-          check(cyc == round_start_cyc + 8 * n + 1, $sformatf(
-                "read %0d at cycle %0d, expected %0d", n, cyc, round_start_cyc + 8 * n + 1));
+          check(cyc == read_cycle(round_start_cyc, n), $sformatf(
+                "read %0d at cycle %0d, expected %0d", n, cyc, read_cycle(round_start_cyc, n)));
         end
         nreq <= n + 1;
+        last_req_cyc <= cyc;
         rsp_at <= cyc + LAT;
+        if (n < 16) begin
+          rd_hit[n]  <= !miss;
+          rd_rsp[n]  <= cyc + LAT;
+          rd_hidx[n] <= hits_total;
+        end
         rsp_hit <= !miss;
-        rsp_w0 <= pattern(stg_rd_ts, stg_rd_group, stg_rd_cell, 0);
-        rsp_w1 <= pattern(stg_rd_ts, stg_rd_group, stg_rd_cell, 1);
+        rsp_w0  <= pattern(stg_rd_ts, stg_rd_group, stg_rd_cell, 0);
+        rsp_w1  <= pattern(stg_rd_ts, stg_rd_group, stg_rd_cell, 1);
         if (!miss) begin
-          cl.r  = cur_round;
-          cl.j  = stg_rd_cell;
+          cl.r = cur_round;
+          cl.j = stg_rd_cell;
           cl.w0 = pattern(stg_rd_ts, stg_rd_group, stg_rd_cell, 0);
           cl.w1 = pattern(stg_rd_ts, stg_rd_group, stg_rd_cell, 1);
+          cl.head_at = head_cycle(round_start_cyc, n);
           exp_cells.push_back(cl);
           hits_total <= hits_total + 1;
         end
@@ -373,6 +404,16 @@ module tb_inj;
   cell_t cur_cell;
   int done_checks;
   int v1_between_cells;
+  bit hold_on;  // the router takes no VN0 flit
+  int last_done_hi;  // phase 0 of a last slot at an active source
+  int last_done_lo;
+  int done_low_vc;  // cell held and due, no empty VC
+
+  function automatic bit cell_started(input int n, input int heads_now);
+    if (n >= nreq) return 1'b0;
+    if (rd_hit[n]) return heads_now > rd_hidx[n];
+    return rd_rsp[n] < cyc;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -398,14 +439,27 @@ module tb_inj;
         automatic int heads_now = heads_la + ((la_v && !la_vn && la_hd) ? 1 : 0);
         automatic int out0 = la_vn0[0] + ((la_v && !la_vn && !la_vc) ? 1 : 0) - cr_vn0[0];
         automatic int out1 = la_vn0[1] + ((la_v && !la_vn && la_vc) ? 1 : 0) - cr_vn0[1];
-        automatic bit started = (heads_now == hits_total) && (rsp_at < 0 || cyc > rsp_at + 1);
+        automatic bit vc_free = (out0 == 0 || out1 == 0);
+        automatic int k = int'(rnd_slot);
         automatic bit exp;
-        if (rnd_run && cur_src_active && !rnd_start) begin
-          exp = started && (nreq == int'(rnd_slot)) && (out0 == 0 || out1 == 0);
-        end else if (rnd_start) begin
-          exp = started && (out0 == 0 || out1 == 0 || !(TILE < (P >> rnd_cfg[`EUF_CFG_SRC_LSB+:2])));
+        if (rnd_start && TILE < (P >> rnd_cfg[`EUF_CFG_SRC_LSB+:2])) begin
+          // the round's first cell is only being read
+          exp = 1'b0;
+        end else if (rnd_run && cur_src_active && !rnd_start) begin
+          automatic bit late = 1'b0;
+          automatic bit held;
+          for (int n = 0; n < k; n++) if (!cell_started(n, heads_now)) late = 1'b1;
+          held = (k < nreq) && (rd_rsp[k] < cyc) && !cell_started(k, heads_now);
+          if (k < nreq && !rd_hit[k]) held = (rd_rsp[k] < cyc);
+          exp = !late && held && (!rd_hit[k] || vc_free);
+          if (!late && held && rd_hit[k] && !vc_free) done_low_vc++;
+          if (k == 15) begin
+            if (done) last_done_hi++;
+            else last_done_lo++;
+          end
         end else begin
-          exp = started && (!cur_src_active || nreq == 16);
+          exp = (!cur_src_active || nreq == 16) && (heads_now == hits_total) &&
+              (rsp_at < cyc) && !stg_rd_req;
         end
         check(done == exp, $sformatf(
               "done %0d, expected %0d (slot %0d, reads %0d)", done, exp, rnd_slot, nreq));
@@ -450,6 +504,10 @@ module tb_inj;
             automatic int e = (cl.r.egr ? P / 2 : P);
             automatic int dt = int'(cl.j) % e;
             automatic logic [FLIT_W-1:0] h = '0;
+            if (strict_timing) begin
+              check(cyc == cl.head_at, $sformatf(
+                    "head of cell j=%0d at cycle %0d, expected %0d", cl.j, cyc, cl.head_at));
+            end
             h[`EUF_HF_DX_LSB+:2] = 2'(dt % MESH_X);
             h[`EUF_HF_DY_LSB+:2] = 2'(dt / MESH_X);
             h[`EUF_HF_SX_LSB+:2] = 2'(TILE_X);
@@ -484,7 +542,9 @@ module tb_inj;
       if (stall_on && stall_left == 0 && $urandom_range(99) < 3) stall_left = $urandom_range(40, 5);
       if (stall_left > 0) stall_left--;
       for (int b = 0; b < 4; b++) begin
-        if (occ[b] > 0 && stall_left == 0 && $urandom_range(99) < drain_pct) begin
+        if (occ[b] > 0 && stall_left == 0 && !(hold_on && b < 2) && $urandom_range(
+                99
+            ) < drain_pct) begin
           occ[b]--;
           cr[b] = 1'b1;
         end
@@ -696,6 +756,21 @@ module tb_inj;
   int lost_before;
   int cells_before;
   int v1_before;
+  int last_lo_before;
+  int starts_before;
+  int vc_low_before;
+
+  // Rounds queued together on a free network must start 128 cycles apart.
+  task automatic check_back_to_back(input int first, input string what);
+    for (int i = first + 1; i < start_log.size(); i++) begin
+      check(start_log[i] - start_log[i-1] == 16 * `EUF_SLOT_CYCLES, $sformatf(
+            "%s: round %0d starts %0d cycles after the one before",
+            what,
+            i - first,
+            start_log[i] - start_log[i-1]
+            ));
+    end
+  endtask
 
   task automatic reset_dut(input int cycles);
     rst_hold <= 1'b1;
@@ -729,6 +804,7 @@ module tb_inj;
     drain_pct = 100;
     stall_on = 1'b0;
     v1_src_on = 1'b0;
+    hold_on = 1'b0;
     ev_on = 1'b0;
     force_cyc = -1;
     commit_req_cnt = 0;
@@ -738,6 +814,9 @@ module tb_inj;
     v1_sent = 0;
     done_checks = 0;
     v1_between_cells = 0;
+    last_done_hi = 0;
+    last_done_lo = 0;
+    done_low_vc = 0;
     repeat (3) @(posedge clk);
     rst_hold <= 1'b0;
     @(posedge clk);
@@ -752,12 +831,18 @@ module tb_inj;
     // full rounds, all hits, free network
     $display("test: full rounds at 16 sources");
     lost_before = lost_windows;
-    for (int i = 0; i < 3; i++) queue_round(rnd_id++, 3 + i, `EUF_SRC_FULL, 0, 0, 0);
+    last_lo_before = last_done_lo;
+    starts_before = start_log.size();
+    for (int i = 0; i < 4; i++) queue_round(rnd_id++, 3 + i, `EUF_SRC_FULL, 0, 0, 0);
     wait_phase(1);
     check(busy, "busy while a round runs");
     wait_rounds_idle(2000);
     check(lost_windows == lost_before, "rounds run back to back on a free network");
-    check(heads_seen == 48, $sformatf("48 cells injected, saw %0d", heads_seen));
+    check(last_done_lo == last_lo_before, "done high in every last slot on a free network");
+    check(last_done_hi >= 4, $sformatf("last slots checked: %0d", last_done_hi));
+    check(start_log.size() - starts_before == 4, "four rounds started");
+    check_back_to_back(starts_before, "full rounds");
+    check(heads_seen == 64, $sformatf("64 cells injected, saw %0d", heads_seen));
 
     // misses are skipped
     $display("test: staging misses");
@@ -781,12 +866,33 @@ module tb_inj;
     $display("test: VN1 between cells");
     v1_before = v1_sent;
     v1_src_on = 1'b1;
+    starts_before = start_log.size();
     for (int i = 0; i < 3; i++) queue_round(rnd_id++, 20 + i, `EUF_SRC_FULL, 1'(i % 2), 0, 0);
     wait_rounds_idle(3000);
     v1_src_on = 1'b0;
     wait_v1_idle(200);
     check(v1_sent - v1_before > 20, $sformatf("VN1 requests flowed (%0d)", v1_sent - v1_before));
     check(lost_windows == lost_before, "VN1 traffic costs no round");
+    check(last_done_lo == last_lo_before, "VN1 traffic leaves done high in last slots");
+    check_back_to_back(starts_before, "VN1 rounds");
+
+    // both local VCs held over the last slot: done must drop and the round close late
+    $display("test: no empty VC at the last slot");
+    strict_timing  = 1'b0;
+    vc_low_before  = done_low_vc;
+    last_lo_before = last_done_lo;
+    cells_before   = heads_seen;
+    for (int i = 0; i < 2; i++) queue_round(rnd_id++, 50 + i, `EUF_SRC_FULL, 0, 0, 0);
+    do @(posedge clk); while (!(rnd_run && rnd_slot == 4'd13 && phase == 3'd1));
+    hold_on = 1'b1;
+    do @(posedge clk); while (!(rnd_slot == 4'd15 && phase == 3'd4));
+    hold_on = 1'b0;
+    wait_rounds_idle(2000);
+    check(done_low_vc > vc_low_before, "done seen low for a held cell with no empty VC");
+    check(last_done_lo > last_lo_before, "the blocked last slot held the barrier");
+    check(heads_seen - cells_before == 32, "every cell of the blocked rounds injected");
+    lost_before   = lost_windows;
+    strict_timing = 1'b1;
 
     // congestion: cells slip, done holds the barrier
     $display("test: congestion and slip");
@@ -908,7 +1014,10 @@ module tb_inj;
     wait_rounds_idle(2000);
     check(heads_seen - cells_before == 16, "a full round after the reset");
 
-    $display("done checks: %0d, VN1 flits between cells: %0d", done_checks, v1_between_cells);
+    $display("done checks: %0d, last slots with done %0d and without %0d", done_checks,
+             last_done_hi, last_done_lo);
+    $display("VN1 flits between cells: %0d, windows with a held cell and no VC: %0d",
+             v1_between_cells, done_low_vc);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
