@@ -7,7 +7,7 @@ RTL_F := rtl/euf_top.f
 INC := +incdir+rtl/include
 SEED ?= 1
 
-.PHONY: all lint test elab model clean tools-check tool-versions
+.PHONY: all lint test elab model mutants clean tools-check tool-versions
 all: lint test elab
 
 tool-versions:
@@ -48,6 +48,19 @@ $(BUILD)/test/%.rc: FORCE
 	@echo "run $*"
 	@$(SIM) $(SIM_FLAGS) $(addprefix -f ,$(BENCH_$*)) --top $(TOP_$*) --seed $(or $(SEED_$*),$(SEED)) $(ARGS_$*) \
 	  > $(BUILD)/test/$*.log 2>&1; echo $$? > $(BUILD)/test/$*.rc
+
+# MUTANTS
+# Each deliberate test bug runs on its own copy of the tree; the rows run in parallel.
+MUTANT_IDS := $(shell grep -v '^\#' dv/mutants/mutants.tsv | tail -n +2 | cut -f1)
+
+mutants:
+	@mkdir -p $(BUILD)/mutants
+	@printf 'id\tresult\ttest\n' > $(BUILD)/mutants/results.tsv
+	@echo $(MUTANT_IDS) | tr ' ' '\n' | xargs -P $(shell nproc) -I{} sh -c \
+	  'MUTANT_IDS={} dv/mutants/run.sh | tail -n +2' >> $(BUILD)/mutants/results.tsv
+	@sort -o $(BUILD)/mutants/results.tsv $(BUILD)/mutants/results.tsv
+	@cat $(BUILD)/mutants/results.tsv
+	@dv/mutants/summary.sh $(BUILD)/mutants/results.tsv
 
 # PROTOCOL MODELS
 model:
