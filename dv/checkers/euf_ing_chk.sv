@@ -15,7 +15,12 @@ module euf_ing_chk (
     input logic                       ev_gap,
     input logic                       ev_dup,
     input logic                       ev_hdr_err,
-    input logic                       ev_link_down
+    input logic                       ev_link_down,
+    input logic [     `EUF_CFG_W-1:0] cfg_shadow,
+    input logic [      `EUF_TS_W-1:0] pos_ts,
+    input logic                       pos_valid,
+    input logic                       ing_start_passed,
+    input logic                       ing_start_far
 );
 
   // CHECKS LIVE
@@ -23,7 +28,7 @@ module euf_ing_chk (
   // reset and an X reset at time zero disables them.
   logic chk_live_reg;
   always @(posedge clk) chk_live_reg <= (rst_n === 1'b1);
-  wire chk_off = (rst_n !== 1'b1) || (chk_live_reg !== 1'b1);
+  wire                        chk_off = (rst_n !== 1'b1) || (chk_live_reg !== 1'b1);
 
   int                         errors = 0;
 
@@ -57,6 +62,39 @@ module euf_ing_chk (
       && (last_cell == ing_wr_cell);
   wire cell_ok = (ing_wr_cell == '0) || (last_valid && last_word && (last_group == ing_wr_group)
       && (last_cell + 1'b1 == ing_wr_cell));
+
+  // START BIT REFERENCE
+  // The bits are registered from a split compare, so they are checked once the stream position
+  // has held for a cycle and the shadow START_TS and format for two.
+  localparam int TS_W = `EUF_TS_W;
+  wire [TS_W-1:0] shadow_sts = cfg_shadow[`EUF_CFG_STS_LSB+:TS_W];
+  wire shadow_fmt = cfg_shadow[`EUF_CFG_FMT_BIT];
+  wire [TS_W-1:0] start_t = (shadow_fmt == `EUF_FMT_4B) ? TS_W'(8) : TS_W'(4);
+  wire ref_passed = pos_valid && (pos_ts >= shadow_sts);
+  wire ref_far = ref_passed && (pos_ts - shadow_sts > start_t);
+
+  logic [TS_W-1:0] sts_d1;
+  logic [TS_W-1:0] sts_d2;
+  logic [TS_W-1:0] pos_d1;
+  logic fmt_d1;
+  logic fmt_d2;
+  logic valid_d1;
+  logic [1:0] history;
+
+  always_ff @(posedge clk) begin
+    sts_d1   <= shadow_sts;
+    sts_d2   <= sts_d1;
+    fmt_d1   <= shadow_fmt;
+    fmt_d2   <= fmt_d1;
+    pos_d1   <= pos_ts;
+    valid_d1 <= pos_valid;
+    if (!rst_n) history <= '0;
+    else if (history != 2'd2) history <= history + 1'b1;
+  end
+
+  wire start_settled = (history == 2'd2) && (sts_d1 == shadow_sts) && (sts_d2 == shadow_sts)
+      && (fmt_d1 == shadow_fmt) && (fmt_d2 == shadow_fmt) && (pos_d1 == pos_ts)
+      && (valid_d1 == pos_valid);
 
   // READY
   a_ready_in_reset :
@@ -118,6 +156,22 @@ module euf_ing_chk (
     $error("a_header_events");
   end
 
+  // START BITS
+  a_start_far_passed :
+  assert property (@(posedge clk) disable iff (chk_off) ing_start_far |-> ing_start_passed)
+  else begin
+    errors++;
+    $error("a_start_far_passed");
+  end
+
+  a_start_bits :
+  assert property (@(posedge clk) disable iff (chk_off)
+      start_settled |-> (ing_start_passed == ref_passed) && (ing_start_far == ref_far))
+  else begin
+    errors++;
+    $error("a_start_bits");
+  end
+
   // LINK STATE
   a_up_after_activate :
   assert property (@(posedge clk) disable iff (chk_off) cfg_activate |=> ing_up && !ev_link_down)
@@ -136,18 +190,23 @@ module euf_ing_chk (
 endmodule
 
 bind euf_ing euf_ing_chk u_ing_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_axis_tready(s_axis_tready),
-    .ing_wr_valid (ing_wr_valid),
-    .ing_wr_group (ing_wr_group),
-    .ing_wr_cell  (ing_wr_cell),
-    .ing_wr_word  (ing_wr_word),
-    .ing_wr_abort (ing_wr_abort),
-    .ing_up       (ing_up),
-    .cfg_activate (cfg_activate),
-    .ev_gap       (ev_gap),
-    .ev_dup       (ev_dup),
-    .ev_hdr_err   (ev_hdr_err),
-    .ev_link_down (ev_link_down)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_axis_tready   (s_axis_tready),
+    .ing_wr_valid    (ing_wr_valid),
+    .ing_wr_group    (ing_wr_group),
+    .ing_wr_cell     (ing_wr_cell),
+    .ing_wr_word     (ing_wr_word),
+    .ing_wr_abort    (ing_wr_abort),
+    .ing_up          (ing_up),
+    .cfg_activate    (cfg_activate),
+    .ev_gap          (ev_gap),
+    .ev_dup          (ev_dup),
+    .ev_hdr_err      (ev_hdr_err),
+    .ev_link_down    (ev_link_down),
+    .cfg_shadow      (cfg_shadow),
+    .pos_ts          (pos_ts_reg),
+    .pos_valid       (pos_valid_reg),
+    .ing_start_passed(ing_start_passed),
+    .ing_start_far   (ing_start_far)
 );

@@ -304,6 +304,7 @@ module euf_tile #(
       .s_axis_tlast(s_axis_tlast),
       .act_cfg(act_cfg),
       .pend_cfg(pend_cfg),
+      .cfg_shadow(cfg_shadow_reg),
       .pend_armed(pend_armed),
       .cfg_activate(cfg_activate),
       .ptr_ts(ptr_ts),

@@ -15,6 +15,7 @@ module euf_ing #(
     // Only the format, count, run, timeout and start fields are used here.
     input  wire [     `EUF_CFG_W-1:0] act_cfg,
     input  wire [     `EUF_CFG_W-1:0] pend_cfg,
+    input  wire [     `EUF_CFG_W-1:0] cfg_shadow,
     // verilator lint_on UNUSEDSIGNAL
     input  wire                       pend_armed,
     input  wire                       cfg_activate,
@@ -52,6 +53,27 @@ module euf_ing #(
   localparam TAG_W = `EUF_STG_TAG_W;
   localparam LTO_W = 16;
   localparam DIFF_W = 6;  // sign, small and the low four bits of a difference
+  localparam PART_W = TS_W / 4;
+  localparam SPLIT_W = 17;  // flags of a difference taken in four parts
+  localparam S_LOW_ZERO = 4;  // bits 15:4 zero, above bits 3:0
+  localparam S_LOW_BORROW = 5;
+  localparam S_PART1 = 6;  // borrow, zero and one of each upper part
+  localparam S_PART2 = 9;
+  localparam S_PART3 = 12;
+  localparam S_SIGN = 15;
+  localparam S_SIGN_BORROWED = 16;  // sign of the top part after a borrow into it
+  localparam P_BORROW = 0;
+  localparam P_ZERO = 1;
+  localparam P_ONE = 2;
+  localparam JOIN_W = 7;  // borrow, sign, bits 63:4 zero and bits 3:0 of a difference
+  localparam J_ZERO = 4;
+  localparam J_SIGN = 5;
+  localparam J_BORROW = 6;
+  localparam FIELD_W = 4 + CBLK_W;  // run, format, source code and channel count
+  localparam FLD_RUN = 0;
+  localparam FLD_FMT = 1;
+  localparam FLD_SRC = 2;
+  localparam FLD_CBLK = 4;
   localparam CHAN_LSB = 9;  // channels per count unit, as a shift
 
   localparam [1:0] ST_HUNT = 2'd0;
@@ -82,15 +104,90 @@ module euf_ing #(
     end
   endfunction
 
+  // SPLIT DIFFERENCES
+  // A 64-bit difference takes two stages, so that no stage holds a carry chain longer than 16
+  // bits. The first subtracts four 16-bit parts on their own, and the second runs the borrows
+  // across them. A part gives zero after a borrow into it when it was one, and its sign bit
+  // then flips when bits 14:0 were zero.
+  function [2:0] part_flags;
+    input [PART_W:0] d;
+    begin
+      part_flags = {
+        d[PART_W-1:0] == {{(PART_W - 1) {1'b0}}, 1'b1}, d[PART_W-1:0] == {PART_W{1'b0}}, d[PART_W]
+      };
+    end
+  endfunction
+
+  function [SPLIT_W-1:0] split_sub;
+    input [TS_W-1:0] a;
+    input [TS_W-1:0] b;
+    reg [PART_W:0] d0;
+    reg [PART_W:0] d1;
+    reg [PART_W:0] d2;
+    reg [PART_W:0] d3;
+    begin
+      d0 = {1'b0, a[0+:PART_W]} - {1'b0, b[0+:PART_W]};
+      d1 = {1'b0, a[PART_W+:PART_W]} - {1'b0, b[PART_W+:PART_W]};
+      d2 = {1'b0, a[2*PART_W+:PART_W]} - {1'b0, b[2*PART_W+:PART_W]};
+      d3 = {1'b0, a[3*PART_W+:PART_W]} - {1'b0, b[3*PART_W+:PART_W]};
+      split_sub = {
+        d3[PART_W-1] ^ (d3[PART_W-2:0] == {(PART_W - 1) {1'b0}}),
+        d3[PART_W-1],
+        part_flags(d3),
+        part_flags(d2),
+        part_flags(d1),
+        d0[PART_W],
+        d0[PART_W-1:4] == {(PART_W - 4) {1'b0}},
+        d0[3:0]
+      };
+    end
+  endfunction
+
+  function [JOIN_W-1:0] split_join;
+    input [SPLIT_W-1:0] s;
+    reg borrow1;
+    reg borrow2;
+    reg borrow3;
+    reg zero;
+    begin
+      borrow1 = s[S_LOW_BORROW];
+      borrow2 = s[S_PART1+P_BORROW] || (borrow1 && s[S_PART1+P_ZERO]);
+      borrow3 = s[S_PART2+P_BORROW] || (borrow2 && s[S_PART2+P_ZERO]);
+      zero = s[S_LOW_ZERO] && (borrow1 ? s[S_PART1+P_ONE] : s[S_PART1+P_ZERO])
+          && (borrow2 ? s[S_PART2+P_ONE] : s[S_PART2+P_ZERO])
+          && (borrow3 ? s[S_PART3+P_ONE] : s[S_PART3+P_ZERO]);
+      split_join = {
+        s[S_PART3+P_BORROW] || (borrow3 && s[S_PART3+P_ZERO]),
+        borrow3 ? s[S_SIGN_BORROWED] : s[S_SIGN],
+        zero,
+        s[3:0]
+      };
+    end
+  endfunction
+
   // Difference summary: d <= 0, d < 16, and d[3:0].
   function [DIFF_W-1:0] diff_sum;
-    input [TS_W-1:0] d;
+    input [SPLIT_W-1:0] s;
+    reg [JOIN_W-1:0] d;
     begin
-      diff_sum = {d[TS_W-1] || (d == {TS_W{1'b0}}), d[TS_W-1:4] == {(TS_W - 4) {1'b0}}, d[3:0]};
+      d = split_join(s);
+      diff_sum = {d[J_SIGN] || (d[J_ZERO] && (d[3:0] == 4'd0)), d[J_ZERO], d[3:0]};
     end
   endfunction
 
   wire [TS_W-1:0] pend_sts = pend_cfg[`EUF_CFG_STS_LSB+:TS_W];
+  wire [FIELD_W-1:0] act_fields = {
+    act_cfg[`EUF_CFG_CBLK_LSB+:CBLK_W],
+    act_cfg[`EUF_CFG_SRC_LSB+:2],
+    act_cfg[`EUF_CFG_FMT_BIT],
+    act_cfg[`EUF_CFG_RUN_BIT]
+  };
+  wire [FIELD_W-1:0] pend_fields = {
+    pend_cfg[`EUF_CFG_CBLK_LSB+:CBLK_W],
+    pend_cfg[`EUF_CFG_SRC_LSB+:2],
+    pend_cfg[`EUF_CFG_FMT_BIT],
+    pend_cfg[`EUF_CFG_RUN_BIT]
+  };
   wire [LTO_W-1:0] link_timeout = act_cfg[`EUF_CFG_LTO_LSB+:LTO_W];
   wire act_source = cfg_source(act_cfg[`EUF_CFG_RUN_BIT], act_cfg[`EUF_CFG_SRC_LSB+:2]);
   wire pend_source = pend_armed && cfg_source(
@@ -122,29 +219,72 @@ module euf_ing #(
     end
   end
 
-  // HEADER PRECHECK
-  // Every beat is checked as if it were a header. The stage-two registers that these
-  // differences use can change in the same cycle, so the difference to the beat ahead is kept
-  // as well and stage two picks it when the beat ahead updated them.
-  reg [TS_W-1:0] seq_ts_reg;
+  // HEADER PRECHECK, FIRST STAGE
+  // Every beat is checked as if it were a header, over two stages. The configuration and the
+  // pointer are sampled here. The stream registers can still change under a beat in flight:
+  // the decision in this cycle is folded in by taking the difference to the beat deciding
+  // now, and the decision in the next cycle by the difference to the beat ahead.
   reg [TS_W-1:0] err_ts_reg;
+  reg [TS_W-1:0] pos_ts_reg;
   reg [1:0] frame_state_reg;
 
-  wire [TS_W-1:0] in_ts = in_data_reg[`EUF_IH_TS_LSB+:TS_W];
-  wire in_sync = in_data_reg[`EUF_IH_SYNC_LSB+:32] == `EUF_IH_SYNC;
-  wire in_port = in_data_reg[`EUF_IH_PORT_LSB+:4] == TILE_ID;
-  wire in_pend = pend_armed && (in_ts >= pend_sts);
-  wire in_run = in_pend ? pend_cfg[`EUF_CFG_RUN_BIT] : act_cfg[`EUF_CFG_RUN_BIT];
-  wire in_fmt = in_pend ? pend_cfg[`EUF_CFG_FMT_BIT] : act_cfg[`EUF_CFG_FMT_BIT];
-  wire [1:0] in_src = in_pend ? pend_cfg[`EUF_CFG_SRC_LSB+:2] : act_cfg[`EUF_CFG_SRC_LSB+:2];
-  wire [CBLK_W-1:0] in_cblk = in_pend ? pend_cfg[`EUF_CFG_CBLK_LSB+:CBLK_W]
-      : act_cfg[`EUF_CFG_CBLK_LSB+:CBLK_W];
-  wire [TS_W-1:0] in_t = {{(TS_W - 4) {1'b0}}, cfg_t(in_fmt)};
-  wire [TS_W-1:0] in_d_ptr = in_ts - ptr_ts;
+  reg a_valid_reg;
+  reg a_last_reg;
+  reg [AXIS_W-1:0] a_data_reg;
+  reg [FIELD_W-1:0] a_act_reg;
+  reg [FIELD_W-1:0] a_pend_fields_reg;
+  reg a_pend_reg;
+  reg [SPLIT_W-1:0] a_ptr_reg;
+  reg [SPLIT_W-1:0] a_seq_reg;
+  reg [SPLIT_W-1:0] a_err_reg;
+  reg [SPLIT_W-1:0] a_ahead_reg;
 
   reg h_valid_reg;
   reg h_last_reg;
   reg [AXIS_W-1:0] h_data_reg;
+
+  wire seq_update;
+  wire err_update;
+
+  wire [TS_W-1:0] in_ts = in_data_reg[`EUF_IH_TS_LSB+:TS_W];
+  wire [TS_W-1:0] a_ts = a_data_reg[`EUF_IH_TS_LSB+:TS_W];
+  wire [TS_W-1:0] h_ts = h_data_reg[`EUF_IH_TS_LSB+:TS_W];
+  wire [TS_W:0] in_pend_diff = {1'b0, in_ts} - {1'b0, pend_sts};
+  wire [SPLIT_W-1:0] in_held_split = split_sub(in_ts, h_ts);
+  wire [SPLIT_W-1:0] in_seq_split = split_sub(in_ts, pos_ts_reg);
+  wire [SPLIT_W-1:0] in_err_split = split_sub(in_ts, err_ts_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_valid_reg <= 1'b0;
+    end else begin
+      a_valid_reg <= in_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_valid_reg) begin
+      a_last_reg <= in_last_reg;
+      a_data_reg <= in_data_reg;
+      a_act_reg <= act_fields;
+      a_pend_fields_reg <= pend_fields;
+      a_pend_reg <= pend_armed && !in_pend_diff[TS_W];
+      a_ptr_reg <= split_sub(in_ts, ptr_ts);
+      a_seq_reg <= seq_update ? in_held_split : in_seq_split;
+      a_err_reg <= err_update ? in_held_split : in_err_split;
+      a_ahead_reg <= split_sub(in_ts, a_ts);
+    end
+  end
+
+  // HEADER PRECHECK, SECOND STAGE
+  wire [FIELD_W-1:0] a_cfg = a_pend_reg ? a_pend_fields_reg : a_act_reg;
+  wire a_fmt = a_cfg[FLD_FMT];
+  wire [CBLK_W-1:0] a_cblk = a_cfg[FLD_CBLK+:CBLK_W];
+  // verilator lint_off UNUSEDSIGNAL  // the window needs no borrow out
+  wire [JOIN_W-1:0] a_ptr_join = split_join(a_ptr_reg);
+  // verilator lint_on UNUSEDSIGNAL
+  wire a_far = !a_ptr_join[J_SIGN] && (!a_ptr_join[J_ZERO] || (a_ptr_join[3:0] > cfg_t(a_fmt)));
+
   reg h_sync_reg;
   reg h_port_reg;
   reg h_source_reg;
@@ -159,32 +299,29 @@ module euf_ing #(
   reg h_seq_fwd_reg;
   reg h_err_fwd_reg;
 
-  wire seq_update;
-  wire err_update;
-
   always @(posedge clk) begin
     if (!rst_n) begin
       h_valid_reg <= 1'b0;
     end else begin
-      h_valid_reg <= in_valid_reg;
+      h_valid_reg <= a_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (in_valid_reg) begin
-      h_last_reg <= in_last_reg;
-      h_data_reg <= in_data_reg;
-      h_sync_reg <= in_sync;
-      h_port_reg <= in_port;
-      h_source_reg <= cfg_source(in_run, in_src);
-      h_fmt_ok_reg <= in_data_reg[`EUF_IH_FMT_BIT] == in_fmt;
-      h_cblk_ok_reg <= in_data_reg[`EUF_IH_CBLK_LSB+:CBLK_W] == in_cblk;
-      h_far_reg <= !in_d_ptr[TS_W-1] && (in_d_ptr > in_t);
-      h_4b_reg <= in_fmt == `EUF_FMT_4B;
-      h_cblk_reg <= in_cblk;
-      h_d_seq_reg <= diff_sum(in_ts - seq_ts_reg);
-      h_d_err_reg <= diff_sum(in_ts - err_ts_reg);
-      h_d_ahead_reg <= diff_sum(in_ts - h_data_reg[`EUF_IH_TS_LSB+:TS_W]);
+    if (a_valid_reg) begin
+      h_last_reg <= a_last_reg;
+      h_data_reg <= a_data_reg;
+      h_sync_reg <= a_data_reg[`EUF_IH_SYNC_LSB+:32] == `EUF_IH_SYNC;
+      h_port_reg <= a_data_reg[`EUF_IH_PORT_LSB+:4] == TILE_ID;
+      h_source_reg <= cfg_source(a_cfg[FLD_RUN], a_cfg[FLD_SRC+:2]);
+      h_fmt_ok_reg <= a_data_reg[`EUF_IH_FMT_BIT] == a_fmt;
+      h_cblk_ok_reg <= a_data_reg[`EUF_IH_CBLK_LSB+:CBLK_W] == a_cblk;
+      h_far_reg <= a_far;
+      h_4b_reg <= a_fmt == `EUF_FMT_4B;
+      h_cblk_reg <= a_cblk;
+      h_d_seq_reg <= diff_sum(a_seq_reg);
+      h_d_err_reg <= diff_sum(a_err_reg);
+      h_d_ahead_reg <= diff_sum(a_ahead_reg);
       h_seq_fwd_reg <= seq_update;
       h_err_fwd_reg <= err_update;
     end
@@ -198,7 +335,6 @@ module euf_ing #(
   reg up_reg;
   reg stream_reg;  // a header was taken since the port was last down
   reg pos_valid_reg;
-  reg [TS_W-1:0] pos_ts_reg;
   reg [GROUP_W-1:0] pos_group_reg;
   reg [CHAN_W-1:0] chan_reg;
   reg [2:0] beat_reg;
@@ -224,7 +360,7 @@ module euf_ing #(
   // restarts there. It runs only while the port is a source of the active or armed pending
   // configuration, so ports left out never report a link loss.
   wire timer_on = act_source || pend_source;
-  wire timeout = up_reg && timer_on && !cfg_activate && !in_valid_reg && !h_valid_reg
+  wire timeout = up_reg && timer_on && !cfg_activate && !in_valid_reg && !a_valid_reg && !h_valid_reg
       && (link_timeout != {LTO_W{1'b0}}) && (idle_reg >= link_timeout - 1'b1) && !beat;
 
   always @(posedge clk) begin
@@ -278,7 +414,6 @@ module euf_ing #(
     if (!rst_n) begin
       frame_state_reg <= ST_HUNT;
       seq_valid_reg <= 1'b0;
-      seq_ts_reg <= {TS_W{1'b0}};
       seq_t_reg <= T_8B;
       err_valid_reg <= 1'b0;
       err_ts_reg <= {TS_W{1'b0}};
@@ -307,17 +442,16 @@ module euf_ing #(
         end
         if (seq_update) begin
           seq_valid_reg <= 1'b1;
-          seq_ts_reg <= h_data_reg[`EUF_IH_TS_LSB+:TS_W];
           seq_t_reg <= h_t;
           up_reg <= 1'b1;
           stream_reg <= 1'b1;
           pos_valid_reg <= 1'b1;
-          pos_ts_reg <= h_data_reg[`EUF_IH_TS_LSB+:TS_W];
+          pos_ts_reg <= h_ts;
           pos_group_reg <= {GROUP_W{1'b0}};
         end
         err_valid_reg <= h_err;
         if (h_err) begin
-          err_ts_reg <= h_data_reg[`EUF_IH_TS_LSB+:TS_W];
+          err_ts_reg <= h_ts;
           err_t_reg  <= h_t;
         end
       end else if (data_beat) begin
@@ -420,13 +554,38 @@ module euf_ing #(
   end
 
   // START CHECKS
-  // The pending configuration is loaded at the edge that ends the commit window and the nack
-  // bit is taken at the end of the next cycle, so both bits are built from registers without a
-  // register of their own.
-  wire [TS_W:0] start_diff = {1'b0, pos_ts_reg} - {1'b0, pend_sts};
-  wire start_reached = pos_valid_reg && !start_diff[TS_W];
-  wire [3:0] pend_t = cfg_t(pend_cfg[`EUF_CFG_FMT_BIT]);
-  wire start_beyond = (start_diff[TS_W-1:4] != {(TS_W - 4) {1'b0}}) || (start_diff[3:0] > pend_t);
+  // The bits are taken in phase 0 of the nack window. They compare the stream with the shadow
+  // START_TS, which the control block holds from the commit request on, so they have settled
+  // a window before then. The first stage follows the header being accepted, so both bits are
+  // right from the cycle after the stream position moves.
+  wire [TS_W-1:0] shadow_sts = cfg_shadow[`EUF_CFG_STS_LSB+:TS_W];
+  wire [3:0] shadow_t = cfg_t(cfg_shadow[`EUF_CFG_FMT_BIT]);
+  wire [SPLIT_W-1:0] held_start_split = split_sub(h_ts, shadow_sts);
+  wire [SPLIT_W-1:0] pos_start_split = split_sub(pos_ts_reg, shadow_sts);
+
+  reg [SPLIT_W-1:0] start_split_reg;
+  reg start_passed_reg;
+  reg start_far_reg;
+
+  always @(posedge clk) begin
+    start_split_reg <= seq_update ? held_start_split : pos_start_split;
+  end
+
+  // verilator lint_off UNUSEDSIGNAL  // the order is the borrow out, the sign is not needed
+  wire [JOIN_W-1:0] start_join = split_join(start_split_reg);
+  // verilator lint_on UNUSEDSIGNAL
+  wire start_reached = pos_valid_reg && !start_join[J_BORROW];
+  wire start_beyond = !start_join[J_ZERO] || (start_join[3:0] > shadow_t);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_passed_reg <= 1'b0;
+      start_far_reg <= 1'b0;
+    end else begin
+      start_passed_reg <= start_reached;
+      start_far_reg <= start_reached && start_beyond;
+    end
+  end
 
   // OUTPUTS
   assign s_axis_tready = rst_n;
@@ -443,8 +602,8 @@ module euf_ing #(
   assign ing_behind = frame_behind || !stream_reg;
   assign ing_same = frame_same && stream_reg;
   assign ing_group = pos_group_reg;
-  assign ing_start_passed = start_reached;
-  assign ing_start_far = start_reached && start_beyond;
+  assign ing_start_passed = start_passed_reg;
+  assign ing_start_far = start_far_reg;
   assign ev_gap = gap_reg;
   assign ev_dup = dup_reg;
   assign ev_hdr_err = hdr_err_reg;

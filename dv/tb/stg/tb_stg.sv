@@ -37,6 +37,7 @@ module tb_stg #(
 
   logic [`EUF_CFG_W-1:0] act_cfg;
   logic [`EUF_CFG_W-1:0] pend_cfg;
+  logic [`EUF_CFG_W-1:0] cfg_shadow;
   logic pend_armed;
   logic cfg_activate;
   logic [63:0] ptr_ts;
@@ -96,6 +97,7 @@ module tb_stg #(
       .s_axis_tlast    (s_axis_tlast),
       .act_cfg         (act_cfg),
       .pend_cfg        (pend_cfg),
+      .cfg_shadow      (cfg_shadow),
       .pend_armed      (pend_armed),
       .cfg_activate    (cfg_activate),
       .ptr_ts          (ptr_ts),
@@ -576,6 +578,7 @@ module tb_stg #(
     act_cfg = make_cfg(1'b1, src, START_TS);
     act_cfg[`EUF_CFG_LTO_LSB+:16] = 16'(lto);
     pend_cfg = act_cfg;
+    cfg_shadow = act_cfg;
     pend_armed = 1'b0;
     ptr_ts = START_TS;
     ptr_group = '0;
@@ -766,6 +769,16 @@ module tb_stg #(
     check(round_of(START_TS, 3) < 0, "late: stale group never released");
     expect_full(START_TS, 20, GROUPS - 1, "late later groups");
     check(n_overflow == 0, "late: no overflow");
+
+    // A header behind the pointer is inside the window, so the frame is taken and its
+    // groups are late.
+    auto_mode = 1'b0;
+    ptr_ts = START_TS + 3 * T;
+    ptr_group = '0;
+    send_frame(START_TS + T, 4 * 128);
+    settle();
+    check((n_hdr_err == 0) && (u_ing.pos_ts_reg == START_TS + T) && (n_late == 24), $sformatf(
+          "late: frame behind the pointer taken (hdr %0d late %0d)", n_hdr_err, n_late));
   endtask
 
   // The pointer passes group 0 unreleased a cycle before group SLOTS reaches its slot, so the
@@ -946,10 +959,12 @@ module tb_stg #(
     // armed pending adds the port from START_TS + 4T
     restart(`EUF_SRC_QUARTER);
     pend_cfg = make_cfg(1'b1, `EUF_SRC_FULL, START_TS + 4 * T);
+    cfg_shadow = pend_cfg;
     pend_armed = 1'b1;
     ptr_ts = START_TS + 4 * T;
     ptr_group = 9'd5;
     send_stub(START_TS + 3 * T);
+    settle();
     check(!u_ing.stream_reg && (n_hdr_err == 0), "pending: frame before START_TS dropped quietly");
     send_frame(START_TS + 4 * T, 128 + 64);
     repeat (4) @(negedge clk);
@@ -1061,6 +1076,22 @@ module tb_stg #(
     expect_full(START_TS + T, 0, GROUPS - 1, "length long frame");
     expect_full(START_TS + 3 * T, 0, GROUPS - 1, "length after errors");
     check(n_hdr_err == 0, "length: no header errors");
+
+    // A one-beat frame and the next header back to back, so that header is checked against
+    // the sequence set two beats earlier.
+    auto_mode = 1'b0;
+    ptr_ts = START_TS + 4 * T;
+    ptr_group = '0;
+    idle_cycles(1);
+    send_frame(START_TS + 4 * T, 1);
+    send_frame(START_TS + 5 * T, 0);
+    settle();
+    check((n_len_err == 5) && (n_gap == 0) && (n_dup == 0) && (n_hdr_err == 0), $sformatf(
+          "length: header two beats after a header in sequence (len %0d gap %0d hdr %0d)",
+          n_len_err,
+          n_gap,
+          n_hdr_err
+          ));
   endtask
 
   // Link down in the middle of a group, then garbage, then a new stream.
@@ -1143,11 +1174,14 @@ module tb_stg #(
           "reset: read after reset answered on time with a miss");
   endtask
 
-  // The nack inputs are taken at the end of the cycle after the pending configuration loads,
-  // so each case loads it at a clock edge and samples the bits half a cycle later.
-  task automatic load_pending(input logic [`EUF_CFG_W-1:0] cfg);
+  // The nack inputs are taken in phase 0 of the nack window. The shadow configuration holds the
+  // committed word from the commit request on, which is at least one window earlier, so each
+  // case loads the shadow at a clock edge and samples the bits half a cycle into the cycle one
+  // window later.
+  task automatic load_shadow(input logic [`EUF_CFG_W-1:0] cfg);
     @(posedge clk);
-    pend_cfg <= cfg;
+    cfg_shadow <= cfg;
+    repeat (`EUF_SLOT_CYCLES) @(posedge clk);
     @(negedge clk);
   endtask
 
@@ -1161,10 +1195,9 @@ module tb_stg #(
     settle();
 
     // a layout change for a later START_TS on a running fabric
-    load_pending(make_cfg(1'b1, `EUF_SRC_FULL, START_TS - 8 * T));
-    repeat (4) @(negedge clk);
+    load_shadow(make_cfg(1'b1, `EUF_SRC_FULL, START_TS - 8 * T));
     check(ing_start_passed && ing_start_far, "start: settled on an old START_TS");
-    load_pending(make_cfg(1'b1, `EUF_SRC_HALF, START_TS + 16 * T));
+    load_shadow(make_cfg(1'b1, `EUF_SRC_HALF, START_TS + 16 * T));
     check(!ing_start_passed && !ing_start_far, $sformatf(
           "start: later START_TS not passed in the nack phase (passed %b far %b)",
           ing_start_passed,
@@ -1172,28 +1205,54 @@ module tb_stg #(
           ));
 
     // a resume by commit with START_TS at the stream
-    load_pending(make_cfg(1'b1, `EUF_SRC_FULL, START_TS + T));
+    load_shadow(make_cfg(1'b1, `EUF_SRC_FULL, START_TS + T));
     check(ing_start_passed && !ing_start_far, $sformatf(
           "start: resume at the stream passed, not far (passed %b far %b)",
           ing_start_passed,
           ing_start_far
           ));
 
-    // one frame behind is not far, a spectrum more is, and T follows the pending format
-    load_pending(make_cfg(1'b1, `EUF_SRC_FULL, START_TS));
+    // one frame behind is not far, a spectrum more is, and T follows the shadow format
+    load_shadow(make_cfg(1'b1, `EUF_SRC_FULL, START_TS));
     check(ing_start_passed && !ing_start_far, "start: one frame behind is not far");
-    load_pending(make_cfg(1'b1, `EUF_SRC_FULL, START_TS - 1));
+    load_shadow(make_cfg(1'b1, `EUF_SRC_FULL, START_TS - 1));
     check(ing_start_passed && ing_start_far, "start: more than one frame behind is far");
     cfg = make_cfg(1'b1, `EUF_SRC_FULL, START_TS - 1);
     cfg[`EUF_CFG_FMT_BIT] = `EUF_FMT_4B;
-    load_pending(cfg);
+    load_shadow(cfg);
     check(ing_start_passed && !ing_start_far, "start: within one 4+4 frame is not far");
     cfg[`EUF_CFG_STS_LSB+:64] = START_TS + T - 2 * T - 1;
-    load_pending(cfg);
+    load_shadow(cfg);
     check(ing_start_far, "start: more than one 4+4 frame behind is far");
-    load_pending(make_cfg(1'b1, `EUF_SRC_FULL, START_TS + T + 1));
+    load_shadow(make_cfg(1'b1, `EUF_SRC_FULL, START_TS + T + 1));
     check(!ing_start_passed && !ing_start_far, "start: a spectrum ahead of the stream");
+    // The pending copy is not the source: a different pending START_TS changes nothing.
+    pend_cfg = make_cfg(1'b1, `EUF_SRC_FULL, START_TS - 8 * T);
+    repeat (4) @(negedge clk);
+    check(!ing_start_passed && !ing_start_far, "start: taken from the shadow, not from pending");
     pend_cfg = act_cfg;
+
+    // A header that moves the stream onto START_TS shows in the bits from the next cycle.
+    auto_mode = 1'b0;
+    ptr_ts = START_TS + T;
+    ptr_group = '0;
+    load_shadow(make_cfg(1'b1, `EUF_SRC_FULL, START_TS + 2 * T));
+    check(!ing_start_passed && !ing_start_far, "start: stream a frame short of START_TS");
+    fork
+      send_stub(START_TS + 2 * T);
+      begin
+        wait (u_ing.pos_ts_reg == START_TS + 2 * T);
+        @(posedge clk);
+        @(negedge clk);
+        check(ing_start_passed && !ing_start_far, $sformatf(
+              "start: passed from the cycle after the header (passed %b far %b)",
+              ing_start_passed,
+              ing_start_far
+              ));
+      end
+    join
+    settle();
+    cfg_shadow = act_cfg;
   endtask
 
   // The port starts 3,000 cycles after a second source that delivers a group every 136
@@ -1308,6 +1367,7 @@ module tb_stg #(
   initial begin
     act_cfg = make_cfg(1'b1, `EUF_SRC_FULL, START_TS);
     pend_cfg = act_cfg;
+    cfg_shadow = act_cfg;
     pend_armed = 1'b0;
     ptr_ts = START_TS;
     ptr_group = '0;
