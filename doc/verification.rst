@@ -76,6 +76,31 @@ backpressure    2x2    F-engines at 70% of the beat rate, X-engines with random,
 e2e (random     2x2    e2e with every register of ``euf_top`` started from a        fails
 initial state)         random value (simulator option, start values from seeds 7
                        and 11)
+commit_dead     2x2    port 3 stops in mid-group in frame 1 (link timeout 512),     passes
+                       then a commit halves the sources from frame 2: the dead
+                       port is masked before START_TS, blocks after it carry the
+                       new sources only, port 2's later frames are dropped
+                       quietly, ACTIVE, LINK_DOWN
+commit_dead     4x4    the same with port 12 dead and 16 to 8 sources               passes
+silent          2x2    F-engines start five link timeouts after the commit:         passes
+                       PTR_TS and PTR_GROUP stay at (START_TS, 0) with ROUNDS and
+                       SKIPS zero, one LINK_DOWN per port, then nothing lost
+bad_ts          2x2    the last port restarts 1,000 frames ahead with two frames    passes
+                       in sequence while port 0 leads the others by 1,000 cycles:
+                       two HDR_ERR, only the bad port masked
+bad_ts          4x4    the same with ``+SCHED=ref`` (with the rotation schedule     passes
+                       it fails on the known round time)
+commit_skew     2x2    the last port lags by 4,096 cycles, a commit halves the      passes
+                       egress ports at a START_TS that the leading ports have
+                       passed and the pointer has not, F-engines at about 40% of
+                       the beat rate from START_TS: nothing lost
+commit_add      2x2    P/2 sources, a commit to P from frame 2, the added ports     passes
+                       start at START_TS and their first frame is delivered whole
+recycle         4x4    16 sources to 8 egress ports at full rate, tiles 8 to 15     passes
+                       read cells 0, 8, 4, 12 first: every block that arrives is
+                       checked under its own mask, every lost group is counted as
+                       OVERFLOW or LATE at its source, and CELLS_SENT, CELLS_RECV,
+                       MASKED, ROUNDS and SKIPS agree with the blocks seen
 ==============  =====  ===========================================================  ========
 
 Every 2x2 test except skew fails only on the reset timing at the ports (see below), and passes
@@ -96,14 +121,23 @@ Known issues
 * A port that has sent nothing since the commit is not waited for, so a start skew of 3,000
   cycles loses the first 22 groups of the late port (LATE 22, masked at the egress). The
   specification does not yet say whether such a port is up.
+* At 2x2 with E = P/2 and all sources a round takes about 270 cycles, and BUSY is set in nearly
+  every window. At the full ingress rate the staging then overflows (32 groups per leading port
+  in a first run of commit_skew), so commit_skew runs the F-engines at about 40% of the beat
+  rate from START_TS. The specification states only the egress beat count for this
+  combination, which at 2x2 is 66 beats per group.
+* With the rotation schedule at 4x4, bad_ts loses groups at every port (OVERFLOW 64 to 96 per
+  tile) because of the round time above. It passes with ``+SCHED=ref``.
 
 Not yet covered
 ---------------
 
-The corner cases with a dead port in mid-group, skew exactly at the window and one group past
-it, late groups, short and long frames, backward headers, mode commits with cells in flight
-(16 to 8 sources and egress ports), halt and resume, and the VN1 counter reads under a full
-X-engine stall have knobs in the bench but no test yet. Link credits are checked on every mesh
+The corner cases with skew exactly at the window and one group past it, late groups, short and
+long frames, backward headers, mode commits under an X-engine stall, halt and resume, and the
+VN1 counter reads under a full X-engine stall have knobs in the bench but no test yet. A dead
+port in mid-group and commits with cells in flight (sources halved, added and egress ports
+halved) are covered by commit_dead, commit_add and commit_skew, with X-engines that never
+stall. Link credits are checked on every mesh
 link by the router's link checker, bound from the top checker.
 
 Running

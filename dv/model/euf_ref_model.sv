@@ -168,8 +168,9 @@ package euf_ref_model;
   endfunction
 
   // PREDICTION
-  // Walks the pointer from (START_TS, 0) to the end of the last frame any source sent.
-  function automatic void predict(cfg_t c);
+  // Walks the pointer from (START_TS, 0) to the end of the last frame any source sent, and
+  // stops short of stop_ts, where the next configuration takes over.
+  function automatic void predict(cfg_t c, longint unsigned stop_ts = 64'hFFFF_FFFF_FFFF_FFFF);
     longint unsigned ts;
     longint unsigned end_ts;
     int groups;
@@ -185,7 +186,7 @@ package euf_ref_model;
     end
     if (!any) return;
     ts = c.start_ts;
-    while (ts <= end_ts) begin
+    while (ts <= end_ts && ts < stop_ts) begin
       for (int g = 0; g < groups; g++) begin
         mask = '0;
         for (int s = 0; s < c.sources; s++) mask[s] = is_held(s, ts, g);

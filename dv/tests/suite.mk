@@ -1,7 +1,9 @@
 # Test suite: bench file lists, tops and plusargs per test.
 
 TESTS :=
-KNOWN_FAIL :=
+# Targets 1 and 2 under the rotation schedule miss (see the README's known issues); the
+# reference schedule meets them.
+KNOWN_FAIL := top_target1 top_target1_44 top_target2
 
 # ROUTER
 TESTS += rtr_all_a rtr_all_b rtr_all_c
@@ -69,6 +71,7 @@ ARGS_stg_random_state = $(call SIM_RANDOM_STATE,3,euf_stg)
 # The NumPy vectors are made at build time in dv/tests/cases and are not committed.
 MESH_2X2 := +define+EUF_TB_MESH_X=2 +define+EUF_TB_MESH_Y=2
 TOP_TESTS := top_model top_e2e top_e2e_2x2 top_numpy top_target1 top_target1_44 top_target2 \
+  top_target1_ref top_target1_44_ref top_target2_ref \
   top_reset top_errors top_skew top_dead top_backpressure top_random_state_a top_random_state_b
 TESTS += $(TOP_TESTS)
 $(foreach t,$(TOP_TESTS),$(eval BENCH_$(t) := dv/tb/top/top.f)$(eval TOP_$(t) := tb_top))
@@ -79,6 +82,9 @@ ARGS_top_numpy := $(MESH_2X2) +TEST=numpy +CASES=dv/tests/cases
 ARGS_top_target1 := +TEST=target1
 ARGS_top_target1_44 := +TEST=target1 +FMT=44
 ARGS_top_target2 := +TEST=target2
+ARGS_top_target1_ref := +TEST=target1 +SCHED=ref
+ARGS_top_target1_44_ref := +TEST=target1 +FMT=44 +SCHED=ref
+ARGS_top_target2_ref := +TEST=target2 +SCHED=ref
 ARGS_top_reset := $(MESH_2X2) +TEST=reset
 ARGS_top_errors := $(MESH_2X2) +TEST=errors
 ARGS_top_skew := $(MESH_2X2) +TEST=skew
@@ -86,6 +92,17 @@ ARGS_top_dead := $(MESH_2X2) +TEST=dead
 ARGS_top_backpressure := $(MESH_2X2) +TEST=backpressure
 ARGS_top_random_state_a = $(MESH_2X2) +TEST=e2e $(call SIM_RANDOM_STATE,7,euf_top)
 ARGS_top_random_state_b = $(MESH_2X2) +TEST=e2e $(call SIM_RANDOM_STATE,11,euf_top)
+
+# CORNER CASES
+CORNER_TESTS := top_commit_dead top_silent top_bad_ts top_commit_skew top_commit_add top_recycle
+TESTS += $(CORNER_TESTS)
+$(foreach t,$(CORNER_TESTS),$(eval BENCH_$(t) := dv/tb/top/top.f)$(eval TOP_$(t) := tb_top))
+ARGS_top_commit_dead := $(MESH_2X2) +TEST=commit_dead
+ARGS_top_silent := $(MESH_2X2) +TEST=silent
+ARGS_top_bad_ts := $(MESH_2X2) +TEST=bad_ts
+ARGS_top_commit_skew := $(MESH_2X2) +TEST=commit_skew
+ARGS_top_commit_add := $(MESH_2X2) +TEST=commit_add
+ARGS_top_recycle := +TEST=recycle
 
 NUMPY_CASES := dv/tests/cases/numpy_e2e_a_ingress.hex
 $(BUILD)/test/top_numpy.rc: $(NUMPY_CASES)

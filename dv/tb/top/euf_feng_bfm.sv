@@ -71,6 +71,7 @@ module euf_feng_bfm #(
     groups = f.channels / 16;
     header = ingress_header(PORT, ts, f.fmt, f.channels);
     if (corrupt) header[f.flip_bit] = ~header[f.flip_bit];
+    if (f.idle_pct >= 0) port_idle_pct[PORT] = f.idle_pct;
     if (f.idle_before > 0) idle(f.idle_before);
     for (int b = 0; b < length; b++) begin
       if (abort) return;

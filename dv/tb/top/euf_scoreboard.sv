@@ -25,6 +25,18 @@ package euf_scoreboard;
   // Blocks that may arrive but are not required, after a reset in traffic.
   bit     lenient;
 
+  // Loss under overload. Blocks of lost groups may be missing, and each arriving block is
+  // checked under the mask it carries. The groups seen and their masks are kept for the test's
+  // accounting against the counters.
+  bit        loss_allowed;
+  int        skipped_blocks[MaxPorts];
+  int        mask_set[MaxPorts];      // per egress port, source cells present
+  int        mask_clear[MaxPorts];    // per egress port, source cells masked
+  int        source_cells[MaxPorts];  // per source, cells present in any block
+  bit [15:0] group_mask[bit [79:0]];  // AND of the masks of a group's blocks, key {ts, group}
+  bit [15:0] group_mask_any[bit [79:0]];  // OR of the same masks
+  int        group_blocks[bit [79:0]];
+
   function automatic void clear();
     for (int p = 0; p < MaxPorts; p++) begin
       in_block[p] = 1'b0;
@@ -39,6 +51,50 @@ package euf_scoreboard;
     alt_bad = 0;
     alt_checked = 0;
     lenient = 1'b0;
+    loss_allowed = 1'b0;
+    for (int p = 0; p < MaxPorts; p++) begin
+      skipped_blocks[p] = 0;
+      mask_set[p] = 0;
+      mask_clear[p] = 0;
+      source_cells[p] = 0;
+    end
+    group_mask.delete();
+    group_mask_any.delete();
+    group_blocks.delete();
+  endfunction
+
+  function automatic bit [79:0] group_key(longint unsigned ts, int chan);
+    return {ts, 16'(chan / 16)};
+  endfunction
+
+  function automatic bit header_names(block_t b, bit [127:0] data);
+    return data[63:0] == b.ts && int'(data[76:64]) == b.chan;
+  endfunction
+
+  // Loss mode: predicted blocks ahead of the arriving one were lost, and the block takes the
+  // mask of its header (bits at or above S are left to the header comparison).
+  function automatic void take_lossy(int port, bit [127:0] data);
+    bit [15:0] mask;
+    bit [79:0] k;
+    while (expected[port].size() != 0 && !header_names(expected[port][0], data)) begin
+      void'(expected[port].pop_front());
+      skipped_blocks[port]++;
+    end
+    if (expected[port].size() == 0) return;
+    mask = data[95:80] & 16'((32'h1 << expected[port][0].cfg.sources) - 1);
+    expected[port][0].mask = mask;
+    k = group_key(expected[port][0].ts, expected[port][0].chan);
+    group_mask[k] = group_mask.exists(k) ? (group_mask[k] & mask) : mask;
+    group_mask_any[k] = group_mask_any.exists(k) ? (group_mask_any[k] | mask) : mask;
+    group_blocks[k] = group_blocks.exists(k) ? group_blocks[k] + 1 : 1;
+    for (int s = 0; s < expected[port][0].cfg.sources; s++) begin
+      if (mask[s]) begin
+        mask_set[port]++;
+        source_cells[s]++;
+      end else begin
+        mask_clear[port]++;
+      end
+    end
   endfunction
 
   // A reset in traffic leaves a partial block behind, so the block in progress is dropped.
@@ -65,6 +121,7 @@ package euf_scoreboard;
     bit [127:0] exp;
     int nbeats;
     if (!in_block[port]) begin
+      if (loss_allowed) take_lossy(port, data);
       if (expected[port].size() == 0) begin
         unexpected[port]++;
         if (mismatches_printed < 20) begin
@@ -150,7 +207,10 @@ package euf_scoreboard;
       ok += blocks_ok[p];
       bad += blocks_bad[p];
       extra += unexpected[p];
-      if (!lenient) begin
+      if (loss_allowed) begin
+        skipped_blocks[p] += expected[p].size();
+        expected[p].delete();
+      end else if (!lenient) begin
         missing += expected[p].size();
         if (expected[p].size() != 0)
           $display("port %0d: %0d predicted blocks never arrived, first ts %0h chan %0d", p,

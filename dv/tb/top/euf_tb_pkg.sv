@@ -12,7 +12,8 @@ package euf_tb_pkg;
     FRAME_DUPLICATE,  // sent twice, the copy must be dropped
     FRAME_BACKWARD,   // an old frame is sent first, then this one
     FRAME_CORRUPT,    // one header bit flipped
-    FRAME_DIE         // port stops for good at die_beat
+    FRAME_DIE,        // port stops for good at die_beat
+    FRAME_REFUSED     // sent unchanged, the fabric must drop it (far timestamp)
   } frame_action_e;
 
   // BACKPRESSURE PATTERNS
@@ -35,6 +36,7 @@ package euf_tb_pkg;
     int              stall_cycles;
     int              length_delta;  // beats removed (<0) or added (>0) at the end
     int              die_beat;      // FRAME_DIE: beats sent before the port stops
+    int              idle_pct;      // port idle percent from this frame on, -1 keeps it
   } frame_t;
 
   // STIMULUS PLAN, one queue of frames per port
@@ -138,6 +140,7 @@ package euf_tb_pkg;
     f.stall_cycles = 0;
     f.length_delta = 0;
     f.die_beat = -1;
+    f.idle_pct = -1;
     return f;
   endfunction
 

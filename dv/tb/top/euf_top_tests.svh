@@ -28,11 +28,34 @@
     return c;
   endfunction
 
+  // REFERENCE SCHEDULE
+  // +SCHED=ref writes the reference schedule into every tile's shadow table before the commit,
+  // and reads each entry back. It exists for the 4x4 array only.
+  `include "euf_ref_sched.svh"
+  bit use_ref_sched = 1'b0;
+
+  task automatic load_ref_sched();
+    if (P != 16) $fatal(1, "the reference schedule is for the 4x4 array");
+    for (int t = 0; t < P; t++) begin
+      for (int k = 0; k < 16; k++) begin
+        u_apb.write_ok(`EUF_RA_TILE_BASE + 16'(t * 256) + 16'(`EUF_TA_SCHED + 4 * k),
+                       32'(RefSched[t][k]));
+      end
+    end
+    for (int t = 0; t < P; t++) begin
+      for (int k = 0; k < 16; k++) begin
+        u_apb.read_expect(`EUF_RA_TILE_BASE + 16'(t * 256) + 16'(`EUF_TA_SCHED + 4 * k),
+                          32'(RefSched[t][k]), "reference schedule entry");
+      end
+    end
+  endtask
+
   task automatic start_run(euf_ref_model::cfg_t c, int drain = 96, int lto = 65535);
     bit [31:0] status;
     u_apb.read_expect(`EUF_RA_ID, `EUF_ID_VALUE, "ID");
     u_apb.configure(1'b1, c.fmt, euf_ref_model::scode(c), euf_ref_model::ecode(c), c.channels,
                     c.start_ts, drain, lto);
+    if (use_ref_sched) load_ref_sched();
     u_apb.commit(1'b1, status);
     u_apb.read_expect(`EUF_RA_ACTIVE,
                       u_apb.ctrl_word(1'b1, c.fmt, euf_ref_model::scode(c),
@@ -478,6 +501,8 @@
     check_monitors(1'b0);
   endtask
 
+  `include "euf_top_corner_tests.svh"
+
   // TEST SELECTION
   initial begin
     int fmt_arg;
@@ -490,6 +515,10 @@
     euf_ref_model::clear();
     clear_plan();
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "e2e";
+    begin
+      string sched_arg;
+      if ($value$plusargs("SCHED=%s", sched_arg)) use_ref_sched = (sched_arg == "ref");
+    end
     if (!$value$plusargs("CASES=%s", cases_dir)) cases_dir = "dv/tests/cases";
     if (!$value$plusargs("FMT=%d", fmt_arg)) fmt_arg = 88;
     $display("TEST %s on a %0dx%0d mesh", test_name, MeshX, MeshY);
@@ -504,6 +533,12 @@
       "skew": test_skew(3000);
       "dead": test_dead();
       "backpressure": test_backpressure();
+      "commit_dead": test_commit_dead();
+      "silent": test_silent();
+      "bad_ts": test_bad_ts();
+      "commit_skew": test_commit_skew();
+      "commit_add": test_commit_add();
+      "recycle": test_recycle();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
