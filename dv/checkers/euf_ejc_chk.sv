@@ -22,6 +22,10 @@ module euf_ejc_chk #(
     input logic                  release_fire,
     input logic                  block_expired,
     input logic                  order_valid,
+    input logic [           3:0] order_idx,
+    input logic                  hd_valid,
+    input logic                  hd_ready,
+    input logic [           3:0] hd_idx,
     input logic [`EUF_RND_W-1:0] rel_rnd,
     input logic [           2:0] rel_blk,
     input logic [    CELL_W-1:0] rel_base,
@@ -122,8 +126,26 @@ module euf_ejc_chk #(
   assert property (@(posedge clk) disable iff (chk_off) (rel_valid && !rel_ready) |=> rel_valid);
 
   a_expired_offered :
+  assert property (@(posedge clk) disable iff (chk_off) (hd_ready && block_expired) |-> rel_valid);
+
+  // HEAD BLOCK REGISTERS
+  // The loaded head always describes the oldest round, and it loads within two cycles.
+  a_head_is_oldest :
   assert property (@(posedge clk) disable iff (chk_off)
-      (order_valid && block_expired) |-> rel_valid);
+      hd_valid |-> (order_valid && hd_idx == order_idx));
+
+  a_ready_needs_valid :
+  assert property (@(posedge clk) disable iff (chk_off) hd_ready |-> hd_valid);
+
+  a_head_loads :
+  assert property (@(posedge clk) disable iff (chk_off) (order_valid && !hd_valid) |=> hd_valid);
+
+  a_head_ready_follows :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (hd_valid && !hd_ready && !release_fire) |=> hd_ready);
+
+  a_release_from_ready :
+  assert property (@(posedge clk) disable iff (chk_off) rel_valid |-> hd_ready);
 
   // Blocks leave in round order, and in block order within a round.
   bit                    seen_release;
@@ -213,6 +235,10 @@ bind euf_ejc euf_ejc_chk #(
     .release_fire(release_fire),
     .block_expired(block_expired),
     .order_valid(order_valid),
+    .order_idx(order_idx),
+    .hd_valid(hd_valid_reg),
+    .hd_ready(hd_ready_reg),
+    .hd_idx(hd_idx_reg),
     .rel_rnd(tbl_rnd_reg[order_idx]),
     .rel_blk(rel_blk_reg),
     .rel_base(rel_base),

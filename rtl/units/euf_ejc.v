@@ -189,41 +189,57 @@ module euf_ejc #(
   wire order_pop;
   wire alloc;
 
+  // next block of the oldest round
   wire [2:0] old_l2s = src_log2(tbl_src_reg[order_idx]);
   wire [2:0] old_l2e = egr_log2(tbl_egr_reg[order_idx]);
   wire [BLK_W-1:0] old_last_blk = last_block(old_l2e);
-  wire [     CELL_W-1:0] block_base = tbl_base_reg[order_idx] + ({{(CELL_W - BLK_W) {1'b0}}, rel_blk_reg} << old_l2s);
+  wire [CELL_W-1:0] block_base = tbl_base_reg[order_idx] + ({{(CELL_W - BLK_W) {1'b0}}, rel_blk_reg} << old_l2s);
   wire [P-1:0] src_mask = ~({P{1'b1}} << (5'd1 << old_l2s));
 
-  // block fill, read from the ring at the block base
-  reg [P-1:0] block_fill;
-  integer i;
+  // HEAD BLOCK
+  // The block to release sits in registers, loaded the cycle after the order head or the block
+  // index moves, and its fill bits one cycle later. The release decision then reads flops only.
+  // Blocks leave at most every third cycle, well inside the 33 beats of the shortest block.
+  reg hd_valid_reg;  // index, base, mask and last flag loaded
+  reg hd_ready_reg;  // fill bits loaded as well
+  reg [RIDX_W-1:0] hd_idx_reg;
+  reg [CELL_W-1:0] hd_base_reg;
+  reg [P-1:0] hd_mask_reg;
+  reg [4:0] hd_srcs_reg;
+  reg hd_last_reg;
+  reg [P-1:0] hd_fill_reg;
+
+  // drain bound passed, per round
+  reg [ROUNDS-1:0] tbl_expired;
+  integer e;
   always @* begin
-    for (i = 0; i < P; i = i + 1) begin
-      block_fill[i] = cell_full_reg[block_base+i[CELL_W-1:0]];
+    for (e = 0; e < ROUNDS; e = e + 1) begin
+      tbl_expired[e] = tbl_closed_reg[e] & (tbl_drain_reg[e] == {DRAIN_W{1'b0}});
     end
   end
-  wire [P-1:0] block_present = block_fill & src_mask;
-  wire block_complete = (block_present == src_mask);
-  wire block_expired = tbl_closed_reg[order_idx] & (tbl_drain_reg[order_idx] == {DRAIN_W{1'b0}});
 
-  assign rel_valid = order_valid & (block_complete | block_expired);
+  wire [P-1:0] block_present = hd_fill_reg & hd_mask_reg;
+  wire block_complete = (block_present == hd_mask_reg);
+  wire block_expired = tbl_expired[hd_idx_reg];
+
+  assign rel_valid = hd_ready_reg & (block_complete | block_expired);
   wire release_fire = rel_valid & rel_ready;
-  wire release_last = (rel_blk_reg == old_last_blk);
+  wire release_last = hd_last_reg;
   assign order_pop = release_fire & release_last;
 
-  wire [2*RING_CELLS-1:0] clear_wide = {{(2 * RING_CELLS - P) {1'b0}}, src_mask} << block_base;
-  wire [ RING_CELLS-1:0] release_clear = clear_wide[RING_CELLS-1:0] | clear_wide[2*RING_CELLS-1:RING_CELLS];
+  wire [2*RING_CELLS-1:0] clear_wide = {{(2 * RING_CELLS - P) {1'b0}}, hd_mask_reg} << hd_base_reg;
+  wire [RING_CELLS-1:0] release_clear = clear_wide[RING_CELLS-1:0] | clear_wide[2*RING_CELLS-1:RING_CELLS];
 
-  wire [3:0] rel_j = ({1'b0, rel_blk_reg} << old_l2e) | TILE_ID;
+  wire [2:0] rel_l2e = egr_log2(tbl_egr_reg[hd_idx_reg]);
+  wire [3:0] rel_j = ({1'b0, rel_blk_reg} << rel_l2e) | TILE_ID;
 
-  assign rel_base = block_base;
-  assign rel_fmt = tbl_fmt_reg[order_idx];
-  assign rel_src_code = tbl_src_reg[order_idx];
-  assign rel_egr_code = tbl_egr_reg[order_idx];
+  assign rel_base = hd_base_reg;
+  assign rel_fmt = tbl_fmt_reg[hd_idx_reg];
+  assign rel_src_code = tbl_src_reg[hd_idx_reg];
+  assign rel_egr_code = tbl_egr_reg[hd_idx_reg];
   assign rel_mask = block_present;
-  assign rel_ts = tbl_ts_reg[order_idx];
-  assign rel_chan = {tbl_group_reg[order_idx], rel_j};
+  assign rel_ts = tbl_ts_reg[hd_idx_reg];
+  assign rel_chan = {tbl_group_reg[hd_idx_reg], rel_j};
 
   // HEAD LOOKUP
   wire [2:0] head_l2s = src_log2(tbl_src_reg[head_idx]);
@@ -247,7 +263,7 @@ module euf_ejc #(
   genvar k;
   generate
     for (k = 0; k < VCS; k = k + 1) begin : g_kill
-      assign vc_kill[k] = release_fire & (vc_idx_reg[k] == order_idx) & (vc_blk_reg[k] == rel_blk_reg);
+      assign vc_kill[k] = release_fire & (vc_idx_reg[k] == hd_idx_reg) & (vc_blk_reg[k] == rel_blk_reg);
     end
   endgenerate
 
@@ -456,6 +472,48 @@ module euf_ejc #(
     end
   end
 
+  // HEAD BLOCK LOAD
+  // Fill bits are gathered at the loaded base, with a tail being written this cycle. A tail of
+  // the block in its own release cycle is dropped by vc_kill, and the head reloads after it.
+  wire fill_live = w1_done & w1_live;
+  reg [P-1:0] block_fill;
+  reg [CELL_W-1:0] fill_pos;
+  integer i;
+  always @* begin
+    for (i = 0; i < P; i = i + 1) begin
+      fill_pos = hd_base_reg + i[CELL_W-1:0];
+      block_fill[i] = cell_full_reg[fill_pos] | (fill_live & (w1_cell_reg == fill_pos));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hd_valid_reg <= 1'b0;
+      hd_ready_reg <= 1'b0;
+      hd_idx_reg   <= {RIDX_W{1'b0}};
+      hd_base_reg  <= {CELL_W{1'b0}};
+      hd_mask_reg  <= {P{1'b0}};
+      hd_srcs_reg  <= 5'd0;
+      hd_last_reg  <= 1'b0;
+      hd_fill_reg  <= {P{1'b0}};
+    end else begin
+      if (release_fire) begin
+        hd_valid_reg <= 1'b0;
+        hd_ready_reg <= 1'b0;
+      end else if (!hd_valid_reg) begin
+        hd_valid_reg <= order_valid;
+        hd_idx_reg   <= order_idx;
+        hd_base_reg  <= block_base;
+        hd_mask_reg  <= src_mask;
+        hd_srcs_reg  <= 5'd1 << old_l2s;
+        hd_last_reg  <= (rel_blk_reg == old_last_blk);
+      end else begin
+        hd_ready_reg <= 1'b1;
+      end
+      hd_fill_reg <= block_fill;
+    end
+  end
+
   // CREDITS AND EVENTS
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -468,7 +526,7 @@ module euf_ejc #(
       ej_credit_reg[1] <= in_valid & in_vc;
       ev_cell_recv_reg <= w1_done & w1_kept;
       ev_late_cell_reg <= w1_done & ~w1_kept;
-      masked_inc_reg   <= release_fire ? ((5'd1 << old_l2s) - count_ones(block_present)) : 5'd0;
+      masked_inc_reg   <= release_fire ? (hd_srcs_reg - count_ones(block_present)) : 5'd0;
     end
   end
 

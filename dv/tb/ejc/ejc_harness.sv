@@ -153,6 +153,8 @@ module ejc_harness
   int pct_stray = 0;
   int pct_flit_idle = 0;
   int dead_src = -1;
+  int at_release_src = -1;  // this source's cell is held for its block's forced release
+  int at_release_offset = 0;  // head cycle relative to the first expired cycle
   int pick_window = 0;  // 0 picks from the whole pool, N from its N oldest cells
   int ready_mode = ReadyAlways;
   int ready_pct = 50;
@@ -180,6 +182,7 @@ module ejc_harness
   block_t blk_q[$];
   cell_t pool[$];
   cell_t late_store[$];
+  cell_t release_store[$];
   int ontime_left[int];
   int delivered_at[int];
   int exp_recv = 0;
@@ -189,6 +192,9 @@ module ejc_harness
   int got_late = 0;
   int got_masked = 0;
   int blocks_seen = 0;
+  int rel_count = 0;
+  int release_heads = 0;
+  int release_hits = 0;
 
   function automatic int src_count(logic [`EUF_CFG_W-1:0] cfg);
     int code = int'(cfg[`EUF_CFG_SRC_LSB+:2]);
@@ -283,7 +289,8 @@ module ejc_harness
         logic [15:0] mask = '0;
         for (int s = 0; s < s_count; s++) begin
           int roll = $urandom_range(99);
-          int kind = (roll < pct_missing || s == dead_src) ? KindMissing :
+          int kind = (s == at_release_src) ? KindAtRelease :
+              (roll < pct_missing || s == dead_src) ? KindMissing :
               (roll < pct_missing + pct_late) ? KindLate : KindOnTime;
           cells[s] = make_cell(rabs, s, j, kind, cfg, ts, grp);
           if (kind == KindOnTime) begin
@@ -293,6 +300,9 @@ module ejc_harness
             exp_recv++;
           end else if (kind == KindLate) begin
             late_store.push_back(cells[s]);
+            exp_late++;
+          end else if (kind == KindAtRelease) begin
+            release_store.push_back(cells[s]);
             exp_late++;
           end
         end
@@ -325,12 +335,22 @@ module ejc_harness
   int vc_pos[2];
   int cells_sent = 0;
 
+  // cells timed against the drain bound, sent on VC0 at a set tick
+  cell_t timed_cell[$];
+  int timed_due[$];
+  int send_tick = 0;
+  bit timed_head_out = 0;
+
   task automatic flush();
     exp_q.delete();
     exp_is_header.delete();
     blk_q.delete();
     pool.delete();
     late_store.delete();
+    release_store.delete();
+    timed_cell.delete();
+    timed_due.delete();
+    timed_head_out = 0;
     ontime_left.delete();
     delivered_at.delete();
     vc_busy[0] = 0;
@@ -352,9 +372,40 @@ module ejc_harness
     end else begin
       automatic int pick;
       automatic int n_ready;
+      automatic bit timed_go;
+
+      // The head of a held cell went out last cycle: note whether its block was released in
+      // the same cycle, which is the case the head kill exists for.
+      if (timed_head_out) begin
+        release_heads++;
+        if (rel_valid && rel_ready) release_hits++;
+        timed_head_out = 0;
+      end
+
+      // A close starts the held cell's count: its block expires drain + 1 cycles after the
+      // close cycle, which is the edge drain cycles from now.
+      if (rnd_close) begin
+        for (int k = release_store.size() - 1; k >= 0; k--) begin
+          if (8'(release_store[k].rabs) == rnd_close_num) begin
+            timed_due.push_back(
+                send_tick + int'(act_cfg[`EUF_CFG_DRAIN_LSB+:16]) + at_release_offset);
+            timed_cell.push_back(release_store[k]);
+            release_store.delete(k);
+          end
+        end
+      end
+      timed_go = (timed_cell.size() > 0) && (timed_due[0] <= send_tick);
+      if (timed_go) begin
+        check(timed_due[0] == send_tick, "held cell due on a past tick");
+        check(!vc_busy[0] && credits[0] == VnDepth, "VC0 not free for a held cell");
+      end
+
       for (int v = 0; v < 2; v++) begin
         if (ej_credit[v]) begin
           credits[v]++;
+        end
+        if (timed_go && v == 0) begin
+          continue;
         end
         if (!vc_busy[v] && credits[v] == VnDepth && pool.size() > 0 && $urandom_range(
                 99
@@ -370,7 +421,21 @@ module ejc_harness
         end
       end
       n_ready = int'(vc_busy[0] && credits[0] > 0) + int'(vc_busy[1] && credits[1] > 0);
-      if (n_ready == 0 || $urandom_range(99) < pct_flit_idle) begin
+      if (timed_go) begin
+        automatic logic [LinkW-1:0] f;
+        f = '0;
+        f[`EUF_LF_VALID] = 1'b1;
+        f[`EUF_LF_HEAD] = 1'b1;
+        f[LinkW-1:`EUF_LF_DATA] = timed_cell[0].flit[0];
+        ej_flit <= f;
+        credits[0]--;
+        vc_cell[0] = timed_cell[0];
+        vc_busy[0] = 1;
+        vc_pos[0]  = 1;
+        timed_cell.delete(0);
+        timed_due.delete(0);
+        timed_head_out = 1;
+      end else if (n_ready == 0 || $urandom_range(99) < pct_flit_idle) begin
         ej_flit <= '0;
       end else begin
         automatic logic [LinkW-1:0] f;
@@ -399,6 +464,7 @@ module ejc_harness
           vc_pos[pick]++;
         end
       end
+      send_tick++;
     end
   end
 
@@ -461,6 +527,7 @@ module ejc_harness
       next_queued = 0;
       if (rel_valid && rel_ready) begin
         rel_cycles.push_back(cycle);
+        rel_count++;
       end
 
       if (m_axis_tvalid && m_axis_tready) begin
@@ -506,7 +573,8 @@ module ejc_harness
   end
 
   function automatic bit idle();
-    return exp_q.size() == 0 && pool.size() == 0 && late_store.size() == 0 && !vc_busy[0] &&
+    return exp_q.size() == 0 && pool.size() == 0 && late_store.size() == 0 &&
+        release_store.size() == 0 && timed_cell.size() == 0 && !vc_busy[0] &&
         !vc_busy[1] && !ejc_busy && !seq_busy;
   endfunction
 

@@ -5,6 +5,7 @@ package ejc_tb_pkg;
   localparam int KindLate = 1;  // sent once its block is on the stream
   localparam int KindMissing = 2;  // never sent
   localparam int KindStray = 3;  // no block at this tile takes it
+  localparam int KindAtRelease = 4;  // head sent near the cycle its block is force-released
 
   // X-ENGINE PATTERNS
   localparam int ReadyAlways = 0;

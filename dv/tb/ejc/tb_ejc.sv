@@ -107,6 +107,11 @@ module tb_ejc;
   logic [`EUF_TS_W-1:0] ts_base = 64'h0000_0100_0000_0000;
   int close_q[$];
   int busy_cycles = 0;
+  int busy_high_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && busy_high) busy_high_cycles++;
+  end
 
   task automatic start_round(logic [`EUF_CFG_W-1:0] cfg);
     int gap;
@@ -241,6 +246,58 @@ module tb_ejc;
     u_high.dead_src = -1;
   endtask
 
+  // A held cell's head meets its block's forced release. Every round holds one source back
+  // and sends its head at offsets around the first expired cycle, so one round lands exactly on
+  // the release. The cell must be dropped and counted late, the block must leave with that
+  // source masked, and later rounds that reuse the cells must see no stale fill.
+  task automatic t_head_at_release();
+    knobs(0, 0, 0, 0, ReadyAlways);
+    u_low.at_release_src = 3;
+    u_high.at_release_src = 3;
+    round_gap = 1;
+    for (int i = 0; i < 10; i++) begin
+      u_low.at_release_offset  = (i % 5) - 2;
+      u_high.at_release_offset = (i % 5) - 2;
+      start_round(make_cfg(i[0], 0, 0, 48));
+      wait_idle($sformatf("head_at_release offset %0d", (i % 5) - 2));
+    end
+    u_low.at_release_src  = -1;
+    u_high.at_release_src = -1;
+    $display("head_at_release: heads in a release cycle, low %0d of %0d, high %0d of %0d",
+             u_low.release_hits, u_low.release_heads, u_high.release_hits, u_high.release_heads);
+    u_low.check(u_low.release_heads == 10 && u_high.release_heads == 10,
+                "head_at_release: held heads not all sent");
+    u_low.check(u_low.release_hits > 0, "head_at_release: no head met a release (low)");
+    u_high.check(u_high.release_hits > 0, "head_at_release: no head met a release (high)");
+  endtask
+
+  // A round is held at the high tile by a missing source and a long drain bound while the next
+  // 15 rounds run at eight egress ports, where that tile takes no cells. The round after them
+  // maps to the held round's table entry, and the ring still has room for it, so only the table
+  // clash can raise BUSY. That round must wait until the held round is released.
+  task automatic t_held_round();
+    int rel_before;
+    int busy_before;
+    knobs(0, 0, 0, 0, ReadyAlways);
+    round_gap = 40;
+    u_high.dead_src = 3;
+    start_round(make_cfg(0, 0, 0, 2000));
+    u_high.dead_src = -1;
+    rel_before = u_high.rel_count;
+    for (int i = 0; i < 15; i++) begin
+      start_round(make_cfg(0, 2, 1, 2000));
+    end
+    u_high.check(u_high.rel_count == rel_before,
+                 "held_round: held round released before the clash was reached");
+    busy_before = busy_high_cycles;
+    start_round(make_cfg(0, 0, 0, 2000));
+    u_high.check(u_high.rel_count == rel_before + 1,
+                 "held_round: round started on the held round's table entry");
+    u_high.check(busy_high_cycles > busy_before, "held_round: BUSY never held the round back");
+    $display("held_round: BUSY held the round back for %0d cycles", busy_high_cycles - busy_before);
+    wait_idle("held_round");
+  endtask
+
   task automatic t_stray();
     knobs(5, 10, 100, 20, ReadyRandom);
     round_gap = 80;
@@ -357,6 +414,8 @@ module tb_ejc;
     t_drain(20);
     t_drain(0);
     t_dead_source();
+    t_head_at_release();
+    t_held_round();
     t_stray();
     t_mixed();
     t_long_stall();
