@@ -32,7 +32,8 @@ module euf_ejc_chk #(
     input logic [           1:0] rel_src_code,
     input logic                  w1_live,
     input logic                  w1_kept,
-    input logic [    CELL_W-1:0] w1_cell
+    input logic [    CELL_W-1:0] w1_cell,
+    input logic                  busy
 );
 
   // CHECKS LIVE
@@ -212,6 +213,24 @@ module euf_ejc_chk #(
       w1_cell
   )] || release_fire));
 
+  // CLOCK ENABLE COVERS A CELL IN PROGRESS
+  // The ejector's clock may be gated whenever busy is low, so a cell whose head has arrived and
+  // whose tail has not must keep busy high, even when it will be dropped.
+  logic [1:0] cell_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cell_open <= 2'b00;
+    end else if (in_valid) begin
+      if (in_head && !in_tail) cell_open[in_vc] <= 1'b1;
+      else if (in_tail) cell_open[in_vc] <= 1'b0;
+    end
+  end
+
+  a_busy_with_open_cell :
+  assert property (@(posedge clk) disable iff (chk_off) (|cell_open) |-> busy)
+  else $error("%m: a cell is in progress while busy is low");
+
 endmodule
 
 bind euf_ejc euf_ejc_chk #(
@@ -245,5 +264,6 @@ bind euf_ejc euf_ejc_chk #(
     .rel_src_code(rel_src_code),
     .w1_live(w1_live),
     .w1_kept(w1_kept),
-    .w1_cell(w1_cell_reg)
+    .w1_cell(w1_cell_reg),
+    .busy(busy)
 );

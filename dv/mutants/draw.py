@@ -127,9 +127,14 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default=SEED_NAME)
     parser.add_argument("--out", default=None)
+    parser.add_argument("--append", action="store_true",
+                        help="a later draw: add rows to the table until it holds --count, half control")
     args = parser.parse_args()
     root = os.path.abspath(args.root)
     out = args.out or os.path.join(root, "dv", "mutants", "mutants.tsv")
+    if args.append:
+        append(root, out, args)
+        return
     if os.path.exists(out):
         sys.exit(f"{out} exists; the table is drawn once and rows are only added by a later draw")
 
@@ -163,6 +168,58 @@ def main():
         for row in rows:
             handle.write("\t".join(row) + "\n")
     print(f"wrote {len(rows)} rows to {out}")
+
+
+def append(root, out, args):
+    with open(out) as handle:
+        lines = handle.read().splitlines()
+    rows = [line.split("\t") for line in lines if line and not line.startswith("#")][1:]
+    if args.seed == SEED_NAME:
+        sys.exit("a later draw needs a seed name of its own")
+    taken = {(row[1], row[2]) for row in rows} | {(row[1], row[3]) for row in rows}
+    have_control = sum(1 for row in rows if CONTROL.search(row[3]))
+    need = args.count - len(rows)
+    if need <= 0:
+        sys.exit("the table is full")
+    need_control = max(0, min(need, args.count // 2 - have_control))
+    control, other = candidates(os.path.join(root, "rtl", "units"))
+
+    def free(keys):
+        result = []
+        for key in keys:
+            name, line = key.split("\t")
+            path = os.path.join("rtl", "units", name)
+            with open(os.path.join(root, path)) as handle:
+                text = handle.read().splitlines()[int(line) - 1].strip()
+            if (path, line) not in taken and (path, text) not in taken:
+                result.append(key)
+        return result
+
+    with tempfile.TemporaryDirectory() as folder:
+        source = seed_file(folder, args.seed)
+        picked = shuffle_pick(free(control), need_control, source, folder, "control")
+        picked += shuffle_pick(free(other), need - need_control, source, folder, "other")
+    # Ids of rows that left the table are never reused.
+    gone = [int(m) for m in re.findall(r"^# left the table: M(\d+)", "\n".join(lines), re.M)]
+    last = max([int(row[0][1:]) for row in rows] + gone)
+    added = []
+    for number, key in enumerate(picked, last + 1):
+        name, line = key.split("\t")
+        path = os.path.join("rtl", "units", name)
+        with open(os.path.join(root, path)) as handle:
+            text = handle.read().splitlines()[int(line) - 1]
+        code = text.split("//")[0].rstrip()
+        choices = operators(code)
+        digest = hashlib.sha256(f"{args.seed}:{key}".encode()).digest()
+        _, new_code = choices[digest[0] % len(choices)]
+        new = new_code + text[len(code):]
+        unit, test = unit_of(path)
+        added.append([f"M{number:02d}", path, line, text.strip(), new.strip(), unit, test])
+    with open(out, "a") as handle:
+        handle.write(f"# later draw, seed: {args.seed}\n")
+        for row in added:
+            handle.write("\t".join(row) + "\n")
+    print(f"added {len(added)} rows to {out}")
 
 
 if __name__ == "__main__":

@@ -20,13 +20,24 @@ grep -v '^#' "$table" | tail -n +2 | while IFS='	' read -r id file line old new 
     copy="$work/$id"
     mkdir -p "$copy"
     (cd "$root" && tar --exclude=./build --exclude=./.git -cf - .) | (cd "$copy" && tar -xf -)
-    current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//; s/[[:space:]]*$//')
-    if [ "$current" != "$old" ]; then
+    # The line number is where the text was drawn. A line that has moved since is found by its
+    # text, the occurrence nearest the drawn number; a text that no longer exists is gone.
+    found=$(MUT_OLD="$old" MUT_LINE="$line" python3 - "$copy/$file" <<'PY'
+import os, sys
+path = sys.argv[1]
+old = os.environ["MUT_OLD"]
+drawn = int(os.environ["MUT_LINE"])
+lines = open(path).read().split("\n")
+hits = [i + 1 for i, text in enumerate(lines) if text.strip() == old]
+print(min(hits, key=lambda n: abs(n - drawn)) if hits else 0)
+PY
+)
+    if [ "$found" = "0" ]; then
         printf '%s\tline gone\t%s\n' "$id" "$test"
         rm -rf "$copy"
         continue
     fi
-    MUT_OLD="$old" MUT_NEW="$new" MUT_LINE="$line" python3 - "$copy/$file" <<'PY'
+    MUT_OLD="$old" MUT_NEW="$new" MUT_LINE="$found" python3 - "$copy/$file" <<'PY'
 import os, sys
 path = sys.argv[1]
 lines = open(path).read().split("\n")
@@ -34,7 +45,8 @@ index = int(os.environ["MUT_LINE"]) - 1
 lines[index] = lines[index].replace(os.environ["MUT_OLD"], os.environ["MUT_NEW"], 1)
 open(path, "w").write("\n".join(lines))
 PY
-    if ! (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
+    # A mutant builds only if it passes the project's own lint, as every RTL change must.
+    if ! (cd "$copy" && verilator --lint-only -Wall -Wno-DECLFILENAME -Irtl/include \
             -f rtl/euf_top.f --top-module euf_top > "$work/$id.build.log" 2>&1); then
         printf '%s\tbuild error\t%s\n' "$id" "$test"
         rm -rf "$copy"

@@ -165,6 +165,7 @@ module tb_smoke;
   localparam logic [31:0] ST_REFUSED = 32'h1 << `EUF_ST_REFUSED_BIT;
   localparam logic [31:0] ST_APPLIED = 32'h1 << `EUF_ST_APPLIED_BIT;
   localparam logic [31:0] IRQ_APPLIED = 32'h1 << `EUF_IRQ_APPLIED;
+  localparam logic [31:0] IRQ_REFUSED = 32'h1 << `EUF_IRQ_REFUSED;
 
   logic [31:0] rdata;
   logic err;
@@ -230,6 +231,7 @@ module tb_smoke;
     check_write("commit", `EUF_RA_CMD, CMD_COMMIT, 4'hf, 1'b0);
     check_write("commit while pending", `EUF_RA_CMD, CMD_COMMIT, 4'hf, 1'b1);
     check_write("shadow while pending", `EUF_RA_DRAIN, 32'd200, 4'hf, 1'b1);
+    check_write("link timeout while pending", `EUF_RA_LTO, 32'd77, 4'hf, 1'b1);
     check_write("schedule while pending", tile_addr(1, `EUF_TA_SCHED), 32'd1, 4'hf, 1'b1);
 
     cycles = 0;
@@ -297,6 +299,30 @@ module tb_smoke;
               dut.gen_tile[P-1].u_tile.u_pwr.seq_en
               }, 32'h0);
     check_read("idle tile window", tile_addr(P - 1, `EUF_TA_CELLS_RECV), 32'd0, 1'b0);
+
+    // a write reaches only its own register
+    check_write("IRQ_ENABLE", `EUF_RA_IRQ_ENABLE, 32'h5, 4'hf, 1'b0);
+    check_write("DRAIN", `EUF_RA_DRAIN, 32'h11, 4'hf, 1'b0);
+    check_read("IRQ_ENABLE kept", `EUF_RA_IRQ_ENABLE, 32'h5, 1'b0);
+    check_read("LTO kept through a refused write", `EUF_RA_LTO, {16'd0, `EUF_LTO_RST}, 1'b0);
+    check_write("IRQ_ENABLE off", `EUF_RA_IRQ_ENABLE, 32'h0, 4'hf, 1'b0);
+
+    // a refused commit clears the applied status: tile 1's shadow table repeats an entry
+    check_write("duplicate schedule entry", tile_addr(1, `EUF_TA_SCHED), 32'd2, 4'hf, 1'b0);
+    check_write("commit with a bad table", `EUF_RA_CMD, CMD_COMMIT, 4'hf, 1'b0);
+    cycles = 0;
+    do begin
+      apb_read(`EUF_RA_STATUS, rdata, err);
+      cycles++;
+      if (cycles > COMMIT_TIMEOUT) begin
+        $fatal(1, "commit never resolved, STATUS 0x%08h", rdata);
+      end
+    end while ((rdata & ST_PENDING) != 32'd0);
+    expect_eq("bad table refused", rdata & (ST_APPLIED | ST_REFUSED), ST_REFUSED);
+    check_read("ACTIVE unchanged", `EUF_RA_ACTIVE, `EUF_CTRL_RST | CTRL_RUN | SRC_HALF | EGR_HALF,
+               1'b0);
+    check_read("IRQ_STATUS refused", `EUF_RA_IRQ_STATUS, IRQ_APPLIED | IRQ_HALTED | IRQ_REFUSED,
+               1'b0);
 
     $display("tb_smoke: %0d cycles", cycle);
     $display("tb_smoke: %0d passed, %0d failed", checks - errors, errors);
