@@ -25,7 +25,8 @@ The first review found thirteen faults.
      - The last slot of a round is its deciding window. done means every earlier cell
        has started and the last cell is held with an empty local VC reserved, so rounds
        run back to back at 128 cycles.
-     - planned: top_xeng_pause_recovery
+     - inj_a (four rounds 128 cycles apart, done high in every last slot), top_target1_ref
+       (no window lost at full load); planned: a top-level X-engine pause and recovery
    * - 2
      - A head bypassed, its first payload flit lost switch allocation and was
        buffered, and the second payload flit bypassed ahead of it. Two time samples
@@ -34,7 +35,8 @@ The first review found thirteen faults.
      - A flit bypasses only if its own input VC is empty and not being written, and
        once a flit of a cell is buffered the rest of the cell follows through the
        buffer.
-     - make model (router_vc, router_vc_weak shows the swap); planned: rtr_bypass_contention
+     - make model (router_vc, router_vc_weak shows the swap); the bypass and its router test
+       are not built yet
    * - 3
      - done carried no round, so the window after a start saw every bit set and closed
        the new round before its cells had left. The drain timer then masked half of
@@ -42,7 +44,8 @@ The first review found thirteen faults.
      - medium
      - done counts for a round only in windows at or after its last slot, and a tile
        loads its bits after the previous decision has taken effect.
-     - make model (barrier); planned: top_full_load_no_mask
+     - make model (barrier), mode_a (a_no_early_close in the mode checker), top_target1_ref
+       (full load, every block with a full mask)
    * - 4
      - A halt longer than the staging window, then a resume with a later START_TS, left
        every slot holding groups older than the pointer. Every new group overflowed and
@@ -50,14 +53,15 @@ The first review found thirteen faults.
      - high
      - A slot whose group is older than the pointer, and not under release, is stale
        and is freed by the next arrival (counted late). FORCE needs the group itself.
-     - make model (barrier_halt_resume); planned: top_halt_resume
+     - make model (barrier_halt_resume), stg_a (stale and scrub cases), mode_a (halt and
+       resume); planned: a top-level 10,000-cycle halt
    * - 5
      - One flipped high timestamp bit looked like a forward gap. The expected timestamp
        jumped, every later frame looked backward and the port was masked for good.
      - high
      - A header more than one frame ahead of the pointer's frame is a header error
        unless the next header follows it in sequence.
-     - planned: top_ts_bit_flip
+     - top_bad_ts, stg_a (header error and resynchronisation)
    * - 6
      - A commit from 16 to 8 sources during an X-engine stall let blocks of the new
        layout overwrite unreleased blocks of the old one, which left under the old
@@ -65,7 +69,7 @@ The first review found thirteen faults.
      - high
      - Superseded by the ejection ring of second-review case 4. Every round records
        its own layout and base in the round table.
-     - make model (barrier_shrink_dead); planned: top_commit_16_to_8_stalled
+     - make model (barrier_shrink_dead), top_commit_dead, ejc_a (layout changes)
    * - 7
      - START_TS was checked only against the pointer. A port running ahead had already
        taken the START_TS frame under the old format, and from an idle fabric a stale
@@ -74,33 +78,34 @@ The first review found thirteen faults.
      - Two-window commit with a nack bit for a bad schedule table, a layout change
        whose START_TS the port has passed, or an idle start whose START_TS the stream
        is more than a frame past.
-     - make model (barrier, commit with nack); planned: top_commit_refused
+     - make model (barrier), smoke_2x2 (refused commit), stg_a (start bits), mode_a (every
+       nack cause)
    * - 8
      - Groups dropped at every port after an X-engine stall were skipped by the
        pointer, and no egress showed them or a mask for them.
      - medium
      - A skipped group makes no block. Its samples count as masked, the reference
        model predicts the missing blocks, and skipped groups are counted.
-     - planned: top_xeng_stall_skips
+     - top_errors (skipped groups make no block, SKIPS), top_recycle
    * - 9
      - At 4+4 the sequencer read each flit again for the odd time sample, so ejection
        bursts collided with it and a block took 144 cycles against 136.
      - high
      - The sequencer reads each 4+4 flit once and holds the second time sample.
-     - planned: top_full_load_4b
+     - top_target1_44_ref, ejc_a (one beat per cycle at 4+4)
    * - 10
      - The injector wrote every head into a local VC with no lookahead, so the source
        router never bypassed and the ceiling was 71% against the 70% target.
      - medium
      - The injector sends a lookahead one cycle before each head.
-     - planned: top_bypass_ratio
+     - inj_a (lookahead one cycle before every flit); the bypass ratio is not measured yet
    * - 11
      - Single spectra behind each header would need T-1 whole spectra buffered before
        a cell completes, 96 KB to 768 KB against 64 KB.
      - high
      - The ingress frame carries T spectra interleaved per channel behind one header.
        The interface document states it and the F-engine model emits it.
-     - doc/interface.rst; planned: top_smoke_8b
+     - doc/interface.rst, top_e2e, top_numpy
    * - 12
      - Router buffers in flops come to about 21,000 per router, too many for one
        layout of the 2x2 array and heavy for proofs.
@@ -114,7 +119,7 @@ The first review found thirteen faults.
      - medium
      - Default drain bound of 96 cycles, and the specification gives the range that
        keeps full rate.
-     - planned: top_dead_source_full_load
+     - top_dead, top_commit_dead; planned: a dead source at full load
 
 The second review worked the fixed plan again and found six more faults. The fixes
 changed the barrier, the ejector and the staging.
@@ -138,21 +143,21 @@ changed the barrier, the ejector and the staging.
      - done reports injection only and closes the round. A separate BUSY bit, set by a
        tile whose ejector lacks room for the next round, holds back the next start
        but never the close.
-     - make model (barrier_shrink_dead, barrier_old_done shows the hang); planned: top_commit_16_to_8_dead_source
+     - make model (barrier_shrink_dead, barrier_old_done shows the hang), top_commit_dead
    * - R2-2
      - With every link silent the pointer jumped a frame in every window, so it ran
        far ahead of the sources and their data arrived late when it came.
      - high
      - New PAST bit from an active source already past q. The pointer jumps to the next
        frame only on PAST, and with no bit set it stays.
-     - make model (barrier_faults); planned: top_links_silent
+     - make model (barrier_faults), top_silent, mode_a (silent links)
    * - R2-3
      - FORCE from a source whose staging was full of stale or later groups, but which
        lacked q, started rounds without a source that was about to deliver q and masked
        it for no reason.
      - medium
      - FORCE is set only by a source that is within 4 cells of full and holds q.
-     - make model (barrier); planned: top_skew_window
+     - make model (barrier), top_bad_ts, mode_a (FORCE without HAVE)
    * - R2-4
      - Block slots chosen by round number overlapped between layouts, so a change of
        source or egress count had to wait for an empty ejector, which cost rounds and
@@ -161,21 +166,21 @@ changed the barrier, the ejector and the staging.
      - The ejector is a ring of 64 cells. A round takes (P/E) x S cells at the ring head
        when it starts, its round table entry stores base and layout, and rounds free
        from the tail in order.
-     - make model (barrier_egress_half, barrier_egress_full); planned: top_commit_egress_stalled
+     - make model (barrier_egress_half, barrier_egress_full), top_commit_skew
    * - R2-5
      - A commit from 8 to 16 sources left the added ports discarding and gated until
        the boundary, so they had nothing of START_TS and were masked for frames.
      - medium
      - Once pending is armed, a port it adds counts as active for frames at or past
        START_TS, and its ingress and staging take them.
-     - make model (barrier_grow); planned: top_commit_8_to_16
+     - make model (barrier_grow), top_commit_add
    * - R2-6
      - Position recycling let cell j of a new group take the position of read j of the
        old group before that read had happened, overwriting an unsent cell.
      - high
      - Cell j may take the position of read j only once read j has happened. Otherwise
        the rest of the group is dropped and one overflow is counted.
-     - make model (barrier, refill assertion); planned: stg_recycle_race
+     - make model (barrier, refill assertion), stg_a (unsafe recycling), top_recycle
 
 The model runs added the rules of the table below. Each is a fault that the model or
 a worked case showed in the plan as written, with its fix.
@@ -195,9 +200,10 @@ a worked case showed in the plan as written, with its fix.
        at egress 0) to 16 egress ports, the ring had room for the pending size only and
        the next round overran unreleased cells.
      - high
-     - BUSY is sized from the configuration the round carrying q will run under:
-       pending if it is armed and q is at or past START_TS, otherwise active.
-     - make model (barrier_busy_pend shows the overrun); planned: top_commit_egress_stalled
+     - BUSY is sized for the larger of the active and the armed pending layouts, which
+       covers whichever the next round runs under.
+     - make model (barrier_busy_pend shows the overrun), ejc_a (layout changes with pending
+       armed)
    * - M-2
      - A tile that is not an active egress for some rounds, while its X-engine stalls,
        can meet a new round whose round table entry still holds an unreleased round,
@@ -206,7 +212,7 @@ a worked case showed in the plan as written, with its fix.
      - high
      - BUSY is also set while the round table entry of the next round number is held,
        and a tile that is not an egress for a round writes no entry.
-     - make model (barrier, entry assertion); planned: top_commit_egress_twice_stalled
+     - make model (barrier, entry assertion), ejc_a (held round against a table clash)
    * - M-3
      - The group under release is older than the pointer, because the pointer advances
        when the round starts, so the stale rule freed it before its last read. Shown by
@@ -214,4 +220,4 @@ a worked case showed in the plan as written, with its fix.
      - high
      - A slot is stale only if its group is older than the pointer and is not the
        group of the running round before its last read.
-     - make model (barrier, refill assertion); planned: stg_recycle_race
+     - make model (barrier, refill assertion), stg_a (release and refill cases)

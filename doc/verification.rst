@@ -41,104 +41,113 @@ and with ``$fatal`` when anything failed.
 Test plan
 ---------
 
-==============  =====  ===========================================================  ========
-Test            Mesh   What it checks                                               Status
-==============  =====  ===========================================================  ========
-model           2x2    sample mapping of the model is one to one for every format,  passes
-                       source and egress count, and block beats equal the ingress
-                       beats they come from
-e2e             4x4    16 sources, 8+8, rotation schedule, 3 frames of 1,024        fails
-                       channels, every sample, block order, ROUNDS, SKIPS, cell
-                       and error counters of every tile
-e2e             2x2    the same at P = 4                                            fails
-numpy           2x2    NumPy spectra (seed ``numpy_e2e_a``), blocks checked         fails
-                       against the NumPy blocks and the model
-target1         4x4    all ports at full rate for 50,000 cycles after warm-up,      fails
-                       X-engines never stall, tready never low, nothing lost or
-                       duplicated, Gb/s per port, cycles per round (``+FMT=44``
-                       for 4+4)
-target1         2x2    the same at P = 4                                            fails
-target2         4x4    cell latency at most 64 cycles at full load with its         fails
-                       histogram, every tile takes the OR of the own bits of the
-                       window
-reset           2x2    reset in mid-traffic, ready low in reset and for 3 cycles    fails
-                       after, a CTRL read and a header beat in the first cycle
-                       after release, register reset values, traffic checked again
-errors          2x2    a flipped sync bit and a duplicate frame on every port:      fails
-                       frames dropped, the skipped groups make no block, SKIPS,
-                       HDR_ERR and DUP
-skew            2x2    port 1 starts 3,000 cycles after the others, nothing lost    fails
-dead            2x2    port 3 stops at a group boundary in mid-frame with a link    fails
-                       timeout of 512 cycles, its cells are masked, MASKED and
-                       LINK_DOWN
-backpressure    2x2    F-engines at 70% of the beat rate, X-engines with random,    fails
-                       burst and 2,000-cycle stall backpressure, nothing lost
-e2e (random     2x2    e2e with every register of ``euf_top`` started from a        fails
-initial state)         random value (simulator option, start values from seeds 7
-                       and 11)
-commit_dead     2x2    port 3 stops in mid-group in frame 1 (link timeout 512),     passes
-                       then a commit halves the sources from frame 2: the dead
-                       port is masked before START_TS, blocks after it carry the
-                       new sources only, port 2's later frames are dropped
-                       quietly, ACTIVE, LINK_DOWN
-commit_dead     4x4    the same with port 12 dead and 16 to 8 sources               passes
-silent          2x2    F-engines start five link timeouts after the commit:         passes
-                       PTR_TS and PTR_GROUP stay at (START_TS, 0) with ROUNDS and
-                       SKIPS zero, one LINK_DOWN per port, then nothing lost
-bad_ts          2x2    the last port restarts 1,000 frames ahead with two frames    passes
-                       in sequence while port 0 leads the others by 1,000 cycles:
-                       two HDR_ERR, only the bad port masked
-bad_ts          4x4    the same with ``+SCHED=ref`` (with the rotation schedule     passes
-                       it fails on the known round time)
-commit_skew     2x2    the last port lags by 4,096 cycles, a commit halves the      passes
-                       egress ports at a START_TS that the leading ports have
-                       passed and the pointer has not, F-engines at about 40% of
-                       the beat rate from START_TS: nothing lost
-commit_add      2x2    P/2 sources, a commit to P from frame 2, the added ports     passes
-                       start at START_TS and their first frame is delivered whole
-recycle         4x4    16 sources to 8 egress ports at full rate, tiles 8 to 15     passes
-                       read cells 0, 8, 4, 12 first: every block that arrives is
-                       checked under its own mask, every lost group is counted as
-                       OVERFLOW or LATE at its source, and CELLS_SENT, CELLS_RECV,
-                       MASKED, ROUNDS and SKIPS agree with the blocks seen
-==============  =====  ===========================================================  ========
+Every test below runs in ``make test``, under the name in the first column. A test passes only
+when the simulator exits 0 and the bench prints its closing pass line with no failure. The
+statuses are from ``make test`` on the current RTL.
 
-Every 2x2 test except skew fails only on the reset timing at the ports (see below), and passes
-all its other checks. The statuses are from simulator runs of the current RTL, run from the
-command lines under Running.
+Unit benches:
+
+===================  ================================================================  ========
+make test name       What it checks                                                    Status
+===================  ================================================================  ========
+rtr_all_a, _b, _c    router: random, adversarial, hot-spot, all-to-all, full VCs and    passes
+                     credit starvation, reset in traffic; every flit once, in order,
+                     on its XY port, data intact; credit conservation per link
+inj_a, inj_b         injector and tile target: read timing one slot ahead, head and     passes
+                     payload fields, misses, done against its definition every
+                     phase 0, back-to-back rounds, slip under congestion, VN1 between
+                     cells, schedule tables, counters and window errors
+ejc_a, ejc_b         ejector and sequencer: cells of several rounds in any order on     passes
+                     both VCs, every layout and format, drain-bound release with
+                     masks, late cells including one in the release cycle, BUSY on a
+                     round-table clash, backpressure patterns, one beat per cycle
+mode_a, mode_b,      mode controller and notification node in 2x2 and 4x4 meshes        passes
+mode_random_state    against a rule model: identical state at every tile, vector is
+                     the OR of the own bits, barrier rule, commit, nack, arming,
+                     activation only between rounds, halt and resume
+stg_a, stg_small,    ingress and staging at 64 KB and 8 KB: every read cell against     passes
+stg_random_state     an independent pattern, skew and FORCE, the 4,096-cycle window,
+                     start-up skew, position recycling (safe and unsafe), late,
+                     stale, overflow, header rules, short and long frames, link down
+smoke_2x2,           top level at 2x2 and 4x4: ports in reset, registers, tile          passes
+smoke_4x4            windows over VN1, refusals while pending, commit applied and
+                     refused, halt, clock enables of an idle tile
+===================  ================================================================  ========
+
+Top-level tests (``dv/tb/top``):
+
+======================  =====  ====================================================  =========
+make test name          Mesh   What it checks                                        Status
+======================  =====  ====================================================  =========
+top_model               2x2    the model maps every sample one to one for every      passes
+                               format, source and egress count
+top_e2e, top_e2e_2x2    4x4,   16 (4) sources, 8+8, rotation schedule, 3 frames of   passes
+                        2x2    1,024 channels, every sample, block order, ROUNDS,
+                               SKIPS and every tile's counters
+top_numpy               2x2    NumPy spectra (seed ``numpy_e2e_a``) checked against  passes
+                               the NumPy blocks and the model
+top_target1_ref,        4x4    target 1 with the reference schedule, 8+8 and 4+4:    passes
+top_target1_44_ref             every port at 51.2 Gb/s for 50,000 cycles after
+                               warm-up, tready never low, nothing lost
+top_target2_ref         4x4    target 2 with the reference schedule: cell latency    passes
+                               at most 64 cycles, every tile takes the OR of the
+                               own bits of each window
+top_target1,            4x4    targets 1 and 2 with the rotation schedule            known
+top_target1_44,                                                                      issue
+top_target2
+top_reset               2x2    reset in mid-traffic, ready low in reset and after    passes
+                               release as specified, first-cycle accesses, reset
+                               values, traffic again
+top_errors              2x2    a flipped sync bit and a duplicate frame per port     passes
+top_skew                2x2    port 1 starts 3,000 cycles late, nothing lost         passes
+top_dead                2x2    port 3 stops in mid-frame, its cells masked           passes
+top_backpressure        2x2    X-engine random, burst and 2,000-cycle stalls         passes
+top_random_state_a, _b  2x2    e2e from a random start state of every register       passes
+top_commit_dead         2x2    a dead source, then a commit that halves the sources  passes
+top_silent              2x2    silent links past the timeout: the pointer stays at   passes
+                               (START_TS, 0), then nothing lost
+top_bad_ts              2x2    one port 1,000 frames ahead, resynchronised: only it  passes
+                               is masked
+top_commit_skew         2x2    4,096 cycles of skew and a commit that halves the     passes
+                               egress ports: nothing lost
+top_commit_add          2x2    a commit that adds sources: their first frame kept    passes
+top_recycle             4x4    adversarial recycling schedule at 8 egress ports:     passes
+                               no corrupted sample, every loss counted
+======================  =====  ====================================================  =========
+
+The commit_dead, silent, bad_ts and commit_add cases were also run at 4x4 by hand and passed
+(bad_ts with ``+SCHED=ref``); the suite keeps the 2x2 runs to stay near ten minutes.
+
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` (deliberate test bugs) to its
+own copy of the tree and runs the row's test. A row whose text is gone from the RTL, or whose
+mutant fails the project's lint, leaves the table with a note, and later draws with seed names
+of their own add rows. Every row must be killed or be one of at most two waivers in
+``dv/mutants/waivers.tsv``, each with its reason.
 
 Known issues
 ------------
 
-* ``s_axis_tready`` rises in the third cycle after ``rst_n`` rises (cycle 2, counting the first
-  cycle with ``rst_n`` high as cycle 0), while the specification keeps it low for 3 cycles.
-  PREADY rises in cycle 3. Every test reports it.
-* At 4x4 and full load a round takes 160.8 cycles on average, against a group every 136 cycles
-  from each F-engine. Target 1 fails: the staging overflows after about three frames (64
-  overflows per tile, 62 skipped groups), and egress carries 43.68 Gb/s per port against
-  51.6 Gb/s. At 2x2 a round takes 135.9 cycles and target 1 passes.
-* The worst cell latency at 4x4 full load is 66 cycles, above the 64-cycle limit of target 2.
-* A port that has sent nothing since the commit is not waited for, so a start skew of 3,000
-  cycles loses the first 22 groups of the late port (LATE 22, masked at the egress). The
-  specification does not yet say whether such a port is up.
-* At 2x2 with E = P/2 and all sources a round takes about 270 cycles, and BUSY is set in nearly
-  every window. At the full ingress rate the staging then overflows (32 groups per leading port
-  in a first run of commit_skew), so commit_skew runs the F-engines at about 40% of the beat
-  rate from START_TS. The specification states only the egress beat count for this
-  combination, which at 2x2 is 66 beats per group.
-* With the rotation schedule at 4x4, bad_ts loses groups at every port (OVERFLOW 64 to 96 per
-  tile) because of the round time above. It passes with ``+SCHED=ref``.
+* With the rotation schedule (the reset value of every table) at 4x4 and full load, a round
+  takes 152.0 cycles against a group every 136 cycles, so target 1 is missed (egress
+  46.19 Gb/s per port, 480 blocks lost in the window) and the worst cell latency is 71 cycles
+  against the 64-cycle limit of target 2. In slots 2, 5 to 11 and 14 the rotation puts two cells
+  on one link. The reference schedule meets both targets (135.9 cycles per round, 31 cycles).
+* At 2x2 with E = P/2 and all sources a round takes about 270 cycles and BUSY is set in nearly
+  every window, so commit_skew runs the F-engines at about 40% of the beat rate from START_TS.
+  The specification runs that combination at full rate only with at most P/2 sources.
+* With the rotation schedule at 4x4, bad_ts loses groups at every port because of the round
+  time above. It passes with ``+SCHED=ref``.
 
 Not yet covered
 ---------------
 
-The corner cases with skew exactly at the window and one group past it, late groups, short and
-long frames, backward headers, mode commits under an X-engine stall, halt and resume, and the
-VN1 counter reads under a full X-engine stall have knobs in the bench but no test yet. A dead
-port in mid-group and commits with cells in flight (sources halved, added and egress ports
-halved) are covered by commit_dead, commit_add and commit_skew, with X-engines that never
-stall. Link credits are checked on every mesh
-link by the router's link checker, bound from the top checker.
+Skew exactly at the window and one group past it, late groups, short and long frames and
+backward headers at the top level (the staging bench covers them at unit level), mode commits
+under an X-engine stall, halt and resume at the top level, and VN1 counter reads under a full
+X-engine stall have knobs in the bench but no top-level test yet.
 
 Running
 -------

@@ -52,7 +52,7 @@ Each tile holds one ingress and one egress port:
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make -j$(nproc) -k lint test elab
+make -j$(nproc) -k lint test elab && make mutants
 ```
 
 | target | what it does |
@@ -60,12 +60,47 @@ make -j$(nproc) -k lint test elab
 | `make lint` | Verilator `-Wall` and slang on the 4x4 and 2x2 builds |
 | `make test` | unit benches and top-level tests in the simulator, with assertions on |
 | `make elab` | synthesis lint of the whole design: no latch outside the clock gate, no loop, no undriven or multiply driven net |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on its own copy of the tree |
 | `make model` | the Murphi protocol models (outside CI, needs the `rumur` package) |
 
 ## Measured results
 
-Results are filled in only as they are measured, each with the target that measured it.
+Each figure comes from `make test` (the test named) on the 4x4 array at 425 MHz simulated
+time, or from the target named.
+
+| target | requirement | measured | test |
+| --- | --- | --- | --- |
+| 1, throughput, 8+8 | 51.2 Gb/s per port, tready never low, nothing lost over 50,000 cycles | 51.20 Gb/s in and 51.59 Gb/s out per port, tready low in 0 cycles, 0 blocks lost, 135.9 cycles per round | top_target1_ref |
+| 1, throughput, 4+4 | as above | as above | top_target1_44_ref |
+| 2, cell latency | at most 64 cycles at full load | 31 cycles worst, 17.9 mean over 43,864 cells | top_target2_ref |
+| 2, notification | at most 8 cycles | 8 cycles by construction; every tile took the OR of every tile's own bits in 6,332 windows | top_target2_ref |
+| 1 and 2, rotation schedule | as above | 152.0 cycles per round, 46.19 Gb/s out, 480 blocks lost; 71 cycles worst latency | top_target1, top_target2 (known issue) |
+| 4, skew | 4,096 cycles absorbed without loss | no loss with 3,000 cycles of start skew (top_skew) and 4,096 cycles across an egress-count commit (top_commit_skew, F-engines at 40% rate); the unit bench absorbs the 4,096-cycle window at full rate | top_skew, top_commit_skew, stg_a |
+
+Targets 1 and 2 are met with the reference schedule (`sw/euf_ref_sched.h`, made by
+`sw/gen_ref_sched.py`), which the requirements name for target 1. Targets 3 (bypass and clock
+enables) and the full skew corner cases are not measured yet.
+
+`make mutants` runs the 30 deliberate test bugs of `dv/mutants/mutants.tsv`: 28 are killed and
+2 equivalent ones are waived with their reasons. `make model` runs the protocol models
+(`doc/models.rst`).
 
 ## Known issues
 
-None recorded yet.
+- Targets 1 and 2 are missed with the rotation schedule, the reset value of every table: 152.0
+  cycles per round (egress 46.19 Gb/s per port, 480 blocks lost in the window) and 71 cycles
+  worst latency, because the rotation puts two cells on one link in ten of the sixteen slots.
+  The tests top_target1, top_target1_44 and top_target2 stay in the suite as known failures.
+  The reference schedule meets both targets.
+- The router's lookahead bypass is not built. The BYPASS counter reads 0 and target 3 is not
+  measured.
+- Occupancy-driven clock gating of the router buffers and operand isolation of idle datapaths
+  are not built. The clock enables of the staging, injector, ejector and sequencer follow the
+  configuration and the units' busy lines.
+- Coverage, formal proofs, synthesis at full size, layout and gate-level simulation are not run
+  yet. A synthesis probe of each unit at the slow corner, outside the build, showed every unit
+  with positive setup slack at 425 MHz after the ingress and ejector fixes; no make target
+  measures it yet, so no figure is claimed.
+- At 2x2 with half the egress ports and all sources the ejector holds rounds back (about 270
+  cycles per round), as the specification expects for that combination.
+- `make model` takes about ten minutes in all, although each single run stays under five.
