@@ -11,7 +11,7 @@ module euf_pwr #(
 
     // CONFIGURATION
     // verilator lint_off UNUSEDSIGNAL
-    input wire [`EUF_CFG_W-1:0] act_cfg,    // only the source and egress codes matter here
+    input wire [`EUF_CFG_W-1:0] act_cfg,    // only run and the source and egress codes matter here
     input wire [`EUF_CFG_W-1:0] pend_cfg,
     // verilator lint_on UNUSEDSIGNAL
     input wire                  pend_armed,
@@ -51,10 +51,14 @@ module euf_pwr #(
     end
   endfunction
 
-  wire act_source = source_member(act_cfg[`EUF_CFG_SRC_LSB+:2]);
-  wire act_egress = egress_member(act_cfg[`EUF_CFG_EGR_BIT]);
-  wire pend_source = pend_armed & source_member(pend_cfg[`EUF_CFG_SRC_LSB+:2]);
-  wire pend_egress = pend_armed & egress_member(pend_cfg[`EUF_CFG_EGR_BIT]);
+  // A stopped configuration clocks nothing. Units that still hold work keep their clock
+  // through their busy lines.
+  wire act_run = act_cfg[`EUF_CFG_RUN_BIT];
+  wire pend_run = pend_armed & pend_cfg[`EUF_CFG_RUN_BIT];
+  wire act_source = act_run & source_member(act_cfg[`EUF_CFG_SRC_LSB+:2]);
+  wire act_egress = act_run & egress_member(act_cfg[`EUF_CFG_EGR_BIT]);
+  wire pend_source = pend_run & source_member(pend_cfg[`EUF_CFG_SRC_LSB+:2]);
+  wire pend_egress = pend_run & egress_member(pend_cfg[`EUF_CFG_EGR_BIT]);
 
   // CONFIGURATION ENABLES
   // Both enables are forced on in reset so that every unit sees its synchronous reset.
