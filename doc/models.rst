@@ -83,8 +83,9 @@ It checks flit order within and across cells (which also catches loss and
 duplication), input and output credit conservation, that a bypass grant always has
 its flit, and that the router always drains.
 
-``model/router_vc_weak.m`` is a copy with the bypass rule weakened by one constant
-(the conditions on the flit's own VC are dropped). It is kept to show review row 2.
+The run router_vc_weak sets the constant WEAK_BYPASS, which drops the conditions on the
+flit's own VC from the bypass rule, in a copy that ``model/run.sh`` makes. It shows review
+row 2.
 
 Results
 -------

@@ -5,6 +5,11 @@ const
   D: 6;            -- input VC depth, one whole cell
   D2: 6;           -- downstream VC depth, one whole cell
 
+  -- Bypass rule switch. false is the rule of the router. true drops the conditions on
+  -- the flit's own VC (empty, not being written, cell not already buffered), which is
+  -- the rule that swapped payload flits.
+  WEAK_BYPASS: false;
+
 type
   idx_t: 0..NF-1;
   cell_t: 0..1;
@@ -165,7 +170,9 @@ begin
     else
       can_la := vc_held;
     end;
-    can_la := can_la & buf_len = 0 & !writing & !cell_in_buf;
+    if !WEAK_BYPASS then
+      can_la := can_la & buf_len = 0 & !writing & !cell_in_buf;
+    end;
     if can_la then
       next_st := ST_BYPASS;
       if la_idx = 0 then vc_held := true; end;

@@ -82,6 +82,6 @@ expect_fail barrier_busy_pend barrier.m "ejector ring overrun" S0=2 E0=1 CS=2 CE
 
 # ROUTER
 check router_vc router_vc.m
-expect_fail router_vc_weak router_vc_weak.m "out of order"
+expect_fail router_vc_weak router_vc.m "out of order" WEAK_BYPASS=true
 
 exit $status
