@@ -90,7 +90,8 @@ row 2.
 Results
 -------
 
-Each row is one run of ``make model`` on this machine (8 threads). The barrier runs
+Each row is from one run of ``make model`` on this machine (8 threads), which took 10 minutes
+in all. The barrier runs
 differ only in their scenario constants.
 
 .. list-table::
@@ -104,43 +105,43 @@ differ only in their scenario constants.
    * - barrier_faults
      - 2 sources, 2 egress ports, one death, one gap, one halt, no commit
      - 4,485,214
-     - 92 s
+     - 99 s
      - pass
    * - barrier_shrink_dead
      - commit from 2 to 1 sources with one death (second review case 1)
      - 4,445,044
-     - 91 s
+     - 124 s
      - pass
    * - barrier_egress_half
      - commit from 2 to 1 egress ports, one gap
      - 4,093,080
-     - 81 s
+     - 102 s
      - pass
    * - barrier_egress_full
      - commit from 1 to 2 egress ports, one gap
      - 552,318
-     - 45 s
+     - 50 s
      - pass
    * - barrier_grow
      - commit from 1 to 2 sources with one death
      - 270,359
-     - 44 s
+     - 48 s
      - pass
    * - barrier_halt_resume
      - halt, then a commit that resumes
-     - not yet recorded
-     -
-     -
+     - 4,029,025
+     - 95 s
+     - pass
    * - barrier_old_done
      - as barrier_shrink_dead, done also waiting for ejector room
-     - not yet recorded
-     -
-     - must deadlock
+     - stopped at the counterexample
+     - under 1 minute
+     - deadlock found, as expected
    * - barrier_busy_pend
      - from 1 to 2 egress ports, BUSY sized from the pending configuration
-     - not yet recorded
-     -
-     - must overrun the ring
+     - 23,508 when the overrun was found
+     - under 1 minute
+     - ring overrun found, as expected
    * - router_vc
      - shipped bypass rule
      - 3,256
@@ -148,7 +149,7 @@ differ only in their scenario constants.
      - pass
    * - router_vc_weak
      - bypass rule without the conditions on the own VC
-     - 218
+     - 456
      - under 1 s
      - flit order counterexample, as expected
 
