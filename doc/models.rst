@@ -134,7 +134,7 @@ differ only in their scenario constants.
      - pass
    * - barrier_old_done
      - as barrier_shrink_dead, done also waiting for ejector room
-     - stopped at the counterexample
+     - 54,575 when the deadlock was found
      - under 1 minute
      - deadlock found, as expected
    * - barrier_busy_pend
