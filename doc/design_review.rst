@@ -26,7 +26,8 @@ The first review found thirteen faults.
        has started and the last cell is held with an empty local VC reserved, so rounds
        run back to back at 128 cycles.
      - inj_a (four rounds 128 cycles apart, done high in every last slot), top_target1_ref
-       (no window lost at full load); planned: a top-level X-engine pause and recovery
+       (no window lost at full load), top_xeng_pause (backlog drains at the egress limit of
+       129 cycles per round, nothing lost)
    * - 2
      - A head bypassed, its first payload flit lost switch allocation and was
        buffered, and the second payload flit bypassed ahead of it. Two time samples
@@ -54,7 +55,7 @@ The first review found thirteen faults.
      - A slot whose group is older than the pointer, and not under release, is stale
        and is freed by the next arrival (counted late). FORCE needs the group itself.
      - make model (barrier_halt_resume), stg_a (stale and scrub cases), mode_a (halt and
-       resume); planned: a top-level 10,000-cycle halt
+       resume), top_halt_resume (10,000-cycle halt, resume by commit, no reset)
    * - 5
      - One flipped high timestamp bit looked like a forward gap. The expected timestamp
        jumped, every later frame looked backward and the port was masked for good.
@@ -119,7 +120,8 @@ The first review found thirteen faults.
      - medium
      - Default drain bound of 96 cycles, and the specification gives the range that
        keeps full rate.
-     - top_dead, top_commit_dead; planned: a dead source at full load
+     - top_dead, top_commit_dead, top_dead_full (dead source at full load, default drain
+       bound, no loss at the live ports)
 
 The second review worked the fixed plan again and found six more faults. The fixes
 changed the barrier, the ejector and the staging.

@@ -336,9 +336,10 @@ At the end of every window every tile applies the same rule to the same vector.
    * otherwise the slot is idle and the pointer stays.
 
 The pointer is (ts, g). It wraps g at G to (ts + T, 0). With no data at all (every link silent)
-the pointer stays where it is, so a stream that returns later is not judged late. Rounds run
-back to back at 128 cycles while groups are there, and the F-engines deliver a group every
-136 cycles, so the fabric keeps 8 cycles of margin per round.
+the pointer stays where it is, so a stream that returns later is not judged late. The barrier
+lets rounds run back to back at 128 cycles while groups are there. With all 16 sources an egress
+block is 129 beats, so a backlog drains at an average of 129 cycles per round. The F-engines
+deliver a group every 136 cycles, so the fabric keeps 7 to 8 cycles of margin per round.
 
 A skipped group produces no block, its samples count as masked, and the skip count in the
 ROUNDS and SKIPS registers moves by one per skipped group.

@@ -113,6 +113,23 @@ top_commit_skew         2x2    4,096 cycles of skew and a commit that halves the
 top_commit_add          2x2    a commit that adds sources: their first frame kept    passes
 top_recycle             4x4    adversarial recycling schedule at 8 egress ports:     passes
                                no corrupted sample, every loss counted
+top_xeng_pause          4x4    full load with the reference schedule, every          passes
+                               X-engine stopped for 2,000 cycles: nothing lost,
+                               tready never low, then rounds at the egress bound
+                               (mean 129.0 cycles, 217 of 248 at 128) until the
+                               backlog of 13 groups drains in 32,023 cycles, then
+                               one round every 136 cycles
+top_halt_resume         2x2    halt in frame 1 for 10,000 cycles while the           passes
+                               F-engines send, then a commit with run set and
+                               START_TS at the next frame: output resumes without
+                               reset, every block from START_TS whole, each of the
+                               114 groups lost per port counted once as LATE or
+                               OVERFLOW, STATUS, IRQ HALTED and APPLIED
+top_dead_full           4x4    full load with the reference schedule, port 5 dead    passes
+                               from frame 1, drain bound 96, link timeout 512: no
+                               LATE or OVERFLOW, port 5 masked in every later
+                               block, one round per group delivered (185 in
+                               25,124 cycles)
 ======================  =====  ====================================================  =========
 
 The commit_dead, silent, bad_ts and commit_add cases were also run at 4x4 by hand and passed
@@ -138,6 +155,10 @@ Known issues
 * At 2x2 with E = P/2 and all sources a round takes about 270 cycles and BUSY is set in nearly
   every window, so commit_skew runs the F-engines at about 40% of the beat rate from START_TS.
   The specification runs that combination at full rate only with at most P/2 sources.
+* At S = P each egress port needs 129 cycles per round for its 129-beat block, one more than
+  the 16 slots. After an X-engine stall the rounds therefore run at a mean of 129.0 cycles
+  (top_xeng_pause), not back to back at 128 cycles as the interface specification states in
+  its barrier rule, and a backlog drains at 7 cycles per round rather than 8.
 * With the rotation schedule at 4x4, bad_ts loses groups at every port because of the round
   time above. It passes with ``+SCHED=ref``.
 
@@ -146,8 +167,8 @@ Not yet covered
 
 Skew exactly at the window and one group past it, late groups, short and long frames and
 backward headers at the top level (the staging bench covers them at unit level), mode commits
-under an X-engine stall, halt and resume at the top level, and VN1 counter reads under a full
-X-engine stall have knobs in the bench but no top-level test yet.
+under an X-engine stall, and VN1 counter reads under a full X-engine stall have knobs in the
+bench but no top-level test yet.
 
 Running
 -------

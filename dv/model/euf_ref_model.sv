@@ -35,6 +35,20 @@ package euf_ref_model;
   int              sent_cells[MaxPorts];    // per source
   int              recv_cells[MaxPorts];    // per egress port
 
+  // POINTER LOAD
+  // A commit on a halted fabric loads the pointer with (START_TS, 0). The groups from the
+  // pointer at the halt up to START_TS make no round, no block and no skip, and each of them
+  // that a source sent is lost there once, as a stale, late or overflowing group.
+  bit              load_set;
+  longint unsigned load_from_ts;
+  int              load_from_group;
+  longint unsigned load_to_ts;
+  int              lost_groups[MaxPorts];  // per source, groups lost to the load
+
+  // ROUND TIMING
+  localparam int RoundCycles = 128;  // 16 slots of 8 cycles
+  localparam int GroupCycles = 136;  // 128 ingress beats at 16 in every 17 cycles
+
   function automatic bit [79:0] key(int port, longint unsigned ts, int group);
     return {port[3:0], ts, group[11:0]};
   endfunction
@@ -47,13 +61,45 @@ package euf_ref_model;
       last_ts[p] = 0;
     end
     skipped_groups = 0;
+    load_set = 1'b0;
     predicted_blocks = 0;
     predicted_rounds = 0;
     for (int p = 0; p < MaxPorts; p++) begin
       masked_cells[p] = 0;
       sent_cells[p] = 0;
       recv_cells[p] = 0;
+      lost_groups[p] = 0;
     end
+  endfunction
+
+  function automatic void pointer_load(longint unsigned from_ts, int from_group,
+                                       longint unsigned to_ts);
+    load_set = 1'b1;
+    load_from_ts = from_ts;
+    load_from_group = from_group;
+    load_to_ts = to_ts;
+  endfunction
+
+  function automatic bit in_load(longint unsigned ts, int group);
+    if (!load_set || ts >= load_to_ts) return 1'b0;
+    return ts > load_from_ts || (ts == load_from_ts && group >= load_from_group);
+  endfunction
+
+  // Shortest round spacing: 16 slots, and at each egress port one beat per cycle for the
+  // round's blocks (two blocks per group at E = P/2).
+  function automatic int min_round_cycles(cfg_t c);
+    int egress_cycles;
+    egress_cycles = (16 / c.egress) * (1 + 8 * c.sources);
+    return (egress_cycles > RoundCycles) ? egress_cycles : RoundCycles;
+  endfunction
+
+  // Cycles for rounds at the shortest spacing to work off a backlog of groups while the
+  // F-engines keep delivering a group every 136 cycles.
+  function automatic longint drain_cycles(cfg_t c, int backlog);
+    int spacing;
+    spacing = min_round_cycles(c);
+    if (spacing >= GroupCycles) return -1;
+    return longint'(backlog) * GroupCycles * spacing / (GroupCycles - spacing);
   endfunction
 
   function automatic void set_held(int port, longint unsigned ts, int group, bit value);
@@ -188,6 +234,10 @@ package euf_ref_model;
     ts = c.start_ts;
     while (ts <= end_ts && ts < stop_ts) begin
       for (int g = 0; g < groups; g++) begin
+        if (in_load(ts, g)) begin
+          for (int s = 0; s < c.sources; s++) lost_groups[s] += is_held(s, ts, g) ? 1 : 0;
+          continue;
+        end
         mask = '0;
         for (int s = 0; s < c.sources; s++) mask[s] = is_held(s, ts, g);
         if (mask == '0) begin

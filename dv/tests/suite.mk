@@ -104,6 +104,14 @@ ARGS_top_commit_skew := $(MESH_2X2) +TEST=commit_skew
 ARGS_top_commit_add := $(MESH_2X2) +TEST=commit_add
 ARGS_top_recycle := +TEST=recycle
 
+# DESIGN REVIEW CASES
+REVIEW_TESTS := top_xeng_pause top_halt_resume top_dead_full
+TESTS += $(REVIEW_TESTS)
+$(foreach t,$(REVIEW_TESTS),$(eval BENCH_$(t) := dv/tb/top/top.f)$(eval TOP_$(t) := tb_top))
+ARGS_top_xeng_pause := +TEST=xeng_pause +SCHED=ref
+ARGS_top_halt_resume := $(MESH_2X2) +TEST=halt_resume
+ARGS_top_dead_full := +TEST=dead_full +SCHED=ref
+
 NUMPY_CASES := dv/tests/cases/numpy_e2e_a_ingress.hex
 $(BUILD)/test/top_numpy.rc: $(NUMPY_CASES)
 $(NUMPY_CASES): dv/scripts/gen_vectors.py

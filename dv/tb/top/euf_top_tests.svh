@@ -502,6 +502,7 @@
   endtask
 
   `include "euf_top_corner_tests.svh"
+  `include "euf_top_review_tests.svh"
 
   // TEST SELECTION
   initial begin
@@ -539,6 +540,9 @@
       "commit_skew": test_commit_skew();
       "commit_add": test_commit_add();
       "recycle": test_recycle();
+      "xeng_pause": test_xeng_pause();
+      "halt_resume": test_halt_resume();
+      "dead_full": test_dead_full();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
