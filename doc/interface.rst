@@ -86,20 +86,20 @@ cycle in which ready is high is taken normally.
 
 Reset returns every unit to its idle state.
 
-==========  ============================================================================
-Unit        State after reset
-==========  ============================================================================
-ingress     no stream, expected timestamp unknown, port up timer cleared, counters zero
-staging     every slot empty, every cell invalid
-injector    active, pending and shadow schedule tables at the rotation j = (t + k) mod 16
-router      every buffer empty, every credit counter full
+============  ============================================================================
+Unit          State after reset
+============  ============================================================================
+ingress       no stream, port presumed up with its link timer restarted, counters zero
+staging       every slot empty, every cell invalid
+injector      active, pending and shadow schedule tables at the rotation j = (t + k) mod 16
+router        every buffer empty, every credit counter full
 notification  node register zero
-mode        phase 0, no round, pointer (0, 0), round and skip counts zero, not halted,
-            active configuration equal to the register reset values with run clear
-ejector     ring empty, round table empty
-sequencer   idle, no beat offered
-control     registers at their reset values, no commit pending, interrupt status clear
-==========  ============================================================================
+mode          phase 0, no round, pointer (0, 0), round and skip counts zero, not halted,
+              active configuration equal to the register reset values with run clear
+ejector       ring empty, round table empty
+sequencer     idle, no beat offered
+control       registers at their reset values, no commit pending, interrupt status clear
+============  ============================================================================
 
 The first read after reset returns the reset value of the register. The first write after reset
 is taken normally. A reset in mid-traffic discards every frame, cell and block in flight, and
