@@ -524,25 +524,25 @@ A tile-window access is refused with PSLVERR for an offset from 0x34 to 0x3F or 
 0xFF, and for a write outside 0x40 to 0x7F. Schedule entries read back in bits 3:0, and a write
 uses bits 3:0.
 
-=======  ===========  ======  ====================================================
-Offset   Name         Access  Meaning
-=======  ===========  ======  ====================================================
-0x00     CELLS_SENT   RO      cells injected by the tile
-0x04     CELLS_RECV   RO      cells received by the tile's ejector
-0x08     BYPASS       RO      flit-hops that took the bypass in the tile's router
-0x0C     HOPS         RO      flit-hops through the tile's router
-0x10     LATE         RO      late groups
-0x14     OVERFLOW     RO      overflow drops
-0x18     MASKED       RO      masked cells in released blocks
-0x1C     GAP          RO      timestamp gaps
-0x20     DUP          RO      duplicate or backward headers
-0x24     HDR_ERR      RO      header errors
-0x28     LINK_DOWN    RO      link-down events
-0x2C     LATE_CELL    RO      cells that arrived after their block was released
-0x30     LEN_ERR      RO      short or long frames
-0x40     SCHED[k]     RW      shadow schedule entry k at 0x40 + 4k, [3:0]
-0x80     SCHED_ACT[k] RO      active schedule entry k at 0x80 + 4k
-=======  ===========  ======  ====================================================
+=======  ============  ======  ====================================================
+Offset   Name          Access  Meaning
+=======  ============  ======  ====================================================
+0x00     CELLS_SENT    RO      cells injected by the tile
+0x04     CELLS_RECV    RO      cells received by the tile's ejector
+0x08     BYPASS        RO      flit-hops that took the bypass in the tile's router
+0x0C     HOPS          RO      flit-hops through the tile's router
+0x10     LATE          RO      late groups
+0x14     OVERFLOW      RO      overflow drops
+0x18     MASKED        RO      masked cells in released blocks
+0x1C     GAP           RO      timestamp gaps
+0x20     DUP           RO      duplicate or backward headers
+0x24     HDR_ERR       RO      header errors
+0x28     LINK_DOWN     RO      link-down events
+0x2C     LATE_CELL     RO      cells that arrived after their block was released
+0x30     LEN_ERR       RO      short or long frames
+0x40     SCHED[k]      RW      shadow schedule entry k at 0x40 + 4k, [3:0]
+0x80     SCHED_ACT[k]  RO      active schedule entry k at 0x80 + 4k
+=======  ============  ======  ====================================================
 
 Error cases
 -----------
