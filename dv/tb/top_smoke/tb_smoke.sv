@@ -146,6 +146,21 @@ module tb_smoke;
     expect_eq({what, " error"}, {31'd0, err}, {31'd0, want_err});
   endtask
 
+  // Polls STATUS until the masked bits are all set (want_set) or all clear.
+  task automatic wait_status(input logic [31:0] mask, input logic want_set, input string what,
+                             output logic [31:0] status);
+    logic err;
+    int polls;
+    polls = 0;
+    do begin
+      apb_read(`EUF_RA_STATUS, status, err);
+      polls++;
+      if (polls > COMMIT_TIMEOUT) begin
+        $fatal(1, "%s, STATUS 0x%08h", what, status);
+      end
+    end while (want_set ? ((status & mask) != mask) : ((status & mask) != 32'd0));
+  endtask
+
   function automatic logic [15:0] tile_addr(input int tile, input logic [7:0] offset);
     return `EUF_RA_TILE_BASE + 16'(tile * 16'h100) + {8'd0, offset};
   endfunction
@@ -169,7 +184,6 @@ module tb_smoke;
 
   logic [31:0] rdata;
   logic err;
-  int cycles;
 
   initial begin
     s_axis_tdata = '0;
@@ -234,14 +248,7 @@ module tb_smoke;
     check_write("link timeout while pending", `EUF_RA_LTO, 32'd77, 4'hf, 1'b1);
     check_write("schedule while pending", tile_addr(1, `EUF_TA_SCHED), 32'd1, 4'hf, 1'b1);
 
-    cycles = 0;
-    do begin
-      apb_read(`EUF_RA_STATUS, rdata, err);
-      cycles++;
-      if (cycles > COMMIT_TIMEOUT) begin
-        $fatal(1, "commit never resolved, STATUS 0x%08h", rdata);
-      end
-    end while ((rdata & ST_PENDING) != 32'd0);
+    wait_status(ST_PENDING, 1'b0, "commit never resolved", rdata);
     expect_eq("STATUS applied", rdata & (ST_APPLIED | ST_REFUSED), ST_APPLIED);
     expect_eq("STATUS running", rdata & ST_RUNNING, ST_RUNNING);
     check_read("DRAIN untouched by refused write", `EUF_RA_DRAIN, {16'd0, `EUF_DRAIN_RST}, 1'b0);
@@ -257,14 +264,7 @@ module tb_smoke;
 
     // halt
     check_write("halt", `EUF_RA_CMD, CMD_HALT, 4'hf, 1'b0);
-    cycles = 0;
-    do begin
-      apb_read(`EUF_RA_STATUS, rdata, err);
-      cycles++;
-      if (cycles > COMMIT_TIMEOUT) begin
-        $fatal(1, "halt never seen, STATUS 0x%08h", rdata);
-      end
-    end while ((rdata & ST_HALTED) == 32'd0);
+    wait_status(ST_HALTED, 1'b1, "halt never seen", rdata);
     expect_eq("STATUS halted, not running", rdata & (ST_HALTED | ST_RUNNING), ST_HALTED);
     check_read("IRQ_STATUS halted", `EUF_RA_IRQ_STATUS, IRQ_HALTED, 1'b0);
 
@@ -272,14 +272,7 @@ module tb_smoke;
     check_write("CTRL half", `EUF_RA_CTRL, `EUF_CTRL_RST | CTRL_RUN | SRC_HALF | EGR_HALF, 4'hf,
                 1'b0);
     check_write("commit half", `EUF_RA_CMD, CMD_COMMIT, 4'hf, 1'b0);
-    cycles = 0;
-    do begin
-      apb_read(`EUF_RA_STATUS, rdata, err);
-      cycles++;
-      if (cycles > COMMIT_TIMEOUT) begin
-        $fatal(1, "commit never resolved, STATUS 0x%08h", rdata);
-      end
-    end while ((rdata & ST_PENDING) != 32'd0);
+    wait_status(ST_PENDING, 1'b0, "commit never resolved", rdata);
     expect_eq("half applied", rdata & (ST_APPLIED | ST_REFUSED | ST_RUNNING),
               ST_APPLIED | ST_RUNNING);
     check_read("ACTIVE half", `EUF_RA_ACTIVE, `EUF_CTRL_RST | CTRL_RUN | SRC_HALF | EGR_HALF, 1'b0);
@@ -310,14 +303,7 @@ module tb_smoke;
     // a refused commit clears the applied status: tile 1's shadow table repeats an entry
     check_write("duplicate schedule entry", tile_addr(1, `EUF_TA_SCHED), 32'd2, 4'hf, 1'b0);
     check_write("commit with a bad table", `EUF_RA_CMD, CMD_COMMIT, 4'hf, 1'b0);
-    cycles = 0;
-    do begin
-      apb_read(`EUF_RA_STATUS, rdata, err);
-      cycles++;
-      if (cycles > COMMIT_TIMEOUT) begin
-        $fatal(1, "commit never resolved, STATUS 0x%08h", rdata);
-      end
-    end while ((rdata & ST_PENDING) != 32'd0);
+    wait_status(ST_PENDING, 1'b0, "commit never resolved", rdata);
     expect_eq("bad table refused", rdata & (ST_APPLIED | ST_REFUSED), ST_REFUSED);
     check_read("ACTIVE unchanged", `EUF_RA_ACTIVE, `EUF_CTRL_RST | CTRL_RUN | SRC_HALF | EGR_HALF,
                1'b0);
