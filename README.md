@@ -98,9 +98,9 @@ enables) and the full skew corner cases are not measured yet.
   are not built. The clock enables of the staging, injector, ejector and sequencer follow the
   configuration and the units' busy lines.
 - Coverage, formal proofs, synthesis at full size, layout and gate-level simulation are not run
-  yet. A synthesis probe of each unit at the slow corner, outside the build, showed every unit
-  with positive setup slack at 425 MHz after the ingress and ejector fixes; no make target
-  measures it yet, so no figure is claimed.
+  yet. A synthesis probe of the units at the slow corner, run outside the build, found ingress
+  and ejector paths that missed 425 MHz, and both were pipelined. No make target measures
+  timing yet, so no timing figure is claimed.
 - At 2x2 with half the egress ports and all sources the ejector holds rounds back (about 270
   cycles per round), as the specification expects for that combination.
 - `make model` takes about ten minutes in all, although each single run stays under five.
