@@ -87,15 +87,7 @@ module euf_ing #(
   localparam [TILE_BITS-1:0] TILE_ID = TILE;
 
   // CONFIGURATION FIELDS
-  function cfg_source;
-    input run;
-    input [1:0] code;
-    reg [5:0] sources;
-    begin
-      sources = P[5:0] >> code;
-      cfg_source = run && (TILE < sources);
-    end
-  endfunction
+  `include "euf_cfg_source.vh"
 
   function [3:0] cfg_t;
     input fmt;

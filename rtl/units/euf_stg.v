@@ -85,15 +85,7 @@ module euf_stg #(
   localparam [SLOT_W-1:0] SLOT_LAST = SLOT_COUNT[SLOT_W-1:0] - 1'b1;
 
   // HELPERS
-  function cfg_source;
-    input run;
-    input [1:0] code;
-    reg [5:0] sources;
-    begin
-      sources = P[5:0] >> code;
-      cfg_source = run && (TILE < sources);
-    end
-  endfunction
+  `include "euf_cfg_source.vh"
 
   // Balanced adder tree, halving the operands at each level. Inputs are zero-padded to POP_N,
   // twice the larger of the two counts, so no padding is empty.
