@@ -116,3 +116,6 @@ NUMPY_CASES := dv/tests/cases/numpy_e2e_a_ingress.hex
 $(BUILD)/test/top_numpy.rc: $(NUMPY_CASES)
 $(NUMPY_CASES): dv/scripts/gen_vectors.py
 	python3 dv/scripts/gen_vectors.py --name numpy_e2e_a --out dv/tests/cases
+
+# Further suites, one file per test group.
+include $(sort $(wildcard dv/tests/suite_*.mk))

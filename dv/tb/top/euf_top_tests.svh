@@ -503,6 +503,9 @@
 
   `include "euf_top_corner_tests.svh"
   `include "euf_top_review_tests.svh"
+  `include "euf_top_mode_tests.svh"
+  `include "euf_top_case_tests.svh"
+  `include "euf_top_power_tests.svh"
 
   // TEST SELECTION
   initial begin
@@ -543,7 +546,13 @@
       "xeng_pause": test_xeng_pause();
       "halt_resume": test_halt_resume();
       "dead_full": test_dead_full();
-      default: $fatal(1, "unknown test %s", test_name);
+      default: begin
+        bit found;
+        run_mode_test(test_name, found);
+        if (!found) run_case_test(test_name, found);
+        if (!found) run_power_test(test_name, found);
+        if (!found) $fatal(1, "unknown test %s", test_name);
+      end
     endcase
     finish_test();
   end

@@ -1,0 +1,7 @@
+  // TEST SELECTION
+  task automatic run_power_test(string name, output bit found);
+    found = 1'b1;
+    case (name)
+      default: found = 1'b0;
+    endcase
+  endtask
