@@ -1,10 +1,13 @@
 #!/usr/bin/env python3
-"""Makes the reference schedule of the 4x4 array and writes it as a C header and a testbench include.
+"""Makes the reference schedules of the 4x4 array and writes them as a C header, a testbench
+include and the RTL reset table.
 
-In slot k tile t sends channel offset sched[t][k] to egress tile sched[t][k]. Every row is a
-permutation of 0 to 15 and every slot sends one cell to each egress, so the table is a Latin
-square. Under XY routing no link carries two cells of the same slot, so cells injected in lockstep
-never meet on a link. The search is a seeded randomized greedy with restarts.
+In slot k tile t sends channel offset sched[t][k] to egress tile sched[t][k] mod E. Every row is
+a permutation of 0 to 15. In the reference schedule every slot sends one cell to each egress, so
+the table is a Latin square, and under XY routing no link carries two cells of the same slot, so
+cells injected in lockstep never meet on a link. The variant for 8 sources and 8 egress ports
+keeps the same two properties over tiles 0 to 7 and egress tiles 0 to 7. The searches are seeded
+randomized greedy fills with restarts.
 """
 import argparse
 import hashlib
@@ -13,11 +16,15 @@ import random
 MESH_X = 4
 PORTS = 16
 SEED_NAME = "ref_sched_a"
+VARIANT_SEED_NAME = "ref_sched_s8e8"
+VARIANT_PORTS = 8
+SMALL_MESH_X = 2
+SMALL_PORTS = 4
 
 
-def route(src, dst):
-    x, y = src % MESH_X, src // MESH_X
-    dx, dy = dst % MESH_X, dst // MESH_X
+def route(src, dst, mesh_x=MESH_X):
+    x, y = src % mesh_x, src // mesh_x
+    dx, dy = dst % mesh_x, dst // mesh_x
     links = []
     while x != dx:
         nx = x + (1 if dx > x else -1)
@@ -33,10 +40,14 @@ def route(src, dst):
 ROUTES = {(s, d): route(s, d) for s in range(PORTS) for d in range(PORTS)}
 
 
-def fill_slot(remaining, rng):
+def seed_of(name):
+    return int.from_bytes(hashlib.sha256(name.encode()).digest()[:8], "little")
+
+
+def fill_slot(remaining, rng, ports=PORTS):
     for _ in range(400):
-        used, dests, perm = set(), set(), [None] * PORTS
-        order = sorted(range(PORTS), key=lambda t: (len(remaining[t]), rng.random()))
+        used, dests, perm = set(), set(), [None] * ports
+        order = sorted(range(ports), key=lambda t: (len(remaining[t]), rng.random()))
         for t in order:
             cands = [d for d in remaining[t]
                      if d not in dests and not any(l in used for l in ROUTES[(t, d)])]
@@ -52,53 +63,96 @@ def fill_slot(remaining, rng):
     return None
 
 
-def search(rng):
+def search(rng, ports=PORTS):
     while True:
-        remaining = {t: set(range(PORTS)) for t in range(PORTS)}
+        remaining = {t: set(range(ports)) for t in range(ports)}
         slots = []
-        for _ in range(PORTS):
-            perm = fill_slot(remaining, rng)
+        for _ in range(ports):
+            perm = fill_slot(remaining, rng, ports)
             if perm is None:
                 break
-            for t in range(PORTS):
+            for t in range(ports):
                 remaining[t].discard(perm[t])
             slots.append(perm)
-        if len(slots) == PORTS:
-            return [[slots[k][t] for k in range(PORTS)] for t in range(PORTS)]
+        if len(slots) == ports:
+            return [[slots[k][t] for k in range(ports)] for t in range(ports)]
 
 
-def check(table):
-    for t in range(PORTS):
+def check(table, sources=PORTS, egress=PORTS, routes=None):
+    """Rows are permutations, and in every slot the active sources reach distinct egress tiles
+    over distinct links."""
+    routes = routes or ROUTES
+    for t in range(len(table)):
         assert sorted(table[t]) == list(range(PORTS)), f"tile {t} is not a permutation"
     for k in range(PORTS):
-        col = [table[t][k] for t in range(PORTS)]
-        assert sorted(col) == list(range(PORTS)), f"slot {k} sends twice to one egress"
-        links = [l for t in range(PORTS) for l in ROUTES[(t, table[t][k])]]
+        dests = [table[t][k] % egress for t in range(sources)]
+        assert len(set(dests)) == sources, f"slot {k} sends twice to one egress"
+        links = [l for t in range(sources) for l in routes[(t, dests[t])]]
         assert len(links) == len(set(links)), f"slot {k} shares a link"
+
+
+def make_variant(reference):
+    """Tiles 0 to 7 send offsets j and j + 8 to egress j in slots k and k + 8 of an 8-slot Latin
+    square on rows 0 and 1. Tiles 8 to 15 send nothing in that mode and keep their reference rows."""
+    square = search(random.Random(seed_of(VARIANT_SEED_NAME)), VARIANT_PORTS)
+    rows = [square[t] + [j + VARIANT_PORTS for j in square[t]] for t in range(VARIANT_PORTS)]
+    return rows + [list(row) for row in reference[VARIANT_PORTS:]]
+
+
+def rotation(ports):
+    return [[(t + k) % PORTS for k in range(PORTS)] for t in range(ports)]
+
+
+def c_rows(table):
+    return ",\n".join("    {" + ", ".join(f"{j:2d}" for j in row) + "}" for row in table)
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--c-header", default="sw/euf_ref_sched.h")
     parser.add_argument("--sv-include", default="dv/tb/top/euf_ref_sched.svh")
+    parser.add_argument("--rtl-include", default="rtl/include/euf_ref_sched.vh")
     args = parser.parse_args()
 
-    seed = int.from_bytes(hashlib.sha256(SEED_NAME.encode()).digest()[:8], "little")
-    table = search(random.Random(seed))
+    table = search(random.Random(seed_of(SEED_NAME)))
     check(table)
+    variant = make_variant(table)
+    check(variant, VARIANT_PORTS, VARIANT_PORTS)
 
-    note = f"Generated by sw/gen_ref_sched.py (seed name {SEED_NAME}); do not edit."
-    rows = ",\n".join("    {" + ", ".join(f"{j:2d}" for j in row) + "}" for row in table)
+    # The 2x2 array keeps the rotation, which already puts at most one cell on a link per slot.
+    small_routes = {(s, d): route(s, d, SMALL_MESH_X)
+                    for s in range(SMALL_PORTS) for d in range(SMALL_PORTS)}
+    check(rotation(SMALL_PORTS), SMALL_PORTS, SMALL_PORTS, small_routes)
+
+    note = (f"Generated by sw/gen_ref_sched.py (seed names {SEED_NAME}, {VARIANT_SEED_NAME});"
+            " do not edit.")
     with open(args.c_header, "w") as fh:
         fh.write(f"/* {note} */\n")
         fh.write("#ifndef EUF_REF_SCHED_H\n#define EUF_REF_SCHED_H\n\n#include <stdint.h>\n\n")
         fh.write("/* Reference schedule of the 4x4 array: entry [t][k] is the channel offset that\n"
-                 "   tile t sends in slot k. Write it to SCHED[k] of every tile window. */\n")
-        fh.write(f"static const uint8_t EUF_REF_SCHED[16][16] = {{\n{rows}\n}};\n\n#endif\n")
+                 "   tile t sends in slot k. It is the reset value of every table. */\n")
+        fh.write(f"static const uint8_t EUF_REF_SCHED[16][16] = {{\n{c_rows(table)}\n}};\n\n")
+        fh.write("/* Schedule for 8 sources and 8 egress ports on the 4x4 array. Write it to SCHED[k]\n"
+                 "   of every tile window and commit it with that mode. */\n")
+        fh.write(f"static const uint8_t EUF_REF_SCHED_S8E8[16][16] = {{\n{c_rows(variant)}\n}};\n\n")
+        fh.write("#endif\n")
+
+    sv_note = f"Generated by sw/gen_ref_sched.py (seed name {SEED_NAME}); do not edit."
     sv_rows = ",\n".join("    '{" + ", ".join(f"{j:2d}" for j in row) + "}" for row in table)
     with open(args.sv_include, "w") as fh:
-        fh.write(f"// {note}\n")
+        fh.write(f"// {sv_note}\n")
         fh.write(f"localparam int RefSched[16][16] = '{{\n{sv_rows}\n}};\n")
+
+    vh_rows = []
+    for t in reversed(range(PORTS)):
+        word = "".join(f"{j:x}" for j in reversed(table[t]))
+        sep = "," if t else " "
+        vh_rows.append(f"    64'h{word}{sep}  // tile {t}")
+    with open(args.rtl_include, "w") as fh:
+        fh.write(f"// {sv_note}\n")
+        fh.write("// Reference schedule of the 4x4 array, tile t at [t*64 +: 64], slot k at [k*4 +: 4].\n")
+        fh.write("localparam [16*64-1:0] REF_SCHED_4X4 = {\n")
+        fh.write("\n".join(vh_rows) + "\n};\n")
 
 
 if __name__ == "__main__":
