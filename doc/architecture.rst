@@ -180,8 +180,10 @@ Injector
 
 The injector holds three schedule tables of 16 four-bit entries. The shadow is written over
 VN1, the commit window copies it into pending, and the activation copies pending into active.
-All three leave reset as the rotation j = (t + k) mod 16. A permutation check of the shadow
-feeds NACK.
+At 4x4 all three leave reset as the tile's row of the reference schedule, a constant table in
+``rtl/include/euf_ref_sched.vh`` that ``sw/gen_ref_sched.py`` writes together with
+``sw/euf_ref_sched.h``. The 2x2 array keeps the rotation j = (t + k) mod 16, which has no shared
+link there. A permutation check of the shadow feeds NACK.
 
 Reads run one slot ahead. The cell of slot k + 1 is read from the start of slot k, and a round
 start reads the cells of slots 0 and 1 back to back. A read waits for a free entry in the

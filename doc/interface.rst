@@ -91,7 +91,7 @@ Unit          State after reset
 ============  ============================================================================
 ingress       no stream, port presumed up with its link timer restarted, counters zero
 staging       every slot empty, every cell invalid
-injector      active, pending and shadow schedule tables at the rotation j = (t + k) mod 16
+injector      shadow, pending and active schedule tables at the reset schedule
 router        every buffer empty, every credit counter full
 notification  node register zero
 mode          phase 0, no round, pointer (0, 0), round and skip counts zero, not halted,
@@ -260,6 +260,20 @@ drain bound     cycles after a round closes before its blocks release incomplete
 link timeout    cycles without an ingress beat before a port is down (default 8192)
 schedule        per tile, 16 entries, a permutation of 0 to 15
 ==============  ==================================================================
+
+Every tile's shadow, pending and active schedule tables leave reset with the reset schedule, so
+the fabric carries full load at S = E = 16 without programming:
+
+* 4x4: the tile's row of the reference schedule, the constant table ``EUF_REF_SCHED`` in
+  ``sw/euf_ref_sched.h``, made by ``sw/gen_ref_sched.py``. Every row and every slot is a
+  permutation of 0 to 15, and under XY routing no link carries two cells of one slot.
+* 2x2: the rotation sched_t[k] = (t + k) mod 16, which already puts at most one cell of a slot
+  on each link of that array.
+
+At 4x4 with S = 8 and E = 8 the reference schedule sends two cells to one egress tile in some
+slots. That mode uses the variant ``EUF_REF_SCHED_S8E8`` of the same header, in which tiles 0 to 7
+reach distinct egress tiles over distinct links in every slot. Software writes it into every
+tile's shadow table and commits it with the mode. Every other mode uses the reset schedule.
 
 At E = P/2 with all P sources an egress needs 2 x (1 + 8P) beats per group, which is more than
 the port carries at the full ingress rate. That combination runs only with F-engines below full
@@ -522,7 +536,7 @@ wrap.
 
 A tile-window access is refused with PSLVERR for an offset from 0x34 to 0x3F or from 0xC0 to
 0xFF, and for a write outside 0x40 to 0x7F. Schedule entries read back in bits 3:0, and a write
-uses bits 3:0.
+uses bits 3:0. SCHED and SCHED_ACT reset to the tile's row of the reset schedule (Configuration).
 
 =======  ============  ======  ====================================================
 Offset   Name          Access  Meaning

@@ -147,7 +147,7 @@ of their own add rows. Every row must be killed or be one of at most two waivers
 Known issues
 ------------
 
-* With the rotation schedule (the reset value of every table) at 4x4 and full load, a round
+* With the rotation schedule (loaded over APB) at 4x4 and full load, a round
   takes 152.0 cycles against a group every 136 cycles, so target 1 is missed (egress
   46.19 Gb/s per port, 480 blocks lost in the window) and the worst cell latency is 71 cycles
   against the 64-cycle limit of target 2. In slots 2, 5 to 11 and 14 the rotation puts two cells

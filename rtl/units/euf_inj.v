@@ -132,6 +132,7 @@ module euf_inj #(
   wire [TBL_W-1:0] sched_pending;
 
   euf_inj_sched #(
+      .P   (P),
       .TILE(TILE)
   ) u_sched (
       .clk          (clk),

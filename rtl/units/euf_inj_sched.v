@@ -2,6 +2,7 @@
 `include "euf_defs.vh"
 
 module euf_inj_sched #(
+    parameter P    = 16,
     parameter TILE = 0
 ) (
     input  wire                                        clk,
@@ -21,14 +22,21 @@ module euf_inj_sched #(
   localparam TBL_W = `EUF_ROUND_SLOTS * ENTRY_W;
 
   // RESET TABLE
-  // Every table leaves reset with the rotation j = (TILE + k) mod 16.
+  // The 4x4 array leaves reset with the reference schedule. Smaller arrays take the rotation
+  // j = (TILE + k) mod 16, which already keeps one cell per link and slot at 2x2.
+  `include "euf_ref_sched.vh"
+
   wire [TBL_W-1:0] tbl_rst;
 
   genvar g;
   generate
-    for (g = 0; g < `EUF_ROUND_SLOTS; g = g + 1) begin : gen_rst
-      localparam integer ENTRY_I = (TILE + g) % `EUF_ROUND_SLOTS;
-      assign tbl_rst[g*ENTRY_W+:ENTRY_W] = ENTRY_I[ENTRY_W-1:0];
+    if (P == `EUF_ROUND_SLOTS) begin : gen_rst_ref
+      assign tbl_rst = REF_SCHED_4X4[TILE*TBL_W+:TBL_W];
+    end else begin : gen_rst_rot
+      for (g = 0; g < `EUF_ROUND_SLOTS; g = g + 1) begin : gen_rst
+        localparam integer ENTRY_I = (TILE + g) % `EUF_ROUND_SLOTS;
+        assign tbl_rst[g*ENTRY_W+:ENTRY_W] = ENTRY_I[ENTRY_W-1:0];
+      end
     end
   endgenerate
 

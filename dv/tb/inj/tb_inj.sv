@@ -155,9 +155,12 @@ module tb_inj;
   );
 
   // HELPERS
-  function automatic logic [63:0] rotation(input int tile);
+  // Every table leaves reset with the tile's row of the reference schedule.
+  `include "euf_ref_sched.svh"
+
+  function automatic logic [63:0] reset_table(input int tile);
     logic [63:0] t;
-    for (int k = 0; k < 16; k++) t[k*4+:4] = 4'((tile + k) % 16);
+    for (int k = 0; k < 16; k++) t[k*4+:4] = 4'(RefSched[tile][k]);
     return t;
   endfunction
 
@@ -222,8 +225,8 @@ module tb_inj;
       commit_win <= 1'b0;
       done_q <= 1'b0;
       open_round <= 1'b0;
-      tb_pending <= rotation(TILE);
-      tb_active <= rotation(TILE);
+      tb_pending <= reset_table(TILE);
+      tb_active <= reset_table(TILE);
       cur_src_active <= 1'b0;
       commit_ack_cnt <= commit_req_cnt;
     end else begin
@@ -787,8 +790,8 @@ module tb_inj;
   endtask
 
   task automatic check_reset_state(input string when);
-    check(sched_shadow == rotation(TILE) && sched_active == rotation(TILE), {
-          "tables hold the rotation after ", when});
+    check(sched_shadow == reset_table(TILE) && sched_active == reset_table(TILE), {
+          "tables hold the reference schedule after ", when});
     check(!tbl_bad, {"tbl_bad clear after ", when});
     check(done, {"done set after ", when});
     check(!loc_flit[`EUF_LF_VALID] && !loc_la[`EUF_LA_VALID], {"link quiet after ", when});
@@ -808,7 +811,7 @@ module tb_inj;
     ev_on = 1'b0;
     force_cyc = -1;
     commit_req_cnt = 0;
-    tb_shadow = rotation(TILE);
+    tb_shadow = reset_table(TILE);
     lost_windows = 0;
     rounds_started = 0;
     v1_sent = 0;
@@ -945,8 +948,8 @@ module tb_inj;
     commit_req_cnt++;
     while (commit_ack_cnt != commit_req_cnt) @(posedge clk);
     repeat (2) @(posedge clk);
-    check(sched_active == rotation(TILE), "commit alone leaves the active table");
-    tgt_send(`EUF_V1_RD, 8'(`EUF_TA_SCHED_ACT + 4), 0, 0, 32'((TILE + 1) % 16));
+    check(sched_active == reset_table(TILE), "commit alone leaves the active table");
+    tgt_send(`EUF_V1_RD, 8'(`EUF_TA_SCHED_ACT + 4), 0, 0, 32'(RefSched[TILE][1]));
     tgt_send(`EUF_V1_WR, 8'(`EUF_TA_SCHED_ACT + 4), 32'd3, 1, 0);
     wait_v1_idle(200);
     queue_round(rnd_id++, 30, `EUF_SRC_FULL, 0, 0, 1);
@@ -1003,7 +1006,7 @@ module tb_inj;
     stall_on  = 1'b0;
     drain_pct = 100;
     reset_dut(3);
-    tb_shadow = rotation(TILE);
+    tb_shadow = reset_table(TILE);
     @(posedge clk);
     check(tgt_flit[`EUF_LF_VALID], "request in the first cycle after reset");
     check_reset_state("reset under traffic");

@@ -1,3 +1,4 @@
++incdir+dv/tb/top
 -f rtl/euf_top.f
 dv/checkers/euf_common_chk.sv
 dv/checkers/euf_csr_chk.sv

@@ -12,6 +12,14 @@ module tb_smoke;
   localparam APB_TIMEOUT = 200;
   localparam COMMIT_TIMEOUT = 400;
 
+  // RESET SCHEDULE
+  // The 4x4 array leaves reset with the reference schedule, the 2x2 array with the rotation.
+  `include "euf_ref_sched.svh"
+
+  function automatic logic [31:0] reset_entry(input int tile, input int k);
+    return (P == 16) ? 32'(RefSched[tile][k]) : 32'((tile + k) % 16);
+  endfunction
+
   // CLOCK AND RESET
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -234,9 +242,12 @@ module tb_smoke;
     check_read("tile 3 late", tile_addr(P - 1, `EUF_TA_LATE), 32'd0, 1'b0);
     $display("tb_smoke: tile %0d read waited %0d cycles", P - 1, last_wait);
     check_read("tile 3 undefined offset", tile_addr(P - 1, 8'hF0), 32'd0, 1'b1);
-    check_read("tile 1 schedule entry 2", tile_addr(1, `EUF_TA_SCHED + 8'd8), 32'd3, 1'b0);
-    check_write("tile 1 schedule rewrite", tile_addr(1, `EUF_TA_SCHED + 8'd8), 32'd3, 4'hf, 1'b0);
-    check_read("tile 1 schedule readback", tile_addr(1, `EUF_TA_SCHED + 8'd8), 32'd3, 1'b0);
+    check_read("tile 1 schedule entry 2", tile_addr(1, `EUF_TA_SCHED + 8'd8), reset_entry(1, 2),
+               1'b0);
+    check_write("tile 1 schedule rewrite", tile_addr(1, `EUF_TA_SCHED + 8'd8), reset_entry(1, 2),
+                4'hf, 1'b0);
+    check_read("tile 1 schedule readback", tile_addr(1, `EUF_TA_SCHED + 8'd8), reset_entry(1, 2),
+               1'b0);
     check_read("absent tile", tile_addr(P, `EUF_TA_CELLS_SENT), 32'd0, 1'b1);
 
     // commit from idle
@@ -252,7 +263,8 @@ module tb_smoke;
     expect_eq("STATUS applied", rdata & (ST_APPLIED | ST_REFUSED), ST_APPLIED);
     expect_eq("STATUS running", rdata & ST_RUNNING, ST_RUNNING);
     check_read("DRAIN untouched by refused write", `EUF_RA_DRAIN, {16'd0, `EUF_DRAIN_RST}, 1'b0);
-    check_read("tile 1 schedule untouched", tile_addr(1, `EUF_TA_SCHED), 32'd1, 1'b0);
+    check_read("tile 1 schedule untouched", tile_addr(1, `EUF_TA_SCHED), reset_entry(1, 0),
+               1'b0);
     check_read("ACTIVE", `EUF_RA_ACTIVE, `EUF_CTRL_RST | CTRL_RUN, 1'b0);
     check_read("IRQ_STATUS", `EUF_RA_IRQ_STATUS, IRQ_APPLIED, 1'b0);
     repeat (2) @(posedge clk);

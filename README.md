@@ -87,11 +87,11 @@ enables) and the full skew corner cases are not measured yet.
 
 ## Known issues
 
-- Targets 1 and 2 are missed with the rotation schedule, the reset value of every table: 152.0
+- Targets 1 and 2 are missed with the rotation schedule, loaded over APB: 152.0
   cycles per round (egress 46.19 Gb/s per port, 480 blocks lost in the window) and 71 cycles
   worst latency, because the rotation puts two cells on one link in nine of the sixteen slots.
   The tests top_target1, top_target1_44 and top_target2 stay in the suite as known failures.
-  The reference schedule meets both targets.
+  The reference schedule, the reset value of every table at 4x4, meets both targets.
 - The router's lookahead bypass is not built. The BYPASS counter reads 0 and target 3 is not
   measured.
 - Occupancy-driven clock gating of the router buffers and operand isolation of idle datapaths
