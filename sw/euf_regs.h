@@ -51,7 +51,7 @@
 #define EUF_DRAIN_MASK       0x0000FFFFu
 #define EUF_DRAIN_RESET      96u
 #define EUF_LTO_MASK         0x0000FFFFu
-#define EUF_LTO_RESET        2048u
+#define EUF_LTO_RESET        8192u
 
 /* CMD */
 #define EUF_CMD_COMMIT       (0x1u << 0)
