@@ -370,7 +370,9 @@ A commit takes two windows.
    or the new configuration changes the data layout (format, channel count or source count) and
    its port has already accepted a header at or past START_TS, or the fabric is idle (run clear
    or halted) and its port's stream is more than one frame past START_TS. On NACK every tile
-   discards pending, STATUS.refused is set and the refused interrupt is raised. Without NACK the
+   discards pending, STATUS.refused is set and the refused interrupt is raised. A refused commit
+   changes nothing else: the active configuration and schedule tables, the pointer and the halt
+   state keep their values, and the shadow tables keep what software wrote. Without NACK the
    pending configuration is armed at every tile.
 
 Armed pending becomes active at the first round boundary where the pointer is at or past
@@ -534,6 +536,12 @@ Tile windows sit at 0x1000 + t x 0x100. An access to a tile window travels over 
 VN1 request and PREADY stays low until the response returns. Counters are 32 bits, read-only and
 wrap.
 
+A tile-window access completes within 256 cycles, counted from the setup phase of the transfer to
+the cycle with PREADY high, at every tile, at full load and during an X-engine stall of any length.
+Only one tile-window access is in flight at a time, and VN1 has its own virtual channels, buffers
+and credits, so cells that a stalled X-engine holds in the network never block it. Without other
+traffic the round trip to tile 15 takes 49 cycles (test smoke_4x4).
+
 A tile-window access is refused with PSLVERR for an offset from 0x34 to 0x3F or from 0xC0 to
 0xFF, and for a write outside 0x40 to 0x7F. Schedule entries read back in bits 3:0, and a write
 uses bits 3:0. SCHED and SCHED_ACT reset to the tile's row of the reset schedule (Configuration).
@@ -607,6 +615,14 @@ commit while halted                                 activates at the end of the 
                                                     set clears the halt
 two commits back to back                            the second CMD write is refused with PSLVERR
                                                     while the first is pending
+schedule entry write (SCHED[k]) while a commit is   refused with PSLVERR from the CMD write until
+pending                                             STATUS.pending clears, the shadow table keeps
+                                                    its value, and the commit uses the table
+                                                    copied in its commit window
+schedule entry write, then CMD.commit               the entry is in the shadow table when the
+                                                    write's PREADY returns, so the commit takes it
+counter read while a commit is pending              served normally, within the tile-window bound
+                                                    of section Registers
 two tiles' bits in one window                       ORed, the order is free
 ==================================================  =============================================
 
