@@ -58,10 +58,12 @@ module euf_inj_sched #(
   end
 
   // PERMUTATION CHECK
+  // The check registers the table being written, so the flag is current at the edge of the
+  // write itself and does not depend on the clock running afterwards.
   always @(*) begin
     seen = {`EUF_ROUND_SLOTS{1'b0}};
     for (k = 0; k < `EUF_ROUND_SLOTS; k = k + 1) begin
-      seen = seen | ({{(`EUF_ROUND_SLOTS - 1) {1'b0}}, 1'b1} << shadow_reg[k*ENTRY_W+:ENTRY_W]);
+      seen = seen | ({{(`EUF_ROUND_SLOTS - 1) {1'b0}}, 1'b1} << shadow_next[k*ENTRY_W+:ENTRY_W]);
     end
   end
 
