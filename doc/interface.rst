@@ -154,15 +154,21 @@ The ingress checks every header in this order.
    START_TS, otherwise the active one. A port that is not a source under it drops the frame
    silently, without an event.
 #. Format and channel count must match that configuration. A mismatch is a header error.
-#. Window. A header more than one frame ahead of the pointer (ts - ptr_ts > T) is a header error.
+#. Window. A header more than one frame ahead of the pointer's frame (ts - ptr_ts > T) is a
+   header error. T here is that of the configuration for ptr_ts, taken by the rule of step 2, so
+   the first frame after a change of format is one frame ahead, not two.
 
-A header that passes is then checked against the stream. With d = ts minus the last accepted ts:
+A header that passes is then checked against the stream. With d = ts minus the last accepted ts,
+and T that of the last accepted frame:
 
 * d = T: in sequence, accepted.
 * d below T (including zero and backward): duplicate or out of sequence, the frame is dropped
   (DUP) and the expected timestamp is kept.
 * d a larger whole number of frames: gap, accepted (GAP). The skipped groups are never held.
 * anything else: header error.
+
+Across a change of format a gap is therefore counted in frames of the old format. A gap that is
+not a whole number of them is a header error, and the next frame resynchronises the port.
 
 The first header after reset, after the port went down and after an activation is taken as the
 start of the stream, with no sequence check and no event. A header that follows a header error

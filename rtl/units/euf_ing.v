@@ -226,6 +226,7 @@ module euf_ing #(
   reg [FIELD_W-1:0] a_act_reg;
   reg [FIELD_W-1:0] a_pend_fields_reg;
   reg a_pend_reg;
+  reg a_ptr_pend_reg;  // the pointer's frame is under the armed pending configuration
   reg [SPLIT_W-1:0] a_ptr_reg;
   reg [SPLIT_W-1:0] a_seq_reg;
   reg [SPLIT_W-1:0] a_err_reg;
@@ -242,6 +243,7 @@ module euf_ing #(
   wire [TS_W-1:0] a_ts = a_data_reg[`EUF_IH_TS_LSB+:TS_W];
   wire [TS_W-1:0] h_ts = h_data_reg[`EUF_IH_TS_LSB+:TS_W];
   wire [TS_W:0] in_pend_diff = {1'b0, in_ts} - {1'b0, pend_sts};
+  wire [TS_W:0] ptr_pend_diff = {1'b0, ptr_ts} - {1'b0, pend_sts};
   wire [SPLIT_W-1:0] in_held_split = split_sub(in_ts, h_ts);
   wire [SPLIT_W-1:0] in_seq_split = split_sub(in_ts, pos_ts_reg);
   wire [SPLIT_W-1:0] in_err_split = split_sub(in_ts, err_ts_reg);
@@ -261,6 +263,7 @@ module euf_ing #(
       a_act_reg <= act_fields;
       a_pend_fields_reg <= pend_fields;
       a_pend_reg <= pend_armed && !in_pend_diff[TS_W];
+      a_ptr_pend_reg <= pend_armed && !ptr_pend_diff[TS_W];
       a_ptr_reg <= split_sub(in_ts, ptr_ts);
       a_seq_reg <= seq_update ? in_held_split : in_seq_split;
       a_err_reg <= err_update ? in_held_split : in_err_split;
@@ -275,7 +278,10 @@ module euf_ing #(
   // verilator lint_off UNUSEDSIGNAL  // the window needs no borrow out
   wire [JOIN_W-1:0] a_ptr_join = split_join(a_ptr_reg);
   // verilator lint_on UNUSEDSIGNAL
-  wire a_far = !a_ptr_join[J_SIGN] && (!a_ptr_join[J_ZERO] || (a_ptr_join[3:0] > cfg_t(a_fmt)));
+  // The window is one frame of the pointer's own format, so the first frame after a change of
+  // format is not taken as two frames ahead.
+  wire a_ptr_fmt = a_ptr_pend_reg ? a_pend_fields_reg[FLD_FMT] : a_act_reg[FLD_FMT];
+  wire a_far = !a_ptr_join[J_SIGN] && (!a_ptr_join[J_ZERO] || (a_ptr_join[3:0] > cfg_t(a_ptr_fmt)));
 
   reg h_sync_reg;
   reg h_port_reg;
