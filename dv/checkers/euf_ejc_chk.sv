@@ -15,6 +15,7 @@ module euf_ejc_chk #(
     input logic [      CELL_W:0] used_reg,
     input logic [    CELL_W-1:0] ring_head_reg,
     input logic                  rnd_start,
+    input logic [`EUF_RND_W-1:0] rnd_num,
     input logic [      CELL_W:0] start_need,
     input logic                  alloc,
     input logic                  rel_valid,
@@ -148,31 +149,52 @@ module euf_ejc_chk #(
   a_release_from_ready :
   assert property (@(posedge clk) disable iff (chk_off) rel_valid |-> hd_ready);
 
-  // Blocks leave in round order, and in block order within a round.
+  // Blocks leave in the order their rounds were allocated here, and in block order within a
+  // round. The allocations are queued, because a tile that is no egress for 128 rounds or more
+  // sees round numbers step by any amount.
+  localparam int AllocDepth = 32;
+
   bit                    seen_release;
   logic [`EUF_RND_W-1:0] last_rnd;
   logic [           2:0] last_blk;
+  logic [`EUF_RND_W-1:0] alloc_rnd      [AllocDepth];
+  int                    alloc_rd;
+  int                    alloc_count;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       seen_release <= 0;
-    end else if (release_fire) begin
-      seen_release <= 1;
-      last_rnd <= rel_rnd;
-      last_blk <= rel_blk;
+      alloc_rd <= 0;
+      alloc_count <= 0;
+    end else begin
+      automatic bit pop = release_fire && (rel_blk == 0) && (alloc_count > 0);
+      if (release_fire) begin
+        seen_release <= 1;
+        last_rnd <= rel_rnd;
+        last_blk <= rel_blk;
+      end
+      if (alloc) alloc_rnd[(alloc_rd+alloc_count)%AllocDepth] <= rnd_num;
+      if (pop) alloc_rd <= (alloc_rd + 1) % AllocDepth;
+      alloc_count <= alloc_count + (alloc ? 1 : 0) - (pop ? 1 : 0);
     end
   end
 
-  function automatic bit in_order(logic [`EUF_RND_W-1:0] rnd, logic [2:0] blk,
-                                  logic [`EUF_RND_W-1:0] prev_rnd, logic [2:0] prev_blk);
-    logic [`EUF_RND_W-1:0] step = rnd - prev_rnd;
-    if (step == 0) return blk == prev_blk + 3'd1;
-    return (step < 8'd128) && (blk == 0);
+  // Every value is passed in, so the assertion reads them all as sampled.
+  function automatic bit in_order(logic [`EUF_RND_W-1:0] rnd, logic [2:0] blk, bit seen,
+                                  logic [`EUF_RND_W-1:0] prev_rnd, logic [2:0] prev_blk,
+                                  int queued, logic [`EUF_RND_W-1:0] oldest);
+    if (blk != 0) return seen && (rnd == prev_rnd) && (blk == prev_blk + 3'd1);
+    return (queued > 0) && (rnd == oldest);
   endfunction
 
+  wire [`EUF_RND_W-1:0] alloc_oldest = alloc_rnd[alloc_rd];
+
+  a_alloc_queue_bound :
+  assert property (@(posedge clk) disable iff (chk_off) alloc_count < AllocDepth);
+
   a_release_order :
-  assert property (@(posedge clk) disable iff (chk_off) (release_fire && seen_release) |-> in_order(
-      rel_rnd, rel_blk, last_rnd, last_blk
+  assert property (@(posedge clk) disable iff (chk_off) release_fire |-> in_order(
+      rel_rnd, rel_blk, seen_release, last_rnd, last_blk, alloc_count, alloc_oldest
   ));
 
   // NO WRITE AFTER RELEASE
@@ -247,6 +269,7 @@ bind euf_ejc euf_ejc_chk #(
     .used_reg(used_reg),
     .ring_head_reg(ring_head_reg),
     .rnd_start(rnd_start),
+    .rnd_num(rnd_num),
     .start_need(start_need),
     .alloc(alloc),
     .rel_valid(rel_valid),
