@@ -157,7 +157,7 @@ module euf_ejc_chk #(
   bit                    seen_release;
   logic [`EUF_RND_W-1:0] last_rnd;
   logic [           2:0] last_blk;
-  logic [`EUF_RND_W-1:0] alloc_rnd      [AllocDepth];
+  logic [`EUF_RND_W-1:0] alloc_rnd    [AllocDepth];
   int                    alloc_rd;
   int                    alloc_count;
 
@@ -181,8 +181,8 @@ module euf_ejc_chk #(
 
   // Every value is passed in, so the assertion reads them all as sampled.
   function automatic bit in_order(logic [`EUF_RND_W-1:0] rnd, logic [2:0] blk, bit seen,
-                                  logic [`EUF_RND_W-1:0] prev_rnd, logic [2:0] prev_blk,
-                                  int queued, logic [`EUF_RND_W-1:0] oldest);
+                                  logic [`EUF_RND_W-1:0] prev_rnd, logic [2:0] prev_blk, int queued,
+                                  logic [`EUF_RND_W-1:0] oldest);
     if (blk != 0) return seen && (rnd == prev_rnd) && (blk == prev_blk + 3'd1);
     return (queued > 0) && (rnd == oldest);
   endfunction

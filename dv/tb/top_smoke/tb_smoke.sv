@@ -263,8 +263,7 @@ module tb_smoke;
     expect_eq("STATUS applied", rdata & (ST_APPLIED | ST_REFUSED), ST_APPLIED);
     expect_eq("STATUS running", rdata & ST_RUNNING, ST_RUNNING);
     check_read("DRAIN untouched by refused write", `EUF_RA_DRAIN, {16'd0, `EUF_DRAIN_RST}, 1'b0);
-    check_read("tile 1 schedule untouched", tile_addr(1, `EUF_TA_SCHED), reset_entry(1, 0),
-               1'b0);
+    check_read("tile 1 schedule untouched", tile_addr(1, `EUF_TA_SCHED), reset_entry(1, 0), 1'b0);
     check_read("ACTIVE", `EUF_RA_ACTIVE, `EUF_CTRL_RST | CTRL_RUN, 1'b0);
     check_read("IRQ_STATUS", `EUF_RA_IRQ_STATUS, IRQ_APPLIED, 1'b0);
     repeat (2) @(posedge clk);
