@@ -146,8 +146,8 @@ def main():
     vh_rows = []
     for t in reversed(range(PORTS)):
         word = "".join(f"{j:x}" for j in reversed(table[t]))
-        sep = "," if t else " "
-        vh_rows.append(f"    64'h{word}{sep}  // tile {t}")
+        sep = "," if t else ""
+        vh_rows.append(f"  64'h{word}{sep}  // tile {t}")
     with open(args.rtl_include, "w") as fh:
         fh.write(f"// {sv_note}\n")
         fh.write("// Reference schedule of the 4x4 array, tile t at [t*64 +: 64], slot k at [k*4 +: 4].\n")
