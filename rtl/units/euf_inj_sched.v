@@ -43,7 +43,6 @@ module euf_inj_sched #(
   reg     [           TBL_W-1:0] shadow_reg;
   reg     [           TBL_W-1:0] pending_reg;
   reg     [           TBL_W-1:0] active_reg;
-  reg                            tbl_bad_reg;
 
   reg     [           TBL_W-1:0] shadow_next;
   reg     [`EUF_ROUND_SLOTS-1:0] seen;
@@ -58,12 +57,12 @@ module euf_inj_sched #(
   end
 
   // PERMUTATION CHECK
-  // The check registers the table being written, so the flag is current at the edge of the
-  // write itself and does not depend on the clock running afterwards.
+  // The flag is decoded from the shadow without a register, so it never depends on the gated
+  // clock running after a write.
   always @(*) begin
     seen = {`EUF_ROUND_SLOTS{1'b0}};
     for (k = 0; k < `EUF_ROUND_SLOTS; k = k + 1) begin
-      seen = seen | ({{(`EUF_ROUND_SLOTS - 1) {1'b0}}, 1'b1} << shadow_next[k*ENTRY_W+:ENTRY_W]);
+      seen = seen | ({{(`EUF_ROUND_SLOTS - 1) {1'b0}}, 1'b1} << shadow_reg[k*ENTRY_W+:ENTRY_W]);
     end
   end
 
@@ -73,10 +72,8 @@ module euf_inj_sched #(
       shadow_reg  <= tbl_rst;
       pending_reg <= tbl_rst;
       active_reg  <= tbl_rst;
-      tbl_bad_reg <= 1'b0;
     end else begin
-      shadow_reg  <= shadow_next;
-      tbl_bad_reg <= ~&seen;
+      shadow_reg <= shadow_next;
       if (commit_win) begin
         pending_reg <= shadow_reg;
       end
@@ -89,6 +86,6 @@ module euf_inj_sched #(
   assign sched_shadow  = shadow_reg;
   assign sched_pending = pending_reg;
   assign sched_active  = active_reg;
-  assign tbl_bad       = tbl_bad_reg;
+  assign tbl_bad       = ~&seen;
 
 endmodule
