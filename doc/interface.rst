@@ -546,7 +546,7 @@ A tile-window access completes within 256 cycles, counted from the setup phase o
 the cycle with PREADY high, at every tile, at full load and during an X-engine stall of any length.
 Only one tile-window access is in flight at a time, and VN1 has its own virtual channels, buffers
 and credits, so cells that a stalled X-engine holds in the network never block it. Without other
-traffic the round trip to tile 15 takes 49 cycles (test smoke_4x4).
+traffic an access to tile 15 takes 49 wait states (test smoke_4x4).
 
 A tile-window access is refused with PSLVERR for an offset from 0x34 to 0x3F or from 0xC0 to
 0xFF, and for a write outside 0x40 to 0x7F. Schedule entries read back in bits 3:0, and a write
