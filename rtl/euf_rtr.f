@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/common/euf_cg.v
 rtl/common/euf_rr_arb.v
 rtl/common/euf_credit_cnt.v
 rtl/common/euf_fifo.v

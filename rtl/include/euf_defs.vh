@@ -105,7 +105,9 @@
 `define EUF_LA_VC 2
 `define EUF_LA_HEAD 3
 `define EUF_LA_PORT_LSB 4  // output port at the receiving router
-`define EUF_LA_W 7
+`define EUF_LA_DX_LSB 7  // destination of the packet, for the route one router further
+`define EUF_LA_DY_LSB 9
+`define EUF_LA_W 11
 
 // CREDITS, one pulse per freed buffer entry, bit = vn * 2 + vc
 `define EUF_CR_W 4

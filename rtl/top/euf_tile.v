@@ -442,6 +442,7 @@ module euf_tile #(
   ) u_rtr (
       .clk(clk),
       .rst_n(rst_n),
+      .test_en(test_en),
       .in_flit(rtr_in_flit),
       .in_la(rtr_in_la),
       .in_credit(rtr_in_credit),

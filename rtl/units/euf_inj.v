@@ -474,6 +474,10 @@ module euf_inj #(
         la_reg[`EUF_LA_VC] <= pick_vc;
         la_reg[`EUF_LA_HEAD] <= pick_head;
         la_reg[`EUF_LA_PORT_LSB+:`EUF_PORT_W] <= pick_port;
+        la_reg[`EUF_LA_DX_LSB+:XY_W] <= grant_v1 ? pick_v1[`EUF_HF_DX_LSB+:XY_W]
+            : entry_dx_reg[pick_entry];
+        la_reg[`EUF_LA_DY_LSB+:XY_W] <= grant_v1 ? pick_v1[`EUF_HF_DY_LSB+:XY_W]
+            : entry_dy_reg[pick_entry];
       end
     end
   end

@@ -8,6 +8,7 @@ module euf_rtr_input #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire test_en,
 
     // LINK FROM UPSTREAM
     input  wire [`EUF_LF_CTRL_W+FLIT_W-1:0] in_flit,
@@ -23,8 +24,20 @@ module euf_rtr_input #(
     output wire                   sa_head,
     output wire                   sa_tail,
     output wire [`EUF_PORT_W-1:0] sa_la_port,
+    output wire [2*`EUF_XY_W-1:0] sa_dest,
     input  wire                   sa_grant,
     input  wire                   sa_grant_vc,
+
+    // LOOKAHEAD REQUEST
+    output wire                   la_req,
+    output wire [`EUF_PORT_W-1:0] la_port,
+    output wire                   la_vn,
+    output wire                   la_ovc,
+    output wire                   la_head,
+    output wire [`EUF_PORT_W-1:0] la_next_port,
+    output wire [2*`EUF_XY_W-1:0] la_dest,
+    input  wire                   bypass_grant,
+    input  wire                   bypass_grant_vc,
 
     // OUTPUT STATE NEXT CYCLE
     input wire [`EUF_NPORT*`EUF_CR_W-1:0] out_avail_next,
@@ -32,7 +45,12 @@ module euf_rtr_input #(
 
     // BUFFER READ REGISTER
     output wire [`EUF_LF_CTRL_W+FLIT_W-1:0] br_flit,
-    output wire [      `EUF_CR_W*OCC_W-1:0] occupancy
+
+    // OBSERVATION
+    output wire [`EUF_CR_W*OCC_W-1:0] occupancy,
+    output wire [                1:0] sel_vcid,
+    output wire                       arrive_bypass,
+    output wire                       buf_en
 );
 
   localparam PORT_W = `EUF_PORT_W;
@@ -82,11 +100,6 @@ module euf_rtr_input #(
     end
   endfunction
 
-  // The lookahead is taken in now and used once the bypass path is built.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [`EUF_LA_W-1:0] la_unused = in_la;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // INCOMING FLIT
   wire in_valid = in_flit[`EUF_LF_VALID];
   wire in_vn = in_flit[`EUF_LF_VN];
@@ -98,7 +111,11 @@ module euf_rtr_input #(
   wire [COORD_W-1:0] in_dest_y = {1'b0, in_data[`EUF_HF_DY_LSB+:XY_W]};
   wire [PORT_W-1:0] in_port = xy_port(HOME_X, HOME_Y, in_dest_x, in_dest_y);
   reg [PORT_W-1:0] in_la_port;
-  wire [CR_W-1:0] wr = {{(CR_W - 1) {1'b0}}, in_valid} << {in_vn, in_vc};
+  reg bypass_reg;  // the flit arriving now crosses on the bypass
+  wire [1:0] arrive = {1'b0, in_valid & ~in_vn} << in_vc;  // VN0 only
+  wire [CR_W-1:0] wr = {{(CR_W - 1) {1'b0}}, in_valid & ~bypass_reg} << {in_vn, in_vc};
+  wire [CR_W-1:0] bypass_credit = {{(CR_W - 1) {1'b0}}, in_valid & bypass_reg} << {in_vn, in_vc};
+  wire [CR_W-1:0] vc_busy;
 
   // LOOKAHEAD ROUTE FOR THE NEXT ROUTER
   always @* begin
@@ -110,6 +127,34 @@ module euf_rtr_input #(
       default: in_la_port = `EUF_PORT_L;
     endcase
   end
+
+  // INCOMING LOOKAHEAD
+  wire la_valid = in_la[`EUF_LA_VALID];
+  wire la_vc = in_la[`EUF_LA_VC];
+  wire [XY_W-1:0] la_dx = in_la[`EUF_LA_DX_LSB+:XY_W];
+  wire [XY_W-1:0] la_dy = in_la[`EUF_LA_DY_LSB+:XY_W];
+  wire [COORD_W-1:0] la_dest_x = {1'b0, la_dx};
+  wire [COORD_W-1:0] la_dest_y = {1'b0, la_dy};
+  reg [PORT_W-1:0] la_next_port_comb;
+
+  assign la_vn   = in_la[`EUF_LA_VN];
+  assign la_head = in_la[`EUF_LA_HEAD];
+  assign la_port = in_la[`EUF_LA_PORT_LSB+:PORT_W];
+  assign la_dest = {la_dy, la_dx};
+
+  // The route one router further is computed here, beside SA-O, so a bypassing flit's own
+  // lookahead leaves with the grant.
+  always @* begin
+    case (la_port)
+      `EUF_PORT_N: la_next_port_comb = xy_port(HOME_X, NORTH_Y, la_dest_x, la_dest_y);
+      `EUF_PORT_E: la_next_port_comb = xy_port(EAST_X, HOME_Y, la_dest_x, la_dest_y);
+      `EUF_PORT_S: la_next_port_comb = xy_port(HOME_X, SOUTH_Y, la_dest_x, la_dest_y);
+      `EUF_PORT_WEST: la_next_port_comb = xy_port(WEST_X, HOME_Y, la_dest_x, la_dest_y);
+      default: la_next_port_comb = `EUF_PORT_L;
+    endcase
+  end
+
+  assign la_next_port = la_next_port_comb;
 
   // SELECTED VC AND ITS DEQUEUE
   reg sel_valid_reg;
@@ -136,6 +181,9 @@ module euf_rtr_input #(
   wire [1:0] vn0_alloc;
   wire [1:0] vn0_ovc;
   wire [2*VN1_W-1:0] vn1_entry;
+  wire [2*2*XY_W-1:0] vn0_dest;
+  wire [1:0] vn0_cell_buf;
+  wire buf_clk;
 
   // VN0 VIRTUAL CHANNELS
   genvar vc_i;
@@ -143,8 +191,14 @@ module euf_rtr_input #(
     for (vc_i = 0; vc_i < 2; vc_i = vc_i + 1) begin : gen_vn0
       reg [PORT_W-1:0] port_reg;
       reg [PORT_W-1:0] la_port_reg;
+      reg [2*XY_W-1:0] dest_reg;
       reg alloc_reg;  // downstream VC held by the packet in this VC
       reg ovc_reg;
+      reg cell_buf_reg;  // a flit of the arriving cell went into the buffer
+      localparam [0:0] VC_ID = vc_i;
+      wire arrive_head = arrive[vc_i] & in_head;
+      wire bypass_take = bypass_grant & ~la_vn & (la_vc == VC_ID) & la_head;
+      wire bypass_tail = bypass_credit[vc_i] & in_tail;
       wire [VN0_W-1:0] entry;
       wire [VN0_CNT_W-1:0] count;
       wire [VN0_CNT_W-1:0] count_next;
@@ -162,7 +216,7 @@ module euf_rtr_input #(
           .WIDTH(VN0_W),
           .DEPTH(`EUF_VN0_DEPTH)
       ) u_buf (
-          .clk(clk),
+          .clk(buf_clk),
           .rst_n(rst_n),
           .wr_valid(wr[vc_i]),
           .wr_ready(buf_wr_ready),
@@ -178,16 +232,27 @@ module euf_rtr_input #(
         if (!rst_n) begin
           port_reg <= `EUF_PORT_L;
           la_port_reg <= `EUF_PORT_L;
+          dest_reg <= {(2 * XY_W) {1'b0}};
           alloc_reg <= 1'b0;
           ovc_reg <= 1'b0;
+          cell_buf_reg <= 1'b0;
         end else begin
-          if (wr[vc_i] & in_head) begin
+          if (arrive_head) begin
             port_reg <= in_port;
             la_port_reg <= in_la_port;
+            dest_reg <= {in_dest_y[XY_W-1:0], in_dest_x[XY_W-1:0]};
           end
           if (deq[vc_i]) begin
             alloc_reg <= ~sa_tail;
             ovc_reg   <= sa_grant_vc;
+          end else if (bypass_take) begin
+            alloc_reg <= 1'b1;
+            ovc_reg   <= bypass_grant_vc;
+          end else if (bypass_tail) begin
+            alloc_reg <= 1'b0;
+          end
+          if (wr[vc_i]) begin
+            cell_buf_reg <= ~in_tail;
           end
         end
       end
@@ -198,7 +263,7 @@ module euf_rtr_input #(
           - {{(VN0_CNT_W - 1) {1'b0}}, deq[vc_i]};
       assign alloc_next = deq[vc_i] ? ~sa_tail : alloc_reg;
       assign ovc_next = deq[vc_i] ? sa_grant_vc : ovc_reg;
-      assign port_next = (wr[vc_i] & in_head) ? in_port : port_reg;
+      assign port_next = arrive_head ? in_port : port_reg;
       assign sai_req[vc_i] = (count_next != {VN0_CNT_W{1'b0}})
           & (alloc_next ? avail_pad[port_next*CR_W+{1'b0, ovc_next}]
           : free_pad[port_next]);
@@ -208,6 +273,9 @@ module euf_rtr_input #(
       assign vn0_la_port[vc_i*PORT_W+:PORT_W] = la_port_reg;
       assign vn0_alloc[vc_i] = alloc_reg;
       assign vn0_ovc[vc_i] = ovc_reg;
+      assign vn0_dest[vc_i*2*XY_W+:2*XY_W] = dest_reg;
+      assign vn0_cell_buf[vc_i] = cell_buf_reg;
+      assign vc_busy[vc_i] = (count != {VN0_CNT_W{1'b0}});
       assign occupancy[vc_i*OCC_W+:OCC_W] = count;
     end
 
@@ -228,7 +296,7 @@ module euf_rtr_input #(
           .DEPTH(`EUF_VN1_DEPTH),
           .WIDTH(VN1_W)
       ) u_buf (
-          .clk(clk),
+          .clk(buf_clk),
           .rst_n(rst_n),
           .wr_en(wr[2+vc_i]),
           .wr_data({in_la_port, in_port, in_data[V1_W-1:0]}),
@@ -247,9 +315,31 @@ module euf_rtr_input #(
       assign sai_req[2+vc_i] = (count_next != {VN1_CNT_W{1'b0}}) & avail_pad[port_next*CR_W+2+vc_i];
 
       assign vn1_entry[vc_i*VN1_W+:VN1_W] = entry;
+      assign vc_busy[2+vc_i] = (count != {VN1_CNT_W{1'b0}});
       assign occupancy[(2+vc_i)*OCC_W+:OCC_W] = {{(OCC_W - VN1_CNT_W) {1'b0}}, count};
     end
   endgenerate
+
+  // BUFFER CLOCK
+  // The lookahead wakes the buffers one cycle ahead of its flit. Reset keeps them clocked.
+  assign buf_en = ~rst_n | (|vc_busy) | in_valid | la_valid;
+
+  euf_cg u_buf_cg (
+      .clk(clk),
+      .en(buf_en),
+      .test_en(test_en),
+      .gclk(buf_clk)
+  );
+
+  // LOOKAHEAD REQUEST
+  // A lookahead bids only if its own VC is empty, is not being written and holds no earlier
+  // flit of the cell, and a payload flit's packet already holds its downstream VC.
+  wire [1:0] la_vcid = {la_vn, la_vc};
+  wire la_held = la_vn | la_head | vn0_alloc[la_vc];
+
+  assign la_req = la_valid & ~vc_busy[la_vcid] & ~wr[la_vcid]
+      & ~(~la_vn & vn0_cell_buf[la_vc]) & la_held;
+  assign la_ovc = la_vn ? la_vc : vn0_ovc[la_vc];
 
   // SA-I
   // Requests are taken from the state after this cycle's SA-O grant and credit returns, so a VC
@@ -289,6 +379,8 @@ module euf_rtr_input #(
   assign sa_head = sel_vn | sel_vn0_entry[VN0_HEAD];
   assign sa_tail = sel_vn | sel_vn0_entry[VN0_TAIL];
   assign sa_ovc = sel_vn ? sel_vc : vn0_ovc[sel_vc];
+  assign sa_dest = sel_vn ? sel_vn1_entry[0+:2*XY_W] : vn0_dest[sel_vc*2*XY_W+:2*XY_W];
+  assign sel_vcid = sel_vcid_reg;
 
   // BUFFER READ
   reg br_valid_reg;
@@ -309,9 +401,11 @@ module euf_rtr_input #(
       br_head_reg <= 1'b0;
       br_tail_reg <= 1'b0;
       credit_reg <= {CR_W{1'b0}};
+      bypass_reg <= 1'b0;
     end else begin
       br_valid_reg <= granted;
-      credit_reg   <= deq;
+      credit_reg   <= deq | bypass_credit;
+      bypass_reg   <= bypass_grant;
       if (granted) begin
         br_vn_reg   <= sel_vn;
         br_vc_reg   <= sa_grant_vc;
@@ -334,5 +428,6 @@ module euf_rtr_input #(
   assign br_flit[`EUF_LF_TAIL] = br_tail_reg;
   assign br_flit[`EUF_LF_DATA+:FLIT_W] = br_data_reg;
   assign in_credit = credit_reg;
+  assign arrive_bypass = in_valid & bypass_reg;
 
 endmodule

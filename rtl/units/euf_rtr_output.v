@@ -16,12 +16,26 @@ module euf_rtr_output #(
     input  wire [            `EUF_NPORT-1:0] req_head,
     input  wire [            `EUF_NPORT-1:0] req_tail,
     input  wire [`EUF_NPORT*`EUF_PORT_W-1:0] req_la_port,
+    input  wire [`EUF_NPORT*2*`EUF_XY_W-1:0] req_dest,
     output wire [            `EUF_NPORT-1:0] grant,
     output wire                              grant_vc,
 
+    // LOOKAHEADS FROM THE INPUT PORTS
+    input  wire [            `EUF_NPORT-1:0] la_req,
+    input  wire [`EUF_NPORT*`EUF_PORT_W-1:0] la_port,
+    input  wire [            `EUF_NPORT-1:0] la_vn,
+    input  wire [            `EUF_NPORT-1:0] la_ovc,
+    input  wire [            `EUF_NPORT-1:0] la_head,
+    input  wire [`EUF_NPORT*`EUF_PORT_W-1:0] la_next_port,
+    input  wire [`EUF_NPORT*2*`EUF_XY_W-1:0] la_dest,
+    output wire [            `EUF_NPORT-1:0] bypass_grant,
+    output wire                              bypass_grant_vc,
+
     // SWITCH
     input  wire [`EUF_NPORT*(`EUF_LF_CTRL_W+FLIT_W)-1:0] br_flit,
-    output wire                                          st_valid,
+    input  wire [`EUF_NPORT*(`EUF_LF_CTRL_W+FLIT_W)-1:0] in_flit,
+    output wire                                          st_vn0,
+    output wire                                          st_bypass,
 
     // LINK TO DOWNSTREAM
     output wire [`EUF_LF_CTRL_W+FLIT_W-1:0] out_flit,
@@ -31,7 +45,11 @@ module euf_rtr_output #(
     // STATE NEXT CYCLE
     output wire [      `EUF_CR_W-1:0] avail_next,
     output wire                       free_next,
-    output wire [`EUF_CR_W*CNT_W-1:0] credit_count
+    output wire [`EUF_CR_W*CNT_W-1:0] credit_count,
+
+    // OBSERVATION
+    output wire obs_hop,
+    output wire obs_bypass
 );
 
   localparam NPORT = `EUF_NPORT;
@@ -42,36 +60,9 @@ module euf_rtr_output #(
   localparam [CNT_W-1:0] VN0_LAST = `EUF_VN0_DEPTH - 1;
   localparam [CTRL_W-1:0] VALID_MASK = 1 << `EUF_LF_VALID;
   localparam [PORT_W-1:0] PORT_ID = PORT;
+  localparam DEST_W = 2 * `EUF_XY_W;
 
-  // SA-O
-  euf_rr_arb #(
-      .N(NPORT)
-  ) u_sao_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(req),
-      .advance(1'b1),
-      .grant(grant)
-  );
-
-  wire any_grant = |grant;
-  wire grant_vn = |(grant & req_vn);
-  wire grant_ovc = |(grant & req_ovc);
-  wire grant_need_va = |(grant & req_need_va);
-  wire grant_head = |(grant & req_head);
-  wire grant_tail = |(grant & req_tail);
-  reg [PORT_W-1:0] grant_la_port;
-  integer port_i;
-
-  always @* begin
-    grant_la_port = {PORT_W{1'b0}};
-    for (port_i = 0; port_i < NPORT; port_i = port_i + 1) begin
-      grant_la_port = grant_la_port
-          | ({PORT_W{grant[port_i]}} & req_la_port[port_i*PORT_W+:PORT_W]);
-    end
-  end
-
-  // VA
+  // VA STATE
   // A VN0 head takes a downstream VC only when it is unallocated and all its credits are home.
   // VN1 flits keep their own VC.
   reg [1:0] alloc_reg;
@@ -81,14 +72,98 @@ module euf_rtr_output #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CR_W-1:0] avail;
   wire [CR_W*CNT_W-1:0] count;
+  wire [CR_W-1:0] spare;  // two credits or more
   wire [1:0] vn0_free = full[1:0] & ~alloc_reg;
+  wire any_free = |vn0_free;
   wire va_vc = vn0_free[1] & ~vn0_free[0];
+
+  // SA-O
+  // SA-I works from the state after the buffered grants only, so it may pick a head whose VC a
+  // lookahead took in the same cycle. Such a head is held back here until a VC is free.
+  wire [NPORT-1:0] req_ok = req & (~req_need_va | {NPORT{any_free}});
+
+  euf_rr_arb #(
+      .N(NPORT)
+  ) u_sao_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(req_ok),
+      .advance(1'b1),
+      .grant(grant)
+  );
+
+  // LOOKAHEAD SA-O
+  // A lookahead wins only where no buffered flit requests the output. A payload or VN1
+  // lookahead needs two credits, so its take never empties a VC that SA-I saw as available.
+  wire [NPORT-1:0] la_hit;
+  wire [NPORT-1:0] la_pick;
+  wire any_req = |req_ok;
+
+  genvar port_g;
+  generate
+    for (port_g = 0; port_g < NPORT; port_g = port_g + 1) begin : gen_la
+      wire need_va = ~la_vn[port_g] & la_head[port_g];
+      wire room = need_va ? any_free : spare[{la_vn[port_g], la_ovc[port_g]}];
+      assign la_hit[port_g] = la_req[port_g] & (la_port[port_g*PORT_W+:PORT_W] == PORT_ID) & room;
+    end
+  endgenerate
+
+  euf_rr_arb #(
+      .N(NPORT)
+  ) u_la_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(la_hit),
+      .advance(~any_req),
+      .grant(la_pick)
+  );
+
+  assign bypass_grant = la_pick & {NPORT{~any_req}};
+
+  wire any_grant = |grant;
+  wire any_bypass = |bypass_grant;
+  wire bypass_vn = |(bypass_grant & la_vn);
+  wire bypass_head = |(bypass_grant & la_head);
+  wire bypass_ovc = |(bypass_grant & la_ovc);
+  wire grant_vn = |(grant & req_vn);
+  wire grant_ovc = |(grant & req_ovc);
+  wire grant_need_va = |(grant & req_need_va);
+  wire grant_head = |(grant & req_head);
+  wire grant_tail = |(grant & req_tail);
+  reg [PORT_W-1:0] grant_la_port;
+  reg [DEST_W-1:0] grant_dest;
+  reg [PORT_W-1:0] bypass_next_port;
+  reg [DEST_W-1:0] bypass_dest;
+  integer port_i;
+
+  always @* begin
+    grant_la_port = {PORT_W{1'b0}};
+    grant_dest = {DEST_W{1'b0}};
+    bypass_next_port = {PORT_W{1'b0}};
+    bypass_dest = {DEST_W{1'b0}};
+    for (port_i = 0; port_i < NPORT; port_i = port_i + 1) begin
+      grant_la_port = grant_la_port
+          | ({PORT_W{grant[port_i]}} & req_la_port[port_i*PORT_W+:PORT_W]);
+      grant_dest = grant_dest | ({DEST_W{grant[port_i]}} & req_dest[port_i*DEST_W+:DEST_W]);
+      bypass_next_port = bypass_next_port
+          | ({PORT_W{bypass_grant[port_i]}} & la_next_port[port_i*PORT_W+:PORT_W]);
+      bypass_dest = bypass_dest | ({DEST_W{bypass_grant[port_i]}} & la_dest[port_i*DEST_W+:DEST_W]);
+    end
+  end
+
+  // VA
+  // take is the buffered grant's, take_bypass the lookahead's.
   wire [CR_W-1:0] take;
+  wire [CR_W-1:0] take_bypass;
+  wire [CR_W-1:0] take_all = take | take_bypass;
   wire [1:0] alloc_next;
   wire [1:0] full_next;
+  wire [1:0] tail_crossed;
 
   assign grant_vc = grant_need_va ? va_vc : grant_ovc;
+  assign bypass_grant_vc = (~bypass_vn & bypass_head) ? va_vc : bypass_ovc;
   assign take = {{(CR_W - 1) {1'b0}}, any_grant} << {grant_vn, grant_vc};
+  assign take_bypass = {{(CR_W - 1) {1'b0}}, any_bypass} << {bypass_vn, bypass_grant_vc};
 
   // CREDITS
   genvar vc_i;
@@ -101,7 +176,7 @@ module euf_rtr_output #(
           .clk  (clk),
           .rst_n(rst_n),
           .ret  (out_credit[vc_i]),
-          .take (take[vc_i]),
+          .take (take_all[vc_i]),
           .count(count[vc_i*CNT_W+:CNT_W]),
           .avail(avail[vc_i]),
           .full (full[vc_i])
@@ -109,6 +184,7 @@ module euf_rtr_output #(
 
       assign avail_next[vc_i] = out_credit[vc_i] | (count[vc_i*CNT_W+:CNT_W] > 1)
           | (avail[vc_i] & ~take[vc_i]);
+      assign spare[vc_i] = (count[vc_i*CNT_W+:CNT_W] > 1);
     end
 
     for (vc_i = 0; vc_i < 2; vc_i = vc_i + 1) begin : gen_vn0_state
@@ -118,35 +194,54 @@ module euf_rtr_output #(
     end
   endgenerate
 
+  // The free flag for SA-I leaves out the lookahead's take, which SA-O checks again.
   assign free_next = |(full_next & ~alloc_next);
   assign credit_count = count;
 
   // ALLOCATION AND LOOKAHEAD
   reg [NPORT-1:0] xbar_reg;
+  reg [NPORT-1:0] bypass_reg;  // crossbar select from the input links
+  reg bypass_vc_reg;
   reg la_valid_reg;
   reg la_vn_reg;
   reg la_vc_reg;
   reg la_head_reg;
   reg [PORT_W-1:0] la_port_reg;
+  reg [DEST_W-1:0] la_dest_reg;
+  wire any_take = any_grant | any_bypass;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       alloc_reg <= 2'b00;
       xbar_reg <= {NPORT{1'b0}};
+      bypass_reg <= {NPORT{1'b0}};
+      bypass_vc_reg <= 1'b0;
       la_valid_reg <= 1'b0;
       la_vn_reg <= 1'b0;
       la_vc_reg <= 1'b0;
       la_head_reg <= 1'b0;
       la_port_reg <= `EUF_PORT_L;
+      la_dest_reg <= {DEST_W{1'b0}};
     end else begin
-      alloc_reg <= alloc_next;
-      xbar_reg <= grant;
-      la_valid_reg <= any_grant;
+      alloc_reg  <= (alloc_next | take_bypass[1:0]) & ~tail_crossed;
+      xbar_reg   <= grant;
+      bypass_reg <= bypass_grant;
+      if (any_bypass) begin
+        bypass_vc_reg <= bypass_grant_vc;
+      end
+      la_valid_reg <= any_take;
       if (any_grant) begin
         la_vn_reg   <= grant_vn;
         la_vc_reg   <= grant_vc;
         la_head_reg <= grant_head;
         la_port_reg <= (PORT_ID == `EUF_PORT_L) ? `EUF_PORT_L : grant_la_port;
+        la_dest_reg <= grant_dest;
+      end else if (any_bypass) begin
+        la_vn_reg   <= bypass_vn;
+        la_vc_reg   <= bypass_grant_vc;
+        la_head_reg <= bypass_head;
+        la_port_reg <= (PORT_ID == `EUF_PORT_L) ? `EUF_PORT_L : bypass_next_port;
+        la_dest_reg <= bypass_dest;
       end
     end
   end
@@ -156,28 +251,47 @@ module euf_rtr_output #(
   assign out_la[`EUF_LA_VC] = la_vc_reg;
   assign out_la[`EUF_LA_HEAD] = la_head_reg;
   assign out_la[`EUF_LA_PORT_LSB+:PORT_W] = la_port_reg;
+  assign out_la[`EUF_LA_DX_LSB+:DEST_W] = la_dest_reg;
 
   // ST
-  reg [ LNK_W-1:0] st_flit;
+  // Buffered and bypassing flits never share an output in one cycle. A bypassing flit
+  // carries its upstream VC, which is replaced by the downstream one.
+  reg [LNK_W-1:0] st_flit;
+  reg [CTRL_W-1:0] st_ctrl;
   reg [CTRL_W-1:0] out_ctrl_reg;
   reg [FLIT_W-1:0] out_data_reg;
+  reg out_bypass_reg;
+  wire st_valid = (|xbar_reg) | (|bypass_reg);
+  wire st_from_link = |bypass_reg;
 
   always @* begin
     st_flit = {LNK_W{1'b0}};
     for (port_i = 0; port_i < NPORT; port_i = port_i + 1) begin
-      st_flit = st_flit | ({LNK_W{xbar_reg[port_i]}} & br_flit[port_i*LNK_W+:LNK_W]);
+      st_flit = st_flit | ({LNK_W{xbar_reg[port_i]}} & br_flit[port_i*LNK_W+:LNK_W])
+          | ({LNK_W{bypass_reg[port_i]}} & in_flit[port_i*LNK_W+:LNK_W]);
+    end
+    st_ctrl = st_flit[CTRL_W-1:0];
+    if (st_from_link) begin
+      st_ctrl[`EUF_LF_VC] = bypass_vc_reg;
     end
   end
 
-  assign st_valid = |xbar_reg;
+  // A VN0 tail on the bypass releases its VC as it crosses, a cycle after its grant.
+  assign tail_crossed = {2{st_from_link & ~st_ctrl[`EUF_LF_VN] & st_ctrl[`EUF_LF_TAIL]}}
+      & {bypass_vc_reg, ~bypass_vc_reg};
+  assign st_vn0 = st_valid & ~st_ctrl[`EUF_LF_VN];
+  assign st_bypass = st_vn0 & st_from_link;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      out_ctrl_reg <= {CTRL_W{1'b0}};
+      out_ctrl_reg   <= {CTRL_W{1'b0}};
+      out_bypass_reg <= 1'b0;
     end else if (st_valid) begin
-      out_ctrl_reg <= st_flit[CTRL_W-1:0];
+      out_ctrl_reg   <= st_ctrl;
+      out_bypass_reg <= st_from_link;
     end else begin
-      out_ctrl_reg <= out_ctrl_reg & ~VALID_MASK;
+      out_ctrl_reg   <= out_ctrl_reg & ~VALID_MASK;
+      out_bypass_reg <= 1'b0;
     end
   end
 
@@ -188,5 +302,7 @@ module euf_rtr_output #(
   end
 
   assign out_flit = {out_data_reg, out_ctrl_reg};
+  assign obs_hop = out_ctrl_reg[`EUF_LF_VALID] & ~out_ctrl_reg[`EUF_LF_VN];
+  assign obs_bypass = obs_hop & out_bypass_reg;
 
 endmodule
