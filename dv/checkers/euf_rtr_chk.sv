@@ -1,4 +1,4 @@
-// Bound checks of the router: buffers, packet order, XY routes, credits and lookaheads.
+// Bound checks of the router: buffers, flit order, XY routes, credits, lookaheads and bypass.
 `include "euf_defs.vh"
 module euf_rtr_chk #(
     parameter int FLIT_W = 256,
@@ -10,6 +10,7 @@ module euf_rtr_chk #(
     input logic                                          clk,
     input logic                                          rst_n,
     input logic [`EUF_NPORT*(`EUF_LF_CTRL_W+FLIT_W)-1:0] in_flit,
+    input logic [              `EUF_NPORT*`EUF_LA_W-1:0] in_la,
     input logic [              `EUF_NPORT*`EUF_CR_W-1:0] in_credit,
     input logic [`EUF_NPORT*(`EUF_LF_CTRL_W+FLIT_W)-1:0] out_flit,
     input logic [              `EUF_NPORT*`EUF_LA_W-1:0] out_la,
@@ -17,7 +18,15 @@ module euf_rtr_chk #(
     input logic [                                   2:0] stat_hops,
     input logic [                                   2:0] stat_bypass,
     input logic [        `EUF_NPORT*`EUF_CR_W*OCC_W-1:0] in_occupancy,
-    input logic [        `EUF_NPORT*`EUF_CR_W*CNT_W-1:0] out_credit_count
+    input logic [        `EUF_NPORT*`EUF_CR_W*CNT_W-1:0] out_credit_count,
+    input logic [                      `EUF_NPORT*2-1:0] in_sel_vcid,
+    input logic [                        `EUF_NPORT-1:0] in_grant,
+    input logic [                        `EUF_NPORT-1:0] in_arrive_bypass,
+    input logic [             `EUF_NPORT*`EUF_NPORT-1:0] out_grant,
+    input logic [             `EUF_NPORT*`EUF_NPORT-1:0] out_bypass_grant,
+    input logic [                        `EUF_NPORT-1:0] obs_hop,
+    input logic [                        `EUF_NPORT-1:0] obs_bypass,
+    input logic [                        `EUF_NPORT-1:0] obs_buf_en
 );
 
   // CHECKS LIVE
@@ -139,7 +148,7 @@ module euf_rtr_chk #(
       if (la_prev[p][`EUF_LA_VALID] && !fo[`EUF_LF_VALID]) bad_la[p] = 1'b1;
       // Output packet order, cut-through and route
       if (fo[`EUF_LF_VALID]) begin
-        hops++;
+        if (!fo[`EUF_LF_VN]) hops++;
         if (fo[`EUF_LF_VN]) begin
           if (!(fo[`EUF_LF_HEAD] && fo[`EUF_LF_TAIL])) bad_vn1_single[p] = 1'b1;
         end else if (fo[`EUF_LF_HEAD]) begin
@@ -154,6 +163,10 @@ module euf_rtr_chk #(
           bad_la[p] = 1'b1;
         end else if (fo[`EUF_LF_HEAD]) begin
           if (int'(la_prev[p][`EUF_LA_PORT_LSB+:`EUF_PORT_W]) != next_port(p, dx, dy)) begin
+            bad_la[p] = 1'b1;
+          end
+          if (int'(la_prev[p][`EUF_LA_DX_LSB+:`EUF_XY_W]) != dx
+              || int'(la_prev[p][`EUF_LA_DY_LSB+:`EUF_XY_W]) != dy) begin
             bad_la[p] = 1'b1;
           end
         end else if (!fo[`EUF_LF_VN]) begin
@@ -248,14 +261,197 @@ module euf_rtr_chk #(
   assert property (@(posedge clk) disable iff (chk_off) bad_vn1_single == '0)
   else $error("%m: VN1 flit not both head and tail (mask %h)", bad_vn1_single);
 
+  // FLIT ORDER ACROSS THE ROUTER
+  // Every arriving flit joins a queue of its input VC. The source of each departing flit is
+  // followed from the grants, and the flit must be the front of that queue. A flit that left
+  // one cycle after it arrived took the bypass, since the buffered path takes three.
+  typedef struct packed {
+    logic [LNK_W-1:0] flit;
+    longint arrived;
+  } entry_t;
+
+  entry_t q[NPORT][CR_W][$];
+  longint cycle;
+  logic [1:0] br_vcid[NPORT];  // input VC of each input's BR register
+  logic st_valid_sh[NPORT];  // output o crosses in this cycle
+  logic st_bypass_sh[NPORT];
+  int st_in_sh[NPORT];
+  logic dep_valid_sh[NPORT];  // output o drives its link in this cycle
+  int dep_in_sh[NPORT];
+  int dep_vc_sh[NPORT];
+  logic [NPORT-1:0] bad_order;
+  logic [NPORT-1:0] bad_class;
+  logic [NPORT-1:0] bad_stray;
+  int bypass_hops;
+
+  always_comb begin
+    bad_order   = '0;
+    bad_class   = '0;
+    bad_stray   = '0;
+    bypass_hops = 0;
+    for (int o = 0; o < NPORT; o++) begin
+      logic [LNK_W-1:0] fo;
+      fo = out_flit[o*LNK_W+:LNK_W];
+      if (fo[`EUF_LF_VALID] != dep_valid_sh[o]) begin
+        bad_stray[o] = 1'b1;
+      end else if (fo[`EUF_LF_VALID]) begin
+        if (q[dep_in_sh[o]][dep_vc_sh[o]].size() == 0) begin
+          bad_stray[o] = 1'b1;
+        end else begin
+          entry_t e;
+          logic [LNK_W-1:0] want;
+          logic [LNK_W-1:0] got;
+          e = q[dep_in_sh[o]][dep_vc_sh[o]][0];
+          want = e.flit;
+          got = fo;
+          want[`EUF_LF_VC] = 1'b0;
+          got[`EUF_LF_VC] = 1'b0;
+          if (want != got) bad_order[o] = 1'b1;
+          if (!fo[`EUF_LF_VN]) begin
+            if (obs_bypass[o] != (cycle - e.arrived == 1)) bad_class[o] = 1'b1;
+            if (cycle - e.arrived == 1) bypass_hops++;
+          end
+        end
+      end
+      if (obs_hop[o] != (fo[`EUF_LF_VALID] && !fo[`EUF_LF_VN])) bad_class[o] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      for (int p = 0; p < NPORT; p++) begin
+        for (int k = 0; k < CR_W; k++) q[p][k].delete();
+        br_vcid[p] <= '0;
+        st_valid_sh[p] <= 1'b0;
+        st_bypass_sh[p] <= 1'b0;
+        st_in_sh[p] <= 0;
+        dep_valid_sh[p] <= 1'b0;
+        dep_in_sh[p] <= 0;
+        dep_vc_sh[p] <= 0;
+      end
+    end else begin
+      cycle <= cycle + 1;
+      for (int o = 0; o < NPORT; o++) begin
+        logic [LNK_W-1:0] fo;
+        fo = out_flit[o*LNK_W+:LNK_W];
+        if (fo[`EUF_LF_VALID] && dep_valid_sh[o] && q[dep_in_sh[o]][dep_vc_sh[o]].size() != 0) begin
+          void'(q[dep_in_sh[o]][dep_vc_sh[o]].pop_front());
+        end
+      end
+      for (int p = 0; p < NPORT; p++) begin
+        logic [LNK_W-1:0] fi;
+        fi = in_flit[p*LNK_W+:LNK_W];
+        if (fi[`EUF_LF_VALID]) begin
+          q[p][{fi[`EUF_LF_VN], fi[`EUF_LF_VC]}].push_back('{flit: fi, arrived: cycle});
+        end
+        if (in_grant[p]) br_vcid[p] <= in_sel_vcid[p*2+:2];
+      end
+      for (int o = 0; o < NPORT; o++) begin
+        logic [NPORT-1:0] g;
+        logic [NPORT-1:0] b;
+        int src;
+        g   = out_grant[o*NPORT+:NPORT];
+        b   = out_bypass_grant[o*NPORT+:NPORT];
+        src = 0;
+        for (int p = 0; p < NPORT; p++) if (g[p] || b[p]) src = p;
+        st_valid_sh[o] <= (g != '0) || (b != '0);
+        st_bypass_sh[o] <= (b != '0);
+        st_in_sh[o] <= src;
+        dep_valid_sh[o] <= st_valid_sh[o];
+        dep_in_sh[o] <= st_in_sh[o];
+        dep_vc_sh[o] <= st_bypass_sh[o] ? int'({in_flit[st_in_sh[o]*LNK_W+`EUF_LF_VN],
+            in_flit[st_in_sh[o]*LNK_W+`EUF_LF_VC]}) : int'(br_vcid[st_in_sh[o]]);
+      end
+    end
+  end
+
+  a_flit_order :
+  assert property (@(posedge clk) disable iff (chk_off) bad_order == '0)
+  else $error("%m: flit left out of arrival order or changed (output mask %h)", bad_order);
+
+  a_flit_source :
+  assert property (@(posedge clk) disable iff (chk_off) bad_stray == '0)
+  else $error("%m: flit on an output with no granted source flit (output mask %h)", bad_stray);
+
+  a_obs_bypass :
+  assert property (@(posedge clk) disable iff (chk_off) bad_class == '0)
+  else $error("%m: obs_hop or obs_bypass differs from the flit's own path (mask %h)", bad_class);
+
+  // BYPASS RULE
+  // A flit bypasses only if its VC was empty and not written in the cycle of its lookahead,
+  // and no earlier flit of its cell went into the buffer.
+  logic [CR_W-1:0] empty_prev[NPORT];
+  logic [CR_W-1:0] written_prev[NPORT];
+  logic [1:0] cell_buffered[NPORT];
+  logic [NPORT-1:0] bad_bypass;
+
+  always_comb begin
+    bad_bypass = '0;
+    for (int p = 0; p < NPORT; p++) begin
+      logic [LNK_W-1:0] fi;
+      int k;
+      fi = in_flit[p*LNK_W+:LNK_W];
+      k  = {fi[`EUF_LF_VN], fi[`EUF_LF_VC]};
+      if (in_arrive_bypass[p]) begin
+        if (!empty_prev[p][k] || written_prev[p][k]) bad_bypass[p] = 1'b1;
+        if (!fi[`EUF_LF_VN] && cell_buffered[p][fi[`EUF_LF_VC]]) bad_bypass[p] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NPORT; p++) begin
+        empty_prev[p] <= '1;
+        written_prev[p] <= '0;
+        cell_buffered[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NPORT; p++) begin
+        logic [LNK_W-1:0] fi;
+        fi = in_flit[p*LNK_W+:LNK_W];
+        for (int k = 0; k < CR_W; k++) begin
+          empty_prev[p][k] <= (in_occupancy[(p*CR_W+k)*OCC_W+:OCC_W] == '0);
+          written_prev[p][k] <= fi[`EUF_LF_VALID] && !in_arrive_bypass[p]
+              && ({fi[`EUF_LF_VN], fi[`EUF_LF_VC]} == k);
+        end
+        if (fi[`EUF_LF_VALID] && !fi[`EUF_LF_VN] && !in_arrive_bypass[p]) begin
+          cell_buffered[p][fi[`EUF_LF_VC]] <= !fi[`EUF_LF_TAIL];
+        end
+      end
+    end
+  end
+
+  a_bypass_rule :
+  assert property (@(posedge clk) disable iff (chk_off) bad_bypass == '0)
+  else $error("%m: flit bypassed a VC that was busy or held its cell (input mask %h)", bad_bypass);
+
+  // BUFFER CLOCK
+  logic [NPORT-1:0] buf_needed;
+
+  always_comb begin
+    for (int p = 0; p < NPORT; p++) begin
+      buf_needed[p] = (in_occupancy[p*CR_W*OCC_W+:CR_W*OCC_W] != '0)
+          || in_flit[p*LNK_W+`EUF_LF_VALID] || in_la[p*LA_W+`EUF_LA_VALID];
+    end
+  end
+
+  a_buffer_clock :
+  assert property (@(posedge clk) disable iff (chk_off) (buf_needed & ~obs_buf_en) == '0)
+  else $error("%m: buffer clock off with a flit or lookahead present (mask %h)", buf_needed);
+
   // STATISTICS
   a_hops :
   assert property (@(posedge clk) disable iff (chk_off) int'(stat_hops) == hops)
-  else $error("%m: stat_hops %0d with %0d flits on the output links", stat_hops, hops);
+  else $error("%m: stat_hops %0d with %0d VN0 flits on the output links", stat_hops, hops);
 
-  a_no_bypass :
-  assert property (@(posedge clk) disable iff (chk_off) stat_bypass == 3'd0)
-  else $error("%m: bypass counted with no bypass path");
+  a_bypass_hops :
+  assert property (@(posedge clk) disable iff (chk_off) int'(stat_bypass) == bypass_hops)
+  else
+    $error(
+        "%m: stat_bypass %0d with %0d VN0 flits one cycle after arrival", stat_bypass, bypass_hops
+    );
 
 endmodule
 
@@ -267,6 +463,7 @@ bind euf_rtr euf_rtr_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .in_flit(in_flit),
+    .in_la(in_la),
     .in_credit(in_credit),
     .out_flit(out_flit),
     .out_la(out_la),
@@ -274,5 +471,13 @@ bind euf_rtr euf_rtr_chk #(
     .stat_hops(stat_hops),
     .stat_bypass(stat_bypass),
     .in_occupancy(in_occupancy),
-    .out_credit_count(out_credit_count)
+    .out_credit_count(out_credit_count),
+    .in_sel_vcid(in_sel_vcid),
+    .in_grant(in_grant),
+    .in_arrive_bypass(in_arrive_bypass),
+    .out_grant(out_grant),
+    .out_bypass_grant(out_bypass_grant),
+    .obs_hop(obs_hop),
+    .obs_bypass(obs_bypass),
+    .obs_buf_en(obs_buf_en)
 );
