@@ -15,6 +15,7 @@ type
   cell_t: 0..1;
   buf_i: 0..D-1;
   st_t: enum { ST_NONE, ST_BUF, ST_BYPASS, ST_OTHER };
+  other_t: enum { OT_NONE, OT_BUF, OT_LA };  -- what another input requests of the output
 
   flit_t: record
     cell: cell_t;
@@ -43,6 +44,8 @@ var
   cell_in_buf: boolean;  -- a flit of the arriving cell went through the buffer
   vc_held: boolean;      -- downstream VC allocated to this input VC
   st: st_t;              -- switch traversal granted for the next cycle
+  br_cell: cell_t;       -- buffered flit read for that traversal
+  br_idx: idx_t;
 
   -- output and downstream VC
   out_cred: 0..D2;
@@ -68,6 +71,8 @@ begin
   cell_in_buf := false;
   vc_held := false;
   st := ST_NONE;
+  undefine br_cell;
+  undefine br_idx;
   out_cred := D2;
   out_ret := false;
   dn_occ := 0;
@@ -91,11 +96,11 @@ begin
 end;
 
 -- One clock cycle. The ruleset picks the inputs of the cycle: upstream sends a lookahead,
--- another input's buffered flit requests the same output, which of two buffered requests wins,
--- and the downstream drains a flit.
-ruleset send: boolean; other: boolean; mine_wins: boolean; drain: boolean do
+-- another input requests the same output with a buffered flit or a lookahead, which of two
+-- requests of one class wins, and the downstream drains a flit.
+ruleset send: boolean; other: other_t; mine_wins: boolean; drain: boolean do
 rule "cycle"
-  !(mine_wins & !other)
+  !(mine_wins & other = OT_NONE)
 ==>
 var
   bypass_now: boolean;
@@ -111,22 +116,17 @@ begin
     up_ret := false;
   end;
 
-  -- ST of the grant made last cycle
+  -- ST of the grant made last cycle. The buffer entry was freed at the grant, so its credit
+  -- is on the wire now. A bypassing flit frees its credit as it crosses, for the next cycle.
   bypass_now := st = ST_BYPASS;
   if st = ST_BUF then
-    assert buf_len > 0 & buf[0].ready "granted flit missing";
-    deliver(buf[0].cell, buf[0].idx);
-    for i: buf_i do
-      if i + 1 < buf_len then
-        buf[i] := buf[i + 1];
-      end;
-    end;
-    buf_len := buf_len - 1;
-    undefine buf[buf_len];
-    up_ret := true;
+    deliver(br_cell, br_idx);
+    undefine br_cell;
+    undefine br_idx;
   elsif st = ST_BYPASS then
     assert fin_valid "bypass granted with no flit arriving";
     deliver(fin_cell, fin_idx);
+    assert !up_ret "two credits in one cycle";
     up_ret := true;
   end;
 
@@ -147,7 +147,9 @@ begin
   undefine fin_cell;
   undefine fin_idx;
 
-  -- SA-O and VA for the next cycle, buffered requests ahead of the lookahead
+  -- SA-O and VA for the next cycle. Buffered requests beat lookaheads. A head needs a free
+  -- downstream VC with all credits home, a buffered payload flit one credit and a payload
+  -- lookahead two.
   req_buf := false;
   if buf_len > 0 then
     if buf[0].ready & out_cred > 0 then
@@ -158,25 +160,39 @@ begin
       end;
     end;
   end;
-  next_st := ST_NONE;
-  if req_buf & (!other | mine_wins) then
-    next_st := ST_BUF;
-    if buf[0].idx = 0 then vc_held := true; end;
-  elsif other then
-    next_st := ST_OTHER;
-  elsif la_valid & out_cred > 0 then
+  can_la := false;
+  if la_valid then
     if la_idx = 0 then
       can_la := !vc_held & out_cred = D2;
     else
-      can_la := vc_held;
+      can_la := vc_held & out_cred > 1;
     end;
     if !WEAK_BYPASS then
       can_la := can_la & buf_len = 0 & !writing & !cell_in_buf;
     end;
-    if can_la then
-      next_st := ST_BYPASS;
-      if la_idx = 0 then vc_held := true; end;
+  end;
+  next_st := ST_NONE;
+  if req_buf & (other != OT_BUF | mine_wins) then
+    next_st := ST_BUF;
+    if buf[0].idx = 0 then vc_held := true; end;
+    br_cell := buf[0].cell;
+    br_idx := buf[0].idx;
+    for i: buf_i do
+      if i + 1 < buf_len then
+        buf[i] := buf[i + 1];
+      end;
     end;
+    buf_len := buf_len - 1;
+    undefine buf[buf_len];
+    assert !up_ret "two credits in one cycle";
+    up_ret := true;
+  elsif other = OT_BUF then
+    next_st := ST_OTHER;
+  elsif can_la & (other = OT_NONE | mine_wins) then
+    next_st := ST_BYPASS;
+    if la_idx = 0 then vc_held := true; end;
+  elsif other = OT_LA then
+    next_st := ST_OTHER;
   end;
   st := next_st;
 
@@ -225,6 +241,9 @@ end;
 
 invariant "input credits conserved"
   up_cred + (up_ret ? 1 : 0) + (la_valid ? 1 : 0) + (fin_valid ? 1 : 0) + buf_len = D;
+
+invariant "buffer read register holds the granted flit"
+  (st = ST_BUF) = !isundefined(br_cell);
 
 invariant "output credits conserved"
   out_cred + (out_ret ? 1 : 0) + dn_occ = D2;
