@@ -198,7 +198,8 @@ A cell starts only into a local VN0 VC that is empty, with all six credits home,
 injects in five consecutive cycles. VN1 flits take the cycles between cells and any cycle in
 which no local VN0 VC is empty. The request source (tile 0) and the response source alternate
 on a tie. Each flit is chosen one cycle before it is driven, and the choice goes out as its
-lookahead (VN, VC, head, output port), so the source router sees a lookahead for every flit.
+lookahead (VN, VC, head, output port, destination), so the source router sees a lookahead for
+every flit and can bypass it.
 
 The done bit follows from the read-ahead. At phase 0 of slot k the cell of slot k is normally
 in hand and all earlier cells have started. At the deciding window the last cell is therefore
@@ -220,8 +221,9 @@ SCORPIO: 36-Core Shared Memory Processor slides, section Scalable On-Chip Networ
   with the route at the next router.
 * ST. The crossbar drives the output register, which is the link.
 
-A flit spends three cycles per router, so a head crossing h links reaches the local output of
-its destination 3(h + 1) cycles after it enters.
+A buffered flit spends three cycles per router, so a buffered head crossing h links reaches the
+local output of its destination 3(h + 1) cycles after it enters. The lookahead bypass below
+cuts this to one cycle per router.
 
 VN0 uses virtual cut-through. A head gets a downstream VC only when that VC is unallocated and
 all its credits are home, and a 6-flit VC holds a whole cell, so a cell never straddles a
@@ -241,12 +243,48 @@ Deadlock freedom rests on four facts.
   drains), ejector room (the X-engine or the drain bound frees it) and data (arrival, FORCE or
   the link timeout).
 
-The lookahead is there for the bypass. It reaches the next router one cycle before its flit, so
-that router can win the output early and let the flit skip BW and BR. The bypass is not built
-yet. The router takes the lookahead in and ignores it, all flits take the buffered pipeline,
-and the BYPASS counter reads zero. When built, a flit will bypass only if its input VC is empty
-and not being written, buffered flits will win over lookaheads, and once a flit of a cell is
-buffered the rest of the cell will follow it through the buffer.
+Lookahead bypass
+~~~~~~~~~~~~~~~~
+
+The lookahead reaches the router one cycle before its flit and bids for its output in SA-O,
+beside the buffered requests. A winning lookahead sets the crossbar select for the next cycle,
+and its flit goes from the input link straight into the output register, skipping BW, SA-I and
+BR. A flit that bypasses every router of its path spends one cycle per router.
+
+* Buffered flits win. A second round-robin arbiter per output picks among the lookaheads and
+  is used only when no buffered flit requests the output, so a buffer is never starved.
+* A lookahead bids only if its own input VC is empty, is not being written, and has had no
+  flit of the current cell written into it. Once a flit of a cell is buffered, the rest of the
+  cell follows it through the buffer, so a later flit never overtakes it (design review row 2).
+* A VN0 head gets its downstream VC in the same cycle, under the rule of buffered heads. The
+  input VC records the allocation, so payload flits that are buffered later use the same VC.
+* A losing lookahead has no effect. Its flit is written into the buffer as usual.
+* A bypassing flit returns its credit in the cycle after it crosses, as if it had been written
+  and read at once, so the link credit count holds.
+* VN1 flits bypass under the same rule. The local output bypasses like any other.
+
+The lookahead carries the destination of its packet, because a bypassing head must send the
+next router its route one cycle before it arrives there. The route one router further is
+computed from the lookahead beside SA-O and goes out in the new lookahead with the grant.
+
+Timing shaped two choices. The crossbar select of the bypass is a register, like the buffered
+one, so the SA-O decision stays off the 256-bit data path, which sees only the link register
+and the read register. SA-I computes its requests from the state after this cycle's buffered
+grants and credit returns, which is already the long path of the router, so the lookahead's
+grant is kept out of it:
+
+* a payload or VN1 lookahead bids only with two or more credits on its downstream VC, so its
+  take never empties a VC that SA-I counted as available;
+* a buffered head that SA-I picked while a lookahead took the last free VC is held at SA-O
+  until a VC is free.
+
+A VN0 tail that bypasses releases its downstream VC as it crosses, one cycle after its grant.
+This only delays a release that must wait for the tail's credits anyway.
+
+The bound checker of the router follows every flit from its input to its output and requires
+it to leave in arrival order per input VC, with its data unchanged. It checks the bypass rule
+at every bypassing flit, and checks that BYPASS and HOPS match the flits on the output links,
+a bypassed flit being one that left one cycle after it arrived.
 
 Notification node
 -----------------
@@ -362,10 +400,18 @@ cells and ingress words for the staging, reads, cells, credits, VN1 flits and ta
 the injector, used ring cells and open VCs for the ejector, and released or queued blocks for
 the sequencer. A unit also keeps its clock for one edge after its own event pulses.
 
-The ingress, router, notification node, mode unit and target are never gated. Data registers
-load only with valid data, so idle datapaths hold still. Router buffer gating is not built. In
-8-source, 8-egress mode tiles 8 to 15 carry only transit traffic, and their staging, ejector
-and sequencer get no work, so their enables stay low.
+The ingress, notification node, mode unit and target are never gated. Data registers load
+only with valid data, so idle datapaths hold still. In 8-source, 8-egress mode tiles 8 to 15
+carry only transit traffic, and their staging, ejector and sequencer get no work, so their
+enables stay low.
+
+Each router input gates the clock of its four VC buffers through its own clock gate wrapper,
+with test_en. The enable is high while any of the four VCs holds a flit, while a flit arrives
+and while a lookahead arrives, and in reset. The lookahead opens the gate one cycle before its
+flit. A flit that bypasses still finds the gate open, since its lookahead and the flit itself
+hold it. The per-VC packet state, the read register and the arbiters stay on the free clock.
+The flit buses into the crossbar are the link registers and the read registers, which load only
+with a valid flit, so the crossbar inputs hold still while idle.
 
 Reset
 -----
@@ -404,7 +450,9 @@ drain bound         96 to about 250 cycles  above the 64-cycle cell latency, and
                                             128 + D + 130 within 504 cycles
 4+4 ejector reads   1 per 2 egress beats    each flit read once, second time sample held
 cell latency        64 cycles at full load  head injection to tail ejection, 3(h + 1) + 4
-                                            without contention, 25 at h = 6
+                                            buffered without contention, 25 at h = 6;
+                                            (h + 1) + 4 with every hop bypassed, 11
+                                            at h = 6
 reference schedule  no link carries two     a Latin square (rows and slots are
                     cells of one slot       permutations of 0 to 15) checked under XY
                                             routing, made by sw/gen_ref_sched.py

@@ -92,7 +92,7 @@ Unit          State after reset
 ingress       no stream, port presumed up with its link timer restarted, counters zero
 staging       every slot empty, every cell invalid
 injector      active, pending and shadow schedule tables at the rotation j = (t + k) mod 16
-router        every buffer empty, every credit counter full
+router        every buffer empty, every credit counter full, no grant or bypass pending
 notification  node register zero
 mode          phase 0, no round, pointer (0, 0), round and skip counts zero, not halted,
               active configuration equal to the register reset values with run clear
@@ -441,9 +441,47 @@ VN1 packets are single flits of 52 bits: dx, dy, sx, sy as above, op at 9:8 (0 r
 2 read response, 3 write response), err at 10, byte offset in the tile window at 19:12 and data
 at 51:20. VC0 carries requests and VC1 responses.
 
-Links carry the flit with its VN, VC, head and tail bits, a lookahead one cycle before the flit
-(VN, VC, head and the output port at the receiving router), and one credit pulse per VN and VC.
-VN0 has 2 VCs of 6 flits and VN1 2 VCs of 2 flits. Routing is XY.
+Links carry the flit with its VN, VC, head and tail bits, a lookahead one cycle before every
+flit, and one credit pulse per VN and VC. VN0 has 2 VCs of 6 flits and VN1 2 VCs of 2 flits.
+Routing is XY.
+
+========  =======  =============================================================
+Bits      Field    Meaning
+========  =======  =============================================================
+0         valid    a flit follows in the next cycle
+1         vn       its VN
+2         vc       its VC on this link
+3         head     it is a head flit
+6:4       port     its output port at the receiving router
+8:7       dx       destination x of its packet
+10:9      dy       destination y of its packet
+========  =======  =============================================================
+
+Router bypass
+-------------
+
+A flit crosses a router either through its input VC buffer (buffered) or on the bypass. A
+buffered flit leaves on the output link three cycles after it arrived on the input link, or
+later under contention. A bypassing flit leaves in the next cycle.
+
+The lookahead of a flit that arrives in cycle t requests its output in cycle t - 1. It takes the
+bypass if all of these hold in cycle t - 1:
+
+* its own input VC is empty and no flit is written into it;
+* no earlier flit of its cell was written into that VC (once one is, the rest of the cell
+  follows through the buffer);
+* no buffered flit of any input requests the same output (buffered flits always win);
+* for a VN0 head, the output has a free VN0 VC, unallocated with all its credits home, and the
+  head takes it (VC1 only if VC0 is not free);
+* for a VN0 payload flit, its packet already holds a downstream VC at that output, which has at
+  least two credits;
+* for a VN1 flit, its VC at that output has both credits;
+* among lookaheads that qualify for the same output, it wins the round-robin.
+
+A lookahead that does not take the bypass has no effect, and its flit is buffered. A flit
+returns exactly one credit upstream for its input VC. A bypassing flit's credit is on the
+credit wire in cycle t + 1, as if the flit had been written and read in cycle t. The local
+output bypasses like the four link outputs.
 
 Registers
 ---------
@@ -520,6 +558,11 @@ Tile windows sit at 0x1000 + t x 0x100. An access to a tile window travels over 
 VN1 request and PREADY stays low until the response returns. Counters are 32 bits, read-only and
 wrap.
 
+A flit-hop is one flit leaving a router on any of its five outputs, the local output into the
+ejector included. HOPS counts the VN0 flit-hops of the tile's router and BYPASS those of them
+whose flit crossed the router on the bypass, so the sum of BYPASS over all tiles divided by the
+sum of HOPS is the share of VN0 flit-hops that took the bypass. VN1 flits are not counted.
+
 A tile-window access is refused with PSLVERR for an offset from 0x34 to 0x3F or from 0xC0 to
 0xFF, and for a write outside 0x40 to 0x7F. Schedule entries read back in bits 3:0, and a write
 uses bits 3:0.
@@ -529,8 +572,8 @@ Offset   Name          Access  Meaning
 =======  ============  ======  ====================================================
 0x00     CELLS_SENT    RO      cells injected by the tile
 0x04     CELLS_RECV    RO      cells received by the tile's ejector
-0x08     BYPASS        RO      flit-hops that took the bypass in the tile's router
-0x0C     HOPS          RO      flit-hops through the tile's router
+0x08     BYPASS        RO      VN0 flit-hops of the tile's router that took the bypass
+0x0C     HOPS          RO      VN0 flit-hops of the tile's router
 0x10     LATE          RO      late groups
 0x14     OVERFLOW      RO      overflow drops
 0x18     MASKED        RO      masked cells in released blocks
@@ -613,4 +656,10 @@ u_mode.ntf_own                 the tile's own bits (loaded in phase 0)
 u_mode.obs_vec_taken           the vector taken at the last window end
 u_mode.act_cfg                 the active configuration
 u_mode.phase                   the phase within the slot
+u_rtr.obs_hop[4:0]             output o of the router (bit o, ordered as the port codes N,
+                               E, S, W, local) drives a valid VN0 flit on its output link
+                               register in this cycle, one flit-hop
+u_rtr.obs_bypass[4:0]          that VN0 flit crossed the router on the bypass
+u_rtr.obs_buf_en[4:0]          clock enable of input port p's VC buffers, before test_en
+                               forces it open
 =============================  ===========================================================

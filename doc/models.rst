@@ -69,19 +69,27 @@ The model fails on the first of these:
 Router input VC model
 ---------------------
 
-``model/router_vc.m`` follows one VN0 input VC of the router cycle by cycle, with a
-cell of five flits, a 6-flit input VC and a 6-flit downstream VC. A flit's lookahead
-arbitrates for the output one cycle before the flit. A buffered flit is written with
-switch allocation of its input (BW, SA-I), requests the output in the next cycle
-(SA-O, with VA for a head) and crosses in the one after (ST). Another input's
-buffered flit may request the same output in any cycle, and buffered requests beat
-lookaheads. The downstream VC drains at any rate and returns credits a cycle later.
-Virtual cut-through holds at both ends: a head is sent or allocated only into an
-empty VC.
+``model/router_vc.m`` follows one VN0 input VC of the router cycle by cycle, as the RTL
+is built, with a cell of five flits, a 6-flit input VC and a 6-flit downstream VC.
+
+- A buffered flit is written with switch allocation of its input (BW, SA-I), requests
+  the output in the next cycle (SA-O, with VA for a head), leaves the buffer into the
+  read register when granted, and crosses in the cycle after (ST). Its credit goes
+  upstream in the cycle after the grant.
+- A flit's lookahead bids for the output one cycle before the flit. It qualifies only
+  if the VC is empty, is not being written and holds no earlier flit of the cell. A
+  head needs a free downstream VC with all credits home, a payload flit two credits.
+  A winning flit crosses in the cycle it arrives and returns its credit in the next.
+- Another input may request the same output in any cycle, with a buffered flit or a
+  lookahead. Buffered requests beat lookaheads, and between two requests of one class
+  either may win. A losing lookahead leaves its flit to be written as usual.
+- The downstream VC drains at any rate and returns credits a cycle later.
+- Virtual cut-through holds at both ends: a head is sent or allocated only into an
+  empty VC.
 
 It checks flit order within and across cells (which also catches loss and
-duplication), input and output credit conservation, that a bypass grant always has
-its flit, and that the router always drains.
+duplication), input and output credit conservation, at most one credit per cycle on
+the wire, that a bypass grant always has its flit, and that the router always drains.
 
 The run router_vc_weak sets the constant WEAK_BYPASS, which drops the conditions on the
 flit's own VC from the bypass rule, in a copy that ``model/run.sh`` makes. It shows review
@@ -90,9 +98,11 @@ row 2.
 Results
 -------
 
-Each row is from one run of ``make model`` on this machine (8 threads), which took 10 minutes
-in all. The barrier runs
-differ only in their scenario constants.
+Each barrier row is from one run of ``make model`` on this machine (8 threads), which took 10
+minutes in all. The barrier runs differ only in their scenario constants. The two router rows
+are from a later run of the router checks of ``model/run.sh`` alone (rumur 2025.02.02), after
+the model was brought in line with the built pipeline. The barrier model was not changed and
+was not run again then.
 
 .. list-table::
    :header-rows: 1
@@ -143,13 +153,13 @@ differ only in their scenario constants.
      - under 1 minute
      - ring overrun found, as expected
    * - router_vc
-     - shipped bypass rule
-     - 3,256
+     - bypass rule as built
+     - 2,516
      - under 1 s
      - pass
    * - router_vc_weak
      - bypass rule without the conditions on the own VC
-     - 456
+     - 504
      - under 1 s
      - flit order counterexample, as expected
 
@@ -161,7 +171,8 @@ The weakened router shows review row 2 in five cycles. A head's lookahead wins t
 output and the head bypasses. The first payload flit's lookahead loses to another
 input's buffered flit, so that flit is written to the buffer. In the same cycle the
 second payload flit's lookahead finds no buffered request yet and wins, so the second
-payload flit leaves one cycle ahead of the first.
+payload flit leaves one cycle ahead of the first. With the rule as built, the second
+payload flit's lookahead sees its VC being written and does not bid.
 
 What the models leave out
 -------------------------
@@ -185,8 +196,10 @@ What the models leave out
 - The staging positions are counted, not mapped, so the position table of the
   recycling scheme is left to the staging tests.
 - The router model has one input VC and abstracts the other inputs as one requester
-  that may claim the output in any cycle. SA-I between the two VCs of one input, VN1
-  and the XY route computation are not modelled.
+  that may claim the output in any cycle. SA-I between the two VCs of one input, VN1,
+  the second downstream VC and the XY route computation are not modelled.
+- In the router model a returned credit can be used in the cycle it arrives, which
+  is one cycle earlier than in the RTL. This only adds behaviour.
 
 Decisions the specification must state
 --------------------------------------
