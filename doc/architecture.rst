@@ -275,8 +275,9 @@ grant is kept out of it:
 
 * a payload or VN1 lookahead bids only with two or more credits on its downstream VC, so its
   take never empties a VC that SA-I counted as available;
-* a buffered head that SA-I picked while a lookahead took the last free VC is held at SA-O
-  until a VC is free.
+* in the cycle after a lookahead head took a VC at an output, buffered heads are held at SA-O
+  of that output, because SA-I may have picked one of them for the VC that was taken. The hold
+  is a register, so the credit counters stay off the SA-O path.
 
 A VN0 tail that bypasses releases its downstream VC as it crosses, one cycle after its grant.
 This only delays a release that must wait for the tail's credits anyway.

@@ -471,6 +471,8 @@ bypass if all of these hold in cycle t - 1:
 * no earlier flit of its cell was written into that VC (once one is, the rest of the cell
   follows through the buffer);
 * no buffered flit of any input requests the same output (buffered flits always win);
+  a buffered VN0 head does not request in the cycle after a lookahead head took a VC at that
+  output;
 * for a VN0 head, the output has a free VN0 VC, unallocated with all its credits home, and the
   head takes it (VC1 only if VC0 is not free);
 * for a VN0 payload flit, its packet already holds a downstream VC at that output, which has at

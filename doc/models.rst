@@ -200,6 +200,9 @@ What the models leave out
   the second downstream VC and the XY route computation are not modelled.
 - In the router model a returned credit can be used in the cycle it arrives, which
   is one cycle earlier than in the RTL. This only adds behaviour.
+- The RTL holds every buffered head of an output for the cycle after a lookahead head
+  took a VC there. Within the one modelled input VC that case cannot arise, and for the
+  other inputs it only delays a head by a cycle, so the hold is not modelled.
 
 Decisions the specification must state
 --------------------------------------

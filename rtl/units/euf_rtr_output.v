@@ -79,8 +79,10 @@ module euf_rtr_output #(
 
   // SA-O
   // SA-I works from the state after the buffered grants only, so it may pick a head whose VC a
-  // lookahead took in the same cycle. Such a head is held back here until a VC is free.
-  wire [NPORT-1:0] req_ok = req & (~req_need_va | {NPORT{any_free}});
+  // lookahead head took in the same cycle. Buffered heads are therefore held for the one cycle
+  // after such a take. The hold is a register to keep the credit counters off this path.
+  reg la_took_vc_reg;
+  wire [NPORT-1:0] req_ok = req & ~(req_need_va &{NPORT{la_took_vc_reg}});
 
   euf_rr_arb #(
       .N(NPORT)
@@ -216,6 +218,7 @@ module euf_rtr_output #(
       xbar_reg <= {NPORT{1'b0}};
       bypass_reg <= {NPORT{1'b0}};
       bypass_vc_reg <= 1'b0;
+      la_took_vc_reg <= 1'b0;
       la_valid_reg <= 1'b0;
       la_vn_reg <= 1'b0;
       la_vc_reg <= 1'b0;
@@ -229,7 +232,8 @@ module euf_rtr_output #(
       if (any_bypass) begin
         bypass_vc_reg <= bypass_grant_vc;
       end
-      la_valid_reg <= any_take;
+      la_took_vc_reg <= any_bypass & ~bypass_vn & bypass_head;
+      la_valid_reg   <= any_take;
       if (any_grant) begin
         la_vn_reg   <= grant_vn;
         la_vc_reg   <= grant_vc;
