@@ -50,9 +50,9 @@ Unit benches:
 ===================  ================================================================  ========
 make test name       What it checks                                                    Status
 ===================  ================================================================  ========
-rtr_all_a, _b, _c    router: random, adversarial, hot-spot, all-to-all, full VCs and    passes
-                     credit starvation, reset in traffic; every flit once, in order,
-                     on its XY port, data intact; credit conservation per link
+rtr_all_a, _b, _c    router: random, adversarial, hot-spot, all-to-all, full VCs and    fails,
+                     credit starvation, reset in traffic; every flit once, in order,    see Known
+                     on its XY port, data intact; credit conservation per link          issues
 inj_a, inj_b         injector and tile target: read timing one slot ahead, head and     passes
                      payload fields, misses, done against its definition every
                      phase 0, back-to-back rounds, slip under congestion, VN1 between
@@ -151,7 +151,12 @@ Known issues
   takes 152.0 cycles against a group every 136 cycles, so target 1 is missed (egress
   46.19 Gb/s per port, 480 blocks lost in the window) and the worst cell latency is 71 cycles
   against the 64-cycle limit of target 2. In slots 2, 5 to 11 and 14 the rotation puts two cells
-  on one link. The reference schedule meets both targets (135.9 cycles per round, 31 cycles).
+  on one link. The reference schedule meets both targets (135.9 cycles per round, 15 cycles).
+* rtr_all_a, _b and _c fail since the router bypasses. The unit bench drives its lookaheads
+  without the destination field, so a bypassing head sends a wrong lookahead port downstream,
+  and it requires exactly three cycles per router without contention, where a bypassing flit
+  takes one. In a copy of the bench with only the destination filled in, seeds 1 to 3 fail
+  only that latency check, and every assertion of the router checker holds.
 * At 2x2 with E = P/2 and all sources a round takes about 270 cycles and BUSY is set in nearly
   every window, so commit_skew runs the F-engines at about 40% of the beat rate from START_TS.
   The specification runs that combination at full rate only with at most P/2 sources.

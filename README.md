@@ -72,7 +72,7 @@ time, or from the target named.
 | --- | --- | --- | --- |
 | 1, throughput, 8+8 | 51.2 Gb/s per port, tready never low, nothing lost over 50,000 cycles | 51.20 Gb/s in and 51.59 Gb/s out per port, tready low in 0 cycles, 0 blocks lost, 135.9 cycles per round | top_target1_ref |
 | 1, throughput, 4+4 | as above | as above | top_target1_44_ref |
-| 2, cell latency | at most 64 cycles at full load | 31 cycles worst, 17.9 mean over 43,864 cells | top_target2_ref |
+| 2, cell latency | at most 64 cycles at full load | 15 cycles worst, 7.8 mean over 43,842 cells | top_target2_ref |
 | 2, notification | at most 8 cycles | 8 cycles by construction; every tile took the OR of every tile's own bits in 6,332 windows | top_target2_ref |
 | 1 and 2, rotation schedule | as above | 152.0 cycles per round, 46.19 Gb/s out, 480 blocks lost; 71 cycles worst latency | top_target1, top_target2 (known issue) |
 | 4, skew | 4,096 cycles absorbed without loss | no loss with 3,000 cycles of start skew (top_skew) and 4,096 cycles across an egress-count commit (top_commit_skew, F-engines at 40% rate); the unit bench absorbs the 4,096-cycle window at full rate | top_skew, top_commit_skew, stg_a |
@@ -92,11 +92,12 @@ enables) and the full skew corner cases are not measured yet.
   worst latency, because the rotation puts two cells on one link in nine of the sixteen slots.
   The tests top_target1, top_target1_44 and top_target2 stay in the suite as known failures.
   The reference schedule meets both targets.
-- The router's lookahead bypass is not built. The BYPASS counter reads 0 and target 3 is not
-  measured.
-- Occupancy-driven clock gating of the router buffers and operand isolation of idle datapaths
-  are not built. The clock enables of the staging, injector, ejector and sequencer follow the
-  configuration and the units' busy lines.
+- The router bypasses, but target 3's bypass share has no test of its own yet.
+- The router unit tests rtr_all_a, _b and _c fail on the bypass (see the Verification document,
+  section Known issues).
+- Operand isolation of idle datapaths outside the router is not built. The clock enables of the
+  staging, injector, ejector and sequencer follow the configuration and the units' busy lines.
+  The router's input buffers are gated by their occupancy and the arriving lookahead.
 - Coverage, formal proofs, synthesis at full size, layout and gate-level simulation are not run
   yet. A synthesis probe of the units at the slow corner, run outside the build, found ingress
   and ejector paths that missed 425 MHz, and both were pipelined. No make target measures
