@@ -17,6 +17,8 @@ module tb_rtr;
   localparam int OCC_W = 4;
   localparam int CNT_W = 3;
   localparam int WATCHDOG = 20000;
+  localparam int PLAN_MAX = 4096;
+  localparam int NKEY = MAXPKT * MAXLEN;
   localparam int TAG_LSB = 12;
   localparam logic [7:0] TAG_MAGIC = 8'hA5;
   localparam int PN = `EUF_PORT_N;
@@ -164,6 +166,7 @@ module tb_rtr;
   int pkt_rx[NPORT][MAXPKT];
   int pkt_out_first[NPORT][MAXPKT];
   int pkt_out_last[NPORT][MAXPKT];
+  int pkt_ovc[NPORT][MAXPKT];
   int flit_time[NPORT][MAXPKT*MAXLEN];
   int next_seq[NPORT];
   int base_seq[NPORT];
@@ -193,6 +196,27 @@ module tb_rtr;
   logic [LNK_W-1:0] drv_flit[NPORT];
   logic [LA_W-1:0] drv_la[NPORT];
 
+  // SCRIPTED UPSTREAM STATE
+  bit scripted;  // upstreams send only the planned flits
+  int plan_n[NPORT];
+  int plan_rd[NPORT];
+  int plan_seq[NPORT][PLAN_MAX];
+  int plan_idx[NPORT][PLAN_MAX];
+  int plan_at[NPORT][PLAN_MAX];  // earliest cycle of the flit on the input link
+
+  // CROSSING RECORD
+  int flit_out[NPORT][NKEY];  // cycle of the flit on its output link, -1 before
+  int flit_prev[NPORT][NKEY];  // previous flit on the same input VC, -1 if none
+  int last_key[NPORT][CR_W];
+  longint hops_seen;  // VN0 flits on output links, counted by the bench
+  longint bypass_seen;  // of those, flits that crossed in one cycle
+  longint hops_stat;  // sums of the router's statistics outputs
+  longint bypass_stat;
+  int cycle_hops;
+  int cycle_bypass;
+  bit vn1_bypass;  // VN1 flits take the bypass under the VN0 rule
+  bit reset_low_prev;
+
   // DOWNSTREAM MODEL STATE
   int sink_occ[NPORT][CR_W];
   int sink_stall[NPORT];
@@ -201,6 +225,9 @@ module tb_rtr;
   int sink_open_seq[NPORT][2];
   logic [LA_W-1:0] sink_la_prev[NPORT];
   logic [CR_W-1:0] drv_credit[NPORT];
+  bit sink_hold[NPORT][CR_W];  // the sink keeps this VC's entries
+  int sink_release[NPORT][CR_W];  // entries to free first, held or not
+  int sink_credit_cycle[NPORT][CR_W];  // cycle of the last credit pulse driven
 
   // LINK WIRING AND CONSERVATION CHECKERS
   logic [CR_W*OCC_W-1:0] up_cred_vec[NPORT];
@@ -329,10 +356,15 @@ module tb_rtr;
 
   // Sends flit idx of packet seq; the lookahead goes out now and the flit in the next cycle.
   task automatic send_flit(int p, int vn, int vc, int seq, int idx);
+    int key;
+    key = seq * MAXLEN + idx;
     stage_flit[p] = make_flit(p, vn, vc, seq, idx);
     drv_la[p] <= make_la(p, vn, vc, seq, idx);
     up_cred[p][vn*2+vc]--;
-    flit_time[p][seq*MAXLEN+idx] = cyc + 1;
+    flit_time[p][key] = cyc + 1;
+    flit_out[p][key] = -1;
+    flit_prev[p][key] = last_key[p][vn*2+vc];
+    last_key[p][vn*2+vc] = key;
     flits_sent++;
   endtask
 
@@ -342,6 +374,25 @@ module tb_rtr;
   endtask
 
   // UPSTREAM MODELS
+  // A planned flit goes out at its cycle, or later if its credit or, for a VN0 head, its whole
+  // VC is not home yet.
+  task automatic planned_cycle(int p);
+    int seq;
+    int idx;
+    int k;
+    bit ready;
+    if (plan_rd[p] >= plan_n[p]) return;
+    if (plan_at[p][plan_rd[p]] > cyc + 1) return;
+    seq = plan_seq[p][plan_rd[p]];
+    idx = plan_idx[p][plan_rd[p]];
+    k = pkt_vn[p][seq] * 2 + pkt_vc[p][seq];
+    if (pkt_vn[p][seq] == 0 && idx == 0) ready = (up_cred[p][k] == depth(k));
+    else ready = (up_cred[p][k] > 0);
+    if (!ready) return;
+    send_flit(p, pkt_vn[p][seq], pkt_vc[p][seq], seq, idx);
+    plan_rd[p]++;
+  endtask
+
   task automatic upstream_cycle(int p);
     int cand_kind[3];
     int cand_vc[3];
@@ -355,6 +406,10 @@ module tb_rtr;
     drv_la[p] <= '0;
     for (int k = 0; k < CR_W; k++) begin
       if (in_credit[p*CR_W+k]) up_cred[p][k]++;
+    end
+    if (scripted) begin
+      planned_cycle(p);
+      return;
     end
 
     // Next packet
@@ -444,6 +499,8 @@ module tb_rtr;
     int seq;
     int ovc;
     int lat;
+    int key;
+    int prev;
     data = f[`EUF_LF_DATA+:FLIT_W];
     tag  = data[TAG_LSB+:32];
     src  = tag[23:21];
@@ -490,6 +547,11 @@ module tb_rtr;
 
     // One packet at a time per output VC
     if (vn == 0) begin
+      if (idx == 0 && sink_occ[o][ovc] != 1) begin
+        fail($sformatf(
+             "port %0d VC %0d: head of %0d.%0d sent with %0d credits not home",
+             o, ovc, src, seq, sink_occ[o][ovc] - 1));
+      end
       if (idx == 0) begin
         if (sink_open[o][ovc]) begin
           fail($sformatf(
@@ -529,17 +591,42 @@ module tb_rtr;
     end
 
     // Latency from the input link to the output link
-    lat = (cyc - 1) - flit_time[src][seq*MAXLEN+idx];
+    key = seq * MAXLEN + idx;
+    lat = (cyc - 1) - flit_time[src][key];
     if (lat < lat_min) lat_min = lat;
     if (lat > lat_max) lat_max = lat;
     lat_sum += lat;
     lat_count++;
-    if (check_latency && lat != 3) begin
+    if (lat != 1 && lat < 3) begin
       fail($sformatf(
-           "packet %0d.%0d flit %0d took %0d cycles with no contention", src, seq, idx, lat));
+           "packet %0d.%0d flit %0d crossed in %0d cycles, neither the bypass nor the buffers",
+           src, seq, idx, lat));
+    end
+    if (check_latency && lat != ((vn == 0 || vn1_bypass) ? 1 : 3)) begin
+      fail($sformatf(
+           "packet %0d.%0d flit %0d took %0d cycles on an idle router", src, seq, idx, lat));
     end
 
-    if (idx == 0) pkt_out_first[src][seq] = cyc - 1;
+    // A flit bypasses only behind an empty input VC, so the flit before it on that VC has
+    // left already.
+    prev = flit_prev[src][key];
+    if (lat == 1 && prev >= 0) begin
+      if (flit_out[src][prev] < 0 || flit_out[src][prev] > flit_time[src][key]) begin
+        fail($sformatf(
+             "packet %0d.%0d flit %0d bypassed while flit %0d.%0d of its input VC was buffered",
+             src, seq, idx, prev / MAXLEN, prev % MAXLEN));
+      end
+    end
+    flit_out[src][key] = cyc - 1;
+    if (vn == 0) begin
+      cycle_hops++;
+      if (lat == 1) cycle_bypass++;
+    end
+
+    if (idx == 0) begin
+      pkt_out_first[src][seq] = cyc - 1;
+      pkt_ovc[src][seq] = ovc;
+    end
     pkt_out_last[src][seq] = cyc - 1;
     pkt_rx[src][seq]++;
     flits_rcvd++;
@@ -578,14 +665,50 @@ module tb_rtr;
       start = rnd_range(5 + o, 0, CR_W - 1);
       for (int i = 0; i < CR_W; i++) begin
         k = (start + i) % CR_W;
-        if (sink_occ[o][k] > 0) begin
+        if (sink_release[o][k] > 0 && sink_occ[o][k] > 0) begin
+          sink_release[o][k]--;
+          sink_occ[o][k]--;
+          credit[k] = 1'b1;
+          break;
+        end
+      end
+      for (int i = 0; i < CR_W && credit == '0; i++) begin
+        k = (start + i) % CR_W;
+        if (sink_occ[o][k] > 0 && (draining || !sink_hold[o][k])) begin
           sink_occ[o][k]--;
           credit[k] = 1'b1;
           break;
         end
       end
     end
+    for (int i = 0; i < CR_W; i++) if (credit[i]) sink_credit_cycle[o][i] = cyc;
     drv_credit[o] <= credit;
+  endtask
+
+  // STATISTICS
+  // The router reports the VN0 flits on its output links in the cycle they are there, and how
+  // many of them took the bypass.
+  task automatic stats_check();
+    hops_seen += cycle_hops;
+    bypass_seen += cycle_bypass;
+    hops_stat += stat_hops;
+    bypass_stat += stat_bypass;
+    if (int'(stat_hops) != cycle_hops || int'(stat_bypass) != cycle_bypass) begin
+      fail($sformatf(
+           "statistics %0d hops, %0d bypassed; the output links carried %0d VN0 flits, %0d bypassed",
+           stat_hops, stat_bypass, cycle_hops, cycle_bypass));
+    end
+  endtask
+
+  // From the second edge of a reset the router drives nothing on its links.
+  task automatic reset_quiet_check();
+    for (int p = 0; p < NPORT; p++) begin
+      if (out_flit[p*LNK_W+`EUF_LF_VALID] || out_la[p*LA_W+`EUF_LA_VALID]
+          || in_credit[p*CR_W+:CR_W] != '0) begin
+        fail($sformatf("port %0d: flit, lookahead or credit driven during reset", p));
+      end
+    end
+    if (stat_hops != '0 || stat_bypass != '0) fail("statistics counted during reset");
   endtask
 
   // Resets every model and forgets the packets in flight.
@@ -599,6 +722,13 @@ module tb_rtr;
         up_active[p][v] = 1'b0;
         sink_open[p][v] = 1'b0;
       end
+      for (int k = 0; k < CR_W; k++) begin
+        last_key[p][k] = -1;
+        sink_hold[p][k] = 1'b0;
+        sink_release[p][k] = 0;
+        sink_credit_cycle[p][k] = -1;
+      end
+      plan_rd[p] = plan_n[p];
       pend_valid[p] = 1'b0;
       quota[p] = 0;
       base_seq[p] = next_seq[p];
@@ -623,6 +753,9 @@ module tb_rtr;
         inject_on_release = 1'b0;
         inject_pending = 1'b1;
         release_seq = open_packet(PL, 1, 0, (RY - 1) * MESH + RX, 1);
+        flit_out[PL][release_seq*MAXLEN] = -1;
+        flit_prev[PL][release_seq*MAXLEN] = -1;
+        last_key[PL][2] = release_seq * MAXLEN;
         drv_la[PL] <= make_la(PL, 1, 0, release_seq, 0);
         up_cred[PL][2]--;
         flits_sent++;
@@ -635,8 +768,14 @@ module tb_rtr;
       end else begin
         models_reset();
       end
+      if (reset_low_prev) reset_quiet_check();
+      reset_low_prev = 1'b1;
     end else begin
+      reset_low_prev = 1'b0;
+      cycle_hops = 0;
+      cycle_bypass = 0;
       for (int o = 0; o < NPORT; o++) sink_cycle(o);
+      stats_check();
       for (int p = 0; p < NPORT; p++) upstream_cycle(p);
     end
   end
@@ -655,7 +794,12 @@ module tb_rtr;
     draining = 1'b0;
     check_latency = 1'b0;
     oldest_first = 1'b0;
+    scripted = 1'b0;
     for (int p = 0; p < NPORT; p++) begin
+      for (int k = 0; k < CR_W; k++) begin
+        sink_hold[p][k] = 1'b0;
+        sink_release[p][k] = 0;
+      end
       sink_pop_pct[p] = 100;
       force_vn[p] = -1;
       force_vc[p] = -1;
@@ -880,6 +1024,486 @@ module tb_rtr;
     end
   endtask
 
+  // DIRECTED CASES
+  // Timings below follow the router pipeline of the microarchitecture (section Router). A
+  // buffered flit on the input link in cycle T is on the output link in cycle T + 3 at the
+  // earliest, and a flit whose lookahead won the output in cycle T - 1 is there in cycle T + 1.
+  function automatic int dest_via(int p, int o);
+    for (int dy = 0; dy < MESH; dy++) begin
+      for (int dx = 0; dx < MESH; dx++) begin
+        if (legal_dest(p, dx, dy) && xy_port(RX, RY, dx, dy) == o) return dy * MESH + dx;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Plans a packet from input p to output o, its flits on the input link from cycle at on.
+  task automatic plan_packet(input int p, input int vn, input int vc, input int o, input int len,
+                             input int at, output int seq);
+    int dest;
+    dest = dest_via(p, o);
+    seq  = -1;
+    if (dest < 0) begin
+      fail($sformatf("bench: no destination from input %0d to output %0d", p, o));
+      return;
+    end
+    if (plan_rd[p] == plan_n[p]) begin
+      plan_rd[p] = 0;
+      plan_n[p]  = 0;
+    end
+    if (plan_n[p] + len > PLAN_MAX) begin
+      fail($sformatf("bench: plan of input %0d full", p));
+      return;
+    end
+    seq = open_packet(p, vn, vc, dest, len);
+    for (int i = 0; i < len; i++) begin
+      plan_seq[p][plan_n[p]] = seq;
+      plan_idx[p][plan_n[p]] = i;
+      plan_at[p][plan_n[p]]  = at + i;
+      plan_n[p]++;
+    end
+  endtask
+
+  function automatic bit plans_sent();
+    for (int p = 0; p < NPORT; p++) if (plan_rd[p] < plan_n[p]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Waits until every planned flit is sent and delivered.
+  task automatic wait_quiet(string where);
+    last_progress = cyc;
+    while (!plans_sent() || flits_rcvd != flits_sent) begin
+      @(negedge clk);
+      watchdog_check(where);
+    end
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic wait_until(int c);
+    while (cyc < c) @(negedge clk);
+  endtask
+
+  function automatic int lat_of(int p, int seq, int idx);
+    int key;
+    key = seq * MAXLEN + idx;
+    if (seq < 0 || flit_out[p][key] < 0) return -1;
+    return flit_out[p][key] - flit_time[p][key];
+  endfunction
+
+  // Checks the crossing time of one flit against lo..hi cycles (hi < 0: no upper bound).
+  task automatic expect_lat(string what, int p, int seq, int idx, int lo, int hi);
+    int lat;
+    lat = lat_of(p, seq, idx);
+    if (lat < 0) begin
+      fail($sformatf("%s: flit %0d of packet %0d.%0d not delivered", what, idx, p, seq));
+    end else if (lat < lo || (hi >= 0 && lat > hi)) begin
+      fail($sformatf(
+           "%s: flit %0d of packet %0d.%0d crossed in %0d cycles, expected %0d%s", what, idx, p,
+           seq, lat, lo, (hi == lo) ? "" : (hi < 0 ? " or more" : $sformatf(" to %0d", hi))));
+    end
+  endtask
+
+  function automatic int vn1_lat();
+    return vn1_bypass ? 1 : 3;
+  endfunction
+
+  // Every flit of a packet alone on an idle router takes the bypass.
+  task automatic run_la_free();
+    int seq;
+    int second;
+    int count;
+    defaults();
+    scripted = 1'b1;
+    count = 0;
+    for (int p = 0; p < NPORT; p++) begin
+      for (int o = 0; o < NPORT; o++) begin
+        if (dest_via(p, o) < 0) continue;
+        plan_packet(p, 0, (p + o) % 2, o, `EUF_CELL_FLITS + 1, cyc + 3, seq);
+        wait_quiet("free output");
+        for (int i = 0; i <= `EUF_CELL_FLITS; i++) begin
+          expect_lat($sformatf("cell from %0d to %0d on a free output", p, o), p, seq, i, 1, 1);
+        end
+        plan_packet(p, 1, o % 2, o, 1, cyc + 3, seq);
+        wait_quiet("free output");
+        expect_lat($sformatf("VN1 flit from %0d to %0d on a free output", p, o), p, seq, 0,
+                   vn1_lat(), vn1_lat());
+        count++;
+      end
+    end
+
+    // Two cells back to back on the two VCs of one input
+    plan_packet(PW, 0, 0, PE, `EUF_CELL_FLITS + 1, cyc + 3, seq);
+    plan_packet(PW, 0, 1, PE, `EUF_CELL_FLITS + 1, cyc + 3 + `EUF_CELL_FLITS + 1, second);
+    wait_quiet("back to back");
+    for (int i = 0; i <= `EUF_CELL_FLITS; i++) begin
+      expect_lat("first of two cells back to back", PW, seq, i, 1, 1);
+      expect_lat("second of two cells back to back", PW, second, i, 1, 1);
+    end
+    $display("tb_rtr: free output: %0d input and output pairs, every flit one cycle", count);
+    finish_phase("lookahead on a free output");
+  endtask
+
+  // Two heads reach one output in the same cycle. One lookahead wins and its head and first
+  // payload flit bypass. The other head is buffered and, as a buffered flit, beats the
+  // lookahead of the winner's second payload flit, so the rest of both cells go through the
+  // buffers. The output is busy in every cycle until both cells have left.
+  task automatic two_case(int pa, int pb, int o);
+    int a;
+    int b;
+    int t;
+    int la;
+    int lb;
+    int win_p;
+    int win_s;
+    int lose_p;
+    int lose_s;
+    int first;
+    int last;
+    string what;
+    what = $sformatf("heads from %0d and %0d to %0d", pa, pb, o);
+    t = cyc + 3;
+    plan_packet(pa, 0, 0, o, `EUF_CELL_FLITS + 1, t, a);
+    plan_packet(pb, 0, 1, o, `EUF_CELL_FLITS + 1, t, b);
+    wait_quiet(what);
+    if (flit_time[pa][a*MAXLEN] != t || flit_time[pb][b*MAXLEN] != t) begin
+      fail($sformatf("bench: %s not sent in cycle %0d", what, t));
+    end
+    la = lat_of(pa, a, 0);
+    lb = lat_of(pb, b, 0);
+    if ((la == 1) == (lb == 1)) begin
+      fail($sformatf("%s: heads crossed in %0d and %0d cycles, exactly one must bypass", what, la,
+                     lb));
+      return;
+    end
+    win_p  = (la == 1) ? pa : pb;
+    win_s  = (la == 1) ? a : b;
+    lose_p = (la == 1) ? pb : pa;
+    lose_s = (la == 1) ? b : a;
+    expect_lat({what, ", winner"}, win_p, win_s, 0, 1, 1);
+    expect_lat({what, ", winner"}, win_p, win_s, 1, 1, 1);
+    for (int i = 2; i <= `EUF_CELL_FLITS; i++) begin
+      expect_lat({what, ", winner behind the buffered head"}, win_p, win_s, i, 3, -1);
+    end
+    expect_lat({what, ", losing head"}, lose_p, lose_s, 0, 3, 3);
+    for (int i = 1; i <= `EUF_CELL_FLITS; i++) begin
+      expect_lat({what, ", loser"}, lose_p, lose_s, i, 3, -1);
+    end
+    first = 1 << 30;
+    last  = 0;
+    for (int i = 0; i <= `EUF_CELL_FLITS; i++) begin
+      first = (flit_out[pa][a*MAXLEN+i] < first) ? flit_out[pa][a*MAXLEN+i] : first;
+      first = (flit_out[pb][b*MAXLEN+i] < first) ? flit_out[pb][b*MAXLEN+i] : first;
+      last  = (flit_out[pa][a*MAXLEN+i] > last) ? flit_out[pa][a*MAXLEN+i] : last;
+      last  = (flit_out[pb][b*MAXLEN+i] > last) ? flit_out[pb][b*MAXLEN+i] : last;
+    end
+    if (first != t + 1 || last != t + 2 * (`EUF_CELL_FLITS + 1)) begin
+      fail($sformatf("%s: output busy from cycle %0d to %0d, expected %0d to %0d", what, first,
+                     last, t + 1, t + 2 * (`EUF_CELL_FLITS + 1)));
+    end
+
+    // Two VN1 lookaheads in one cycle
+    t = cyc + 3;
+    plan_packet(pa, 1, 0, o, 1, t, a);
+    plan_packet(pb, 1, 1, o, 1, t, b);
+    wait_quiet(what);
+    la = lat_of(pa, a, 0);
+    lb = lat_of(pb, b, 0);
+    if (vn1_bypass && !((la == 1 && lb == 3) || (la == 3 && lb == 1))) begin
+      fail($sformatf("VN1 flits from %0d and %0d to %0d crossed in %0d and %0d cycles, expected 1 and 3",
+                     pa, pb, o, la, lb));
+    end
+  endtask
+
+  task automatic run_la_two();
+    defaults();
+    scripted = 1'b1;
+    two_case(PW, PL, PE);
+    two_case(PL, PW, PE);
+    two_case(PN, PE, PS);
+    two_case(PS, PW, PN);
+    two_case(PE, PN, PL);
+    two_case(PW, PE, PS);
+    finish_phase("two lookaheads for one output");
+  endtask
+
+  // CONTENDING BUFFERED FLIT
+  // A VN1 flit from input cp waits in the router for a credit of output o, which the sink
+  // holds. When the sink frees one entry, the flit requests the output as a buffered flit,
+  // always the same number of cycles after the credit pulse (contend_base, measured alone).
+  int contend_base;
+
+  task automatic contend_fill(int cp, int o);
+    int seq;
+    sink_hold[o][2] = 1'b1;
+    for (int i = 0; i < `EUF_VN1_DEPTH; i++) begin
+      plan_packet(cp, 1, 0, o, 1, cyc + 3, seq);
+      wait_quiet("contender fill");
+    end
+  endtask
+
+  task automatic contend_block(int cp, int o, output int seq);
+    plan_packet(cp, 1, 0, o, 1, cyc + 3, seq);
+    repeat (12) @(negedge clk);
+    if (pkt_rx[cp][seq] != 0) fail($sformatf("VN1 flit to %0d left with no credit", o));
+  endtask
+
+  // The sink frees one VN1 VC0 entry of output o; the credit pulse is on the link in cycle r.
+  task automatic contend_release(int o, int k, int r);
+    if (cyc > r - 1) fail($sformatf("bench: release for cycle %0d planned too late", r));
+    wait_until(r - 1);
+    sink_release[o][k] = 1;
+    @(negedge clk);
+    if (sink_credit_cycle[o][k] != r) begin
+      fail($sformatf("bench: credit of output %0d VC %0d pulsed in cycle %0d, planned %0d", o, k,
+                     sink_credit_cycle[o][k], r));
+    end
+  endtask
+
+  task automatic contend_calibrate(int cp, int o);
+    int seq;
+    int r;
+    contend_block(cp, o, seq);
+    r = cyc + 3;
+    contend_release(o, 2, r);
+    wait_quiet("contender alone");
+    contend_base = flit_out[cp][seq*MAXLEN] - r;
+    if (contend_base < 2) begin
+      fail($sformatf("VN1 flit left %0d cycles after its credit came home", contend_base));
+    end
+    $display("tb_rtr: a buffered VN1 flit waiting for a credit leaves %0d cycles after the pulse",
+             contend_base);
+  endtask
+
+  // The contender requests output o in the cycle in which the lookahead of flit hit of a cell
+  // from input pa bids (hit < 0 or past the tail: no overlap). Flits ahead of flit hit bypass.
+  // Flit hit loses to the buffered contender and, with every later flit of its cell, goes
+  // through the buffer in order, each in exactly three cycles. The contender is not delayed.
+  task automatic contend_case(string what, int cp, int pa, int o, int vc, int hit);
+    int c;
+    int a;
+    int t;
+    int r;
+    int late;
+    contend_block(cp, o, c);
+    t = cyc + 16;
+    r = t + hit + 1 - contend_base;
+    plan_packet(pa, 0, vc, o, `EUF_CELL_FLITS + 1, t, a);
+    contend_release(o, 2, r);
+    wait_quiet(what);
+    if (flit_time[pa][a*MAXLEN] != t) fail($sformatf("bench: %s: cell not sent in cycle %0d", what, t));
+    if (flit_out[cp][c*MAXLEN] - r != contend_base) begin
+      fail($sformatf("%s, contender at flit %0d: buffered flit left %0d cycles after its credit, alone %0d",
+                     what, hit, flit_out[cp][c*MAXLEN] - r, contend_base));
+    end
+    for (int i = 0; i <= `EUF_CELL_FLITS; i++) begin
+      late = (hit >= 0 && hit <= `EUF_CELL_FLITS && i >= hit);
+      expect_lat($sformatf("%s, contender at flit %0d", what, hit), pa, a, i, late ? 3 : 1,
+                 late ? 3 : 1);
+    end
+  endtask
+
+  task automatic contend_drain(int o);
+    sink_hold[o][2] = 1'b0;
+    wait_quiet("contender drain");
+  endtask
+
+  task automatic run_la_vs_buf();
+    defaults();
+    scripted = 1'b1;
+    contend_fill(PL, PE);
+    contend_calibrate(PL, PE);
+    contend_case("lookahead of a head against a buffered flit", PL, PW, PE, 0, 0);
+    contend_case("lookahead of a head against a buffered flit", PL, PW, PE, 1, 0);
+    contend_drain(PE);
+    contend_fill(PW, PS);
+    contend_calibrate(PW, PS);
+    contend_case("lookahead of a head against a buffered flit", PW, PN, PS, 1, 0);
+    contend_drain(PS);
+    contend_fill(PS, PL);
+    contend_calibrate(PS, PL);
+    contend_case("lookahead of a head against a buffered flit", PS, PE, PL, 0, 0);
+    contend_drain(PL);
+    finish_phase("lookahead against a buffered flit");
+  endtask
+
+  // Design review row 2: a bypassing cell against a buffered flit timed at each of its flits.
+  task automatic run_la_swap();
+    defaults();
+    scripted = 1'b1;
+    contend_fill(PL, PE);
+    contend_calibrate(PL, PE);
+    for (int hit = -2; hit <= `EUF_CELL_FLITS + 2; hit++) begin
+      contend_case("bypassing cell against a buffered flit", PL, PW, PE, hit % 2 == 0 ? 0 : 1, hit);
+    end
+    contend_drain(PE);
+    contend_fill(PE, PN);
+    contend_calibrate(PE, PN);
+    for (int hit = 0; hit <= `EUF_CELL_FLITS; hit++) begin
+      contend_case("bypassing cell against a buffered flit", PE, PS, PN, hit % 2, hit);
+    end
+    contend_drain(PN);
+    finish_phase("swapped-flit case");
+  endtask
+
+  // No credit and no free downstream VC
+  task automatic run_la_nocredit();
+    int f[4];
+    int a;
+    int b;
+    int c;
+    int kb;
+    int r;
+    defaults();
+    scripted = 1'b1;
+
+    // VN1: two flits fill VC0 of output S, the third waits for a credit
+    sink_hold[PS][2] = 1'b1;
+    plan_packet(PW, 1, 0, PS, 1, cyc + 3, f[0]);
+    plan_packet(PW, 1, 0, PS, 1, cyc + 6, f[1]);
+    wait_quiet("VN1 fill");
+    plan_packet(PN, 1, 0, PS, 1, cyc + 3, f[2]);
+    plan_packet(PE, 1, 1, PS, 1, cyc + 5, f[3]);
+    repeat (30) @(negedge clk);
+    if (pkt_rx[PN][f[2]] != 0) fail("VN1 flit left for output S with no credit");
+    expect_lat("VN1 flit on the other VC of a blocked output", PE, f[3], 0, vn1_lat(), vn1_lat());
+    r = cyc + 3;
+    contend_release(PS, 2, r);
+    sink_hold[PS][2] = 1'b0;
+    wait_quiet("VN1 credit back");
+    expect_lat("VN1 flit that waited for a credit", PN, f[2], 0, 3, -1);
+    if (flit_out[PN][f[2]*MAXLEN] < r + 2) begin
+      fail($sformatf("VN1 flit left in cycle %0d, its credit was on the link in cycle %0d",
+                     flit_out[PN][f[2]*MAXLEN], r));
+    end
+
+    // VN0: both VCs of output E hold a cell, the next head waits for a VC with every credit
+    sink_hold[PE][0] = 1'b1;
+    sink_hold[PE][1] = 1'b1;
+    plan_packet(PW, 0, 0, PE, `EUF_CELL_FLITS + 1, cyc + 3, a);
+    plan_packet(PL, 0, 1, PE, `EUF_CELL_FLITS + 1, cyc + 12, b);
+    wait_quiet("VN0 fill");
+    kb = pkt_ovc[PL][b];
+    plan_packet(PW, 0, 1, PE, `EUF_CELL_FLITS + 1, cyc + 3, c);
+    repeat (30) @(negedge clk);
+    if (pkt_rx[PW][c] != 0) fail("VN0 head left with no free VC at output E");
+    sink_release[PE][kb] = `EUF_CELL_FLITS;
+    repeat (30) @(negedge clk);
+    if (pkt_rx[PW][c] != 0) fail("VN0 head took a VC with a credit not yet home");
+    r = cyc + 3;
+    contend_release(PE, kb, r);
+    repeat (30) @(negedge clk);
+    if (pkt_rx[PW][c] != `EUF_CELL_FLITS + 1) begin
+      fail("VN0 cell did not leave once a VC had every credit home");
+    end else begin
+      if (pkt_ovc[PW][c] != kb) fail("VN0 head took the VC that was still full");
+      if (pkt_out_first[PW][c] < r + 2) begin
+        fail($sformatf("VN0 head left in cycle %0d, the last credit was on the link in cycle %0d",
+                       pkt_out_first[PW][c], r));
+      end
+      for (int i = 0; i <= `EUF_CELL_FLITS; i++) begin
+        expect_lat("cell that waited for a VC", PW, c, i, 3, -1);
+      end
+    end
+    sink_hold[PE][0] = 1'b0;
+    sink_hold[PE][1] = 1'b0;
+    wait_quiet("VN0 drain");
+    finish_phase("lookahead with no credit or no free VC");
+  endtask
+
+  // Every input into the local output
+  task automatic run_la_local();
+    int seq;
+    defaults();
+    scripted = 1'b1;
+    for (int p = 0; p < NPORT; p++) begin
+      plan_packet(p, 0, p % 2, PL, `EUF_CELL_FLITS + 1, cyc + 3, seq);
+      wait_quiet("local output");
+      for (int i = 0; i <= `EUF_CELL_FLITS; i++) begin
+        expect_lat($sformatf("cell from %0d into the local output", p), p, seq, i, 1, 1);
+      end
+      plan_packet(p, 1, 1 - p % 2, PL, 1, cyc + 3, seq);
+      wait_quiet("local output");
+      expect_lat($sformatf("VN1 flit from %0d into the local output", p), p, seq, 0, vn1_lat(),
+                 vn1_lat());
+    end
+    two_case(PW, PS, PL);
+    two_case(PN, PL, PL);
+    finish_phase("bypass into the local output");
+  endtask
+
+  // Reset in each cycle of a cell's bypass, then a lookahead in the first cycle after reset.
+  task automatic run_la_reset();
+    int seq;
+    int d;
+    int e;
+    int t;
+    defaults();
+    scripted = 1'b1;
+    for (int k = 0; k <= `EUF_CELL_FLITS + 3; k++) begin
+      t = cyc + 6;
+      plan_packet(PW, 0, k % 2, PE, `EUF_CELL_FLITS + 1, t, seq);
+      plan_packet(PL, 1, 0, PN, 1, t + 1, seq);
+      plan_packet(PS, 0, 0, PL, `EUF_CELL_FLITS + 1, t + 2, seq);
+      plan_packet(PE, 0, 1, PW, `EUF_CELL_FLITS + 1, t + 3, seq);
+      wait_until(t - 2 + k);
+      rst_n = 1'b0;
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+      for (int p = 0; p < NPORT; p++) begin
+        for (int j = 0; j < CR_W; j++) begin
+          if (int'(dut.out_credit_count[(p*CR_W+j)*CNT_W+:CNT_W]) != depth(j)
+              || int'(dut.in_occupancy[(p*CR_W+j)*OCC_W+:OCC_W]) != 0) begin
+            fail($sformatf("reset %0d cycles into a bypass: port %0d VC %0d not at reset state",
+                           k, p, j));
+          end
+        end
+      end
+      plan_packet(PE, 0, 0, PW, `EUF_CELL_FLITS + 1, cyc + 2, d);
+      plan_packet(PN, 1, 1, PS, 1, cyc + 2, e);
+      wait_quiet("after reset");
+      for (int i = 0; i <= `EUF_CELL_FLITS; i++) begin
+        expect_lat($sformatf("cell after a reset %0d cycles into a bypass", k), PE, d, i, 1, 1);
+      end
+      expect_lat($sformatf("VN1 flit after a reset %0d cycles into a bypass", k), PN, e, 0,
+                 vn1_lat(), vn1_lat());
+    end
+    finish_phase("reset while flits are on the bypass");
+  endtask
+
+  // Random traffic at three loads. The bench counts the bypassed hops from link timing and
+  // the statistics outputs must agree in every cycle.
+  task automatic random_load(string name, int rate, int pop);
+    longint hops0;
+    longint bypass0;
+    longint hops;
+    longint bypass;
+    defaults();
+    rate_pct = rate;
+    vn1_pct = 20;
+    len_random = 1'b1;
+    stall_permille = 2;
+    stall_min = 5;
+    stall_max = 40;
+    for (int p = 0; p < NPORT; p++) sink_pop_pct[p] = pop;
+    hops0 = hops_seen;
+    bypass0 = bypass_seen;
+    start_phase(400);
+    finish_phase(name);
+    hops = hops_seen - hops0;
+    bypass = bypass_seen - bypass0;
+    $display("tb_rtr: %s: %0d of %0d VN0 flit-hops bypassed (%0d%%)", name, bypass, hops,
+             (hops > 0) ? int'(bypass * 100 / hops) : 0);
+    if (bypass == 0 || bypass == hops) begin
+      fail($sformatf("%s: %0d of %0d hops bypassed, both paths must be taken", name, bypass, hops));
+    end
+  endtask
+
+  task automatic run_bypass_random();
+    random_load("random light load", 15, 100);
+    random_load("random medium load", 45, 90);
+    random_load("random heavy load", 90, 70);
+  endtask
+
   task automatic summary();
     $display(
         "tb_rtr: PATTERN=%s SEED=%0d: %0d passed, %0d failed (flit latency min %0d max %0d mean %0d.%02d over %0d flits)",
@@ -902,7 +1526,16 @@ module tb_rtr;
     lat_count = 0;
     inject_on_release = 1'b0;
     inject_pending = 1'b0;
+    scripted = 1'b0;
+    vn1_bypass = 1'b1;
+    reset_low_prev = 1'b0;
+    hops_seen = 0;
+    bypass_seen = 0;
+    hops_stat = 0;
+    bypass_stat = 0;
     for (int p = 0; p < NPORT; p++) begin
+      plan_n[p] = 0;
+      plan_rd[p] = 0;
       next_seq[p] = 0;
       base_seq[p] = 0;
       a2a_index[p] = 0;
@@ -923,6 +1556,21 @@ module tb_rtr;
     if (pattern == "alltoall" || pattern == "all") run_alltoall();
     if (pattern == "full" || pattern == "all") run_full();
     if (pattern == "reset" || pattern == "all") run_reset();
+    if (pattern == "la_free") run_la_free();
+    if (pattern == "la_two") run_la_two();
+    if (pattern == "la_vs_buf") run_la_vs_buf();
+    if (pattern == "la_nocredit") run_la_nocredit();
+    if (pattern == "la_swap") run_la_swap();
+    if (pattern == "la_local") run_la_local();
+    if (pattern == "la_reset") run_la_reset();
+    if (pattern == "bypass_random") run_bypass_random();
+
+    // Statistics against the bench's own count
+    $display("tb_rtr: %0d of %0d VN0 flit-hops bypassed; statistics outputs %0d of %0d",
+             bypass_seen, hops_seen, bypass_stat, hops_stat);
+    if (hops_stat != hops_seen || bypass_stat != bypass_seen) begin
+      fail("statistics outputs disagree with the hops seen on the links");
+    end
 
     if (pkts_done == 0) fail($sformatf("pattern %s delivered no packet", pattern));
     summary();
