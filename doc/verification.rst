@@ -45,14 +45,52 @@ Every test below runs in ``make test``, under the name in the first column. A te
 when the simulator exits 0 and the bench prints its closing pass line with no failure. The
 statuses are from ``make test`` on the current RTL.
 
-Unit benches:
+Router bench (``dv/tb/rtr``):
 
 ===================  ================================================================  ========
 make test name       What it checks                                                    Status
 ===================  ================================================================  ========
-rtr_all_a, _b, _c    router: random, adversarial, hot-spot, all-to-all, full VCs and    passes
-                     credit starvation, reset in traffic; every flit once, in order,
-                     on its XY port, data intact; credit conservation per link
+rtr_all_a, _b, _c    router: idle crossings in one cycle, streams, random,              STATUS_ALL
+                     adversarial, hot-spot, all-to-all, full VCs and credit
+                     starvation, reset in traffic; every flit once, in order, on its
+                     XY port, data intact; credit conservation per link
+rtr_la_free          router bypass on a free output, from every input to every          STATUS_FREE
+                     output, VN0 and VN1, and two cells back to back on the two VCs
+                     of one input: each flit on the output link in the cycle after
+                     it is on the input link
+rtr_la_two           two heads for one output in one cycle: exactly one bypasses with   STATUS_TWO
+                     its first payload flit, the other is buffered (three cycles) and
+                     beats the winner's next lookahead, the output stays busy until
+                     both cells have left; the same for two VN1 flits
+rtr_la_vs_buf        a head's lookahead in the cycle in which a buffered flit requests  STATUS_VSBUF
+                     its output (outputs E, S and local): the buffered flit is not
+                     delayed, the cell goes through the buffer at three cycles a flit
+rtr_la_nocredit      a VN1 flit with no credit waits while the other VN1 VC bypasses;   STATUS_NOCREDIT
+                     a VN0 head with both output VCs full, then with a VC one credit
+                     short, waits until every credit of a VC is home
+rtr_la_swap          design review row 2: a buffered flit timed against each flit of    STATUS_SWAP
+                     a bypassing cell and two cycles either side; the flits ahead of
+                     it bypass, the rest go through the buffer, none overtakes
+rtr_la_local         every input into the local output, VN0 and VN1, and two heads for  STATUS_LOCAL
+                     the local output in one cycle
+rtr_la_reset         reset in each cycle of a cell's crossing with other flits in       STATUS_RESET
+                     flight: links silent in reset, no earlier flit after it, buffers
+                     empty and credits full, a lookahead in the first cycle after
+                     reset bypasses
+rtr_bypass_random    random traffic at three loads with both paths taken               STATUS_RANDOM
+===================  ================================================================  ========
+
+Every router test also checks, in every cycle, that a flit crosses in exactly one cycle (the
+bypass) or in three or more (the buffers), that a flit bypasses only once the flit before it
+on the same input VC has left, that a VN0 head enters an output VC only with every credit
+home, and that the statistics outputs give the VN0 flits on the output links and, of those,
+the flits that crossed in one cycle. The bench counts both from the link timing alone.
+
+Other unit benches:
+
+===================  ================================================================  ========
+make test name       What it checks                                                    Status
+===================  ================================================================  ========
 inj_a, inj_b         injector and tile target: read timing one slot ahead, head and     passes
                      payload fields, misses, done against its definition every
                      phase 0, back-to-back rounds, slip under congestion, VN1 between

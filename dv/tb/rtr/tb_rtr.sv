@@ -19,6 +19,7 @@ module tb_rtr;
   localparam int WATCHDOG = 20000;
   localparam int PLAN_MAX = 4096;
   localparam int NKEY = MAXPKT * MAXLEN;
+  localparam int BUF_EN_HIST = 65536;
   localparam int TAG_LSB = 12;
   localparam logic [7:0] TAG_MAGIC = 8'hA5;
   localparam int PN = `EUF_PORT_N;
@@ -36,6 +37,7 @@ module tb_rtr;
   logic [NPORT*LNK_W-1:0] out_flit;
   logic [NPORT*LA_W-1:0] out_la;
   logic [NPORT*CR_W-1:0] out_credit;
+  logic test_en = 1'b0;
   logic [2:0] stat_hops;
   logic [2:0] stat_bypass;
 
@@ -48,6 +50,7 @@ module tb_rtr;
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
+      .test_en(test_en),
       .in_flit(in_flit),
       .in_la(in_la),
       .in_credit(in_credit),
@@ -214,6 +217,9 @@ module tb_rtr;
   longint bypass_stat;
   int cycle_hops;
   int cycle_bypass;
+  logic [NPORT-1:0] cycle_hop_ports;
+  logic [NPORT-1:0] cycle_bypass_ports;
+  logic [NPORT-1:0] buf_en_hist[BUF_EN_HIST];  // input buffer clock enables by cycle
   bit vn1_bypass;  // VN1 flits take the bypass under the VN0 rule
   bit reset_low_prev;
 
@@ -337,6 +343,8 @@ module tb_rtr;
     l[`EUF_LA_VC] = 1'(vc);
     l[`EUF_LA_HEAD] = (idx == 0);
     l[`EUF_LA_PORT_LSB+:PORT_W] = PORT_W'(pkt_port[p][seq]);
+    l[`EUF_LA_DX_LSB+:`EUF_XY_W] = `EUF_XY_W'(pkt_dest[p][seq] % MESH);
+    l[`EUF_LA_DY_LSB+:`EUF_XY_W] = `EUF_XY_W'(pkt_dest[p][seq] / MESH);
     return l;
   endfunction
 
@@ -617,10 +625,24 @@ module tb_rtr;
              src, seq, idx, prev / MAXLEN, prev % MAXLEN));
       end
     end
+    // A flit that did not bypass is written in its input cycle, under an open buffer clock.
+    if (lat != 1) begin
+      if (lat >= BUF_EN_HIST) begin
+        fail("bench: buffer clock history too short");
+      end else if (!buf_en_hist[flit_time[src][key]%BUF_EN_HIST][src]) begin
+        fail($sformatf("packet %0d.%0d flit %0d written into input %0d with its buffer clock off",
+                       src, seq, idx, src));
+      end
+    end
+
     flit_out[src][key] = cyc - 1;
     if (vn == 0) begin
       cycle_hops++;
-      if (lat == 1) cycle_bypass++;
+      cycle_hop_ports[o] = 1'b1;
+      if (lat == 1) begin
+        cycle_bypass++;
+        cycle_bypass_ports[o] = 1'b1;
+      end
     end
 
     if (idx == 0) begin
@@ -698,6 +720,10 @@ module tb_rtr;
            "statistics %0d hops, %0d bypassed; the output links carried %0d VN0 flits, %0d bypassed",
            stat_hops, stat_bypass, cycle_hops, cycle_bypass));
     end
+    if (dut.obs_hop !== cycle_hop_ports || dut.obs_bypass !== cycle_bypass_ports) begin
+      fail($sformatf("observation points hop %b bypass %b, the links show hop %b bypass %b",
+                     dut.obs_hop, dut.obs_bypass, cycle_hop_ports, cycle_bypass_ports));
+    end
   endtask
 
   // From the second edge of a reset the router drives nothing on its links.
@@ -774,6 +800,9 @@ module tb_rtr;
       reset_low_prev = 1'b0;
       cycle_hops = 0;
       cycle_bypass = 0;
+      cycle_hop_ports = '0;
+      cycle_bypass_ports = '0;
+      buf_en_hist[(cyc-1)%BUF_EN_HIST] = dut.obs_buf_en;
       for (int o = 0; o < NPORT; o++) sink_cycle(o);
       stats_check();
       for (int p = 0; p < NPORT; p++) upstream_cycle(p);
@@ -854,6 +883,9 @@ module tb_rtr;
         if (pkt_rx[p][s] != pkt_len[p][s]) fail($sformatf("%s: packet %0d.%0d lost", name, p, s));
       end
       base_seq[p] = next_seq[p];
+    end
+    if (!test_en && dut.obs_buf_en !== '0) begin
+      fail($sformatf("%s: input buffer clocks %b open on an idle router", name, dut.obs_buf_en));
     end
     draining = 1'b0;
     $display("tb_rtr: %s done at cycle %0d, %0d packets delivered so far, latency %0d..%0d", name,
@@ -1502,6 +1534,11 @@ module tb_rtr;
     random_load("random light load", 15, 100);
     random_load("random medium load", 45, 90);
     random_load("random heavy load", 90, 70);
+    // test_en opens the gates inside the clock gate wrapper, which the observation points do
+    // not show, so this load checks only that traffic is unchanged.
+    test_en = 1'b1;
+    random_load("random medium load, clock gates forced open", 45, 90);
+    test_en = 1'b0;
   endtask
 
   task automatic summary();
