@@ -20,6 +20,7 @@ module tb_rtr;
   localparam int PLAN_MAX = 4096;
   localparam int NKEY = MAXPKT * MAXLEN;
   localparam int BUF_EN_HIST = 65536;
+  localparam int MAXCYC = 262144;
   localparam int TAG_LSB = 12;
   localparam logic [7:0] TAG_MAGIC = 8'hA5;
   localparam int PN = `EUF_PORT_N;
@@ -220,6 +221,9 @@ module tb_rtr;
   logic [NPORT-1:0] cycle_hop_ports;
   logic [NPORT-1:0] cycle_bypass_ports;
   logic [NPORT-1:0] buf_en_hist[BUF_EN_HIST];  // input buffer clock enables by cycle
+  shortint out_buffered[NPORT][MAXCYC];  // buffered flits that may bid for output o in cycle c
+  shortint out_lookahead[NPORT][MAXCYC];  // lookaheads for output o in cycle c
+  int must_bypass;  // payload flits the random check found free to bypass
   bit vn1_bypass;  // VN1 flits take the bypass under the VN0 rule
   bit reset_low_prev;
 
@@ -636,6 +640,12 @@ module tb_rtr;
     end
 
     flit_out[src][key] = cyc - 1;
+    if (cyc >= MAXCYC) begin
+      fail("bench: test longer than the output timeline");
+    end else begin
+      out_lookahead[o][flit_time[src][key]-1]++;
+      if (lat != 1) for (int c = flit_time[src][key] + 1; c <= cyc - 3; c++) out_buffered[o][c]++;
+    end
     if (vn == 0) begin
       cycle_hops++;
       cycle_hop_ports[o] = 1'b1;
@@ -857,6 +867,33 @@ module tb_rtr;
     end
   endtask
 
+  // A VN0 payload flit whose cell has bypassed so far holds its output VC and a credit, and its
+  // input VC is empty. When its lookahead is the only one for the output and no buffered flit
+  // written earlier is still waiting for that output, nothing can beat it, so it must bypass.
+  task automatic must_bypass_check(string name);
+    int o;
+    int t;
+    int key;
+    for (int p = 0; p < NPORT; p++) begin
+      for (int s = base_seq[p]; s < next_seq[p]; s++) begin
+        if (pkt_vn[p][s] != 0) continue;
+        o = pkt_port[p][s];
+        for (int i = 1; i < pkt_len[p][s]; i++) begin
+          key = s * MAXLEN + i;
+          t = flit_time[p][key];
+          if (lat_of(p, s, i - 1) != 1 || t < 1 || t >= MAXCYC) continue;
+          if (out_lookahead[o][t-1] != 1 || out_buffered[o][t-1] != 0) continue;
+          must_bypass++;
+          if (lat_of(p, s, i) != 1) begin
+            fail($sformatf(
+                 "%s: flit %0d of packet %0d.%0d crossed in %0d cycles with its output free",
+                 name, i, p, s, lat_of(p, s, i)));
+          end
+        end
+      end
+    end
+  endtask
+
   // Waits until every packet is injected and delivered, then checks the links are at rest.
   task automatic finish_phase(string name);
     last_progress = cyc;
@@ -870,6 +907,7 @@ module tb_rtr;
       watchdog_check("draining");
     end
     repeat (12) @(negedge clk);
+    must_bypass_check(name);
     for (int p = 0; p < NPORT; p++) begin
       for (int k = 0; k < CR_W; k++) begin
         if (up_cred[p][k] != depth(k))
@@ -1393,6 +1431,9 @@ module tb_rtr;
     plan_packet(PW, 1, 0, PS, 1, cyc + 3, f[0]);
     plan_packet(PW, 1, 0, PS, 1, cyc + 6, f[1]);
     wait_quiet("VN1 fill");
+    expect_lat("VN1 flit into an empty output VC", PW, f[0], 0, vn1_lat(), vn1_lat());
+    expect_lat("VN1 flit with the last credit of its output VC", PW, f[1], 0, vn1_lat(),
+               vn1_lat());
     plan_packet(PN, 1, 0, PS, 1, cyc + 3, f[2]);
     plan_packet(PE, 1, 1, PS, 1, cyc + 5, f[3]);
     repeat (30) @(negedge clk);
@@ -1570,6 +1611,7 @@ module tb_rtr;
     bypass_seen = 0;
     hops_stat = 0;
     bypass_stat = 0;
+    must_bypass = 0;
     for (int p = 0; p < NPORT; p++) begin
       plan_n[p] = 0;
       plan_rd[p] = 0;
@@ -1605,6 +1647,7 @@ module tb_rtr;
     // Statistics against the bench's own count
     $display("tb_rtr: %0d of %0d VN0 flit-hops bypassed; statistics outputs %0d of %0d",
              bypass_seen, hops_seen, bypass_stat, hops_stat);
+    $display("tb_rtr: %0d payload flits found free to bypass, each did", must_bypass);
     if (hops_stat != hops_seen || bypass_stat != bypass_seen) begin
       fail("statistics outputs disagree with the hops seen on the links");
     end
