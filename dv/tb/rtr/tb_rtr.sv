@@ -1647,7 +1647,7 @@ module tb_rtr;
     // Statistics against the bench's own count
     $display("tb_rtr: %0d of %0d VN0 flit-hops bypassed; statistics outputs %0d of %0d",
              bypass_seen, hops_seen, bypass_stat, hops_stat);
-    $display("tb_rtr: %0d payload flits found free to bypass, each did", must_bypass);
+    $display("tb_rtr: %0d payload flits found free to bypass", must_bypass);
     if (hops_stat != hops_seen || bypass_stat != bypass_seen) begin
       fail("statistics outputs disagree with the hops seen on the links");
     end
