@@ -221,6 +221,9 @@ module tb_rtr;
   logic [NPORT-1:0] cycle_hop_ports;
   logic [NPORT-1:0] cycle_bypass_ports;
   logic [NPORT-1:0] buf_en_hist[BUF_EN_HIST];  // input buffer clock enables by cycle
+  int credit_due[NPORT][CR_W][16];  // credits the link timing gives per cycle, by cycle mod 16
+  bit credit_seen[NPORT][CR_W][16];
+  int credit_check_from;
   shortint out_buffered[NPORT][MAXCYC];  // buffered flits that may bid for output o in cycle c
   shortint out_lookahead[NPORT][MAXCYC];  // lookaheads for output o in cycle c
   int must_bypass;  // payload flits the random check found free to bypass
@@ -418,6 +421,7 @@ module tb_rtr;
     drv_la[p] <= '0;
     for (int k = 0; k < CR_W; k++) begin
       if (in_credit[p*CR_W+k]) up_cred[p][k]++;
+      credit_seen[p][k][(cyc-1)%16] = in_credit[p*CR_W+k];
     end
     if (scripted) begin
       planned_cycle(p);
@@ -625,8 +629,8 @@ module tb_rtr;
     if (lat == 1 && prev >= 0) begin
       if (flit_out[src][prev] < 0 || flit_out[src][prev] > flit_time[src][key]) begin
         fail($sformatf(
-             "packet %0d.%0d flit %0d bypassed while flit %0d.%0d of its input VC was buffered",
-             src, seq, idx, prev / MAXLEN, prev % MAXLEN));
+             "packet %0d.%0d flit %0d bypassed while flit %0d of packet %0d.%0d, ahead of it on its input VC, was buffered",
+             src, seq, idx, prev % MAXLEN, src, prev / MAXLEN));
       end
     end
     // A flit that did not bypass is written in its input cycle, under an open buffer clock.
@@ -638,6 +642,10 @@ module tb_rtr;
                        src, seq, idx, src));
       end
     end
+
+    // Credit upstream: a bypassed flit in the cycle it leaves, a buffered one in the cycle
+    // after it is read, one cycle before it leaves
+    credit_due[src][vn*2+ivc][((lat == 1) ? cyc - 1 : cyc - 2)%16]++;
 
     flit_out[src][key] = cyc - 1;
     if (cyc >= MAXCYC) begin
@@ -736,6 +744,33 @@ module tb_rtr;
     end
   endtask
 
+  // Credits of cycle c, complete once the flits that left up to cycle c + 1 are seen.
+  task automatic credit_timing_check(int c);
+    for (int p = 0; p < NPORT; p++) begin
+      for (int k = 0; k < CR_W; k++) begin
+        if (c >= credit_check_from && credit_due[p][k][c%16] != int'(credit_seen[p][k][c%16])) begin
+          fail($sformatf("input %0d VC %0d: %0d credits in cycle %0d, the flits' timing gives %0d",
+                         p, k, credit_seen[p][k][c%16], c, credit_due[p][k][c%16]));
+        end
+        credit_due[p][k][c%16] = 0;
+      end
+    end
+  endtask
+
+  // The buffer clock of an input is on while a VC holds a flit or a flit or lookahead arrives.
+  task automatic buffer_clock_check();
+    bit held;
+    bit arriving;
+    for (int p = 0; p < NPORT; p++) begin
+      held = (dut.in_occupancy[p*CR_W*OCC_W+:CR_W*OCC_W] != '0);
+      arriving = in_flit[p*LNK_W+`EUF_LF_VALID] || in_la[p*LA_W+`EUF_LA_VALID];
+      if (dut.obs_buf_en[p] !== (held || arriving)) begin
+        fail($sformatf("input %0d: buffer clock enable %b with a flit held %b, arriving %b", p,
+                       dut.obs_buf_en[p], held, arriving));
+      end
+    end
+  endtask
+
   // From the second edge of a reset the router drives nothing on its links.
   task automatic reset_quiet_check();
     for (int p = 0; p < NPORT; p++) begin
@@ -775,6 +810,15 @@ module tb_rtr;
       drv_la[p] <= '0;
       drv_credit[p] <= '0;
     end
+    for (int p = 0; p < NPORT; p++) begin
+      for (int k = 0; k < CR_W; k++) begin
+        for (int c = 0; c < 16; c++) begin
+          credit_due[p][k][c]  = 0;
+          credit_seen[p][k][c] = 1'b0;
+        end
+      end
+    end
+    credit_check_from = cyc + 1;
     flits_sent = 0;
     flits_rcvd = 0;
   endtask
@@ -813,9 +857,11 @@ module tb_rtr;
       cycle_hop_ports = '0;
       cycle_bypass_ports = '0;
       buf_en_hist[(cyc-1)%BUF_EN_HIST] = dut.obs_buf_en;
+      buffer_clock_check();
       for (int o = 0; o < NPORT; o++) sink_cycle(o);
       stats_check();
       for (int p = 0; p < NPORT; p++) upstream_cycle(p);
+      credit_timing_check(cyc - 2);
     end
   end
 
@@ -867,8 +913,8 @@ module tb_rtr;
     end
   endtask
 
-  // A VN0 payload flit whose cell has bypassed so far holds its output VC and a credit, and its
-  // input VC is empty. When its lookahead is the only one for the output and no buffered flit
+  // A VN0 payload flit whose cell has bypassed so far holds its output VC, and its input VC is
+  // empty. Flit i of a cell has at least 6 - i credits, two or more up to flit 4. When its lookahead is the only one for the output and no buffered flit
   // written earlier is still waiting for that output, nothing can beat it, so it must bypass.
   task automatic must_bypass_check(string name);
     int o;
@@ -881,6 +927,7 @@ module tb_rtr;
         for (int i = 1; i < pkt_len[p][s]; i++) begin
           key = s * MAXLEN + i;
           t = flit_time[p][key];
+          if (i > `EUF_VN0_DEPTH - 2) break;
           if (lat_of(p, s, i - 1) != 1 || t < 1 || t >= MAXCYC) continue;
           if (out_lookahead[o][t-1] != 1 || out_buffered[o][t-1] != 0) continue;
           must_bypass++;
@@ -1173,6 +1220,14 @@ module tb_rtr;
     end
   endtask
 
+  // A bypassing VN0 head takes VC0 of its output unless VC0 is not free.
+  task automatic expect_ovc(string what, int p, int seq, int vc);
+    if (pkt_rx[p][seq] > 0 && pkt_ovc[p][seq] != vc) begin
+      fail($sformatf("%s: packet %0d.%0d on output VC %0d, expected %0d", what, p, seq,
+                     pkt_ovc[p][seq], vc));
+    end
+  endtask
+
   function automatic int vn1_lat();
     return vn1_bypass ? 1 : 3;
   endfunction
@@ -1193,6 +1248,7 @@ module tb_rtr;
         for (int i = 0; i <= `EUF_CELL_FLITS; i++) begin
           expect_lat($sformatf("cell from %0d to %0d on a free output", p, o), p, seq, i, 1, 1);
         end
+        expect_ovc($sformatf("cell from %0d to %0d on a free output", p, o), p, seq, 0);
         plan_packet(p, 1, o % 2, o, 1, cyc + 3, seq);
         wait_quiet("free output");
         expect_lat($sformatf("VN1 flit from %0d to %0d on a free output", p, o), p, seq, 0,
@@ -1209,6 +1265,8 @@ module tb_rtr;
       expect_lat("first of two cells back to back", PW, seq, i, 1, 1);
       expect_lat("second of two cells back to back", PW, second, i, 1, 1);
     end
+    expect_ovc("first of two cells back to back", PW, seq, 0);
+    expect_ovc("second of two cells back to back", PW, second, 1);
     $display("tb_rtr: free output: %0d input and output pairs, every flit one cycle", count);
     finish_phase("lookahead on a free output");
   endtask
@@ -1255,6 +1313,8 @@ module tb_rtr;
       expect_lat({what, ", winner behind the buffered head"}, win_p, win_s, i, 3, -1);
     end
     expect_lat({what, ", losing head"}, lose_p, lose_s, 0, 3, 3);
+    expect_ovc({what, ", winner"}, win_p, win_s, 0);
+    expect_ovc({what, ", loser"}, lose_p, lose_s, 1);
     for (int i = 1; i <= `EUF_CELL_FLITS; i++) begin
       expect_lat({what, ", loser"}, lose_p, lose_s, i, 3, -1);
     end
@@ -1426,14 +1486,14 @@ module tb_rtr;
     defaults();
     scripted = 1'b1;
 
-    // VN1: two flits fill VC0 of output S, the third waits for a credit
+    // VN1: two flits fill VC0 of output S, the second buffered because a VN1 lookahead needs
+    // both credits, and the third waits for a credit
     sink_hold[PS][2] = 1'b1;
     plan_packet(PW, 1, 0, PS, 1, cyc + 3, f[0]);
     plan_packet(PW, 1, 0, PS, 1, cyc + 6, f[1]);
     wait_quiet("VN1 fill");
     expect_lat("VN1 flit into an empty output VC", PW, f[0], 0, vn1_lat(), vn1_lat());
-    expect_lat("VN1 flit with the last credit of its output VC", PW, f[1], 0, vn1_lat(),
-               vn1_lat());
+    expect_lat("VN1 flit with one credit of its output VC", PW, f[1], 0, 3, 3);
     plan_packet(PN, 1, 0, PS, 1, cyc + 3, f[2]);
     plan_packet(PE, 1, 1, PS, 1, cyc + 5, f[3]);
     repeat (30) @(negedge clk);
