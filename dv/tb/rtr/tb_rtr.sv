@@ -226,9 +226,12 @@ module tb_rtr;
   int credit_check_from;
   shortint out_buffered[NPORT][MAXCYC];  // buffered flits that may bid for output o in cycle c
   shortint out_lookahead[NPORT][MAXCYC];  // lookaheads for output o in cycle c
-  int must_bypass;  // payload flits the random check found free to bypass
+  int must_bypass;  // flits the random check found free to bypass
+  int vc_free_cycle[NPORT][CR_W];  // output VC empty, closed and every credit sent since then
+  byte free_at_la[NPORT][NKEY];  // output VCs of its VN surely free in its lookahead cycle
   bit vn1_bypass;  // VN1 flits take the bypass under the VN0 rule
   bit reset_low_prev;
+  int reset_last_cycle;  // last cycle in reset; a lookahead then is not taken
 
   // DOWNSTREAM MODEL STATE
   int sink_occ[NPORT][CR_W];
@@ -643,6 +646,16 @@ module tb_rtr;
       end
     end
 
+    // Output VCs free in the lookahead cycle, with a cycle of margin on the credit path
+    free_at_la[src][key] = '0;
+    for (int v = 0; v < 2; v++) begin
+      if (vc_free_cycle[o][vn*2+v] <= flit_time[src][key] - 3) free_at_la[src][key][v] = 1'b1;
+    end
+    if (lat == 1 && vn == 0 && idx == 0 && ovc == 1 && free_at_la[src][key][0]) begin
+      fail($sformatf("packet %0d.%0d: bypassing head took VC1 with VC0 free", src, seq));
+    end
+    vc_free_cycle[o][vn*2+ovc] = 1 << 30;
+
     // Credit upstream: a bypassed flit in the cycle it leaves, a buffered one in the cycle
     // after it is read, one cycle before it leaves
     credit_due[src][vn*2+ivc][((lat == 1) ? cyc - 1 : cyc - 2)%16]++;
@@ -721,7 +734,12 @@ module tb_rtr;
         end
       end
     end
-    for (int i = 0; i < CR_W; i++) if (credit[i]) sink_credit_cycle[o][i] = cyc;
+    for (int i = 0; i < CR_W; i++) begin
+      if (credit[i]) sink_credit_cycle[o][i] = cyc;
+      if (credit[i] && sink_occ[o][i] == 0 && (i >= 2 || !sink_open[o][i])) begin
+        vc_free_cycle[o][i] = cyc;
+      end
+    end
     drv_credit[o] <= credit;
   endtask
 
@@ -798,6 +816,7 @@ module tb_rtr;
         sink_hold[p][k] = 1'b0;
         sink_release[p][k] = 0;
         sink_credit_cycle[p][k] = -1;
+        vc_free_cycle[p][k] = -(1 << 30);
       end
       plan_rd[p] = plan_n[p];
       pend_valid[p] = 1'b0;
@@ -850,6 +869,7 @@ module tb_rtr;
       end
       if (reset_low_prev) reset_quiet_check();
       reset_low_prev = 1'b1;
+      reset_last_cycle = cyc - 1;
     end else begin
       reset_low_prev = 1'b0;
       cycle_hops = 0;
@@ -916,19 +936,38 @@ module tb_rtr;
   // A VN0 payload flit whose cell has bypassed so far holds its output VC, and its input VC is
   // empty. Flit i of a cell has at least 6 - i credits, two or more up to flit 4. When its lookahead is the only one for the output and no buffered flit
   // written earlier is still waiting for that output, nothing can beat it, so it must bypass.
+  // A VN0 head or VN1 flit bids with a surely free output VC when the flit ahead of it on its
+  // input VC left two cycles before it arrives. With its lookahead alone and no buffered flit
+  // waiting for the output, it must bypass too.
   task automatic must_bypass_check(string name);
     int o;
     int t;
     int key;
+    int prev;
     for (int p = 0; p < NPORT; p++) begin
       for (int s = base_seq[p]; s < next_seq[p]; s++) begin
-        if (pkt_vn[p][s] != 0) continue;
         o = pkt_port[p][s];
+        key = s * MAXLEN;
+        t = flit_time[p][key];
+        prev = flit_prev[p][key];
+        if (t - 1 > reset_last_cycle && t < MAXCYC && lat_of(p, s, 0) >= 0
+            && free_at_la[p][key] != '0
+            && (pkt_vn[p][s] == 0 || free_at_la[p][key][pkt_vc[p][s]])
+            && (prev < 0 || (flit_out[p][prev] >= 0 && flit_out[p][prev] <= t - 1))
+            && out_lookahead[o][t-1] == 1 && out_buffered[o][t-1] == 0) begin
+          must_bypass++;
+          if (lat_of(p, s, 0) != 1) begin
+            fail($sformatf(
+                 "%s: %s of packet %0d.%0d crossed in %0d cycles with its output and a VC free",
+                 name, pkt_vn[p][s] ? "VN1 flit" : "head", p, s, lat_of(p, s, 0)));
+          end
+        end
+        if (pkt_vn[p][s] != 0) continue;
         for (int i = 1; i < pkt_len[p][s]; i++) begin
           key = s * MAXLEN + i;
           t = flit_time[p][key];
           if (i > `EUF_VN0_DEPTH - 2) break;
-          if (lat_of(p, s, i - 1) != 1 || t < 1 || t >= MAXCYC) continue;
+          if (lat_of(p, s, i - 1) != 1 || t - 1 <= reset_last_cycle || t >= MAXCYC) continue;
           if (out_lookahead[o][t-1] != 1 || out_buffered[o][t-1] != 0) continue;
           must_bypass++;
           if (lat_of(p, s, i) != 1) begin
@@ -1667,6 +1706,7 @@ module tb_rtr;
     scripted = 1'b0;
     vn1_bypass = 1'b1;
     reset_low_prev = 1'b0;
+    reset_last_cycle = 0;
     hops_seen = 0;
     bypass_seen = 0;
     hops_stat = 0;
@@ -1707,7 +1747,7 @@ module tb_rtr;
     // Statistics against the bench's own count
     $display("tb_rtr: %0d of %0d VN0 flit-hops bypassed; statistics outputs %0d of %0d",
              bypass_seen, hops_seen, bypass_stat, hops_stat);
-    $display("tb_rtr: %0d payload flits found free to bypass", must_bypass);
+    $display("tb_rtr: %0d flits found free to bypass", must_bypass);
     if (hops_stat != hops_seen || bypass_stat != bypass_seen) begin
       fail("statistics outputs disagree with the hops seen on the links");
     end
