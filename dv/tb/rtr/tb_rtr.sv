@@ -1314,6 +1314,8 @@ module tb_rtr;
   // payload flit bypass. The other head is buffered and, as a buffered flit, beats the
   // lookahead of the winner's second payload flit, so the rest of both cells go through the
   // buffers. The output is busy in every cycle until both cells have left.
+  int two_wins_a;  // ties won by the first input of two_case
+
   task automatic two_case(int pa, int pb, int o);
     int a;
     int b;
@@ -1342,6 +1344,7 @@ module tb_rtr;
                      lb));
       return;
     end
+    if (la == 1) two_wins_a++;
     win_p  = (la == 1) ? pa : pb;
     win_s  = (la == 1) ? a : b;
     lose_p = (la == 1) ? pb : pa;
@@ -1377,6 +1380,7 @@ module tb_rtr;
     wait_quiet(what);
     la = lat_of(pa, a, 0);
     lb = lat_of(pb, b, 0);
+    if (la == 1) two_wins_a++;
     if (vn1_bypass && !((la == 1 && lb == 3) || (la == 3 && lb == 1))) begin
       fail($sformatf("VN1 flits from %0d and %0d to %0d crossed in %0d and %0d cycles, expected 1 and 3",
                      pa, pb, o, la, lb));
@@ -1392,6 +1396,14 @@ module tb_rtr;
     two_case(PS, PW, PN);
     two_case(PE, PN, PL);
     two_case(PW, PE, PS);
+
+    // Round-robin among lookaheads: of repeated ties of one pair (a VN0 and a VN1 tie each
+    // round), neither input wins all
+    two_wins_a = 0;
+    for (int i = 0; i < 4; i++) two_case(PN, PW, PS);
+    if (two_wins_a == 0 || two_wins_a == 8) begin
+      fail($sformatf("input %0d won %0d of 8 ties with input %0d", PN, two_wins_a, PW));
+    end
     finish_phase("two lookaheads for one output");
   endtask
 
