@@ -47,44 +47,80 @@ statuses are from ``make test`` on the current RTL.
 
 Router bench (``dv/tb/rtr``):
 
+The router bench drives all five inputs of one router (tile (1, 2) of a 4x4 mesh) with
+upstream models that send each flit's lookahead one cycle ahead, and takes all five outputs
+into sinks that return credits as a router input does. It is written from the interface
+specification (sections Cell and flit formats and Router bypass) and the microarchitecture
+(section Router), and reads only the router's ports, the observation points and the buffer
+and credit counts that the bound checker also uses. The directed cases plan each flit for a
+given cycle, and the sinks can hold or free single output VCs at a given cycle.
+
 ===================  ================================================================  ========
 make test name       What it checks                                                    Status
 ===================  ================================================================  ========
-rtr_all_a, _b, _c    router: idle crossings in one cycle, streams, random,              STATUS_ALL
-                     adversarial, hot-spot, all-to-all, full VCs and credit
-                     starvation, reset in traffic; every flit once, in order, on its
-                     XY port, data intact; credit conservation per link
-rtr_la_free          router bypass on a free output, from every input to every          STATUS_FREE
-                     output, VN0 and VN1, and two cells back to back on the two VCs
-                     of one input: each flit on the output link in the cycle after
-                     it is on the input link
-rtr_la_two           two heads for one output in one cycle: exactly one bypasses with   STATUS_TWO
-                     its first payload flit, the other is buffered (three cycles) and
-                     beats the winner's next lookahead, the output stays busy until
-                     both cells have left; the same for two VN1 flits
-rtr_la_vs_buf        a head's lookahead in the cycle in which a buffered flit requests  STATUS_VSBUF
-                     its output (outputs E, S and local): the buffered flit is not
-                     delayed, the cell goes through the buffer at three cycles a flit
-rtr_la_nocredit      a VN1 flit with no credit waits while the other VN1 VC bypasses;   STATUS_NOCREDIT
-                     a VN0 head with both output VCs full, then with a VC one credit
-                     short, waits until every credit of a VC is home
-rtr_la_swap          design review row 2: a buffered flit timed against each flit of    STATUS_SWAP
-                     a bypassing cell and two cycles either side; the flits ahead of
-                     it bypass, the rest go through the buffer, none overtakes
-rtr_la_local         every input into the local output, VN0 and VN1, and two heads for  STATUS_LOCAL
-                     the local output in one cycle
-rtr_la_reset         reset in each cycle of a cell's crossing with other flits in       STATUS_RESET
-                     flight: links silent in reset, no earlier flit after it, buffers
-                     empty and credits full, a lookahead in the first cycle after
-                     reset bypasses
-rtr_bypass_random    random traffic at three loads with both paths taken               STATUS_RANDOM
+rtr_all_a, _b, _c    single packets on an idle router (every flit in one cycle),        passes
+                     streams, random, adversarial, hot-spot, all-to-all, full VCs and
+                     credit starvation, reset in traffic
+rtr_la_free          a packet alone from every input to every output it can reach,      passes
+                     VN0 and VN1, and two cells back to back on the two VCs of one
+                     input: every flit on the output link in the cycle after it is
+                     on the input link, a lone head on VC0, the second cell on VC1
+rtr_la_two           two heads for one output in one cycle, six input pairs: exactly    passes
+                     one bypasses, with its first payload flit, on VC0; the other is
+                     buffered (three cycles), takes VC1 and beats the winner's next
+                     lookahead; the output is busy in every cycle until both cells
+                     have left; the same for two VN1 flits; of eight ties of one
+                     pair neither input wins all
+rtr_la_vs_buf        a head's lookahead in the cycle in which a buffered VN1 flit       passes
+                     requests the output (outputs E, S and local): the buffered flit
+                     leaves as if alone, and the whole cell goes through the buffer
+                     in three cycles a flit
+rtr_la_swap          design review row 2: the same buffered flit timed at each flit     passes
+                     of a bypassing cell and at two cycles either side, outputs E and
+                     N: the flits ahead of it bypass, it takes the slot of the flit
+                     it meets, and that flit and the rest of the cell take three
+                     cycles each, so no flit overtakes an earlier one
+rtr_la_nocredit      VN1: a flit into an empty output VC bypasses, one with a single    passes
+                     credit is buffered, one with none waits for the credit and
+                     leaves at least two cycles after it, and the other VN1 VC
+                     still bypasses. VN0: with both output VCs holding a cell, and
+                     then with one VC a credit short, a head waits and leaves only
+                     after the last credit of that VC, on that VC
+rtr_la_local         every input into the local output, VN0 and VN1, in one cycle,      passes
+                     and two heads for the local output in one cycle
+rtr_la_reset         reset in each of eight cycles of a cell's crossing, with three     passes
+                     other packets in flight: the links are silent from the second
+                     reset cycle, no flit from before the reset appears after it,
+                     buffers are empty and credits full, and a lookahead in the
+                     first cycle after reset takes the bypass
+rtr_bypass_random    random traffic at three loads and once with test_en high, both     passes
+                     paths taken (bypassed share 57%, 36% and 28% of VN0 flit-hops,
+                     39% with test_en high, seed 4)
 ===================  ================================================================  ========
 
-Every router test also checks, in every cycle, that a flit crosses in exactly one cycle (the
-bypass) or in three or more (the buffers), that a flit bypasses only once the flit before it
-on the same input VC has left, that a VN0 head enters an output VC only with every credit
-home, and that the statistics outputs give the VN0 flits on the output links and, of those,
-the flits that crossed in one cycle. The bench counts both from the link timing alone.
+Every router test also checks the following, in every cycle or for every flit.
+
+* Every flit arrives once, in order, on its XY port, with its data, VN, VC, head and tail
+  bits and a lookahead with the right port one cycle ahead. Credits balance on every link,
+  and at the end of each phase every credit is home and every buffer is empty.
+* A flit crosses in one cycle (the bypass) or in three or more (the buffers). It bypasses
+  only once the flit ahead of it on the same input VC has left, and a VN0 head enters an
+  output VC only with every credit of that VC home. A bypassing head takes VC1 only when VC0
+  is not free.
+* A flit that the link timing shows free to bypass must bypass. It is a payload flit up to
+  the fifth of a cell that has bypassed so far, a VN0 head with an output VC surely free, or
+  a VN1 flit with both credits surely home, whose lookahead is the only one for its output in
+  that cycle and whose output has no buffered flit waiting. The check is conservative, so a
+  flit it cannot decide is skipped.
+* Each input credit comes in the cycle the specification gives: for a bypassed flit the
+  cycle it is on the output link, for a buffered flit the cycle before.
+* The statistics outputs and the observation points ``obs_hop`` and ``obs_bypass`` give, per
+  cycle, the VN0 flits on the output links and of those the flits that crossed in one cycle.
+  The bench counts both from the link timing alone.
+* ``obs_buf_en`` of an input is high exactly while one of its VCs holds a flit or a flit or
+  lookahead arrives, every buffered flit was written under it, and it is low on an idle
+  router. test_en acts inside the clock gate wrapper, which no port shows, so the test_en
+  load checks only that traffic is unchanged.
 
 Other unit benches:
 
