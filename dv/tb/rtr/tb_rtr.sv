@@ -597,6 +597,10 @@ module tb_rtr;
     // Lookahead of the cycle before
     if (!sink_la_prev[o][`EUF_LA_VALID]) begin
       fail($sformatf("port %0d: flit without a lookahead", o));
+    end else if (int'(sink_la_prev[o][`EUF_LA_DX_LSB+:`EUF_XY_W]) != pkt_dest[src][seq] % MESH
+                 || int'(sink_la_prev[o][`EUF_LA_DY_LSB+:`EUF_XY_W]) != pkt_dest[src][seq] / MESH)
+        begin
+      fail($sformatf("port %0d: lookahead destination wrong for packet %0d.%0d", o, src, seq));
     end else if (int'(sink_la_prev[o][`EUF_LA_PORT_LSB+:PORT_W]) != far_port(
             o, pkt_dest[src][seq] % MESH, pkt_dest[src][seq] / MESH
         )) begin
