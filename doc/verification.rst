@@ -96,6 +96,8 @@ rtr_la_reset         reset in each of eight cycles of a cell's crossing, with th
 rtr_bypass_random    random traffic at three loads and once with test_en high, both     passes
                      paths taken (bypassed share 57%, 36% and 28% of VN0 flit-hops,
                      39% with test_en high, seed 4)
+rtr_random_state     the random loads from a random start state of every router         passes
+                     register
 ===================  ================================================================  ========
 
 Every router test also checks the following, in every cycle or for every flit.

@@ -12,3 +12,9 @@ ARGS_rtr_la_swap := +PATTERN=la_swap +SEED=1
 ARGS_rtr_la_local := +PATTERN=la_local +SEED=1
 ARGS_rtr_la_reset := +PATTERN=la_reset +SEED=1
 ARGS_rtr_bypass_random := +PATTERN=bypass_random +SEED=4
+
+# Random traffic from a random start state of every router register
+TESTS += rtr_random_state
+BENCH_rtr_random_state := dv/tb/rtr/rtr.f
+TOP_rtr_random_state := tb_rtr
+ARGS_rtr_random_state = +PATTERN=bypass_random +SEED=5 $(call SIM_RANDOM_STATE,5,euf_rtr)
