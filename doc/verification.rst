@@ -74,7 +74,10 @@ rtr_la_two           two heads for one output in one cycle, six input pairs: exa
 rtr_la_vs_buf        a head's lookahead in the cycle in which a buffered VN1 flit       passes
                      requests the output (outputs E, S and local): the buffered flit
                      leaves as if alone, and the whole cell goes through the buffer
-                     in three cycles a flit
+                     in three cycles a flit; a buffered head written in the cycle
+                     in which a lookahead head takes VC0 is held for one cycle, so
+                     the next payload lookahead still bypasses and the head leaves
+                     on VC1 after four cycles
 rtr_la_swap          design review row 2: the same buffered flit timed at each flit     passes
                      of a bypassing cell and at two cycles either side, outputs E and
                      N: the flits ahead of it bypass, it takes the slot of the flit
@@ -94,8 +97,8 @@ rtr_la_reset         reset in each of eight cycles of a cell's crossing, with th
                      buffers are empty and credits full, and a lookahead in the
                      first cycle after reset takes the bypass
 rtr_bypass_random    random traffic at three loads and once with test_en high, both     passes
-                     paths taken (bypassed share 57%, 36% and 28% of VN0 flit-hops,
-                     39% with test_en high, seed 4)
+                     paths taken (bypassed share 57%, 37% and 27% of VN0 flit-hops,
+                     35% with test_en high, seed 4)
 rtr_random_state     the random loads from a random start state of every router         passes
                      register
 ===================  ================================================================  ========

@@ -1487,6 +1487,43 @@ module tb_rtr;
     end
   endtask
 
+  // Buffered head against a lookahead head that took a VC a cycle before. Head h from input
+  // ph loses its lookahead to the contender in cycle q and is written in q + 1. Head l from
+  // input pl bids in q + 1, takes VC0 and bypasses. In q + 2 buffered heads of the output are
+  // held, so the first payload lookahead of l wins, and h requests from q + 3 on: it leaves
+  // in q + 5 on VC1 and the rest of l goes through the buffer.
+  task automatic contend_hold_case(int cp, int ph, int pl, int o);
+    int c;
+    int h;
+    int l;
+    int q;
+    int r;
+    string what;
+    what = "buffered head held after a lookahead head took a VC";
+    contend_block(cp, o, c);
+    q = cyc + 16;
+    r = q + 2 - contend_base;
+    plan_packet(ph, 0, 0, o, `EUF_CELL_FLITS + 1, q + 1, h);
+    plan_packet(pl, 0, 1, o, `EUF_CELL_FLITS + 1, q + 2, l);
+    contend_release(o, 2, r);
+    wait_quiet(what);
+    if (flit_out[cp][c*MAXLEN] != q + 2) begin
+      fail($sformatf("%s: contender left in cycle %0d, expected %0d", what,
+                     flit_out[cp][c*MAXLEN], q + 2));
+    end
+    expect_lat({what, ", lookahead head"}, pl, l, 0, 1, 1);
+    expect_lat({what, ", its first payload flit"}, pl, l, 1, 1, 1);
+    for (int i = 2; i <= `EUF_CELL_FLITS; i++) begin
+      expect_lat({what, ", its later payload flits"}, pl, l, i, 3, -1);
+    end
+    expect_lat({what, ", buffered head"}, ph, h, 0, 4, 4);
+    for (int i = 1; i <= `EUF_CELL_FLITS; i++) begin
+      expect_lat({what, ", buffered cell"}, ph, h, i, 3, -1);
+    end
+    expect_ovc({what, ", lookahead head"}, pl, l, 0);
+    expect_ovc({what, ", buffered head"}, ph, h, 1);
+  endtask
+
   task automatic contend_drain(int o);
     sink_hold[o][2] = 1'b0;
     wait_quiet("contender drain");
@@ -1508,6 +1545,11 @@ module tb_rtr;
     contend_calibrate(PS, PL);
     contend_case("lookahead of a head against a buffered flit", PS, PE, PL, 0, 0);
     contend_drain(PL);
+    contend_fill(PL, PS);
+    contend_calibrate(PL, PS);
+    contend_hold_case(PL, PN, PE, PS);
+    contend_hold_case(PL, PW, PN, PS);
+    contend_drain(PS);
     finish_phase("lookahead against a buffered flit");
   endtask
 
