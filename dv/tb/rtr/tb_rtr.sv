@@ -403,7 +403,7 @@ module tb_rtr;
     if (plan_at[p][plan_rd[p]] > cyc + 1) return;
     seq = plan_seq[p][plan_rd[p]];
     idx = plan_idx[p][plan_rd[p]];
-    k = pkt_vn[p][seq] * 2 + pkt_vc[p][seq];
+    k   = pkt_vn[p][seq] * 2 + pkt_vc[p][seq];
     if (pkt_vn[p][seq] == 0 && idx == 0) ready = (up_cred[p][k] == depth(k));
     else ready = (up_cred[p][k] > 0);
     if (!ready) return;
@@ -569,7 +569,12 @@ module tb_rtr;
       if (idx == 0 && sink_occ[o][ovc] != 1) begin
         fail($sformatf(
              "port %0d VC %0d: head of %0d.%0d sent with %0d credits not home",
-             o, ovc, src, seq, sink_occ[o][ovc] - 1));
+             o,
+             ovc,
+             src,
+             seq,
+             sink_occ[o][ovc] - 1
+             ));
       end
       if (idx == 0) begin
         if (sink_open[o][ovc]) begin
@@ -623,11 +628,15 @@ module tb_rtr;
     if (lat != 1 && lat < 3) begin
       fail($sformatf(
            "packet %0d.%0d flit %0d crossed in %0d cycles, neither the bypass nor the buffers",
-           src, seq, idx, lat));
+           src,
+           seq,
+           idx,
+           lat
+           ));
     end
     if (check_latency && lat != ((vn == 0 || vn1_bypass) ? 1 : 3)) begin
-      fail($sformatf(
-           "packet %0d.%0d flit %0d took %0d cycles on an idle router", src, seq, idx, lat));
+      fail($sformatf("packet %0d.%0d flit %0d took %0d cycles on an idle router", src, seq, idx, lat
+           ));
     end
 
     // A flit bypasses only behind an empty input VC, so the flit before it on that VC has
@@ -636,8 +645,14 @@ module tb_rtr;
     if (lat == 1 && prev >= 0) begin
       if (flit_out[src][prev] < 0 || flit_out[src][prev] > flit_time[src][key]) begin
         fail($sformatf(
-             "packet %0d.%0d flit %0d bypassed while flit %0d of packet %0d.%0d, ahead of it on its input VC, was buffered",
-             src, seq, idx, prev % MAXLEN, src, prev / MAXLEN));
+             "packet %0d.%0d flit %0d bypassed with flit %0d of packet %0d.%0d ahead of it buffered",
+             src,
+             seq,
+             idx,
+             prev % MAXLEN,
+             src,
+             prev / MAXLEN
+             ));
       end
     end
     // A flit that did not bypass is written in its input cycle, under an open buffer clock.
@@ -645,8 +660,13 @@ module tb_rtr;
       if (lat >= BUF_EN_HIST) begin
         fail("bench: buffer clock history too short");
       end else if (!buf_en_hist[flit_time[src][key]%BUF_EN_HIST][src]) begin
-        fail($sformatf("packet %0d.%0d flit %0d written into input %0d with its buffer clock off",
-                       src, seq, idx, src));
+        fail($sformatf(
+             "packet %0d.%0d flit %0d written into input %0d with its buffer clock off",
+             src,
+             seq,
+             idx,
+             src
+             ));
       end
     end
 
@@ -662,7 +682,7 @@ module tb_rtr;
 
     // Credit upstream: a bypassed flit in the cycle it leaves, a buffered one in the cycle
     // after it is read, one cycle before it leaves
-    credit_due[src][vn*2+ivc][((lat == 1) ? cyc - 1 : cyc - 2)%16]++;
+    credit_due[src][vn*2+ivc][((lat==1)?cyc-1 : cyc-2)%16]++;
 
     flit_out[src][key] = cyc - 1;
     if (cyc >= MAXCYC) begin
@@ -758,11 +778,20 @@ module tb_rtr;
     if (int'(stat_hops) != cycle_hops || int'(stat_bypass) != cycle_bypass) begin
       fail($sformatf(
            "statistics %0d hops, %0d bypassed; the output links carried %0d VN0 flits, %0d bypassed",
-           stat_hops, stat_bypass, cycle_hops, cycle_bypass));
+           stat_hops,
+           stat_bypass,
+           cycle_hops,
+           cycle_bypass
+           ));
     end
     if (dut.obs_hop !== cycle_hop_ports || dut.obs_bypass !== cycle_bypass_ports) begin
-      fail($sformatf("observation points hop %b bypass %b, the links show hop %b bypass %b",
-                     dut.obs_hop, dut.obs_bypass, cycle_hop_ports, cycle_bypass_ports));
+      fail($sformatf(
+           "observation points hop %b bypass %b, the links show hop %b bypass %b",
+           dut.obs_hop,
+           dut.obs_bypass,
+           cycle_hop_ports,
+           cycle_bypass_ports
+           ));
     end
   endtask
 
@@ -771,8 +800,14 @@ module tb_rtr;
     for (int p = 0; p < NPORT; p++) begin
       for (int k = 0; k < CR_W; k++) begin
         if (c >= credit_check_from && credit_due[p][k][c%16] != int'(credit_seen[p][k][c%16])) begin
-          fail($sformatf("input %0d VC %0d: %0d credits in cycle %0d, the flits' timing gives %0d",
-                         p, k, credit_seen[p][k][c%16], c, credit_due[p][k][c%16]));
+          fail($sformatf(
+               "input %0d VC %0d: %0d credits in cycle %0d, the flits' timing gives %0d",
+               p,
+               k,
+               credit_seen[p][k][c%16],
+               c,
+               credit_due[p][k][c%16]
+               ));
         end
         credit_due[p][k][c%16] = 0;
       end
@@ -787,8 +822,13 @@ module tb_rtr;
       held = (dut.in_occupancy[p*CR_W*OCC_W+:CR_W*OCC_W] != '0);
       arriving = in_flit[p*LNK_W+`EUF_LF_VALID] || in_la[p*LA_W+`EUF_LA_VALID];
       if (dut.obs_buf_en[p] !== (held || arriving)) begin
-        fail($sformatf("input %0d: buffer clock enable %b with a flit held %b, arriving %b", p,
-                       dut.obs_buf_en[p], held, arriving));
+        fail($sformatf(
+             "input %0d: buffer clock enable %b with a flit held %b, arriving %b",
+             p,
+             dut.obs_buf_en[p],
+             held,
+             arriving
+             ));
       end
     end
   endtask
@@ -872,7 +912,7 @@ module tb_rtr;
         models_reset();
       end
       if (reset_low_prev) reset_quiet_check();
-      reset_low_prev = 1'b1;
+      reset_low_prev   = 1'b1;
       reset_last_cycle = cyc - 1;
     end else begin
       reset_low_prev = 1'b0;
@@ -937,12 +977,12 @@ module tb_rtr;
     end
   endtask
 
-  // A VN0 payload flit whose cell has bypassed so far holds its output VC, and its input VC is
-  // empty. Flit i of a cell has at least 6 - i credits, two or more up to flit 4. When its lookahead is the only one for the output and no buffered flit
-  // written earlier is still waiting for that output, nothing can beat it, so it must bypass.
-  // A VN0 head or VN1 flit bids with a surely free output VC when the flit ahead of it on its
-  // input VC left two cycles before it arrives. With its lookahead alone and no buffered flit
-  // waiting for the output, it must bypass too.
+  // Flits that nothing can stop from bypassing. A VN0 payload flit whose cell has bypassed so
+  // far holds its output VC, its input VC is empty, and flit i of a cell has at least 6 - i
+  // credits, two or more up to flit 4. A VN0 head or VN1 flit qualifies with a surely free
+  // output VC once the flit ahead of it on its input VC left two cycles before it arrives.
+  // Such a flit must bypass when its lookahead is the only one for the output and no buffered
+  // flit written earlier is still waiting for that output.
   task automatic must_bypass_check(string name);
     int o;
     int t;
@@ -954,22 +994,30 @@ module tb_rtr;
         key = s * MAXLEN;
         t = flit_time[p][key];
         prev = flit_prev[p][key];
-        if (t - 1 > reset_last_cycle && t < MAXCYC && lat_of(p, s, 0) >= 0
-            && free_at_la[p][key] != '0
-            && (pkt_vn[p][s] == 0 || free_at_la[p][key][pkt_vc[p][s]])
-            && (prev < 0 || (flit_out[p][prev] >= 0 && flit_out[p][prev] <= t - 1))
-            && out_lookahead[o][t-1] == 1 && out_buffered[o][t-1] == 0) begin
+        if (t - 1 > reset_last_cycle && t < MAXCYC && lat_of(
+                p, s, 0
+            ) >= 0 && free_at_la[p][key] != '0 &&
+                (pkt_vn[p][s] == 0 || free_at_la[p][key][pkt_vc[p][s]]) &&
+                (prev < 0 || (flit_out[p][prev] >= 0 && flit_out[p][prev] <= t - 1)) &&
+                out_lookahead[o][t-1] == 1 && out_buffered[o][t-1] == 0) begin
           must_bypass++;
           if (lat_of(p, s, 0) != 1) begin
             fail($sformatf(
                  "%s: %s of packet %0d.%0d crossed in %0d cycles with its output and a VC free",
-                 name, pkt_vn[p][s] ? "VN1 flit" : "head", p, s, lat_of(p, s, 0)));
+                 name,
+                 pkt_vn[p][s] ? "VN1 flit" : "head",
+                 p,
+                 s,
+                 lat_of(
+                     p, s, 0
+                 )
+                 ));
           end
         end
         if (pkt_vn[p][s] != 0) continue;
         for (int i = 1; i < pkt_len[p][s]; i++) begin
           key = s * MAXLEN + i;
-          t = flit_time[p][key];
+          t   = flit_time[p][key];
           if (i > `EUF_VN0_DEPTH - 2) break;
           if (lat_of(p, s, i - 1) != 1 || t - 1 <= reset_last_cycle || t >= MAXCYC) continue;
           if (out_lookahead[o][t-1] != 1 || out_buffered[o][t-1] != 0) continue;
@@ -977,7 +1025,14 @@ module tb_rtr;
           if (lat_of(p, s, i) != 1) begin
             fail($sformatf(
                  "%s: flit %0d of packet %0d.%0d crossed in %0d cycles with its output free",
-                 name, i, p, s, lat_of(p, s, i)));
+                 name,
+                 i,
+                 p,
+                 s,
+                 lat_of(
+                     p, s, i
+                 )
+                 ));
           end
         end
       end
@@ -1258,16 +1313,25 @@ module tb_rtr;
       fail($sformatf("%s: flit %0d of packet %0d.%0d not delivered", what, idx, p, seq));
     end else if (lat < lo || (hi >= 0 && lat > hi)) begin
       fail($sformatf(
-           "%s: flit %0d of packet %0d.%0d crossed in %0d cycles, expected %0d%s", what, idx, p,
-           seq, lat, lo, (hi == lo) ? "" : (hi < 0 ? " or more" : $sformatf(" to %0d", hi))));
+           "%s: flit %0d of packet %0d.%0d crossed in %0d cycles, expected %0d%s",
+           what,
+           idx,
+           p,
+           seq,
+           lat,
+           lo,
+           (hi == lo) ? "" : (hi < 0 ? " or more" : $sformatf(
+               " to %0d", hi
+           ))
+           ));
     end
   endtask
 
   // A bypassing VN0 head takes VC0 of its output unless VC0 is not free.
   task automatic expect_ovc(string what, int p, int seq, int vc);
     if (pkt_rx[p][seq] > 0 && pkt_ovc[p][seq] != vc) begin
-      fail($sformatf("%s: packet %0d.%0d on output VC %0d, expected %0d", what, p, seq,
-                     pkt_ovc[p][seq], vc));
+      fail($sformatf(
+           "%s: packet %0d.%0d on output VC %0d, expected %0d", what, p, seq, pkt_ovc[p][seq], vc));
     end
   endtask
 
@@ -1344,8 +1408,8 @@ module tb_rtr;
     la = lat_of(pa, a, 0);
     lb = lat_of(pb, b, 0);
     if ((la == 1) == (lb == 1)) begin
-      fail($sformatf("%s: heads crossed in %0d and %0d cycles, exactly one must bypass", what, la,
-                     lb));
+      fail($sformatf(
+           "%s: heads crossed in %0d and %0d cycles, exactly one must bypass", what, la, lb));
       return;
     end
     if (la == 1) two_wins_a++;
@@ -1373,8 +1437,14 @@ module tb_rtr;
       last  = (flit_out[pb][b*MAXLEN+i] > last) ? flit_out[pb][b*MAXLEN+i] : last;
     end
     if (first != t + 1 || last != t + 2 * (`EUF_CELL_FLITS + 1)) begin
-      fail($sformatf("%s: output busy from cycle %0d to %0d, expected %0d to %0d", what, first,
-                     last, t + 1, t + 2 * (`EUF_CELL_FLITS + 1)));
+      fail($sformatf(
+           "%s: output busy from cycle %0d to %0d, expected %0d to %0d",
+           what,
+           first,
+           last,
+           t + 1,
+           t + 2 * (`EUF_CELL_FLITS + 1)
+           ));
     end
 
     // Two VN1 lookaheads in one cycle
@@ -1386,8 +1456,14 @@ module tb_rtr;
     lb = lat_of(pb, b, 0);
     if (la == 1) two_wins_a++;
     if (vn1_bypass && !((la == 1 && lb == 3) || (la == 3 && lb == 1))) begin
-      fail($sformatf("VN1 flits from %0d and %0d to %0d crossed in %0d and %0d cycles, expected 1 and 3",
-                     pa, pb, o, la, lb));
+      fail($sformatf(
+           "VN1 flits from %0d and %0d to %0d crossed in %0d and %0d cycles, expected 1 and 3",
+           pa,
+           pb,
+           o,
+           la,
+           lb
+           ));
     end
   endtask
 
@@ -1439,8 +1515,13 @@ module tb_rtr;
     sink_release[o][k] = 1;
     @(negedge clk);
     if (sink_credit_cycle[o][k] != r) begin
-      fail($sformatf("bench: credit of output %0d VC %0d pulsed in cycle %0d, planned %0d", o, k,
-                     sink_credit_cycle[o][k], r));
+      fail($sformatf(
+           "bench: credit of output %0d VC %0d pulsed in cycle %0d, planned %0d",
+           o,
+           k,
+           sink_credit_cycle[o][k],
+           r
+           ));
     end
   endtask
 
@@ -1475,10 +1556,16 @@ module tb_rtr;
     plan_packet(pa, 0, vc, o, `EUF_CELL_FLITS + 1, t, a);
     contend_release(o, 2, r);
     wait_quiet(what);
-    if (flit_time[pa][a*MAXLEN] != t) fail($sformatf("bench: %s: cell not sent in cycle %0d", what, t));
+    if (flit_time[pa][a*MAXLEN] != t)
+      fail($sformatf("bench: %s: cell not sent in cycle %0d", what, t));
     if (flit_out[cp][c*MAXLEN] - r != contend_base) begin
-      fail($sformatf("%s, contender at flit %0d: buffered flit left %0d cycles after its credit, alone %0d",
-                     what, hit, flit_out[cp][c*MAXLEN] - r, contend_base));
+      fail($sformatf(
+           "%s, contender at flit %0d: buffered flit left %0d cycles after its credit, alone %0d",
+           what,
+           hit,
+           flit_out[cp][c*MAXLEN] - r,
+           contend_base
+           ));
     end
     for (int i = 0; i <= `EUF_CELL_FLITS; i++) begin
       late = (hit >= 0 && hit <= `EUF_CELL_FLITS && i >= hit);
@@ -1508,8 +1595,8 @@ module tb_rtr;
     contend_release(o, 2, r);
     wait_quiet(what);
     if (flit_out[cp][c*MAXLEN] != q + 2) begin
-      fail($sformatf("%s: contender left in cycle %0d, expected %0d", what,
-                     flit_out[cp][c*MAXLEN], q + 2));
+      fail($sformatf(
+           "%s: contender left in cycle %0d, expected %0d", what, flit_out[cp][c*MAXLEN], q + 2));
     end
     expect_lat({what, ", lookahead head"}, pl, l, 0, 1, 1);
     expect_lat({what, ", its first payload flit"}, pl, l, 1, 1, 1);
@@ -1574,7 +1661,7 @@ module tb_rtr;
 
   // No credit and no free downstream VC
   task automatic run_la_nocredit();
-    int f[4];
+    int f  [4];
     int a;
     int b;
     int c;
@@ -1602,8 +1689,11 @@ module tb_rtr;
     wait_quiet("VN1 credit back");
     expect_lat("VN1 flit that waited for a credit", PN, f[2], 0, 3, -1);
     if (flit_out[PN][f[2]*MAXLEN] < r + 2) begin
-      fail($sformatf("VN1 flit left in cycle %0d, its credit was on the link in cycle %0d",
-                     flit_out[PN][f[2]*MAXLEN], r));
+      fail($sformatf(
+           "VN1 flit left in cycle %0d, its credit was on the link in cycle %0d",
+           flit_out[PN][f[2]*MAXLEN],
+           r
+           ));
     end
 
     // VN0: both VCs of output E hold a cell, the next head waits for a VC with every credit
@@ -1627,8 +1717,11 @@ module tb_rtr;
     end else begin
       if (pkt_ovc[PW][c] != kb) fail("VN0 head took the VC that was still full");
       if (pkt_out_first[PW][c] < r + 2) begin
-        fail($sformatf("VN0 head left in cycle %0d, the last credit was on the link in cycle %0d",
-                       pkt_out_first[PW][c], r));
+        fail($sformatf(
+             "VN0 head left in cycle %0d, the last credit was on the link in cycle %0d",
+             pkt_out_first[PW][c],
+             r
+             ));
       end
       for (int i = 0; i <= `EUF_CELL_FLITS; i++) begin
         expect_lat("cell that waited for a VC", PW, c, i, 3, -1);
@@ -1681,10 +1774,11 @@ module tb_rtr;
       rst_n = 1'b1;
       for (int p = 0; p < NPORT; p++) begin
         for (int j = 0; j < CR_W; j++) begin
-          if (int'(dut.out_credit_count[(p*CR_W+j)*CNT_W+:CNT_W]) != depth(j)
-              || int'(dut.in_occupancy[(p*CR_W+j)*OCC_W+:OCC_W]) != 0) begin
-            fail($sformatf("reset %0d cycles into a bypass: port %0d VC %0d not at reset state",
-                           k, p, j));
+          if (int'(dut.out_credit_count[(p*CR_W+j)*CNT_W+:CNT_W]) != depth(
+                  j
+              ) || int'(dut.in_occupancy[(p*CR_W+j)*OCC_W+:OCC_W]) != 0) begin
+            fail($sformatf(
+                 "reset %0d cycles into a bypass: port %0d VC %0d not at reset state", k, p, j));
           end
         end
       end
@@ -1715,11 +1809,11 @@ module tb_rtr;
     stall_min = 5;
     stall_max = 40;
     for (int p = 0; p < NPORT; p++) sink_pop_pct[p] = pop;
-    hops0 = hops_seen;
+    hops0   = hops_seen;
     bypass0 = bypass_seen;
     start_phase(400);
     finish_phase(name);
-    hops = hops_seen - hops0;
+    hops   = hops_seen - hops0;
     bypass = bypass_seen - bypass0;
     $display("tb_rtr: %s: %0d of %0d VN0 flit-hops bypassed (%0d%%)", name, bypass, hops,
              (hops > 0) ? int'(bypass * 100 / hops) : 0);
