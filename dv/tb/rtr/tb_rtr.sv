@@ -229,7 +229,6 @@ module tb_rtr;
   int must_bypass;  // flits the random check found free to bypass
   int vc_free_cycle[NPORT][CR_W];  // output VC empty, closed and every credit sent since then
   byte free_at_la[NPORT][NKEY];  // output VCs of its VN surely free in its lookahead cycle
-  bit vn1_bypass;  // VN1 flits take the bypass under the VN0 rule
   bit reset_low_prev;
   int reset_last_cycle;  // last cycle in reset; a lookahead then is not taken
 
@@ -634,7 +633,7 @@ module tb_rtr;
            lat
            ));
     end
-    if (check_latency && lat != ((vn == 0 || vn1_bypass) ? 1 : 3)) begin
+    if (check_latency && lat != 1) begin
       fail($sformatf("packet %0d.%0d flit %0d took %0d cycles on an idle router", src, seq, idx, lat
            ));
     end
@@ -1240,9 +1239,10 @@ module tb_rtr;
   endtask
 
   // DIRECTED CASES
-  // Timings below follow the router pipeline of the microarchitecture (section Router). A
-  // buffered flit on the input link in cycle T is on the output link in cycle T + 3 at the
-  // earliest, and a flit whose lookahead won the output in cycle T - 1 is there in cycle T + 1.
+  // Timings follow the interface specification (section Router bypass) and the router pipeline
+  // of the microarchitecture (section Router). A buffered flit on the input link in cycle T is
+  // on the output link in cycle T + 3 at the earliest, and a flit whose lookahead won the
+  // output in cycle T - 1 is there in cycle T + 1.
   function automatic int dest_via(int p, int o);
     for (int dy = 0; dy < MESH; dy++) begin
       for (int dx = 0; dx < MESH; dx++) begin
@@ -1335,9 +1335,6 @@ module tb_rtr;
     end
   endtask
 
-  function automatic int vn1_lat();
-    return vn1_bypass ? 1 : 3;
-  endfunction
 
   // Every flit of a packet alone on an idle router takes the bypass.
   task automatic run_la_free();
@@ -1358,8 +1355,7 @@ module tb_rtr;
         expect_ovc($sformatf("cell from %0d to %0d on a free output", p, o), p, seq, 0);
         plan_packet(p, 1, o % 2, o, 1, cyc + 3, seq);
         wait_quiet("free output");
-        expect_lat($sformatf("VN1 flit from %0d to %0d on a free output", p, o), p, seq, 0,
-                   vn1_lat(), vn1_lat());
+        expect_lat($sformatf("VN1 flit from %0d to %0d on a free output", p, o), p, seq, 0, 1, 1);
         count++;
       end
     end
@@ -1455,7 +1451,7 @@ module tb_rtr;
     la = lat_of(pa, a, 0);
     lb = lat_of(pb, b, 0);
     if (la == 1) two_wins_a++;
-    if (vn1_bypass && !((la == 1 && lb == 3) || (la == 3 && lb == 1))) begin
+    if (!((la == 1 && lb == 3) || (la == 3 && lb == 1))) begin
       fail($sformatf(
            "VN1 flits from %0d and %0d to %0d crossed in %0d and %0d cycles, expected 1 and 3",
            pa,
@@ -1676,13 +1672,13 @@ module tb_rtr;
     plan_packet(PW, 1, 0, PS, 1, cyc + 3, f[0]);
     plan_packet(PW, 1, 0, PS, 1, cyc + 6, f[1]);
     wait_quiet("VN1 fill");
-    expect_lat("VN1 flit into an empty output VC", PW, f[0], 0, vn1_lat(), vn1_lat());
+    expect_lat("VN1 flit into an empty output VC", PW, f[0], 0, 1, 1);
     expect_lat("VN1 flit with one credit of its output VC", PW, f[1], 0, 3, 3);
     plan_packet(PN, 1, 0, PS, 1, cyc + 3, f[2]);
     plan_packet(PE, 1, 1, PS, 1, cyc + 5, f[3]);
     repeat (30) @(negedge clk);
     if (pkt_rx[PN][f[2]] != 0) fail("VN1 flit left for output S with no credit");
-    expect_lat("VN1 flit on the other VC of a blocked output", PE, f[3], 0, vn1_lat(), vn1_lat());
+    expect_lat("VN1 flit on the other VC of a blocked output", PE, f[3], 0, 1, 1);
     r = cyc + 3;
     contend_release(PS, 2, r);
     sink_hold[PS][2] = 1'b0;
@@ -1746,8 +1742,7 @@ module tb_rtr;
       end
       plan_packet(p, 1, 1 - p % 2, PL, 1, cyc + 3, seq);
       wait_quiet("local output");
-      expect_lat($sformatf("VN1 flit from %0d into the local output", p), p, seq, 0, vn1_lat(),
-                 vn1_lat());
+      expect_lat($sformatf("VN1 flit from %0d into the local output", p), p, seq, 0, 1, 1);
     end
     two_case(PW, PS, PL);
     two_case(PN, PL, PL);
@@ -1788,8 +1783,7 @@ module tb_rtr;
       for (int i = 0; i <= `EUF_CELL_FLITS; i++) begin
         expect_lat($sformatf("cell after a reset %0d cycles into a bypass", k), PE, d, i, 1, 1);
       end
-      expect_lat($sformatf("VN1 flit after a reset %0d cycles into a bypass", k), PN, e, 0,
-                 vn1_lat(), vn1_lat());
+      expect_lat($sformatf("VN1 flit after a reset %0d cycles into a bypass", k), PN, e, 0, 1, 1);
     end
     finish_phase("reset while flits are on the bypass");
   endtask
@@ -1856,7 +1850,6 @@ module tb_rtr;
     inject_on_release = 1'b0;
     inject_pending = 1'b0;
     scripted = 1'b0;
-    vn1_bypass = 1'b1;
     reset_low_prev = 1'b0;
     reset_last_cycle = 0;
     hops_seen = 0;
