@@ -1134,7 +1134,7 @@ module tb_rtr;
     finish_phase("all-to-all");
   endtask
 
-  // Single packets on an idle router; every flit must take exactly three cycles.
+  // Single packets on an idle router; every flit must take the bypass, one cycle.
   task automatic run_latency();
     defaults();
     check_latency = 1'b1;
