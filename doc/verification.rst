@@ -127,6 +127,10 @@ Every router test also checks the following, in every cycle or for every flit.
   router. test_en acts inside the clock gate wrapper, which no port shows, so the test_en
   load checks only that traffic is unchanged.
 
+The router bench also builds and runs in Verilator 5 (``--binary --timing --assert``). Every
+pattern of the table above gave the same closing line there as in the simulator, except the
+random start state, which only the simulator provides.
+
 Other unit benches:
 
 ===================  ================================================================  ========
