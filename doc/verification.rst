@@ -127,9 +127,10 @@ Every router test also checks the following, in every cycle or for every flit.
   router. test_en acts inside the clock gate wrapper, which no port shows, so the test_en
   load checks only that traffic is unchanged.
 
-The router bench also builds and runs in Verilator 5 (``--binary --timing --assert``). Every
-pattern of the table above gave the same closing line there as in the simulator, except the
-random start state, which only the simulator provides.
+The router bench also builds and runs in Verilator 5 (``--binary --timing --assert``). The
+runs of rtr_all_a, the seven directed bypass cases and rtr_bypass_random there gave the same
+closing lines as in the simulator. rtr_all_b, rtr_all_c and the random start state were not
+run in Verilator.
 
 Other unit benches:
 
