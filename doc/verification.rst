@@ -60,7 +60,8 @@ make test name       What it checks                                             
 ===================  ================================================================  ========
 rtr_all_a, _b, _c    single packets on an idle router (every flit in one cycle),        passes
                      streams, random, adversarial, hot-spot, all-to-all, full VCs and
-                     credit starvation, reset in traffic
+                     credit starvation, reset in traffic (a flit whose lookahead came
+                     in the last reset cycle goes through the buffer)
 rtr_la_free          a packet alone from every input to every output it can reach,      passes
                      VN0 and VN1, and two cells back to back on the two VCs of one
                      input: every flit on the output link in the cycle after it is
@@ -96,9 +97,9 @@ rtr_la_reset         reset in each of eight cycles of a cell's crossing, with th
                      reset cycle, no flit from before the reset appears after it,
                      buffers are empty and credits full, and a lookahead in the
                      first cycle after reset takes the bypass
-rtr_bypass_random    random traffic at three loads and once with test_en high, both     passes
-                     paths taken (bypassed share 57%, 37% and 27% of VN0 flit-hops,
-                     35% with test_en high, seed 4)
+rtr_bypass_random,   random traffic at three loads and once with test_en high, both     passes
+rtr_bypass_random_b  paths taken (bypassed share 57%, 37% and 27% of VN0 flit-hops,
+                     35% with test_en high, seed 4; _b runs seed 7)
 rtr_random_state     the random loads from a random start state of every router         passes
                      register
 ===================  ================================================================  ========

@@ -18,3 +18,9 @@ TESTS += rtr_random_state
 BENCH_rtr_random_state := dv/tb/rtr/rtr.f
 TOP_rtr_random_state := tb_rtr
 ARGS_rtr_random_state = +PATTERN=bypass_random +SEED=5 $(call SIM_RANDOM_STATE,5,euf_rtr)
+
+# A second random seed
+TESTS += rtr_bypass_random_b
+BENCH_rtr_bypass_random_b := dv/tb/rtr/rtr.f
+TOP_rtr_bypass_random_b := tb_rtr
+ARGS_rtr_bypass_random_b := +PATTERN=bypass_random +SEED=7

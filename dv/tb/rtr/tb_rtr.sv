@@ -1232,6 +1232,13 @@ module tb_rtr;
     finish_phase("reset in traffic");
     if (pkt_rx[PL][release_seq] != 1 || flit_time[PL][release_seq*MAXLEN] != release_cycle) begin
       fail("flit on the first cycle after reset was not delivered");
+    end else if (pkt_out_first[PL][release_seq] != release_cycle + 3) begin
+      // Its lookahead came in reset and was not taken, so the flit goes through the buffer.
+      fail($sformatf(
+           "flit on the first cycle after reset left in cycle %0d, expected %0d",
+           pkt_out_first[PL][release_seq],
+           release_cycle + 3
+           ));
     end else begin
       $display("tb_rtr: flit on the input in cycle %0d, the first after reset, left in cycle %0d",
                release_cycle, pkt_out_first[PL][release_seq]);
