@@ -93,8 +93,6 @@ enables) and the full skew corner cases are not measured yet.
   The tests top_target1, top_target1_44 and top_target2 stay in the suite as known failures.
   The reference schedule meets both targets.
 - The router bypasses, but target 3's bypass share has no test of its own yet.
-- The router unit tests rtr_all_a, _b and _c fail on the bypass (see the Verification document,
-  section Known issues).
 - Operand isolation of idle datapaths outside the router is not built. The clock enables of the
   staging, injector, ejector and sequencer follow the configuration and the units' busy lines.
   The router's input buffers are gated by their occupancy and the arriving lookahead.
