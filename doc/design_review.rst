@@ -36,9 +36,10 @@ The first review found thirteen faults.
      - A flit bypasses only if its own input VC is empty and not being written, and
        once a flit of a cell is buffered the rest of the cell follows through the
        buffer.
-     - make model (router_vc; router_vc_weak shows the swap), a_bypass_rule and a_flit_order
-       of the router checker in every test with a router (rtr_all_a to c, top_target1_ref,
-       top_target2_ref, top_e2e, smoke_4x4), the router bench's swapped-flit case (planned)
+     - rtr_la_swap (the case timed at each flit of a cell), make model (router_vc;
+       router_vc_weak shows the swap), a_bypass_rule and a_flit_order of the router checker
+       in every test with a router (rtr_all_a to c, the rtr_la cases, top_target1_ref,
+       top_target2_ref, top_e2e, smoke_4x4)
    * - 3
      - done carried no round, so the window after a start saw every bit set and closed
        the new round before its cells had left. The drain timer then masked half of
