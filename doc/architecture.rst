@@ -284,8 +284,9 @@ This only delays a release that must wait for the tail's credits anyway.
 
 The bound checker of the router follows every flit from its input to its output and requires
 it to leave in arrival order per input VC, with its data unchanged. It checks the bypass rule
-at every bypassing flit, and checks that BYPASS and HOPS match the flits on the output links,
-a bypassed flit being one that left one cycle after it arrived.
+at every bypassing flit, and checks the router's hop and bypass counts, which feed HOPS and
+BYPASS, against the flits on the output links, a bypassed flit being one that left one cycle
+after it arrived.
 
 Notification node
 -----------------
