@@ -441,6 +441,28 @@ module euf_rtr_chk #(
   assert property (@(posedge clk) disable iff (chk_off) (buf_needed & ~obs_buf_en) == '0)
   else $error("%m: buffer clock off with a flit or lookahead present (mask %h)", buf_needed);
 
+  // OPERAND ISOLATION
+  // An output link register loads only with a valid flit, so its data holds while it is idle.
+  logic [NPORT*FLIT_W-1:0] out_data_prev;
+  logic [NPORT-1:0] bad_held;
+
+  always_ff @(posedge clk) begin
+    for (int o = 0; o < NPORT; o++) begin
+      out_data_prev[o*FLIT_W+:FLIT_W] <= out_flit[o*LNK_W+`EUF_LF_CTRL_W+:FLIT_W];
+    end
+  end
+
+  always_comb begin
+    for (int o = 0; o < NPORT; o++) begin
+      bad_held[o] = !out_flit[o*LNK_W+`EUF_LF_VALID]
+          && (out_flit[o*LNK_W+`EUF_LF_CTRL_W+:FLIT_W] !== out_data_prev[o*FLIT_W+:FLIT_W]);
+    end
+  end
+
+  a_link_data_held :
+  assert property (@(posedge clk) disable iff (chk_off) bad_held == '0)
+  else $error("%m: output link data changed with no valid flit (mask %h)", bad_held);
+
   // STATISTICS
   a_hops :
   assert property (@(posedge clk) disable iff (chk_off) int'(stat_hops) == hops)
