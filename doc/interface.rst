@@ -470,9 +470,9 @@ bypass if all of these hold in cycle t - 1:
 * its own input VC is empty and no flit is written into it;
 * no earlier flit of its cell was written into that VC (once one is, the rest of the cell
   follows through the buffer);
-* no buffered flit of any input requests the same output (buffered flits always win);
-  a buffered VN0 head does not request in the cycle after a lookahead head took a VC at that
-  output;
+* no buffered flit of any input requests the same output, because buffered flits always win
+  (a buffered VN0 head does not request in the cycle after a lookahead head took a VC at that
+  output);
 * for a VN0 head, the output has a free VN0 VC, unallocated with all its credits home, and the
   head takes it (VC1 only if VC0 is not free);
 * for a VN0 payload flit, its packet already holds a downstream VC at that output, which has at
@@ -480,7 +480,8 @@ bypass if all of these hold in cycle t - 1:
 * for a VN1 flit, its VC at that output has both credits;
 * among lookaheads that qualify for the same output, it wins the round-robin.
 
-A lookahead that does not take the bypass has no effect, and its flit is buffered. A flit
+Credits and VC states are taken as they stand at the start of cycle t - 1, so a credit pulse
+that arrives in cycle t - 1 counts from cycle t on. A lookahead that does not take the bypass has no effect, and its flit is buffered. A flit
 returns exactly one credit upstream for its input VC. A bypassing flit's credit is on the
 credit wire in cycle t + 1, as if the flit had been written and read in cycle t. The local
 output bypasses like the four link outputs.
