@@ -33,8 +33,7 @@ module euf_rtr #(
   localparam CNT_W = $clog2(`EUF_VN0_DEPTH + 1);
   localparam DEST_W = 2 * `EUF_XY_W;
 
-  wire [NPORT-1:0] sa_valid;
-  wire [NPORT*PORT_W-1:0] sa_port;
+  wire [NPORT*NPORT-1:0] sa_req;  // input p, output o at p * NPORT + o
   wire [NPORT-1:0] sa_vn;
   wire [NPORT-1:0] sa_ovc;
   wire [NPORT-1:0] sa_need_va;
@@ -91,8 +90,7 @@ module euf_rtr #(
           .in_flit(in_flit[port_i*LNK_W+:LNK_W]),
           .in_la(in_la[port_i*LA_W+:LA_W]),
           .in_credit(in_credit[port_i*CR_W+:CR_W]),
-          .sa_valid(sa_valid[port_i]),
-          .sa_port(sa_port[port_i*PORT_W+:PORT_W]),
+          .sa_req(sa_req[port_i*NPORT+:NPORT]),
           .sa_vn(sa_vn[port_i]),
           .sa_ovc(sa_ovc[port_i]),
           .sa_need_va(sa_need_va[port_i]),
@@ -123,11 +121,10 @@ module euf_rtr #(
 
     // OUTPUT PORTS
     for (port_i = 0; port_i < NPORT; port_i = port_i + 1) begin : gen_out
-      localparam [PORT_W-1:0] PORT_ID = port_i;
       wire [NPORT-1:0] req;
 
       for (port_j = 0; port_j < NPORT; port_j = port_j + 1) begin : gen_req
-        assign req[port_j] = sa_valid[port_j] & (sa_port[port_j*PORT_W+:PORT_W] == PORT_ID);
+        assign req[port_j] = sa_req[port_j*NPORT+port_i];
       end
 
       euf_rtr_output #(

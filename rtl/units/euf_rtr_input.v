@@ -16,8 +16,7 @@ module euf_rtr_input #(
     output wire [            `EUF_CR_W-1:0] in_credit,
 
     // OUTPUT SWITCH REQUEST
-    output wire                   sa_valid,
-    output wire [`EUF_PORT_W-1:0] sa_port,
+    output wire [ `EUF_NPORT-1:0] sa_req,      // one-hot by output port
     output wire                   sa_vn,
     output wire                   sa_ovc,
     output wire                   sa_need_va,
@@ -171,12 +170,9 @@ module euf_rtr_input #(
   wire [(1<<PORT_W)-1:0] free_pad = {{((1 << PORT_W) - `EUF_NPORT) {1'b0}}, out_free_next};
 
   wire [CR_W-1:0] sai_req;
-  // A one-hot grant encodes without its lowest bit.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [CR_W-1:0] sai_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CR_W*PORT_W-1:0] vc_port_next;
+  wire [CR_W-1:0] vc_need_va_next;
   wire [2*VN0_W-1:0] vn0_entry;
-  wire [2*PORT_W-1:0] vn0_port;
   wire [2*PORT_W-1:0] vn0_la_port;
   wire [1:0] vn0_alloc;
   wire [1:0] vn0_ovc;
@@ -264,12 +260,13 @@ module euf_rtr_input #(
       assign alloc_next = deq[vc_i] ? ~sa_tail : alloc_reg;
       assign ovc_next = deq[vc_i] ? sa_grant_vc : ovc_reg;
       assign port_next = arrive_head ? in_port : port_reg;
+      assign vc_port_next[vc_i*PORT_W+:PORT_W] = port_next;
+      assign vc_need_va_next[vc_i] = ~alloc_next;
       assign sai_req[vc_i] = (count_next != {VN0_CNT_W{1'b0}})
           & (alloc_next ? avail_pad[port_next*CR_W+{1'b0, ovc_next}]
           : free_pad[port_next]);
 
       assign vn0_entry[vc_i*VN0_W+:VN0_W] = entry;
-      assign vn0_port[vc_i*PORT_W+:PORT_W] = port_reg;
       assign vn0_la_port[vc_i*PORT_W+:PORT_W] = la_port_reg;
       assign vn0_alloc[vc_i] = alloc_reg;
       assign vn0_ovc[vc_i] = ovc_reg;
@@ -312,6 +309,8 @@ module euf_rtr_input #(
       assign count_next = count_left + {{(VN1_CNT_W - 1) {1'b0}}, wr[2+vc_i]};
       assign front_port_next = deq[2+vc_i] ? entry_next[V1_W+:PORT_W] : entry[V1_W+:PORT_W];
       assign port_next = (count_left != {VN1_CNT_W{1'b0}}) ? front_port_next : in_port;
+      assign vc_port_next[(2+vc_i)*PORT_W+:PORT_W] = port_next;
+      assign vc_need_va_next[2+vc_i] = 1'b0;
       assign sai_req[2+vc_i] = (count_next != {VN1_CNT_W{1'b0}}) & avail_pad[port_next*CR_W+2+vc_i];
 
       assign vn1_entry[vc_i*VN1_W+:VN1_W] = entry;
@@ -343,39 +342,61 @@ module euf_rtr_input #(
 
   // SA-I
   // Requests are taken from the state after this cycle's SA-O grant and credit returns, so a VC
-  // that is being dequeued can be picked again and stream one flit per cycle.
-  euf_rr_arb #(
-      .N(CR_W)
-  ) u_sai_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(sai_req),
-      .advance(1'b1),
-      .grant(sai_grant)
-  );
+  // that is being dequeued can be picked again and stream one flit per cycle. This is the
+  // longest path of the router, so the round-robin priority comes from the last selected VC,
+  // which is a register, and the SA-O request is registered here already decoded by output.
+  reg sel_any_reg;  // a VC was selected since reset
+  reg [`EUF_NPORT-1:0] sel_req_reg;
+  reg sel_need_va_reg;
+  wire [CR_W-1:0] sai_mask = sel_any_reg ? ~((4'b0010 << sel_vcid_reg) - 4'b0001) : 4'b1111;
+  wire [CR_W-1:0] sai_req_masked = sai_req & sai_mask;
+  wire [CR_W-1:0] sai_pick = (|sai_req_masked) ? sai_req_masked : sai_req;
+  wire [CR_W-1:0] sai_grant = sai_pick & ~(sai_pick - 1'b1);
+  reg [`EUF_NPORT-1:0] sai_out;
+  reg sai_need_va;
+  integer vc_k;
+
+  always @* begin
+    sai_out = {`EUF_NPORT{1'b0}};
+    sai_need_va = 1'b0;
+    for (vc_k = 0; vc_k < CR_W; vc_k = vc_k + 1) begin
+      sai_out = sai_out
+          | ({`EUF_NPORT{sai_grant[vc_k]}} & ({{(`EUF_NPORT - 1) {1'b0}}, 1'b1}
+          << vc_port_next[vc_k*PORT_W+:PORT_W]));
+      sai_need_va = sai_need_va | (sai_grant[vc_k] & vc_need_va_next[vc_k]);
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       sel_valid_reg <= 1'b0;
-      sel_vcid_reg  <= 2'd0;
+      sel_vcid_reg <= 2'd0;
+      sel_any_reg <= 1'b0;
+      sel_req_reg <= {`EUF_NPORT{1'b0}};
+      sel_need_va_reg <= 1'b0;
     end else begin
       sel_valid_reg <= |sai_req;
+      sel_req_reg <= sai_out;
+      sel_need_va_reg <= sai_need_va;
       if (|sai_req) begin
         sel_vcid_reg <= {sai_grant[3] | sai_grant[2], sai_grant[3] | sai_grant[1]};
+        sel_any_reg  <= 1'b1;
       end
     end
   end
 
   // SA-O REQUEST
   wire [VN0_W-1:0] sel_vn0_entry = vn0_entry[sel_vc*VN0_W+:VN0_W];
+  // The route of the selected VN1 entry went out with the registered request.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [VN1_W-1:0] sel_vn1_entry = vn1_entry[sel_vc*VN1_W+:VN1_W];
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign sa_valid = sel_valid_reg;
+  assign sa_req = sel_req_reg;
   assign sa_vn = sel_vn;
-  assign sa_port = sel_vn ? sel_vn1_entry[V1_W+:PORT_W] : vn0_port[sel_vc*PORT_W+:PORT_W];
   assign sa_la_port = sel_vn ? sel_vn1_entry[V1_W+PORT_W+:PORT_W]
       : vn0_la_port[sel_vc*PORT_W+:PORT_W];
-  assign sa_need_va = ~sel_vn & ~vn0_alloc[sel_vc];
+  assign sa_need_va = sel_need_va_reg;
   assign sa_head = sel_vn | sel_vn0_entry[VN0_HEAD];
   assign sa_tail = sel_vn | sel_vn0_entry[VN0_TAIL];
   assign sa_ovc = sel_vn ? sel_vc : vn0_ovc[sel_vc];
@@ -415,10 +436,19 @@ module euf_rtr_input #(
     end
   end
 
-  always @(posedge clk) begin
-    if (granted) begin
-      br_data_reg <= sel_data;
-    end
+  // The read register's data bits run on a clock gated by the grant. The grant arrives late in
+  // the cycle, and as a load enable it would fan out to every data bit.
+  wire br_clk;
+
+  euf_cg u_br_cg (
+      .clk(clk),
+      .en(granted),
+      .test_en(test_en),
+      .gclk(br_clk)
+  );
+
+  always @(posedge br_clk) begin
+    br_data_reg <= sel_data;
   end
 
   assign br_flit[`EUF_LF_VALID] = br_valid_reg;

@@ -99,6 +99,8 @@ module euf_rtr_output #(
   // lookahead needs two credits, so its take never empties a VC that SA-I saw as available.
   wire [NPORT-1:0] la_hit;
   wire [NPORT-1:0] la_pick;
+  wire [NPORT-1:0] la_vc_choice;  // downstream VC each lookahead would get
+  wire [NPORT*CR_W-1:0] la_take;  // credit each lookahead would take, one-hot
   wire any_req = |req_ok;
 
   genvar port_g;
@@ -107,6 +109,9 @@ module euf_rtr_output #(
       wire need_va = ~la_vn[port_g] & la_head[port_g];
       wire room = need_va ? any_free : spare[{la_vn[port_g], la_ovc[port_g]}];
       assign la_hit[port_g] = la_req[port_g] & (la_port[port_g*PORT_W+:PORT_W] == PORT_ID) & room;
+      assign la_vc_choice[port_g] = need_va ? va_vc : la_ovc[port_g];
+      assign la_take[port_g*CR_W+:CR_W] = {{(CR_W - 1) {1'b0}}, 1'b1}
+          << {la_vn[port_g], la_vc_choice[port_g]};
     end
   endgenerate
 
@@ -126,7 +131,6 @@ module euf_rtr_output #(
   wire any_bypass = |bypass_grant;
   wire bypass_vn = |(bypass_grant & la_vn);
   wire bypass_head = |(bypass_grant & la_head);
-  wire bypass_ovc = |(bypass_grant & la_ovc);
   wire grant_vn = |(grant & req_vn);
   wire grant_ovc = |(grant & req_ovc);
   wire grant_need_va = |(grant & req_need_va);
@@ -136,14 +140,19 @@ module euf_rtr_output #(
   reg [DEST_W-1:0] grant_dest;
   reg [PORT_W-1:0] bypass_next_port;
   reg [DEST_W-1:0] bypass_dest;
+  reg [CR_W-1:0] bypass_take;
   integer port_i;
 
+  // The lookahead's VC and credit are chosen per input beside the arbiter, so only an AND-OR
+  // follows the grant on the way to the credit counters.
   always @* begin
     grant_la_port = {PORT_W{1'b0}};
     grant_dest = {DEST_W{1'b0}};
     bypass_next_port = {PORT_W{1'b0}};
     bypass_dest = {DEST_W{1'b0}};
+    bypass_take = {CR_W{1'b0}};
     for (port_i = 0; port_i < NPORT; port_i = port_i + 1) begin
+      bypass_take = bypass_take | ({CR_W{bypass_grant[port_i]}} & la_take[port_i*CR_W+:CR_W]);
       grant_la_port = grant_la_port
           | ({PORT_W{grant[port_i]}} & req_la_port[port_i*PORT_W+:PORT_W]);
       grant_dest = grant_dest | ({DEST_W{grant[port_i]}} & req_dest[port_i*DEST_W+:DEST_W]);
@@ -163,9 +172,9 @@ module euf_rtr_output #(
   wire [1:0] tail_crossed;
 
   assign grant_vc = grant_need_va ? va_vc : grant_ovc;
-  assign bypass_grant_vc = (~bypass_vn & bypass_head) ? va_vc : bypass_ovc;
+  assign bypass_grant_vc = |(bypass_grant & la_vc_choice);
   assign take = {{(CR_W - 1) {1'b0}}, any_grant} << {grant_vn, grant_vc};
-  assign take_bypass = {{(CR_W - 1) {1'b0}}, any_bypass} << {bypass_vn, bypass_grant_vc};
+  assign take_bypass = bypass_take;
 
   // CREDITS
   genvar vc_i;
