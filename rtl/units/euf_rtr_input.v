@@ -436,19 +436,10 @@ module euf_rtr_input #(
     end
   end
 
-  // The read register's data bits run on a clock gated by the grant. The grant arrives late in
-  // the cycle, and as a load enable it would fan out to every data bit.
-  wire br_clk;
-
-  euf_cg u_br_cg (
-      .clk(clk),
-      .en(granted),
-      .test_en(test_en),
-      .gclk(br_clk)
-  );
-
-  always @(posedge br_clk) begin
-    br_data_reg <= sel_data;
+  always @(posedge clk) begin
+    if (granted) begin
+      br_data_reg <= sel_data;
+    end
   end
 
   assign br_flit[`EUF_LF_VALID] = br_valid_reg;
