@@ -267,11 +267,14 @@ The lookahead carries the destination of its packet, because a bypassing head mu
 next router its route one cycle before it arrives there. The route one router further is
 computed from the lookahead beside SA-O and goes out in the new lookahead with the grant.
 
-Timing shaped two choices. The crossbar select of the bypass is a register, like the buffered
-one, so the SA-O decision stays off the 256-bit data path, which sees only the link register
-and the read register. SA-I computes its requests from the state after this cycle's buffered
-grants and credit returns, which is already the long path of the router, so the lookahead's
-grant is kept out of it:
+Timing shaped these choices. The crossbar select of the bypass is a register, like the
+buffered one, so the SA-O decision stays off the 256-bit data path, which sees only the link
+register and the read register. SA-I computes its requests from the state after this cycle's
+buffered grants and credit returns, which makes SA-O grant, dequeue, credit update and SA-I
+the longest path of the router. SA-I therefore registers its pick already decoded as a one-hot
+request per output, together with the head's VA need, and takes its round-robin priority from
+the last selected VC, so that path starts and ends at registers without a decode or a priority
+update. The lookahead's grant is kept out of it:
 
 * a payload or VN1 lookahead bids only with two or more credits on its downstream VC, so its
   take never empties a VC that SA-I counted as available;
