@@ -102,7 +102,8 @@ rtr_bypass_random_b  paths taken (bypassed share 57%, 37% and 27% of VN0 flit-ho
                      35% with test_en high, seed 4; _b runs seed 7)
 rtr_random_state     the random loads from a random start state of every router         passes
                      register
-rtr_bypass_random    the random loads with FLIT_W = 64, the width of the formal build   passes
+rtr_bypass_random    the random loads with FLIT_W = 64, the narrowest flit the          passes
+_w64                 specification allows
 _w64
 ===================  ================================================================  ========
 

@@ -25,7 +25,7 @@ BENCH_rtr_bypass_random_b := dv/tb/rtr/rtr.f
 TOP_rtr_bypass_random_b := tb_rtr
 ARGS_rtr_bypass_random_b := +PATTERN=bypass_random +SEED=7
 
-# The narrow flit of the formal build
+# The narrowest flit the specification allows
 TESTS += rtr_bypass_random_w64
 BENCH_rtr_bypass_random_w64 := dv/tb/rtr/rtr.f
 TOP_rtr_bypass_random_w64 := tb_rtr
