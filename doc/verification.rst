@@ -104,7 +104,6 @@ rtr_random_state     the random loads from a random start state of every router 
                      register
 rtr_bypass_random    the random loads with FLIT_W = 64, the narrowest flit the          passes
 _w64                 specification allows
-_w64
 ===================  ================================================================  ========
 
 Every router test also checks the following, in every cycle or for every flit.
