@@ -1,0 +1,32 @@
+# Router lookahead bypass: directed cases and random traffic with the bypass counted.
+
+RTR_BYPASS_TESTS := rtr_la_free rtr_la_two rtr_la_vs_buf rtr_la_nocredit rtr_la_swap \
+  rtr_la_local rtr_la_reset rtr_bypass_random
+TESTS += $(RTR_BYPASS_TESTS)
+$(foreach t,$(RTR_BYPASS_TESTS),$(eval BENCH_$(t) := dv/tb/rtr/rtr.f)$(eval TOP_$(t) := tb_rtr))
+ARGS_rtr_la_free := +PATTERN=la_free +SEED=1
+ARGS_rtr_la_two := +PATTERN=la_two +SEED=1
+ARGS_rtr_la_vs_buf := +PATTERN=la_vs_buf +SEED=1
+ARGS_rtr_la_nocredit := +PATTERN=la_nocredit +SEED=1
+ARGS_rtr_la_swap := +PATTERN=la_swap +SEED=1
+ARGS_rtr_la_local := +PATTERN=la_local +SEED=1
+ARGS_rtr_la_reset := +PATTERN=la_reset +SEED=1
+ARGS_rtr_bypass_random := +PATTERN=bypass_random +SEED=4
+
+# Random traffic from a random start state of every router register
+TESTS += rtr_random_state
+BENCH_rtr_random_state := dv/tb/rtr/rtr.f
+TOP_rtr_random_state := tb_rtr
+ARGS_rtr_random_state = +PATTERN=bypass_random +SEED=5 $(call SIM_RANDOM_STATE,5,euf_rtr)
+
+# A second random seed
+TESTS += rtr_bypass_random_b
+BENCH_rtr_bypass_random_b := dv/tb/rtr/rtr.f
+TOP_rtr_bypass_random_b := tb_rtr
+ARGS_rtr_bypass_random_b := +PATTERN=bypass_random +SEED=7
+
+# The narrowest flit the specification allows
+TESTS += rtr_bypass_random_w64
+BENCH_rtr_bypass_random_w64 := dv/tb/rtr/rtr.f
+TOP_rtr_bypass_random_w64 := tb_rtr
+ARGS_rtr_bypass_random_w64 := -G FLIT_W=64 +PATTERN=bypass_random +SEED=4
