@@ -276,9 +276,11 @@ package euf_ref_model;
         groups = f.channels / 16;
         case (f.action)
           FRAME_NORMAL, FRAME_DUPLICATE, FRAME_BACKWARD: begin
+            // A short frame keeps the groups completed before its tlast beat. The group that
+            // the tlast beat completes is dropped too.
             if (f.length_delta < 0) begin
               for (int g = 0; g < groups; g++) begin
-                set_held(p, f.ts, g, (1 + 128 * (g + 1)) <= (1 + 8 * f.channels + f.length_delta));
+                set_held(p, f.ts, g, (1 + 128 * (g + 1)) < (1 + 8 * f.channels + f.length_delta));
               end
             end else begin
               for (int g = 0; g < groups; g++) set_held(p, f.ts, g, 1'b1);

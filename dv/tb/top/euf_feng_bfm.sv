@@ -18,6 +18,9 @@ module euf_feng_bfm #(
   bit  dead;
   int  frames_sent;
   longint beats_sent;
+  longint cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
 
   initial begin
     m_axis_tdata  = '0;
@@ -60,6 +63,7 @@ module euf_feng_bfm #(
     step();
     while (!(m_axis_tready === 1'b1) && !abort) step();
     beats_sent++;
+    feng_last_beat_cycle[PORT] = cycle;
   endtask
 
   // One frame with its knobs: stall, length change and death.
@@ -84,6 +88,10 @@ module euf_feng_bfm #(
       if (b == 0) beat(header, length == 1);
       else if (b <= 8 * f.channels) beat(data_beat(PORT, ts, f.fmt, b), b == length - 1);
       else beat({$urandom, $urandom, $urandom, $urandom}, b == length - 1);
+      if (abort) return;
+      if (b == 0) feng_header_cycle[PORT].push_back(feng_last_beat_cycle[PORT]);
+      else if (b <= 8 * f.channels && b % 128 == 0)
+        feng_group_cycle[PORT].push_back(feng_last_beat_cycle[PORT]);
     end
     frames_sent++;
   endtask
@@ -92,6 +100,7 @@ module euf_feng_bfm #(
     frame_t f;
     rate_count = 0;
     if (port_start_delay[PORT] > 0) idle(port_start_delay[PORT]);
+    if (port_rate_restart[PORT]) rate_count = 0;
     for (int k = 0; k < plan[PORT].size(); k++) begin
       if (abort || dead) break;
       f = plan[PORT][k];

@@ -44,6 +44,12 @@ package euf_tb_pkg;
   int              port_start_delay[MaxPorts];
   int              port_idle_pct[MaxPorts];  // extra random idle beats, percent
   bit              port_strict_rate[MaxPorts];  // 16 valid beats in every 17 cycles
+  bit              port_rate_restart[MaxPorts];  // rate pattern starts after the start delay
+
+  // F-ENGINE RECORD, cycles of each header and of the last beat of each whole group sent
+  longint          feng_header_cycle[MaxPorts][$];
+  longint          feng_group_cycle[MaxPorts][$];
+  longint          feng_last_beat_cycle[MaxPorts];
 
   // DATA SOURCE
   bit              use_file_data;
@@ -150,6 +156,10 @@ package euf_tb_pkg;
       port_start_delay[p] = 0;
       port_idle_pct[p] = 0;
       port_strict_rate[p] = 1'b1;
+      port_rate_restart[p] = 1'b0;
+      feng_header_cycle[p].delete();
+      feng_group_cycle[p].delete();
+      feng_last_beat_cycle[p] = -1;
     end
   endfunction
 
