@@ -286,9 +286,10 @@
 
   // Every X-engine stops for 12,000 cycles at full load. The ejector rings fill, BUSY stops the
   // rounds, the staging fills and then drops whole groups. Throughout the stall every counter of
-  // every tile is read over VN1, and each read must complete within the bound. Afterwards every
-  // block is checked under its mask, and every group a source lost is counted once at it.
-  localparam int TileReadBound = 256;  // bench figure until the specification states one
+  // every tile is read over VN1, and each read must complete within the tile-window bound.
+  // Afterwards every block is checked under its mask, and every group a source lost is counted
+  // once at it.
+  localparam int TileReadBound = 256;  // setup phase to PREADY high, in cycles
 
   task automatic test_xeng_stall_reads();
     localparam int Frames = 3;
@@ -345,13 +346,14 @@
           int waits_before;
           waits_before = u_apb.wait_states;
           u_apb.read_tile(t, 8'(4 * c), value);
-          wait_now = u_apb.wait_states - waits_before;
+          // Setup and first access cycle, then the wait states
+          wait_now = 2 + u_apb.wait_states - waits_before;
           reads++;
           if (wait_now > wait_max) wait_max = wait_now;
           if (wait_now > TileReadBound) begin
             over_bound++;
             if (over_bound <= 5)
-              $display("%0t tile %0d offset 0x%02h: PREADY after %0d wait states", $time, t,
+              $display("%0t tile %0d offset 0x%02h: PREADY %0d cycles after setup", $time, t,
                        4 * c, wait_now);
           end
           if (value < last_value[t][c]) non_monotonic++;
@@ -362,7 +364,7 @@
       if (cycle < stall_end - 600) u_apb.read_ok(`EUF_RA_ROUNDS, rounds_frozen_b);
     end
     for (int t = 0; t < P; t++) overflow_in_stall += int'(last_value[t][`EUF_TA_OVERFLOW / 4]);
-    $display("stall: %0d sweeps, %0d tile reads, longest wait %0d cycles (bound %0d), OVERFLOW %0d by the last sweep",
+    $display("stall: %0d sweeps, %0d tile reads, longest %0d cycles from setup to PREADY (bound %0d), OVERFLOW %0d by the last sweep",
              sweeps, reads, wait_max, TileReadBound, overflow_in_stall);
     check(sweeps >= 3, $sformatf("%0d counter sweeps in the stall", sweeps));
     check(over_bound == 0,
