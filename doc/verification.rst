@@ -13,7 +13,10 @@ The bench (``dv/tb/top``) is module based, with tasks and bus functional models.
 * One F-engine model per ingress port sends frames at the real rate (16 valid beats in every 17
   cycles). Its frame plan carries the error knobs: start skew, idle gaps, timestamp gaps,
   duplicate and backward frames, a flipped header bit, a stall ahead of a group, short and long
-  frames and a port that stops for good at a chosen beat.
+  frames and a port that stops for good at a chosen beat. A port can restart its rate pattern
+  after its start delay, so two ports run an exact number of cycles apart, and the model records
+  the cycle of every header and of the last beat of every group it sends, from which the tests
+  measure skew.
 * One X-engine model per egress port collects blocks, checks the AXI4-Stream rules and applies
   backpressure (never, random, bursts or one long stall).
 * The APB model runs transfers with PSLVERR checks, configures and commits, and reads the tile
@@ -132,6 +135,56 @@ top_dead_full           4x4    full load with the reference schedule, port 5 dea
                                25,124 cycles)
 ======================  =====  ====================================================  =========
 
+Corner cases at full size run on the 4x4 array at full load with the reference schedule
+(``+SCHED=ref``), 8+8 and 1,024 channels, and every sample is checked against the model.
+
+=====================  ==============================================================  ========
+make test name         What it checks                                                  Status
+=====================  ==============================================================  ========
+top_dead_midcell       port 10 stops three beats into cell 6 of group 20 in frame 1,   passes
+                       inside a running round: group 20 dropped, port 10 masked in
+                       every later block, LINK_DOWN once and the interrupt after the
+                       link timeout (irq 516 cycles after the last beat at a timeout
+                       of 512), no other loss, tready never low
+top_hdr_backward       port 6 sends a frame one frame behind frame 0 ahead of frame    passes
+                       1 (the others idle for that frame time): DUP once, nothing
+                       lost
+top_hdr_dup            port 6 sends frame 1 twice (the others idle for the copy):      passes
+                       DUP once, nothing lost
+top_hdr_gap            port 6 leaves out frame 1 and sends frame 2 in its own time:    passes
+                       GAP once, port 6 masked in frame 1, the pointer waits until
+                       the others force the rounds, nothing else lost
+top_hdr_flip           timestamp bit 40 flipped in port 6's frame 1: HDR_ERR and the   passes
+                       interrupt cause, frame 2 taken as a gap (GAP once), port 6
+                       masked in frame 1 only
+top_hdr_short          port 6 ends frame 1 inside group 23 and port 11 on the last     passes
+                       beat of group 39: LEN_ERR once each, the group in progress
+                       dropped (group 39 although complete), frame 2 kept
+top_hdr_long           100 beats of noise after port 6's frame 1: LEN_ERR once, all    passes
+                       channels kept, the noise discarded, frame 2 kept
+top_commit_halve       16 to 8 sources committed in frame 0 for frame 2 while ports    passes
+                       8 to 15 keep sending: activation at tile 0 with cells in the
+                       mesh, rounds before it whole at 16 sources, blocks from
+                       START_TS at 8, no event from the dropped ports (29 cells in
+                       flight at the activation)
+top_xeng_stall_reads   every X-engine stopped for 8,000 cycles: rings full, ROUNDS     passes
+                       frozen, the staging overflows; every counter of every tile
+                       read over VN1 throughout, each within the 256-cycle bound;
+                       every block after the stall checked under its mask, each lost
+                       group counted once as OVERFLOW or LATE at its source (or with
+                       its frame as HDR_ERR), ROUNDS and SKIPS against the groups
+                       seen
+top_target4_skew       target 4: ports 8 to 15 exactly 4,096 cycles behind ports 0     passes
+                       to 7 on every beat: nothing lost, no LATE or OVERFLOW, tready
+                       never low
+top_skew_past          ports 8 to 15 start 4,232 cycles behind, and ports 0 to 7       passes
+                       pause 136 cycles ahead of group 32: group 0 of each late port
+                       is lost, counted once as LATE and masked, nothing else
+top_late_groups        every port down before the start, port 9 starts 748 cycles      passes
+                       after the others: its groups 0 to 4 are late, each counted
+                       once and masked, then the pointer waits for it
+=====================  ==============================================================  ========
+
 The commit_dead, silent, bad_ts and commit_add cases were also run at 4x4 by hand and passed
 (bad_ts with ``+SCHED=ref``); the suite keeps the 2x2 runs to stay near ten minutes.
 
@@ -165,10 +218,7 @@ Known issues
 Not yet covered
 ---------------
 
-Skew exactly at the window and one group past it, late groups, short and long frames and
-backward headers at the top level (the staging bench covers them at unit level), mode commits
-under an X-engine stall, and VN1 counter reads under a full X-engine stall have knobs in the
-bench but no top-level test yet.
+Mode commits under an X-engine stall have knobs in the bench but no top-level test yet.
 
 Running
 -------

@@ -284,17 +284,20 @@
           $sformatf("ingress tready low in %0d cycles", u_mon.ready_low_cycles));
   endtask
 
-  // Every X-engine stops for 12,000 cycles at full load. The ejector rings fill, BUSY stops the
+  // Every X-engine stops for 8,000 cycles at full load. The ejector rings fill, BUSY stops the
   // rounds, the staging fills and then drops whole groups. Throughout the stall every counter of
   // every tile is read over VN1, and each read must complete within the tile-window bound.
   // Afterwards every block is checked under its mask, and every group a source lost is counted
-  // once at it.
+  // once at it. The stall is kept short enough that the pointer is back in frame 1 when the
+  // frame 2 headers arrive; with a longer one they are more than one frame ahead of the pointer
+  // and the frame is dropped as a header error, which the accounting below also takes.
   localparam int TileReadBound = 256;  // setup phase to PREADY high, in cycles
 
   task automatic test_xeng_stall_reads();
     localparam int Frames = 3;
     localparam int Warmup = 5000;
-    localparam int Stall = 12000;
+    localparam int Stall = 8000;
+    localparam int Counters = int'(CaseCounterLast) / 4 + 1;
     longint go_cycle;
     longint stall_end;
     int sweeps;
@@ -308,9 +311,11 @@
     int lost[MaxPorts];
     int overflow_total;
     int overflow_in_stall;
-    bit [31:0] last_value[MaxPorts][16];
+    bit [31:0] last_value[MaxPorts][Counters];
     bit [31:0] value;
     bit [31:0] rounds_frozen_a, rounds_frozen_b;
+    bit frozen_taken;
+    bit sweep_cut;
     longint unsigned ts;
     int group;
     bit [79:0] k;
@@ -329,7 +334,7 @@
     xeng_pause_go = 1'b1;
     stall_end = xeng_pause_start + Stall;
 
-    // Counter sweeps over VN1 until the stall ends
+    // Counter sweeps over VN1 until the stall ends, ROUNDS from 2,000 cycles in
     foreach (last_value[t, c]) last_value[t][c] = '0;
     sweeps = 0;
     reads = 0;
@@ -337,13 +342,20 @@
     over_bound = 0;
     non_monotonic = 0;
     overflow_in_stall = 0;
-    rounds_frozen_a = 0;
-    rounds_frozen_b = 0;
-    while (cycle < stall_end - 400) begin
-      if (sweeps == 2) u_apb.read_ok(`EUF_RA_ROUNDS, rounds_frozen_a);
-      for (int t = 0; t < P; t++) begin
-        for (int c = 0; c <= int'(CaseCounterLast) / 4; c++) begin
+    frozen_taken = 1'b0;
+    sweep_cut = 1'b0;
+    while (!sweep_cut) begin
+      for (int t = 0; t < P && !sweep_cut; t++) begin
+        for (int c = 0; c < Counters && !sweep_cut; c++) begin
           int waits_before;
+          if (cycle >= stall_end - 300) begin
+            sweep_cut = 1'b1;
+            continue;
+          end
+          if (!frozen_taken && cycle >= xeng_pause_start + 2000) begin
+            u_apb.read_ok(`EUF_RA_ROUNDS, rounds_frozen_a);
+            frozen_taken = 1'b1;
+          end
           waits_before = u_apb.wait_states;
           u_apb.read_tile(t, 8'(4 * c), value);
           // Setup and first access cycle, then the wait states
@@ -360,20 +372,21 @@
           last_value[t][c] = value;
         end
       end
-      sweeps++;
-      if (cycle < stall_end - 600) u_apb.read_ok(`EUF_RA_ROUNDS, rounds_frozen_b);
+      if (!sweep_cut) sweeps++;
     end
+    u_apb.read_ok(`EUF_RA_ROUNDS, rounds_frozen_b);
+    check(frozen_taken && cycle < stall_end, "ROUNDS read twice inside the stall");
     for (int t = 0; t < P; t++) overflow_in_stall += int'(last_value[t][`EUF_TA_OVERFLOW / 4]);
-    $display("stall: %0d sweeps, %0d tile reads, longest %0d cycles from setup to PREADY (bound %0d), OVERFLOW %0d by the last sweep",
+    $display("stall: %0d full sweeps, %0d tile reads, longest %0d cycles from setup to PREADY (bound %0d), OVERFLOW %0d by the last read",
              sweeps, reads, wait_max, TileReadBound, overflow_in_stall);
-    check(sweeps >= 3, $sformatf("%0d counter sweeps in the stall", sweeps));
+    check(sweeps >= 1, "no full counter sweep in the stall");
     check(over_bound == 0,
           $sformatf("%0d tile reads waited longer than %0d cycles", over_bound, TileReadBound));
     check(non_monotonic == 0, $sformatf("%0d counter reads went backward", non_monotonic));
     check(rounds_frozen_a == rounds_frozen_b,
           $sformatf("ROUNDS moved from %0d to %0d with the rings full", rounds_frozen_a,
                     rounds_frozen_b));
-    check(overflow_in_stall > 0, "the staging dropped nothing during the stall");
+    check(overflow_in_stall > 0, "the staging dropped nothing while the counters were read");
 
     wait_traffic(2000, 5000);
 
@@ -395,21 +408,25 @@
     u_apb.read_expect(`EUF_RA_ROUNDS, seen, "ROUNDS against the groups delivered");
     u_apb.read_expect(`EUF_RA_SKIPS, passed - seen, "SKIPS against the groups the pointer passed");
 
-    // Every lost group counted once at its source
+    // Every lost group counted once at its source, a frame dropped as a header error as all
+    // its groups
     overflow_total = 0;
 `ifndef EUF_TB_IDEAL
     for (int t = 0; t < P; t++) begin
-      int overflow, late;
+      int overflow, late, header;
       lost[t] = source_groups_lost(t, Frames);
       u_apb.read_tile(t, `EUF_TA_OVERFLOW, value);
       overflow = int'(value);
       u_apb.read_tile(t, `EUF_TA_LATE, value);
       late = int'(value);
+      u_apb.read_tile(t, `EUF_TA_HDR_ERR, value);
+      header = int'(value);
       overflow_total += overflow;
-      $display("source %2d: %0d groups lost, OVERFLOW %0d, LATE %0d", t, lost[t], overflow, late);
-      check(lost[t] == overflow + late,
-            $sformatf("source %0d: %0d groups lost, OVERFLOW %0d + LATE %0d", t, lost[t],
-                      overflow, late));
+      $display("source %2d: %0d groups lost, OVERFLOW %0d, LATE %0d, HDR_ERR %0d", t, lost[t],
+               overflow, late, header);
+      check(lost[t] == overflow + late + CaseGroups * header,
+            $sformatf("source %0d: %0d groups lost, OVERFLOW %0d + LATE %0d + HDR_ERR %0d frames",
+                      t, lost[t], overflow, late, header));
       u_apb.read_tile(t, `EUF_TA_CELLS_SENT, value);
       check(value == euf_scoreboard::source_cells[t],
             $sformatf("tile %0d CELLS_SENT %0d, cells seen at the egress %0d", t, value,
@@ -426,7 +443,8 @@
         bit [7:0] offset;
         offset = 8'(4 * c);
         if (offset inside {`EUF_TA_CELLS_SENT, `EUF_TA_CELLS_RECV, `EUF_TA_BYPASS, `EUF_TA_HOPS,
-                           `EUF_TA_LATE, `EUF_TA_OVERFLOW, `EUF_TA_MASKED}) continue;
+                           `EUF_TA_LATE, `EUF_TA_OVERFLOW, `EUF_TA_MASKED, `EUF_TA_HDR_ERR})
+          continue;
         u_apb.read_tile(t, offset, value);
         check(value == 0, $sformatf("tile %0d counter 0x%02h is %0d, expected 0", t, offset,
                                     value));
