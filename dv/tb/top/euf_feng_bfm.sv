@@ -88,9 +88,8 @@ module euf_feng_bfm #(
       if (b == 0) beat(header, length == 1);
       else if (b <= 8 * f.channels) beat(data_beat(PORT, ts, f.fmt, b), b == length - 1);
       else beat({$urandom, $urandom, $urandom, $urandom}, b == length - 1);
-      if (abort) return;
-      if (b == 0) feng_header_cycle[PORT].push_back(feng_last_beat_cycle[PORT]);
-      else if (b <= 8 * f.channels && b % 128 == 0)
+      if (!abort && b == 0) feng_header_cycle[PORT].push_back(feng_last_beat_cycle[PORT]);
+      else if (!abort && b <= 8 * f.channels && b % 128 == 0)
         feng_group_cycle[PORT].push_back(feng_last_beat_cycle[PORT]);
     end
     frames_sent++;
