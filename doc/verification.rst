@@ -160,8 +160,9 @@ top_hdr_flip           timestamp bit 40 flipped in port 6's frame 1: HDR_ERR and
 top_hdr_short          port 6 ends frame 1 inside group 23 and port 11 on the last     passes
                        beat of group 39: LEN_ERR once each, the group in progress
                        dropped (group 39 although complete), frame 2 kept
-top_hdr_long           100 beats of noise after port 6's frame 1: LEN_ERR once, all    passes
-                       channels kept, the noise discarded, frame 2 kept
+top_hdr_long           100 beats of noise after port 6's frame 1, the first a header     passes
+                       of port 7 with a valid sync word: LEN_ERR once, no HDR_ERR,
+                       all channels kept, the noise discarded, frame 2 kept
 top_commit_halve       16 to 8 sources committed in frame 0 for frame 2 while ports    passes
                        8 to 15 keep sending: activation at tile 0 with cells in the
                        mesh, rounds before it whole at 16 sources, blocks from

@@ -228,8 +228,11 @@
         exp_error[error_key(HdrShortPort, `EUF_TA_LEN_ERR)] = 1;
       end
       "long": begin
-        // 100 beats of noise after the last channel; port 6 lags by about 106 cycles after it.
+        // 100 beats of noise after the last channel, the first of them a header of port 7 with
+        // a valid sync word, which must be discarded too. Port 6 lags by about 106 cycles after
+        // it.
         plan[HdrPort][1].length_delta = 100;
+        gen_port[HdrPort].u_feng.noise_header_port = HdrPort + 1;
         exp_error[error_key(HdrPort, `EUF_TA_LEN_ERR)] = 1;
       end
       default: $fatal(1, "unknown header case %s", kind);
