@@ -19,7 +19,6 @@ module euf_feng_bfm #(
   int  frames_sent;
   longint beats_sent;
   longint cycle = 0;
-  int  noise_header_port = -1;  // first beat past the channels of a long frame is a header for it
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -88,9 +87,9 @@ module euf_feng_bfm #(
       if (f.stall_group >= 0 && b == 1 + 128 * f.stall_group) idle(f.stall_cycles);
       if (b == 0) beat(header, length == 1);
       else if (b <= 8 * f.channels) beat(data_beat(PORT, ts, f.fmt, b), b == length - 1);
-      else if (b == 8 * f.channels + 1 && noise_header_port >= 0)
-        beat(ingress_header(noise_header_port, ts + longint'(tsamples(f.fmt)), f.fmt, f.channels),
-             b == length - 1);
+      else if (b == 8 * f.channels + 1 && port_noise_header[PORT] >= 0)
+        beat(ingress_header(port_noise_header[PORT], ts + longint'(tsamples(f.fmt)), f.fmt,
+                            f.channels), b == length - 1);
       else beat({$urandom, $urandom, $urandom, $urandom}, b == length - 1);
       if (!abort && b == 0) feng_header_cycle[PORT].push_back(feng_last_beat_cycle[PORT]);
       else if (!abort && b <= 8 * f.channels && b % 128 == 0)

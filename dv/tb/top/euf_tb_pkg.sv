@@ -45,6 +45,7 @@ package euf_tb_pkg;
   int              port_idle_pct[MaxPorts];  // extra random idle beats, percent
   bit              port_strict_rate[MaxPorts];  // 16 valid beats in every 17 cycles
   bit              port_rate_restart[MaxPorts];  // rate pattern starts after the start delay
+  int              port_noise_header[MaxPorts];  // long frame noise opens with a header of this port
 
   // F-ENGINE RECORD, cycles of each header and of the last beat of each whole group sent
   longint          feng_header_cycle[MaxPorts][$];
@@ -157,6 +158,7 @@ package euf_tb_pkg;
       port_idle_pct[p] = 0;
       port_strict_rate[p] = 1'b1;
       port_rate_restart[p] = 1'b0;
+      port_noise_header[p] = -1;
       feng_header_cycle[p].delete();
       feng_group_cycle[p].delete();
       feng_last_beat_cycle[p] = -1;

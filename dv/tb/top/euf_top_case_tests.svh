@@ -132,9 +132,11 @@
     // Death in mid-round
     wait (feng_done[DeadPort] === 1'b1);
     last_beat = feng_last_beat_cycle[DeadPort];
-    check(gen_port[DeadPort].u_feng.beats_sent == longint'(1 + 8 * Channels + DieBeat),
-          $sformatf("dead port sent %0d beats, expected %0d", gen_port[DeadPort].u_feng.beats_sent,
-                    1 + 8 * Channels + DieBeat));
+    check(feng_header_cycle[DeadPort].size() == 2 &&
+          feng_group_cycle[DeadPort].size() == CaseGroups + 20,
+          $sformatf("dead port sent %0d headers and %0d whole groups, expected 2 and %0d",
+                    feng_header_cycle[DeadPort].size(), feng_group_cycle[DeadPort].size(),
+                    CaseGroups + 20));
     round_at = -1;
     foreach (round_start[i]) if (round_start[i] <= last_beat) round_at = round_start[i];
     $display("%0t port %0d last beat at cycle %0d, %0d cycles into the round that started at %0d",
@@ -232,7 +234,7 @@
         // a valid sync word, which must be discarded too. Port 6 lags by about 106 cycles after
         // it.
         plan[HdrPort][1].length_delta = 100;
-        gen_port[HdrPort].u_feng.noise_header_port = HdrPort + 1;
+        port_noise_header[HdrPort] = HdrPort + 1;
         exp_error[error_key(HdrPort, `EUF_TA_LEN_ERR)] = 1;
       end
       default: $fatal(1, "unknown header case %s", kind);
