@@ -168,13 +168,18 @@ top_commit_halve       16 to 8 sources committed in frame 0 for frame 2 while po
                        mesh, rounds before it whole at 16 sources, blocks from
                        START_TS at 8, no event from the dropped ports (29 cells in
                        flight at the activation)
-top_xeng_stall_reads   every X-engine stopped for 8,000 cycles: rings full, ROUNDS     passes
-                       frozen, the staging overflows; every counter of every tile
-                       read over VN1 throughout, each within the 256-cycle bound;
-                       every block after the stall checked under its mask, each lost
-                       group counted once as OVERFLOW or LATE at its source (or with
-                       its frame as HDR_ERR), ROUNDS and SKIPS against the groups
-                       seen
+top_xeng_stall_reads   every X-engine stopped for 8,000 cycles over 3 frames: the      passes
+                       rings fill, ROUNDS stops, the staging overflows; every
+                       counter of every tile read over VN1 throughout, each within
+                       the 256-cycle bound (longest 51 cycles); every block after
+                       the stall checked under its mask, each lost group counted
+                       once as OVERFLOW or LATE at its source (32 OVERFLOW per
+                       source), ROUNDS and SKIPS against the groups seen
+top_xeng_stall_long    the same with a 12,000-cycle stall over 4 frames: the frame 2     passes
+                       headers arrive more than a frame ahead of the pointer, so
+                       frame 2 is a header error and frame 3, in sequence after it,
+                       one outside the window; 58 groups OVERFLOW and 2 HDR_ERR per
+                       source, each header error counted as all its frame's groups
 top_target4_skew       target 4: ports 8 to 15 exactly 4,096 cycles behind ports 0     passes
                        to 7 on every beat: nothing lost, no LATE or OVERFLOW, tready
                        never low

@@ -289,19 +289,18 @@
           $sformatf("ingress tready low in %0d cycles", u_mon.ready_low_cycles));
   endtask
 
-  // Every X-engine stops for 8,000 cycles at full load. The ejector rings fill, BUSY stops the
+  // Every X-engine stops for a long stall at full load. The ejector rings fill, BUSY stops the
   // rounds, the staging fills and then drops whole groups. Throughout the stall every counter of
   // every tile is read over VN1, and each read must complete within the tile-window bound.
   // Afterwards every block is checked under its mask, and every group a source lost is counted
-  // once at it. The stall is kept short enough that the pointer is back in frame 1 when the
-  // frame 2 headers arrive; with a longer one they are more than one frame ahead of the pointer
-  // and the frame is dropped as a header error, which the accounting below also takes.
+  // once at it. After 8,000 cycles the pointer is back in frame 1 when the frame 2 headers
+  // arrive. After 12,000 they are more than one frame ahead of the pointer, so frame 2 is
+  // dropped as a header error, and frame 3, which follows it in sequence, outside the window
+  // as well; the accounting counts such a frame as all its groups.
   localparam int TileReadBound = 256;  // setup phase to PREADY high, in cycles
 
-  task automatic test_xeng_stall_reads();
-    localparam int Frames = 3;
+  task automatic test_xeng_stall_reads(int stall, int frames);
     localparam int Warmup = 5000;
-    localparam int Stall = 8000;
     localparam int Counters = int'(CaseCounterLast) / 4 + 1;
     longint go_cycle;
     longint stall_end;
@@ -325,7 +324,7 @@
     int group;
     bit [79:0] k;
     cfg = make_cfg(1'b0, 0, 0, Channels, StartTs);
-    start_case(cfg, 96, 65535, '0, Frames);
+    start_case(cfg, 96, 65535, '0, frames);
     random_skew(32);
     predict_from_plan(cfg);
     euf_scoreboard::loss_allowed = 1'b1;
@@ -335,9 +334,9 @@
 
     wait_until(go_cycle + Warmup);
     xeng_pause_start = cycle + 16;
-    xeng_pause_cycles = Stall;
+    xeng_pause_cycles = stall;
     xeng_pause_go = 1'b1;
-    stall_end = xeng_pause_start + Stall;
+    stall_end = xeng_pause_start + stall;
 
     // Counter sweeps over VN1 until the stall ends, ROUNDS from 2,000 cycles in
     foreach (last_value[t, c]) last_value[t][c] = '0;
@@ -397,7 +396,7 @@
 
     // Groups delivered, each with all its blocks
     seen = 0;
-    for (int f = 0; f < Frames; f++) begin
+    for (int f = 0; f < frames; f++) begin
       for (int g = 0; g < CaseGroups; g++) begin
         k = euf_scoreboard::group_key(frame_ts(f), 16 * g);
         if (euf_scoreboard::group_mask.exists(k)) begin
@@ -419,7 +418,7 @@
 `ifndef EUF_TB_IDEAL
     for (int t = 0; t < P; t++) begin
       int overflow, late, header;
-      lost[t] = source_groups_lost(t, Frames);
+      lost[t] = source_groups_lost(t, frames);
       u_apb.read_tile(t, `EUF_TA_OVERFLOW, value);
       overflow = int'(value);
       u_apb.read_tile(t, `EUF_TA_LATE, value);
@@ -458,7 +457,7 @@
 `endif
     check(overflow_total > 0, "no OVERFLOW after a stall that fills the staging");
     $display("xeng_stall_reads: %0d of %0d groups delivered, OVERFLOW %0d", seen,
-             Frames * CaseGroups, overflow_total);
+             frames * CaseGroups, overflow_total);
     check_monitors(1'b0);
     check(u_mon.ready_low_cycles == 0,
           $sformatf("ingress tready low in %0d cycles", u_mon.ready_low_cycles));
@@ -646,7 +645,8 @@
       "hdr_short": test_header("short");
       "hdr_long": test_header("long");
       "commit_halve": test_commit_halve();
-      "xeng_stall_reads": test_xeng_stall_reads();
+      "xeng_stall_reads": test_xeng_stall_reads(8000, 3);
+      "xeng_stall_long": test_xeng_stall_reads(12000, 4);
       "target4_skew": test_target4_skew();
       "skew_past": test_skew_past();
       "late_groups": test_late_groups();
