@@ -193,7 +193,7 @@
     random_skew(32);
     case (kind)
       "backward": begin
-        // Frame 0 again, one frame back from it, ahead of frame 1
+        // A frame one frame older than frame 0, sent ahead of frame 1
         plan[HdrPort][1].action = FRAME_BACKWARD;
         plan[HdrPort][1].back_ts = frame_ts(0) - longint'(tsamples(1'b0));
         for (int p = 0; p < P; p++) if (p != HdrPort) plan[p][1].idle_before = FrameCycles;
