@@ -266,6 +266,14 @@ package euf_ref_model;
     end
   endfunction
 
+  // A run of configurations, each in force from its START_TS up to the next one's.
+  function automatic void predict_sequence(cfg_t list[$]);
+    for (int i = 0; i < list.size(); i++) begin
+      if (i + 1 < list.size()) predict(list[i], list[i+1].start_ts);
+      else predict(list[i]);
+    end
+  endfunction
+
   // Held groups from the plan, by the ingress rules of the specification.
   function automatic void hold_from_plan(int ports);
     int groups;

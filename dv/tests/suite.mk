@@ -1,8 +1,8 @@
 # Test suite: bench file lists, tops and plusargs per test.
 
 TESTS :=
-# Targets 1 and 2 under the rotation schedule miss (see the README's known issues); the
-# reference schedule meets them.
+# Targets 1 and 2 under the rotation schedule, loaded over APB, miss (see the README's known
+# issues); the reference schedule meets them.
 KNOWN_FAIL := top_target1 top_target1_44 top_target2
 
 # ROUTER
@@ -79,9 +79,9 @@ ARGS_top_model := $(MESH_2X2) +TEST=model
 ARGS_top_e2e := +TEST=e2e
 ARGS_top_e2e_2x2 := $(MESH_2X2) +TEST=e2e
 ARGS_top_numpy := $(MESH_2X2) +TEST=numpy +CASES=dv/tests/cases
-ARGS_top_target1 := +TEST=target1
-ARGS_top_target1_44 := +TEST=target1 +FMT=44
-ARGS_top_target2 := +TEST=target2
+ARGS_top_target1 := +TEST=target1 +SCHED=rot
+ARGS_top_target1_44 := +TEST=target1 +FMT=44 +SCHED=rot
+ARGS_top_target2 := +TEST=target2 +SCHED=rot
 ARGS_top_target1_ref := +TEST=target1 +SCHED=ref
 ARGS_top_target1_44_ref := +TEST=target1 +FMT=44 +SCHED=ref
 ARGS_top_target2_ref := +TEST=target2 +SCHED=ref

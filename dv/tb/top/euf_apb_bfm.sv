@@ -157,4 +157,33 @@ module euf_apb_bfm (
     read_ok(tile_addr(tile, offset), data);
   endtask
 
+  task automatic write_tile(int tile, bit [7:0] offset, bit [31:0] data);
+    write_ok(tile_addr(tile, offset), data);
+  endtask
+
+  // A write that the block must refuse, with the reason in the failure message.
+  task automatic write_refused(bit [15:0] addr, bit [31:0] data, string what);
+    bit err;
+    write(addr, data, err);
+    check(err, $sformatf("%s: write 0x%08h to 0x%04h not refused", what, data, addr));
+  endtask
+
+  // SCHEDULE TABLES
+  task automatic write_sched(int tile, int slot, int entry);
+    write_tile(tile, `EUF_TA_SCHED + 8'(4 * slot), 32'(entry));
+  endtask
+
+  task automatic read_sched(int tile, int slot, bit active, output int entry);
+    bit [31:0] data;
+    read_tile(tile, (active ? `EUF_TA_SCHED_ACT : `EUF_TA_SCHED) + 8'(4 * slot), data);
+    check(data[31:4] == 0, $sformatf("tile %0d schedule entry %0d reads 0x%08h, above bits 3:0",
+                                     tile, slot, data));
+    entry = int'(data[3:0]);
+  endtask
+
+  // Commit request alone, for tests that act while the commit is pending.
+  task automatic request_commit();
+    write_ok(`EUF_RA_CMD, 32'h1 << `EUF_CMD_COMMIT_BIT);
+  endtask
+
 endmodule

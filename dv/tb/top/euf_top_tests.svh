@@ -28,26 +28,36 @@
     return c;
   endfunction
 
-  // REFERENCE SCHEDULE
+  // SCHEDULE TABLES
   // +SCHED=ref writes the reference schedule into every tile's shadow table before the commit,
-  // and reads each entry back. It exists for the 4x4 array only.
+  // +SCHED=rot the rotation j = (t + k) mod 16, and each entry is read back. Without the
+  // argument the tables keep their reset value. The reference exists for the 4x4 array only.
   `include "euf_ref_sched.svh"
   bit use_ref_sched = 1'b0;
+  bit use_rot_sched = 1'b0;
 
-  task automatic load_ref_sched();
-    if (P != 16) $fatal(1, "the reference schedule is for the 4x4 array");
+  function automatic int sched_entry(bit reference, int tile, int slot);
+    return reference ? RefSched[tile][slot] : (tile + slot) % 16;
+  endfunction
+
+  task automatic load_sched(bit reference);
+    if (reference && P != 16) $fatal(1, "the reference schedule is for the 4x4 array");
     for (int t = 0; t < P; t++) begin
       for (int k = 0; k < 16; k++) begin
         u_apb.write_ok(`EUF_RA_TILE_BASE + 16'(t * 256) + 16'(`EUF_TA_SCHED + 4 * k),
-                       32'(RefSched[t][k]));
+                       32'(sched_entry(reference, t, k)));
       end
     end
     for (int t = 0; t < P; t++) begin
       for (int k = 0; k < 16; k++) begin
         u_apb.read_expect(`EUF_RA_TILE_BASE + 16'(t * 256) + 16'(`EUF_TA_SCHED + 4 * k),
-                          32'(RefSched[t][k]), "reference schedule entry");
+                          32'(sched_entry(reference, t, k)), "schedule entry");
       end
     end
+  endtask
+
+  task automatic load_ref_sched();
+    load_sched(1'b1);
   endtask
 
   task automatic start_run(euf_ref_model::cfg_t c, int drain = 96, int lto = 65535);
@@ -55,7 +65,8 @@
     u_apb.read_expect(`EUF_RA_ID, `EUF_ID_VALUE, "ID");
     u_apb.configure(1'b1, c.fmt, euf_ref_model::scode(c), euf_ref_model::ecode(c), c.channels,
                     c.start_ts, drain, lto);
-    if (use_ref_sched) load_ref_sched();
+    if (use_ref_sched) load_sched(1'b1);
+    else if (use_rot_sched) load_sched(1'b0);
     u_apb.commit(1'b1, status);
     u_apb.read_expect(`EUF_RA_ACTIVE,
                       u_apb.ctrl_word(1'b1, c.fmt, euf_ref_model::scode(c),
@@ -521,7 +532,11 @@
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "e2e";
     begin
       string sched_arg;
-      if ($value$plusargs("SCHED=%s", sched_arg)) use_ref_sched = (sched_arg == "ref");
+      if ($value$plusargs("SCHED=%s", sched_arg)) begin
+        use_ref_sched = (sched_arg == "ref");
+        use_rot_sched = (sched_arg == "rot");
+        if (!use_ref_sched && !use_rot_sched) $fatal(1, "unknown schedule %s", sched_arg);
+      end
     end
     if (!$value$plusargs("CASES=%s", cases_dir)) cases_dir = "dv/tests/cases";
     if (!$value$plusargs("FMT=%d", fmt_arg)) fmt_arg = 88;
