@@ -91,7 +91,7 @@ Unit          State after reset
 ============  ============================================================================
 ingress       no stream, port presumed up with its link timer restarted, counters zero
 staging       every slot empty, every cell invalid
-injector      active, pending and shadow schedule tables at the rotation j = (t + k) mod 16
+injector      shadow, pending and active schedule tables at the reset schedule
 router        every buffer empty, every credit counter full
 notification  node register zero
 mode          phase 0, no round, pointer (0, 0), round and skip counts zero, not halted,
@@ -261,6 +261,20 @@ link timeout    cycles without an ingress beat before a port is down (default 81
 schedule        per tile, 16 entries, a permutation of 0 to 15
 ==============  ==================================================================
 
+Every tile's shadow, pending and active schedule tables leave reset with the reset schedule, so
+the fabric carries full load at S = E = 16 without programming:
+
+* 4x4: the tile's row of the reference schedule, the constant table ``EUF_REF_SCHED`` in
+  ``sw/euf_ref_sched.h``, made by ``sw/gen_ref_sched.py``. Every row and every slot is a
+  permutation of 0 to 15, and under XY routing no link carries two cells of one slot.
+* 2x2: the rotation sched_t[k] = (t + k) mod 16, which already puts at most one cell of a slot
+  on each link of that array.
+
+At 4x4 with S = 8 and E = 8 the reference schedule sends two cells to one egress tile in some
+slots. That mode uses the variant ``EUF_REF_SCHED_S8E8`` of the same header, in which tiles 0 to 7
+reach distinct egress tiles over distinct links in every slot. Software writes it into every
+tile's shadow table and commits it with the mode. Every other mode uses the reset schedule.
+
 At E = P/2 with all P sources an egress needs 2 x (1 + 8P) beats per group, which is more than
 the port carries at the full ingress rate. That combination runs only with F-engines below full
 rate, and otherwise the staging overflows and the ingress drops whole groups, counted.
@@ -356,7 +370,9 @@ A commit takes two windows.
    or the new configuration changes the data layout (format, channel count or source count) and
    its port has already accepted a header at or past START_TS, or the fabric is idle (run clear
    or halted) and its port's stream is more than one frame past START_TS. On NACK every tile
-   discards pending, STATUS.refused is set and the refused interrupt is raised. Without NACK the
+   discards pending, STATUS.refused is set and the refused interrupt is raised. A refused commit
+   changes nothing else: the active configuration and schedule tables, the pointer and the halt
+   state keep their values, and the shadow tables keep what software wrote. Without NACK the
    pending configuration is armed at every tile.
 
 Armed pending becomes active at the first round boundary where the pointer is at or past
@@ -520,9 +536,15 @@ Tile windows sit at 0x1000 + t x 0x100. An access to a tile window travels over 
 VN1 request and PREADY stays low until the response returns. Counters are 32 bits, read-only and
 wrap.
 
+A tile-window access completes within 256 cycles, counted from the setup phase of the transfer to
+the cycle with PREADY high, at every tile, at full load and during an X-engine stall of any length.
+Only one tile-window access is in flight at a time, and VN1 has its own virtual channels, buffers
+and credits, so cells that a stalled X-engine holds in the network never block it. Without other
+traffic the round trip to tile 15 takes 49 cycles (test smoke_4x4).
+
 A tile-window access is refused with PSLVERR for an offset from 0x34 to 0x3F or from 0xC0 to
 0xFF, and for a write outside 0x40 to 0x7F. Schedule entries read back in bits 3:0, and a write
-uses bits 3:0.
+uses bits 3:0. SCHED and SCHED_ACT reset to the tile's row of the reset schedule (Configuration).
 
 =======  ============  ======  ====================================================
 Offset   Name          Access  Meaning
@@ -593,6 +615,14 @@ commit while halted                                 activates at the end of the 
                                                     set clears the halt
 two commits back to back                            the second CMD write is refused with PSLVERR
                                                     while the first is pending
+schedule entry write (SCHED[k]) while a commit is   refused with PSLVERR from the CMD write until
+pending                                             STATUS.pending clears, the shadow table keeps
+                                                    its value, and the commit uses the table
+                                                    copied in its commit window
+schedule entry write, then CMD.commit               the entry is in the shadow table when the
+                                                    write's PREADY returns, so the commit takes it
+counter read while a commit is pending              served normally, within the tile-window bound
+                                                    of section Registers
 two tiles' bits in one window                       ORed, the order is free
 ==================================================  =============================================
 
