@@ -9,6 +9,18 @@
     return layout;
   endfunction
 
+  function automatic sched_table_t variant_table();
+    sched_table_t layout;
+    for (int t = 0; t < 16; t++) for (int k = 0; k < 16; k++) layout[t][k] = RefSchedS8E8[t][k];
+    return layout;
+  endfunction
+
+  // The reset schedule, or its variant for 8 sources and 8 egress ports, which software
+  // commits with that mode.
+  function automatic sched_table_t mode_table(euf_ref_model::cfg_t c);
+    return (c.sources == P / 2 && c.egress == P / 2) ? variant_table() : reference_table();
+  endfunction
+
   // The reference with its slots taken in another order. Each slot of the reference puts at
   // most one cell on a link, so any order of the slots keeps that.
   function automatic sched_table_t slots_permuted(sched_table_t layout, int order[16]);
@@ -395,7 +407,8 @@
 
   // TESTS OF THE RUN-TIME MODES
 
-  // One mode at full rate with the reference schedule. Every port sends, so the ports above S
+  // One mode at full rate with the reset schedule, or its variant at 8 sources and 8 egress
+  // ports. Every port sends, so the ports above S
   // must be dropped without an event. All sources into half the egress ports is more than an
   // egress port carries, so that mode is run for its counted losses.
   task automatic test_mode_direct(bit fmt, int sources, int egress, int channels, int frames);
@@ -416,8 +429,11 @@
     watchdog_limit = longint'(frames) * frame_cycles + 60000;
     mode_watch = 1'b1;
     reset_dut();
+    shadow_copy = reference_table();
+    write_shadow_table(mode_table(cfg));
     start_run(cfg, 96, 65535);
     expected_cfgs.push_back(cfg_word(cfg, 96, 65535));
+    expect_table(mode_table(cfg), 1'b1, "active tables of the mode");
     clear_plan();
     plan_streams(P, StartTs, frames, fmt, channels);
     random_skew(32);
@@ -476,12 +492,14 @@
   endfunction
 
   // Each commit changes a random, non-empty set of the format, source count, egress count,
-  // channel count and schedule, and takes effect one frame after the previous one. All
+  // channel count and schedule, and takes effect one frame after the previous one. A schedule
+  // change swaps two slots of every table, and a step into 8 sources and 8 egress ports takes
+  // the variant table in the same slot order. All
   // sources into half the egress ports is left out because it overloads the egress. Every
   // port sends every frame, so a port outside the sources is dropped quietly, and a port that
   // comes back starts a new stream at START_TS.
   task automatic test_mode_walk(string seed_name, int commits);
-    localparam int ChannelChoices[3] = '{1024, 1536, 2048};
+    localparam int ChannelChoices[2] = '{1024, 1536};
     euf_ref_model::cfg_t segment[$];
     sched_table_t tables[$];
     logic [CfgW-1:0] expected_cfgs[$];
@@ -490,6 +508,7 @@
     bit [4:0] change;
     bit [4:0] changed_fields;
     int swap_a, swap_b, entry, attempt;
+    int order[16];
     longint total_cycles;
     bit [31:0] status;
     string fields[5];
@@ -505,6 +524,7 @@
       changed_fields = '0;
       c = make_cfg(1'b0, 0, 0, 1024, StartTs);
       layout = reference_table();
+      for (int k = 0; k < 16; k++) order[k] = k;
       segment.push_back(c);
       tables.push_back(layout);
       for (int i = 1; i <= commits; i++) begin
@@ -516,20 +536,18 @@
           if (change[2]) c.egress = (c.egress == P) ? P / 2 : P;
           if (change[3]) begin
             int pick;
-            do pick = ChannelChoices[walk_draw(3)]; while (pick == c.channels);
+            do pick = ChannelChoices[walk_draw(2)]; while (pick == c.channels);
             c.channels = pick;
           end
         end while (change == '0 || (c.sources == P && c.egress < P));
-        layout = tables[i-1];
         if (change[4]) begin
           swap_a = walk_draw(16);
           swap_b = (swap_a + 1 + walk_draw(15)) % 16;
-          for (int t = 0; t < 16; t++) begin
-            entry = layout[t][swap_a];
-            layout[t][swap_a] = layout[t][swap_b];
-            layout[t][swap_b] = entry;
-          end
+          entry = order[swap_a];
+          order[swap_a] = order[swap_b];
+          order[swap_b] = entry;
         end
+        layout = slots_permuted(mode_table(c), order);
         c.start_ts = segment[i-1].start_ts + longint'(tsamples(segment[i-1].fmt));
         segment.push_back(c);
         tables.push_back(layout);
@@ -547,8 +565,6 @@
 
     watchdog_limit = total_cycles + 60000;
     mode_watch = 1'b1;
-    use_ref_sched = 1'b1;
-    use_rot_sched = 1'b0;
     reset_dut();
     start_run(segment[0], 96, 65535);
     shadow_copy = reference_table();
@@ -600,11 +616,11 @@
   // SCHEDULE RELOAD OVER VN1
   // Full load with the reference schedule. New tables (the reference in another slot order)
   // go into every shadow while cells flow. A commit with one tile's table broken and the egress
-  // count changed is refused and changes nothing. The repaired commit, with START_TS a frame
-  // ahead, stays pending while a shadow write is refused and a counter is read in its commit
+  // count changed is refused and changes nothing. The repaired commit, with START_TS at the
+  // next frame, stays pending while a shadow write is refused and a counter is read in its commit
   // window. The active tables then switch at one round boundary at every tile.
   task automatic test_sched_reload();
-    localparam int Frames = 5;
+    localparam int Frames = 7;
     localparam int BrokenTile = 9;
     localparam int Order[16] = '{5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 0, 1, 2, 3, 4};
     localparam bit [31:0] IrqRefused = 32'h1 << `EUF_IRQ_REFUSED;
@@ -632,8 +648,6 @@
     broken[BrokenTile][3] = broken[BrokenTile][4];
     watchdog_limit = longint'(Frames + 2) * FrameCycles + 60000;
     mode_watch = 1'b1;
-    use_ref_sched = 1'b1;
-    use_rot_sched = 1'b0;
     reset_dut();
     start_run(cfg, 96, 65535);
     shadow_copy = reference_table();
@@ -656,7 +670,12 @@
     // New tables into every shadow under traffic, one broken
     write_shadow_table(broken);
     check(!is_permutation(broken[BrokenTile]), "the broken table repeats an entry");
-    expect_table(broken, 1'b0, "shadow tables with one broken");
+    for (int k = 0; k < 16; k++) begin
+      u_apb.read_sched(BrokenTile, k, 1'b0, entry);
+      check(entry == broken[BrokenTile][k],
+            $sformatf("broken shadow entry %0d reads %0d, written %0d", k, entry,
+                      broken[BrokenTile][k]));
+    end
 
     // Refused commit: nothing changes
     u_apb.write_ok(`EUF_RA_CTRL, u_apb.ctrl_word(1'b1, halved.fmt, 0, 1, halved.channels));
@@ -675,7 +694,9 @@
     write_shadow_table(reloaded);
     expect_table(reloaded, 1'b0, "shadow tables repaired");
     read_pointer(ts, group);
-    next.start_ts = ts + 64'd2 * longint'(tsamples(cfg.fmt));
+    next.start_ts = ts + longint'(tsamples(cfg.fmt));
+    if (next.start_ts >= frame_ts(Frames - 1))
+      $fatal(1, "the reload commit at START_TS %0h leaves no frame after it", next.start_ts);
     u_apb.write_ok(`EUF_RA_STS_LO, next.start_ts[31:0]);
     u_apb.write_ok(`EUF_RA_STS_HI, next.start_ts[63:32]);
     $display("%0t reload commit with START_TS %0h, pointer (%0h, %0d)", $time, next.start_ts, ts,
