@@ -258,7 +258,7 @@
     for (int t = 7; t < 16; t++)
       for (int s = 0; s < 16; s++)
         u_apb.read_expect(`EUF_RA_TILE_BASE + 16'(t * 256) + 16'(`EUF_TA_SCHED_ACT + 4 * s),
-                          32'((t < 8) ? (t + s) % 16 : Order[s]), "active schedule entry");
+                          32'((t < 8) ? RefSched[t][s] : Order[s]), "active schedule entry");
     clear_plan();
     plan_streams(P, StartTs, Frames, cfg.fmt, Channels);
     random_skew(32);

@@ -214,7 +214,7 @@
     euf_scoreboard::lenient = 1'b1;
   endtask
 
-  // End to end, 16 sources, 8+8, rotation schedule, random spectra.
+  // End to end, 16 sources, 8+8, reset schedule, random spectra.
   task automatic test_e2e(int frames, int skew);
     cfg = make_cfg(1'b0, 0, 0, Channels, StartTs);
     reset_dut();
