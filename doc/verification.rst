@@ -81,7 +81,7 @@ make test name          Mesh   What it checks                                   
 ======================  =====  ====================================================  =========
 top_model               2x2    the model maps every sample one to one for every      passes
                                format, source and egress count
-top_e2e, top_e2e_2x2    4x4,   16 (4) sources, 8+8, rotation schedule, 3 frames of   passes
+top_e2e, top_e2e_2x2    4x4,   16 (4) sources, 8+8, reset schedule, 3 frames of      passes
                         2x2    1,024 channels, every sample, block order, ROUNDS,
                                SKIPS and every tile's counters
 top_numpy               2x2    NumPy spectra (seed ``numpy_e2e_a``) checked against  passes
@@ -92,8 +92,8 @@ top_target1_44_ref             every port at 51.2 Gb/s for 50,000 cycles after
 top_target2_ref         4x4    target 2 with the reference schedule: cell latency    passes
                                at most 64 cycles, every tile takes the OR of the
                                own bits of each window
-top_target1,            4x4    targets 1 and 2 with the rotation schedule            known
-top_target1_44,                                                                      issue
+top_target1,            4x4    targets 1 and 2 with the rotation schedule, written   known
+top_target1_44,                into every tile over APB (``+SCHED=rot``)             issue
 top_target2
 top_reset               2x2    reset in mid-traffic, ready low in reset and after    passes
                                release as specified, first-cycle accesses, reset
@@ -130,7 +130,49 @@ top_dead_full           4x4    full load with the reference schedule, port 5 dea
                                LATE or OVERFLOW, port 5 masked in every later
                                block, one round per group delivered (185 in
                                25,124 cycles)
+top_mode_88_16_16_1k,   4x4    one mode each at full rate, named by format,          passes
+top_mode_44_8_16_1k,           sources, egress ports and channels: every F-engine
+top_mode_88_4_16_4k,           sends, ports above S are dropped without an event,
+top_mode_88_8_8_8k,            ingress at 51.2 Gb/s, egress at its data rate,
+top_mode_44_4_8_8k             tready never low, every sample, ROUNDS, SKIPS and
+                               every tile's counters, one activation on a round
+                               boundary; 8 sources into 8 egress ports commit the
+                               variant schedule
+top_mode_44_16_8_4k     4x4    16 sources into 8 egress ports at full rate: tready   passes
+                               never low, every block that arrives checked under
+                               its mask, each group a source lost counted once as
+                               OVERFLOW or LATE there, ROUNDS and SKIPS against the
+                               groups delivered and passed, cells and masks per tile
+                               (143 of 256 groups delivered, 1,824 source groups
+                               lost, all counted as OVERFLOW)
+top_mode_walk_a, _b     4x4    eight commits under traffic on named seeds, each      known
+                               changing a random set of format, sources, egress      issue
+                               ports, channels (1,024 or 1,536) and schedule (two
+                               slots swapped), one frame apart: every sample, every
+                               counter, every change in one cycle at every tile in
+                               phase 0 after a window with all done bits, and the
+                               first cells after it of one new round
+top_sched_reload        4x4    new tables (the reference in another slot order)      passes
+                               written into every shadow under full load; a commit
+                               with one table not a permutation and the egress
+                               count halved is refused (STATUS, IRQ REFUSED,
+                               ACTIVE and every SCHED_ACT unchanged); in the
+                               pending window of the next commit a shadow write is
+                               refused and keeps its value and a CELLS_SENT read
+                               is served within the cells injected around it; the
+                               cells of every round follow one table, all tiles
+                               switch on the round of the activation, SCHED_ACT
+                               reads the new tables back, nothing lost
+top_sched_reset         4x4    every tile's SCHED and SCHED_ACT read the reference   passes
+                               schedule after reset, a commit keeps it, and full
+                               load runs without a table written
 ======================  =====  ====================================================  =========
+
+The six top_mode tests form a pairwise set over format (8+8, 4+4), sources (16, 8, 4), egress
+ports (16, 8) and channels (1,024, 4,096, 8,192). Every pair of format and sources, sources and
+egress ports, and format and channels runs in one of them, and every value runs without loss
+at full rate in at least one. Frames are three at 1,024 channels, two or one at 4,096 and one at
+8,192.
 
 The commit_dead, silent, bad_ts and commit_add cases were also run at 4x4 by hand and passed
 (bad_ts with ``+SCHED=ref``); the suite keeps the 2x2 runs to stay near ten minutes.

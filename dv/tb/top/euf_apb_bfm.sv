@@ -21,6 +21,8 @@ module euf_apb_bfm (
   int timeout_cycles;
   int transfers;
   int wait_states;
+  int last_cycles;  // setup phase to the PREADY cycle, both counted
+  int max_tile_cycles;
 
   initial begin
     m_apb_psel = 1'b0;
@@ -34,6 +36,8 @@ module euf_apb_bfm (
     timeout_cycles = 20000;
     transfers = 0;
     wait_states = 0;
+    last_cycles = 0;
+    max_tile_cycles = 0;
   end
 
   // ONE TRANSFER
@@ -62,6 +66,8 @@ module euf_apb_bfm (
       @(posedge clk);
     end
     wait_states += waited;
+    last_cycles = waited + 2;
+    if (addr >= `EUF_RA_TILE_BASE && last_cycles > max_tile_cycles) max_tile_cycles = last_cycles;
     rdata = m_apb_prdata;
     err = m_apb_pslverr;
     if ($isunknown(err) || (!write && $isunknown(rdata))) begin

@@ -168,6 +168,9 @@
 
   // The activations seen against the configurations committed, in order.
   task automatic check_activations(logic [CfgW-1:0] expected[$]);
+    $display("tile-window accesses: longest %0d cycles, bound 256", u_apb.max_tile_cycles);
+    check(u_apb.max_tile_cycles <= 256,
+          $sformatf("a tile-window access took %0d cycles, bound 256", u_apb.max_tile_cycles));
     check(activation_errors == 0,
           $sformatf("%0d faults at configuration changes", activation_errors));
     check(activation_count == expected.size(),
@@ -708,6 +711,9 @@
     u_apb.request_commit();
     u_apb.read_tile(4, `EUF_TA_CELLS_SENT, sent_counter);
     heads_after = tile_heads[4];
+    check(u_apb.last_cycles <= 256,
+          $sformatf("counter read in the commit window took %0d cycles, bound 256",
+                    u_apb.last_cycles));
     check(int'(sent_counter) >= heads_before && int'(sent_counter) <= heads_after,
           $sformatf("CELLS_SENT of tile 4 read %0d in the commit window, cells injected %0d to %0d",
                     sent_counter, heads_before, heads_after));
