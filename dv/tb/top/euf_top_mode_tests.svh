@@ -278,6 +278,23 @@
     assign feng_frames[p] = gen_port[p].u_feng.frames_sent;
   end
 
+  // Commit n of a walk: every source tile whose table changed injects its rounds by the old
+  // table up to the round of the activation and by the new one from there on.
+  function automatic void check_table_switch(int n, euf_ref_model::cfg_t c, sched_table_t old_layout,
+                                             sched_table_t new_layout);
+    for (int t = 0; t < c.sources; t++) begin
+      if (old_layout[t] != new_layout[t]) begin
+        check(n < activation_round.size() && sched_first_new[t] == activation_round[n],
+              $sformatf("commit %0d: tile %0d took the new table at round %0d, activation at %0d",
+                        n, t, sched_first_new[t],
+                        (n < activation_round.size()) ? activation_round[n] : -1));
+        check(sched_old_after_new[t] == 0 && sched_rounds_bad[t] == 0,
+              $sformatf("commit %0d: tile %0d %0d old rounds after the switch, %0d in neither table",
+                        n, t, sched_old_after_new[t], sched_rounds_bad[t]));
+      end
+    end
+  endfunction
+
   // COMMIT UNDER TRAFFIC
   // A commit whose START_TS lies ahead stays pending until the pointer gets there, so STATUS is
   // polled against a cycle limit.
@@ -591,6 +608,12 @@
       for (int p = 0; p < P; p++)
         check(feng_frames[p] < i,
               $sformatf("port %0d finished frame %0d before commit %0d was written", p, i - 1, i));
+      if (i > 1) check_table_switch(i - 1, segment[i-1], tables[i-2], tables[i-1]);
+      for (int t = 0; t < P; t++) sched_classify(t);
+      sched_old = tables[i-1];
+      sched_new = tables[i];
+      sched_monitor_clear();
+      sched_watch = 1'b1;
       write_shadow_table(tables[i]);
       u_apb.configure(1'b1, c.fmt, euf_ref_model::scode(c), euf_ref_model::ecode(c), c.channels,
                       c.start_ts, 96, 65535);
@@ -607,6 +630,9 @@
     end
 
     wait_traffic();
+    sched_watch = 1'b0;
+    for (int t = 0; t < P; t++) sched_classify(t);
+    check_table_switch(commits, segment[commits], tables[commits-1], tables[commits]);
     check(u_mon.ready_low_cycles == 0,
           $sformatf("ingress tready low in %0d cycles", u_mon.ready_low_cycles));
     check_counters(1'b1, 1'b1);
