@@ -32,6 +32,11 @@ The bench (``dv/tb/top``) is module based, with tasks and bus functional models.
 * The bound checker ``dv/checkers/euf_top_chk.sv`` holds the port handshakes, the reset
   behaviour at the ports, equal phase, vector and active configuration at every tile, and the
   credit balance of every mesh link.
+* The mode tests watch every change of ``u_mode.act_cfg``. It must reach every tile in the same
+  cycle, in phase 0 after a window whose vector (``u_mode.obs_vec_taken``) had every done bit
+  set, and the first cells that the tiles inject after it must carry one round number that no
+  tile used before it. A second monitor sorts each tile's injected cells into rounds and matches
+  their channel offsets, in order, against the old and the new schedule table of the tile.
 * A cycle watchdog ends a hung test with ``$fatal``.
 
 The mesh size is a compile define (``EUF_TB_MESH_X`` and ``EUF_TB_MESH_Y``, 4 by default). Tests
