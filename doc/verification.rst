@@ -176,8 +176,7 @@ top_sched_reset         4x4    every tile's SCHED and SCHED_ACT read the referen
 The six top_mode tests form a pairwise set over format (8+8, 4+4), sources (16, 8, 4), egress
 ports (16, 8) and channels (1,024, 4,096, 8,192). Every pair of format and sources, sources and
 egress ports, and format and channels runs in one of them, and every value runs without loss
-at full rate in at least one. Frames are three at 1,024 channels, two or one at 4,096 and one at
-8,192.
+at full rate in at least one. Each runs two frames at 1,024 channels and one at 4,096 or 8,192.
 
 The commit_dead, silent, bad_ts and commit_add cases were also run at 4x4 by hand and passed
 (bad_ts with ``+SCHED=ref``); the suite keeps the 2x2 runs to stay near ten minutes.

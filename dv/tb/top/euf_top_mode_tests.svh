@@ -608,7 +608,6 @@
       for (int p = 0; p < P; p++)
         check(feng_frames[p] < i,
               $sformatf("port %0d finished frame %0d before commit %0d was written", p, i - 1, i));
-      if (i > 1) check_table_switch(i - 1, segment[i-1], tables[i-2], tables[i-1]);
       for (int t = 0; t < P; t++) sched_classify(t);
       sched_old = tables[i-1];
       sched_new = tables[i];
@@ -627,12 +626,15 @@
       check(gen_port[0].u_feng.frames_sent <= i,
             $sformatf("commit %0d applied after port 0 sent %0d frames", i,
                       gen_port[0].u_feng.frames_sent));
+
+      // Two rounds under the new table, then the switch is judged.
+      wait_until(cycle + 3 * 128);
+      for (int t = 0; t < P; t++) sched_classify(t);
+      check_table_switch(i, segment[i], tables[i-1], tables[i]);
     end
 
     wait_traffic();
     sched_watch = 1'b0;
-    for (int t = 0; t < P; t++) sched_classify(t);
-    check_table_switch(commits, segment[commits], tables[commits-1], tables[commits]);
     check(u_mon.ready_low_cycles == 0,
           $sformatf("ingress tready low in %0d cycles", u_mon.ready_low_cycles));
     check_counters(1'b1, 1'b1);
