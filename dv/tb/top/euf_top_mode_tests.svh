@@ -647,9 +647,9 @@
   // SCHEDULE RELOAD OVER VN1
   // Full load with the reference schedule. New tables (the reference in another slot order)
   // go into every shadow while cells flow. A commit with one tile's table broken and the egress
-  // count changed is refused and changes nothing. The repaired commit, with START_TS at the
-  // next frame, stays pending while a shadow write is refused and a counter is read in its commit
-  // window. The active tables then switch at one round boundary at every tile.
+  // count changed is refused and changes nothing. The commit after the repair, with START_TS at
+  // the next frame, stays pending while a shadow write is refused and a counter is read in its
+  // commit window. The active tables then switch at one round boundary at every tile.
   task automatic test_sched_reload();
     localparam int Frames = 7;
     localparam int BrokenTile = 9;
@@ -721,9 +721,8 @@
     check(activation_count == 1, "the refused commit changed the active configuration");
     u_apb.write_ok(`EUF_RA_CTRL, u_apb.ctrl_word(1'b1, cfg.fmt, 0, 0, cfg.channels));
 
-    // Repaired table, commit a frame ahead of the pointer
-    write_shadow_table(reloaded);
-    expect_table(reloaded, 1'b0, "shadow tables repaired");
+    // Commit at the next frame, with the broken entry repaired by the write just before the CMD
+    // write, which the commit must take
     read_pointer(ts, group);
     next.start_ts = ts + longint'(tsamples(cfg.fmt));
     if (next.start_ts >= frame_ts(Frames - 1))
@@ -735,6 +734,7 @@
 
     // Counter read in the commit window: the read is served, and its value lies between the
     // cells injected before it was issued and those injected by its completion.
+    write_shadow_table(reloaded);
     heads_before = tile_heads[4];
     u_apb.request_commit();
     u_apb.read_tile(4, `EUF_TA_CELLS_SENT, sent_counter);
@@ -764,6 +764,7 @@
 
     await_commit(1'b1, 3 * FrameCycles, status);
     expected_cfgs.push_back(cfg_word(next, 96, 65535));
+    expect_table(reloaded, 1'b0, "shadow tables after the reload");
     u_apb.read_expect(`EUF_RA_IRQ_STATUS, IrqApplied, "IRQ_STATUS after the applied commit");
     expect_table(reloaded, 1'b1, "active tables after the reload");
 
