@@ -149,8 +149,8 @@
           if (head_awaited[t]) begin
             head_awaited[t] = 1'b0;
             if (head_round_valid[t] && head_round[t] == round)
-              activation_fail($sformatf("tile %0d injected a cell of round %0d, begun before the change",
-                                        t, round));
+              activation_fail($sformatf(
+                  "tile %0d injected a cell of round %0d, begun before the change", t, round));
             if (activation_round[$] < 0) activation_round[$] = int'(round);
             else if (activation_round[$] != int'(round))
               activation_fail($sformatf("tile %0d first injected round %0d, another tile round %0d",
@@ -280,8 +280,8 @@
 
   // Commit n of a walk: every source tile whose table changed injects its rounds by the old
   // table up to the round of the activation and by the new one from there on.
-  function automatic void check_table_switch(int n, euf_ref_model::cfg_t c, sched_table_t old_layout,
-                                             sched_table_t new_layout);
+  function automatic void check_table_switch(int n, euf_ref_model::cfg_t c,
+                                             sched_table_t old_layout, sched_table_t new_layout);
     for (int t = 0; t < c.sources; t++) begin
       if (old_layout[t] != new_layout[t]) begin
         check(n < activation_round.size() && sched_first_new[t] == activation_round[n],
@@ -289,7 +289,7 @@
                         n, t, sched_first_new[t],
                         (n < activation_round.size()) ? activation_round[n] : -1));
         check(sched_old_after_new[t] == 0 && sched_rounds_bad[t] == 0,
-              $sformatf("commit %0d: tile %0d %0d old rounds after the switch, %0d in neither table",
+              $sformatf("commit %0d: tile %0d %0d old rounds after the switch, %0d in neither",
                         n, t, sched_old_after_new[t], sched_rounds_bad[t]));
       end
     end
