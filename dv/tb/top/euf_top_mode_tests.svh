@@ -282,8 +282,11 @@
   // table up to the round of the activation and by the new one from there on.
   function automatic void check_table_switch(int n, euf_ref_model::cfg_t c,
                                              sched_table_t old_layout, sched_table_t new_layout);
+    int tiles;
+    tiles = 0;
     for (int t = 0; t < c.sources; t++) begin
       if (old_layout[t] != new_layout[t]) begin
+        tiles++;
         check(n < activation_round.size() && sched_first_new[t] == activation_round[n],
               $sformatf("commit %0d: tile %0d took the new table at round %0d, activation at %0d",
                         n, t, sched_first_new[t],
@@ -293,6 +296,9 @@
                         n, t, sched_old_after_new[t], sched_rounds_bad[t]));
       end
     end
+    if (tiles != 0)
+      $display("commit %0d: new table at %0d source tiles, first round %0d", n, tiles,
+               (n < activation_round.size()) ? activation_round[n] : -1);
   endfunction
 
   // COMMIT UNDER TRAFFIC
