@@ -150,13 +150,14 @@ top_mode_44_16_8_4k     4x4    16 sources into 8 egress ports at full rate: trea
                                groups delivered and passed, cells and masks per tile
                                (143 of 256 groups delivered, 1,824 source groups
                                lost, all counted as OVERFLOW)
-top_mode_walk_a, _b     4x4    eight commits under traffic on named seeds, each      known
-                               changing a random set of format, sources, egress      issue
+top_mode_walk_a, _b     4x4    eight commits under traffic on named seeds, each      passes
+                               changing a random set of format, sources, egress
                                ports, channels (1,024 or 1,536) and schedule (two
                                slots swapped), one frame apart: every sample, every
                                counter, every change in one cycle at every tile in
-                               phase 0 after a window with all done bits, and the
-                               first cells after it of one new round
+                               phase 0 after a window with all done bits, the first
+                               cells after it of one new round, and every changed
+                               table taken from that round on
 top_sched_reload        4x4    new tables (the reference in another slot order)      passes
                                written into every shadow under full load; a commit
                                with one table not a permutation and the egress
