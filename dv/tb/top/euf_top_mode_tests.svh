@@ -650,6 +650,79 @@
     check_activations(expected_cfgs);
   endtask
 
+  // COMMIT IN AN X-ENGINE STALL
+  // Eight sources run into all egress ports. The commit to 4+4, half the egress ports and the
+  // variant table is armed before the ports reach its START_TS, and every X-engine stops just
+  // before the pointer gets there, so the change lands while the ejectors fill and BUSY holds
+  // the rounds back. The staging takes the backlog, so nothing may be lost.
+  task automatic test_mode_stall();
+    localparam int StallAt = 8000;  // cycles after the F-engines start
+    localparam int Pause = 3000;
+    logic [CfgW-1:0] expected_cfgs[$];
+    euf_ref_model::cfg_t segment[$];
+    euf_ref_model::cfg_t next;
+    bit [31:0] status;
+    longint go_cycle;
+    longint change_cycle;
+    if (P != 16) $fatal(1, "the mode tests run on the 4x4 array");
+    cfg = make_cfg(1'b0, 1, 0, Channels, StartTs);
+    next = make_cfg(1'b1, 1, 1, Channels, frame_ts(1));
+    segment.push_back(cfg);
+    segment.push_back(next);
+    watchdog_limit = 3 * FrameCycles + 80000;
+    mode_watch = 1'b1;
+    reset_dut();
+    start_run(cfg, 96, 65535);
+    shadow_copy = reference_table();
+    expected_cfgs.push_back(cfg_word(cfg, 96, 65535));
+    clear_plan();
+    for (int p = 0; p < P; p++) begin
+      plan[p].push_back(normal_frame(StartTs, 1'b0, Channels));
+      plan[p].push_back(normal_frame(next.start_ts, 1'b1, Channels));
+      plan[p].push_back(normal_frame(next.start_ts + 64'd8, 1'b1, Channels));
+    end
+    random_skew(32);
+    euf_ref_model::clear();
+    euf_ref_model::hold_from_plan(P);
+    euf_ref_model::predict_sequence(segment);
+    $display("model: %0d blocks predicted", euf_ref_model::predicted_blocks);
+    sched_old = reference_table();
+    sched_new = mode_table(next);
+    sched_monitor_clear();
+    sched_watch = 1'b1;
+    u_mon.count_ready = 1'b1;
+    feng_go = 1'b1;
+    go_cycle = cycle;
+
+    wait_until(go_cycle + 1000);
+    write_shadow_table(mode_table(next));
+    u_apb.configure(1'b1, next.fmt, 1, 1, next.channels, next.start_ts, 96, 65535);
+    u_apb.request_commit();
+    check(cycle < go_cycle + StallAt, "commit written before the stall");
+    wait_until(go_cycle + StallAt - 16);
+    xeng_pause_start = cycle + 16;
+    xeng_pause_cycles = Pause;
+    xeng_pause_go = 1'b1;
+    await_commit(1'b1, 3 * FrameCycles, status);
+    expected_cfgs.push_back(cfg_word(next, 96, 65535));
+    change_cycle = (activation_cycle.size() > 1) ? activation_cycle[1] : -1;
+    $display("%0t stall from cycle %0d to %0d, configuration changed at cycle %0d", $time,
+             xeng_pause_start, xeng_pause_start + Pause, change_cycle);
+    check(change_cycle > xeng_pause_start && change_cycle < xeng_pause_start + Pause,
+          $sformatf("configuration changed at cycle %0d, outside the stall", change_cycle));
+
+    wait_traffic();
+    sched_watch = 1'b0;
+    for (int t = 0; t < P; t++) sched_classify(t);
+    check_table_switch(1, next, reference_table(), mode_table(next));
+    check(u_mon.ready_low_cycles == 0,
+          $sformatf("ingress tready low in %0d cycles", u_mon.ready_low_cycles));
+    check_counters(1'b1, 1'b1);
+    expect_no_events();
+    check_monitors(1'b0);
+    check_activations(expected_cfgs);
+  endtask
+
   // SCHEDULE RELOAD OVER VN1
   // Full load with the reference schedule. New tables (the reference in another slot order)
   // go into every shadow while cells flow. A commit with one tile's table broken and the egress
@@ -841,6 +914,7 @@
     case (name)
       "mode": test_mode_direct(fmt_arg == 44, sources, egress, channels, frames);
       "mode_walk": test_mode_walk(walk, 8);
+      "mode_stall": test_mode_stall();
       "sched_reload": test_sched_reload();
       "sched_reset": test_sched_reset();
       default: found = 1'b0;
