@@ -158,6 +158,14 @@ top_mode_walk_a, _b     4x4    eight commits under traffic on named seeds, each 
                                phase 0 after a window with all done bits, the first
                                cells after it of one new round, and every changed
                                table taken from that round on
+top_mode_stall          4x4    8 sources, 8+8 into 16 egress ports, then a commit    passes
+                               to 4+4, 8 egress ports and the variant schedule,
+                               armed before the ports reach START_TS; every
+                               X-engine stops for 3,000 cycles a few rounds before
+                               the pointer gets there, so the change lands in the
+                               stall (cycle 8,930 in 8,415 to 11,415): nothing
+                               lost, tready never low, every sample and counter,
+                               the new table from the round of the change
 top_sched_reload        4x4    new tables (the reference in another slot order)      passes
                                written into every shadow under full load; a commit
                                with one table not a permutation and the egress
@@ -213,9 +221,8 @@ Not yet covered
 ---------------
 
 Skew exactly at the window and one group past it, late groups, short and long frames and
-backward headers at the top level (the staging bench covers them at unit level), mode commits
-under an X-engine stall, and VN1 counter reads under a full X-engine stall have knobs in the
-bench but no top-level test yet.
+backward headers at the top level (the staging bench covers them at unit level), and VN1
+counter reads under a full X-engine stall have knobs in the bench but no top-level test yet.
 
 Running
 -------

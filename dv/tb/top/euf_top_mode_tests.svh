@@ -656,12 +656,13 @@
   // before the pointer gets there, so the change lands while the ejectors fill and BUSY holds
   // the rounds back. The staging takes the backlog, so nothing may be lost.
   task automatic test_mode_stall();
-    localparam int StallAt = 8000;  // cycles after the F-engines start
+    localparam int StallGroup = 61;  // pointer group at which the X-engines stop
     localparam int Pause = 3000;
     logic [CfgW-1:0] expected_cfgs[$];
     euf_ref_model::cfg_t segment[$];
     euf_ref_model::cfg_t next;
     bit [31:0] status;
+    bit [31:0] value;
     longint go_cycle;
     longint change_cycle;
     if (P != 16) $fatal(1, "the mode tests run on the 4x4 array");
@@ -698,8 +699,10 @@
     write_shadow_table(mode_table(next));
     u_apb.configure(1'b1, next.fmt, 1, 1, next.channels, next.start_ts, 96, 65535);
     u_apb.request_commit();
-    check(cycle < go_cycle + StallAt, "commit written before the stall");
-    wait_until(go_cycle + StallAt - 16);
+
+    // Stop the X-engines a few rounds before the pointer reaches START_TS.
+    do u_apb.read_ok(`EUF_RA_PTR_GROUP, value); while (value[8:0] < StallGroup);
+    u_apb.read_expect(`EUF_RA_STATUS, 32'h5, "STATUS with the commit armed before the stall");
     xeng_pause_start = cycle + 16;
     xeng_pause_cycles = Pause;
     xeng_pause_go = 1'b1;
