@@ -147,9 +147,9 @@ top_mode_44_16_8_4k     4x4    16 sources into 8 egress ports at full rate: trea
                                never low, every block that arrives checked under
                                its mask, each group a source lost counted once as
                                OVERFLOW or LATE there, ROUNDS and SKIPS against the
-                               groups delivered and passed, cells and masks per tile
-                               (143 of 256 groups delivered, 1,824 source groups
-                               lost, all counted as OVERFLOW)
+                               groups delivered and passed, cells and masks per
+                               tile (143 of 256 groups delivered, 1,824 source
+                               groups lost, all counted as OVERFLOW)
 top_mode_walk_a, _b     4x4    eight commits under traffic on named seeds, each      passes
                                changing a random set of format, sources, egress
                                ports, channels (1,024 or 1,536) and schedule (two
