@@ -21,6 +21,8 @@ module euf_apb_bfm (
   int timeout_cycles;
   int transfers;
   int wait_states;
+  int last_cycles;  // setup phase to the PREADY cycle, both counted
+  int max_tile_cycles;
 
   initial begin
     m_apb_psel = 1'b0;
@@ -34,6 +36,8 @@ module euf_apb_bfm (
     timeout_cycles = 20000;
     transfers = 0;
     wait_states = 0;
+    last_cycles = 0;
+    max_tile_cycles = 0;
   end
 
   // ONE TRANSFER
@@ -62,6 +66,8 @@ module euf_apb_bfm (
       @(posedge clk);
     end
     wait_states += waited;
+    last_cycles = waited + 2;
+    if (addr >= `EUF_RA_TILE_BASE && last_cycles > max_tile_cycles) max_tile_cycles = last_cycles;
     rdata = m_apb_prdata;
     err = m_apb_pslverr;
     if ($isunknown(err) || (!write && $isunknown(rdata))) begin
@@ -155,6 +161,35 @@ module euf_apb_bfm (
 
   task automatic read_tile(int tile, bit [7:0] offset, output bit [31:0] data);
     read_ok(tile_addr(tile, offset), data);
+  endtask
+
+  task automatic write_tile(int tile, bit [7:0] offset, bit [31:0] data);
+    write_ok(tile_addr(tile, offset), data);
+  endtask
+
+  // A write that the block must refuse, with the reason in the failure message.
+  task automatic write_refused(bit [15:0] addr, bit [31:0] data, string what);
+    bit err;
+    write(addr, data, err);
+    check(err, $sformatf("%s: write 0x%08h to 0x%04h not refused", what, data, addr));
+  endtask
+
+  // SCHEDULE TABLES
+  task automatic write_sched(int tile, int slot, int entry);
+    write_tile(tile, `EUF_TA_SCHED + 8'(4 * slot), 32'(entry));
+  endtask
+
+  task automatic read_sched(int tile, int slot, bit active, output int entry);
+    bit [31:0] data;
+    read_tile(tile, (active ? `EUF_TA_SCHED_ACT : `EUF_TA_SCHED) + 8'(4 * slot), data);
+    check(data[31:4] == 0, $sformatf("tile %0d schedule entry %0d reads 0x%08h, above bits 3:0",
+                                     tile, slot, data));
+    entry = int'(data[3:0]);
+  endtask
+
+  // Commit request alone, for tests that act while the commit is pending.
+  task automatic request_commit();
+    write_ok(`EUF_RA_CMD, 32'h1 << `EUF_CMD_COMMIT_BIT);
   endtask
 
 endmodule
