@@ -272,6 +272,15 @@ top_sched_reset         4x4    every tile's SCHED and SCHED_ACT read the referen
                                load runs without a table written
 ======================  =====  ====================================================  =========
 
+The six top_mode tests form a pairwise set over format (8+8, 4+4), sources (16, 8, 4), egress
+ports (16, 8) and channels (1,024, 4,096, 8,192). Every pair of format and sources, sources and
+egress ports, and format and channels runs in one of them, and every value runs without loss
+at full rate in at least one. Each runs two frames at 1,024 channels and one at 4,096 or 8,192.
+
+Corner cases at full size run on the 4x4 array at full load with the reference schedule
+(``+SCHED=ref``), 8+8 and 1,024 channels, and every sample is checked against the model.
+
+=====================  ==============================================================  ========
 make test name         What it checks                                                  Status
 =====================  ==============================================================  ========
 top_dead_midcell       port 10 stops three beats into cell 6 of group 20 in frame 1,   passes
