@@ -332,16 +332,7 @@ top_late_groups        every port down before the start, port 9 starts 748 cycle
                        after the others: its groups 0 to 4 are late, each counted
                        once and masked, then the pointer waits for it
 =====================  ==============================================================  ========
-=======
-The six top_mode tests form a pairwise set over format (8+8, 4+4), sources (16, 8, 4), egress
-ports (16, 8) and channels (1,024, 4,096, 8,192). Every pair of format and sources, sources and
-egress ports, and format and channels runs in one of them, and every value runs without loss
-at full rate in at least one. Each runs two frames at 1,024 channels and one at 4,096 or 8,192.
 
-Corner cases at full size run on the 4x4 array at full load with the reference schedule
-(``+SCHED=ref``), 8+8 and 1,024 channels, and every sample is checked against the model.
-
-=====================  ==============================================================  =
 The commit_dead, silent, bad_ts and commit_add cases were also run at 4x4 by hand and passed
 (bad_ts with ``+SCHED=ref``); the suite keeps the 2x2 runs to stay near ten minutes.
 
