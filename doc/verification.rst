@@ -32,6 +32,13 @@ The bench (``dv/tb/top``) is module based, with tasks and bus functional models.
 * The bound checker ``dv/checkers/euf_top_chk.sv`` holds the port handshakes, the reset
   behaviour at the ports, equal phase, vector and active configuration at every tile, and the
   credit balance of every mesh link.
+* A power monitor counts, at the router and power observation points, the VN0 flit-hops and
+  bypasses of every tile since reset and over a window, the cycles in which each unit's clock
+  enable is high, and the changes of the wide RAM inputs and data registers of each tile. A
+  tile counter read under traffic is checked against the monitor's counts at the request and at
+  the response, because the tile samples it between the two. Once the traffic has drained the
+  counters must equal the monitor's counts exactly.
+* ``+TEST_EN=1`` holds ``test_en`` high for the whole run, so that every clock gate is open.
 * A cycle watchdog ends a hung test with ``$fatal``.
 
 The mesh size is a compile define (``EUF_TB_MESH_X`` and ``EUF_TB_MESH_Y``, 4 by default). Tests
@@ -130,6 +137,28 @@ top_dead_full           4x4    full load with the reference schedule, port 5 dea
                                LATE or OVERFLOW, port 5 masked in every later
                                block, one round per group delivered (185 in
                                25,124 cycles)
+top_target3_bypass,     4x4    target 3, bypass share: full load with the reference  not yet
+top_target3_bypass_44          schedule, 8+8 and 4+4. BYPASS and HOPS of every tile  run
+                               read over APB before and after a 50,000-cycle window
+                               after warm-up and checked against the monitor's
+                               count, then BYPASS/HOPS of the window at least 70%.
+                               After the drain the counters equal the monitor,
+                               each local output carries five flits per received
+                               cell, and the total equals the XY path lengths of
+                               every round's cells
+top_target3_idle        4x4    target 3, idle tiles: 8 sources and 8 egress ports    not yet
+                               at full load for 50,000 cycles after warm-up. In      run
+                               tiles 8 to 15 the staging, ejector and sequencer
+                               enables are high in at most 1% of cycles, their RAM
+                               inputs, sequencer and ingress wide registers never
+                               change, and their routers carry no VN0 flit
+top_power_wake          4x4    8 sources and 8 egress ports at full load: once       not yet
+                               tiles 8 to 15 are gated, all 13 counters of every     run
+                               tile are read over VN1, then a commit back to 16
+                               sources and 16 egress ports under traffic wakes
+                               them. Nothing lost, every counter as predicted
+top_test_en             4x4    top_e2e with ``test_en`` held high, every clock gate  not yet
+                               open: the same egress data                            run
 ======================  =====  ====================================================  =========
 
 The commit_dead, silent, bad_ts and commit_add cases were also run at 4x4 by hand and passed

@@ -28,6 +28,14 @@ module tb_top;
 
   logic rst_n = 1'b0;
 
+  // +TEST_EN=1 holds every clock gate open for the whole run.
+  logic test_en = 1'b0;
+  initial begin
+    int value;
+    if ($value$plusargs("TEST_EN=%d", value)) test_en = (value != 0);
+    if (test_en) $display("test_en held high, every clock gate open");
+  end
+
   // DUT PORTS
   logic [P*128-1:0] s_axis_tdata;
   logic [    P-1:0] s_axis_tvalid;
@@ -59,7 +67,7 @@ module tb_top;
   ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
-      .test_en      (1'b0),
+      .test_en      (test_en),
       .s_axis_tdata (s_axis_tdata),
       .s_axis_tvalid(s_axis_tvalid),
       .s_axis_tready(s_axis_tready),
@@ -175,6 +183,84 @@ module tb_top;
       .ntf_own      (obs_ntf_own),
       .vec_taken    (obs_vec_taken),
       .phase        (obs_phase)
+  );
+
+  // POWER OBSERVATION POINTS
+  // The wide buses are zero-extended into containers of WideMax bits, and a wider bus stops the
+  // run, so that no bit escapes the toggle count.
+  localparam int WideMax = 8192;
+  logic [P*`EUF_NPORT-1:0] obs_hop;
+  logic [P*`EUF_NPORT-1:0] obs_bypass;
+  logic [P*`EUF_NPORT-1:0] obs_buf_en;
+  logic [           P-1:0] obs_en_ing;
+  logic [           P-1:0] obs_en_stg;
+  logic [           P-1:0] obs_en_inj;
+  logic [           P-1:0] obs_en_ejc;
+  logic [           P-1:0] obs_en_seq;
+  logic [   WideMax-1:0] obs_stg_ram_in[P];
+  logic [   WideMax-1:0] obs_ejc_ram_in[P];
+  logic [   WideMax-1:0] obs_seq_wide  [P];
+  logic [   WideMax-1:0] obs_ing_wide  [P];
+
+`ifdef EUF_TB_IDEAL
+  assign obs_hop = '0;
+  assign obs_bypass = '0;
+  assign obs_buf_en = '0;
+  assign obs_en_ing = '0;
+  assign obs_en_stg = '0;
+  assign obs_en_inj = '0;
+  assign obs_en_ejc = '0;
+  assign obs_en_seq = '0;
+  for (genvar t = 0; t < P; t++) begin : gen_power_obs
+    assign obs_stg_ram_in[t] = '0;
+    assign obs_ejc_ram_in[t] = '0;
+    assign obs_seq_wide[t] = '0;
+    assign obs_ing_wide[t] = '0;
+  end
+`else
+  for (genvar t = 0; t < P; t++) begin : gen_power_obs
+    assign obs_hop[t*`EUF_NPORT+:`EUF_NPORT] = u_dut.gen_tile[t].u_tile.u_rtr.obs_hop;
+    assign obs_bypass[t*`EUF_NPORT+:`EUF_NPORT] = u_dut.gen_tile[t].u_tile.u_rtr.obs_bypass;
+    assign obs_buf_en[t*`EUF_NPORT+:`EUF_NPORT] = u_dut.gen_tile[t].u_tile.u_rtr.obs_buf_en;
+    assign obs_en_ing[t] = u_dut.gen_tile[t].u_tile.u_pwr.obs_en_ing;
+    assign obs_en_stg[t] = u_dut.gen_tile[t].u_tile.u_pwr.obs_en_stg;
+    assign obs_en_inj[t] = u_dut.gen_tile[t].u_tile.u_pwr.obs_en_inj;
+    assign obs_en_ejc[t] = u_dut.gen_tile[t].u_tile.u_pwr.obs_en_ejc;
+    assign obs_en_seq[t] = u_dut.gen_tile[t].u_tile.u_pwr.obs_en_seq;
+    assign obs_stg_ram_in[t] = WideMax'(u_dut.gen_tile[t].u_tile.u_stg.obs_ram_in);
+    assign obs_ejc_ram_in[t] = WideMax'(u_dut.gen_tile[t].u_tile.u_ejc.obs_ram_in);
+    assign obs_seq_wide[t] = WideMax'(u_dut.gen_tile[t].u_tile.u_seq.obs_wide);
+    assign obs_ing_wide[t] = WideMax'(u_dut.gen_tile[t].u_tile.u_ing.obs_wide);
+
+    initial begin
+      if ($bits(u_dut.gen_tile[t].u_tile.u_stg.obs_ram_in) > WideMax
+          || $bits(u_dut.gen_tile[t].u_tile.u_ejc.obs_ram_in) > WideMax
+          || $bits(u_dut.gen_tile[t].u_tile.u_seq.obs_wide) > WideMax
+          || $bits(u_dut.gen_tile[t].u_tile.u_ing.obs_wide) > WideMax)
+        $fatal(1, "a wide observation bus of tile %0d exceeds %0d bits", t, WideMax);
+    end
+  end
+`endif
+
+  euf_power_mon #(
+      .P       (P),
+      .NPORT   (`EUF_NPORT),
+      .WIDE_MAX(WideMax)
+  ) u_pmon (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .hop       (obs_hop),
+      .bypass    (obs_bypass),
+      .buf_en    (obs_buf_en),
+      .en_ing    (obs_en_ing),
+      .en_stg    (obs_en_stg),
+      .en_inj    (obs_en_inj),
+      .en_ejc    (obs_en_ejc),
+      .en_seq    (obs_en_seq),
+      .stg_ram_in(obs_stg_ram_in),
+      .ejc_ram_in(obs_ejc_ram_in),
+      .seq_wide  (obs_seq_wide),
+      .ing_wide  (obs_ing_wide)
   );
 
   // POWER-UP
