@@ -103,6 +103,43 @@
     return t >= c.sources && t >= c.egress;
   endfunction
 
+  // Shadow schedule of every tile. The mode of 8 sources and 8 egress ports runs on its own
+  // variant of the reference schedule, written before the commit that selects the mode.
+  task automatic write_sched_table(input int table[16][16]);
+    if (P != 16) $fatal(1, "the schedule tables are for the 4x4 array");
+    for (int t = 0; t < P; t++) begin
+      for (int k = 0; k < 16; k++) begin
+        u_apb.write_ok(`EUF_RA_TILE_BASE + 16'(t * 256) + 16'(`EUF_TA_SCHED + 4 * k),
+                       32'(table[t][k]));
+      end
+    end
+  endtask
+
+  task automatic check_active_sched(input int table[16][16], string what);
+    for (int t = 0; t < P; t++) begin
+      for (int k = 0; k < 16; k++) begin
+        u_apb.read_expect(`EUF_RA_TILE_BASE + 16'(t * 256) + 16'(`EUF_TA_SCHED_ACT + 4 * k),
+                          32'(table[t][k]), what);
+      end
+    end
+  endtask
+
+  // A tile-window read that must complete within the bound of the interface specification,
+  // counted from the setup phase to the cycle with PREADY high.
+  localparam int TileAccessBound = 256;
+  int slowest_access = 0;
+
+  task automatic bounded_read_tile(int t, bit [7:0] offset, output bit [31:0] value);
+    int waited;
+    waited = u_apb.wait_states;
+    u_apb.read_tile(t, offset, value);
+    waited = u_apb.wait_states - waited;
+    if (waited + 1 > slowest_access) slowest_access = waited + 1;
+    check(waited + 1 <= TileAccessBound,
+          $sformatf("tile %0d offset 0x%02h took %0d cycles from setup to PREADY", t, offset,
+                    waited + 1));
+  endtask
+
   // TESTS OF TARGET 3 AND THE CLOCK GATES
 
   // Full load, all sources and egress ports. BYPASS and HOPS of every tile are read around a
@@ -196,8 +233,11 @@
     frames = (Target3Warmup + Target3Window) / 8704 + 2;
     cfg = make_cfg(1'b0, 1, 1, Channels, StartTs);
     watchdog_limit = longint'(frames + 3) * 8704 + 40000;
+    use_ref_sched = 1'b0;
     reset_dut();
+    write_sched_table(RefSchedS8E8);
     start_run(cfg);
+    check_active_sched(RefSchedS8E8, "active schedule of the 8-source mode");
     clear_plan();
     plan_streams(cfg.sources, StartTs, frames, cfg.fmt, Channels);
     random_skew(32);
@@ -264,18 +304,18 @@
     return 1;
   endfunction
 
-  // Eight sources and eight egress ports at full load. Once tiles 8 to 15 are gated, every
-  // counter of every tile is read over VN1. Then software commits all sources and egress ports
-  // under traffic, and the added F-engines start at START_TS. Nothing may be lost.
+  // Eight sources and eight egress ports at full load on the mode's schedule. Once tiles 8 to
+  // 15 are gated, every counter of every tile is read over VN1, each within the tile-window
+  // bound. Software then writes the reference schedule into every shadow table, gated tiles
+  // included, and commits all sources and egress ports under traffic. The added F-engines start
+  // at START_TS. Nothing may be lost.
   task automatic test_power_wake();
-    localparam int Frames = 5;
-    localparam int AddFrame = 3;
+    localparam int Frames = 6;
+    localparam int AddFrame = 4;
     localparam int GateWait = 4000;
     euf_ref_model::cfg_t next;
     longint go_cycle;
     longint read_start;
-    longint read_cycles;
-    longint slowest;
     bit [31:0] value;
     bit [31:0] bypass;
     bit [31:0] hops;
@@ -284,14 +324,17 @@
     cfg = make_cfg(1'b0, 1, 1, Channels, StartTs);
     next = make_cfg(1'b0, 0, 0, Channels, frame_ts(AddFrame));
     watchdog_limit = longint'(Frames + 3) * 8704 + 40000;
+    use_ref_sched = 1'b0;
     reset_dut();
+    write_sched_table(RefSchedS8E8);
     start_run(cfg);
     clear_plan();
     plan_streams(cfg.sources, StartTs, Frames, cfg.fmt, Channels);
     random_skew(32);
     for (int p = cfg.sources; p < P; p++) begin
-      for (int k = AddFrame; k < Frames; k++) plan[p].push_back(normal_frame(frame_ts(k), 1'b0,
-                                                                             Channels));
+      for (int k = AddFrame; k < Frames; k++) begin
+        plan[p].push_back(normal_frame(frame_ts(k), cfg.fmt, Channels));
+      end
       port_start_delay[p] = AddFrame * FrameCycles + int'($urandom % 33);
     end
     predict_change(cfg, next);
@@ -311,37 +354,42 @@
     // Every counter of every tile, idle tiles first
     u_pmon.clear_window();
     u_pmon.measure = 1'b1;
-    slowest = 0;
+    read_start = cycle;
+    slowest_access = 0;
     for (int n = 0; n < P; n++) begin
       int t;
       t = (n + cfg.sources) % P;
-      read_start = cycle;
       for (int k = 0; k < CounterOffsets; k++) begin
         bit [7:0] offset;
+        bit expect_zero;
         offset = 8'(4 * k);
         if (offset == `EUF_TA_BYPASS || offset == `EUF_TA_HOPS) continue;
-        u_apb.read_tile(t, offset, value);
-        if (idle_tile(cfg, t) || (offset != `EUF_TA_CELLS_SENT && offset != `EUF_TA_CELLS_RECV))
+        bounded_read_tile(t, offset, value);
+        expect_zero = idle_tile(cfg, t)
+            || (offset != `EUF_TA_CELLS_SENT && offset != `EUF_TA_CELLS_RECV);
+        if (expect_zero)
           check(value == 0, $sformatf("tile %0d counter 0x%02h reads %0d under traffic, expected 0",
                                       t, offset, value));
+        else
+          check(value > 0, $sformatf("tile %0d counter 0x%02h reads 0 under traffic", t, offset));
       end
       read_hops(t, bypass, hops);
       if (idle_tile(cfg, t)) check(hops == 0, $sformatf("idle tile %0d HOPS %0d", t, hops));
-      read_cycles = (cycle - read_start) / (CounterOffsets);
-      if (read_cycles > slowest) slowest = read_cycles;
     end
     u_pmon.measure = 1'b0;
-    $display("power wake: %0d counters of %0d tiles read in %0d cycles, slowest tile %0d cycles per read",
-             CounterOffsets, P, u_pmon.window_cycles, slowest);
+    $display("power wake: %0d counters of %0d tiles read in %0d cycles, slowest %0d cycles from setup to PREADY",
+             CounterOffsets, P, cycle - read_start, slowest_access);
     for (int t = cfg.sources; t < P; t++) begin
       $display("  idle tile %2d during the reads: staging %0d, ejector %0d, sequencer %0d cycles enabled",
                t, u_pmon.enable_high[EnStg][t], u_pmon.enable_high[EnEjc][t],
                u_pmon.enable_high[EnSeq][t]);
     end
-    check(cycle < go_cycle + longint'(AddFrame * FrameCycles) - 4000,
-          "counter reads ended well ahead of START_TS");
 
-    // Back to all sources and egress ports
+    // Back to all sources and egress ports on the reference schedule
+    write_sched_table(RefSched);
+    check(cycle < go_cycle + longint'(AddFrame * FrameCycles) - 2000,
+          $sformatf("commit issued at cycle %0d of the run, too close to START_TS",
+                    cycle - go_cycle));
     u_pmon.clear_window();
     u_pmon.measure = 1'b1;
     commit_change(next, 96, 65535);
@@ -356,6 +404,7 @@
     end
     check_counters(1'b1, 1'b1);
     check_hop_totals(next, 1'b0);
+    check_active_sched(RefSched, "active schedule after the commit");
     check_monitors(1'b0);
   endtask
 
