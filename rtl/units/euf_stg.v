@@ -483,21 +483,32 @@ module euf_stg #(
   wire [ADDR_W-1:0] rd0_addr = {rq_slot, rq_pos, 1'b0};
   wire ram_read = rq_hit || rd1_valid_reg;
   assign buf_pop = buf_valid && !ram_read;
-  wire [ADDR_W-1:0] ram_addr = rq_hit ? rd0_addr :
+  wire [ADDR_W-1:0] ram_addr_sel = rq_hit ? rd0_addr :
       (rd1_valid_reg ? rd1_addr_reg : buf_data[WORD_W+:ADDR_W]);
   wire [WORD_W-1:0] ram_rdata;
+
+  // The address and write data sit at zero between accesses, so the macro inputs move only
+  // for a real access.
+  wire ram_en = ram_read || buf_pop;
+  wire ram_we = buf_pop;
+  wire [ADDR_W-1:0] ram_addr = ram_en ? ram_addr_sel : {ADDR_W{1'b0}};
+  wire [WORD_W-1:0] ram_wdata = ram_we ? buf_data[WORD_W-1:0] : {WORD_W{1'b0}};
 
   euf_ram_sp #(
       .DEPTH(DEPTH),
       .WIDTH(WORD_W)
   ) u_ram (
       .clk  (clk),
-      .en   (ram_read || buf_pop),
-      .we   (!ram_read),
+      .en   (ram_en),
+      .we   (ram_we),
       .addr (ram_addr),
-      .wdata(buf_data[WORD_W-1:0]),
+      .wdata(ram_wdata),
       .rdata(ram_rdata)
   );
+
+  // verilator lint_off UNUSEDSIGNAL
+  wire [ADDR_W+WORD_W+1:0] obs_ram_in = {ram_en, ram_we, ram_addr, ram_wdata};
+  // verilator lint_on UNUSEDSIGNAL
 
   always @(posedge clk) begin
     if (!rst_n) begin
