@@ -440,6 +440,9 @@ module euf_ejc #(
   wire w1_kept = w1_live & ~vc_kill[w1_vc_reg];
   wire w1_done = w1_valid_reg & w1_tail_reg;
   wire bank_busy;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [4*(FLIT_W+CELL_W+2)-1:0] obs_ram_in;
+  // verilator lint_on UNUSEDSIGNAL
 
   euf_ejc_bank #(
       .FLIT_W(FLIT_W),
@@ -457,7 +460,8 @@ module euf_ejc #(
       .rd_cell (rd_cell),
       .rd_flit (rd_flit),
       .rd_data (rd_data),
-      .busy    (bank_busy)
+      .busy    (bank_busy),
+      .obs_ram (obs_ram_in)
   );
 
   // CELL FILL

@@ -22,7 +22,8 @@ module euf_ejc_bank #(
     input  wire [       1:0] rd_flit,
     output wire [FLIT_W-1:0] rd_data,
 
-    output wire busy
+    output wire busy,
+    output wire [4*(FLIT_W+CELL_W+2)-1:0] obs_ram
 );
 
   localparam RING_CELLS = 1 << CELL_W;
@@ -73,24 +74,35 @@ module euf_ejc_bank #(
   // BANKS
   wire [FLIT_W-1:0] bank_rdata[0:BANKS-1];
 
+  // A bank that is not accessed sees zero address and write data, so only the bank in use
+  // moves its inputs.
   genvar k;
   generate
     for (k = 0; k < BANKS; k = k + 1) begin : g_bank
       wire held_we = w2_valid_reg & (w2_bank_reg == k);
       wire new_we = wr_go & (wr_bank == k);
       wire bank_re = rd_go & (rd_bank == k);
+      wire bank_en = held_we | new_we | bank_re;
+      wire bank_we = held_we | new_we;
+      wire [CELL_W-1:0] bank_addr = held_we ? w2_cell_reg : (new_we ? wr_cell :
+          (bank_re ? rd_cell : {CELL_W{1'b0}}));
+      wire [FLIT_W-1:0] bank_wdata = held_we ? w2_data_reg : (new_we ? wr_data : {FLIT_W{1'b0}});
 
       euf_ram_sp #(
           .DEPTH(RING_CELLS),
           .WIDTH(FLIT_W)
       ) u_ram (
           .clk  (clk),
-          .en   (held_we | new_we | bank_re),
-          .we   (held_we | new_we),
-          .addr (held_we ? w2_cell_reg : (new_we ? wr_cell : rd_cell)),
-          .wdata(held_we ? w2_data_reg : wr_data),
+          .en   (bank_en),
+          .we   (bank_we),
+          .addr (bank_addr),
+          .wdata(bank_wdata),
           .rdata(bank_rdata[k])
       );
+
+      assign obs_ram[k*(FLIT_W+CELL_W+2)+:FLIT_W+CELL_W+2] = {
+        bank_en, bank_we, bank_addr, bank_wdata
+      };
     end
   endgenerate
 
