@@ -142,8 +142,9 @@ module euf_seq #(
     end
   end
 
-  // Missing sources enter the FIFO as zero flits without a bank read.
-  wire [FLIT_W-1:0] r1_data = r1_zero_reg ? {FLIT_W{1'b0}} : rd_data;
+  // Missing sources enter the FIFO as zero flits without a bank read. The write data is zero
+  // whenever nothing is pushed, so the FIFO input holds still between reads.
+  wire [FLIT_W-1:0] r1_data = (r1_valid_reg && !r1_zero_reg) ? rd_data : {FLIT_W{1'b0}};
 
   // Reads are issued against the FIFO count, so the push side needs no ready.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -335,6 +336,29 @@ module euf_seq #(
   assign m_axis_tvalid = out_valid_reg;
   assign m_axis_tlast = out_last_reg;
   assign m_axis_tdata = out_data_reg;
+
+  // OBSERVATION
+  // The flit FIFO is seen at its write data and its head entry.
+  reg [DESC_DEPTH*(`EUF_TS_W+`EUF_CHAN_W+P)-1:0] obs_desc;
+  reg [MAX_SRCS*BEAT_W-1:0] obs_hold;
+  integer obs_index;
+
+  always @(*) begin
+    for (obs_index = 0; obs_index < DESC_DEPTH; obs_index = obs_index + 1) begin
+      obs_desc[obs_index*(`EUF_TS_W+`EUF_CHAN_W+P)+:`EUF_TS_W+`EUF_CHAN_W+P] = {
+        desc_ts_reg[obs_index], desc_chan_reg[obs_index], desc_mask_reg[obs_index]
+      };
+    end
+    for (obs_index = 0; obs_index < MAX_SRCS; obs_index = obs_index + 1) begin
+      obs_hold[obs_index*BEAT_W+:BEAT_W] = hold_reg[obs_index];
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  wire [AXIS_W+MAX_SRCS*BEAT_W+DESC_DEPTH*(`EUF_TS_W+`EUF_CHAN_W+P)+2*FLIT_W-1:0] obs_wide = {
+    out_data_reg, obs_hold, obs_desc, r1_data, data_rd_data
+  };
+  // verilator lint_on UNUSEDSIGNAL
 
   assign busy = emt_has | (data_count != {DCNT_W{1'b0}}) | r1_valid_reg | out_valid_reg |
       free_valid_reg;
