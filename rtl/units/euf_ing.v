@@ -39,7 +39,8 @@ module euf_ing #(
     output wire                       ev_dup,
     output wire                       ev_hdr_err,
     output wire                       ev_len_err,
-    output wire                       ev_link_down
+    output wire                       ev_link_down,
+    output wire                       busy
 );
 
   // CONSTANTS
@@ -201,7 +202,9 @@ module euf_ing #(
       in_last_reg  <= 1'b0;
     end else begin
       in_valid_reg <= beat;
-      in_last_reg  <= s_axis_tlast;
+      if (beat) begin
+        in_last_reg <= s_axis_tlast;
+      end
     end
   end
 
@@ -491,7 +494,7 @@ module euf_ing #(
   reg wr_word_reg;
 
   always @(posedge clk) begin
-    if (data_beat && (beat_reg[1:0] != 2'b11)) begin
+    if (keep_beat && (beat_reg[1:0] != 2'b11)) begin
       pack_reg[beat_reg[1:0]*AXIS_W+:AXIS_W] <= h_data_reg;
     end
   end
@@ -559,8 +562,10 @@ module euf_ing #(
   reg start_passed_reg;
   reg start_far_reg;
 
+  wire [SPLIT_W-1:0] start_split_next = seq_update ? held_start_split : pos_start_split;
+
   always @(posedge clk) begin
-    start_split_reg <= seq_update ? held_start_split : pos_start_split;
+    start_split_reg <= start_split_next;
   end
 
   // verilator lint_off UNUSEDSIGNAL  // the order is the borrow out, the sign is not needed
@@ -569,15 +574,32 @@ module euf_ing #(
   wire start_reached = pos_valid_reg && !start_join[J_BORROW];
   wire start_beyond = !start_join[J_ZERO] || (start_join[3:0] > shadow_t);
 
+  wire start_far_next = start_reached && start_beyond;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       start_passed_reg <= 1'b0;
       start_far_reg <= 1'b0;
     end else begin
       start_passed_reg <= start_reached;
-      start_far_reg <= start_reached && start_beyond;
+      start_far_reg <= start_far_next;
     end
   end
+
+  // BUSY
+  // The start bits follow the shadow START_TS, which can move while the clock is off, so the
+  // unit keeps its clock until they have settled. A running link timer keeps it as well.
+  wire start_moving = (start_split_reg != start_split_next) || (start_passed_reg != start_reached)
+      || (start_far_reg != start_far_next);
+
+  assign busy = in_valid_reg || a_valid_reg || h_valid_reg || wr_valid_reg || abort_reg || late_reg
+      || gap_reg || dup_reg || hdr_err_reg || len_err_reg || link_down_reg
+      || (idle_reg != {LTO_W{1'b0}}) || start_moving;
+
+  // OBSERVATION
+  // verilator lint_off UNUSEDSIGNAL
+  wire [WORD_W+AXIS_W*3-1:0] obs_wide = {wr_data_reg, pack_reg};
+  // verilator lint_on UNUSEDSIGNAL
 
   // OUTPUTS
   assign s_axis_tready = rst_n;
