@@ -81,6 +81,7 @@ module euf_tile #(
   localparam CR_VN1_VC1 = 3;
 
   // GATED CLOCKS
+  wire clk_ing;
   wire clk_stg;
   wire clk_inj;
   wire clk_ejc;
@@ -136,6 +137,7 @@ module euf_tile #(
   wire [    `EUF_GROUP_W-1:0] ing_group;
   wire                        ing_start_passed;
   wire                        ing_start_far;
+  wire                        ing_busy;
 
   // STAGING AND INJECTOR
   wire                        stg_have;
@@ -296,7 +298,7 @@ module euf_tile #(
       .P(P),
       .TILE(TILE)
   ) u_ing (
-      .clk(clk),
+      .clk(clk_ing),
       .rst_n(rst_n),
       .s_axis_tdata(s_axis_tdata),
       .s_axis_tvalid(s_axis_tvalid),
@@ -327,7 +329,8 @@ module euf_tile #(
       .ev_dup(ev_dup),
       .ev_hdr_err(ev_hdr_err),
       .ev_len_err(ev_len_err),
-      .ev_link_down(ev_link_down)
+      .ev_link_down(ev_link_down),
+      .busy(ing_busy)
   );
 
   // STAGING
@@ -590,9 +593,16 @@ module euf_tile #(
   // The ingress writes into the staging and the ejector hands blocks to the sequencer across
   // gated domains, so the pulses that cross also wake the receiving unit. The event pulses of
   // a gated unit keep its clock for one more edge, or a pulse set on the last busy edge would
-  // stay high and be counted every cycle.
-  wire stg_wake = stg_busy | ing_wr_valid | ing_wr_abort | ing_wr_late | ev_late | ev_overflow;
+  // stay high and be counted every cycle. A beat on the ingress stream, a staging read and a
+  // flit for the ejector wake their unit in the cycle they arrive.
+  // The staging keeps the previous pointer for its jump check, which goes stale while the
+  // clock is off. The commit window clocks it once, so that the check is current before a
+  // new configuration can make the port a source.
+  wire ing_wake = ing_busy | s_axis_tvalid | cfg_activate;
+  wire stg_wake = stg_busy | ing_wr_valid | ing_wr_abort | ing_wr_late | ev_late | ev_overflow
+      | stg_rd_req | commit_win;
   wire inj_wake = inj_busy | ev_cell_sent;
+  wire ejc_wake = ejc_busy | to_ejc;
   wire seq_wake = seq_busy | rel_valid;
 
   euf_pwr #(
@@ -605,10 +615,12 @@ module euf_tile #(
       .act_cfg(act_cfg),
       .pend_cfg(pend_cfg),
       .pend_armed(pend_armed),
+      .ing_busy(ing_wake),
       .stg_busy(stg_wake),
       .inj_busy(inj_wake),
-      .ejc_busy(ejc_busy),
+      .ejc_busy(ejc_wake),
       .seq_busy(seq_wake),
+      .clk_ing(clk_ing),
       .clk_stg(clk_stg),
       .clk_inj(clk_inj),
       .clk_ejc(clk_ejc),

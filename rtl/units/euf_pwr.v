@@ -1,4 +1,4 @@
-// Clock enables of one tile's staging, injector, ejector and sequencer.
+// Clock enables of one tile's ingress, staging, injector, ejector and sequencer.
 `include "euf_defs.vh"
 
 module euf_pwr #(
@@ -17,12 +17,14 @@ module euf_pwr #(
     input wire                  pend_armed,
 
     // UNIT OCCUPANCY
+    input wire ing_busy,
     input wire stg_busy,
     input wire inj_busy,
     input wire ejc_busy,
     input wire seq_busy,
 
     // GATED CLOCKS
+    output wire clk_ing,
     output wire clk_stg,
     output wire clk_inj,
     output wire clk_ejc,
@@ -31,18 +33,8 @@ module euf_pwr #(
 
   // PORT MEMBERSHIP
   localparam IN_HALF = (TILE < P / 2);
-  localparam IN_QUARTER = (TILE < P / 4);
 
-  function source_member;
-    input [1:0] code;
-    begin
-      case (code)
-        `EUF_SRC_FULL: source_member = 1'b1;
-        `EUF_SRC_HALF: source_member = IN_HALF;
-        default:       source_member = IN_QUARTER;
-      endcase
-    end
-  endfunction
+  `include "euf_cfg_source.vh"
 
   function egress_member;
     input code;
@@ -55,9 +47,9 @@ module euf_pwr #(
   // through their busy lines.
   wire act_run = act_cfg[`EUF_CFG_RUN_BIT];
   wire pend_run = pend_armed & pend_cfg[`EUF_CFG_RUN_BIT];
-  wire act_source = act_run & source_member(act_cfg[`EUF_CFG_SRC_LSB+:2]);
+  wire act_source = cfg_source(act_run, act_cfg[`EUF_CFG_SRC_LSB+:2]);
   wire act_egress = act_run & egress_member(act_cfg[`EUF_CFG_EGR_BIT]);
-  wire pend_source = pend_run & source_member(pend_cfg[`EUF_CFG_SRC_LSB+:2]);
+  wire pend_source = cfg_source(pend_run, pend_cfg[`EUF_CFG_SRC_LSB+:2]);
   wire pend_egress = pend_run & egress_member(pend_cfg[`EUF_CFG_EGR_BIT]);
 
   // CONFIGURATION ENABLES
@@ -77,14 +69,34 @@ module euf_pwr #(
 
   // UNIT ENABLES
   // The busy lines reach the gates without a register, because they carry wake-ups that must
-  // clock the unit in the same cycle (schedule writes, VN1 requests, credit returns). Every
-  // busy line is driven from flops or unit inputs, so the latch sees a settled value.
+  // clock the unit in the same cycle (ingress beats, schedule writes, VN1 requests, credit
+  // returns, arriving flits). Every busy line is driven from flops or tile inputs, so the
+  // latch sees a settled value.
+  // The ingress takes its membership without the register, because its link timer starts in
+  // the first cycle in which the port is a source of the armed pending configuration.
+  wire ing_en = !rst_n | act_source | pend_source | ing_busy;
   wire stg_en = source_en_reg | stg_busy;
   wire inj_en = source_en_reg | inj_busy;
   wire ejc_en = egress_en_reg | ejc_busy;
   wire seq_en = egress_en_reg | seq_busy;
 
+  // OBSERVATION
+  // verilator lint_off UNUSEDSIGNAL
+  wire obs_en_ing = ing_en;
+  wire obs_en_stg = stg_en;
+  wire obs_en_inj = inj_en;
+  wire obs_en_ejc = ejc_en;
+  wire obs_en_seq = seq_en;
+  // verilator lint_on UNUSEDSIGNAL
+
   // CLOCK GATES
+  euf_cg u_cg_ing (
+      .clk(clk),
+      .en(ing_en),
+      .test_en(test_en),
+      .gclk(clk_ing)
+  );
+
   euf_cg u_cg_stg (
       .clk(clk),
       .en(stg_en),
