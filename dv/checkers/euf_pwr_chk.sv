@@ -1,89 +1,227 @@
 // Clock enable checks on one tile's power control.
+`include "euf_defs.vh"
+
 module euf_pwr_chk (
     input logic clk,
     input logic rst_n,
+
+    // membership and enables inside euf_pwr
     input logic act_source,
     input logic act_egress,
     input logic pend_source,
     input logic pend_egress,
+    input logic ing_wake,
+    input logic stg_wake,
+    input logic ejc_wake,
+    input logic ing_en,
+    input logic stg_en,
+    input logic inj_en,
+    input logic ejc_en,
+    input logic seq_en,
+
+    // busy lines of the units
+    input logic ing_busy,
     input logic stg_busy,
     input logic inj_busy,
     input logic ejc_busy,
     input logic seq_busy,
-    input logic stg_en,
-    input logic inj_en,
-    input logic ejc_en,
-    input logic seq_en
+
+    // valid inputs of the units
+    input logic       s_axis_tvalid,
+    input logic       cfg_activate,
+    input logic       ing_wr_valid,
+    input logic       ing_wr_abort,
+    input logic       stg_rd_req,
+    input logic       stg_rsp_valid,
+    input logic       v1_req_valid,
+    input logic       v1_rsp_valid,
+    input logic       sched_wr_en,
+    input logic       commit_win,
+    input logic [3:0] loc_credit,
+    input logic       ej_valid,
+    input logic       rel_valid,
+    input logic       ejc_rd_valid,
+    input logic       free_valid,
+
+    // buffers
+    input logic       stg_buf_valid,
+    input logic [6:0] ejc_used,
+    input logic [3:0] seq_data_count
 );
+
+  // CHECKS LIVE
+  // Checks start two cycles after reset releases, so $past never reaches into reset and the
+  // registered membership enables have left their reset value.
+  logic [1:0] chk_live_reg;
+  always @(posedge clk) chk_live_reg <= {chk_live_reg[0], rst_n === 1'b1};
+  wire live = (rst_n === 1'b1) && (chk_live_reg === 2'b11);
+
+  int errors = 0;
 
   // RESET
   a_reset_open :
-  assert property (@(posedge clk) rst_n === 1'b0 |=> stg_en && inj_en && ejc_en && seq_en);
+  assert property (@(posedge clk) rst_n === 1'b0 |=> stg_en && inj_en && ejc_en && seq_en)
+  else begin
+    errors++;
+    $error("%m: a gated unit was not clocked after a reset cycle");
+  end
 
-  // BUSY UNITS ARE CLOCKED
-  a_stg_busy :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) stg_busy |-> stg_en);
+  a_reset_open_ing :
+  assert property (@(posedge clk) rst_n === 1'b0 |-> ing_en)
+  else begin
+    errors++;
+    $error("%m: ingress not clocked in reset");
+  end
 
-  a_inj_busy :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) inj_busy |-> inj_en);
+  // WORK PENDING IS CLOCKED
+  // Every unit with a busy line, a valid input or a non-empty buffer has its enable high in the
+  // same cycle, so the edge that takes the work is never gated.
+  wire ing_pending = ing_busy || s_axis_tvalid || cfg_activate;
+  wire stg_pending = stg_busy || ing_wr_valid || ing_wr_abort || stg_rd_req || stg_buf_valid;
+  wire inj_pending = inj_busy || stg_rsp_valid || v1_req_valid || v1_rsp_valid || sched_wr_en
+      || commit_win || cfg_activate || (loc_credit != 4'd0);
+  wire ejc_pending = ejc_busy || ej_valid || ejc_rd_valid || free_valid || (ejc_used != 7'd0);
+  wire seq_pending = seq_busy || rel_valid || (seq_data_count != 4'd0);
 
-  a_ejc_busy :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ejc_busy |-> ejc_en);
+  a_ing_pending :
+  assert property (@(posedge clk) disable iff (!live) ing_pending |-> ing_en)
+  else begin
+    errors++;
+    $error("%m: ingress work pending with its clock gated");
+  end
 
-  a_seq_busy :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) seq_busy |-> seq_en);
+  a_stg_pending :
+  assert property (@(posedge clk) disable iff (!live) stg_pending |-> stg_en)
+  else begin
+    errors++;
+    $error("%m: staging work pending with its clock gated");
+  end
+
+  a_inj_pending :
+  assert property (@(posedge clk) disable iff (!live) inj_pending |-> inj_en)
+  else begin
+    errors++;
+    $error("%m: injector work pending with its clock gated");
+  end
+
+  a_ejc_pending :
+  assert property (@(posedge clk) disable iff (!live) ejc_pending |-> ejc_en)
+  else begin
+    errors++;
+    $error("%m: ejector work pending with its clock gated");
+  end
+
+  a_seq_pending :
+  assert property (@(posedge clk) disable iff (!live) seq_pending |-> seq_en)
+  else begin
+    errors++;
+    $error("%m: sequencer work pending with its clock gated");
+  end
 
   // MEMBERS ARE CLOCKED
+  a_ing_open :
+  assert property (@(posedge clk) disable iff (!live) act_source || pend_source |-> ing_en)
+  else begin
+    errors++;
+    $error("%m: source ingress gated");
+  end
+
   a_source_open :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
-      act_source || pend_source
-  ) && $past(
-      rst_n
-  ) |-> stg_en && inj_en);
+  assert property (@(posedge clk) disable iff (!live) $past(act_source || pend_source)
+      |-> stg_en && inj_en)
+  else begin
+    errors++;
+    $error("%m: source staging or injector gated");
+  end
 
   a_egress_open :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
-      act_egress || pend_egress
-  ) && $past(
-      rst_n
-  ) |-> ejc_en && seq_en);
+  assert property (@(posedge clk) disable iff (!live) $past(act_egress || pend_egress)
+      |-> ejc_en && seq_en)
+  else begin
+    errors++;
+    $error("%m: egress ejector or sequencer gated");
+  end
 
   // IDLE UNITS ARE GATED
+  a_ing_idle :
+  assert property (@(posedge clk) disable iff (!live)
+      !(act_source || pend_source) && !ing_wake |-> !ing_en)
+  else begin
+    errors++;
+    $error("%m: idle ingress clocked");
+  end
+
   a_stg_idle :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
-      rst_n
-  ) && !$past(
-      act_source || pend_source
-  ) && !stg_busy |-> !stg_en);
+  assert property (@(posedge clk) disable iff (!live) !$past(act_source || pend_source)
+      && !stg_wake |-> !stg_en)
+  else begin
+    errors++;
+    $error("%m: idle staging clocked");
+  end
 
   a_ejc_idle :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
-      rst_n
-  ) && !$past(
-      act_egress || pend_egress
-  ) && !ejc_busy |-> !ejc_en);
+  assert property (@(posedge clk) disable iff (!live) !$past(act_egress || pend_egress)
+      && !ejc_wake |-> !ejc_en)
+  else begin
+    errors++;
+    $error("%m: idle ejector clocked");
+  end
+
+  c_ing_gated :
+  cover property (@(posedge clk) disable iff (!live) !ing_en);
 
   c_stg_gated :
-  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) !stg_en);
+  cover property (@(posedge clk) disable iff (!live) !stg_en);
 
   c_ejc_gated :
-  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) !ejc_en);
+  cover property (@(posedge clk) disable iff (!live) !ejc_en);
+
+  c_ing_wake :
+  cover property (@(posedge clk) disable iff (!live) !ing_en ##1 ing_en && s_axis_tvalid);
+
+  c_ejc_wake :
+  cover property (@(posedge clk) disable iff (!live) !ejc_en ##1 ejc_en && ej_valid);
 
 endmodule
 
-bind euf_pwr euf_pwr_chk u_euf_pwr_chk (
-    .clk(clk),
-    .rst_n(rst_n),
-    .act_source(act_source),
-    .act_egress(act_egress),
-    .pend_source(pend_source),
-    .pend_egress(pend_egress),
-    .stg_busy(stg_busy),
-    .inj_busy(inj_busy),
-    .ejc_busy(ejc_busy),
-    .seq_busy(seq_busy),
-    .stg_en(stg_en),
-    .inj_en(inj_en),
-    .ejc_en(ejc_en),
-    .seq_en(seq_en)
+// The checker sits at the tile, so that it sees the units' own busy lines and inputs next to
+// the enables.
+bind euf_tile euf_pwr_chk u_euf_pwr_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .act_source    (u_pwr.act_source),
+    .act_egress    (u_pwr.act_egress),
+    .pend_source   (u_pwr.pend_source),
+    .pend_egress   (u_pwr.pend_egress),
+    .ing_wake      (u_pwr.ing_busy),
+    .stg_wake      (u_pwr.stg_busy),
+    .ejc_wake      (u_pwr.ejc_busy),
+    .ing_en        (u_pwr.obs_en_ing),
+    .stg_en        (u_pwr.obs_en_stg),
+    .inj_en        (u_pwr.obs_en_inj),
+    .ejc_en        (u_pwr.obs_en_ejc),
+    .seq_en        (u_pwr.obs_en_seq),
+    .ing_busy      (u_ing.busy),
+    .stg_busy      (u_stg.busy),
+    .inj_busy      (u_inj.busy),
+    .ejc_busy      (u_ejc.busy),
+    .seq_busy      (u_seq.busy),
+    .s_axis_tvalid (s_axis_tvalid),
+    .cfg_activate  (cfg_activate),
+    .ing_wr_valid  (ing_wr_valid),
+    .ing_wr_abort  (ing_wr_abort),
+    .stg_rd_req    (stg_rd_req),
+    .stg_rsp_valid (stg_rsp_valid),
+    .v1_req_valid  (v1_req_valid),
+    .v1_rsp_valid  (tgt_rsp_valid),
+    .sched_wr_en   (sched_wr_en),
+    .commit_win    (commit_win),
+    .loc_credit    (rtr_in_credit[`EUF_PORT_L*`EUF_CR_W+:`EUF_CR_W]),
+    .ej_valid      (ej_flit[`EUF_LF_VALID]),
+    .rel_valid     (rel_valid),
+    .ejc_rd_valid  (ejc_rd_valid),
+    .free_valid    (free_valid),
+    .stg_buf_valid (u_stg.buf_valid),
+    .ejc_used      (u_ejc.used_reg),
+    .seq_data_count(u_seq.data_count)
 );
