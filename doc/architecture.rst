@@ -22,7 +22,7 @@ sequencer turns each block into time-major beats.
 ==============  ===================================  ================================  =======
 Unit            Job                                  Main state                        Clock
 ==============  ===================================  ================================  =======
-euf_ing         frame checks, lateness, link timer,  frame state, expected timestamp,  free
+euf_ing         frame checks, lateness, link timer,  frame state, expected timestamp,  gated
                 packing beats into staging words     stream position, link timer
 euf_stg         skew buffer, cell reads, position    slot state, tags and valid bits,  gated
                 recycling, the source barrier bits   position maps, write buffer
@@ -353,19 +353,72 @@ which sets IRQ_STATUS.
 Power
 -----
 
-euf_pwr gates the clocks of the staging, the injector, the ejector and the sequencer through the
-clock gate wrapper, which test_en forces open. An enable is high while the tile is a member of
-the active or armed pending configuration for that unit (a source for the staging and the
-injector, an egress for the ejector and the sequencer), or while the unit is busy. The busy
-lines reach the gates without a register because they also carry the wake-ups. These are held
-cells and ingress words for the staging, reads, cells, credits, VN1 flits and table updates for
-the injector, used ring cells and open VCs for the ejector, and released or queued blocks for
-the sequencer. A unit also keeps its clock for one edge after its own event pulses.
+euf_pwr gates the clocks of the ingress, the staging, the injector, the ejector and the
+sequencer through the clock gate wrapper, which test_en forces open. The router, the
+notification node, the mode unit and the target run on the free clock. An enable is high while
+the tile is a member of the active or armed pending configuration for that unit, or while the
+unit has work. The ingress takes its membership straight from the configuration, because its
+link timer starts in the first cycle in which the port is a source of the armed pending
+configuration. The other units take it through a register.
 
-The ingress, router, notification node, mode unit and target are never gated. Data registers
-load only with valid data, so idle datapaths hold still. Router buffer gating is not built. In
-8-source, 8-egress mode tiles 8 to 15 carry only transit traffic, and their staging, ejector
-and sequencer get no work, so their enables stay low.
+=========  ===========  ==================================================================
+Unit       Member as    Also clocked while
+=========  ===========  ==================================================================
+ingress    source       a beat is offered, a beat or word is in its pipeline, an event
+                        pulse or the link timer is running, the start bits have not
+                        settled, or an activation is signalled
+staging    source       a slot is held, the write buffer or a read is busy, the ingress
+                        offers a word, an abort or a late group, the injector requests a
+                        read, an event pulse is high, or a commit window opens
+injector   source       a read, a cell or a flit is in progress, a local credit is out, a
+                        VN1 request or response is offered, a schedule entry is written,
+                        or a commit window or an activation is signalled
+ejector    egress       a ring cell is used, a VC is open, a round is queued, a bank write
+                        is held, a credit or event pulse is high, or a VN0 flit arrives
+                        at the local output
+sequencer  egress       a block is queued or offered, the flit FIFO holds data, or a beat
+                        or a cell free is pending
+=========  ===========  ==================================================================
+
+These wake-ups reach the gate without a register, so a unit is clocked in the same cycle as
+its work arrives, and no flit, request, credit or beat can reach a stopped unit. The target is
+never gated, so a VN1 counter read of a gated tile is answered, and its response wakes the
+injector of that tile. A commit that adds sources or egress ports raises the membership
+enables once pending is armed, which is at least one window before the first round under the
+new configuration. The event pulses of a unit keep its clock for one more edge, so that a pulse
+is seen once.
+
+Two pieces of state follow free-running inputs and would go stale behind a gate. The ingress
+start bits follow the shadow START_TS, so the ingress keeps its clock until they equal their
+next value. The staging compares the pointer with its previous value to find a jump, and that
+value is only current while the staging is clocked. The commit window clocks the staging once,
+so the comparison is current before any configuration can make the port a source. A stale value
+can otherwise only flush a staging that is already empty.
+
+Operand isolation keeps an idle datapath still. A data register loads only with valid data,
+and a RAM is enabled only for a real access, with its other inputs held at zero.
+
+=================  ============================================================================
+Datapath           Isolation
+=================  ============================================================================
+staging SRAM       Enabled only for a read or a buffered write, with address and write data at
+                   zero otherwise. The write buffer loads only with an ingress word.
+ejector banks      Each bank is enabled only for its own write or read, with address and write
+                   data at zero otherwise. The payload stage and the held write load only
+                   with a flit.
+sequencer          The flit FIFO input is zero unless a flit is pushed. Descriptors, hold
+                   registers and the output register load only with a block, an even time
+                   sample and a beat.
+ingress            Input and precheck registers load only with a beat, and the packing
+                   registers only with a kept beat of an accepted frame, so dropped frames and
+                   ports that are not sources leave them still.
+injector           Cell payload loads only with a staging response, the staging request with
+                   a read, the VN1 flit with a grant and the output flit with a flit.
+=================  ============================================================================
+
+In 8-source, 8-egress mode tiles 8 to 15 carry only transit traffic. Their staging, ejector and
+sequencer get no work, so their enables stay low and their RAM inputs and wide registers hold
+still. Their ingress is clocked only while its F-engine sends. euf_pwr does not gate the router.
 
 Reset
 -----
@@ -374,7 +427,7 @@ There is one clock and one synchronous active-low reset. The input is registered
 two-stage pipeline, in a separate copy of equal depth for each tile and for the control block,
 so all leave reset in the same cycle. The raw input also holds s_axis_tready and PREADY low from
 the first cycle of a reset, and the interface specification gives the cycle in which each rises
-afterwards. The membership enables of euf_pwr are forced on in reset, so the gated units see
+afterwards. Every enable of euf_pwr is forced on in reset, so the gated units see
 their reset. All control state is reset, and the RAM contents are not.
 
 Budgets

@@ -599,8 +599,8 @@ two tiles' bits in one window                       ORed, the order is free
 Observation points
 ------------------
 
-The testbench measures latency and agreement at these signals of ``euf_tile``, which keep their
-names. Tile t is ``gen_tile[t].u_tile`` in ``euf_top``.
+The testbench measures latency, agreement and idle activity at these signals of ``euf_tile``,
+which keep their names. Tile t is ``gen_tile[t].u_tile`` in ``euf_top``.
 
 =============================  ===========================================================
 Signal                         Meaning
@@ -613,4 +613,19 @@ u_mode.ntf_own                 the tile's own bits (loaded in phase 0)
 u_mode.obs_vec_taken           the vector taken at the last window end
 u_mode.act_cfg                 the active configuration
 u_mode.phase                   the phase within the slot
+u_pwr.obs_en_ing               clock enable of the ingress at its gate, before test_en
+u_pwr.obs_en_stg               the same for the staging
+u_pwr.obs_en_inj               the same for the injector
+u_pwr.obs_en_ejc               the same for the ejector
+u_pwr.obs_en_seq               the same for the sequencer
+u_stg.obs_ram_in               every input of the staging SRAM, {enable, write enable,
+                               address, write data}
+u_ejc.obs_ram_in               every input of the four ejector banks, bank k at
+                               ``[k*264 +: 264]`` (FLIT_W = 256) as {enable, write enable,
+                               address[5:0], write data[255:0]}
+u_seq.obs_wide                 the sequencer's wide data registers, {output beat, 16 hold
+                               registers, 4 block descriptors (ts, chan, mask), flit FIFO
+                               write data, flit FIFO head}
+u_ing.obs_wide                 the ingress packing registers, {staging word, three packed
+                               beats}
 =============================  ===========================================================

@@ -94,9 +94,8 @@ enables) and the full skew corner cases are not measured yet.
   The reference schedule meets both targets.
 - The router's lookahead bypass is not built. The BYPASS counter reads 0 and target 3 is not
   measured.
-- Occupancy-driven clock gating of the router buffers and operand isolation of idle datapaths
-  are not built. The clock enables of the staging, injector, ejector and sequencer follow the
-  configuration and the units' busy lines.
+- Occupancy-driven clock gating of the router buffers and isolation of the router's flit
+  buses are not built.
 - Coverage, formal proofs, synthesis at full size, layout and gate-level simulation are not run
   yet. A synthesis probe of the units at the slow corner, run outside the build, found ingress
   and ejector paths that missed 425 MHz, and both were pipelined. No make target measures
