@@ -147,16 +147,22 @@ top_target3_bypass_44          schedule, 8+8 and 4+4. BYPASS and HOPS of every t
                                cell, and the total equals the XY path lengths of
                                every round's cells
 top_target3_idle        4x4    target 3, idle tiles: 8 sources and 8 egress ports    not yet
-                               at full load for 50,000 cycles after warm-up. In      run
-                               tiles 8 to 15 the staging, ejector and sequencer
-                               enables are high in at most 1% of cycles, their RAM
-                               inputs, sequencer and ingress wide registers never
-                               change, and their routers carry no VN0 flit
+                               on the schedule variant of that mode, full load for   run
+                               50,000 cycles after warm-up, F-engines 8 to 15
+                               silent. In tiles 8 to 15 the staging, ejector and
+                               sequencer enables are high in at most 1% of cycles,
+                               their RAM inputs, sequencer and ingress wide
+                               registers never change, and their routers carry no
+                               VN0 flit (XY routing keeps every cell in rows 0
+                               and 1)
 top_power_wake          4x4    8 sources and 8 egress ports at full load: once       not yet
                                tiles 8 to 15 are gated, all 13 counters of every     run
-                               tile are read over VN1, then a commit back to 16
-                               sources and 16 egress ports under traffic wakes
-                               them. Nothing lost, every counter as predicted
+                               tile are read over VN1, each within the 256-cycle
+                               tile-window bound. Then the reference schedule is
+                               written into every shadow table and a commit back
+                               to 16 sources and 16 egress ports under traffic
+                               wakes the idle tiles. Nothing lost, every counter
+                               as predicted, the active tables as written
 top_test_en             4x4    top_e2e with ``test_en`` held high, every clock gate  not yet
                                open: the same egress data                            run
 ======================  =====  ====================================================  =========

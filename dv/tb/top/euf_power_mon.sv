@@ -46,6 +46,7 @@ module euf_power_mon #(
   longint bypass_window[P];
   longint enable_high[Units][P];
   longint buf_enable_high[P][NPORT];
+  bit     [P-1:0] watch_wide;  // tiles whose wide buses are compared
   longint wide_changes[Wides][P];  // cycles in which the bus changed
   longint wide_bits[Wides][P];     // bits that changed, summed over those cycles
 
@@ -54,6 +55,7 @@ module euf_power_mon #(
   initial begin
     bypass_without_hop = 0;
     unknown_samples = 0;
+    watch_wide = '0;
     clear_totals();
     clear_window();
   end
@@ -80,15 +82,6 @@ module euf_power_mon #(
     end
   endfunction
 
-  function automatic logic [WIDE_MAX-1:0] wide_now(int w, int t);
-    case (w)
-      WideStg: return stg_ram_in[t];
-      WideEjc: return ejc_ram_in[t];
-      WideSeq: return seq_wide[t];
-      default: return ing_wide[t];
-    endcase
-  endfunction
-
   function automatic logic enable_now(int u, int t);
     case (u)
       UnitIng: return en_ing[t];
@@ -99,13 +92,26 @@ module euf_power_mon #(
     endcase
   endfunction
 
-  // Bits that differ, an unknown bit counted as a change, walked only when the bus moved.
+  // Bits that differ. The walk over single bits, which counts an unknown bit as a change, runs
+  // only where the difference holds one.
   function automatic int changed_bits(logic [WIDE_MAX-1:0] previous,
-                                     logic [WIDE_MAX-1:0] current);
+                                      logic [WIDE_MAX-1:0] current);
+    logic [WIDE_MAX-1:0] difference;
     int n;
+    difference = previous ^ current;
+    if (!$isunknown(difference)) return $countones(difference);
     n = 0;
     for (int i = 0; i < WIDE_MAX; i++) if (previous[i] !== current[i]) n++;
     return n;
+  endfunction
+
+  // One wide bus of one tile against its value in the previous cycle.
+  function automatic void compare_wide(int w, int t, logic [WIDE_MAX-1:0] current);
+    if (measure && current !== wide_last[w][t]) begin
+      wide_changes[w][t]++;
+      wide_bits[w][t] += changed_bits(wide_last[w][t], current);
+    end
+    wide_last[w][t] = current;
   endfunction
 
   always @(posedge clk) begin
@@ -140,7 +146,7 @@ module euf_power_mon #(
         end
       end
 
-      // ENABLES AND WIDE BUSES IN THE WINDOW
+      // ENABLES IN THE WINDOW
       if (measure) begin
         window_cycles++;
         for (int t = 0; t < P; t++) begin
@@ -150,16 +156,21 @@ module euf_power_mon #(
           for (int o = 0; o < NPORT; o++) begin
             if (buf_en[t*NPORT+o] !== 1'b0) buf_enable_high[t][o]++;
           end
-          for (int w = 0; w < Wides; w++) begin
-            if (wide_now(w, t) !== wide_last[w][t]) begin
-              wide_changes[w][t]++;
-              wide_bits[w][t] += changed_bits(wide_last[w][t], wide_now(w, t));
-            end
-          end
         end
       end
     end
-    for (int t = 0; t < P; t++) for (int w = 0; w < Wides; w++) wide_last[w][t] = wide_now(w, t);
+
+    // WIDE BUSES OF THE WATCHED TILES
+    // Only the tiles a test names are compared, because every bus of every tile in every cycle
+    // would slow the run several times over.
+    for (int t = 0; t < P; t++) begin
+      if (watch_wide[t]) begin
+        compare_wide(WideStg, t, stg_ram_in[t]);
+        compare_wide(WideEjc, t, ejc_ram_in[t]);
+        compare_wide(WideSeq, t, seq_wide[t]);
+        compare_wide(WideIng, t, ing_wide[t]);
+      end
+    end
   end
 
 endmodule

@@ -105,21 +105,21 @@
 
   // Shadow schedule of every tile. The mode of 8 sources and 8 egress ports runs on its own
   // variant of the reference schedule, written before the commit that selects the mode.
-  task automatic write_sched_table(input int table[16][16]);
+  task automatic write_sched_table(input int sched[16][16]);
     if (P != 16) $fatal(1, "the schedule tables are for the 4x4 array");
     for (int t = 0; t < P; t++) begin
       for (int k = 0; k < 16; k++) begin
         u_apb.write_ok(`EUF_RA_TILE_BASE + 16'(t * 256) + 16'(`EUF_TA_SCHED + 4 * k),
-                       32'(table[t][k]));
+                       32'(sched[t][k]));
       end
     end
   endtask
 
-  task automatic check_active_sched(input int table[16][16], string what);
+  task automatic check_active_sched(input int sched[16][16], string what);
     for (int t = 0; t < P; t++) begin
       for (int k = 0; k < 16; k++) begin
         u_apb.read_expect(`EUF_RA_TILE_BASE + 16'(t * 256) + 16'(`EUF_TA_SCHED_ACT + 4 * k),
-                          32'(table[t][k]), what);
+                          32'(sched[t][k]), what);
       end
     end
   endtask
@@ -242,6 +242,7 @@
     plan_streams(cfg.sources, StartTs, frames, cfg.fmt, Channels);
     random_skew(32);
     predict_from_plan(cfg);
+    for (int t = 0; t < P; t++) u_pmon.watch_wide[t] = idle_tile(cfg, t);
     u_mon.count_ready = 1'b1;
     feng_go = 1'b1;
     repeat (Target3Warmup) @(posedge clk);
