@@ -12,11 +12,7 @@ module euf_power_mon #(
     input logic [       P-1:0] en_stg,
     input logic [       P-1:0] en_inj,
     input logic [       P-1:0] en_ejc,
-    input logic [       P-1:0] en_seq,
-    input logic [WIDE_MAX-1:0] stg_ram_in[P],
-    input logic [WIDE_MAX-1:0] ejc_ram_in[P],
-    input logic [WIDE_MAX-1:0] seq_wide  [P],
-    input logic [WIDE_MAX-1:0] ing_wide  [P]
+    input logic [       P-1:0] en_seq
 );
 
   // Unit and bus indices of the tables below.
@@ -105,7 +101,9 @@ module euf_power_mon #(
     return n;
   endfunction
 
-  // One wide bus of one tile against its value in the previous cycle.
+  // One wide bus of one tile against its value in the previous cycle, called by the bench at
+  // every clock edge for the watched tiles. The bench's comparison of every bus of every tile
+  // would slow the run several times over, so a test names the tiles it watches.
   function automatic void compare_wide(int w, int t, logic [WIDE_MAX-1:0] current);
     if (measure && current !== wide_last[w][t]) begin
       wide_changes[w][t]++;
@@ -157,18 +155,6 @@ module euf_power_mon #(
             if (buf_en[t*NPORT+o] !== 1'b0) buf_enable_high[t][o]++;
           end
         end
-      end
-    end
-
-    // WIDE BUSES OF THE WATCHED TILES
-    // Only the tiles a test names are compared, because every bus of every tile in every cycle
-    // would slow the run several times over.
-    for (int t = 0; t < P; t++) begin
-      if (watch_wide[t]) begin
-        compare_wide(WideStg, t, stg_ram_in[t]);
-        compare_wide(WideEjc, t, ejc_ram_in[t]);
-        compare_wide(WideSeq, t, seq_wide[t]);
-        compare_wide(WideIng, t, ing_wide[t]);
       end
     end
   end

@@ -222,6 +222,7 @@
   task automatic test_target3_idle();
     int frames;
     longint worst[3];
+    longint moving;
     int units[3];
     string unit_names[3];
     string wide_names[4];
@@ -242,7 +243,8 @@
     plan_streams(cfg.sources, StartTs, frames, cfg.fmt, Channels);
     random_skew(32);
     predict_from_plan(cfg);
-    for (int t = 0; t < P; t++) u_pmon.watch_wide[t] = idle_tile(cfg, t);
+    // Tile 0 is watched as a control, to show that the observation points move under work.
+    for (int t = 0; t < P; t++) u_pmon.watch_wide[t] = idle_tile(cfg, t) || t == 0;
     u_mon.count_ready = 1'b1;
     feng_go = 1'b1;
     repeat (Target3Warmup) @(posedge clk);
@@ -254,9 +256,20 @@
 
     // Enables and still buses of the idle tiles
     foreach (worst[u]) worst[u] = 0;
+    moving = 0;
     for (int t = 0; t < P; t++) begin
       if (!idle_tile(cfg, t)) begin
         check(u_pmon.hop_window[t] > 0, $sformatf("tile %0d routed no VN0 flit", t));
+        for (int k = 0; k < 3; k++) begin
+          check(u_pmon.enable_high[units[k]][t] > 0,
+                $sformatf("working tile %0d %s enable never high", t, unit_names[k]));
+        end
+        if (u_pmon.watch_wide[t]) begin
+          for (int w = 0; w < 4; w++) begin
+            check(u_pmon.wide_changes[w][t] > 0,
+                  $sformatf("working tile %0d %s never changed", t, wide_names[w]));
+          end
+        end
         continue;
       end
       $display("  tile %2d: enables high in %0d / %0d / %0d / %0d / %0d cycles (ingress, staging, injector, ejector, sequencer), router buffers %0d %0d %0d %0d %0d",
@@ -273,6 +286,7 @@
                         u_pmon.enable_high[units[k]][t], u_pmon.window_cycles));
       end
       for (int w = 0; w < 4; w++) begin
+        moving += u_pmon.wide_changes[w][t];
         check(u_pmon.wide_changes[w][t] == 0,
               $sformatf("tile %0d %s changed in %0d cycles (%0d bit toggles)", t, wide_names[w],
                         u_pmon.wide_changes[w][t], u_pmon.wide_bits[w][t]));
@@ -281,10 +295,10 @@
             $sformatf("tile %0d routed %0d VN0 flits outside the XY paths", t,
                       u_pmon.hop_window[t]));
     end
-    $display("target 3 idle: tiles 8 to 15 over %0d cycles, worst enable high %0.2f%% staging, %0.2f%% ejector, %0.2f%% sequencer; limit %0d%%; RAM inputs and wide registers still",
+    $display("target 3 idle: tiles 8 to 15 over %0d cycles, worst enable high %0.2f%% staging, %0.2f%% ejector, %0.2f%% sequencer; limit %0d%%; %0d cycles with a RAM input or wide register moving",
              u_pmon.window_cycles, percent(worst[0], u_pmon.window_cycles),
              percent(worst[1], u_pmon.window_cycles), percent(worst[2], u_pmon.window_cycles),
-             IdlePercent);
+             IdlePercent, moving);
     check(u_mon.ready_low_cycles == 0,
           $sformatf("ingress tready low in %0d cycles", u_mon.ready_low_cycles));
 

@@ -186,9 +186,6 @@ module tb_top;
   );
 
   // POWER OBSERVATION POINTS
-  // The wide buses are zero-extended into containers of WideMax bits, and a wider bus stops the
-  // run, so that no bit escapes the toggle count.
-  localparam int WideMax = 8192;
   logic [P*`EUF_NPORT-1:0] obs_hop;
   logic [P*`EUF_NPORT-1:0] obs_bypass;
   logic [P*`EUF_NPORT-1:0] obs_buf_en;
@@ -197,10 +194,6 @@ module tb_top;
   logic [           P-1:0] obs_en_inj;
   logic [           P-1:0] obs_en_ejc;
   logic [           P-1:0] obs_en_seq;
-  logic [   WideMax-1:0] obs_stg_ram_in[P];
-  logic [   WideMax-1:0] obs_ejc_ram_in[P];
-  logic [   WideMax-1:0] obs_seq_wide  [P];
-  logic [   WideMax-1:0] obs_ing_wide  [P];
 
 `ifdef EUF_TB_IDEAL
   assign obs_hop = '0;
@@ -211,12 +204,6 @@ module tb_top;
   assign obs_en_inj = '0;
   assign obs_en_ejc = '0;
   assign obs_en_seq = '0;
-  for (genvar t = 0; t < P; t++) begin : gen_power_obs
-    assign obs_stg_ram_in[t] = '0;
-    assign obs_ejc_ram_in[t] = '0;
-    assign obs_seq_wide[t] = '0;
-    assign obs_ing_wide[t] = '0;
-  end
 `else
   for (genvar t = 0; t < P; t++) begin : gen_power_obs
     assign obs_hop[t*`EUF_NPORT+:`EUF_NPORT] = u_dut.gen_tile[t].u_tile.u_rtr.obs_hop;
@@ -227,40 +214,42 @@ module tb_top;
     assign obs_en_inj[t] = u_dut.gen_tile[t].u_tile.u_pwr.obs_en_inj;
     assign obs_en_ejc[t] = u_dut.gen_tile[t].u_tile.u_pwr.obs_en_ejc;
     assign obs_en_seq[t] = u_dut.gen_tile[t].u_tile.u_pwr.obs_en_seq;
-    assign obs_stg_ram_in[t] = WideMax'(u_dut.gen_tile[t].u_tile.u_stg.obs_ram_in);
-    assign obs_ejc_ram_in[t] = WideMax'(u_dut.gen_tile[t].u_tile.u_ejc.obs_ram_in);
-    assign obs_seq_wide[t] = WideMax'(u_dut.gen_tile[t].u_tile.u_seq.obs_wide);
-    assign obs_ing_wide[t] = WideMax'(u_dut.gen_tile[t].u_tile.u_ing.obs_wide);
 
+    // The wide buses are sampled only for the tiles a test watches, zero-extended to the
+    // monitor's width. A wider bus stops the run, so that no bit escapes the count.
     initial begin
-      if ($bits(u_dut.gen_tile[t].u_tile.u_stg.obs_ram_in) > WideMax
-          || $bits(u_dut.gen_tile[t].u_tile.u_ejc.obs_ram_in) > WideMax
-          || $bits(u_dut.gen_tile[t].u_tile.u_seq.obs_wide) > WideMax
-          || $bits(u_dut.gen_tile[t].u_tile.u_ing.obs_wide) > WideMax)
-        $fatal(1, "a wide observation bus of tile %0d exceeds %0d bits", t, WideMax);
+      if ($bits(u_dut.gen_tile[t].u_tile.u_stg.obs_ram_in) > u_pmon.WIDE_MAX
+          || $bits(u_dut.gen_tile[t].u_tile.u_ejc.obs_ram_in) > u_pmon.WIDE_MAX
+          || $bits(u_dut.gen_tile[t].u_tile.u_seq.obs_wide) > u_pmon.WIDE_MAX
+          || $bits(u_dut.gen_tile[t].u_tile.u_ing.obs_wide) > u_pmon.WIDE_MAX)
+        $fatal(1, "a wide observation bus of tile %0d exceeds %0d bits", t, u_pmon.WIDE_MAX);
+    end
+
+    always @(posedge clk) begin
+      if (u_pmon.watch_wide[t]) begin
+        u_pmon.compare_wide(u_pmon.WideStg, t, u_dut.gen_tile[t].u_tile.u_stg.obs_ram_in);
+        u_pmon.compare_wide(u_pmon.WideEjc, t, u_dut.gen_tile[t].u_tile.u_ejc.obs_ram_in);
+        u_pmon.compare_wide(u_pmon.WideSeq, t, u_dut.gen_tile[t].u_tile.u_seq.obs_wide);
+        u_pmon.compare_wide(u_pmon.WideIng, t, u_dut.gen_tile[t].u_tile.u_ing.obs_wide);
+      end
     end
   end
 `endif
 
   euf_power_mon #(
-      .P       (P),
-      .NPORT   (`EUF_NPORT),
-      .WIDE_MAX(WideMax)
+      .P    (P),
+      .NPORT(`EUF_NPORT)
   ) u_pmon (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .hop       (obs_hop),
-      .bypass    (obs_bypass),
-      .buf_en    (obs_buf_en),
-      .en_ing    (obs_en_ing),
-      .en_stg    (obs_en_stg),
-      .en_inj    (obs_en_inj),
-      .en_ejc    (obs_en_ejc),
-      .en_seq    (obs_en_seq),
-      .stg_ram_in(obs_stg_ram_in),
-      .ejc_ram_in(obs_ejc_ram_in),
-      .seq_wide  (obs_seq_wide),
-      .ing_wide  (obs_ing_wide)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .hop   (obs_hop),
+      .bypass(obs_bypass),
+      .buf_en(obs_buf_en),
+      .en_ing(obs_en_ing),
+      .en_stg(obs_en_stg),
+      .en_inj(obs_en_inj),
+      .en_ejc(obs_en_ejc),
+      .en_seq(obs_en_seq)
   );
 
   // POWER-UP
