@@ -52,14 +52,99 @@ Every test below runs in ``make test``, under the name in the first column. A te
 when the simulator exits 0 and the bench prints its closing pass line with no failure. The
 statuses are from ``make test`` on the current RTL.
 
-Unit benches:
+Router bench (``dv/tb/rtr``):
+
+The router bench drives all five inputs of one router (tile (1, 2) of a 4x4 mesh) with
+upstream models that send each flit's lookahead one cycle ahead, and takes all five outputs
+into sinks that return credits as a router input does. It is written from the interface
+specification (sections Cell and flit formats and Router bypass) and the microarchitecture
+(section Router), and reads only the router's ports, the observation points and the buffer
+and credit counts that the bound checker also uses. The directed cases plan each flit for a
+given cycle, and the sinks can hold or free single output VCs at a given cycle.
 
 ===================  ================================================================  ========
 make test name       What it checks                                                    Status
 ===================  ================================================================  ========
-rtr_all_a, _b, _c    router: random, adversarial, hot-spot, all-to-all, full VCs and    passes
-                     credit starvation, reset in traffic; every flit once, in order,
-                     on its XY port, data intact; credit conservation per link
+rtr_all_a, _b, _c    single packets on an idle router (every flit in one cycle),        passes
+                     streams, random, adversarial, hot-spot, all-to-all, full VCs and
+                     credit starvation, reset in traffic (a flit whose lookahead came
+                     in the last reset cycle goes through the buffer)
+rtr_la_free          a packet alone from every input to every output it can reach,      passes
+                     VN0 and VN1, and two cells back to back on the two VCs of one
+                     input: every flit on the output link in the cycle after it is
+                     on the input link, a lone head on VC0, the second cell on VC1
+rtr_la_two           two heads for one output in one cycle, six input pairs: exactly    passes
+                     one bypasses, with its first payload flit, on VC0; the other is
+                     buffered (three cycles), takes VC1 and beats the winner's next
+                     lookahead; the output is busy in every cycle until both cells
+                     have left; the same for two VN1 flits; of eight ties of one
+                     pair neither input wins all
+rtr_la_vs_buf        a head's lookahead in the cycle in which a buffered VN1 flit       passes
+                     requests the output (outputs E, S and local): the buffered flit
+                     leaves as if alone, and the whole cell goes through the buffer
+                     in three cycles a flit; a buffered head written in the cycle
+                     in which a lookahead head takes VC0 is held for one cycle, so
+                     the next payload lookahead still bypasses and the head leaves
+                     on VC1 after four cycles
+rtr_la_swap          design review row 2: the same buffered flit timed at each flit     passes
+                     of a bypassing cell and at two cycles either side, outputs E and
+                     N: the flits ahead of it bypass, it takes the slot of the flit
+                     it meets, and that flit and the rest of the cell take three
+                     cycles each, so no flit overtakes an earlier one
+rtr_la_nocredit      VN1: a flit into an empty output VC bypasses, one with a single    passes
+                     credit is buffered, one with none waits for the credit and
+                     leaves at least two cycles after it, and the other VN1 VC
+                     still bypasses. VN0: with both output VCs holding a cell, and
+                     then with one VC a credit short, a head waits and leaves only
+                     after the last credit of that VC, on that VC
+rtr_la_local         every input into the local output, VN0 and VN1, in one cycle,      passes
+                     and two heads for the local output in one cycle
+rtr_la_reset         reset in each of eight cycles of a cell's crossing, with three     passes
+                     other packets in flight: the links are silent from the second
+                     reset cycle, no flit from before the reset appears after it,
+                     buffers are empty and credits full, and a lookahead in the
+                     first cycle after reset takes the bypass
+rtr_bypass_random,   random traffic at three loads and once with test_en high, both     passes
+rtr_bypass_random_b  paths taken (bypassed share 57%, 37% and 27% of VN0 flit-hops,
+                     35% with test_en high, seed 4; _b runs seed 7)
+rtr_random_state     the random loads from a random start state of every router         passes
+                     register
+===================  ================================================================  ========
+
+Every router test also checks the following, in every cycle or for every flit.
+
+* Every flit arrives once, in order, on its XY port, with its data, VN, VC, head and tail
+  bits and a lookahead with the right port one cycle ahead. Credits balance on every link,
+  and at the end of each phase every credit is home and every buffer is empty.
+* A flit crosses in one cycle (the bypass) or in three or more (the buffers). It bypasses
+  only once the flit ahead of it on the same input VC has left, and a VN0 head enters an
+  output VC only with every credit of that VC home. A bypassing head takes VC1 only when VC0
+  is not free.
+* A flit that the link timing shows free to bypass must bypass. It is a payload flit up to
+  the fifth of a cell that has bypassed so far, a VN0 head with an output VC surely free, or
+  a VN1 flit with both credits surely home, whose lookahead is the only one for its output in
+  that cycle and whose output has no buffered flit waiting. The check is conservative, so a
+  flit it cannot decide is skipped.
+* Each input credit comes in the cycle the specification gives: for a bypassed flit the
+  cycle it is on the output link, for a buffered flit the cycle before.
+* The statistics outputs and the observation points ``obs_hop`` and ``obs_bypass`` give, per
+  cycle, the VN0 flits on the output links and of those the flits that crossed in one cycle.
+  The bench counts both from the link timing alone.
+* ``obs_buf_en`` of an input is high exactly while one of its VCs holds a flit or a flit or
+  lookahead arrives, every buffered flit was written under it, and it is low on an idle
+  router. test_en acts inside the clock gate wrapper, which no port shows, so the test_en
+  load checks only that traffic is unchanged.
+
+The router bench also builds and runs in Verilator 5 (``--binary --timing --assert``). The
+runs of rtr_all_a, the seven directed bypass cases and rtr_bypass_random there gave the same
+closing lines as in the simulator. rtr_all_b, rtr_all_c and the random start state were not
+run in Verilator.
+
+Other unit benches:
+
+===================  ================================================================  ========
+make test name       What it checks                                                    Status
+===================  ================================================================  ========
 inj_a, inj_b         injector and tile target: read timing one slot ahead, head and     passes
                      payload fields, misses, done against its definition every
                      phase 0, back-to-back rounds, slip under congestion, VN1 between
@@ -186,7 +271,7 @@ Known issues
   takes 152.0 cycles against a group every 136 cycles, so target 1 is missed (egress
   46.19 Gb/s per port, 480 blocks lost in the window) and the worst cell latency is 71 cycles
   against the 64-cycle limit of target 2. In slots 2, 5 to 11 and 14 the rotation puts two cells
-  on one link. The reference schedule meets both targets (135.9 cycles per round, 31 cycles).
+  on one link. The reference schedule meets both targets (135.9 cycles per round, 15 cycles).
 * At 2x2 with E = P/2 and all sources a round takes about 270 cycles and BUSY is set in nearly
   every window, so commit_skew runs the F-engines at about 40% of the beat rate from START_TS.
   The specification runs that combination at full rate only with at most P/2 sources.
