@@ -56,7 +56,7 @@ module euf_pwr_chk (
   always @(posedge clk) chk_live_reg <= {chk_live_reg[0], rst_n === 1'b1};
   wire live = (rst_n === 1'b1) && (chk_live_reg === 2'b11);
 
-  int errors = 0;
+  int  errors = 0;
 
   // RESET
   a_reset_open :
@@ -127,16 +127,18 @@ module euf_pwr_chk (
   end
 
   a_source_open :
-  assert property (@(posedge clk) disable iff (!live) $past(act_source || pend_source)
-      |-> stg_en && inj_en)
+  assert property (@(posedge clk) disable iff (!live) $past(
+      act_source || pend_source
+  ) |-> stg_en && inj_en)
   else begin
     errors++;
     $error("%m: source staging or injector gated");
   end
 
   a_egress_open :
-  assert property (@(posedge clk) disable iff (!live) $past(act_egress || pend_egress)
-      |-> ejc_en && seq_en)
+  assert property (@(posedge clk) disable iff (!live) $past(
+      act_egress || pend_egress
+  ) |-> ejc_en && seq_en)
   else begin
     errors++;
     $error("%m: egress ejector or sequencer gated");
@@ -152,16 +154,18 @@ module euf_pwr_chk (
   end
 
   a_stg_idle :
-  assert property (@(posedge clk) disable iff (!live) !$past(act_source || pend_source)
-      && !stg_wake |-> !stg_en)
+  assert property (@(posedge clk) disable iff (!live) !$past(
+      act_source || pend_source
+  ) && !stg_wake |-> !stg_en)
   else begin
     errors++;
     $error("%m: idle staging clocked");
   end
 
   a_ejc_idle :
-  assert property (@(posedge clk) disable iff (!live) !$past(act_egress || pend_egress)
-      && !ejc_wake |-> !ejc_en)
+  assert property (@(posedge clk) disable iff (!live) !$past(
+      act_egress || pend_egress
+  ) && !ejc_wake |-> !ejc_en)
   else begin
     errors++;
     $error("%m: idle ejector clocked");
