@@ -222,35 +222,49 @@ top_dead_full           4x4    full load with the reference schedule, port 5 dea
                                LATE or OVERFLOW, port 5 masked in every later
                                block, one round per group delivered (185 in
                                25,124 cycles)
-top_target3_bypass,     4x4    target 3, bypass share: full load with the reference  not yet
-top_target3_bypass_44          schedule, 8+8 and 4+4. BYPASS and HOPS of every tile  run
+top_target3_bypass,     4x4    target 3, bypass share: full load with the reference  passes
+top_target3_bypass_44          schedule, 8+8 and 4+4. BYPASS and HOPS of every tile
                                read over APB before and after a 50,000-cycle window
                                after warm-up and checked against the monitor's
-                               count, then BYPASS/HOPS of the window at least 70%.
-                               After the drain the counters equal the monitor,
-                               each local output carries five flits per received
-                               cell, and the total equals the XY path lengths of
-                               every round's cells
-top_target3_idle        4x4    target 3, idle tiles: 8 sources and 8 egress ports    not yet
-                               on the schedule variant of that mode, full load for   run
+                               count, then BYPASS/HOPS of the window at least 70%
+                               (98.1% in both formats, 1,637,612 of 1,668,776
+                               VN0 flit-hops between the reads). After the drain
+                               the counters equal the monitor, each local output
+                               carries five flits per received cell, and the total
+                               equals the XY path lengths of every round's cells
+top_target3_idle        4x4    target 3, idle tiles: 8 sources and 8 egress ports    passes
+                               on the schedule variant of that mode, full load for
                                50,000 cycles after warm-up, F-engines 8 to 15
                                silent. In tiles 8 to 15 the staging, ejector and
-                               sequencer enables are high in at most 1% of cycles,
-                               their RAM inputs, sequencer and ingress wide
-                               registers never change, and their routers carry no
-                               VN0 flit (XY routing keeps every cell in rows 0
-                               and 1)
-top_power_wake          4x4    8 sources and 8 egress ports at full load: once       not yet
-                               tiles 8 to 15 are gated, all 13 counters of every     run
+                               sequencer enables are high in at most 1% of cycles
+                               (0 cycles measured), their RAM inputs, sequencer and
+                               ingress wide registers never change, and their
+                               routers carry no VN0 flit (XY routing keeps every
+                               cell in rows 0 and 1). Tile 0 is watched as a
+                               control and must show activity at the same points
+top_power_wake          4x4    8 sources and 8 egress ports at full load: once       passes
+                               tiles 8 to 15 are gated, all 13 counters of every
                                tile are read over VN1, each within the 256-cycle
-                               tile-window bound. Then the reference schedule is
-                               written into every shadow table and a commit back
-                               to 16 sources and 16 egress ports under traffic
-                               wakes the idle tiles. Nothing lost, every counter
-                               as predicted, the active tables as written
-top_test_en             4x4    top_e2e with ``test_en`` held high, every clock gate  not yet
-                               open: the same egress data                            run
+                               tile-window bound (slowest 30 cycles). Then the
+                               reference schedule is written into every shadow
+                               table and a commit back to 16 sources and 16 egress
+                               ports under traffic wakes the idle tiles. Nothing
+                               lost, every counter as predicted, the active tables
+                               as written
+top_test_en             4x4    top_e2e with ``test_en`` held high, every clock gate  passes
+                               open: the same egress data
 ======================  =====  ====================================================  =========
+
+The target 3 tests have these limits.
+
+* The idle tiles of the 8-source mode carry no VN0 transit traffic, because XY routing keeps
+  every cell of sources 0 to 7 for egress tiles 0 to 7 in rows 0 and 1. Their router buffers
+  therefore stay gated for the whole window of top_target3_idle. Transit through gated routers
+  is exercised by the VN1 reads and schedule writes of top_power_wake.
+* The power enables are observed before test_en forces them, so top_test_en shows that an open
+  gate changes no egress data but cannot show that the gates were open.
+* The bypass share is the same in 8+8 and 4+4, since cell timing does not depend on the format
+  and both runs use the same skew seed.
 
 The commit_dead, silent, bad_ts and commit_add cases were also run at 4x4 by hand and passed
 (bad_ts with ``+SCHED=ref``); the suite keeps the 2x2 runs to stay near ten minutes.
