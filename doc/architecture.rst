@@ -381,16 +381,18 @@ sequencer  egress       a block is queued or offered, the flit FIFO holds data, 
 =========  ===========  ==================================================================
 
 These wake-ups reach the gate without a register, so a unit is clocked in the same cycle as
-its work arrives, and no flit, request, credit or beat can reach a stopped unit. The target is
+its work arrives, and no flit, request, credit or beat can reach a stopped unit. The ingress
+enable takes s_axis_tvalid straight from the port, so the input delay of tvalid ends at a clock
+gate rather than at a flop. The target is
 never gated, so a VN1 counter read of a gated tile is answered, and its response wakes the
 injector of that tile. A commit that adds sources or egress ports raises the membership
-enables once pending is armed, which is at least one window before the first round under the
-new configuration. The event pulses of a unit keep its clock for one more edge, so that a pulse
-is seen once.
+enables once pending is armed, or on an idle fabric once it is active, and in both cases at
+least one window before the first round under the new configuration. The event pulses of a
+unit keep its clock for one more edge, so that a pulse is seen once.
 
 Two pieces of state follow free-running inputs and would go stale behind a gate. The ingress
-start bits follow the shadow START_TS, so the ingress keeps its clock until they equal their
-next value. The staging compares the pointer with its previous value to find a jump, and that
+start bits follow the shadow START_TS, so the ingress keeps its clock while their next value
+differs from the registered one. The staging compares the pointer with its previous value to find a jump, and that
 value is only current while the staging is clocked. The commit window clocks the staging once,
 so the comparison is current before any configuration can make the port a source. A stale value
 can otherwise only flush a staging that is already empty.
