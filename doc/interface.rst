@@ -587,7 +587,7 @@ A tile-window access completes within 256 cycles, counted from the setup phase o
 the cycle with PREADY high, at every tile, at full load and during an X-engine stall of any length.
 Only one tile-window access is in flight at a time, and VN1 has its own virtual channels, buffers
 and credits, so cells that a stalled X-engine holds in the network never block it. Without other
-traffic the round trip to tile 15 takes 49 cycles (test smoke_4x4).
+traffic an access to tile 15 takes 49 wait states (test smoke_4x4).
 
 A flit-hop is one flit leaving a router on any of its five outputs, the local output into the
 ejector included. HOPS counts the VN0 flit-hops of the tile's router and BYPASS those of them
