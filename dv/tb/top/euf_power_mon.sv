@@ -3,16 +3,16 @@ module euf_power_mon #(
     parameter int NPORT = 5,
     parameter int WIDE_MAX = 8192
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic [ P*NPORT-1:0] hop,
-    input logic [ P*NPORT-1:0] bypass,
-    input logic [ P*NPORT-1:0] buf_en,
-    input logic [       P-1:0] en_ing,
-    input logic [       P-1:0] en_stg,
-    input logic [       P-1:0] en_inj,
-    input logic [       P-1:0] en_ejc,
-    input logic [       P-1:0] en_seq
+    input logic               clk,
+    input logic               rst_n,
+    input logic [P*NPORT-1:0] hop,
+    input logic [P*NPORT-1:0] bypass,
+    input logic [P*NPORT-1:0] buf_en,
+    input logic [      P-1:0] en_ing,
+    input logic [      P-1:0] en_stg,
+    input logic [      P-1:0] en_inj,
+    input logic [      P-1:0] en_ejc,
+    input logic [      P-1:0] en_seq
 );
 
   // Unit and bus indices of the tables below.
@@ -32,19 +32,19 @@ module euf_power_mon #(
   longint hop_total[P];
   longint bypass_total[P];
   longint port_hop_total[P][NPORT];
-  int     bypass_without_hop;  // obs_bypass set on an output with obs_hop clear
-  int     unknown_samples;     // an observed bit at X or Z
+  int bypass_without_hop;  // obs_bypass set on an output with obs_hop clear
+  int unknown_samples;  // an observed bit at X or Z
 
   // WINDOW COUNTS
-  bit     measure;
+  bit measure;
   longint window_cycles;
   longint hop_window[P];
   longint bypass_window[P];
   longint enable_high[Units][P];
   longint buf_enable_high[P][NPORT];
-  bit     [P-1:0] watch_wide;  // tiles whose wide buses are compared
+  bit [P-1:0] watch_wide;  // tiles whose wide buses are compared
   longint wide_changes[Wides][P];  // cycles in which the bus changed
-  longint wide_bits[Wides][P];     // bits that changed, summed over those cycles
+  longint wide_bits[Wides][P];  // bits that changed, summed over those cycles
 
   logic [WIDE_MAX-1:0] wide_last[Wides][P];
 
@@ -90,8 +90,7 @@ module euf_power_mon #(
 
   // Bits that differ. The walk over single bits, which counts an unknown bit as a change, runs
   // only where the difference holds one.
-  function automatic int changed_bits(logic [WIDE_MAX-1:0] previous,
-                                      logic [WIDE_MAX-1:0] current);
+  function automatic int changed_bits(logic [WIDE_MAX-1:0] previous, logic [WIDE_MAX-1:0] current);
     logic [WIDE_MAX-1:0] difference;
     int n;
     difference = previous ^ current;
