@@ -40,6 +40,13 @@ The bench (``dv/tb/top``) is module based, with tasks and bus functional models.
   set, and the first cells that the tiles inject after it must carry one round number that no
   tile used before it. A second monitor sorts each tile's injected cells into rounds and matches
   their channel offsets, in order, against the old and the new schedule table of the tile.
+* A power monitor counts, at the router and power observation points, the VN0 flit-hops and
+  bypasses of every tile since reset and over a window, the cycles in which each unit's clock
+  enable is high, and the changes of the wide RAM inputs and data registers of each tile. A
+  tile counter read under traffic is checked against the monitor's counts at the request and at
+  the response, because the tile samples it between the two. Once the traffic has drained the
+  counters must equal the monitor's counts exactly.
+* ``+TEST_EN=1`` holds ``test_en`` high for the whole run, so that every clock gate is open.
 * A cycle watchdog ends a hung test with ``$fatal``.
 
 The mesh size is a compile define (``EUF_TB_MESH_X`` and ``EUF_TB_MESH_Y``, 4 by default). Tests
@@ -332,6 +339,55 @@ top_late_groups        every port down before the start, port 9 starts 748 cycle
                        after the others: its groups 0 to 4 are late, each counted
                        once and masked, then the pointer waits for it
 =====================  ==============================================================  ========
+
+Target 3 and the clock gates are measured at 4x4 by these tests.
+
+======================  =====  ====================================================  =========
+make test name          Mesh   What it checks                                        Status
+======================  =====  ====================================================  =========
+top_target3_bypass,     4x4    target 3, bypass share: full load with the reference  passes
+top_target3_bypass_44          schedule, 8+8 and 4+4. BYPASS and HOPS of every tile
+                               read over APB before and after a 50,000-cycle window
+                               after warm-up and checked against the monitor's
+                               count, then BYPASS/HOPS of the window at least 70%
+                               (98.1% in both formats, 1,637,612 of 1,668,776
+                               VN0 flit-hops between the reads). After the drain
+                               the counters equal the monitor, each local output
+                               carries five flits per received cell, and the total
+                               equals the XY path lengths of every round's cells
+top_target3_idle        4x4    target 3, idle tiles: 8 sources and 8 egress ports    passes
+                               on the schedule variant of that mode, full load for
+                               50,000 cycles after warm-up, F-engines 8 to 15
+                               silent. In tiles 8 to 15 the staging, ejector and
+                               sequencer enables are high in at most 1% of cycles
+                               (0 cycles measured), their RAM inputs, sequencer and
+                               ingress wide registers never change, and their
+                               routers carry no VN0 flit (XY routing keeps every
+                               cell in rows 0 and 1). Tile 0 is watched as a
+                               control and must show activity at the same points
+top_power_wake          4x4    8 sources and 8 egress ports at full load: once       passes
+                               tiles 8 to 15 are gated, all 13 counters of every
+                               tile are read over VN1, each within the 256-cycle
+                               tile-window bound (slowest 30 cycles). Then the
+                               reference schedule is written into every shadow
+                               table and a commit back to 16 sources and 16 egress
+                               ports under traffic wakes the idle tiles. Nothing
+                               lost, every counter as predicted, the active tables
+                               as written
+top_test_en             4x4    top_e2e with ``test_en`` held high, every clock gate  passes
+                               open: the same egress data
+======================  =====  ====================================================  =========
+
+The target 3 tests have these limits.
+
+* The idle tiles of the 8-source mode carry no VN0 transit traffic, because XY routing keeps
+  every cell of sources 0 to 7 for egress tiles 0 to 7 in rows 0 and 1. Their router buffers
+  therefore stay gated for the whole window of top_target3_idle. Transit through gated routers
+  is exercised by the VN1 reads and schedule writes of top_power_wake.
+* The power enables are observed before test_en forces them, so top_test_en shows that an open
+  gate changes no egress data but cannot show that the gates were open.
+* The bypass share is the same in 8+8 and 4+4, since cell timing does not depend on the format
+  and both runs use the same skew seed.
 
 The commit_dead, silent, bad_ts and commit_add cases were also run at 4x4 by hand and passed
 (bad_ts with ``+SCHED=ref``); the suite keeps the 2x2 runs to stay near ten minutes.

@@ -92,10 +92,6 @@ enables) and the full skew corner cases are not measured yet.
   worst latency, because the rotation puts two cells on one link in nine of the sixteen slots.
   The tests top_target1, top_target1_44 and top_target2 stay in the suite as known failures.
   The reference schedule, the reset value of every table at 4x4, meets both targets.
-- The router bypasses, but target 3's bypass share has no test of its own yet.
-- Operand isolation of idle datapaths outside the router is not built. The clock enables of the
-  staging, injector, ejector and sequencer follow the configuration and the units' busy lines.
-  The router's input buffers are gated by their occupancy and the arriving lookahead.
 - Coverage, formal proofs, synthesis at full size, layout and gate-level simulation are not run
   yet. A synthesis probe of the units at the slow corner, run outside the build, found ingress
   and ejector paths that missed 425 MHz, and both were pipelined. No make target measures
