@@ -1,9 +1,8 @@
 # Test suite: bench file lists, tops and plusargs per test.
 
 TESTS :=
-# Targets 1 and 2 under the rotation schedule, loaded over APB, miss (see the README's known
-# issues); the reference schedule meets them.
-KNOWN_FAIL := top_target1 top_target1_44 top_target2
+# Tests that fail and stay in the suite, each with its line in the README's known issues.
+KNOWN_FAIL :=
 
 # ROUTER
 TESTS += rtr_all_a rtr_all_b rtr_all_c
