@@ -1,0 +1,10 @@
+// Port view of the platform's 256-word by 256-bit one-port SRAM macro.
+module fakeram7_256x256 (
+    input  wire         clk,
+    input  wire         ce_in,
+    input  wire         we_in,
+    input  wire [  7:0] addr_in,
+    input  wire [255:0] wd_in,
+    output wire [255:0] rd_out
+);
+endmodule
