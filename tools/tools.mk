@@ -8,6 +8,12 @@ SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
 # ELABORATION AND LINT BY SYNTHESIS
 ELAB := gatesyn lint --rules chip --no-latches --blackbox euf_cg
 
+# SYNTHESIS
+# SYNTH runs tools/synth.tcl with the SYN_ settings in its environment and leaves the netlist
+# and the reports in SYN_OUT. SYNTH_SUMMARY turns the reports into one summary file.
+SYNTH := gatesyn tools/synth.tcl
+SYNTH_SUMMARY := tools/synth_summary.py
+
 # VERSIONS
 TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr -version; eqcheck --version
 

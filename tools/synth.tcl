@@ -1,0 +1,52 @@
+proc setting {name} {
+  if {![info exists ::env($name)]} {
+    error "synthesis setting $name is not given"
+  }
+  return $::env($name)
+}
+
+set out [setting SYN_OUT]
+file mkdir $out
+
+# LIBRARIES
+# The first library sets the time unit, so the cells come first and the macros last.
+foreach lib [concat [setting SYN_LIBS] [setting SYN_MACRO_LIBS]] {
+  read_liberty $lib
+}
+read_lef -tech [setting SYN_TECH_LEF]
+set_dont_use [setting SYN_DONT_USE]
+
+# SOURCES
+set rtl_options [list -top [setting SYN_TOP] -ignore_assertions]
+foreach dir [setting SYN_INCLUDES] {
+  lappend rtl_options -include $dir
+}
+foreach {name value} [setting SYN_PARAMS] {
+  lappend rtl_options -parameter $name=$value
+}
+read_rtl {*}$rtl_options [setting SYN_SOURCES]
+
+set_design_rules -same_polarity
+set_thread_count [setting SYN_THREADS]
+read_sdc [setting SYN_SDC]
+
+# BUILD
+synthesize
+write_netlist $out/netlist.v
+
+# REPORTS
+report_results > $out/results.rpt
+report_design_area > $out/area.rpt
+report_cell_usage -flat > $out/cells.rpt
+report_checks -path_count 10 -format end > $out/ends.rpt
+report_checks -path_count 10 > $out/paths.rpt
+report_checks -path_count 100000 -slack_max 0 -format end > $out/failing.rpt
+report_estimate > $out/estimate.rpt
+
+set macros [get_cells -filter is_macro==true]
+set macro_file [open $out/macros.rpt w]
+puts $macro_file "macros [llength $macros]"
+foreach cell $macros {
+  puts $macro_file "[get_full_name $cell] [get_property $cell ref_name]"
+}
+close $macro_file

@@ -1,0 +1,180 @@
+#!/usr/bin/env python3
+import collections
+import re
+import sys
+
+NUMBER = r"(-?[0-9.]+)"
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_lines(folder, name):
+    try:
+        with open(f"{folder}/{name}") as handle:
+            return handle.read().splitlines()
+    except OSError as error:
+        raise ReportError(f"missing report {name}: {error.strerror}")
+
+
+def unread(name, number, line):
+    raise ReportError(f"{name}:{number}: unparsed line: {line}")
+
+
+def parse_results(folder):
+    values = {}
+    rules = {
+        "cells": rf"cells {NUMBER}$",
+        "registers": rf"registers {NUMBER}$",
+        "area": rf"area {NUMBER}$",
+        "worst": rf"worst slack {NUMBER}$",
+        "tns": rf"total negative slack {NUMBER}$",
+        "cpu": rf"cpu {NUMBER} s$",
+        "memory": rf"peak memory {NUMBER} MB$",
+    }
+    for number, line in enumerate(read_lines(folder, "results.rpt"), 1):
+        if line.startswith("# generated-by") or line.startswith("slacks are by ideal clocks"):
+            continue
+        for key, rule in rules.items():
+            match = re.match(rule, line)
+            if match:
+                values[key] = match.group(1)
+                break
+        else:
+            unread("results.rpt", number, line)
+    missing = [key for key in rules if key not in values]
+    if missing:
+        raise ReportError(f"results.rpt: missing {', '.join(missing)}")
+    return values
+
+
+def parse_macros(folder):
+    lines = read_lines(folder, "macros.rpt")
+    if not lines:
+        raise ReportError("macros.rpt: empty")
+    match = re.match(r"macros ([0-9]+)$", lines[0])
+    if not match:
+        unread("macros.rpt", 1, lines[0])
+    kinds = collections.Counter()
+    for number, line in enumerate(lines[1:], 2):
+        match = re.match(r"\S+ (\S+)$", line)
+        if not match:
+            unread("macros.rpt", number, line)
+        kinds[match.group(1)] += 1
+    if sum(kinds.values()) != int(lines[0].split()[1]):
+        raise ReportError("macros.rpt: count and list disagree")
+    return kinds
+
+
+def parse_ends(folder, name):
+    ends = []
+    rule = rf"Endpoint (\S+), slack {NUMBER}, from (\S+)$"
+    for number, line in enumerate(read_lines(folder, name), 1):
+        if not line.strip():
+            continue
+        match = re.match(rule, line)
+        if not match:
+            unread(name, number, line)
+        ends.append((match.group(1), float(match.group(2)), match.group(3)))
+    return ends
+
+
+def parse_paths(folder):
+    paths = []
+    current = None
+    for number, line in enumerate(read_lines(folder, "paths.rpt"), 1):
+        if not line.strip():
+            continue
+        match = re.match(rf"Endpoint (\S+), slack {NUMBER}$", line)
+        if match:
+            current = {"end": match.group(1), "slack": float(match.group(2)), "levels": 0}
+            paths.append(current)
+            continue
+        if current is None:
+            unread("paths.rpt", number, line)
+        match = re.match(r"Startpoint (\S+), (rising|falling) edge of (\S+)$", line)
+        if match:
+            current["start"] = match.group(1)
+            continue
+        if re.match(r"Startpoint (\S+) \(input port", line) or re.match(r"\s+delay\s+time\s+fanout", line):
+            current.setdefault("start", line.split()[1])
+            continue
+        if re.match(rf"\s+{NUMBER}\s+{NUMBER}\s+[v^]\s+[0-9]+\s+{NUMBER}\s+{NUMBER}\s+\S+ -> \S+ \(\S+\) \S+$", line):
+            current["levels"] += 1
+            continue
+        if re.match(rf"\s+{NUMBER}\s+(arrival at \S+ \(\S+\)|required|slack \((violated|met|MET|VIOLATED)\))$", line):
+            continue
+        if re.match(rf"\s+{NUMBER}\s+{NUMBER}\s+[v^]\s+.*\(input port\)|\s+{NUMBER}\s+{NUMBER}\s+\S+\s+(input|output) (delay|external delay)", line):
+            continue
+        unread("paths.rpt", number, line)
+    for path in paths:
+        if "start" not in path:
+            raise ReportError(f"paths.rpt: no start point for {path['end']}")
+        # the launching register counts as the first line, not as a level of logic
+        path["levels"] = max(path["levels"] - 1, 0)
+    return paths
+
+
+def parse_estimate(folder):
+    lines = read_lines(folder, "synth.log")
+    for line in lines:
+        if "[FLOW-040]" not in line:
+            continue
+        match = re.search(rf"the clock of ([0-9]+) ps is met with ([0-9]+) ps to spare", line)
+        if match:
+            return int(match.group(1)), int(match.group(2))
+        match = re.search(rf"the clock of ([0-9]+) ps is missed by ([0-9]+) ps", line)
+        if match:
+            return int(match.group(1)), -int(match.group(2))
+        raise ReportError(f"synth.log: unparsed FLOW-040 note: {line}")
+    raise ReportError("synth.log: no FLOW-040 note")
+
+
+def unit_of(name):
+    match = re.search(r"u_tile\.(u_\w+)", name)
+    if match:
+        return match.group(1)[2:]
+    match = re.match(r"(u_\w+)", name)
+    return match.group(1)[2:] if match else "top"
+
+
+def main():
+    if len(sys.argv) != 2:
+        print("usage: synth_summary.py FOLDER", file=sys.stderr)
+        return 2
+    folder = sys.argv[1]
+    try:
+        results = parse_results(folder)
+        macros = parse_macros(folder)
+        ends = parse_ends(folder, "ends.rpt")
+        failing = parse_ends(folder, "failing.rpt")
+        paths = parse_paths(folder)
+        period, spare = parse_estimate(folder)
+        read_lines(folder, "estimate.rpt")
+        if len(ends) != 10 or len(paths) != 10:
+            raise ReportError(f"expected ten worst paths, found {len(ends)} ends and {len(paths)} paths")
+    except ReportError as error:
+        print(f"synthesis summary failed: {error}")
+        return 1
+
+    by_unit = collections.Counter(unit_of(end) for end, _, _ in failing)
+    print(f"clock period                {period} ps")
+    print(f"cells                       {results['cells']}")
+    print(f"registers                   {results['registers']}")
+    print(f"area                        {results['area']} um2")
+    print(f"macros                      {sum(macros.values())} (" +
+          ", ".join(f"{count} {kind}" for kind, count in sorted(macros.items())) + ")")
+    print(f"worst setup slack           {float(results['worst']):.1f} ps (ideal clocks, wires by fan-out)")
+    print(f"total negative slack        {float(results['tns']):.1f} ps")
+    print(f"failing endpoints           {len(failing)}" +
+          (" (" + ", ".join(f"{unit} {count}" for unit, count in by_unit.most_common()) + ")" if failing else ""))
+    print(f"slack by layout estimate    {spare} ps")
+    print("ten worst paths (slack ps, logic levels, start, end):")
+    for path in paths:
+        print(f"  {path['slack']:9.1f} {path['levels']:3d}  {path['start']}  ->  {path['end']}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
