@@ -7,7 +7,7 @@ RTL_F := rtl/euf_top.f
 INC := +incdir+rtl/include
 SEED ?= 1
 
-.PHONY: all lint test elab model mutants clean tools-check tool-versions
+.PHONY: all lint test elab model mutants synth clean tools-check tool-versions
 all: lint test elab
 
 tool-versions:
@@ -48,6 +48,26 @@ $(BUILD)/test/%.rc: FORCE
 	@echo "run $*"
 	@$(SIM) $(SIM_FLAGS) $(addprefix -f ,$(BENCH_$*)) --top $(TOP_$*) --seed $(or $(SEED_$*),$(SEED)) $(ARGS_$*) \
 	  > $(BUILD)/test/$*.log 2>&1; echo $$? > $(BUILD)/test/$*.rc
+
+# SYNTHESIS
+# The full-size array at the slow corner of the ASAP7 platform, outside CI. The settings are
+# those of the layout flow (syn/config.mk); the summary fails on a missing or unread report.
+include syn/config.mk
+SYNTH_DIR := $(BUILD)/synth
+SYNTH_THREADS ?= 4
+
+synth:
+	@mkdir -p $(SYNTH_DIR)
+	@echo "synthesis of $(DESIGN_NAME), log in $(SYNTH_DIR)/synth.log"
+	@SYN_TOP=$(DESIGN_NAME) SYN_SOURCES="$(VERILOG_FILES)" SYN_INCLUDES="$(VERILOG_INCLUDE_DIRS)" \
+	  SYN_PARAMS="$(VERILOG_TOP_PARAMS)" SYN_LIBS="$(EUF_WC_CELL_LIBS)" \
+	  SYN_MACRO_LIBS="$(ADDITIONAL_LIBS)" SYN_TECH_LEF="$(EUF_TECH_LEF)" SYN_SDC="$(SDC_FILE)" \
+	  SYN_DONT_USE="$(EUF_DONT_USE)" SYN_THREADS=$(SYNTH_THREADS) SYN_OUT=$(SYNTH_DIR) \
+	  EUF_IDEAL_RESET=1 $(SYNTH) > $(SYNTH_DIR)/synth.log 2>&1 \
+	  || { tail -n 20 $(SYNTH_DIR)/synth.log; exit 1; }
+	@$(SYNTH_SUMMARY) $(SYNTH_DIR) > $(SYNTH_DIR)/summary.txt \
+	  || { cat $(SYNTH_DIR)/summary.txt; exit 1; }
+	@cat $(SYNTH_DIR)/summary.txt
 
 # MUTANTS
 # Each deliberate test bug runs on its own copy of the tree; the rows run in parallel.
