@@ -54,6 +54,7 @@ module euf_mode #(
   localparam NV = P + `EUF_NV_EXTRA;
   localparam CFG_W = `EUF_CFG_W;
   localparam TS_W = `EUF_TS_W;
+  localparam HALF_TS_W = TS_W / 2;
   localparam GROUP_W = `EUF_GROUP_W;
   localparam CBLK_W = `EUF_CBLK_W;
   localparam SRC_CODE_W = 2;
@@ -110,6 +111,7 @@ module euf_mode #(
 
   reg reached_reg;
   reg [TS_W-1:0] next_ts_reg;
+  reg [HALF_TS_W:0] next_low_reg;  // low half of the next timestamp and its carry
   reg [GROUP_W-1:0] next_group_reg;
   reg wrap_reg;
   reg [FRAME_W-1:0] frame_rest_reg;
@@ -168,10 +170,12 @@ module euf_mode #(
 
   // CANDIDATE POINTERS
   // The pointer, pending and commit state change only at the decision edge, so these
-  // registers settle by phase 2 and the decision itself is a mux.
-  wire               use_pend = (cm_state_reg == CM_ARMED) && reached_reg;
-  wire [  CFG_W-1:0] step_cfg = use_pend ? pend_cfg_reg : act_cfg_reg;
-  wire [   TS_W-1:0] step_t = step_cfg[`EUF_CFG_FMT_BIT] == `EUF_FMT_4B ? T_4B : T_8B;
+  // registers settle by phase 3 and the decision itself is a mux. The next timestamp is added
+  // in two halves over two cycles to keep the 64-bit carry out of one cycle.
+  wire use_pend = (cm_state_reg == CM_ARMED) && reached_reg;
+  wire [CFG_W-1:0] step_cfg = use_pend ? pend_cfg_reg : act_cfg_reg;
+  wire [HALF_TS_W-1:0] step_t = step_cfg[`EUF_CFG_FMT_BIT] == `EUF_FMT_4B ?
+      T_4B[HALF_TS_W-1:0] : T_8B[HALF_TS_W-1:0];
   wire [FRAME_W-1:0] frame_groups = {step_cfg[`EUF_CFG_CBLK_LSB+:CBLK_W], {CBLK_SHIFT{1'b0}}};
   wire [FRAME_W-1:0] ptr_group_ext = {1'b0, ptr_group_reg};
 
@@ -179,12 +183,16 @@ module euf_mode #(
     if (!rst_n) begin
       reached_reg <= 1'b0;
       next_ts_reg <= {TS_W{1'b0}};
+      next_low_reg <= {(HALF_TS_W + 1) {1'b0}};
       next_group_reg <= {GROUP_W{1'b0}};
       wrap_reg <= 1'b0;
       frame_rest_reg <= {FRAME_W{1'b0}};
     end else begin
       reached_reg <= ptr_ts_reg >= pend_start_ts;
-      next_ts_reg <= ptr_ts_reg + step_t;
+      next_low_reg <= {1'b0, ptr_ts_reg[HALF_TS_W-1:0]} + {1'b0, step_t};
+      next_ts_reg <= {
+        ptr_ts_reg[TS_W-1:HALF_TS_W] + next_low_reg[HALF_TS_W], next_low_reg[HALF_TS_W-1:0]
+      };
       next_group_reg <= ptr_group_reg + 1'b1;
       wrap_reg <= ptr_group_ext + 1'b1 >= frame_groups;
       frame_rest_reg <= frame_groups > ptr_group_ext ? frame_groups - ptr_group_ext : {FRAME_W{1'b0}};
