@@ -143,16 +143,41 @@ module euf_stg #(
   reg [MAP_W-1:0] freed_reg;
   reg [SLOT_W-1:0] scrub_reg;
   reg [TS_W-1:0] ptr_prev_reg;
-  reg [JUMP_HI_W-1:0] ptr_prev_inc_reg;
 
   // POINTER RELATION
   // The pointer moves at the decision edge and the jump must act in the next cycle, so the
-  // high part of the previous pointer and its increment are registered. The move is below
-  // 2**JUMP_W exactly when the high part is unchanged, or one up with a borrow from the low part.
+  // previous pointer is registered. The move is below 2**JUMP_W exactly when the high part is
+  // unchanged, or one up with a borrow from the low part.
+  //
+  // One up is tested without an incrementer, whose 52-bit carry missed the clock: the bits that
+  // differ must be a run of ones from bit 0, the old value must hold ones below the top of the
+  // run, and a zero at its top unless the run covers the whole word.
+  function successor;
+    input [JUMP_HI_W-1:0] next;
+    input [JUMP_HI_W-1:0] prev;
+    reg [JUMP_HI_W-1:0] diff;
+    reg [JUMP_HI_W-1:0] bit_ok;
+    integer index;
+    begin
+      diff = next ^ prev;
+      for (index = 0; index < JUMP_HI_W; index = index + 1) begin
+        if (index == 0) begin
+          bit_ok[index] = diff[0];
+        end else begin
+          bit_ok[index] = !diff[index] || (diff[index-1] && prev[index-1]);
+        end
+        if ((index < JUMP_HI_W - 1) && diff[index] && !diff[index+1] && prev[index]) begin
+          bit_ok[index] = 1'b0;
+        end
+      end
+      successor = &bit_ok;
+    end
+  endfunction
+
   wire [TAG_W-1:0] ptr_tag = ptr_ts[TAG_W-1:0];
   wire ptr_borrow = ptr_ts[JUMP_W-1:0] < ptr_prev_reg[JUMP_W-1:0];
   wire ptr_hi_same = ptr_ts[TS_W-1:JUMP_W] == ptr_prev_reg[TS_W-1:JUMP_W];
-  wire ptr_hi_next = ptr_ts[TS_W-1:JUMP_W] == ptr_prev_inc_reg;
+  wire ptr_hi_next = successor(ptr_ts[TS_W-1:JUMP_W], ptr_prev_reg[TS_W-1:JUMP_W]);
   wire ptr_jump = ptr_borrow ? !ptr_hi_next : !ptr_hi_same;
 
   // A slot's group is older than the pointer when its tag is behind the pointer's, or equal
@@ -373,10 +398,8 @@ module euf_stg #(
       freed_reg <= MAP_IDENTITY;
       scrub_reg <= {SLOT_W{1'b0}};
       ptr_prev_reg <= {TS_W{1'b0}};
-      ptr_prev_inc_reg <= {JUMP_HI_W{1'b0}};
     end else begin
       ptr_prev_reg <= ptr_ts;
-      ptr_prev_inc_reg <= ptr_ts[TS_W-1:JUMP_W] + 1'b1;
 
       // Writer
       if (w_take || w_refill) begin
