@@ -67,10 +67,13 @@ def parse_macros(folder):
     return kinds
 
 
-def parse_ends(folder, name):
+def parse_ends(folder, name, may_be_empty=False):
     ends = []
     rule = rf"Endpoint (\S+), slack {NUMBER}, from (\S+)$"
-    for number, line in enumerate(read_lines(folder, name), 1):
+    lines = read_lines(folder, name)
+    if may_be_empty and [line for line in lines if line.strip()] == ["no path is found"]:
+        return ends
+    for number, line in enumerate(lines, 1):
         if not line.strip():
             continue
         match = re.match(rule, line)
@@ -148,7 +151,7 @@ def main():
         results = parse_results(folder)
         macros = parse_macros(folder)
         ends = parse_ends(folder, "ends.rpt")
-        failing = parse_ends(folder, "failing.rpt")
+        failing = parse_ends(folder, "failing.rpt", may_be_empty=True)
         paths = parse_paths(folder)
         period, spare = parse_estimate(folder)
         read_lines(folder, "estimate.rpt")
