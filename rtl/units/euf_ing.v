@@ -555,25 +555,34 @@ module euf_ing #(
   wire [SPLIT_W-1:0] held_start_split = split_sub(h_ts, shadow_sts);
   wire [SPLIT_W-1:0] pos_start_split = split_sub(pos_ts_reg, shadow_sts);
 
-  reg [SPLIT_W-1:0] start_split_reg;
+  // Both candidates are registered and the late seq_update picks between them after the
+  // register, so the header decision and the part subtraction share no cycle.
+  reg [SPLIT_W-1:0] held_split_reg;
+  reg [SPLIT_W-1:0] pos_split_reg;
+  reg split_held_reg;
   reg start_passed_reg;
   reg start_far_reg;
 
   always @(posedge clk) begin
-    start_split_reg <= seq_update ? held_start_split : pos_start_split;
+    held_split_reg <= held_start_split;
+    pos_split_reg  <= pos_start_split;
   end
 
+  wire [SPLIT_W-1:0] start_split = split_held_reg ? held_split_reg : pos_split_reg;
+
   // verilator lint_off UNUSEDSIGNAL  // the order is the borrow out, the sign is not needed
-  wire [JOIN_W-1:0] start_join = split_join(start_split_reg);
+  wire [JOIN_W-1:0] start_join = split_join(start_split);
   // verilator lint_on UNUSEDSIGNAL
   wire start_reached = pos_valid_reg && !start_join[J_BORROW];
   wire start_beyond = !start_join[J_ZERO] || (start_join[3:0] > shadow_t);
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      split_held_reg <= 1'b0;
       start_passed_reg <= 1'b0;
       start_far_reg <= 1'b0;
     end else begin
+      split_held_reg <= seq_update;
       start_passed_reg <= start_reached;
       start_far_reg <= start_reached && start_beyond;
     end
