@@ -206,6 +206,19 @@ module euf_stg #(
       && (slot_ghi_reg[start_slot] == rnd_group[GROUP_W-1:SLOT_W]);
   wire do_start = start_hit && !flush;
 
+  // SLOT AGE
+  // Every slot is compared with the pointer in parallel, so the writer selects one bit and its
+  // slot lookup does not wait for a subtraction.
+  reg [SLOTS-1:0] slot_older;
+  integer age_index;
+
+  always @(*) begin
+    for (age_index = 0; age_index < SLOTS; age_index = age_index + 1) begin
+      slot_older[age_index] = older(slot_tag_reg[age_index], slot_ghi_reg[age_index],
+                                    age_index[SLOT_W-1:0], ptr_tag, ptr_group);
+    end
+  end
+
   // WRITER
   wire [SLOT_W-1:0] w_slot = ing_wr_group[SLOT_W-1:0];
   wire [GHI_W-1:0] w_ghi = ing_wr_group[GROUP_W-1:SLOT_W];
@@ -213,15 +226,17 @@ module euf_stg #(
   wire w_next = ing_wr_valid && !w_first && wr_act_reg;
 
   // The slot a round starts on this cycle counts as releasing, so a group arriving into it
-  // takes the refill path and finds read 0 not yet made.
-  wire [1:0] w_state = (start_hit && (start_slot == w_slot)) ? SL_RELEASE : slot_state_reg[w_slot];
+  // takes the refill path and finds read 0 not yet made. That start is looked up through the
+  // writer's own slot, which keeps the start slot's lookup off the writer's path.
+  wire w_start = rnd_start && (start_slot == w_slot) && (slot_state_reg[w_slot] == SL_CLOSED)
+      && (slot_tag_reg[w_slot] == rnd_ts[TAG_W-1:0])
+      && (slot_ghi_reg[w_slot] == rnd_group[GROUP_W-1:SLOT_W]);
+  wire [1:0] w_state = w_start ? SL_RELEASE : slot_state_reg[w_slot];
   wire w_held = (w_state == SL_FILL) || (w_state == SL_CLOSED);
-  wire w_stale = w_held && older(
-      slot_tag_reg[w_slot], slot_ghi_reg[w_slot], w_slot, ptr_tag, ptr_group
-  );
+  wire w_stale = w_held && slot_older[w_slot];
   wire w_take = w_first && ((w_state == SL_EMPTY) || w_stale);
   wire w_refill_ok = rel_act_reg && (rel_slot_reg == w_slot) && !rf_act_reg && map_ok_reg[w_slot]
-      && (rd_count_reg != {(CELL_W + 1) {1'b0}}) && !(start_hit && (start_slot == w_slot));
+      && (rd_count_reg != {(CELL_W + 1) {1'b0}}) && !w_start;
   wire w_refill = w_first && (w_state == SL_RELEASE) && w_refill_ok;
   wire w_drop_first = w_first && !w_take && !w_refill;
 
