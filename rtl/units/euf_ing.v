@@ -343,8 +343,23 @@ module euf_ing #(
   wire seq_whole = (d_seq[1:0] == 2'b00) && ((seq_t_reg == T_8B) || !d_seq[2]);
   wire err_next = err_valid_reg && !d_err[5] && d_err[4] && (d_err[3:0] == err_t_reg);
 
-  // Pointer relation of the current frame, used for the late check and the barrier.
-  wire frame_behind = pos_ts_reg < ptr_ts;
+  // Pointer relation of the current frame, used for the late check and the barrier. The order
+  // is decided by the highest differing 16-bit part, so no carry runs over all 64 bits.
+  function split_below;
+    input [TS_W-1:0] a;
+    input [TS_W-1:0] b;
+    integer part;
+    begin
+      split_below = 1'b0;
+      for (part = 0; part < 4; part = part + 1) begin
+        if (a[part*PART_W+:PART_W] != b[part*PART_W+:PART_W]) begin
+          split_below = a[part*PART_W+:PART_W] < b[part*PART_W+:PART_W];
+        end
+      end
+    end
+  endfunction
+
+  wire frame_behind = split_below(pos_ts_reg, ptr_ts);
   wire frame_same = pos_ts_reg == ptr_ts;
 
   // LINK TIMER
