@@ -243,8 +243,10 @@ module euf_stg #(
   // A refilling cell may take position j only after read j of the old group.
   wire w_cell_start = w_next && !ing_wr_word;
   wire w_unsafe = w_cell_start && wr_refill_reg && ({1'b0, ing_wr_cell} >= rd_count_reg);
-  // A slot whose map was left partial by an incomplete release restarts from the identity.
-  wire [CELL_W-1:0] map_pos = (w_take && !map_ok_reg[w_slot]) ? ing_wr_cell
+  // A slot whose map was left partial by an incomplete release restarts from the identity. A
+  // first cell is enqueued only when taken or refilled, and the refill has its own position and
+  // slot, so w_first stands for w_take in the position and address below.
+  wire [CELL_W-1:0] map_pos = (w_first && !map_ok_reg[w_slot]) ? ing_wr_cell
       : slot_map_reg[w_slot][ing_wr_cell*CELL_W+:CELL_W];
   wire [CELL_W-1:0] freed_pos = freed_reg[ing_wr_cell*CELL_W+:CELL_W];
   wire in_refill = w_refill || (w_next && wr_refill_reg);
@@ -492,7 +494,7 @@ module euf_stg #(
   wire buf_pop;
 
   wire [ADDR_W-1:0] w_addr = {
-    (in_refill ? rel_slot_reg : (w_take ? w_slot : wr_slot_reg)), w_pos, ing_wr_word
+    (in_refill ? rel_slot_reg : (w_first ? w_slot : wr_slot_reg)), w_pos, ing_wr_word
   };
 
   euf_fifo #(
@@ -558,10 +560,28 @@ module euf_stg #(
   end
 
   // BARRIER BITS
+  // The order of two timestamps is decided by the highest differing 16-bit part, so no carry
+  // runs over all 64 bits between the pointer and the barrier bits.
+  localparam PART_W = TS_W / 4;
+
+  function split_below;
+    input [TS_W-1:0] a;
+    input [TS_W-1:0] b;
+    integer part;
+    begin
+      split_below = 1'b0;
+      for (part = 0; part < 4; part = part + 1) begin
+        if (a[part*PART_W+:PART_W] != b[part*PART_W+:PART_W]) begin
+          split_below = a[part*PART_W+:PART_W] < b[part*PART_W+:PART_W];
+        end
+      end
+    end
+  endfunction
+
   wire [SLOT_W-1:0] q_slot = ptr_group[SLOT_W-1:0];
   wire q_held = (slot_state_reg[q_slot] == SL_CLOSED) && (slot_tag_reg[q_slot] == ptr_tag)
       && (slot_ghi_reg[q_slot] == ptr_group[GROUP_W-1:SLOT_W]) && !ptr_jump;
-  wire q_pend = pend_armed && (ptr_ts >= pend_cfg[`EUF_CFG_STS_LSB+:TS_W]);
+  wire q_pend = pend_armed && !split_below(ptr_ts, pend_cfg[`EUF_CFG_STS_LSB+:TS_W]);
   wire q_source = q_pend ? cfg_source(
       pend_cfg[`EUF_CFG_RUN_BIT], pend_cfg[`EUF_CFG_SRC_LSB+:2]
   ) : act_source;
