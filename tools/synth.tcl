@@ -40,7 +40,7 @@ report_design_area > $out/area.rpt
 report_cell_usage -flat > $out/cells.rpt
 report_checks -path_count 10 -format end > $out/ends.rpt
 report_checks -path_count 10 > $out/paths.rpt
-report_checks -path_count 100000 -slack_max 0 -format end > $out/failing.rpt
+report_checks -path_count 100000 -slack_max 100 -format end > $out/near.rpt
 report_estimate > $out/estimate.rpt
 
 set macros [get_cells -filter is_macro==true]

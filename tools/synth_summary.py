@@ -151,7 +151,7 @@ def main():
         results = parse_results(folder)
         macros = parse_macros(folder)
         ends = parse_ends(folder, "ends.rpt")
-        failing = parse_ends(folder, "failing.rpt", may_be_empty=True)
+        near = parse_ends(folder, "near.rpt", may_be_empty=True)
         paths = parse_paths(folder)
         period, spare = parse_estimate(folder)
         read_lines(folder, "estimate.rpt")
@@ -161,7 +161,12 @@ def main():
         print(f"synthesis summary failed: {error}")
         return 1
 
+    failing = [end for end in near if end[1] < 0]
     by_unit = collections.Counter(unit_of(end) for end, _, _ in failing)
+    worst_by_unit = {}
+    for end, slack, _ in near:
+        unit = unit_of(end)
+        worst_by_unit[unit] = min(slack, worst_by_unit.get(unit, slack))
     print(f"clock period                {period} ps")
     print(f"cells                       {results['cells']}")
     print(f"registers                   {results['registers']}")
@@ -172,6 +177,9 @@ def main():
     print(f"total negative slack        {float(results['tns']):.1f} ps")
     print(f"failing endpoints           {len(failing)}" +
           (" (" + ", ".join(f"{unit} {count}" for unit, count in by_unit.most_common()) + ")" if failing else ""))
+    print("worst slack by unit         " + (", ".join(
+        f"{unit} {slack:.1f}" for unit, slack in sorted(worst_by_unit.items(), key=lambda item: item[1]))
+        or "none") + " ps (units with an endpoint under 100 ps)")
     print(f"slack by layout estimate    {spare} ps")
     print("ten worst paths (slack ps, logic levels, start, end):")
     for path in paths:
