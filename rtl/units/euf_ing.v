@@ -352,8 +352,23 @@ module euf_ing #(
   wire seq_whole = (d_seq[1:0] == 2'b00) && ((seq_t_reg == T_8B) || !d_seq[2]);
   wire err_next = err_valid_reg && !d_err[5] && d_err[4] && (d_err[3:0] == err_t_reg);
 
-  // Pointer relation of the current frame, used for the late check and the barrier.
-  wire frame_behind = pos_ts_reg < ptr_ts;
+  // Pointer relation of the current frame, used for the late check and the barrier. The order
+  // is decided by the highest differing 16-bit part, so no carry runs over all 64 bits.
+  function split_below;
+    input [TS_W-1:0] a;
+    input [TS_W-1:0] b;
+    integer part;
+    begin
+      split_below = 1'b0;
+      for (part = 0; part < 4; part = part + 1) begin
+        if (a[part*PART_W+:PART_W] != b[part*PART_W+:PART_W]) begin
+          split_below = a[part*PART_W+:PART_W] < b[part*PART_W+:PART_W];
+        end
+      end
+    end
+  endfunction
+
+  wire frame_behind = split_below(pos_ts_reg, ptr_ts);
   wire frame_same = pos_ts_reg == ptr_ts;
 
   // LINK TIMER
@@ -564,18 +579,23 @@ module euf_ing #(
   wire [SPLIT_W-1:0] held_start_split = split_sub(h_ts, shadow_sts);
   wire [SPLIT_W-1:0] pos_start_split = split_sub(pos_ts_reg, shadow_sts);
 
-  reg [SPLIT_W-1:0] start_split_reg;
+  // Both candidates are registered and the late seq_update picks between them after the
+  // register, so the header decision and the part subtraction share no cycle.
+  reg [SPLIT_W-1:0] held_split_reg;
+  reg [SPLIT_W-1:0] pos_split_reg;
+  reg split_held_reg;
   reg start_passed_reg;
   reg start_far_reg;
 
-  wire [SPLIT_W-1:0] start_split_next = seq_update ? held_start_split : pos_start_split;
-
   always @(posedge clk) begin
-    start_split_reg <= start_split_next;
+    held_split_reg <= held_start_split;
+    pos_split_reg  <= pos_start_split;
   end
 
+  wire [SPLIT_W-1:0] start_split = split_held_reg ? held_split_reg : pos_split_reg;
+
   // verilator lint_off UNUSEDSIGNAL  // the order is the borrow out, the sign is not needed
-  wire [JOIN_W-1:0] start_join = split_join(start_split_reg);
+  wire [JOIN_W-1:0] start_join = split_join(start_split);
   // verilator lint_on UNUSEDSIGNAL
   wire start_reached = pos_valid_reg && !start_join[J_BORROW];
   wire start_beyond = !start_join[J_ZERO] || (start_join[3:0] > shadow_t);
@@ -584,9 +604,11 @@ module euf_ing #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      split_held_reg <= 1'b0;
       start_passed_reg <= 1'b0;
       start_far_reg <= 1'b0;
     end else begin
+      split_held_reg <= seq_update;
       start_passed_reg <= start_reached;
       start_far_reg <= start_far_next;
     end
@@ -595,7 +617,8 @@ module euf_ing #(
   // BUSY
   // The start bits follow the shadow START_TS, which can move while the clock is off, so the
   // unit keeps its clock until they have settled. A running link timer keeps it as well.
-  wire start_moving = (start_split_reg != start_split_next) || (start_passed_reg != start_reached)
+  wire start_moving = (held_split_reg != held_start_split) || (pos_split_reg != pos_start_split)
+      || (split_held_reg != seq_update) || (start_passed_reg != start_reached)
       || (start_far_reg != start_far_next);
 
   assign busy = in_valid_reg || a_valid_reg || h_valid_reg || wr_valid_reg || abort_reg || late_reg

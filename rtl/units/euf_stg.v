@@ -143,16 +143,41 @@ module euf_stg #(
   reg [MAP_W-1:0] freed_reg;
   reg [SLOT_W-1:0] scrub_reg;
   reg [TS_W-1:0] ptr_prev_reg;
-  reg [JUMP_HI_W-1:0] ptr_prev_inc_reg;
 
   // POINTER RELATION
   // The pointer moves at the decision edge and the jump must act in the next cycle, so the
-  // high part of the previous pointer and its increment are registered. The move is below
-  // 2**JUMP_W exactly when the high part is unchanged, or one up with a borrow from the low part.
+  // previous pointer is registered. The move is below 2**JUMP_W exactly when the high part is
+  // unchanged, or one up with a borrow from the low part.
+  //
+  // One up is tested without an incrementer, whose 52-bit carry missed the clock: the bits that
+  // differ must be a run of ones from bit 0, the old value must hold ones below the top of the
+  // run, and a zero at its top unless the run covers the whole word.
+  function successor;
+    input [JUMP_HI_W-1:0] next;
+    input [JUMP_HI_W-1:0] prev;
+    reg [JUMP_HI_W-1:0] diff;
+    reg [JUMP_HI_W-1:0] bit_ok;
+    integer index;
+    begin
+      diff = next ^ prev;
+      for (index = 0; index < JUMP_HI_W; index = index + 1) begin
+        if (index == 0) begin
+          bit_ok[index] = diff[0];
+        end else begin
+          bit_ok[index] = !diff[index] || (diff[index-1] && prev[index-1]);
+        end
+        if ((index < JUMP_HI_W - 1) && diff[index] && !diff[index+1] && prev[index]) begin
+          bit_ok[index] = 1'b0;
+        end
+      end
+      successor = &bit_ok;
+    end
+  endfunction
+
   wire [TAG_W-1:0] ptr_tag = ptr_ts[TAG_W-1:0];
   wire ptr_borrow = ptr_ts[JUMP_W-1:0] < ptr_prev_reg[JUMP_W-1:0];
   wire ptr_hi_same = ptr_ts[TS_W-1:JUMP_W] == ptr_prev_reg[TS_W-1:JUMP_W];
-  wire ptr_hi_next = ptr_ts[TS_W-1:JUMP_W] == ptr_prev_inc_reg;
+  wire ptr_hi_next = successor(ptr_ts[TS_W-1:JUMP_W], ptr_prev_reg[TS_W-1:JUMP_W]);
   wire ptr_jump = ptr_borrow ? !ptr_hi_next : !ptr_hi_same;
 
   // A slot's group is older than the pointer when its tag is behind the pointer's, or equal
@@ -181,6 +206,19 @@ module euf_stg #(
       && (slot_ghi_reg[start_slot] == rnd_group[GROUP_W-1:SLOT_W]);
   wire do_start = start_hit && !flush;
 
+  // SLOT AGE
+  // Every slot is compared with the pointer in parallel, so the writer selects one bit and its
+  // slot lookup does not wait for a subtraction.
+  reg [SLOTS-1:0] slot_older;
+  integer age_index;
+
+  always @(*) begin
+    for (age_index = 0; age_index < SLOTS; age_index = age_index + 1) begin
+      slot_older[age_index] = older(slot_tag_reg[age_index], slot_ghi_reg[age_index],
+                                    age_index[SLOT_W-1:0], ptr_tag, ptr_group);
+    end
+  end
+
   // WRITER
   wire [SLOT_W-1:0] w_slot = ing_wr_group[SLOT_W-1:0];
   wire [GHI_W-1:0] w_ghi = ing_wr_group[GROUP_W-1:SLOT_W];
@@ -188,23 +226,27 @@ module euf_stg #(
   wire w_next = ing_wr_valid && !w_first && wr_act_reg;
 
   // The slot a round starts on this cycle counts as releasing, so a group arriving into it
-  // takes the refill path and finds read 0 not yet made.
-  wire [1:0] w_state = (start_hit && (start_slot == w_slot)) ? SL_RELEASE : slot_state_reg[w_slot];
+  // takes the refill path and finds read 0 not yet made. That start is looked up through the
+  // writer's own slot, which keeps the start slot's lookup off the writer's path.
+  wire w_start = rnd_start && (start_slot == w_slot) && (slot_state_reg[w_slot] == SL_CLOSED)
+      && (slot_tag_reg[w_slot] == rnd_ts[TAG_W-1:0])
+      && (slot_ghi_reg[w_slot] == rnd_group[GROUP_W-1:SLOT_W]);
+  wire [1:0] w_state = w_start ? SL_RELEASE : slot_state_reg[w_slot];
   wire w_held = (w_state == SL_FILL) || (w_state == SL_CLOSED);
-  wire w_stale = w_held && older(
-      slot_tag_reg[w_slot], slot_ghi_reg[w_slot], w_slot, ptr_tag, ptr_group
-  );
+  wire w_stale = w_held && slot_older[w_slot];
   wire w_take = w_first && ((w_state == SL_EMPTY) || w_stale);
   wire w_refill_ok = rel_act_reg && (rel_slot_reg == w_slot) && !rf_act_reg && map_ok_reg[w_slot]
-      && (rd_count_reg != {(CELL_W + 1) {1'b0}}) && !(start_hit && (start_slot == w_slot));
+      && (rd_count_reg != {(CELL_W + 1) {1'b0}}) && !w_start;
   wire w_refill = w_first && (w_state == SL_RELEASE) && w_refill_ok;
   wire w_drop_first = w_first && !w_take && !w_refill;
 
   // A refilling cell may take position j only after read j of the old group.
   wire w_cell_start = w_next && !ing_wr_word;
   wire w_unsafe = w_cell_start && wr_refill_reg && ({1'b0, ing_wr_cell} >= rd_count_reg);
-  // A slot whose map was left partial by an incomplete release restarts from the identity.
-  wire [CELL_W-1:0] map_pos = (w_take && !map_ok_reg[w_slot]) ? ing_wr_cell
+  // A slot whose map was left partial by an incomplete release restarts from the identity. A
+  // first cell is enqueued only when taken or refilled, and the refill has its own position and
+  // slot, so w_first stands for w_take in the position and address below.
+  wire [CELL_W-1:0] map_pos = (w_first && !map_ok_reg[w_slot]) ? ing_wr_cell
       : slot_map_reg[w_slot][ing_wr_cell*CELL_W+:CELL_W];
   wire [CELL_W-1:0] freed_pos = freed_reg[ing_wr_cell*CELL_W+:CELL_W];
   wire in_refill = w_refill || (w_next && wr_refill_reg);
@@ -373,10 +415,8 @@ module euf_stg #(
       freed_reg <= MAP_IDENTITY;
       scrub_reg <= {SLOT_W{1'b0}};
       ptr_prev_reg <= {TS_W{1'b0}};
-      ptr_prev_inc_reg <= {JUMP_HI_W{1'b0}};
     end else begin
       ptr_prev_reg <= ptr_ts;
-      ptr_prev_inc_reg <= ptr_ts[TS_W-1:JUMP_W] + 1'b1;
 
       // Writer
       if (w_take || w_refill) begin
@@ -454,7 +494,7 @@ module euf_stg #(
   wire buf_pop;
 
   wire [ADDR_W-1:0] w_addr = {
-    (in_refill ? rel_slot_reg : (w_take ? w_slot : wr_slot_reg)), w_pos, ing_wr_word
+    (in_refill ? rel_slot_reg : (w_first ? w_slot : wr_slot_reg)), w_pos, ing_wr_word
   };
 
   euf_fifo #(
@@ -531,10 +571,28 @@ module euf_stg #(
   end
 
   // BARRIER BITS
+  // The order of two timestamps is decided by the highest differing 16-bit part, so no carry
+  // runs over all 64 bits between the pointer and the barrier bits.
+  localparam PART_W = TS_W / 4;
+
+  function split_below;
+    input [TS_W-1:0] a;
+    input [TS_W-1:0] b;
+    integer part;
+    begin
+      split_below = 1'b0;
+      for (part = 0; part < 4; part = part + 1) begin
+        if (a[part*PART_W+:PART_W] != b[part*PART_W+:PART_W]) begin
+          split_below = a[part*PART_W+:PART_W] < b[part*PART_W+:PART_W];
+        end
+      end
+    end
+  endfunction
+
   wire [SLOT_W-1:0] q_slot = ptr_group[SLOT_W-1:0];
   wire q_held = (slot_state_reg[q_slot] == SL_CLOSED) && (slot_tag_reg[q_slot] == ptr_tag)
       && (slot_ghi_reg[q_slot] == ptr_group[GROUP_W-1:SLOT_W]) && !ptr_jump;
-  wire q_pend = pend_armed && (ptr_ts >= pend_cfg[`EUF_CFG_STS_LSB+:TS_W]);
+  wire q_pend = pend_armed && !split_below(ptr_ts, pend_cfg[`EUF_CFG_STS_LSB+:TS_W]);
   wire q_source = q_pend ? cfg_source(
       pend_cfg[`EUF_CFG_RUN_BIT], pend_cfg[`EUF_CFG_SRC_LSB+:2]
   ) : act_source;
