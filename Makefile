@@ -78,9 +78,12 @@ mutants:
 	@printf 'id\tresult\ttest\n' > $(BUILD)/mutants/results.tsv
 	@echo $(MUTANT_IDS) | tr ' ' '\n' | xargs -P $(shell nproc) -I{} sh -c \
 	  'MUTANT_IDS={} dv/mutants/run.sh | tail -n +2' >> $(BUILD)/mutants/results.tsv
-	@sort -o $(BUILD)/mutants/results.tsv $(BUILD)/mutants/results.tsv
+	@{ head -n 1 $(BUILD)/mutants/results.tsv; tail -n +2 $(BUILD)/mutants/results.tsv | sort; } \
+	  > $(BUILD)/mutants/sorted.tsv && mv $(BUILD)/mutants/sorted.tsv $(BUILD)/mutants/results.tsv
 	@cat $(BUILD)/mutants/results.tsv
-	@dv/mutants/summary.sh $(BUILD)/mutants/results.tsv
+	@dv/mutants/prove.sh > $(BUILD)/mutants/proofs.tsv
+	@cat $(BUILD)/mutants/proofs.tsv
+	@dv/mutants/summary.sh $(BUILD)/mutants/results.tsv $(BUILD)/mutants/proofs.tsv
 
 # PROTOCOL MODELS
 model:
