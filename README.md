@@ -62,6 +62,7 @@ make -j$(nproc) -k lint test elab && make mutants
 | `make elab` | synthesis lint of the whole design: no latch outside the clock gate, no loop, no undriven or multiply driven net |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on its own copy of the tree |
 | `make model` | the Murphi protocol models (outside CI, needs the `rumur` package) |
+| `make synth` | synthesis of the full 4x4 array at the slow corner of ASAP7 (outside CI, 10 to 16 minutes, 7 GB); see `syn/README.rst` |
 
 ## Measured results
 
@@ -76,6 +77,12 @@ time, or from the target named.
 | 2, notification | at most 8 cycles | 8 cycles by construction; every tile took the OR of every tile's own bits in 6,332 windows | top_target2_ref |
 | 1 and 2, rotation schedule | as above | 152.0 cycles per round, 46.19 Gb/s out, 480 blocks lost; 71 cycles worst latency | top_target1, top_target2 (known issue) |
 | 4, skew | 4,096 cycles absorbed without loss | no loss with 3,000 cycles of start skew (top_skew) and 4,096 cycles across an egress-count commit (top_commit_skew, F-engines at 40% rate); the unit bench absorbs the 4,096-cycle window at full rate | top_skew, top_commit_skew, stg_a |
+
+`make synth` (full 4x4 array, 64 KB staging, slow corner, 425 MHz) gives 2,160,397 cells
+(557,153 registers), 776,690 um2 with 192 SRAM macros, and a worst setup slack of -182.4 ps
+on the netlist with ideal clocks and unbuffered wires (623 failing endpoints). The synthesis
+tool's own layout estimate meets the clock with 5 ps to spare. `syn/README.rst` lists the
+paths.
 
 Targets 1 and 2 are met with the reference schedule (`sw/euf_ref_sched.h`, made by
 `sw/gen_ref_sched.py`), which the requirements name for target 1. Targets 3 (bypass and clock
@@ -96,10 +103,12 @@ enables) and the full skew corner cases are not measured yet.
 - Operand isolation of idle datapaths outside the router is not built. The clock enables of the
   staging, injector, ejector and sequencer follow the configuration and the units' busy lines.
   The router's input buffers are gated by their occupancy and the arriving lookahead.
-- Coverage, formal proofs, synthesis at full size, layout and gate-level simulation are not run
-  yet. A synthesis probe of the units at the slow corner, run outside the build, found ingress
-  and ejector paths that missed 425 MHz, and both were pipelined. No make target measures
-  timing yet, so no timing figure is claimed.
+- Coverage, formal proofs, layout and gate-level simulation are not run yet.
+- `make synth` misses 425 MHz on the netlist timed with ideal clocks and unbuffered wires, by
+  up to 182.4 ps at 623 endpoints: the staging writer from the ingress group register
+  (best -182.4 ps after two attempts), the staging scrubber (-92.0 ps), the staging read lookup
+  to the RAM macros (-74.1 ps), the ingress header flags (-28.1 ps) and the router's SA-I to
+  SA-O loop (-5.1 ps). The synthesis tool's layout estimate meets the clock on all of them.
 - At 2x2 with half the egress ports and all sources the ejector holds rounds back (about 270
   cycles per round), as the specification expects for that combination.
 - `make model` takes about ten minutes in all, although each single run stays under five.
