@@ -167,6 +167,22 @@ module euf_ing #(
     end
   endfunction
 
+  // Order of two timestamps, decided by the highest differing 16-bit part so that no carry runs
+  // over all 64 bits.
+  function split_below;
+    input [TS_W-1:0] a;
+    input [TS_W-1:0] b;
+    integer part;
+    begin
+      split_below = 1'b0;
+      for (part = 0; part < 4; part = part + 1) begin
+        if (a[part*PART_W+:PART_W] != b[part*PART_W+:PART_W]) begin
+          split_below = a[part*PART_W+:PART_W] < b[part*PART_W+:PART_W];
+        end
+      end
+    end
+  endfunction
+
   wire [TS_W-1:0] pend_sts = pend_cfg[`EUF_CFG_STS_LSB+:TS_W];
   wire [FIELD_W-1:0] act_fields = {
     act_cfg[`EUF_CFG_CBLK_LSB+:CBLK_W],
@@ -241,7 +257,6 @@ module euf_ing #(
   wire [TS_W-1:0] in_ts = in_data_reg[`EUF_IH_TS_LSB+:TS_W];
   wire [TS_W-1:0] a_ts = a_data_reg[`EUF_IH_TS_LSB+:TS_W];
   wire [TS_W-1:0] h_ts = h_data_reg[`EUF_IH_TS_LSB+:TS_W];
-  wire [TS_W:0] in_pend_diff = {1'b0, in_ts} - {1'b0, pend_sts};
   wire [SPLIT_W-1:0] in_held_split = split_sub(in_ts, h_ts);
   wire [SPLIT_W-1:0] in_seq_split = split_sub(in_ts, pos_ts_reg);
   wire [SPLIT_W-1:0] in_err_split = split_sub(in_ts, err_ts_reg);
@@ -260,7 +275,7 @@ module euf_ing #(
       a_data_reg <= in_data_reg;
       a_act_reg <= act_fields;
       a_pend_fields_reg <= pend_fields;
-      a_pend_reg <= pend_armed && !in_pend_diff[TS_W];
+      a_pend_reg <= pend_armed && !split_below(in_ts, pend_sts);
       a_ptr_reg <= split_sub(in_ts, ptr_ts);
       a_seq_reg <= seq_update ? in_held_split : in_seq_split;
       a_err_reg <= err_update ? in_held_split : in_err_split;
@@ -343,22 +358,7 @@ module euf_ing #(
   wire seq_whole = (d_seq[1:0] == 2'b00) && ((seq_t_reg == T_8B) || !d_seq[2]);
   wire err_next = err_valid_reg && !d_err[5] && d_err[4] && (d_err[3:0] == err_t_reg);
 
-  // Pointer relation of the current frame, used for the late check and the barrier. The order
-  // is decided by the highest differing 16-bit part, so no carry runs over all 64 bits.
-  function split_below;
-    input [TS_W-1:0] a;
-    input [TS_W-1:0] b;
-    integer part;
-    begin
-      split_below = 1'b0;
-      for (part = 0; part < 4; part = part + 1) begin
-        if (a[part*PART_W+:PART_W] != b[part*PART_W+:PART_W]) begin
-          split_below = a[part*PART_W+:PART_W] < b[part*PART_W+:PART_W];
-        end
-      end
-    end
-  endfunction
-
+  // Pointer relation of the current frame, used for the late check and the barrier.
   wire frame_behind = split_below(pos_ts_reg, ptr_ts);
   wire frame_same = pos_ts_reg == ptr_ts;
 
