@@ -309,13 +309,18 @@ module euf_stg #(
   // SCRUBBER
   // Walks the slots one per cycle and frees held groups that the pointer has passed. It
   // yields to any other late event in the cycle so that ev_late counts each group.
+  // A stale first cell is always taken, so w_first stands for w_take in the block below, and
+  // a start on the scrubbed slot is looked up through the scrubber's own slot.
   wire scrub_own = wr_act_reg && (wr_slot_reg == scrub_reg);
+  wire scrub_start = rnd_start && (start_slot == scrub_reg)
+      && (slot_state_reg[scrub_reg] == SL_CLOSED) && (slot_tag_reg[scrub_reg] == rnd_ts[TAG_W-1:0])
+      && (slot_ghi_reg[scrub_reg] == rnd_group[GROUP_W-1:SLOT_W]);
   wire scrub_hit = ((slot_state_reg[scrub_reg] == SL_CLOSED)
       || ((slot_state_reg[scrub_reg] == SL_FILL) && !scrub_own))
       && older(
       slot_tag_reg[scrub_reg], slot_ghi_reg[scrub_reg], scrub_reg, ptr_tag, ptr_group
-  ) && !(start_hit && (start_slot == scrub_reg));
-  wire scrub_block = ing_wr_late || (w_take && w_stale) || (w_first && (w_slot == scrub_reg));
+  ) && !scrub_start;
+  wire scrub_block = ing_wr_late || (w_first && w_stale) || (w_first && (w_slot == scrub_reg));
   wire scrub_free = scrub_hit && !scrub_block && !flush;
 
   // SLOT UPDATE
