@@ -78,11 +78,11 @@ time, or from the target named.
 | 1 and 2, rotation schedule | as above | 152.0 cycles per round, 46.19 Gb/s out, 480 blocks lost; 71 cycles worst latency | top_target1, top_target2 (known issue) |
 | 4, skew | 4,096 cycles absorbed without loss | no loss with 3,000 cycles of start skew (top_skew) and 4,096 cycles across an egress-count commit (top_commit_skew, F-engines at 40% rate); the unit bench absorbs the 4,096-cycle window at full rate | top_skew, top_commit_skew, stg_a |
 
-`make synth` (full 4x4 array, 64 KB staging, slow corner, 425 MHz) gives 2,160,397 cells
-(557,153 registers), 776,690 um2 with 192 SRAM macros, and a worst setup slack of -182.4 ps
-on the netlist with ideal clocks and unbuffered wires (623 failing endpoints). The synthesis
-tool's own layout estimate meets the clock with 5 ps to spare. `syn/README.rst` lists the
-paths.
+`make synth` (full 4x4 array, 64 KB staging, slow corner, 425 MHz) gives 2,165,330 cells
+(557,153 registers), 776,861 um2 with 192 SRAM macros, and a worst setup slack of -322.4 ps
+on the netlist with ideal clocks and unbuffered wires (769 failing endpoints, all in the
+staging). The synthesis tool's own layout estimate meets the clock with 23 ps to spare.
+`syn/README.rst` lists the paths.
 
 Targets 1 and 2 are met with the reference schedule (`sw/euf_ref_sched.h`, made by
 `sw/gen_ref_sched.py`), which the requirements name for target 1. Targets 3 (bypass and clock
@@ -105,10 +105,11 @@ enables) and the full skew corner cases are not measured yet.
   The router's input buffers are gated by their occupancy and the arriving lookahead.
 - Coverage, formal proofs, layout and gate-level simulation are not run yet.
 - `make synth` misses 425 MHz on the netlist timed with ideal clocks and unbuffered wires, by
-  up to 182.4 ps at 623 endpoints: the staging writer from the ingress group register
-  (best -182.4 ps after two attempts), the staging scrubber (-92.0 ps), the staging read lookup
-  to the RAM macros (-74.1 ps), the ingress header flags (-28.1 ps) and the router's SA-I to
-  SA-O loop (-5.1 ps). The synthesis tool's layout estimate meets the clock on all of them.
+  up to 322.4 ps at 769 endpoints, all in the staging: the writer from the ingress group
+  register (best -182.4 ps over the last runs, after two attempts), the read lookup to the RAM
+  macros (best -74.1 ps), the pointer to the slot state (-32.6 ps) and the scrubber (-30.2 ps).
+  The figures move by up to 150 ps between runs. The synthesis tool's layout estimate meets
+  the clock on all of them.
 - At 2x2 with half the egress ports and all sources the ejector holds rounds back (about 270
   cycles per round), as the specification expects for that combination.
 - `make model` takes about ten minutes in all, although each single run stays under five.
