@@ -399,7 +399,34 @@ Mutants
 own copy of the tree and runs the row's test. A row whose text is gone from the RTL, or whose
 mutant fails the project's lint, leaves the table with a note, and later draws with seed names
 of their own add rows. Every row must be killed or be one of at most two waivers in
-``dv/mutants/waivers.tsv``, each with its reason.
+``dv/mutants/waivers.tsv``, each with its reason. A waiver counts only while its row survives
+and its equivalence job in ``dv/mutants/proof/`` passes, which ``make mutants`` runs after the
+rows.
+
+The table holds 30 rows, 15 of them in control logic. After the router bypass, clock gating,
+schedule reset and timing changes, M10 left the table because its ingress line is gone, and its
+waiver went with it. A later draw with the seed ``eufaula-mutants-fourth-draw`` added M40 (the
+ingress length error, a control line), which ``stg_a`` kills. The results below are from
+``make mutants``.
+
+===========  =====  =============================================================
+Result       Rows   Notes
+===========  =====  =============================================================
+Killed       29     by the row's own test
+Waived       1      M02, lookahead head bit reset value, proved equivalent
+Open         0
+===========  =====  =============================================================
+
+M02 is proved with eqy (sby strategy, depth 4). The mutated register feeds only the head bit of
+the router output port's lookahead, so the job compares that lookahead as a receiver sees it,
+with every field masked by the valid bit, at a flit width of 64 bits (no lookahead logic depends
+on the width). The same job finds a difference when the head bit of a valid lookahead is forced
+on the bypass path, so the mask hides only the reset value. eqy's sat strategy is not used
+because it passed a partition in which sby found a difference.
+
+Note that a row whose line moved is applied to the occurrence of its text nearest the drawn
+line. M09 and M14 were drawn on two lines with the same text, which now both resolve to the same
+line of ``euf_ing.v``, so they apply one fault twice.
 
 Known issues
 ------------

@@ -1,4 +1,4 @@
-// Router output port seen as a receiver sees its lookahead: every field masked by valid.
+// Router output port lookahead as a receiver sees it, every field masked by valid.
 `include "euf_defs.vh"
 module euf_rtr_output_la_view #(
     parameter FLIT_W = 256,
@@ -15,8 +15,6 @@ module euf_rtr_output_la_view #(
     input wire [`EUF_NPORT-1:0] req_tail,
     input wire [`EUF_NPORT*`EUF_PORT_W-1:0] req_la_port,
     input wire [`EUF_NPORT*2*`EUF_XY_W-1:0] req_dest,
-    output wire [`EUF_NPORT-1:0] grant,
-    output wire grant_vc,
     input wire [`EUF_NPORT-1:0] la_req,
     input wire [`EUF_NPORT*`EUF_PORT_W-1:0] la_port,
     input wire [`EUF_NPORT-1:0] la_vn,
@@ -24,23 +22,25 @@ module euf_rtr_output_la_view #(
     input wire [`EUF_NPORT-1:0] la_head,
     input wire [`EUF_NPORT*`EUF_PORT_W-1:0] la_next_port,
     input wire [`EUF_NPORT*2*`EUF_XY_W-1:0] la_dest,
-    output wire [`EUF_NPORT-1:0] bypass_grant,
-    output wire bypass_grant_vc,
     input wire [`EUF_NPORT*(`EUF_LF_CTRL_W+FLIT_W)-1:0] br_flit,
     input wire [`EUF_NPORT*(`EUF_LF_CTRL_W+FLIT_W)-1:0] in_flit,
-    output wire st_vn0,
-    output wire st_bypass,
-    output wire [`EUF_LF_CTRL_W+FLIT_W-1:0] out_flit,
     output wire [`EUF_LA_W-1:0] out_la_seen,
-    input wire [`EUF_CR_W-1:0] out_credit,
-    output wire [`EUF_CR_W-1:0] avail_next,
-    output wire free_next,
-    output wire [`EUF_CR_W*CNT_W-1:0] credit_count,
-    output wire obs_hop,
-    output wire obs_bypass
+    input wire [`EUF_CR_W-1:0] out_credit
 );
 
   wire [`EUF_LA_W-1:0] out_la;
+  wire [`EUF_NPORT-1:0] grant;
+  wire grant_vc;
+  wire [`EUF_NPORT-1:0] bypass_grant;
+  wire bypass_grant_vc;
+  wire st_vn0;
+  wire st_bypass;
+  wire [`EUF_LF_CTRL_W+FLIT_W-1:0] out_flit;
+  wire [`EUF_CR_W-1:0] avail_next;
+  wire free_next;
+  wire [`EUF_CR_W*CNT_W-1:0] credit_count;
+  wire obs_hop;
+  wire obs_bypass;
 
   euf_rtr_output #(
       .FLIT_W(FLIT_W),
