@@ -101,7 +101,8 @@ The first review found thirteen faults.
        router never bypassed and the ceiling was 71% against the 70% target.
      - medium
      - The injector sends a lookahead one cycle before each head.
-     - inj_a (lookahead one cycle before every flit); the bypass ratio is not measured yet
+     - inj_a (lookahead one cycle before every flit), top_target3_bypass (98.1% of VN0
+       flit-hops bypass at full load)
    * - 11
      - Single spectra behind each header would need T-1 whole spectra buffered before
        a cell completes, 96 KB to 768 KB against 64 KB.

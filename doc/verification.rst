@@ -404,11 +404,6 @@ of their own add rows. Every row must be killed or be one of at most two waivers
 Known issues
 ------------
 
-* With the rotation schedule (loaded over APB) at 4x4 and full load, a round
-  takes 152.0 cycles against a group every 136 cycles, so target 1 is missed (egress
-  46.19 Gb/s per port, 480 blocks lost in the window) and the worst cell latency is 71 cycles
-  against the 64-cycle limit of target 2. In slots 2, 5 to 11 and 14 the rotation puts two cells
-  on one link. The reference schedule meets both targets (135.9 cycles per round, 15 cycles).
 * At 2x2 with E = P/2 and all sources a round takes about 270 cycles and BUSY is set in nearly
   every window, so commit_skew runs the F-engines at about 40% of the beat rate from START_TS.
   The specification runs that combination at full rate only with at most P/2 sources.
@@ -416,8 +411,6 @@ Known issues
   the 16 slots. After an X-engine stall the rounds therefore run at a mean of 129.0 cycles
   (top_xeng_pause), not back to back at 128 cycles as the interface specification states in
   its barrier rule, and a backlog drains at 7 cycles per round rather than 8.
-* With the rotation schedule at 4x4, bad_ts loses groups at every port because of the round
-  time above. It passes with ``+SCHED=ref``.
 
 Not yet covered
 ---------------
