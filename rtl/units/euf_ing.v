@@ -168,21 +168,7 @@ module euf_ing #(
     end
   endfunction
 
-  // Order of two timestamps, decided by the highest differing 16-bit part so that no carry runs
-  // over all 64 bits.
-  function split_below;
-    input [TS_W-1:0] a;
-    input [TS_W-1:0] b;
-    integer part;
-    begin
-      split_below = 1'b0;
-      for (part = 0; part < 4; part = part + 1) begin
-        if (a[part*PART_W+:PART_W] != b[part*PART_W+:PART_W]) begin
-          split_below = a[part*PART_W+:PART_W] < b[part*PART_W+:PART_W];
-        end
-      end
-    end
-  endfunction
+  `include "euf_ts_below.vh"
 
   wire [TS_W-1:0] pend_sts = pend_cfg[`EUF_CFG_STS_LSB+:TS_W];
   wire [FIELD_W-1:0] act_fields = {

@@ -576,23 +576,9 @@ module euf_stg #(
   end
 
   // BARRIER BITS
-  // The order of two timestamps is decided by the highest differing 16-bit part, so no carry
-  // runs over all 64 bits between the pointer and the barrier bits.
   localparam PART_W = TS_W / 4;
 
-  function split_below;
-    input [TS_W-1:0] a;
-    input [TS_W-1:0] b;
-    integer part;
-    begin
-      split_below = 1'b0;
-      for (part = 0; part < 4; part = part + 1) begin
-        if (a[part*PART_W+:PART_W] != b[part*PART_W+:PART_W]) begin
-          split_below = a[part*PART_W+:PART_W] < b[part*PART_W+:PART_W];
-        end
-      end
-    end
-  endfunction
+  `include "euf_ts_below.vh"
 
   wire [SLOT_W-1:0] q_slot = ptr_group[SLOT_W-1:0];
   wire q_held = (slot_state_reg[q_slot] == SL_CLOSED) && (slot_tag_reg[q_slot] == ptr_tag)
