@@ -99,6 +99,22 @@ module euf_rtr_input #(
     end
   endfunction
 
+  // Route at the neighbour behind output port
+  function [PORT_W-1:0] next_port;
+    input [PORT_W-1:0] port;
+    input [COORD_W-1:0] dest_x;
+    input [COORD_W-1:0] dest_y;
+    begin
+      case (port)
+        `EUF_PORT_N: next_port = xy_port(HOME_X, NORTH_Y, dest_x, dest_y);
+        `EUF_PORT_E: next_port = xy_port(EAST_X, HOME_Y, dest_x, dest_y);
+        `EUF_PORT_S: next_port = xy_port(HOME_X, SOUTH_Y, dest_x, dest_y);
+        `EUF_PORT_WEST: next_port = xy_port(WEST_X, HOME_Y, dest_x, dest_y);
+        default: next_port = `EUF_PORT_L;
+      endcase
+    end
+  endfunction
+
   // INCOMING FLIT
   wire in_valid = in_flit[`EUF_LF_VALID];
   wire in_vn = in_flit[`EUF_LF_VN];
@@ -118,13 +134,7 @@ module euf_rtr_input #(
 
   // LOOKAHEAD ROUTE FOR THE NEXT ROUTER
   always @* begin
-    case (in_port)
-      `EUF_PORT_N: in_la_port = xy_port(HOME_X, NORTH_Y, in_dest_x, in_dest_y);
-      `EUF_PORT_E: in_la_port = xy_port(EAST_X, HOME_Y, in_dest_x, in_dest_y);
-      `EUF_PORT_S: in_la_port = xy_port(HOME_X, SOUTH_Y, in_dest_x, in_dest_y);
-      `EUF_PORT_WEST: in_la_port = xy_port(WEST_X, HOME_Y, in_dest_x, in_dest_y);
-      default: in_la_port = `EUF_PORT_L;
-    endcase
+    in_la_port = next_port(in_port, in_dest_x, in_dest_y);
   end
 
   // INCOMING LOOKAHEAD
@@ -144,13 +154,7 @@ module euf_rtr_input #(
   // The route one router further is computed here, beside SA-O, so a bypassing flit's own
   // lookahead leaves with the grant.
   always @* begin
-    case (la_port)
-      `EUF_PORT_N: la_next_port_comb = xy_port(HOME_X, NORTH_Y, la_dest_x, la_dest_y);
-      `EUF_PORT_E: la_next_port_comb = xy_port(EAST_X, HOME_Y, la_dest_x, la_dest_y);
-      `EUF_PORT_S: la_next_port_comb = xy_port(HOME_X, SOUTH_Y, la_dest_x, la_dest_y);
-      `EUF_PORT_WEST: la_next_port_comb = xy_port(WEST_X, HOME_Y, la_dest_x, la_dest_y);
-      default: la_next_port_comb = `EUF_PORT_L;
-    endcase
+    la_next_port_comb = next_port(la_port, la_dest_x, la_dest_y);
   end
 
   assign la_next_port = la_next_port_comb;
