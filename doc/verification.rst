@@ -220,7 +220,10 @@ top_xeng_pause          4x4    full load with the reference schedule, every     
                                tready never low, then rounds at the egress bound
                                (mean 129.0 cycles, 217 of 248 at 128) until the
                                backlog of 13 groups drains in 32,023 cycles, then
-                               one round every 136 cycles
+                               one round every 136 cycles, with one 144-cycle
+                               interval allowed per 8 frames because each
+                               frame's header beat drifts the arrivals by one
+                               cycle against the windows
 top_halt_resume         2x2    halt in frame 1 for 10,000 cycles while the           passes
                                F-engines send, then a commit with run set and
                                START_TS at the next frame: output resumes without
@@ -350,7 +353,7 @@ top_target3_bypass_44          schedule, 8+8 and 4+4. BYPASS and HOPS of every t
                                read over APB before and after a 50,000-cycle window
                                after warm-up and checked against the monitor's
                                count, then BYPASS/HOPS of the window at least 70%
-                               (98.1% in both formats, 1,637,612 of 1,668,776
+                               (98.1% in both formats, 1,637,267 of 1,668,434
                                VN0 flit-hops between the reads). After the drain
                                the counters equal the monitor, each local output
                                carries five flits per received cell, and the total

@@ -111,7 +111,7 @@
     longint predicted_drain;
     int first;
     int last_short;
-    int n_drain, n_short, n_settled, n_settled_off;
+    int n_drain, n_short, n_settled, n_settled_off, n_slipped, slip_allowed;
     longint drain_sum;
     longint drain_end;
     longint min_gap;
@@ -195,12 +195,18 @@
       if (d == 128) n_short++;
       if (d < min_gap) min_gap = d;
     end
+    // Each frame's header beat makes a frame 8,705 cycles against 64 groups of 136, so the
+    // arrivals drift one cycle a frame against the 8-cycle windows. A round may therefore wait
+    // one extra window once per 8 frames of drift, and every other interval must be 136.
     n_settled = 0;
     n_settled_off = 0;
+    n_slipped = 0;
     for (int i = last_short + 1; i + 1 < round_start.size(); i++) begin
       n_settled++;
-      if (round_start[i + 1] - round_start[i] != 136) n_settled_off++;
+      if (round_start[i + 1] - round_start[i] == 144) n_slipped++;
+      else if (round_start[i + 1] - round_start[i] != 136) n_settled_off++;
     end
+    slip_allowed = 1 + (n_settled * 136) / (8 * 8704);
     print_spacing("before the pause", go_cycle + 3000, pause_start);
     print_spacing("drain after the pause", round_start[first], drain_end + 1);
     print_spacing("after the drain", drain_end, cycle);
@@ -216,9 +222,9 @@
           drain_end - pause_end < predicted_drain * 6 / 5 + 1000,
           $sformatf("backlog drained in %0d cycles, model %0d", drain_end - pause_end,
                     predicted_drain));
-    check(n_settled >= 20 && n_settled_off == 0,
-          $sformatf("after the drain %0d intervals, %0d of them not 136 cycles", n_settled,
-                    n_settled_off));
+    check(n_settled >= 20 && n_settled_off == 0 && n_slipped <= slip_allowed,
+          $sformatf("after the drain %0d intervals, %0d of them 144 cycles (at most %0d from the header drift), %0d neither 136 nor 144",
+                    n_settled, n_slipped, slip_allowed, n_settled_off));
   endtask
 
   // Halt in mid-traffic for 10,000 cycles while the F-engines keep sending, then a commit with
