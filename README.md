@@ -28,12 +28,12 @@ Each tile holds one ingress and one egress port:
 | euf_ing | frame header check, timestamp sequence, link-down timer, beat packing |
 | euf_stg | 64 KB skew buffer of 32 groups, barrier bits, position recycling |
 | euf_inj | 16-slot TDM schedule, cell packetizing, VN0 and VN1 injection |
-| euf_rtr | 5-port router, XY routing, two virtual networks, credits, 3-stage pipeline |
+| euf_rtr | 5-port router, XY routing, two virtual networks, credits, 3-stage pipeline with lookahead bypass |
 | euf_ntf | notification node, OR-broadcast over an 8-cycle window |
 | euf_mode | slot and round counters, barrier decision, release pointer, commit and halt |
 | euf_ejc | 8 KB reorder ring, in-order release, drain bound and masking |
 | euf_seq | egress blocks: header and time-major antenna vectors under backpressure |
-| euf_pwr | clock enables of the tile's units |
+| euf_pwr | clock enables of the tile's units from the running mode and their occupancy |
 | euf_tgt | tile register window and statistics counters |
 | euf_csr | APB4 registers, commit and halt control, interrupt |
 
@@ -45,6 +45,7 @@ Each tile holds one ingress and one egress port:
 - `doc/models.rst`: the protocol models and what they found.
 - `doc/verification.rst`: the test plan.
 - `sw/euf_regs.h`: the register header for software.
+- `syn/README.rst`: the synthesis constraints, budgets, macro mapping and results.
 - `tools/README.rst`: which tool runs each step, and their versions.
 
 ## Build and test
@@ -71,41 +72,54 @@ time, or from the target named.
 
 | target | requirement | measured | test |
 | --- | --- | --- | --- |
-| 1, throughput, 8+8 | 51.2 Gb/s per port, tready never low, nothing lost over 50,000 cycles | 51.20 Gb/s in and 51.59 Gb/s out per port, tready low in 0 cycles, 0 blocks lost, 135.9 cycles per round | top_target1_ref |
+| 1, throughput, 8+8 | 51.2 Gb/s per port, tready never low, nothing lost over 50,000 cycles | 51.20 Gb/s in and 51.59 Gb/s out per port, tready low in 0 cycles, 0 blocks lost, 136.2 cycles per round | top_target1_ref |
 | 1, throughput, 4+4 | as above | as above | top_target1_44_ref |
-| 2, cell latency | at most 64 cycles at full load | 15 cycles worst, 7.8 mean over 43,842 cells | top_target2_ref |
-| 2, notification | at most 8 cycles | 8 cycles by construction; every tile took the OR of every tile's own bits in 6,332 windows | top_target2_ref |
-| 1 and 2, rotation schedule | as above | 152.0 cycles per round, 46.19 Gb/s out, 480 blocks lost; 71 cycles worst latency | top_target1, top_target2 (known issue) |
-| 4, skew | 4,096 cycles absorbed without loss | no loss with 3,000 cycles of start skew (top_skew) and 4,096 cycles across an egress-count commit (top_commit_skew, F-engines at 40% rate); the unit bench absorbs the 4,096-cycle window at full rate | top_skew, top_commit_skew, stg_a |
+| 1, rotation schedule | as above | as above | top_target1, top_target1_44 |
+| 2, cell latency | at most 64 cycles at full load | 15 cycles worst, 7.8 mean over 43,857 cells (rotation schedule: 55 worst, 15.3 mean) | top_target2_ref, top_target2 |
+| 2, notification | at most 8 cycles | 8 cycles by construction; every tile took the OR of every tile's own bits in all 4,986 windows checked | top_target2_ref |
+| 3, bypass | at least 70% of VN0 flit-hops at full load | 98.1% (1,637,267 of 1,668,434 VN0 flit-hops over 50,000 cycles), in 8+8 and 4+4 | top_target3_bypass, top_target3_bypass_44 |
+| 3, idle tiles | staging, ejector and sequencer enables of idle tiles low in at least 99% of cycles in 8-source mode | enables of tiles 8 to 15 high in 0 of 50,000 cycles, no RAM input or wide register of theirs moved | top_target3_idle |
+| 4, skew | 4,096 cycles absorbed without loss | 4,096 cycles between ports 0 to 7 and 8 to 15 at full rate, 0 of 3,072 groups lost; one group past the window loses exactly group 0 of each late port, counted once as LATE | top_target4_skew, top_skew_past |
 
-`make synth` (full 4x4 array, 64 KB staging, slow corner, 425 MHz) gives 2,165,330 cells
-(557,153 registers), 776,861 um2 with 192 SRAM macros, and a worst setup slack of -322.4 ps
-on the netlist with ideal clocks and unbuffered wires (769 failing endpoints, all in the
-staging). The synthesis tool's own layout estimate meets the clock with 23 ps to spare.
-`syn/README.rst` lists the paths.
+The reference schedule (`sw/euf_ref_sched.h`, made by `sw/gen_ref_sched.py`) is the reset value
+of every schedule table at 4x4. With the bypass the rotation schedule also meets targets 1
+and 2. The 8-source, 8-egress mode runs on a variant schedule made by the same generator.
 
-Targets 1 and 2 are met with the reference schedule (`sw/euf_ref_sched.h`, made by
-`sw/gen_ref_sched.py`), which the requirements name for target 1. Targets 3 (bypass and clock
-enables) and the full skew corner cases are not measured yet.
+`make synth` gives 2,165,330 cells (557,153 registers), 776,861 um2 including 192 SRAM macros
+(128 fakeram7_256x256 and 64 fakeram7_64x256), and a worst setup slack of -322.4 ps at the slow
+corner. The failing paths are listed below.
 
-`make mutants` runs the 30 deliberate test bugs of `dv/mutants/mutants.tsv`: 28 are killed and
-2 equivalent ones are waived with their reasons. `make model` runs the protocol models
-(`doc/models.rst`).
+`make mutants` runs the 30 deliberate test bugs of `dv/mutants/mutants.tsv`: 29 are killed, and
+one (M02) is waived because an equivalence proof (`dv/mutants/proof`) shows it changes no
+output a receiver reads. Two rows (M09 and M14) now plant the same fault, because their drawn
+lines became one.
+`make model` runs the protocol models (`doc/models.rst`).
 
 ## Known issues
 
-- Targets 1 and 2 are missed with the rotation schedule, loaded over APB: 152.0
-  cycles per round (egress 46.19 Gb/s per port, 480 blocks lost in the window) and 71 cycles
-  worst latency, because the rotation puts two cells on one link in nine of the sixteen slots.
-  The tests top_target1, top_target1_44 and top_target2 stay in the suite as known failures.
-  The reference schedule, the reset value of every table at 4x4, meets both targets.
-- Coverage, formal proofs, layout and gate-level simulation are not run yet.
 - `make synth` misses 425 MHz on the netlist timed with ideal clocks and unbuffered wires, by
   up to 322.4 ps at 769 endpoints, all in the staging: the writer from the ingress group
   register (best -182.4 ps over the last runs, after two attempts), the read lookup to the RAM
   macros (best -74.1 ps), the pointer to the slot state (-32.6 ps) and the scrubber (-30.2 ps).
   The figures move by up to 150 ps between runs. The synthesis tool's layout estimate meets
   the clock on all of them.
+- Coverage, formal proofs, layout, equivalence of the netlist and gate-level simulation are not
+  run yet.
+- The ingress clock enable takes s_axis_tvalid straight from the port, so the input delay of
+  tvalid ends at a clock gate rather than at a flop.
+- The tile-window bound of 256 cycles is shown by construction only for a stalled fabric. At
+  full load it rests on round-robin arbitration and on measurement (51 cycles worst in
+  top_xeng_stall_reads).
+- The router model (`make model`) leaves out the one-cycle hold of buffered heads after a
+  lookahead head takes a VC. The router bench and the bound checker cover it.
+- In the 8-source mode the idle tiles carry no VN0 transit traffic, because XY routing keeps
+  every cell in rows 0 and 1, so top_target3_idle never wakes a gated router buffer with data.
+  Only VN1 reads and schedule writes cross gated routers (top_power_wake).
+- The commit walks use 1,024 and 1,536 channels, so the frame wrap at 8,192 channels runs only
+  in the directed mode tests, for one frame.
+- The staging's previous pointer, kept for its jump check, goes stale while its clock is off.
+  The commit window clocks it once, and that it is then current rests on reasoning and a
+  unit-bench probe, not on a test in the suite.
 - At 2x2 with half the egress ports and all sources the ejector holds rounds back (about 270
   cycles per round), as the specification expects for that combination.
 - `make model` takes about ten minutes in all, although each single run stays under five.
