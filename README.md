@@ -123,3 +123,6 @@ lines became one.
 - At 2x2 with half the egress ports and all sources the ejector holds rounds back (about 270
   cycles per round), as the specification expects for that combination.
 - `make model` takes about ten minutes in all, although each single run stays under five.
+- The CI command takes about 37 minutes on an 8-core machine (81 tests, then the 30 mutants),
+  against an aim of ten. The full-size tests dominate, and a 2-core machine would need several
+  times as long.
