@@ -31,7 +31,12 @@ set_thread_count [setting SYN_THREADS]
 read_sdc [setting SYN_SDC]
 
 # BUILD
-synthesize
+# The inner stages guide equivalence checking, where a run asks for them.
+if {[info exists ::env(SYN_STAGES)] && $::env(SYN_STAGES) ne ""} {
+  synthesize -stages $::env(SYN_STAGES)
+} else {
+  synthesize
+}
 write_netlist $out/netlist.v
 
 # REPORTS

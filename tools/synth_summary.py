@@ -110,12 +110,18 @@ def parse_paths(folder):
             continue
         if re.match(rf"\s+{NUMBER}\s+{NUMBER}\s+[v^]\s+.*\(input port\)|\s+{NUMBER}\s+{NUMBER}\s+\S+\s+(input|output) (delay|external delay)", line):
             continue
+        if re.match(rf"\s+{NUMBER}\s+{NUMBER}\s+(input delay and latency|output external delay)$", line):
+            current["from_port"] = True
+            continue
+        if re.match(rf"\s+{NUMBER}\s+{NUMBER}\s+[v^]\s+[0-9]+\s+{NUMBER}\s+{NUMBER}\s+\S+ \(port\) \S+$", line):
+            continue
         unread("paths.rpt", number, line)
     for path in paths:
         if "start" not in path:
             raise ReportError(f"paths.rpt: no start point for {path['end']}")
         # the launching register counts as the first line, not as a level of logic
-        path["levels"] = max(path["levels"] - 1, 0)
+        if not path.get("from_port"):
+            path["levels"] = max(path["levels"] - 1, 0)
     return paths
 
 

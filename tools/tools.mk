@@ -14,6 +14,18 @@ ELAB := gatesyn lint --rules chip --no-latches --blackbox euf_cg
 SYNTH := gatesyn tools/synth.tcl
 SYNTH_SUMMARY := tools/synth_summary.py
 
+# LAYOUT
+# The stock flow runs every step in the layout tool, which takes OpenROAD's commands.
+PNR_FLOW_TOOL := OPENROAD_EXE=$(shell command -v laypnr)
+
+# EQUIVALENCE
+# EQUIV runs tools/equiv.sh with the EQ_ settings in its environment; it passes on exit 0 only.
+EQUIV := tools/equiv.sh
+
+# GATE-LEVEL SIMULATION
+# Cell models run without their timing.
+GATE_SIM_FLAGS := -nospecify
+
 # VERSIONS
 TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr -version; eqcheck --version
 
