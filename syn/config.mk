@@ -39,3 +39,10 @@ EUF_WC_CELL_LIBS = $(addprefix $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_, \
     SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
 EUF_TECH_LEF = $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef
 EUF_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# TILE
+# The layout flow takes one interior tile of the 4x4 array (X=1, Y=1) with its full staging,
+# synthesized with the parameters that the array gives it and constrained by its own SDC.
+EUF_TILE_NAME = euf_tile
+EUF_TILE_PARAMS = P 16 MESH_X 4 TILE 5 STG_BYTES 65536 FLIT_W 256
+EUF_TILE_SDC = $(EUF_HOME)/syn/euf_tile.sdc

@@ -1,0 +1,53 @@
+# SIGN-OFF FIGURES
+# One line per figure, read by syn/pnr/summary.py. Slacks and power come from the extracted
+# parasitics that the final report has just read.
+set block [ord::get_db_block]
+set die [$block getDieArea]
+set core [$block getCoreArea]
+set dbu [expr {double([$block getDbUnitsPerMicron])}]
+
+proc box_area {box dbu} {
+  return [expr {[$box dx] / $dbu * [$box dy] / $dbu}]
+}
+
+set cells 0
+set macros 0
+set macro_area 0.0
+set cell_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller]} {
+    continue
+  }
+  set area [expr {[$master getWidth] / $dbu * [$master getHeight] / $dbu}]
+  if {[$master isBlock]} {
+    incr macros
+    set macro_area [expr {$macro_area + $area}]
+  } else {
+    incr cells
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+
+set core_area [box_area $core $dbu]
+set out [open $::env(REPORTS_DIR)/signoff.rpt w]
+puts $out [format "die_area_um2 %.1f" [box_area $die $dbu]]
+puts $out [format "die_size_um %.2f %.2f" [expr {[$die dx] / $dbu}] [expr {[$die dy] / $dbu}]]
+puts $out [format "core_area_um2 %.1f" $core_area]
+puts $out [format "utilization_percent %.1f" [expr {100.0 * ($cell_area + $macro_area) / $core_area}]]
+puts $out "cells $cells"
+puts $out [format "cell_area_um2 %.1f" $cell_area]
+puts $out "macros $macros"
+puts $out [format "setup_worst_slack_wc_ps %.1f" [worst_slack -max -corner WC]]
+puts $out [format "setup_total_negative_slack_wc_ps %.1f" [total_negative_slack -max -corner WC]]
+puts $out [format "hold_worst_slack_bc_ps %.1f" [worst_slack -min -corner BC]]
+puts $out [format "setup_worst_slack_bc_ps %.1f" [worst_slack -max -corner BC]]
+puts $out [format "hold_worst_slack_wc_ps %.1f" [worst_slack -min -corner WC]]
+close $out
+
+report_power -corner WC > $::env(REPORTS_DIR)/power_wc.rpt
+report_checks -path_delay max -corner WC -group_path_count 10 -format end \
+  > $::env(REPORTS_DIR)/setup_ends_wc.rpt
+report_checks -path_delay min -corner BC -group_path_count 10 -format end \
+  > $::env(REPORTS_DIR)/hold_ends_bc.rpt
+report_checks -path_delay max -corner WC > $::env(REPORTS_DIR)/setup_path_wc.rpt

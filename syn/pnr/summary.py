@@ -1,0 +1,153 @@
+#!/usr/bin/env python3
+"""Reads the layout flow's reports of the tile and prints its sign-off figures.
+
+Exits 1 on a missing report, a missing figure or a line that it cannot read.
+"""
+import re
+import sys
+
+NUMBER = r"(-?[0-9.]+(?:e[-+]?[0-9]+)?)"
+SIGNOFF_KEYS = {
+    "die_area_um2": 1,
+    "die_size_um": 2,
+    "core_area_um2": 1,
+    "utilization_percent": 1,
+    "cells": 1,
+    "cell_area_um2": 1,
+    "macros": 1,
+    "setup_worst_slack_wc_ps": 1,
+    "setup_total_negative_slack_wc_ps": 1,
+    "hold_worst_slack_bc_ps": 1,
+    "setup_worst_slack_bc_ps": 1,
+    "hold_worst_slack_wc_ps": 1,
+}
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_lines(path):
+    try:
+        with open(path) as handle:
+            return handle.read().splitlines()
+    except OSError as error:
+        raise ReportError(f"missing report {path}: {error.strerror}")
+
+
+def unread(path, number, line):
+    raise ReportError(f"{path}:{number}: unread line: {line}")
+
+
+def parse_signoff(reports):
+    path = f"{reports}/signoff.rpt"
+    values = {}
+    for number, line in enumerate(read_lines(path), 1):
+        words = line.split()
+        if not words or words[0] not in SIGNOFF_KEYS or len(words) != 1 + SIGNOFF_KEYS[words[0]]:
+            unread(path, number, line)
+        if not all(re.fullmatch(NUMBER, word) for word in words[1:]):
+            unread(path, number, line)
+        values[words[0]] = [float(word) for word in words[1:]]
+    missing = [key for key in SIGNOFF_KEYS if key not in values]
+    if missing:
+        raise ReportError(f"{path}: missing {', '.join(missing)}")
+    return values
+
+
+def parse_power(reports):
+    path = f"{reports}/power_wc.rpt"
+    total = None
+    rules = [
+        r"Group\s+Internal\s+Switching\s+Leakage\s+Total",
+        r"Power\s+Power\s+Power\s+Power \(Watts\)",
+        r"-+",
+        rf"(Sequential|Combinational|Clock|Macro|Pad)\s+{NUMBER}\s+{NUMBER}\s+{NUMBER}\s+{NUMBER}\s+{NUMBER}%",
+        rf"{NUMBER}%\s+{NUMBER}%\s+{NUMBER}%",
+    ]
+    for number, line in enumerate(read_lines(path), 1):
+        text = line.strip()
+        if not text:
+            continue
+        match = re.fullmatch(rf"Total\s+{NUMBER}\s+{NUMBER}\s+{NUMBER}\s+{NUMBER}\s+{NUMBER}%", text)
+        if match:
+            total = float(match.group(4))
+            continue
+        if not any(re.fullmatch(rule, text) for rule in rules):
+            unread(path, number, line)
+    if total is None:
+        raise ReportError(f"{path}: no total")
+    return total
+
+
+def parse_drc(reports):
+    path = f"{reports}/5_route_drc.rpt"
+    count = 0
+    for number, line in enumerate(read_lines(path), 1):
+        text = line.strip()
+        if not text:
+            continue
+        if text.startswith("violation type:"):
+            count += 1
+        elif not re.match(r"(srcs:|bbox = |congestion information:|comment:)", text):
+            unread(path, number, line)
+    return count
+
+
+def parse_antennas(logs):
+    path = f"{logs}/5_2_route.log"
+    nets = pins = None
+    for line in read_lines(path):
+        match = re.search(r"\[INFO ANT-0002\] Found ([0-9]+) net violations", line)
+        if match:
+            nets = int(match.group(1))
+        match = re.search(r"\[INFO ANT-0001\] Found ([0-9]+) pin violations", line)
+        if match:
+            pins = int(match.group(1))
+    if nets is None or pins is None:
+        raise ReportError(f"{path}: no antenna check result")
+    return nets, pins
+
+
+def main():
+    if len(sys.argv) != 4:
+        print("usage: summary.py REPORTS LOGS RESULTS", file=sys.stderr)
+        return 2
+    reports, logs, results = sys.argv[1:]
+    try:
+        signoff = parse_signoff(reports)
+        power = parse_power(reports)
+        drc = parse_drc(reports)
+        nets, pins = parse_antennas(logs)
+        read_lines(f"{results}/6_final.v")
+        with open(f"{results}/6_final.gds", "rb"):
+            pass
+    except (ReportError, OSError) as error:
+        print(f"layout summary failed: {error}")
+        return 1
+
+    def figure(key, index=0):
+        return signoff[key][index]
+
+    print(f"die                         {figure('die_size_um'):.2f} x {figure('die_size_um', 1):.2f} um, "
+          f"{figure('die_area_um2'):.0f} um2")
+    print(f"core area                   {figure('core_area_um2'):.0f} um2")
+    print(f"utilization                 {figure('utilization_percent'):.1f} % (cells and macros)")
+    print(f"cells                       {figure('cells'):.0f} ({figure('cell_area_um2'):.0f} um2)")
+    print(f"macros                      {figure('macros'):.0f}")
+    print(f"setup WNS at WC             {figure('setup_worst_slack_wc_ps'):.1f} ps")
+    print(f"setup TNS at WC             {figure('setup_total_negative_slack_wc_ps'):.1f} ps")
+    print(f"hold WNS at BC              {figure('hold_worst_slack_bc_ps'):.1f} ps")
+    print(f"setup WNS at BC             {figure('setup_worst_slack_bc_ps'):.1f} ps")
+    print(f"hold WNS at WC              {figure('hold_worst_slack_wc_ps'):.1f} ps")
+    print(f"power at WC                 {power * 1000:.1f} mW")
+    print(f"router DRC violations       {drc}")
+    print(f"antenna violations          {nets} nets, {pins} pins")
+    met = (figure("setup_worst_slack_wc_ps") >= 0 and figure("hold_worst_slack_bc_ps") >= 0
+           and drc == 0)
+    print("sign-off                    " + ("met" if met else "missed"))
+    return 0 if met else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
