@@ -1,7 +1,8 @@
 #!/bin/sh
 # Proves a netlist equal to the RTL with eqcheck. Settings come from the environment:
 # EQ_TOP, EQ_SOURCES, EQ_INCLUDES, EQ_PARAMS (name and value pairs), EQ_LIBS, EQ_BOXES,
-# EQ_NETLIST, EQ_HINTS (a folder of inner stages, may be empty) and EQ_DIR. Only exit 0 passes.
+# EQ_NETLIST, EQ_HINTS (a folder of inner stages, may be empty), EQ_DIR, and optionally
+# EQ_BUDGET_S (wall seconds, 7200) and EQ_THREADS (4). Only exit 0 passes.
 set -eu
 
 dir=$(mkdir -p "$EQ_DIR" && cd "$EQ_DIR" && pwd -P)
@@ -31,7 +32,8 @@ libs=$(printf "'%s', " $EQ_LIBS | sed 's/, $//')
   echo "golden_x: dont_care"
   echo "coarse_cells: true"
   echo "clock: ['clk']"
-  echo "budget_wall_s: 1800"
+  echo "budget_wall_s: ${EQ_BUDGET_S:-7200}"
+  echo "threads: ${EQ_THREADS:-4}"
   echo "report_json: 'report.json'"
   echo "log_file: 'eqcheck.log'"
   if [ -n "${EQ_HINTS:-}" ]; then
