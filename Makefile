@@ -146,8 +146,10 @@ gates-sim: $(GATE_NETLIST)
 	@mkdir -p $(GATES_DIR)
 	@python3 dv/scripts/gate_top.py --top rtl/top/euf_top.v --tile rtl/top/euf_tile.v \
 	  --gate-tile $(GATE_TILE) --netlist-module $(EUF_TILE_NAME)_routed --out $(GATES_DIR)/euf_top.v
-	@sed 's/^module $(EUF_TILE_NAME)(/module $(EUF_TILE_NAME)_routed(/' $(GATE_NETLIST) \
+	@sed 's/^module $(EUF_TILE_NAME)\([ (]\)/module $(EUF_TILE_NAME)_routed\1/' $(GATE_NETLIST) \
 	  > $(GATES_DIR)/$(EUF_TILE_NAME)_routed.v
+	@grep -q '^module $(EUF_TILE_NAME)_routed' $(GATES_DIR)/$(EUF_TILE_NAME)_routed.v \
+	  || { echo "no module $(EUF_TILE_NAME) in $(GATE_NETLIST)"; exit 1; }
 	@{ grep -v '^-f rtl/euf_top.f' dv/tb/top/top.f | grep -v '^dv/tb/top/tb_top.sv'; \
 	  printf '%s\n' $(GATE_RTL_FILES) $(abspath $(GATES_DIR))/euf_top.v $(GATE_CELL_MODELS) \
 	  dv/gates/fakeram7_256x256.v dv/gates/fakeram7_64x256.v dv/gates/euf_gate_watch.sv \

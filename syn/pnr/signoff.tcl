@@ -11,6 +11,7 @@ proc box_area {box dbu} {
 }
 
 set cells 0
+set taps 0
 set macros 0
 set macro_area 0.0
 set cell_area 0.0
@@ -25,6 +26,9 @@ foreach inst [$block getInsts] {
     set macro_area [expr {$macro_area + $area}]
   } else {
     incr cells
+    if {[$master getType] eq "CORE_WELLTAP"} {
+      incr taps
+    }
     set cell_area [expr {$cell_area + $area}]
   }
 }
@@ -36,6 +40,7 @@ puts $out [format "die_size_um %.2f %.2f" [expr {[$die dx] / $dbu}] [expr {[$die
 puts $out [format "core_area_um2 %.1f" $core_area]
 puts $out [format "utilization_percent %.1f" [expr {100.0 * ($cell_area + $macro_area) / $core_area}]]
 puts $out "cells $cells"
+puts $out "tap_cells $taps"
 puts $out [format "cell_area_um2 %.1f" $cell_area]
 puts $out "macros $macros"
 puts $out [format "setup_worst_slack_wc_ps %.1f" [worst_slack -max -corner WC]]
@@ -51,3 +56,6 @@ report_checks -path_delay max -corner WC -group_path_count 10 -format end \
 report_checks -path_delay min -corner BC -group_path_count 10 -format end \
   > $::env(REPORTS_DIR)/hold_ends_bc.rpt
 report_checks -path_delay max -corner WC > $::env(REPORTS_DIR)/setup_path_wc.rpt
+report_checks -path_delay max -corner WC \
+  -from [get_ports {link_in_flit[*] link_in_la[*] link_out_credit[*] ntf_from_*}] \
+  > $::env(REPORTS_DIR)/link_input_path_wc.rpt

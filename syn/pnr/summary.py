@@ -13,6 +13,7 @@ SIGNOFF_KEYS = {
     "core_area_um2": 1,
     "utilization_percent": 1,
     "cells": 1,
+    "tap_cells": 1,
     "cell_area_um2": 1,
     "macros": 1,
     "setup_worst_slack_wc_ps": 1,
@@ -94,10 +95,13 @@ def parse_drc(reports):
     return count
 
 
-def parse_antennas(logs):
+def parse_route_log(logs):
     path = f"{logs}/5_2_route.log"
-    nets = pins = None
+    nets = pins = violations = None
     for line in read_lines(path):
+        match = re.search(r"\[INFO DRT-0199\]\s+Number of violations = ([0-9]+)\.", line)
+        if match:
+            violations = int(match.group(1))
         match = re.search(r"\[INFO ANT-0002\] Found ([0-9]+) net violations", line)
         if match:
             nets = int(match.group(1))
@@ -106,7 +110,9 @@ def parse_antennas(logs):
             pins = int(match.group(1))
     if nets is None or pins is None:
         raise ReportError(f"{path}: no antenna check result")
-    return nets, pins
+    if violations is None:
+        raise ReportError(f"{path}: no violation count of the detailed router")
+    return violations, nets, pins
 
 
 def main():
@@ -118,7 +124,9 @@ def main():
         signoff = parse_signoff(reports)
         power = parse_power(reports)
         drc = parse_drc(reports)
-        nets, pins = parse_antennas(logs)
+        logged, nets, pins = parse_route_log(logs)
+        if logged != drc:
+            raise ReportError(f"the DRC report lists {drc} violations and the router's log {logged}")
         read_lines(f"{results}/6_final.v")
         with open(f"{results}/6_final.gds", "rb"):
             pass
@@ -133,7 +141,8 @@ def main():
           f"{figure('die_area_um2'):.0f} um2")
     print(f"core area                   {figure('core_area_um2'):.0f} um2")
     print(f"utilization                 {figure('utilization_percent'):.1f} % (cells and macros)")
-    print(f"cells                       {figure('cells'):.0f} ({figure('cell_area_um2'):.0f} um2)")
+    print(f"cells                       {figure('cells'):.0f} ({figure('cell_area_um2'):.0f} um2), "
+          f"{figure('tap_cells'):.0f} of them tap cells")
     print(f"macros                      {figure('macros'):.0f}")
     print(f"setup WNS at WC             {figure('setup_worst_slack_wc_ps'):.1f} ps")
     print(f"setup TNS at WC             {figure('setup_total_negative_slack_wc_ps'):.1f} ps")
