@@ -64,6 +64,8 @@ make -j$(nproc) -k lint test elab && make mutants
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on its own copy of the tree |
 | `make model` | the Murphi protocol models (outside CI, needs the `rumur` package) |
 | `make synth` | synthesis of the full 4x4 array at the slow corner of ASAP7 (outside CI, 10 to 16 minutes, 7 GB); see `syn/README.rst` |
+| `make pnr` | synthesis and layout of one interior tile to GDS at the WC and BC corners (outside CI, about 25 minutes on four cores); see `syn/README.rst` |
+| `make gates` | equivalence of the synthesized and routed tile netlists with the RTL, and the end-to-end test with the routed tile in the array (outside CI, after `make pnr`) |
 
 ## Measured results
 
@@ -89,6 +91,12 @@ and 2. The 8-source, 8-egress mode runs on a variant schedule made by the same g
 (128 fakeram7_256x256 and 64 fakeram7_64x256), and a worst setup slack of -322.4 ps at the slow
 corner. The failing paths are listed below.
 
+`make pnr` lays out tile 5 of the 4x4 array with 64 KB of staging (the array is laid out
+tile by tile, see `syn/README.rst`): 361.62 x 361.62 um, 12 macros, worst setup slack +202.7 ps
+at WC, worst hold slack +18.4 ps at BC, no router DRC or antenna violation. `make gates` proves
+both tile netlists equal to the RTL and passes the end-to-end test with the routed tile in the
+array, started from unknown values, with every control output of the tile known after reset.
+
 `make mutants` runs the 30 deliberate test bugs of `dv/mutants/mutants.tsv`: 29 are killed, and
 one (M02) is waived because an equivalence proof (`dv/mutants/proof`) shows it changes no
 output a receiver reads. Two rows (M09 and M14) now plant the same fault, because their drawn
@@ -103,8 +111,8 @@ lines became one.
   macros (best -74.1 ps), the pointer to the slot state (-32.6 ps) and the scrubber (-30.2 ps).
   The figures move by up to 150 ps between runs. The synthesis tool's layout estimate meets
   the clock on all of them.
-- Coverage, formal proofs, layout, equivalence of the netlist and gate-level simulation are not
-  run yet.
+- Coverage and formal proofs are not run yet. Layout, equivalence checking and the gate-level
+  test cover one tile, not the whole array.
 - The ingress clock enable takes s_axis_tvalid straight from the port, so the input delay of
   tvalid ends at a clock gate rather than at a flop.
 - The tile-window bound of 256 cycles is shown by construction only for a stalled fabric. At
