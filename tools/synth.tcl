@@ -43,6 +43,47 @@ report_checks -path_count 10 > $out/paths.rpt
 report_checks -path_count 100000 -slack_max 100 -format end > $out/near.rpt
 report_estimate > $out/estimate.rpt
 
+# MARGIN
+# Every endpoint within a tenth of the shortest clock period, and the full path into the worst
+# endpoint of each unit among them. The unit is the instance below the tile or the top, else the
+# tile or the top itself.
+set period {}
+foreach clock [all_clocks] {
+  set clock_period [get_property $clock period]
+  if {$period eq {} || $clock_period < $period} {
+    set period $clock_period
+  }
+}
+set margin [expr {0.1 * $period}]
+report_checks -path_count 1000000 -slack_max $margin -format end > $out/margin.rpt
+
+set unit_ends [dict create]
+set unit_slacks [dict create]
+set margin_file [open $out/margin.rpt r]
+foreach line [split [read $margin_file] "\n"] {
+  if {![regexp {^Endpoint (\S+), slack (\S+),} $line -> end slack]} {
+    continue
+  }
+  if {![regexp {u_tile\.u_(\w+)} $end -> unit] && ![regexp {^u_(\w+)} $end -> unit]} {
+    set unit [expr {[string first u_tile. $end] >= 0 ? "tile" : "top"}]
+  }
+  if {![dict exists $unit_slacks $unit] || $slack < [dict get $unit_slacks $unit]} {
+    dict set unit_slacks $unit $slack
+    dict set unit_ends $unit $end
+  }
+}
+close $margin_file
+
+set units_file [open $out/units.rpt w]
+close $units_file
+dict for {unit end} $unit_ends {
+  if {[string first / $end] >= 0} {
+    report_checks -to [get_pins $end] -path_count 1 >> $out/units.rpt
+  } else {
+    report_checks -to [get_ports $end] -path_count 1 >> $out/units.rpt
+  }
+}
+
 set macros [get_cells -filter is_macro==true]
 set macro_file [open $out/macros.rpt w]
 puts $macro_file "macros [llength $macros]"

@@ -83,10 +83,10 @@ def parse_ends(folder, name, may_be_empty=False):
     return ends
 
 
-def parse_paths(folder):
+def parse_paths(folder, name="paths.rpt"):
     paths = []
     current = None
-    for number, line in enumerate(read_lines(folder, "paths.rpt"), 1):
+    for number, line in enumerate(read_lines(folder, name), 1):
         if not line.strip():
             continue
         match = re.match(rf"Endpoint (\S+), slack {NUMBER}$", line)
@@ -95,7 +95,7 @@ def parse_paths(folder):
             paths.append(current)
             continue
         if current is None:
-            unread("paths.rpt", number, line)
+            unread(name, number, line)
         match = re.match(r"Startpoint (\S+), (rising|falling) edge of (\S+)$", line)
         if match:
             current["start"] = match.group(1)
@@ -110,10 +110,14 @@ def parse_paths(folder):
             continue
         if re.match(rf"\s+{NUMBER}\s+{NUMBER}\s+[v^]\s+.*\(input port\)|\s+{NUMBER}\s+{NUMBER}\s+\S+\s+(input|output) (delay|external delay)", line):
             continue
-        unread("paths.rpt", number, line)
+        if re.match(rf"\s+{NUMBER}\s+{NUMBER}\s+input delay and latency$", line):
+            continue
+        if re.match(rf"\s+{NUMBER}\s+{NUMBER}\s+[v^]\s+[0-9]+\s+{NUMBER}\s+{NUMBER}\s+\S+ \(port\) \S+$", line):
+            continue
+        unread(name, number, line)
     for path in paths:
         if "start" not in path:
-            raise ReportError(f"paths.rpt: no start point for {path['end']}")
+            raise ReportError(f"{name}: no start point for {path['end']}")
         # the launching register counts as the first line, not as a level of logic
         path["levels"] = max(path["levels"] - 1, 0)
     return paths
@@ -135,11 +139,35 @@ def parse_estimate(folder):
 
 
 def unit_of(name):
-    match = re.search(r"u_tile\.(u_\w+)", name)
+    match = re.search(r"u_tile\.u_(\w+)", name) or re.match(r"u_(\w+)", name)
     if match:
-        return match.group(1)[2:]
-    match = re.match(r"(u_\w+)", name)
-    return match.group(1)[2:] if match else "top"
+        return match.group(1)
+    return "tile" if "u_tile." in name else "top"
+
+
+def parse_margin(folder, period):
+    """Endpoints within a tenth of the period, and the worst path of each unit among them."""
+    margin = 0.1 * period
+    ends = parse_ends(folder, "margin.rpt", may_be_empty=True)
+    paths = parse_paths(folder, "units.rpt")
+    worst = {}
+    for end, slack, _ in ends:
+        if slack > margin + 0.01:
+            raise ReportError(f"margin.rpt: {end} has {slack} ps, more than {margin:.1f} ps")
+        unit = unit_of(end)
+        worst[unit] = min(slack, worst.get(unit, slack))
+    by_unit = {}
+    for path in paths:
+        unit = unit_of(path["end"])
+        if unit in by_unit:
+            raise ReportError(f"units.rpt: two paths for unit {unit}")
+        if unit not in worst or abs(path["slack"] - worst[unit]) > 0.01:
+            raise ReportError(f"units.rpt: {path['end']} is not the worst endpoint of unit {unit}")
+        by_unit[unit] = path
+    missing = sorted(set(worst) - set(by_unit))
+    if missing:
+        raise ReportError(f"units.rpt: no path for {', '.join(missing)}")
+    return margin, ends, by_unit
 
 
 def main():
@@ -154,6 +182,7 @@ def main():
         near = parse_ends(folder, "near.rpt", may_be_empty=True)
         paths = parse_paths(folder)
         period, spare = parse_estimate(folder)
+        margin, margin_ends, unit_paths = parse_margin(folder, period)
         read_lines(folder, "estimate.rpt")
         if len(ends) != 10 or len(paths) != 10:
             raise ReportError(f"expected ten worst paths, found {len(ends)} ends and {len(paths)} paths")
@@ -181,6 +210,14 @@ def main():
         f"{unit} {slack:.1f}" for unit, slack in sorted(worst_by_unit.items(), key=lambda item: item[1]))
         or "none") + " ps (units with an endpoint under 100 ps)")
     print(f"slack by layout estimate    {spare} ps")
+    counts = collections.Counter(unit_of(end) for end, _, _ in margin_ends)
+    print(f"endpoints within {margin:.0f} ps      {len(margin_ends)}" + (" (" + ", ".join(
+        f"{unit} {count}" for unit, count in counts.most_common()) + ")" if margin_ends else ""))
+    print(f"worst path of each unit within {margin:.0f} ps (slack ps, logic levels, start, end):")
+    for unit, path in sorted(unit_paths.items(), key=lambda item: item[1]["slack"]):
+        print(f"  {unit:6s} {path['slack']:9.1f} {path['levels']:3d}  {path['start']}  ->  {path['end']}")
+    if not unit_paths:
+        print("  none")
     print("ten worst paths (slack ps, logic levels, start, end):")
     for path in paths:
         print(f"  {path['slack']:9.1f} {path['levels']:3d}  {path['start']}  ->  {path['end']}")
