@@ -276,7 +276,16 @@ buffered grants and credit returns, which makes SA-O grant, dequeue, credit upda
 the longest path of the router. SA-I therefore registers its pick already decoded as a one-hot
 request per output, together with the head's VA need, and takes its round-robin priority from
 the last selected VC, so that path starts and ends at registers without a decode or a priority
-update. The lookahead's grant is kept out of it:
+update. Three more measures shorten it without moving a decision.
+
+* Each VC's request and route are formed for both outcomes of the grant, which arrives last,
+  and the grant only selects between them.
+* The SA-I and SA-O arbiters decode the order of every pair of requesters from their priority
+  registers, so a late request passes one AND-OR level to its grant.
+* The 256-bit read register loads whenever a VC is selected, not on the grant. A load that was
+  not granted is never read, because the crossbar reads the register only after a grant.
+
+The lookahead's grant is kept out of that path:
 
 * a payload or VN1 lookahead bids only with two or more credits on its downstream VC, so its
   take never empties a VC that SA-I counted as available;

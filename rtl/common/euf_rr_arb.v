@@ -10,13 +10,24 @@ module euf_rr_arb #(
 );
 
   // The priority mask holds the requesters after the last grant. A masked request wins first,
-  // then the plain request vector, so the search is two priority encoders and no loop.
-  reg  [N-1:0] mask_reg;
-  wire [N-1:0] req_masked = req & mask_reg;
-  wire [N-1:0] grant_masked = req_masked & ~(req_masked - 1'b1);
-  wire [N-1:0] grant_plain = req & ~(req - 1'b1);
+  // then the plain request vector. The order of every pair is decoded from the mask register, so
+  // a request passes one AND-OR level to its grant.
+  reg [N-1:0] mask_reg;
+  reg [N*N-1:0] ahead;  // bit j of group i: requester j goes before requester i
+  reg [N-1:0] grant_comb;
+  integer i;
+  integer j;
 
-  assign grant = (|req_masked) ? grant_masked : grant_plain;
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      for (j = 0; j < N; j = j + 1) begin
+        ahead[i*N+j] = (mask_reg[j] & ~mask_reg[i]) | ((mask_reg[j] == mask_reg[i]) & (j < i));
+      end
+      grant_comb[i] = req[i] & ~(|(req & ahead[i*N+:N]));
+    end
+  end
+
+  assign grant = grant_comb;
 
   // PRIORITY UPDATE
   always @(posedge clk) begin

@@ -174,7 +174,8 @@ module euf_rtr_input #(
   wire [(1<<PORT_W)-1:0] free_pad = {{((1 << PORT_W) - `EUF_NPORT) {1'b0}}, out_free_next};
 
   wire [CR_W-1:0] sai_req;
-  wire [CR_W*PORT_W-1:0] vc_port_next;
+  wire [CR_W*`EUF_NPORT-1:0] vc_out_keep;  // output of each VC if it is not dequeued, one-hot
+  wire [CR_W*`EUF_NPORT-1:0] vc_out_deq;  // output of each VC if it is dequeued, one-hot
   wire [CR_W-1:0] vc_need_va_next;
   wire [2*VN0_W-1:0] vn0_entry;
   wire [2*PORT_W-1:0] vn0_la_port;
@@ -201,10 +202,14 @@ module euf_rtr_input #(
       wire bypass_tail = bypass_credit[vc_i] & in_tail;
       wire [VN0_W-1:0] entry;
       wire [VN0_CNT_W-1:0] count;
-      wire [VN0_CNT_W-1:0] count_next;
-      wire alloc_next;
-      wire ovc_next;
+      wire [VN0_CNT_W-1:0] count_keep;
+      wire [VN0_CNT_W-1:0] count_deq;
       wire [PORT_W-1:0] port_next;
+      wire port_avail_vc0;
+      wire port_avail_vc1;
+      wire port_free;
+      wire req_keep;
+      wire req_deq;
 
       // Credits guarantee room and the bound FIFO checker watches both flags.
       /* verilator lint_off UNUSEDSIGNAL */
@@ -259,16 +264,24 @@ module euf_rtr_input #(
 
       // READY NEXT CYCLE
       // The VC holds one packet only, so an unallocated VC always has a head at its front.
-      assign count_next = count + {{(VN0_CNT_W - 1) {1'b0}}, wr[vc_i]}
-          - {{(VN0_CNT_W - 1) {1'b0}}, deq[vc_i]};
-      assign alloc_next = deq[vc_i] ? ~sa_tail : alloc_reg;
-      assign ovc_next = deq[vc_i] ? sa_grant_vc : ovc_reg;
+      // The request is formed for both outcomes of this cycle's grant, which is late, and the
+      // grant only selects between them.
+      assign count_keep = count + {{(VN0_CNT_W - 1) {1'b0}}, wr[vc_i]};
+      assign count_deq = count_keep - {{(VN0_CNT_W - 1) {1'b0}}, 1'b1};
       assign port_next = arrive_head ? in_port : port_reg;
-      assign vc_port_next[vc_i*PORT_W+:PORT_W] = port_next;
-      assign vc_need_va_next[vc_i] = ~alloc_next;
-      assign sai_req[vc_i] = (count_next != {VN0_CNT_W{1'b0}})
-          & (alloc_next ? avail_pad[port_next*CR_W+{1'b0, ovc_next}]
-          : free_pad[port_next]);
+      assign port_avail_vc0 = avail_pad[port_next*CR_W];
+      assign port_avail_vc1 = avail_pad[port_next*CR_W+1];
+      assign port_free = free_pad[port_next];
+      assign req_keep = (count_keep != {VN0_CNT_W{1'b0}})
+          & (alloc_reg ? (ovc_reg ? port_avail_vc1 : port_avail_vc0) : port_free);
+      assign req_deq = (count_deq != {VN0_CNT_W{1'b0}})
+          & (~sa_tail ? (sa_grant_vc ? port_avail_vc1 : port_avail_vc0) : port_free);
+      assign sai_req[vc_i] = deq[vc_i] ? req_deq : req_keep;
+      assign vc_out_keep[vc_i*`EUF_NPORT+:`EUF_NPORT] = {{(`EUF_NPORT - 1) {1'b0}}, 1'b1}
+          << port_next;
+      assign vc_out_deq[vc_i*`EUF_NPORT+:`EUF_NPORT] = {{(`EUF_NPORT - 1) {1'b0}}, 1'b1}
+          << port_next;
+      assign vc_need_va_next[vc_i] = deq[vc_i] ? sa_tail : ~alloc_reg;
 
       assign vn0_entry[vc_i*VN0_W+:VN0_W] = entry;
       assign vn0_la_port[vc_i*PORT_W+:PORT_W] = la_port_reg;
@@ -287,11 +300,13 @@ module euf_rtr_input #(
       /* verilator lint_off UNUSEDSIGNAL */
       wire [VN1_W-1:0] entry_next;
       /* verilator lint_on UNUSEDSIGNAL */
-      wire [PORT_W-1:0] front_port_next;
       wire [VN1_CNT_W-1:0] count;
-      wire [VN1_CNT_W-1:0] count_left;
-      wire [VN1_CNT_W-1:0] count_next;
-      wire [PORT_W-1:0] port_next;
+      wire [VN1_CNT_W-1:0] count_keep;
+      wire [VN1_CNT_W-1:0] count_deq;
+      wire [PORT_W-1:0] port_keep;
+      wire [PORT_W-1:0] port_deq;
+      wire req_keep;
+      wire req_deq;
 
       euf_rtr_vcbuf #(
           .DEPTH(`EUF_VN1_DEPTH),
@@ -308,14 +323,21 @@ module euf_rtr_input #(
       );
 
       // READY NEXT CYCLE
-      // Packets are single flits, so the route is kept per entry.
-      assign count_left = count - {{(VN1_CNT_W - 1) {1'b0}}, deq[2+vc_i]};
-      assign count_next = count_left + {{(VN1_CNT_W - 1) {1'b0}}, wr[2+vc_i]};
-      assign front_port_next = deq[2+vc_i] ? entry_next[V1_W+:PORT_W] : entry[V1_W+:PORT_W];
-      assign port_next = (count_left != {VN1_CNT_W{1'b0}}) ? front_port_next : in_port;
-      assign vc_port_next[(2+vc_i)*PORT_W+:PORT_W] = port_next;
+      // Packets are single flits, so the route is kept per entry. As for VN0, the request and
+      // route are formed for both outcomes of the grant.
+      assign count_keep = count + {{(VN1_CNT_W - 1) {1'b0}}, wr[2+vc_i]};
+      assign count_deq = count_keep - {{(VN1_CNT_W - 1) {1'b0}}, 1'b1};
+      assign port_keep = (count != {VN1_CNT_W{1'b0}}) ? entry[V1_W+:PORT_W] : in_port;
+      assign port_deq = (count != {{(VN1_CNT_W - 1) {1'b0}}, 1'b1}) ? entry_next[V1_W+:PORT_W]
+          : in_port;
+      assign req_keep = (count_keep != {VN1_CNT_W{1'b0}}) & avail_pad[port_keep*CR_W+2+vc_i];
+      assign req_deq = (count_deq != {VN1_CNT_W{1'b0}}) & avail_pad[port_deq*CR_W+2+vc_i];
+      assign sai_req[2+vc_i] = deq[2+vc_i] ? req_deq : req_keep;
+      assign vc_out_keep[(2+vc_i)*`EUF_NPORT+:`EUF_NPORT] = {{(`EUF_NPORT - 1) {1'b0}}, 1'b1}
+          << port_keep;
+      assign vc_out_deq[(2+vc_i)*`EUF_NPORT+:`EUF_NPORT] = {{(`EUF_NPORT - 1) {1'b0}}, 1'b1}
+          << port_deq;
       assign vc_need_va_next[2+vc_i] = 1'b0;
-      assign sai_req[2+vc_i] = (count_next != {VN1_CNT_W{1'b0}}) & avail_pad[port_next*CR_W+2+vc_i];
 
       assign vn1_entry[vc_i*VN1_W+:VN1_W] = entry;
       assign vc_busy[2+vc_i] = (count != {VN1_CNT_W{1'b0}});
@@ -349,24 +371,36 @@ module euf_rtr_input #(
   // that is being dequeued can be picked again and stream one flit per cycle. This is the
   // longest path of the router, so the round-robin priority comes from the last selected VC,
   // which is a register, and the SA-O request is registered here already decoded by output.
+  // The order of every pair of VCs is decoded from that register, so a late request passes one
+  // AND-OR level to its grant.
   reg sel_any_reg;  // a VC was selected since reset
   reg [`EUF_NPORT-1:0] sel_req_reg;
   reg sel_need_va_reg;
   wire [CR_W-1:0] sai_mask = sel_any_reg ? ~((4'b0010 << sel_vcid_reg) - 4'b0001) : 4'b1111;
-  wire [CR_W-1:0] sai_req_masked = sai_req & sai_mask;
-  wire [CR_W-1:0] sai_pick = (|sai_req_masked) ? sai_req_masked : sai_req;
-  wire [CR_W-1:0] sai_grant = sai_pick & ~(sai_pick - 1'b1);
+  reg [CR_W*CR_W-1:0] sai_ahead;  // bit u of group v: VC u goes before VC v
+  reg [CR_W-1:0] sai_grant;
   reg [`EUF_NPORT-1:0] sai_out;
   reg sai_need_va;
   integer vc_k;
+  integer vc_u;
+
+  always @* begin
+    for (vc_k = 0; vc_k < CR_W; vc_k = vc_k + 1) begin
+      for (vc_u = 0; vc_u < CR_W; vc_u = vc_u + 1) begin
+        sai_ahead[vc_k*CR_W+vc_u] = (sai_mask[vc_u] & ~sai_mask[vc_k])
+            | ((sai_mask[vc_u] == sai_mask[vc_k]) & (vc_u < vc_k));
+      end
+    end
+  end
 
   always @* begin
     sai_out = {`EUF_NPORT{1'b0}};
     sai_need_va = 1'b0;
     for (vc_k = 0; vc_k < CR_W; vc_k = vc_k + 1) begin
-      sai_out = sai_out
-          | ({`EUF_NPORT{sai_grant[vc_k]}} & ({{(`EUF_NPORT - 1) {1'b0}}, 1'b1}
-          << vc_port_next[vc_k*PORT_W+:PORT_W]));
+      sai_grant[vc_k] = sai_req[vc_k] & ~(|(sai_req & sai_ahead[vc_k*CR_W+:CR_W]));
+      sai_out = sai_out | ({`EUF_NPORT{sai_grant[vc_k]}}
+          & (deq[vc_k] ? vc_out_deq[vc_k*`EUF_NPORT+:`EUF_NPORT]
+          : vc_out_keep[vc_k*`EUF_NPORT+:`EUF_NPORT]));
       sai_need_va = sai_need_va | (sai_grant[vc_k] & vc_need_va_next[vc_k]);
     end
   end
@@ -440,8 +474,10 @@ module euf_rtr_input #(
     end
   end
 
+  // The data register loads on the selection, which is a register, instead of the late grant
+  // that would otherwise drive every enable. Only a granted load is ever read by the switch.
   always @(posedge clk) begin
-    if (granted) begin
+    if (sel_valid_reg) begin
       br_data_reg <= sel_data;
     end
   end
