@@ -15,8 +15,9 @@ SYNTH := gatesyn tools/synth.tcl
 SYNTH_SUMMARY := tools/synth_summary.py
 
 # LAYOUT
-# The stock flow runs every step in the layout tool, which takes OpenROAD's commands.
-PNR_FLOW_TOOL := OPENROAD_EXE=$(shell command -v laypnr)
+# The stock flow runs every step in the layout tool, which takes OpenROAD's commands. Where the
+# tool is missing, the flow fails at its first step rather than fall back to OpenROAD.
+PNR_FLOW_TOOL := OPENROAD_EXE=$(or $(shell command -v laypnr),/missing/laypnr)
 
 # EQUIVALENCE
 # EQUIV runs tools/equiv.sh with the EQ_ settings in its environment; it passes on exit 0 only.
