@@ -1,10 +1,4 @@
 #!/usr/bin/env python3
-"""Writes a build copy of the array top in which one tile is a gate-level netlist.
-
-The RTL tile stays in place under its own name, so the bench's observation points and bound
-checkers still find it, but its outputs drive only a watcher. The netlist takes the same
-inputs and drives the array.
-"""
 import argparse
 import re
 import sys
@@ -29,6 +23,9 @@ def split_ports(names):
         raise SystemExit(f"gate_top: tile outputs without a class: {', '.join(unknown)}")
 
 
+# The RTL tile stays in place under its own name, so the bench's observation points and bound
+# checkers still find it, but its outputs drive only the watcher. The netlist takes the same
+# inputs and drives the array.
 def rewrite(top_text, outputs, gate_tile, netlist_module):
     start = top_text.index("      euf_tile #(")
     end = top_text.index("      );\n", start) + len("      );\n")

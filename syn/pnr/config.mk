@@ -9,7 +9,7 @@ export VERILOG_TOP_PARAMS = $(EUF_TILE_PARAMS)
 export SDC_FILE = $(EUF_TILE_SDC)
 
 # FLOORPLAN
-# The twelve macros take about a third of the core, so the utilization is set low enough for
+# The twelve macros take about a fifth of the core, and the utilization is set low enough for
 # their halos and the channels between them.
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
@@ -18,7 +18,7 @@ export PLACE_DENSITY = 0.55
 export IO_CONSTRAINTS = $(EUF_HOME)/syn/pnr/io.tcl
 
 # TIMING REPAIR
-# Hold is padded to 20 ps at the fast corner so that routing and extraction do not undo it.
+# Hold is padded to 20 ps at both corners so that routing and extraction do not undo it.
 export HOLD_SLACK_MARGIN = 20
 export SETUP_SLACK_MARGIN = 0
 

@@ -1,8 +1,4 @@
 #!/usr/bin/env python3
-"""Reads the layout flow's reports of the tile and prints its sign-off figures.
-
-Exits 1 on a missing report, a missing figure or a line that it cannot read.
-"""
 import re
 import sys
 
