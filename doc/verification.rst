@@ -119,6 +119,15 @@ rtr_random_state     the random loads from a random start state of every router 
                      register
 rtr_bypass_random    the random loads with FLIT_W = 64, the narrowest flit the          passes
 _w64                 specification allows
+rtr_gate_wake        VN0 flits into an input whose buffer clock is off, checked off     passes
+                     in the cycle before each flit's lookahead. For six input and
+                     output pairs, a cell that finds both output VCs taken is
+                     written into the woken buffer, held, and leaves whole once the
+                     sink frees a VC. A cell with its flits eight cycles apart
+                     bypasses until a buffered VN1 flit takes the output at flit 1,
+                     2, 3 or 4, and from there each flit is written into a buffer
+                     whose clock went off in the gap and leaves in three cycles
+                     (126 flits into a gated input)
 ===================  ================================================================  ========
 
 Every router test also checks the following, in every cycle or for every flit.

@@ -1795,6 +1795,111 @@ module tb_rtr;
     finish_phase("reset while flits are on the bypass");
   endtask
 
+  // GATED INPUT BUFFERS WOKEN BY VN0 FLITS
+  // An idle input has its buffer clock off. In these cases a VN0 flit reaches such an input
+  // when it cannot bypass, so it is written in the cycle its lookahead and its own arrival
+  // open the gate, and it must leave intact and in order. Each flit checked here must find
+  // the clock of its input off in the cycle before its lookahead.
+  localparam int GateIdle = 12;  // idle cycles ahead of each case
+  localparam int GateGap = 8;  // idle cycles between the flits of a spaced cell
+  int gate_woken;  // flits seen to arrive at a gated input
+
+  task automatic expect_woken(string what, int p, int seq, int idx);
+    int t;
+    t = flit_time[p][seq*MAXLEN+idx];
+    if (t < 2 || buf_en_hist[(t-2)%BUF_EN_HIST][p] !== 1'b0) begin
+      fail($sformatf(
+           "%s: input %0d clock on ahead of flit %0d of packet %0d.%0d", what, p, idx, p, seq));
+    end else begin
+      gate_woken++;
+    end
+  endtask
+
+  // A cell whose flits are GateGap idle cycles apart on the input link.
+  task automatic plan_spaced(input int p, input int vc, input int o, input int at, output int seq);
+    plan_packet(p, 0, vc, o, `EUF_CELL_FLITS + 1, at, seq);
+    if (seq < 0) return;
+    for (int i = 0; i <= `EUF_CELL_FLITS; i++) begin
+      plan_at[p][plan_n[p]-(`EUF_CELL_FLITS+1)+i] = at + i * (GateGap + 1);
+    end
+  endtask
+
+  // Both VN0 VCs of output o hold a cell in the sink, so a head from input p finds no VC. Its
+  // cell goes into the gated buffer of p and waits there until the sink frees the VCs.
+  task automatic gate_head_case(int p, int o);
+    int fill[2];
+    int c;
+    string what;
+    what = $sformatf("cell from %0d to %0d held in a woken buffer", p, o);
+    sink_hold[o][0] = 1'b1;
+    sink_hold[o][1] = 1'b1;
+    plan_packet(p, 0, 0, o, `EUF_CELL_FLITS + 1, cyc + 3, fill[0]);
+    plan_packet(p, 0, 1, o, `EUF_CELL_FLITS + 1, cyc + 3 + `EUF_CELL_FLITS + 1, fill[1]);
+    wait_quiet("gate case fill");
+    repeat (GateIdle) @(negedge clk);
+    plan_packet(p, 0, p % 2, o, `EUF_CELL_FLITS + 1, cyc + 3, c);
+    repeat (40) @(negedge clk);
+    if (pkt_rx[p][c] != 0) fail($sformatf("%s: head left with no free VC", what));
+    if (dut.obs_buf_en[p] !== 1'b1) fail($sformatf("%s: buffer clock off with a cell held", what));
+    sink_hold[o][0] = 1'b0;
+    sink_hold[o][1] = 1'b0;
+    wait_quiet(what);
+    expect_woken(what, p, c, 0);
+    for (int i = 0; i <= `EUF_CELL_FLITS; i++) expect_lat(what, p, c, i, 3, -1);
+  endtask
+
+  // A spaced cell from input p bypasses until a buffered VN1 flit from input cp takes output o
+  // in the cycle flit hit wants it. Flit hit is then written into the buffer, and every later
+  // flit of the cell follows it through the buffer, each arriving after the clock has gone off
+  // again in the gap.
+  task automatic gate_spaced_case(int cp, int p, int o, int vc, int hit);
+    int c;
+    int a;
+    int t;
+    int r;
+    string what;
+    what = $sformatf("spaced cell from %0d to %0d, buffered from flit %0d", p, o, hit);
+    contend_block(cp, o, c);
+    t = cyc + 16 + GateIdle;
+    r = t + hit * (GateGap + 1) + 1 - contend_base;
+    plan_spaced(p, vc, o, t, a);
+    contend_release(o, 2, r);
+    wait_quiet(what);
+    if (flit_out[cp][c*MAXLEN] - r != contend_base)
+      fail($sformatf(
+           "%s: contender left %0d cycles after its credit, alone %0d",
+           what,
+           flit_out[cp][c*MAXLEN] - r,
+           contend_base
+           ));
+    for (int i = 0; i <= `EUF_CELL_FLITS; i++) begin
+      expect_woken(what, p, a, i);
+      expect_lat(what, p, a, i, (i < hit) ? 1 : 3, (i < hit) ? 1 : 3);
+    end
+  endtask
+
+  task automatic run_gate_wake();
+    int pairs[6][2];
+    int contender[6];
+    defaults();
+    scripted = 1'b1;
+    gate_woken = 0;
+    pairs = '{'{PN, PS}, '{PS, PN}, '{PW, PE}, '{PE, PW}, '{PL, PE}, '{PW, PL}};
+    contender = '{PL, PL, PL, PL, PW, PS};
+    for (int n = 0; n < 6; n++) begin
+      gate_head_case(pairs[n][0], pairs[n][1]);
+      contend_fill(contender[n], pairs[n][1]);
+      contend_calibrate(contender[n], pairs[n][1]);
+      for (int hit = 1; hit <= `EUF_CELL_FLITS; hit++) begin
+        gate_spaced_case(contender[n], pairs[n][0], pairs[n][1], (n + hit) % 2, hit);
+      end
+      contend_drain(pairs[n][1]);
+    end
+    $display("tb_rtr: %0d VN0 flits arrived at a gated input buffer", gate_woken);
+    if (gate_woken == 0) fail("no flit arrived at a gated input buffer");
+    finish_phase("gated buffers woken by VN0 flits");
+  endtask
+
   // Random traffic at three loads. The bench counts the bypassed hops from link timing and
   // the statistics outputs must agree in every cycle.
   task automatic random_load(string name, int rate, int pop);
@@ -1895,6 +2000,7 @@ module tb_rtr;
     if (pattern == "la_local") run_la_local();
     if (pattern == "la_reset") run_la_reset();
     if (pattern == "bypass_random") run_bypass_random();
+    if (pattern == "gate_wake") run_gate_wake();
 
     // Statistics against the bench's own count
     $display("tb_rtr: %0d of %0d VN0 flit-hops bypassed; statistics outputs %0d of %0d",
