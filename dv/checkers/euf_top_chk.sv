@@ -116,6 +116,26 @@ module euf_top_chk #(
       s_apb_psel && s_apb_penable && s_apb_pready && !s_apb_pwrite |-> !$isunknown(s_apb_prdata))
   else $error("%m: PRDATA unknown on a read");
 
+  // TILE-WINDOW BOUND
+  // Cycles are counted from the setup phase to the cycle with PREADY high, both included, so
+  // an access without wait states takes two.
+  localparam int TILE_BOUND = 256;
+  localparam int ELAPSED_W = 10;
+  logic [ELAPSED_W-1:0] tile_elapsed;  // cycles of the current transfer before this one
+
+  wire tile_access = s_apb_psel && (s_apb_paddr >= `EUF_RA_TILE_BASE);
+
+  always @(posedge clk) begin
+    if (!rst_n || !s_apb_psel || (s_apb_penable && s_apb_pready)) tile_elapsed <= '0;
+    else if (tile_elapsed != {ELAPSED_W{1'b1}}) tile_elapsed <= tile_elapsed + 1'b1;
+  end
+
+  a_tile_window_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tile_access && s_apb_penable |-> tile_elapsed < ELAPSED_W'(TILE_BOUND))
+  else $error("%m: tile-window access to 0x%04h not complete within %0d cycles", s_apb_paddr,
+              TILE_BOUND);
+
   // TILE AGREEMENT
   logic [P*CFG_W-1:0] act_cfg;
   logic [P*NV-1:0]    vec_taken;

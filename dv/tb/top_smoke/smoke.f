@@ -13,4 +13,5 @@ dv/checkers/euf_rtr_chk.sv
 dv/checkers/euf_link_chk.sv
 dv/checkers/euf_ing_chk.sv
 dv/checkers/euf_stg_chk.sv
+dv/checkers/euf_top_chk.sv
 dv/tb/top_smoke/tb_smoke.sv
