@@ -34,7 +34,10 @@ The bench (``dv/tb/top``) is module based, with tasks and bus functional models.
   its start. It also counts ingress ready low cycles and per-port throughput.
 * The bound checker ``dv/checkers/euf_top_chk.sv`` holds the port handshakes, the reset
   behaviour at the ports, equal phase, vector and active configuration at every tile, and the
-  credit balance of every mesh link.
+  credit balance of every mesh link. It also fails any tile-window access that is not complete
+  256 cycles after its setup phase, counting both ends as the interface specification does, so
+  every top-level test and both smoke tests carry the tile-window bound. With the bound set to
+  22 and 23 in a copy, smoke_4x4 failed and passed on its tile 15 read of 23 cycles.
 * The mode tests watch every change of ``u_mode.act_cfg``. It must reach every tile in the same
   cycle, in phase 0 after a window whose vector (``u_mode.obs_vec_taken``) had every done bit
   set, and the first cells that the tiles inject after it must carry one round number that no
@@ -400,6 +403,62 @@ The target 3 tests have these limits.
   gate changes no egress data but cannot show that the gates were open.
 * The bypass share is the same in 8+8 and 4+4, since cell timing does not depend on the format
   and both runs use the same skew seed.
+
+These tests close gaps left by the runs above: the tile-window bound at full load, an idle
+tile's staging woken after the pointer moved without it, the wrap at 8,192 channels inside a
+commit walk, and a random start state of the whole 4x4 array.
+
+======================  =====  ====================================================  =========
+make test name          Mesh   What it checks                                        Status
+======================  =====  ====================================================  =========
+top_window_reads,       4x4    full load on the reference schedule for 4 frames,     passes
+top_window_reads_44            8+8 and 4+4, every X-engine dropping tready at
+                               random in 2% of cycles: the counters of every tile
+                               read over VN1 until the F-engines stop, every
+                               second access at tile 15 (1,317 accesses in 32,859
+                               cycles, 659 at tile 15). Every access within the
+                               256-cycle bound (longest 37 cycles, at tile 15),
+                               every value within the monitors' counts around it,
+                               the error counters zero, every sample, tready
+                               never low
+top_staging_wake        4x4    8 sources and 8 egress ports for 2 frames, then a     passes
+                               halt and a commit that loads the pointer 16,384
+                               spectra ahead while the staging of tiles 8 to 15 is
+                               gated. The pointer moves on 111 groups under
+                               traffic, their staging enables high in 0 of 18,715
+                               cycles. Ports 8 to 15 run 2,000 cycles ahead and
+                               are dropped until a commit back to 16 sources is
+                               written 57 cycles before their header at its
+                               START_TS, so their staging takes groups within a
+                               few slots of waking: every sample, every counter,
+                               no LATE, OVERFLOW or masked cell
+top_mode_walk_wide      2x2    eight commits under traffic on the named seed         passes
+                               mode_walk_wide_a, as in top_mode_walk_a, with two
+                               commits in a row at 8,192 channels and one source
+                               (P/4), so the pointer wraps at group 511 into the
+                               second wide frame and out of it, every source and
+                               egress count visited; 208,905 cycles of traffic
+top_random_state_full   4x4    every register of euf_top from a random start state   passes
+                               (seed named random_state_full_load), reset, then
+                               top_e2e: 3 frames at full rate on all 16 ports,
+                               every sample
+======================  =====  ====================================================  =========
+
+The two window tests give the same access times, because neither the VN1 timing nor the cell
+timing depends on the format and the X-engines draw the same pattern.
+
+A frame of 8,192 channels lasts 69,633 cycles at full rate, so top_mode_walk_wide runs at 2x2,
+where the reset schedule is the rotation and every table of the walk is drawn from it. An
+earlier draw of the walk at 4x4 was stopped after 16 minutes of wall time on a loaded machine,
+with three of its eight commits applied and checked.
+
+No run-time mode carries VN0 flits through an idle tile, so the gated router buffer woken by
+data is tested at the router bench (rtr_gate_wake). A tile is idle only when S < P and E < P,
+which at 4x4 means tiles 8 to 15 (rows 2 and 3) with 8 or 4 sources and 8 egress ports. The
+sources then sit in rows 0 and 1, and every cell goes to egress tile j mod E, also in rows 0
+and 1. XY routing moves a cell along its source's row and then along the egress tile's column,
+so it never leaves the rows between the two, whatever the schedule table. At 2x2 the idle tiles
+are 2 and 3, and the sources and egress tiles of those modes all sit in row 0.
 
 The commit_dead, silent, bad_ts and commit_add cases were also run at 4x4 by hand and passed
 (bad_ts with ``+SCHED=ref``); the suite keeps the 2x2 runs to stay near ten minutes.

@@ -528,15 +528,12 @@
     localparam int ChannelChoices[2] = '{1024, 1536};
     euf_ref_model::cfg_t segment[$];
     sched_table_t tables[$];
-    logic [CfgW-1:0] expected_cfgs[$];
     euf_ref_model::cfg_t c;
     sched_table_t layout;
     bit [4:0] change;
     bit [4:0] changed_fields;
     int swap_a, swap_b, entry, attempt;
     int order[16];
-    longint total_cycles;
-    bit [31:0] status;
     string fields[5];
     fields = '{"format", "sources", "egress", "channels", "schedule"};
     if (P != 16) $fatal(1, "the mode tests run on the 4x4 array");
@@ -583,6 +580,19 @@
     end while (changed_fields != 5'h1F && attempt < 100);
     check(changed_fields == 5'h1F, $sformatf("walk %s changes only fields %b", seed_name,
                                              changed_fields));
+    run_mode_walk(seed_name, segment, tables);
+  endtask
+
+  // Runs a drawn walk: one frame per configuration, each commit written once the one before it
+  // has taken effect.
+  task automatic run_mode_walk(string seed_name, euf_ref_model::cfg_t segment[$],
+                               sched_table_t tables[$]);
+    logic [CfgW-1:0] expected_cfgs[$];
+    euf_ref_model::cfg_t c;
+    longint total_cycles;
+    bit [31:0] status;
+    int commits;
+    commits = segment.size() - 1;
     total_cycles = 0;
     foreach (segment[i]) begin
       $display("walk %s step %0d: %s", seed_name, i, cfg_name(segment[i]));
@@ -593,7 +603,7 @@
     mode_watch = 1'b1;
     reset_dut();
     start_run(segment[0], 96, 65535);
-    shadow_copy = reference_table();
+    shadow_copy = tables[0];
     expected_cfgs.push_back(cfg_word(segment[0], 96, 65535));
     clear_plan();
     for (int p = 0; p < P; p++)
