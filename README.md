@@ -108,18 +108,23 @@ lines became one.
 - The ingress clock enable takes s_axis_tvalid straight from the port, so the input delay of
   tvalid ends at a clock gate rather than at a flop.
 - The tile-window bound of 256 cycles is shown by construction only for a stalled fabric. At
-  full load it rests on round-robin arbitration and on measurement (51 cycles worst in
-  top_xeng_stall_reads).
+  full load it rests on round-robin arbitration and on measurement. The top checker asserts it
+  on every tile-window access of the top-level and smoke tests, and top_window_reads measured
+  37 cycles worst over 1,317 reads at full load with random X-engines.
 - The router model (`make model`) leaves out the one-cycle hold of buffered heads after a
   lookahead head takes a VC. The router bench and the bound checker cover it.
-- In the 8-source mode the idle tiles carry no VN0 transit traffic, because XY routing keeps
-  every cell in rows 0 and 1, so top_target3_idle never wakes a gated router buffer with data.
-  Only VN1 reads and schedule writes cross gated routers (top_power_wake).
-- The commit walks use 1,024 and 1,536 channels, so the frame wrap at 8,192 channels runs only
-  in the directed mode tests, for one frame.
-- The staging's previous pointer, kept for its jump check, goes stale while its clock is off.
-  The commit window clocks it once, and that it is then current rests on reasoning and a
-  unit-bench probe, not on a test in the suite.
+- No run-time mode routes VN0 through an idle tile, because XY routing keeps every cell in
+  rows 0 and 1 whenever tiles are idle. A gated router buffer woken by data is therefore tested
+  at the router bench (rtr_gate_wake), and at the top only VN1 reads and schedule writes cross
+  gated routers (top_power_wake).
+- The commit walk through 8,192 channels (top_mode_walk_wide) runs at 2x2 with one source in
+  its wide frames, because a frame of 8,192 channels lasts 69,633 cycles. The 4x4 walks use
+  1,024 and 1,536 channels.
+- The staging's previous pointer, kept for its jump check, goes stale while its clock is off,
+  and the commit window clocks it once. top_staging_wake wakes idle stagings after a pointer
+  jump of 16,384 spectra, with their first groups arriving a few slots after the commit. A
+  flush of an empty staging shows at no port, so the test sees a stale pointer only where it
+  drops groups.
 - At 2x2 with half the egress ports and all sources the ejector holds rounds back (about 270
   cycles per round), as the specification expects for that combination.
 - `make model` takes about ten minutes in all, although each single run stays under five.
