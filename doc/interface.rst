@@ -530,7 +530,8 @@ Central registers:
 =======  ===========  ======  ==========  ====================================================
 Offset   Name         Access  Reset       Fields
 =======  ===========  ======  ==========  ====================================================
-0x000    ID           RO      0x45554601  block identifier and version
+0x000    ID           RO      0x45554610  [31:8] "EUF" in ASCII, [7:4] major and [3:0] minor
+                                          release (1.0)
 0x004    CTRL         RW      0x00000200  [0] run, [1] fmt, [3:2] scode, [4] ecode,
                                           [12:8] cblk (shadow)
 0x008    START_TS_LO  RW      0           START_TS bits 31:0 (shadow)

@@ -21,7 +21,7 @@
 #define EUF_PTR_GROUP     0x0038u
 #define EUF_ACTIVE        0x003Cu
 
-#define EUF_ID_VALUE      0x45554601u
+#define EUF_ID_VALUE      0x45554610u  /* "EUF", release 1.0 */
 
 /* CTRL AND ACTIVE */
 #define EUF_CTRL_RUN_SHIFT   0u

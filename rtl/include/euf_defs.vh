@@ -156,7 +156,7 @@
 `define EUF_RA_PTR_GROUP 16'h0038
 `define EUF_RA_ACTIVE 16'h003C
 `define EUF_RA_TILE_BASE 16'h1000  // tile t window at base + t * 0x100
-`define EUF_ID_VALUE 32'h4555_4601
+`define EUF_ID_VALUE 32'h4555_4610  // "EUF", release 1.0
 
 // CTRL AND ACTIVE FIELDS
 `define EUF_CTRL_RUN_BIT 0
