@@ -91,9 +91,9 @@ and 2. The 8-source, 8-egress mode runs on a variant schedule made by the same g
 (128 fakeram7_256x256 and 64 fakeram7_64x256), and a worst setup slack of -322.4 ps at the slow
 corner. The failing paths are listed below.
 
-`make pnr` lays out tile 5 of the 4x4 array with 64 KB of staging (the array is laid out
-tile by tile, see `syn/README.rst`): 361.62 x 361.62 um, 12 macros, worst setup slack +202.7 ps
-at WC, worst hold slack +18.4 ps at BC, no router DRC or antenna violation. `make gates` proves
+`make pnr` lays out tile 5 of the 4x4 array with 64 KB of staging (the unit that the array
+repeats, see `syn/README.rst`): 361.55 x 361.55 um, 12 macros, worst setup slack +186.4 ps
+at WC, worst hold slack +12.6 ps at BC, no router DRC or antenna violation. `make gates` proves
 both tile netlists equal to the RTL and passes the end-to-end test with the routed tile in the
 array, started from unknown values, with every control output of the tile known after reset.
 
