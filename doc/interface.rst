@@ -434,6 +434,15 @@ did not allocate, of an inactive source or of another egress's channel is droppe
 (LATE_CELL). A tile lacking room for the next round's cells sets BUSY, which holds the next round
 back but never the close of the current one.
 
+The drain bound also limits how late a block can go. Once the bound of a closed round has
+passed, the ejector releases the round's next block within 4 cycles of the expiry or of the
+previous release, counting only cycles in which the sequencer has room. The sequencer holds up to
+four released blocks, and when it is full it has room again within 1 + 8P + 8 cycles in which the
+X-engine is ready. A round's blocks are therefore all released within D + 1 + (16 / E) x 4 cycles
+of its close, plus the time the sequencer is full, which only X-engine backpressure and the
+emission of earlier blocks extend. With the X-engine stalled, release resumes within these
+bounds of it becoming ready again.
+
 Cell and flit formats
 ---------------------
 
@@ -716,4 +725,12 @@ u_rtr.obs_hop[4:0]             output o of the router (bit o, ordered as the por
 u_rtr.obs_bypass[4:0]          that VN0 flit crossed the router on the bypass
 u_rtr.obs_buf_en[4:0]          clock enable of input port p's VC buffers, before test_en
                                forces it open
+rnd_start                      a round started at the last window end (one cycle, phase 0)
+rnd_num, rnd_ts, rnd_group,    the running round's number, timestamp, group and
+rnd_cfg                        configuration, valid from rnd_start
+rnd_close, rnd_close_num       the round of that number closed at the last window end (one
+                               cycle, phase 0)
+rel_valid, rel_ready           the ejector offers its oldest block to the sequencer, and
+                               the sequencer has room for it. The block (rel_ts, rel_chan)
+                               is released in a cycle with both high
 =============================  ===========================================================

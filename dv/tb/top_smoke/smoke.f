@@ -13,4 +13,6 @@ dv/checkers/euf_rtr_chk.sv
 dv/checkers/euf_link_chk.sv
 dv/checkers/euf_ing_chk.sv
 dv/checkers/euf_stg_chk.sv
+dv/checkers/euf_drain_chk.sv
+dv/checkers/euf_sample_chk.sv
 dv/tb/top_smoke/tb_smoke.sv

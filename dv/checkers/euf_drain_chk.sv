@@ -1,0 +1,186 @@
+// Bound checker of release after the drain bound, one round tracked at a time.
+`include "euf_defs.vh"
+
+module euf_drain_chk #(
+    parameter P = 16,
+    parameter TILE = 0,
+    parameter REL_LAT = 4,  // ready cycles from expiry or the last release to the next release
+    parameter SEQ_LAT = 8  // ready cycles beyond one whole block for a full sequencer
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   rnd_start,
+    input logic [ `EUF_RND_W-1:0] rnd_num,
+    input logic [  `EUF_TS_W-1:0] rnd_ts,
+    input logic [`EUF_GROUP_W-1:0] rnd_group,
+    input logic [ `EUF_CFG_W-1:0] rnd_cfg,
+    input logic                   rnd_close,
+    input logic [ `EUF_RND_W-1:0] rnd_close_num,
+    input logic [ `EUF_CFG_W-1:0] act_cfg,
+    input logic                   rel_valid,
+    input logic                   rel_ready,
+    input logic [  `EUF_TS_W-1:0] rel_ts,
+    input logic [`EUF_CHAN_W-1:0] rel_chan,
+    input logic                   m_axis_tready
+);
+
+  localparam AGE_W = 18;
+  localparam CNT_W = 10;
+  localparam [CNT_W-1:0] REL_BOUND = REL_LAT;
+  localparam [CNT_W-1:0] SEQ_BOUND = 1 + 8 * P + SEQ_LAT;
+  localparam [4:0] BLOCKS_FULL = 16 / P;  // blocks per round at each of P egress ports
+  localparam [4:0] BLOCKS_HALF = 32 / P;
+
+  // ROUND PICK
+  // The proofs pick the tracked round freely; simulation tracks the next round that starts
+  // once the previous one is done.
+`ifdef EUF_FORMAL
+  (* anyseq *) wire pick;
+`else
+  wire pick = 1'b1;
+`endif
+
+  // BLOCKS OF A ROUND AT THIS EGRESS
+  function [4:0] egress_blocks;
+    input [`EUF_CFG_W-1:0] cfg;
+    begin
+      if (cfg[`EUF_CFG_EGR_BIT]) begin
+        egress_blocks = (TILE < P / 2) ? BLOCKS_HALF : 5'd0;
+      end else begin
+        egress_blocks = BLOCKS_FULL;
+      end
+    end
+  endfunction
+
+  // TRACKED ROUND
+  // A round is picked at its start; its releases are counted by block identity, and the age
+  // runs from its close.
+  logic                    trk_on_reg;
+  logic                    trk_closed_reg;
+  logic [  `EUF_RND_W-1:0] trk_num_reg;
+  logic [   `EUF_TS_W-1:0] trk_ts_reg;
+  logic [`EUF_GROUP_W-1:0] trk_group_reg;
+  logic [             4:0] trk_blocks_reg;
+  logic [             4:0] trk_released_reg;
+  logic [            15:0] trk_drain_reg;
+  logic [       AGE_W-1:0] trk_age_reg;
+  logic [       CNT_W-1:0] wait_reg;
+  logic [       CNT_W-1:0] full_reg;
+
+  wire release_fire = rel_valid && rel_ready;
+  wire trk_hit = trk_on_reg && release_fire && (rel_ts == trk_ts_reg)
+      && (rel_chan[`EUF_CHAN_W-1:4] == trk_group_reg);
+  wire trk_left = trk_blocks_reg != trk_released_reg;
+  wire trk_expired = trk_on_reg && trk_closed_reg && trk_left
+      && (trk_age_reg > {2'b00, trk_drain_reg});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      trk_on_reg <= 1'b0;
+      trk_closed_reg <= 1'b0;
+      trk_num_reg <= {`EUF_RND_W{1'b0}};
+      trk_ts_reg <= {`EUF_TS_W{1'b0}};
+      trk_group_reg <= {`EUF_GROUP_W{1'b0}};
+      trk_blocks_reg <= 5'd0;
+      trk_released_reg <= 5'd0;
+      trk_drain_reg <= 16'd0;
+      trk_age_reg <= {AGE_W{1'b0}};
+    end else if (!trk_on_reg) begin
+      if (rnd_start && pick) begin
+        trk_on_reg <= 1'b1;
+        trk_closed_reg <= 1'b0;
+        trk_num_reg <= rnd_num;
+        trk_ts_reg <= rnd_ts;
+        trk_group_reg <= rnd_group;
+        trk_blocks_reg <= egress_blocks(rnd_cfg);
+        trk_released_reg <= 5'd0;
+        trk_age_reg <= {AGE_W{1'b0}};
+      end
+    end else begin
+      if (trk_hit) begin
+        trk_released_reg <= trk_released_reg + 1'b1;
+      end
+      if (rnd_close && (rnd_close_num == trk_num_reg) && !trk_closed_reg) begin
+        trk_closed_reg <= 1'b1;
+        trk_drain_reg  <= act_cfg[`EUF_CFG_DRAIN_LSB+:16];
+      end
+      if (trk_closed_reg && (trk_age_reg != {AGE_W{1'b1}})) begin
+        trk_age_reg <= trk_age_reg + 1'b1;
+      end
+      if (trk_closed_reg && !trk_left) begin
+        trk_on_reg <= 1'b0;
+      end
+    end
+  end
+
+  // WAIT COUNTS
+  // Only cycles in which the sequencer has room count against the ejector, and only cycles in
+  // which the X-engine is ready count against a full sequencer.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wait_reg <= {CNT_W{1'b0}};
+      full_reg <= {CNT_W{1'b0}};
+    end else begin
+      if (!trk_expired || release_fire) begin
+        wait_reg <= {CNT_W{1'b0}};
+      end else if (rel_ready && (wait_reg != {CNT_W{1'b1}})) begin
+        wait_reg <= wait_reg + 1'b1;
+      end
+      if (rel_ready) begin
+        full_reg <= {CNT_W{1'b0}};
+      end else if (m_axis_tready && (full_reg != {CNT_W{1'b1}})) begin
+        full_reg <= full_reg + 1'b1;
+      end
+    end
+  end
+
+  // RELEASE WITHIN THE DRAIN BOUND
+`ifdef EUF_FORMAL
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_release_after_drain : assert (wait_reg <= REL_BOUND);
+      a_sequencer_frees : assert (full_reg <= SEQ_BOUND);
+      a_blocks_once : assert (!trk_on_reg || (trk_released_reg <= trk_blocks_reg));
+    end
+  end
+`else
+  // Checks start one cycle after reset releases, so an X reset at time zero disables them.
+  logic chk_live_reg;
+  always @(posedge clk) chk_live_reg <= (rst_n === 1'b1);
+  wire chk_off = (rst_n !== 1'b1) || (chk_live_reg !== 1'b1);
+
+  a_release_after_drain :
+  assert property (@(posedge clk) disable iff (chk_off) wait_reg <= REL_BOUND);
+
+  a_sequencer_frees :
+  assert property (@(posedge clk) disable iff (chk_off) full_reg <= SEQ_BOUND);
+
+  a_blocks_once :
+  assert property (@(posedge clk) disable iff (chk_off)
+      trk_on_reg |-> (trk_released_reg <= trk_blocks_reg));
+`endif
+
+endmodule
+
+`ifndef EUF_FORMAL
+bind euf_tile euf_drain_chk #(
+    .P(P),
+    .TILE(TILE)
+) u_drain_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rnd_start(rnd_start),
+    .rnd_num(rnd_num),
+    .rnd_ts(rnd_ts),
+    .rnd_group(rnd_group),
+    .rnd_cfg(rnd_cfg),
+    .rnd_close(rnd_close),
+    .rnd_close_num(rnd_close_num),
+    .act_cfg(act_cfg),
+    .rel_valid(rel_valid),
+    .rel_ready(rel_ready),
+    .rel_ts(rel_ts),
+    .rel_chan(rel_chan),
+    .m_axis_tready(m_axis_tready)
+);
+`endif
