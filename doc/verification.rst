@@ -395,6 +395,148 @@ The target 3 tests have these limits.
 The commit_dead, silent, bad_ts and commit_add cases were also run at 4x4 by hand and passed
 (bad_ts with ``+SCHED=ref``); the suite keeps the 2x2 runs to stay near ten minutes.
 
+Formal proofs
+-------------
+
+Sample once (``dv/formal/sample_once.sby``)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The job uses the tracked-sample method. The harness (``euf_fml_sample``) chooses one sample by
+free constants at reset: source port, antenna, polarization, channel, time within the cell and
+frame timestamp, and a nonzero 16-bit value. The F-engine of that port sends the value at the
+sample's beat and bit position in the ingress frame format, and every other data bit is zero.
+The checker (``euf_sample_chk``) then asserts at every egress port:
+
+* the block with the sample's header (ts, chan) appears at most once over all ports, and only at
+  port (c mod 16) mod E;
+* in that block, at beat 1 + t x S x B + p x B + h and the sample's bit position, the value is
+  the one sent when the header mask has bit p set, and zero when it is clear;
+* the block holds that beat (it is not cut short), and its format is the frame's;
+* no other data beat of any block on any port holds a nonzero bit, so the sample is never copied
+  or moved elsewhere.
+
+Together these say that the sample appears exactly once in its place or its block carries the
+source masked, except that a block that never appears (a skipped group, or one still in flight at
+the end of the bound) is not flagged.
+
+Drain bound (``dv/formal/drain_bound.sby``)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The checker (``euf_drain_chk``, one per egress tile) picks a round at its start by a free input,
+counts the releases of its blocks at the ejector (``rel_valid`` and ``rel_ready`` with the
+block's ts and group) and times the round from its close (``rnd_close``). It asserts the bound
+of the interface specification (section Ejection and the drain bound):
+
+* once the drain bound D in force at the close has passed, every further block of the round is
+  released within 4 cycles of the expiry or of the previous release, counting only cycles in
+  which the sequencer has room;
+* a full sequencer has room again within 1 + 8P + 8 cycles in which the X-engine is ready;
+* the round releases no more blocks than it allocated at the tile (16 / E, or none).
+
+Because X-engine ready is free in every cycle, the stalled case is part of the same job: cycles
+in which the X-engine holds the sequencer full do not count, and release resumes within the
+bounds once it is ready again.
+
+Environment of both jobs
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Both jobs check ``euf_top`` at 2x2 (P = 4) with 8 KB of staging per port, the smallest staging
+the documents give, and the RAM wrappers' simulation models. The sample job keeps FLIT_W = 256,
+so cells are whole, and the drain job uses FLIT_W = 64, because it reads no payload. The
+environment (``euf_fml_env``) is legal but reduced, and every restriction is listed here.
+
+* Reset is held for the first four cycles and never again. Reset in traffic is not covered.
+* ``test_en`` is high, and the proofs read ``dv/formal/euf_cg_open.v`` in place of the clock gate
+  wrapper, because they have one implicit clock. Every gate is therefore open, as in the test
+  mode, and the gating itself is checked only in simulation.
+* APB runs one fixed legal sequence: DRAIN and LTO get free 16-bit values, CTRL gets run, 8+8,
+  all sources, all egress ports and 1,024 channels, and CMD.commit follows. START_TS stays 0.
+  There is no halt, no second commit and no tile-window access.
+* Each F-engine sends legal frames of that format: a header with the right sync word, port, format
+  and channel count, a free first timestamp and then timestamps in sequence, 8,192 data beats and
+  tlast on the last. Valid is free in every cycle from cycle 8, so gaps, skew, late groups and
+  ports that stop (and go down after the free link timeout) are all covered. Error frames
+  (bad headers, duplicates, short and long frames) are not.
+* X-engine ready is free in every cycle.
+* In the sample job every data bit but the tracked sample is zero, and in the drain job every
+  data bit is zero. With legal frames the design takes no decision on payload data, and the zero
+  background is what lets the sample job see a copy of the sample anywhere.
+* Registers without reset start at zero. RAM contents start free.
+
+Depth, run time and what is left open
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Neither job is unbounded, and neither has yet finished its bound. Both are written as bounded
+model checks (smtbmc with yices), 350 cycles for the sample job and 400 for the drain job. A 2x2
+round is 16 slots of 8 cycles, 128 cycles, and the bound has to reach past the first round:
+
+* the commit of run takes about 40 cycles from reset to the activation window;
+* group 0 needs 129 ingress beats (header and 16 channels of 8 beats) before HAVE;
+* the round starts one window later and closes 128 cycles after that.
+
+The first round therefore closes at about cycle 320 at the earliest, and the first block reaches
+an egress port at about cycle 250. A shallower bound checks nothing of either property, so we
+did not cut the depth to make the jobs pass.
+
+What was run, on the shared 8-core machine under heavy load:
+
+* The drain model took 3 to 6 minutes to build. With yices a check took about 20 seconds a
+  step over the first steps, and with bitwuzla 6 steps took 88 seconds, the later ones 12 to
+  23 seconds each. The sample model (FLIT_W = 256) did not finish the assumption check of step
+  1 within a minute. At these rates the bounds above take many hours, so neither job was run to
+  its depth, and ``make formal`` fails on both (a job that does not finish is a failure).
+* A bit-level run (abc bmc3 after mapping the RAMs, so that constants would fold through the
+  zero data) was set up. The drain model has 2.15 million cells at bit level. Its AIG conversion
+  took 14 to 24 minutes and stopped on undefined constants that the conversion makes after our
+  script, so bmc3 did not run.
+* k-induction and PDR were not run. Induction on the whole array needs invariants over every
+  RAM and queue of four tiles, and PDR is out of reach at 2 million cells.
+
+Left open, until the jobs finish: every consequent of both properties beyond the first steps,
+that is no sample reaching an egress port and no round closing. The lasting limits of the
+environment are listed above (no reset in traffic, no error frames, no halt or second commit,
+one format, clock gates open). "At least once" is not claimed: a block that never appears is not
+flagged by the sample job.
+
+SVA twins
+^^^^^^^^^
+
+Both checkers are also bound in simulation (``dv/tb/top/top.f`` and ``dv/tb/top_smoke/smoke.f``),
+so they are on in every top-level test at 2x2 and 4x4, with their concurrent assertions and with
+the clock gates working. In simulation ``euf_sample_chk`` tracks eight samples per run, each in
+the first two groups of one of the first two frames of a random port, chosen by the seed, and
+checks every tracked block for place, value, zero when masked, length and at most one copy. The
+check that no other lane holds the sample needs the zero background, so it runs only in the
+proofs. ``euf_drain_chk`` tracks one round at a time at every tile, the next round that starts
+after the previous one is done.
+
+With the checkers on, these tests passed: smoke_2x2, smoke_4x4, top_e2e, top_e2e_2x2, top_dead,
+top_backpressure, top_dead_midcell, top_xeng_stall_reads and top_xeng_pause. In top_dead the
+drain checker is exercised (with its bound set to 0 cycles it fails there), and two tracked
+samples of seed 1 were checked present.
+
+Deliberate test bugs
+^^^^^^^^^^^^^^^^^^^^
+
+``dv/formal/mutants.tsv`` holds one deliberate test bug per job, and ``dv/formal/mutants.sh``
+applies each to its own copy of the tree and runs the job, which must fail.
+
+====  ============  ===========================================================  ===========
+Id    Job           Fault                                                         Result
+====  ============  ===========================================================  ===========
+F1    drain_bound   the ejector loads the drain timer with the bound + 300         not run
+F2    sample_once   the ejector releases blocks with channel offset j xor 4        not run
+====  ============  ===========================================================  ===========
+
+The script was not run to the end, because the jobs do not reach their depth (see above), so
+neither job has yet been shown to catch its bug. The same two faults were applied to copies of
+the tree and run in simulation with the SVA twins (seed 1):
+
+* F1 in top_dead: ``a_release_after_drain`` fails at every tile, 30,696 times, while the
+  scoreboard passes all 61 checks, so only the drain checker catches it;
+* F2 in top_e2e_2x2: ``a_sample_value`` fails for four tracked samples, and the scoreboard
+  reports two failures.
+
 Mutants
 -------
 
@@ -441,6 +583,10 @@ Known issues
   the 16 slots. After an X-engine stall the rounds therefore run at a mean of 129.0 cycles
   (top_xeng_pause), not back to back at 128 cycles as the interface specification states in
   its barrier rule, and a backlog drains at 7 cycles per round rather than 8.
+* ``make formal`` fails on sample_once and drain_bound: neither bounded model check finishes its
+  depth (350 and 400 cycles) in reasonable time on the full 2x2 array, so the sample and
+  drain-bound properties are checked only by their SVA twins in simulation (section Formal
+  proofs).
 
 Not yet covered
 ---------------
