@@ -480,11 +480,13 @@ did not cut the depth to make the jobs pass.
 
 What was run, on the shared 8-core machine under heavy load:
 
-* The drain model took 3 to 6 minutes to build. With yices a check took about 20 seconds a
-  step over the first steps, and with bitwuzla 6 steps took 88 seconds, the later ones 12 to
-  23 seconds each. The sample model (FLIT_W = 256) did not finish the assumption check of step
-  1 within a minute. At these rates the bounds above take many hours, so neither job was run to
-  its depth, and ``make formal`` fails on both (a job that does not finish is a failure).
+* The drain model took 3 to 6 minutes to build. A yices run of it without the per-step
+  assumption check reached step 43 (cycle 43, before any round) after 17 minutes, with steps 41
+  to 43 taking about 2.5 minutes each and growing. With bitwuzla 6 steps took 88 seconds, the
+  later ones 12 to 23 seconds each. The sample model (FLIT_W = 256) did not finish the
+  assumption check of step 1 within a minute. At these rates the bounds above take far longer
+  than a working day, so neither job was run to its depth, and ``make formal`` fails on both (a
+  job that does not finish is a failure).
 * A bit-level run (abc bmc3 after mapping the RAMs, so that constants would fold through the
   zero data) was set up. The drain model has 2.15 million cells at bit level. Its AIG conversion
   took 14 to 24 minutes and stopped on undefined constants that the conversion makes after our
@@ -511,7 +513,9 @@ proofs. ``euf_drain_chk`` tracks one round at a time at every tile, the next rou
 after the previous one is done.
 
 With the checkers on, these tests passed: smoke_2x2, smoke_4x4, top_e2e, top_e2e_2x2, top_dead,
-top_backpressure, top_dead_midcell, top_xeng_stall_reads and top_xeng_pause. In top_dead the
+top_backpressure, top_dead_midcell, top_dead_full, top_reset, top_errors, top_hdr_long,
+top_hdr_dup, top_commit_halve, and the X-engine stall tests top_xeng_stall_reads,
+top_xeng_stall_long and top_xeng_pause. The rest of ``make test`` was not run with them. In top_dead the
 drain checker is exercised (with its bound set to 0 cycles it fails there), and two tracked
 samples of seed 1 were checked present.
 
