@@ -512,6 +512,11 @@ check that no other lane holds the sample needs the zero background, so it runs 
 proofs. ``euf_drain_chk`` tracks one round at a time at every tile, the next round that starts
 after the previous one is done.
 
+The drain checker times each round from its own close with its own bound. Blocks release in
+round order, so after a commit that lowers DRAIN an older round can still hold back a newer one,
+and the checker would then report a correct design. No test run here lowers DRAIN, and the proofs
+commit it once.
+
 With the checkers on, these tests passed: smoke_2x2, smoke_4x4, top_e2e, top_e2e_2x2, top_dead,
 top_backpressure, top_dead_midcell, top_dead_full, top_reset, top_errors, top_hdr_long,
 top_hdr_dup, top_commit_halve, and the X-engine stall tests top_xeng_stall_reads,
