@@ -519,7 +519,8 @@ commit it once.
 
 With the checkers on, these tests passed: smoke_2x2, smoke_4x4, top_e2e, top_e2e_2x2, top_dead,
 top_backpressure, top_dead_midcell, top_dead_full, top_reset, top_errors, top_hdr_long,
-top_hdr_dup, top_commit_halve, and the X-engine stall tests top_xeng_stall_reads,
+top_hdr_dup, top_commit_halve, top_mode_walk_a (eight mode changes at 4x4), and the X-engine
+stall tests top_xeng_stall_reads,
 top_xeng_stall_long and top_xeng_pause. The rest of ``make test`` was not run with them. In top_dead the
 drain checker is exercised (with its bound set to 0 cycles it fails there), and two tracked
 samples of seed 1 were checked present.
