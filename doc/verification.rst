@@ -487,10 +487,15 @@ What was run, on the shared 8-core machine under heavy load:
   assumption check of step 1 within a minute. At these rates the bounds above take far longer
   than a working day, so neither job was run to its depth, and ``make formal`` fails on both (a
   job that does not finish is a failure).
-* A bit-level run (abc bmc3 after mapping the RAMs, so that constants would fold through the
-  zero data) was set up. The drain model has 2.15 million cells at bit level. Its AIG conversion
-  took 14 to 24 minutes and stopped on undefined constants that the conversion makes after our
-  script, so bmc3 did not run.
+* A bit-level run (abc bmc3 after mapping the RAMs, so that constants fold through the zero
+  data) was set up as a job. The drain model has 2.15 million cells at bit level, and the job's
+  AIG conversion took 14 to 24 minutes and stopped on undefined constants that the conversion
+  makes after our script. Converted by hand instead, with the undefined constants set to zero
+  after mapping, the drain model became an AIG of 108,711 latches and 784,483 AND gates, and
+  bmc3 reached frame 90 in 5 minutes, about 25 seconds a frame and growing (frames 0 to 56 fold
+  to constants). It was stopped there, far short of the first round close. This is the route
+  to finish both jobs, but the job files still use smtbmc, whose flow was the one run to the
+  end of its setup.
 * k-induction and PDR were not run. Induction on the whole array needs invariants over every
   RAM and queue of four tiles, and PDR is out of reach at 2 million cells.
 
