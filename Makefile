@@ -7,7 +7,7 @@ RTL_F := rtl/euf_top.f
 INC := +incdir+rtl/include
 SEED ?= 1
 
-.PHONY: all lint test elab model mutants synth clean tools-check tool-versions
+.PHONY: all lint test fcov elab model mutants synth clean tools-check tool-versions
 all: lint test elab
 
 tool-versions:
@@ -48,6 +48,13 @@ $(BUILD)/test/%.rc: FORCE
 	@echo "run $*"
 	@$(SIM) $(SIM_FLAGS) $(addprefix -f ,$(BENCH_$*)) --top $(TOP_$*) --seed $(or $(SEED_$*),$(SEED)) $(ARGS_$*) \
 	  > $(BUILD)/test/$*.log 2>&1; echo $$? > $(BUILD)/test/$*.rc
+
+# FUNCTIONAL COVERAGE
+# Merges the cover lines of the logs that make test left, so run that first. It fails on a
+# missing log or when no log holds a cover line.
+fcov:
+	@mkdir -p $(BUILD)/fcov
+	@python3 dv/scripts/fcov.py --logs $(BUILD)/test --out $(BUILD)/fcov/bins.rst $(TESTS)
 
 # SYNTHESIS
 # The full-size array at the slow corner of the ASAP7 platform, outside CI. The settings are

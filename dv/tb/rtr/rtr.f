@@ -2,4 +2,5 @@
 dv/checkers/euf_common_chk.sv
 dv/checkers/euf_link_chk.sv
 dv/checkers/euf_rtr_chk.sv
+dv/checkers/euf_rtr_cov.sv
 dv/tb/rtr/tb_rtr.sv

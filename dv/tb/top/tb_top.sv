@@ -252,6 +252,32 @@ module tb_top;
       .en_seq(obs_en_seq)
   );
 
+  // FUNCTIONAL COVERAGE
+`ifndef EUF_TB_IDEAL
+  euf_cov_top #(
+      .P(P)
+  ) u_cov (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tlast (s_axis_tlast),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tlast (m_axis_tlast),
+      .s_apb_psel   (apb_psel),
+      .s_apb_penable(apb_penable),
+      .s_apb_pwrite (apb_pwrite),
+      .s_apb_paddr  (apb_paddr),
+      .s_apb_pwdata (apb_pwdata),
+      .s_apb_pstrb  (apb_pstrb),
+      .s_apb_pready (apb_pready),
+      .s_apb_pslverr(apb_pslverr)
+  );
+`endif
+
   // POWER-UP
   // Registers are unknown until the reset has passed the reset pipeline, so assertions start
   // after that many edges of reset.

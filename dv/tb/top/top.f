@@ -12,6 +12,7 @@ dv/checkers/euf_mode_chk.sv
 dv/checkers/euf_ntf_chk.sv
 dv/checkers/euf_pwr_chk.sv
 dv/checkers/euf_rtr_chk.sv
+dv/checkers/euf_rtr_cov.sv
 dv/checkers/euf_seq_chk.sv
 dv/checkers/euf_stg_chk.sv
 dv/checkers/euf_tgt_chk.sv
@@ -24,4 +25,5 @@ dv/tb/top/euf_xeng_bfm.sv
 dv/tb/top/euf_apb_bfm.sv
 dv/tb/top/euf_top_mon.sv
 dv/tb/top/euf_power_mon.sv
+dv/tb/top/euf_cov_top.sv
 dv/tb/top/tb_top.sv
