@@ -517,6 +517,7 @@
   `include "euf_top_mode_tests.svh"
   `include "euf_top_case_tests.svh"
   `include "euf_top_power_tests.svh"
+  `include "euf_top_fcov_tests.svh"
 
   // TEST SELECTION
   initial begin
@@ -566,6 +567,7 @@
         run_mode_test(test_name, found);
         if (!found) run_case_test(test_name, found);
         if (!found) run_power_test(test_name, found);
+        if (!found) run_fcov_test(test_name, found);
         if (!found) $fatal(1, "unknown test %s", test_name);
       end
     endcase

@@ -1,0 +1,227 @@
+  // TESTS OF COVER POINTS
+
+  // A drain bound of zero releases the blocks of a round one cycle after it closes, before the
+  // cells of its last slot can arrive. Every block must still leave, each checked under its own
+  // mask, and every masked cell must reach its egress tile afterwards as a late cell.
+  task automatic test_drain_short(int scode);
+    localparam int Frames = 2;
+    int masked_total;
+    int late_total;
+    int present_total;
+    int sent_total;
+    bit [31:0] value;
+    cfg = make_cfg(1'b0, scode, 0, Channels, StartTs);
+    watchdog_limit = longint'(Frames + 4) * FrameCycles + 60000;
+    reset_dut();
+    start_run(cfg, 0, 65535);
+    u_apb.read_expect(`EUF_RA_DRAIN, 0, "DRAIN");
+    clear_plan();
+    plan_streams(P, StartTs, Frames, cfg.fmt, Channels);
+    random_skew(32);
+    predict_from_plan(cfg);
+    euf_scoreboard::loss_allowed = 1'b1;
+    feng_go = 1'b1;
+    wait_traffic(2000, 5000);
+
+    // Every group was delivered, so every block must have left.
+    for (int p = 0; p < P; p++) begin
+      check(euf_ref_model::expected[p].size() == 0 && euf_scoreboard::skipped_blocks[p] == 0,
+            $sformatf("egress %0d: %0d blocks never left, %0d passed over", p,
+                      euf_ref_model::expected[p].size(), euf_scoreboard::skipped_blocks[p]));
+    end
+    u_apb.read_expect(`EUF_RA_ROUNDS, euf_ref_model::predicted_rounds, "ROUNDS");
+    u_apb.read_expect(`EUF_RA_SKIPS, 0, "SKIPS");
+
+`ifndef EUF_TB_IDEAL
+    masked_total = 0;
+    late_total = 0;
+    present_total = 0;
+    sent_total = 0;
+    for (int t = 0; t < P; t++) begin
+      int masked;
+      u_apb.read_tile(t, `EUF_TA_MASKED, value);
+      masked = int'(value);
+      check(masked == euf_scoreboard::mask_clear[t],
+            $sformatf("tile %0d MASKED %0d, masked cells in its blocks %0d", t, masked,
+                      euf_scoreboard::mask_clear[t]));
+      u_apb.read_tile(t, `EUF_TA_LATE_CELL, value);
+      check(int'(value) == masked,
+            $sformatf("tile %0d LATE_CELL %0d, masked cells %0d", t, value, masked));
+      late_total += int'(value);
+      masked_total += masked;
+      u_apb.read_tile(t, `EUF_TA_CELLS_RECV, value);
+      check(value == euf_scoreboard::mask_set[t],
+            $sformatf("tile %0d CELLS_RECV %0d, cells in its blocks %0d", t, value,
+                      euf_scoreboard::mask_set[t]));
+      present_total += euf_scoreboard::mask_set[t];
+      u_apb.read_tile(t, `EUF_TA_CELLS_SENT, value);
+      sent_total += int'(value);
+      begin
+        bit [7:0] offsets[7];
+        string names[7];
+        offsets = '{`EUF_TA_LATE, `EUF_TA_OVERFLOW, `EUF_TA_GAP, `EUF_TA_DUP, `EUF_TA_HDR_ERR,
+                    `EUF_TA_LINK_DOWN, `EUF_TA_LEN_ERR};
+        names = '{"LATE", "OVERFLOW", "GAP", "DUP", "HDR_ERR", "LINK_DOWN", "LEN_ERR"};
+        for (int i = 0; i < 7; i++) begin
+          u_apb.read_tile(t, offsets[i], value);
+          check(value == 0, $sformatf("tile %0d %s %0d, expected 0", t, names[i], value));
+        end
+      end
+    end
+    check(sent_total == present_total + late_total,
+          $sformatf("%0d cells sent, %0d in blocks and %0d late", sent_total, present_total,
+                    late_total));
+    $display("drain bound 0: %0d cells in blocks, %0d masked and late", present_total,
+             masked_total);
+`endif
+    check_monitors(1'b0);
+  endtask
+
+  // REFUSED REGISTER ACCESSES
+  task automatic read_refused(bit [15:0] addr, string what);
+    bit [31:0] data;
+    bit err;
+    u_apb.read(addr, data, err);
+    check(err && data == 0,
+          $sformatf("%s: read of 0x%04h gave PSLVERR %0d and 0x%08h, expected 1 and 0", what, addr,
+                    err, data));
+  endtask
+
+  task automatic write_strobed_refused(bit [15:0] addr, bit [31:0] data, bit [3:0] strobe,
+                                       string what);
+    bit [31:0] unused;
+    bit err;
+    u_apb.transfer(1'b1, addr, data, strobe, unused, err);
+    check(err, $sformatf("%s: write 0x%08h to 0x%04h with strobes %b not refused", what, data,
+                         addr, strobe));
+  endtask
+
+  // Every refusal of the register map at least once while the fabric carries traffic: bad
+  // addresses, read-only registers, an illegal CTRL, a tile write without all strobes, a
+  // schedule that is not a permutation, writes and a second commit while a commit is pending,
+  // and a layout change for frames that the ports already take. Every refused access reads
+  // zero or leaves its register as it was, and the traffic loses nothing. Port 1's X-engine
+  // stops once for 500 cycles.
+  task automatic test_apb_refusals();
+    localparam int Frames = 3;
+    euf_ref_model::cfg_t next;
+    bit [31:0] ctrl;
+    bit [31:0] value;
+    bit [31:0] status;
+    bit [15:0] bad_addresses[6];
+    bit [15:0] read_only[6];
+    int entry;
+    int first_entry;
+    cfg = make_cfg(1'b0, 0, 0, Channels, StartTs);
+    watchdog_limit = longint'(Frames + 4) * FrameCycles + 60000;
+    reset_dut();
+    start_run(cfg);
+    ctrl = u_apb.ctrl_word(1'b1, cfg.fmt, 0, 0, Channels);
+    u_apb.write_ok(`EUF_RA_IRQ_STATUS, 32'hFF);
+    clear_plan();
+    plan_streams(P, StartTs, Frames, cfg.fmt, Channels);
+    random_skew(32);
+    predict_from_plan(cfg);
+    gen_port[1].u_xeng.mode = READY_LONG_STALL;
+    gen_port[1].u_xeng.stall_start = gen_port[1].u_xeng.cycle + 3000;
+    gen_port[1].u_xeng.stall_cycles = 500;
+    feng_go = 1'b1;
+    wait_until(cycle + 2000);
+
+    // Bad addresses
+    bad_addresses = '{16'h0002, 16'h0040, 16'h0FFC, u_apb.tile_addr(P, 8'h00),
+                      u_apb.tile_addr(0, 8'h34), u_apb.tile_addr(P - 1, 8'hC0)};
+    foreach (bad_addresses[i]) begin
+      read_refused(bad_addresses[i], "bad address");
+      u_apb.write_refused(bad_addresses[i], 32'hFFFF_FFFF, "bad address");
+    end
+
+    // Read-only registers
+    read_only = '{`EUF_RA_ID, `EUF_RA_STATUS, `EUF_RA_ROUNDS, `EUF_RA_ACTIVE,
+                  u_apb.tile_addr(0, `EUF_TA_CELLS_SENT), u_apb.tile_addr(1, `EUF_TA_SCHED_ACT)};
+    u_apb.read_sched(1, 0, 1'b1, first_entry);
+    foreach (read_only[i]) u_apb.write_refused(read_only[i], 32'h0000_0005, "read-only register");
+    u_apb.read_expect(`EUF_RA_ID, `EUF_ID_VALUE, "ID after a refused write");
+    u_apb.read_expect(`EUF_RA_ACTIVE, ctrl, "ACTIVE after a refused write");
+    u_apb.read_sched(1, 0, 1'b1, entry);
+    check(entry == first_entry, $sformatf("SCHED_ACT entry 0 of tile 1 reads %0d after a refused write, was %0d",
+                                          entry, first_entry));
+
+    // Illegal CTRL and a tile write without every strobe
+    u_apb.write_refused(`EUF_RA_CTRL, ctrl | (32'h3 << `EUF_CTRL_SRC_LSB), "CTRL with scode 3");
+    u_apb.write_refused(`EUF_RA_CTRL, (ctrl & ~(32'h1F << `EUF_CTRL_CBLK_LSB))
+                        | (32'h1 << `EUF_CTRL_CBLK_LSB), "CTRL with cblk 1");
+    u_apb.read_expect(`EUF_RA_CTRL, ctrl, "CTRL after the illegal writes");
+    u_apb.read_sched(0, 0, 1'b0, first_entry);
+    write_strobed_refused(u_apb.tile_addr(0, `EUF_TA_SCHED), 32'((first_entry + 1) % 16), 4'h1,
+                          "tile write with one strobe");
+    u_apb.read_sched(0, 0, 1'b0, entry);
+    check(entry == first_entry, $sformatf("SCHED entry 0 of tile 0 reads %0d after a refused write, was %0d",
+                                          entry, first_entry));
+
+    // A table that is not a permutation, refused by NACK and then mended
+    u_apb.read_sched(1, 0, 1'b1, first_entry);
+    u_apb.read_sched(1, 1, 1'b0, entry);
+    u_apb.write_sched(1, 0, entry);
+    u_apb.commit(1'b0, status);
+    u_apb.read_expect(`EUF_RA_ACTIVE, ctrl, "ACTIVE after the refused commit");
+    u_apb.read_sched(1, 0, 1'b1, entry);
+    check(entry == first_entry,
+          $sformatf("SCHED_ACT entry 0 of tile 1 reads %0d after a refused commit, was %0d",
+                    entry, first_entry));
+    u_apb.write_sched(1, 0, first_entry);
+
+    // Writes and a second commit while a commit waits for frame 1
+    next = cfg;
+    next.start_ts = frame_ts(1);
+    u_apb.write_ok(`EUF_RA_STS_LO, next.start_ts[31:0]);
+    u_apb.write_ok(`EUF_RA_STS_HI, next.start_ts[63:32]);
+    u_apb.request_commit();
+    u_apb.read_ok(`EUF_RA_STATUS, status);
+    check(status[`EUF_ST_PENDING_BIT], $sformatf("STATUS 0x%08h after the commit, not pending", status));
+    u_apb.write_refused(`EUF_RA_CTRL, ctrl | (32'h1 << `EUF_CTRL_FMT_BIT), "CTRL while pending");
+    u_apb.write_refused(`EUF_RA_STS_LO, 32'h0, "START_TS_LO while pending");
+    u_apb.write_refused(`EUF_RA_DRAIN, 32'd200, "DRAIN while pending");
+    u_apb.write_refused(`EUF_RA_LTO, 32'd100, "LTO while pending");
+    u_apb.read_sched(P - 1, 1, 1'b0, first_entry);
+    u_apb.write_refused(u_apb.tile_addr(P - 1, `EUF_TA_SCHED + 8'd4), 32'((first_entry + 1) % 16),
+                        "SCHED while pending");
+    u_apb.write_refused(`EUF_RA_CMD, 32'h1 << `EUF_CMD_COMMIT_BIT, "second commit");
+    u_apb.write_refused(`EUF_RA_CMD, (32'h1 << `EUF_CMD_COMMIT_BIT) | (32'h1 << `EUF_CMD_HALT_BIT),
+                        "commit and halt while pending");
+    u_apb.read_expect(`EUF_RA_CTRL, ctrl, "CTRL after the refused write");
+    u_apb.read_expect(`EUF_RA_STS_LO, next.start_ts[31:0], "START_TS_LO after the refused write");
+    u_apb.read_expect(`EUF_RA_DRAIN, 96, "DRAIN after the refused write");
+    u_apb.read_expect(`EUF_RA_LTO, 65535, "LTO after the refused write");
+    u_apb.read_sched(P - 1, 1, 1'b0, entry);
+    check(entry == first_entry,
+          $sformatf("SCHED entry 1 of tile %0d reads %0d after the refused write, was %0d", P - 1,
+                    entry, first_entry));
+    await_commit(1'b1, 2 * FrameCycles, status);
+    check(!status[`EUF_ST_HALTED_BIT], $sformatf("halted by a refused CMD write, STATUS 0x%08h",
+                                                 status));
+
+    // 4+4 from frame 1, which every port has already begun
+    for (int p = 0; p < P; p++) begin
+      check(feng_frames[p] >= 1,
+            $sformatf("port %0d still in frame 0 at the layout change", p));
+    end
+    u_apb.write_ok(`EUF_RA_CTRL, ctrl | (32'h1 << `EUF_CTRL_FMT_BIT));
+    u_apb.commit(1'b0, status);
+    u_apb.read_expect(`EUF_RA_ACTIVE, ctrl, "ACTIVE after the refused layout change");
+
+    wait_traffic();
+    check_counters(1'b1, 1'b1);
+    check_monitors(1'b0);
+  endtask
+
+  task automatic run_fcov_test(string name, output bit found);
+    int sources;
+    found = 1'b1;
+    if (!$value$plusargs("SOURCES=%d", sources)) sources = P;
+    case (name)
+      "drain_short": test_drain_short((sources == P) ? 0 : ((sources == P / 2) ? 1 : 2));
+      "apb_refusals": test_apb_refusals();
+      default: found = 1'b0;
+    endcase
+  endtask

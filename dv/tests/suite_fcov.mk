@@ -1,0 +1,12 @@
+# Cases written for functional cover points that the other tests left missed.
+
+FCOV_TESTS := top_drain_short top_drain_short_s1 top_apb_refusals
+TESTS += $(FCOV_TESTS)
+$(foreach t,$(FCOV_TESTS),$(eval BENCH_$(t) := dv/tb/top/top.f)$(eval TOP_$(t) := tb_top))
+
+# A drain bound of zero, with all sources and with one source, so that whole blocks go masked.
+ARGS_top_drain_short := $(MESH_2X2) +TEST=drain_short
+ARGS_top_drain_short_s1 := $(MESH_2X2) +TEST=drain_short +SOURCES=1
+
+# Every refusal of the register map under traffic.
+ARGS_top_apb_refusals := $(MESH_2X2) +TEST=apb_refusals
