@@ -1,12 +1,15 @@
 # Cases written for functional cover points that the other tests left missed.
 
-FCOV_TESTS := top_drain_short top_drain_short_s1 top_apb_refusals
+FCOV_TESTS := top_drain_short top_drain_short_s1 top_dead_two top_apb_refusals
 TESTS += $(FCOV_TESTS)
 $(foreach t,$(FCOV_TESTS),$(eval BENCH_$(t) := dv/tb/top/top.f)$(eval TOP_$(t) := tb_top))
 
 # A drain bound of zero, with all sources and with one source, so that whole blocks go masked.
 ARGS_top_drain_short := $(MESH_2X2) +TEST=drain_short
 ARGS_top_drain_short_s1 := $(MESH_2X2) +TEST=drain_short +SOURCES=1
+
+# Two sources down in one frame, so that blocks lack more than one source.
+ARGS_top_dead_two := $(MESH_2X2) +TEST=dead_two
 
 # Every refusal of the register map under traffic.
 ARGS_top_apb_refusals := $(MESH_2X2) +TEST=apb_refusals

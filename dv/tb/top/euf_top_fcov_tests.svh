@@ -77,6 +77,39 @@
     check_monitors(1'b0);
   endtask
 
+  // Two sources stop for good in frame 1, at groups 10 and 20. Blocks between the two lack one
+  // source and later blocks lack both, each masked as the model predicts.
+  task automatic test_dead_two();
+    localparam int LinkTimeout = 512;
+    bit [31:0] value;
+    cfg = make_cfg(1'b0, 0, 0, Channels, StartTs);
+    watchdog_limit = 7 * FrameCycles + 60000;
+    reset_dut();
+    start_run(cfg, 96, LinkTimeout);
+    clear_plan();
+    plan_streams(P, StartTs, 3, cfg.fmt, Channels);
+    plan[P-1][1].action = FRAME_DIE;
+    plan[P-1][1].die_beat = 1 + 128 * 10 + 5;
+    plan[P-2][1].action = FRAME_DIE;
+    plan[P-2][1].die_beat = 1 + 128 * 20 + 37;
+    predict_from_plan(cfg);
+    feng_go = 1'b1;
+
+    // In frame 2 both dead ports are down and the live ones still send.
+    while (feng_frames[0] < 2) @(posedge clk);
+`ifndef EUF_TB_IDEAL
+    for (int t = 0; t < P; t++) begin
+      u_apb.read_tile(t, `EUF_TA_LINK_DOWN, value);
+      check(value == ((t >= P - 2) ? 1 : 0),
+            $sformatf("tile %0d LINK_DOWN %0d in frame 2, expected %0d", t, value,
+                      (t >= P - 2) ? 1 : 0));
+    end
+`endif
+    wait_traffic();
+    check_counters(1'b1, 1'b0);
+    check_monitors(1'b0);
+  endtask
+
   // REFUSED REGISTER ACCESSES
   task automatic read_refused(bit [15:0] addr, string what);
     bit [31:0] data;
@@ -222,6 +255,7 @@
     case (name)
       "drain_short": test_drain_short((sources == P) ? 0 : ((sources == P / 2) ? 1 : 2));
       "apb_refusals": test_apb_refusals();
+      "dead_two": test_dead_two();
       default: found = 1'b0;
     endcase
   endtask
