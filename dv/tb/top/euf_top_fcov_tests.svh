@@ -110,6 +110,92 @@
     check_monitors(1'b0);
   endtask
 
+  // COMMIT OF EVERY FIELD IN AN X-ENGINE STALL
+  // At 2x2, 8+8 with all sources into all egress ports, then a commit to 4+4, one source, half
+  // the egress ports, 1,536 channels and the rotation with slots 3 and 11 swapped. Every
+  // X-engine stops for 3,000 cycles a few rounds before the pointer reaches START_TS, so the
+  // change lands in the stall while the staging takes the backlog. Nothing may be lost.
+  task automatic test_commit_stall_small();
+    localparam int StallGroup = 63;
+    localparam int Pause = 3000;
+    localparam int NextChannels = 1536;
+    logic [CfgW-1:0] expected_cfgs[$];
+    euf_ref_model::cfg_t segment[$];
+    euf_ref_model::cfg_t next;
+    sched_table_t rotation;
+    sched_table_t swapped;
+    int order[16];
+    bit [31:0] status;
+    bit [31:0] value;
+    longint go_cycle;
+    longint change_cycle;
+    if (P != 4) $fatal(1, "test %s runs on the 2x2 array", test_name);
+    for (int t = 0; t < 16; t++) for (int k = 0; k < 16; k++) rotation[t][k] = (t + k) % 16;
+    for (int k = 0; k < 16; k++) order[k] = k;
+    order[3] = 11;
+    order[11] = 3;
+    swapped = slots_permuted(rotation, order);
+    cfg = make_cfg(1'b0, 0, 0, Channels, StartTs);
+    next = make_cfg(1'b1, 2, 1, NextChannels, frame_ts(1));
+    segment.push_back(cfg);
+    segment.push_back(next);
+    watchdog_limit = FrameCycles + 2 * frame_cycles_of(NextChannels) + 80000;
+    mode_watch = 1'b1;
+    reset_dut();
+    start_run(cfg, 96, 65535);
+    shadow_copy = rotation;
+    expected_cfgs.push_back(cfg_word(cfg, 96, 65535));
+    clear_plan();
+    for (int p = 0; p < P; p++) begin
+      plan[p].push_back(normal_frame(StartTs, 1'b0, Channels));
+      plan[p].push_back(normal_frame(next.start_ts, 1'b1, NextChannels));
+      plan[p].push_back(normal_frame(next.start_ts + 64'd8, 1'b1, NextChannels));
+    end
+    random_skew(32);
+    euf_ref_model::clear();
+    euf_ref_model::hold_from_plan(P);
+    euf_ref_model::predict_sequence(segment);
+    $display("model: %0d blocks predicted", euf_ref_model::predicted_blocks);
+    sched_old = rotation;
+    sched_new = swapped;
+    sched_monitor_clear();
+    sched_watch = 1'b1;
+    u_mon.count_ready = 1'b1;
+    feng_go = 1'b1;
+    go_cycle = cycle;
+
+    wait_until(go_cycle + 1000);
+    write_shadow_table(swapped);
+    u_apb.configure(1'b1, next.fmt, 2, 1, next.channels, next.start_ts, 96, 65535);
+    u_apb.request_commit();
+
+    // Stop the X-engines a few rounds before the pointer reaches START_TS.
+    do u_apb.read_ok(`EUF_RA_PTR_GROUP, value); while (value[8:0] < StallGroup);
+    u_apb.read_expect(`EUF_RA_STATUS, 32'h5, "STATUS with the commit armed before the stall");
+    xeng_pause_start = cycle + 16;
+    xeng_pause_cycles = Pause;
+    xeng_pause_go = 1'b1;
+    await_commit(1'b1, 3 * FrameCycles, status);
+    expected_cfgs.push_back(cfg_word(next, 96, 65535));
+    change_cycle = (activation_cycle.size() > 1) ? activation_cycle[1] : -1;
+    $display("%0t stall from cycle %0d to %0d, configuration changed at cycle %0d", $time,
+             xeng_pause_start, xeng_pause_start + Pause, change_cycle);
+    check(change_cycle > xeng_pause_start && change_cycle < xeng_pause_start + Pause,
+          $sformatf("configuration changed at cycle %0d, outside the stall", change_cycle));
+
+    wait_traffic();
+    sched_watch = 1'b0;
+    for (int t = 0; t < P; t++) sched_classify(t);
+    check_table_switch(1, next, rotation, swapped);
+    check(u_mon.ready_low_cycles == 0,
+          $sformatf("ingress tready low in %0d cycles", u_mon.ready_low_cycles));
+    check_counters(1'b1, 1'b1);
+    expect_no_events();
+    expect_table(swapped, 1'b1, "active tables after the change");
+    check_monitors(1'b0);
+    check_activations(expected_cfgs);
+  endtask
+
   // REFUSED REGISTER ACCESSES
   task automatic read_refused(bit [15:0] addr, string what);
     bit [31:0] data;
@@ -256,6 +342,7 @@
       "drain_short": test_drain_short((sources == P) ? 0 : ((sources == P / 2) ? 1 : 2));
       "apb_refusals": test_apb_refusals();
       "dead_two": test_dead_two();
+      "commit_stall_small": test_commit_stall_small();
       default: found = 1'b0;
     endcase
   endtask
