@@ -74,13 +74,16 @@ def main():
         description="Merge the cover lines of the test logs into one table of bins.")
     parser.add_argument("--logs", required=True, help="folder of NAME.log and NAME.rc")
     parser.add_argument("--out", help="write the reStructuredText table here as well")
+    parser.add_argument("--partial", action="store_true",
+                        help="merge the logs there are and name the tests without one")
     parser.add_argument("tests", nargs="+", help="test names of the suite")
     args = parser.parse_args()
 
     bins, order, missing, cover_lines = read_logs(args.logs, args.tests)
     if missing:
         print("fcov: no log for %d tests: %s" % (len(missing), " ".join(missing)), file=sys.stderr)
-        return 1
+        if not args.partial:
+            return 1
     if cover_lines == 0:
         print("fcov: no cover line in any log of %s" % args.logs, file=sys.stderr)
         return 1
@@ -100,7 +103,9 @@ def main():
 
     table = rst_table(rows, ["Group", "Bin", "Hits", "Status", "Tests that hit it"])
     summary = "%d bins, %d hit, %d missed, from %d logs" % (
-        len(rows), len(rows) - missed, missed, len(args.tests))
+        len(rows), len(rows) - missed, missed, len(args.tests) - len(missing))
+    if missing:
+        summary += "; not run: " + " ".join(missing)
     print(table)
     print(summary)
     if args.out:

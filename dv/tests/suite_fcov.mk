@@ -1,7 +1,7 @@
 # Cases written for functional cover points that the other tests left missed.
 
 FCOV_TESTS := top_drain_short top_drain_short_s1 top_dead_two top_apb_refusals \
-  top_commit_stall_small
+  top_commit_stall_small top_mode_steps_small
 TESTS += $(FCOV_TESTS)
 $(foreach t,$(FCOV_TESTS),$(eval BENCH_$(t) := dv/tb/top/top.f)$(eval TOP_$(t) := tb_top))
 
@@ -17,3 +17,6 @@ ARGS_top_apb_refusals := $(MESH_2X2) +TEST=apb_refusals
 
 # A commit of format, sources, egress ports, channels and schedule that lands in an X-engine stall.
 ARGS_top_commit_stall_small := $(MESH_2X2) +TEST=commit_stall_small
+
+# Every combination of format, sources and egress ports, one frame each, and 8,192 channels.
+ARGS_top_mode_steps_small := $(MESH_2X2) +TEST=mode_steps_small

@@ -196,6 +196,86 @@
     check_activations(expected_cfgs);
   endtask
 
+  // EVERY MODE AT 2x2
+  // Twelve frames, one in each combination of format, source count and egress count, each
+  // committed for the next frame once the one before has taken effect. The F-engines idle in
+  // 60% of cycles, because all or half the sources into half the egress ports is more than an
+  // egress port carries at the full rate. One frame of 8,192 channels with one source into all
+  // egress ports runs at the full rate.
+  task automatic test_mode_steps_small();
+    localparam int Steps = 12;
+    localparam int IdlePct = 60;
+    localparam int WideStep = 8;
+    localparam bit StepFmt[Steps] = '{0, 1, 1, 1, 1, 1, 1, 0, 0, 0, 0, 0};
+    localparam int StepScode[Steps] = '{0, 0, 0, 1, 1, 2, 2, 2, 2, 1, 1, 0};
+    localparam int StepEcode[Steps] = '{0, 0, 1, 1, 0, 0, 1, 1, 0, 0, 1, 1};
+    euf_ref_model::cfg_t segment[$];
+    logic [CfgW-1:0] expected_cfgs[$];
+    euf_ref_model::cfg_t c;
+    longint total_cycles;
+    bit [31:0] status;
+    if (P != 4) $fatal(1, "test %s runs on the 2x2 array", test_name);
+    total_cycles = 0;
+    for (int i = 0; i < Steps; i++) begin
+      int channels;
+      channels = (i == WideStep) ? 8192 : Channels;
+      c = make_cfg(StepFmt[i], StepScode[i], StepEcode[i], channels,
+                   (i == 0) ? StartTs : segment[i-1].start_ts + longint'(tsamples(segment[i-1].fmt)));
+      segment.push_back(c);
+      total_cycles += longint'(frame_cycles_of(channels)) * ((i == WideStep) ? 1 : 3);
+      $display("step %0d: %s", i, cfg_name(c));
+    end
+    watchdog_limit = total_cycles + 80000;
+    mode_watch = 1'b1;
+    reset_dut();
+    start_run(segment[0], 96, 65535);
+    expected_cfgs.push_back(cfg_word(segment[0], 96, 65535));
+    clear_plan();
+    for (int p = 0; p < P; p++) begin
+      port_idle_pct[p] = IdlePct;
+      foreach (segment[i]) begin
+        frame_t f;
+        f = normal_frame(segment[i].start_ts, segment[i].fmt, segment[i].channels);
+        if (i == WideStep) f.idle_pct = 0;
+        if (i == WideStep + 1) f.idle_pct = IdlePct;
+        plan[p].push_back(f);
+      end
+    end
+    random_skew(32);
+    euf_ref_model::clear();
+    euf_ref_model::hold_from_plan(P);
+    euf_ref_model::predict_sequence(segment);
+    $display("model: %0d blocks predicted, %0d groups skipped", euf_ref_model::predicted_blocks,
+             euf_ref_model::skipped_groups);
+    u_mon.count_ready = 1'b1;
+    feng_go = 1'b1;
+
+    for (int i = 1; i < Steps; i++) begin
+      c = segment[i];
+      for (int p = 0; p < P; p++)
+        check(feng_frames[p] < i,
+              $sformatf("port %0d finished frame %0d before commit %0d was written", p, i - 1, i));
+      u_apb.configure(1'b1, c.fmt, euf_ref_model::scode(c), euf_ref_model::ecode(c), c.channels,
+                      c.start_ts, 96, 65535);
+      u_apb.request_commit();
+      await_commit(1'b1, 3 * frame_cycles_of(segment[i-1].channels) * 100 / (100 - IdlePct),
+                   status);
+      expected_cfgs.push_back(cfg_word(c, 96, 65535));
+      u_apb.read_expect(`EUF_RA_ACTIVE,
+                        u_apb.ctrl_word(1'b1, c.fmt, euf_ref_model::scode(c),
+                                        euf_ref_model::ecode(c), c.channels),
+                        $sformatf("ACTIVE after commit %0d", i));
+    end
+
+    wait_traffic();
+    check(u_mon.ready_low_cycles == 0,
+          $sformatf("ingress tready low in %0d cycles", u_mon.ready_low_cycles));
+    check_counters(1'b1, 1'b1);
+    expect_no_events();
+    check_monitors(1'b0);
+    check_activations(expected_cfgs);
+  endtask
+
   // REFUSED REGISTER ACCESSES
   task automatic read_refused(bit [15:0] addr, string what);
     bit [31:0] data;
@@ -343,6 +423,7 @@
       "apb_refusals": test_apb_refusals();
       "dead_two": test_dead_two();
       "commit_stall_small": test_commit_stall_small();
+      "mode_steps_small": test_mode_steps_small();
       default: found = 1'b0;
     endcase
   endtask
