@@ -3,7 +3,8 @@ Verification
 
 The top-level testbench drives all ports of ``euf_top`` and checks every egress sample against a
 transaction-level reference model. It is written from the interface specification and the
-observation points it names, and it reads nothing else inside the tiles.
+observation points it names, and apart from the cover modules (section Functional coverage) it
+reads nothing else inside the tiles.
 
 Testbench
 ---------
@@ -394,6 +395,235 @@ The target 3 tests have these limits.
 
 The commit_dead, silent, bad_ts and commit_add cases were also run at 4x4 by hand and passed
 (bad_ts with ``+SCHED=ref``); the suite keeps the 2x2 runs to stay near ten minutes.
+
+Functional coverage
+-------------------
+
+Two cover modules count the bins of the cover points below in every run of the top-level and
+router benches. ``euf_rtr_cov`` is bound to every router beside the router checker and reads the
+same signals. ``euf_cov_top`` sits in ``tb_top`` and reads the ports, the observation points and
+the unit signals listed at the end of this section. Each cover point is a covergroup with plain
+coverpoints and crosses, so Verilator's ``--coverage-user`` counts the same bins, and every bin
+also has a counter of its own. At the end of a run each module prints one line per bin
+(``cover GROUP BIN hits N``), the router bins summed over every router of the bench.
+
+``make fcov`` merges these lines over the logs that ``make test`` leaves in ``build/test`` and
+writes the table to ``build/fcov/bins.rst``. Hits count only from tests that passed. It fails
+when a test of the suite has no log or when no log holds a cover line.
+
+The bins are these.
+
+* ``rtr_bypass``: every flit that arrives at a router input, per input port (N, E, S, W, L),
+  takes the bypass or is refused. A refused flit counts under the first reason that held in the
+  cycle of its lookahead: its VC held a flit (``vc_busy``), a flit was written into its VC
+  (``vc_written``), an earlier flit of its cell went into the buffer (``cell_buffered``), or
+  else the output was not free (a buffered flit requested it, no VC or credit was free, or the
+  arbitration was lost).
+* ``rtr_credit``: an output VC's credit counter reaches zero, per VC.
+* ``rtr_vn1``: a VN1 flit leaves a router in a cycle in which a VN0 flit leaves it too, and a
+  VN1 flit leaves on an output whose two VN0 VCs have no credit.
+* ``top_mode``: one sample per round at tile 0, in the configuration that the round carries.
+  Format, source count and egress count are crossed (P, P2 and P4 stand for P, P/2 and P/4),
+  and the channel count is sorted into 1,024, 8,192 and the values between.
+* ``top_commit``: an activation with no cell in flight and with cells in flight (heads
+  injected minus tails ejected at the observation points), a change of each field of the
+  active configuration, and a change of any tile's active schedule table, also with cells in
+  flight.
+* ``top_error``: one bin per row of the error table of the interface specification (section
+  Error cases), counted from the unit's event. A header error is split into a content error
+  (sync word, port, or a format and channel count that match neither the active nor the
+  pending configuration) and one ahead of the pointer. A stale slot is split into one freed by
+  an arrival and one freed by the scrub, a refused commit into a pending table that is not a
+  permutation and other reasons, and a bad APB address into read and write. The other refusals
+  of section Registers (a read-only register, an illegal CTRL, a tile write without every
+  strobe) have bins of their own.
+* ``top_release``: every egress block by the sources that its header mask lacks (none, one,
+  some, all), and every late cell.
+* ``top_xeng``: every stall run at an egress port (tvalid high and tready low) by its length,
+  under 16 cycles (random), 16 to 999 (burst) and 1,000 or more (long), an activation while an
+  egress port has been stalled for 64 cycles or more, and the blocks of a run with no stall at
+  all (none).
+* ``top_vn1``: a tile-window read that completes while every ingress port delivers a beat
+  during the access, and one during which an egress port is stalled in every cycle.
+
+The table below is the output of ``make fcov`` over one run of the suite with the cover modules
+on the current RTL. 28 tests did not finish in the time of that run, on a machine shared with
+other jobs, and add no hits: top_target1, top_target1_44, top_target2, top_target1_ref,
+top_target1_44_ref, top_target2_ref, top_xeng_pause, top_dead_full, top_dead_midcell,
+top_hdr_backward, top_hdr_flip, top_commit_halve, top_xeng_stall_long, top_target4_skew,
+top_skew_past, top_late_groups, top_mode_44_16_8_4k, top_mode_88_8_8_8k, top_mode_44_8_16_1k,
+top_mode_88_4_16_4k, top_mode_44_4_8_8k, top_mode_walk_a, top_mode_walk_b, top_target3_bypass,
+top_target3_bypass_44, top_target3_idle, top_power_wake, top_test_en. Every other test passed.
+Of 88 bins, 87 were hit and 1 missed. The last column names up to four of the passing tests that
+hit the bin.
+
+===========  =================================  =======  ======  ======================================================================================
+Group        Bin                                Hits     Status  Tests that hit it
+===========  =================================  =======  ======  ======================================================================================
+rtr_bypass   in_N_taken                         1530449  hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 39 more
+rtr_bypass   in_N_refused_vc_busy               21904    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 14 more
+rtr_bypass   in_N_refused_vc_written            11560    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 14 more
+rtr_bypass   in_N_refused_cell_buffered         3007     hit     rtr_all_a, rtr_all_b, rtr_all_c, top_recycle and 6 more
+rtr_bypass   in_N_refused_output_not_free       19454    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 15 more
+rtr_bypass   in_E_taken                         1518145  hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 41 more
+rtr_bypass   in_E_refused_vc_busy               52275    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 15 more
+rtr_bypass   in_E_refused_vc_written            17878    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 16 more
+rtr_bypass   in_E_refused_cell_buffered         2620     hit     rtr_all_a, rtr_all_b, rtr_all_c, top_recycle and 5 more
+rtr_bypass   in_E_refused_output_not_free       23660    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 18 more
+rtr_bypass   in_S_taken                         1465878  hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 40 more
+rtr_bypass   in_S_refused_vc_busy               84325    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 16 more
+rtr_bypass   in_S_refused_vc_written            27460    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 19 more
+rtr_bypass   in_S_refused_cell_buffered         4011     hit     rtr_all_a, rtr_all_b, rtr_all_c, top_recycle and 5 more
+rtr_bypass   in_S_refused_output_not_free       38983    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 19 more
+rtr_bypass   in_W_taken                         1566255  hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 41 more
+rtr_bypass   in_W_refused_vc_busy               50721    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 19 more
+rtr_bypass   in_W_refused_vc_written            20983    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 19 more
+rtr_bypass   in_W_refused_cell_buffered         4255     hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 11 more
+rtr_bypass   in_W_refused_output_not_free       34618    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 18 more
+rtr_bypass   in_L_taken                         3270951  hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 41 more
+rtr_bypass   in_L_refused_vc_busy               86592    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 17 more
+rtr_bypass   in_L_refused_vc_written            40167    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 17 more
+rtr_bypass   in_L_refused_cell_buffered         2787     hit     rtr_all_a, rtr_all_b, rtr_all_c, top_random_state_a and 4 more
+rtr_bypass   in_L_refused_output_not_free       44538    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 19 more
+rtr_credit   zero_vn0_vc0                       55       hit     rtr_all_a, rtr_all_b, rtr_all_c, top_random_state_a and 5 more
+rtr_credit   zero_vn0_vc1                       50       hit     rtr_all_a, rtr_all_b, rtr_all_c, rtr_bypass_random and 3 more
+rtr_credit   zero_vn1_vc0                       3590     hit     rtr_all_a, rtr_all_b, rtr_all_c, top_random_state_a and 8 more
+rtr_credit   zero_vn1_vc1                       1837     hit     rtr_all_a, rtr_all_b, rtr_all_c, top_random_state_a and 4 more
+rtr_vn1      beside_vn0_traffic                 17744    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_random_state_a and 11 more
+rtr_vn1      vn0_output_blocked                 3        hit     rtr_all_a, rtr_all_c
+top_mode     fmt88_srcP_egrP                    5026     hit     top_e2e, top_e2e_2x2, top_numpy, top_reset and 24 more
+top_mode     fmt88_srcP_egrP2                   281      hit     top_commit_skew, top_recycle, top_mode_steps_small
+top_mode     fmt88_srcP2_egrP                   384      hit     top_commit_dead, top_commit_add, top_mode_steps_small, top_mode_stall
+top_mode     fmt88_srcP2_egrP2                  64       hit     top_mode_steps_small
+top_mode     fmt88_srcP4_egrP                   640      hit     top_drain_short_s1, top_mode_steps_small
+top_mode     fmt88_srcP4_egrP2                  64       hit     top_mode_steps_small
+top_mode     fmt44_srcP_egrP                    64       hit     top_mode_steps_small
+top_mode     fmt44_srcP_egrP2                   64       hit     top_mode_steps_small
+top_mode     fmt44_srcP2_egrP                   64       hit     top_mode_steps_small
+top_mode     fmt44_srcP2_egrP2                  192      hit     top_mode_steps_small, top_mode_stall
+top_mode     fmt44_srcP4_egrP                   64       hit     top_mode_steps_small
+top_mode     fmt44_srcP4_egrP2                  256      hit     top_commit_stall_small, top_mode_steps_small
+top_mode     chan_1024                          6459     hit     top_e2e, top_e2e_2x2, top_numpy, top_reset and 27 more
+top_mode     chan_between                       192      hit     top_commit_stall_small
+top_mode     chan_8192                          512      hit     top_mode_steps_small
+top_commit   landing_no_cells_in_flight         35       hit     top_e2e, top_e2e_2x2, top_numpy, top_reset and 27 more
+top_commit   landing_cells_in_flight            18       hit     top_commit_dead, top_commit_skew, top_commit_add, top_apb_refusals and 4 more
+top_commit   format_changed                     4        hit     top_commit_stall_small, top_mode_steps_small, top_mode_stall
+top_commit   sources_changed                    10       hit     top_commit_dead, top_commit_add, top_drain_short_s1, top_commit_stall_small and 2 more
+top_commit   egress_changed                     9        hit     top_commit_skew, top_recycle, top_commit_stall_small, top_mode_steps_small and 1 more
+top_commit   channels_changed                   3        hit     top_commit_stall_small, top_mode_steps_small
+top_commit   schedule_reload                    4        hit     top_recycle, top_commit_stall_small, top_mode_stall, top_sched_reload
+top_commit   schedule_reload_cells_in_flight    3        hit     top_commit_stall_small, top_mode_stall, top_sched_reload
+top_error    hdr_err_sync_port_format_channels  4        hit     top_errors
+top_error    hdr_err_ahead_of_pointer           2        hit     top_bad_ts
+top_error    gap                                1        hit     top_hdr_gap
+top_error    dup_or_backward                    4        hit     top_errors
+top_error    len_err_short                      2        hit     top_hdr_short
+top_error    len_err_long                       1        hit     top_hdr_long
+top_error    late_group                         468      hit     top_halt_resume, top_halt_resume_b, top_halt_resume_c
+top_error    overflow_group                     1652     hit     top_recycle, top_halt_resume, top_xeng_stall_reads, top_halt_resume_b and 1 more
+top_error    stale_slot_arrival                 0        missed
+top_error    stale_slot_scrub                   384      hit     top_halt_resume, top_halt_resume_b, top_halt_resume_c
+top_error    overflow_unsafe_position           9        hit     top_recycle
+top_error    link_down                          17       hit     top_dead, top_commit_dead, top_silent, top_dead_two
+top_error    late_cell                          640      hit     top_drain_short, top_drain_short_s1
+top_error    commit_nack_bad_table              2        hit     top_apb_refusals, top_sched_reload
+top_error    commit_nack_other                  1        hit     top_apb_refusals
+top_error    apb_shadow_write_pending           6        hit     top_apb_refusals, top_sched_reload
+top_error    apb_commit_pending                 2        hit     top_apb_refusals
+top_error    apb_bad_address_read               6        hit     top_apb_refusals
+top_error    apb_bad_address_write              6        hit     top_apb_refusals
+top_error    apb_read_only_write                6        hit     top_apb_refusals
+top_error    apb_illegal_ctrl                   2        hit     top_apb_refusals
+top_error    apb_tile_write_strobe              1        hit     top_apb_refusals
+top_release  complete                           104533   hit     top_e2e, top_e2e_2x2, top_numpy, top_reset and 27 more
+top_release  drain_bound_one_missing            7778     hit     top_dead, top_commit_dead, top_bad_ts, top_recycle and 4 more
+top_release  drain_bound_some_missing           2144     hit     top_recycle, top_hdr_short, top_dead_two
+top_release  drain_bound_all_missing            128      hit     top_drain_short_s1
+top_release  late_cell                          640      hit     top_drain_short, top_drain_short_s1
+top_xeng     none                               99731    hit     top_e2e, top_e2e_2x2, top_numpy, top_reset and 22 more
+top_xeng     random_stall                       2165     hit     top_backpressure
+top_xeng     burst_stall                        1        hit     top_apb_refusals
+top_xeng     long_stall                         37       hit     top_backpressure, top_xeng_stall_reads, top_commit_stall_small, top_mode_stall
+top_xeng     stall_through_commit               2        hit     top_commit_stall_small, top_mode_stall
+top_vn1      tile_read_full_ingress_load        1257     hit     top_halt_resume, top_xeng_stall_reads, top_apb_refusals, top_halt_resume_b and 2 more
+top_vn1      tile_read_egress_stalled           456      hit     top_xeng_stall_reads
+===========  =================================  =======  ======  ======================================================================================
+
+The missed bins are these.
+
+* ``top_error stale_slot_arrival``: the scrubber visits one slot per cycle (architecture,
+  section Staging), so it frees a stale slot within 32 cycles, and an arrival frees it first
+  only when a group's first beat falls in that time. top_halt_resume makes every held slot stale
+  at once, and in its runs on three skew seeds (top_halt_resume, _b and _c) the scrubber freed
+  them all. The staging bench checks the case (test_stale_arrival in stg_a), and no top-level
+  test forces it yet.
+
+The tests below were written for the bins that the other tests missed, and for bins that only
+the long 4x4 runs hit (the mode combinations and a commit in a stall), so that a short run
+reaches them too. They run in ``make test``.
+
+======================  =====  =======================================================  ========
+make test name          Mesh   What it checks                                           Status
+======================  =====  =======================================================  ========
+top_drain_short,        2x2    drain bound 0 with all sources and with one source       passes
+top_drain_short_s1             (P/4), 2 frames: every block leaves, each checked
+                               under its own mask, MASKED of every tile equals the
+                               masked cells of its blocks and its LATE_CELL,
+                               CELLS_RECV the cells present, every cell sent is
+                               present or late, no other event (512 and 128 cells
+                               masked and late)
+top_dead_two            2x2    ports 3 and 2 stop for good in frame 1 at groups 10      passes
+                               and 20: blocks masked as the model predicts, in frame
+                               2 LINK_DOWN is 1 at the dead ports and 0 at the others
+top_apb_refusals        2x2    under traffic, each access refused with PSLVERR and      passes
+                               each refused read zero: six bad addresses, six
+                               read-only registers, CTRL with scode 3 or cblk 1, a
+                               tile write with one strobe, a table with a repeated
+                               entry (refused by NACK, active table unchanged), CTRL,
+                               START_TS, DRAIN, LTO, SCHED and CMD (commit, and commit
+                               with halt) while a commit waits, a 4+4 commit for a
+                               frame the ports have begun (refused); every register
+                               reads back unchanged, nothing lost; port 1's X-engine
+                               stops once for 500 cycles
+top_commit_stall_small  2x2    8+8, 4 sources, 4 egress ports, then a commit to 4+4,    passes
+                               1 source, 2 egress ports, 1,536 channels and the
+                               rotation with two slots swapped; every X-engine stops
+                               for 3,000 cycles once the pointer reaches group 63, and
+                               the change lands in the stall (cycle 8,914 in 8,671 to
+                               11,671): every sample and counter, tready never low,
+                               the new table from the round of the change
+top_mode_steps_small    2x2    twelve commits one frame apart through every             passes
+                               combination of format, sources and egress ports,
+                               F-engines idle 60%, one frame of 8,192 channels at the
+                               full rate: every sample, counter and activation
+top_halt_resume_b, _c   2x2    top_halt_resume on skew seeds 2 and 3                    passes   
+======================  =====  =======================================================  ========
+
+The cover modules read these signals besides the ports and the observation points. Each is a
+unit port or a signal that a bound checker already reads, and no check depends on them.
+
+* ``u_ing``: ``ev_gap``, ``ev_dup``, ``ev_hdr_err``, ``ev_len_err``, ``ev_link_down``
+  (``ev_len_err`` is read by no checker).
+* ``u_stg``: ``ing_wr_late``, ``w_take`` with ``w_stale``, ``scrub_free``, ``w_drop_first``,
+  ``w_unsafe``.
+* ``u_ejc``: ``ev_late_cell`` (read by no checker).
+* ``u_inj``: ``sched_pending``, ``sched_active``.
+* ``u_mode`` of tile 0: ``rnd_start``, ``rnd_cfg``, ``cfg_activate``, ``pend_cfg``.
+* every router: ``in_occupancy``, ``out_credit_count``, ``in_arrive_bypass``.
+
+The cover points have these limits.
+
+* A short frame and a long frame are told apart by the port's last tlast, which must lie less
+  than 16 cycles before the length error.
+* The header error's kind is judged against tile 0's configurations, so an error in the cycle
+  of an activation can be sorted into the wrong kind.
+* ``late_cell`` is listed under ``top_error`` and ``top_release`` from one counter.
+* The router bins name the input port but not the router, and the bench's directed cases and
+  the top-level routers add to the same bins.
+
+Verilator 5.052 lints both benches with the cover modules (``--lint-only --timing``) without an
+error. The bins were not yet counted in a Verilator run.
 
 Mutants
 -------

@@ -20,3 +20,13 @@ ARGS_top_commit_stall_small := $(MESH_2X2) +TEST=commit_stall_small
 
 # Every combination of format, sources and egress ports, one frame each, and 8,192 channels.
 ARGS_top_mode_steps_small := $(MESH_2X2) +TEST=mode_steps_small
+
+# The halt and resume case on two more skew seeds, each a chance for an arrival to free a stale
+# slot ahead of the scrubber.
+FCOV_TESTS_HALT := top_halt_resume_b top_halt_resume_c
+TESTS += $(FCOV_TESTS_HALT)
+$(foreach t,$(FCOV_TESTS_HALT),$(eval BENCH_$(t) := dv/tb/top/top.f)$(eval TOP_$(t) := tb_top))
+ARGS_top_halt_resume_b := $(MESH_2X2) +TEST=halt_resume
+SEED_top_halt_resume_b := 2
+ARGS_top_halt_resume_c := $(MESH_2X2) +TEST=halt_resume
+SEED_top_halt_resume_c := 3

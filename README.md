@@ -61,6 +61,7 @@ make -j$(nproc) -k lint test elab && make mutants
 | `make lint` | Verilator `-Wall` and slang on the 4x4 and 2x2 builds |
 | `make test` | unit benches and top-level tests in the simulator, with assertions on |
 | `make elab` | synthesis lint of the whole design: no latch outside the clock gate, no loop, no undriven or multiply driven net |
+| `make fcov` | the functional coverage bins merged over the logs of `make test`, as a table (`doc/verification.rst`, section Functional coverage) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on its own copy of the tree |
 | `make model` | the Murphi protocol models (outside CI, needs the `rumur` package) |
 | `make synth` | synthesis of the full 4x4 array at the slow corner of ASAP7 (outside CI, 10 to 16 minutes, 7 GB); see `syn/README.rst` |
