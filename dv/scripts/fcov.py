@@ -7,7 +7,7 @@ import sys
 COVER_LINE = re.compile(r"^cover (\S+) (\S+) hits (\d+)\s*$")
 PASS_LINE = re.compile(r"\b\d+ passed, 0 failed\b")
 FAIL_LINE = re.compile(r"\b\d+ passed, [1-9]\d* failed\b")
-TESTS_SHOWN = 4
+TESTS_SHOWN = 3
 
 
 def passed(log_dir, test, text):
