@@ -1,8 +1,8 @@
   // TESTS OF COVER POINTS
 
-  // A drain bound of zero releases the blocks of a round one cycle after it closes, before the
-  // cells of its last slot can arrive. Every block must still leave, each checked under its own
-  // mask, and every masked cell must reach its egress tile afterwards as a late cell.
+  // A drain bound of zero releases the blocks of a round one cycle after it closes, which can be
+  // before the cells of its last slot arrive. Every block must still leave, each checked under
+  // its own mask, and every masked cell must reach its egress tile afterwards as a late cell.
   task automatic test_drain_short(int scode);
     localparam int Frames = 2;
     int masked_total;
@@ -113,7 +113,7 @@
   // COMMIT OF EVERY FIELD IN AN X-ENGINE STALL
   // At 2x2, 8+8 with all sources into all egress ports, then a commit to 4+4, one source, half
   // the egress ports, 1,536 channels and the rotation with slots 3 and 11 swapped. Every
-  // X-engine stops for 3,000 cycles a few rounds before the pointer reaches START_TS, so the
+  // X-engine stops for 3,000 cycles once the pointer reaches the last group of frame 0, so the
   // change lands in the stall while the staging takes the backlog. Nothing may be lost.
   task automatic test_commit_stall_small();
     localparam int StallGroup = 63;
@@ -169,7 +169,7 @@
     u_apb.configure(1'b1, next.fmt, 2, 1, next.channels, next.start_ts, 96, 65535);
     u_apb.request_commit();
 
-    // Stop the X-engines a few rounds before the pointer reaches START_TS.
+    // Stop the X-engines one round before the pointer reaches START_TS.
     do u_apb.read_ok(`EUF_RA_PTR_GROUP, value); while (value[8:0] < StallGroup);
     u_apb.read_expect(`EUF_RA_STATUS, 32'h5, "STATUS with the commit armed before the stall");
     xeng_pause_start = cycle + 16;
