@@ -30,3 +30,9 @@ ARGS_top_halt_resume_b := $(MESH_2X2) +TEST=halt_resume
 SEED_top_halt_resume_b := 2
 ARGS_top_halt_resume_c := $(MESH_2X2) +TEST=halt_resume
 SEED_top_halt_resume_c := 3
+
+# A pointer load timed against the group starts, for a stale slot freed by an arrival.
+TESTS += top_stale_arrival
+BENCH_top_stale_arrival := dv/tb/top/top.f
+TOP_top_stale_arrival := tb_top
+ARGS_top_stale_arrival := $(MESH_2X2) +TEST=stale_arrival

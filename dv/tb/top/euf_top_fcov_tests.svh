@@ -276,6 +276,129 @@
     check_activations(expected_cfgs);
   endtask
 
+  // STALE SLOT FREED BY AN ARRIVAL
+  // The fabric halts in frame 1 while the F-engines send, so every staging slot holds a group
+  // of frame 1. A commit with run set then loads the pointer with the start of frame 2, the
+  // frame the ports are sending, and all those groups go stale at once. The ports start 8
+  // cycles apart, and the commit is timed so that the activation falls 12 to 19 cycles after
+  // port 0 begins a group, so that groups begin on either side of it and one of them can free
+  // a stale slot ahead of the scrubber. Every block is checked under its own mask, and every
+  // group a source lost is counted once as LATE or OVERFLOW.
+  task automatic test_stale_arrival();
+    localparam int Frames = 4;
+    localparam int HaltCycles = 9000;
+    localparam int GroupCycles = 136;
+    bit [31:0] status;
+    bit [31:0] value;
+    longint act_latency;
+    longint group_start;
+    longint cmd_cycle;
+    longint act_cycle;
+    logic [CfgW-1:0] act_before;
+    int lost[MaxPorts];
+    int seen;
+    bit [79:0] k;
+    cfg = make_cfg(1'b0, 0, 0, Channels, StartTs);
+    watchdog_limit = longint'(Frames + 4) * FrameCycles + HaltCycles + 60000;
+    reset_dut();
+
+    // Activation latency of a commit issued in phase 0 on a stopped fabric
+    u_apb.configure(1'b1, cfg.fmt, 0, 0, Channels, StartTs, 96, 65535);
+    act_before = obs_act_cfg[0+:CfgW];
+    while (obs_phase[2:0] != 3'd0) @(posedge clk);
+    cmd_cycle = cycle;
+    u_apb.request_commit();
+    while (obs_act_cfg[0+:CfgW] === act_before && cycle < cmd_cycle + 200) @(posedge clk);
+    check(obs_act_cfg[0+:CfgW] !== act_before, "no activation of the first commit");
+    act_latency = cycle - cmd_cycle;
+    $display("activation %0d cycles after a commit issued in phase 0", act_latency);
+    u_apb.read_expect(`EUF_RA_ACTIVE, u_apb.ctrl_word(1'b1, cfg.fmt, 0, 0, Channels), "ACTIVE");
+
+    clear_plan();
+    plan_streams(P, StartTs, Frames, cfg.fmt, Channels);
+    for (int p = 0; p < P; p++) port_start_delay[p] = 8 * p;
+    predict_from_plan(cfg);
+    euf_scoreboard::loss_allowed = 1'b1;
+    feng_go = 1'b1;
+
+    // Halt in frame 1, and wait until the ports send frame 2
+    wait_until(cycle + FrameCycles + 2000);
+    u_apb.halt();
+    wait_until(cycle + HaltCycles);
+    check(feng_frames[0] == 2, $sformatf("port 0 in frame %0d at the resume, expected 2",
+                                         feng_frames[0]));
+
+    // Resume from the start of frame 2, the activation just ahead of a group of port 0
+    u_apb.configure(1'b1, cfg.fmt, 0, 0, Channels, frame_ts(2), 96, 65535);
+    act_before = obs_act_cfg[0+:CfgW];
+    begin
+      int groups;
+      groups = feng_group_cycle[0].size();
+      while (feng_group_cycle[0].size() == groups) @(posedge clk);
+      group_start = feng_group_cycle[0][$] + 1;
+    end
+    while (obs_phase[2:0] != 3'd0
+           || ((cycle + act_latency - group_start) % GroupCycles) < 12
+           || ((cycle + act_latency - group_start) % GroupCycles) >= 20) begin
+      @(posedge clk);
+    end
+    cmd_cycle = cycle;
+    u_apb.request_commit();
+    while (obs_act_cfg[0+:CfgW] === act_before && cycle < cmd_cycle + 200) @(posedge clk);
+    act_cycle = cycle;
+    check(obs_act_cfg[0+:CfgW] !== act_before, "no activation of the resume");
+    $display("resume active at cycle %0d, %0d cycles after a group of port 0 began", act_cycle,
+             (act_cycle - group_start) % GroupCycles);
+    await_commit(1'b1, 2000, status);
+    u_apb.read_ok(`EUF_RA_STATUS, status);
+    check(status[`EUF_ST_RUNNING_BIT] && !status[`EUF_ST_HALTED_BIT],
+          $sformatf("STATUS 0x%08h after the resume, expected running", status));
+
+    wait_traffic(2000, 5000);
+
+    // Groups lost per source, from the masks of the blocks that left
+    seen = 0;
+    for (int p = 0; p < P; p++) lost[p] = 0;
+    for (int f = 0; f < Frames; f++) begin
+      for (int g = 0; g < Channels / 16; g++) begin
+        k = euf_scoreboard::group_key(frame_ts(f), 16 * g);
+        if (euf_scoreboard::group_mask.exists(k)) begin
+          seen++;
+          check(euf_scoreboard::group_blocks[k] == 16,
+                $sformatf("group (%0d, %0d): %0d blocks, expected 16", f, g,
+                          euf_scoreboard::group_blocks[k]));
+          for (int p = 0; p < P; p++) lost[p] += euf_scoreboard::group_mask[k][p] ? 0 : 1;
+        end else begin
+          for (int p = 0; p < P; p++) lost[p]++;
+        end
+      end
+    end
+    u_apb.read_expect(`EUF_RA_ROUNDS, seen, "ROUNDS against the groups delivered");
+`ifndef EUF_TB_IDEAL
+    for (int t = 0; t < P; t++) begin
+      int late;
+      int overflow;
+      u_apb.read_tile(t, `EUF_TA_LATE, value);
+      late = int'(value);
+      u_apb.read_tile(t, `EUF_TA_OVERFLOW, value);
+      overflow = int'(value);
+      $display("tile %0d: LATE %0d, OVERFLOW %0d, groups lost %0d", t, late, overflow, lost[t]);
+      check(late + overflow == lost[t],
+            $sformatf("tile %0d LATE %0d + OVERFLOW %0d, expected %0d groups lost", t, late,
+                      overflow, lost[t]));
+      u_apb.read_tile(t, `EUF_TA_CELLS_SENT, value);
+      check(value == euf_scoreboard::source_cells[t],
+            $sformatf("tile %0d CELLS_SENT %0d, cells seen at the egress %0d", t, value,
+                      euf_scoreboard::source_cells[t]));
+      u_apb.read_tile(t, `EUF_TA_MASKED, value);
+      check(value == euf_scoreboard::mask_clear[t],
+            $sformatf("tile %0d MASKED %0d, masked cells in its blocks %0d", t, value,
+                      euf_scoreboard::mask_clear[t]));
+    end
+`endif
+    check_monitors(1'b0);
+  endtask
+
   // REFUSED REGISTER ACCESSES
   task automatic read_refused(bit [15:0] addr, string what);
     bit [31:0] data;
@@ -424,6 +547,7 @@
       "dead_two": test_dead_two();
       "commit_stall_small": test_commit_stall_small();
       "mode_steps_small": test_mode_steps_small();
+      "stale_arrival": test_stale_arrival();
       default: found = 1'b0;
     endcase
   endtask
