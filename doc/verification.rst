@@ -446,86 +446,86 @@ The bins are these.
 * ``top_vn1``: a tile-window read that completes while every ingress port delivers a beat
   during the access, and one during which an egress port is stalled in every cycle.
 
-The table below is the output of ``make fcov`` over one run of the suite with the cover modules
-on the current RTL. 28 tests did not finish in the time of that run, on a machine shared with
-other jobs, and add no hits: top_target1, top_target1_44, top_target2, top_target1_ref,
-top_target1_44_ref, top_target2_ref, top_xeng_pause, top_dead_full, top_dead_midcell,
-top_hdr_backward, top_hdr_flip, top_commit_halve, top_xeng_stall_long, top_target4_skew,
-top_skew_past, top_late_groups, top_mode_44_16_8_4k, top_mode_88_8_8_8k, top_mode_44_8_16_1k,
-top_mode_88_4_16_4k, top_mode_44_4_8_8k, top_mode_walk_a, top_mode_walk_b, top_target3_bypass,
-top_target3_bypass_44, top_target3_idle, top_power_wake, top_test_en. Every other test passed.
-Of 88 bins, 87 were hit and 1 missed. The last column names up to four of the passing tests that
-hit the bin.
+The table below is the output of ``make fcov`` over the logs of one session's runs of the suite
+with the cover modules on the current RTL. The tests ran in several ``make`` calls at three
+jobs, the cover-point tests and the short tests first, on a machine shared with other jobs. 22
+tests were not run to the end in that session and add no hits: top_target1, top_target1_44,
+top_target2, top_target1_ref, top_target1_44_ref, top_target2_ref, top_xeng_pause,
+top_dead_full, top_dead_midcell, top_xeng_stall_long, top_target4_skew, top_skew_past,
+top_mode_44_16_8_4k, top_mode_88_8_8_8k, top_mode_88_4_16_4k, top_mode_44_4_8_8k,
+top_mode_walk_a, top_mode_walk_b, top_target3_bypass, top_target3_bypass_44, top_target3_idle,
+top_power_wake. Every other test passed. Of 88 bins, 88 were hit and 0 missed. The last column
+names up to three of the passing tests that hit the bin.
 
-===========  =================================  =======  ======  ======================================================================================
+===========  =================================  =======  ======  ============================================================================
 Group        Bin                                Hits     Status  Tests that hit it
-===========  =================================  =======  ======  ======================================================================================
-rtr_bypass   in_N_taken                         1530449  hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 39 more
-rtr_bypass   in_N_refused_vc_busy               21904    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 14 more
-rtr_bypass   in_N_refused_vc_written            11560    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 14 more
-rtr_bypass   in_N_refused_cell_buffered         3007     hit     rtr_all_a, rtr_all_b, rtr_all_c, top_recycle and 6 more
-rtr_bypass   in_N_refused_output_not_free       19454    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 15 more
-rtr_bypass   in_E_taken                         1518145  hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 41 more
-rtr_bypass   in_E_refused_vc_busy               52275    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 15 more
-rtr_bypass   in_E_refused_vc_written            17878    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 16 more
-rtr_bypass   in_E_refused_cell_buffered         2620     hit     rtr_all_a, rtr_all_b, rtr_all_c, top_recycle and 5 more
-rtr_bypass   in_E_refused_output_not_free       23660    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 18 more
-rtr_bypass   in_S_taken                         1465878  hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 40 more
-rtr_bypass   in_S_refused_vc_busy               84325    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 16 more
-rtr_bypass   in_S_refused_vc_written            27460    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 19 more
-rtr_bypass   in_S_refused_cell_buffered         4011     hit     rtr_all_a, rtr_all_b, rtr_all_c, top_recycle and 5 more
-rtr_bypass   in_S_refused_output_not_free       38983    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 19 more
-rtr_bypass   in_W_taken                         1566255  hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 41 more
-rtr_bypass   in_W_refused_vc_busy               50721    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 19 more
-rtr_bypass   in_W_refused_vc_written            20983    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 19 more
-rtr_bypass   in_W_refused_cell_buffered         4255     hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 11 more
-rtr_bypass   in_W_refused_output_not_free       34618    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 18 more
-rtr_bypass   in_L_taken                         3270951  hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 41 more
-rtr_bypass   in_L_refused_vc_busy               86592    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 17 more
-rtr_bypass   in_L_refused_vc_written            40167    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 17 more
-rtr_bypass   in_L_refused_cell_buffered         2787     hit     rtr_all_a, rtr_all_b, rtr_all_c, top_random_state_a and 4 more
-rtr_bypass   in_L_refused_output_not_free       44538    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_e2e and 19 more
-rtr_credit   zero_vn0_vc0                       55       hit     rtr_all_a, rtr_all_b, rtr_all_c, top_random_state_a and 5 more
-rtr_credit   zero_vn0_vc1                       50       hit     rtr_all_a, rtr_all_b, rtr_all_c, rtr_bypass_random and 3 more
-rtr_credit   zero_vn1_vc0                       3590     hit     rtr_all_a, rtr_all_b, rtr_all_c, top_random_state_a and 8 more
-rtr_credit   zero_vn1_vc1                       1837     hit     rtr_all_a, rtr_all_b, rtr_all_c, top_random_state_a and 4 more
-rtr_vn1      beside_vn0_traffic                 17744    hit     rtr_all_a, rtr_all_b, rtr_all_c, top_random_state_a and 11 more
+===========  =================================  =======  ======  ============================================================================
+rtr_bypass   in_N_taken                         2795767  hit     rtr_all_a, rtr_all_b, rtr_all_c and 50 more
+rtr_bypass   in_N_refused_vc_busy               23248    hit     rtr_all_a, rtr_all_b, rtr_all_c and 23 more
+rtr_bypass   in_N_refused_vc_written            15592    hit     rtr_all_a, rtr_all_b, rtr_all_c and 23 more
+rtr_bypass   in_N_refused_cell_buffered         3007     hit     rtr_all_a, rtr_all_b, rtr_all_c and 7 more
+rtr_bypass   in_N_refused_output_not_free       27710    hit     rtr_all_a, rtr_all_b, rtr_all_c and 25 more
+rtr_bypass   in_E_taken                         2711182  hit     rtr_all_a, rtr_all_b, rtr_all_c and 52 more
+rtr_bypass   in_E_refused_vc_busy               53619    hit     rtr_all_a, rtr_all_b, rtr_all_c and 24 more
+rtr_bypass   in_E_refused_vc_written            19222    hit     rtr_all_a, rtr_all_b, rtr_all_c and 25 more
+rtr_bypass   in_E_refused_cell_buffered         2620     hit     rtr_all_a, rtr_all_b, rtr_all_c and 6 more
+rtr_bypass   in_E_refused_output_not_free       25004    hit     rtr_all_a, rtr_all_b, rtr_all_c and 27 more
+rtr_bypass   in_S_taken                         2572691  hit     rtr_all_a, rtr_all_b, rtr_all_c and 51 more
+rtr_bypass   in_S_refused_vc_busy               85664    hit     rtr_all_a, rtr_all_b, rtr_all_c and 25 more
+rtr_bypass   in_S_refused_vc_written            31487    hit     rtr_all_a, rtr_all_b, rtr_all_c and 28 more
+rtr_bypass   in_S_refused_cell_buffered         4011     hit     rtr_all_a, rtr_all_b, rtr_all_c and 6 more
+rtr_bypass   in_S_refused_output_not_free       44354    hit     rtr_all_a, rtr_all_b, rtr_all_c and 28 more
+rtr_bypass   in_W_taken                         2735959  hit     rtr_all_a, rtr_all_b, rtr_all_c and 52 more
+rtr_bypass   in_W_refused_vc_busy               57426    hit     rtr_all_a, rtr_all_b, rtr_all_c and 28 more
+rtr_bypass   in_W_refused_vc_written            26610    hit     rtr_all_a, rtr_all_b, rtr_all_c and 29 more
+rtr_bypass   in_W_refused_cell_buffered         5855     hit     rtr_all_a, rtr_all_b, rtr_all_c and 21 more
+rtr_bypass   in_W_refused_output_not_free       50411    hit     rtr_all_a, rtr_all_b, rtr_all_c and 28 more
+rtr_bypass   in_L_taken                         5162858  hit     rtr_all_a, rtr_all_b, rtr_all_c and 52 more
+rtr_bypass   in_L_refused_vc_busy               107707   hit     rtr_all_a, rtr_all_b, rtr_all_c and 27 more
+rtr_bypass   in_L_refused_vc_written            58594    hit     rtr_all_a, rtr_all_b, rtr_all_c and 27 more
+rtr_bypass   in_L_refused_cell_buffered         2787     hit     rtr_all_a, rtr_all_b, rtr_all_c and 5 more
+rtr_bypass   in_L_refused_output_not_free       62965    hit     rtr_all_a, rtr_all_b, rtr_all_c and 29 more
+rtr_credit   zero_vn0_vc0                       55       hit     rtr_all_a, rtr_all_b, rtr_all_c and 6 more
+rtr_credit   zero_vn0_vc1                       50       hit     rtr_all_a, rtr_all_b, rtr_all_c and 4 more
+rtr_credit   zero_vn1_vc0                       3590     hit     rtr_all_a, rtr_all_b, rtr_all_c and 9 more
+rtr_credit   zero_vn1_vc1                       1837     hit     rtr_all_a, rtr_all_b, rtr_all_c and 5 more
+rtr_vn1      beside_vn0_traffic                 17744    hit     rtr_all_a, rtr_all_b, rtr_all_c and 12 more
 rtr_vn1      vn0_output_blocked                 3        hit     rtr_all_a, rtr_all_c
-top_mode     fmt88_srcP_egrP                    5026     hit     top_e2e, top_e2e_2x2, top_numpy, top_reset and 24 more
+top_mode     fmt88_srcP_egrP                    6558     hit     top_e2e, top_e2e_2x2, top_numpy and 34 more
 top_mode     fmt88_srcP_egrP2                   281      hit     top_commit_skew, top_recycle, top_mode_steps_small
-top_mode     fmt88_srcP2_egrP                   384      hit     top_commit_dead, top_commit_add, top_mode_steps_small, top_mode_stall
+top_mode     fmt88_srcP2_egrP                   512      hit     top_commit_dead, top_commit_add, top_commit_halve and 2 more
 top_mode     fmt88_srcP2_egrP2                  64       hit     top_mode_steps_small
 top_mode     fmt88_srcP4_egrP                   640      hit     top_drain_short_s1, top_mode_steps_small
 top_mode     fmt88_srcP4_egrP2                  64       hit     top_mode_steps_small
 top_mode     fmt44_srcP_egrP                    64       hit     top_mode_steps_small
 top_mode     fmt44_srcP_egrP2                   64       hit     top_mode_steps_small
-top_mode     fmt44_srcP2_egrP                   64       hit     top_mode_steps_small
+top_mode     fmt44_srcP2_egrP                   192      hit     top_mode_steps_small, top_mode_44_8_16_1k
 top_mode     fmt44_srcP2_egrP2                  192      hit     top_mode_steps_small, top_mode_stall
 top_mode     fmt44_srcP4_egrP                   64       hit     top_mode_steps_small
 top_mode     fmt44_srcP4_egrP2                  256      hit     top_commit_stall_small, top_mode_steps_small
-top_mode     chan_1024                          6459     hit     top_e2e, top_e2e_2x2, top_numpy, top_reset and 27 more
+top_mode     chan_1024                          8247     hit     top_e2e, top_e2e_2x2, top_numpy and 38 more
 top_mode     chan_between                       192      hit     top_commit_stall_small
 top_mode     chan_8192                          512      hit     top_mode_steps_small
-top_commit   landing_no_cells_in_flight         35       hit     top_e2e, top_e2e_2x2, top_numpy, top_reset and 27 more
-top_commit   landing_cells_in_flight            18       hit     top_commit_dead, top_commit_skew, top_commit_add, top_apb_refusals and 4 more
-top_commit   format_changed                     4        hit     top_commit_stall_small, top_mode_steps_small, top_mode_stall
-top_commit   sources_changed                    10       hit     top_commit_dead, top_commit_add, top_drain_short_s1, top_commit_stall_small and 2 more
-top_commit   egress_changed                     9        hit     top_commit_skew, top_recycle, top_commit_stall_small, top_mode_steps_small and 1 more
+top_commit   landing_no_cells_in_flight         46       hit     top_e2e, top_e2e_2x2, top_numpy and 38 more
+top_commit   landing_cells_in_flight            19       hit     top_commit_dead, top_commit_skew, top_commit_add and 6 more
+top_commit   format_changed                     5        hit     top_commit_stall_small, top_mode_steps_small, top_mode_44_8_16_1k and 1 more
+top_commit   sources_changed                    12       hit     top_commit_dead, top_commit_add, top_commit_halve and 5 more
+top_commit   egress_changed                     9        hit     top_commit_skew, top_recycle, top_commit_stall_small and 2 more
 top_commit   channels_changed                   3        hit     top_commit_stall_small, top_mode_steps_small
-top_commit   schedule_reload                    4        hit     top_recycle, top_commit_stall_small, top_mode_stall, top_sched_reload
+top_commit   schedule_reload                    4        hit     top_recycle, top_commit_stall_small, top_mode_stall and 1 more
 top_commit   schedule_reload_cells_in_flight    3        hit     top_commit_stall_small, top_mode_stall, top_sched_reload
 top_error    hdr_err_sync_port_format_channels  4        hit     top_errors
-top_error    hdr_err_ahead_of_pointer           2        hit     top_bad_ts
-top_error    gap                                1        hit     top_hdr_gap
-top_error    dup_or_backward                    4        hit     top_errors
+top_error    hdr_err_ahead_of_pointer           3        hit     top_bad_ts, top_hdr_flip
+top_error    gap                                2        hit     top_hdr_gap, top_hdr_flip
+top_error    dup_or_backward                    6        hit     top_errors, top_hdr_backward, top_hdr_dup
 top_error    len_err_short                      2        hit     top_hdr_short
 top_error    len_err_long                       1        hit     top_hdr_long
-top_error    late_group                         468      hit     top_halt_resume, top_halt_resume_b, top_halt_resume_c
-top_error    overflow_group                     1652     hit     top_recycle, top_halt_resume, top_xeng_stall_reads, top_halt_resume_b and 1 more
-top_error    stale_slot_arrival                 0        missed
-top_error    stale_slot_scrub                   384      hit     top_halt_resume, top_halt_resume_b, top_halt_resume_c
+top_error    late_group                         473      hit     top_halt_resume, top_late_groups, top_halt_resume_b and 1 more
+top_error    overflow_group                     1798     hit     top_recycle, top_halt_resume, top_xeng_stall_reads and 3 more
+top_error    stale_slot_arrival                 1        hit     top_stale_arrival
+top_error    stale_slot_scrub                   511      hit     top_halt_resume, top_halt_resume_b, top_halt_resume_c and 1 more
 top_error    overflow_unsafe_position           9        hit     top_recycle
-top_error    link_down                          17       hit     top_dead, top_commit_dead, top_silent, top_dead_two
+top_error    link_down                          49       hit     top_dead, top_commit_dead, top_silent and 2 more
 top_error    late_cell                          640      hit     top_drain_short, top_drain_short_s1
 top_error    commit_nack_bad_table              2        hit     top_apb_refusals, top_sched_reload
 top_error    commit_nack_other                  1        hit     top_apb_refusals
@@ -536,28 +536,21 @@ top_error    apb_bad_address_write              6        hit     top_apb_refusal
 top_error    apb_read_only_write                6        hit     top_apb_refusals
 top_error    apb_illegal_ctrl                   2        hit     top_apb_refusals
 top_error    apb_tile_write_strobe              1        hit     top_apb_refusals
-top_release  complete                           104533   hit     top_e2e, top_e2e_2x2, top_numpy, top_reset and 27 more
-top_release  drain_bound_one_missing            7778     hit     top_dead, top_commit_dead, top_bad_ts, top_recycle and 4 more
-top_release  drain_bound_some_missing           2144     hit     top_recycle, top_hdr_short, top_dead_two
+top_release  complete                           132021   hit     top_e2e, top_e2e_2x2, top_numpy and 38 more
+top_release  drain_bound_one_missing            8882     hit     top_dead, top_commit_dead, top_bad_ts and 7 more
+top_release  drain_bound_some_missing           2160     hit     top_recycle, top_hdr_short, top_dead_two and 1 more
 top_release  drain_bound_all_missing            128      hit     top_drain_short_s1
 top_release  late_cell                          640      hit     top_drain_short, top_drain_short_s1
-top_xeng     none                               99731    hit     top_e2e, top_e2e_2x2, top_numpy, top_reset and 22 more
+top_xeng     none                               128339   hit     top_e2e, top_e2e_2x2, top_numpy and 33 more
 top_xeng     random_stall                       2165     hit     top_backpressure
 top_xeng     burst_stall                        1        hit     top_apb_refusals
-top_xeng     long_stall                         37       hit     top_backpressure, top_xeng_stall_reads, top_commit_stall_small, top_mode_stall
+top_xeng     long_stall                         37       hit     top_backpressure, top_xeng_stall_reads, top_commit_stall_small and 1 more
 top_xeng     stall_through_commit               2        hit     top_commit_stall_small, top_mode_stall
-top_vn1      tile_read_full_ingress_load        1257     hit     top_halt_resume, top_xeng_stall_reads, top_apb_refusals, top_halt_resume_b and 2 more
+top_vn1      tile_read_full_ingress_load        1257     hit     top_halt_resume, top_xeng_stall_reads, top_apb_refusals and 3 more
 top_vn1      tile_read_egress_stalled           456      hit     top_xeng_stall_reads
-===========  =================================  =======  ======  ======================================================================================
+===========  =================================  =======  ======  ============================================================================
 
-The missed bins are these.
-
-* ``top_error stale_slot_arrival``: the scrubber visits one slot per cycle (architecture,
-  section Staging), so it frees a stale slot within 32 cycles, and an arrival frees it first
-  only when a group's first beat falls in that time. top_halt_resume makes every held slot stale
-  at once, and in its runs on three skew seeds (top_halt_resume, _b and _c) the scrubber freed
-  them all. The staging bench checks the case (test_stale_arrival in stg_a), and no top-level
-  test forces it yet.
+No bin was missed.
 
 The tests below were written for the bins that the other tests missed, and for bins that only
 the long 4x4 runs hit (the mode combinations and a commit in a stall), so that a short run
@@ -597,7 +590,16 @@ top_mode_steps_small    2x2    twelve commits one frame apart through every     
                                combination of format, sources and egress ports,
                                F-engines idle 60%, one frame of 8,192 channels at the
                                full rate: every sample, counter and activation
-top_halt_resume_b, _c   2x2    top_halt_resume on skew seeds 2 and 3                    passes   
+top_halt_resume_b, _c   2x2    top_halt_resume on skew seeds 2 and 3; in both the       passes
+                               scrubber freed every stale slot
+top_stale_arrival       2x2    halt in frame 1 while the F-engines send, then a         passes
+                               commit with run set and START_TS at frame 2, the frame
+                               being sent, timed to activate 12 to 19 cycles after
+                               port 0 begins a group (ports 8 cycles apart): every
+                               block checked under its mask, every group a source
+                               lost counted once as LATE or OVERFLOW, ROUNDS,
+                               CELLS_SENT and MASKED per tile (one stale slot freed
+                               by an arrival, 127 by the scrubber)
 ======================  =====  =======================================================  ========
 
 The cover modules read these signals besides the ports and the observation points. Each is a
