@@ -448,50 +448,49 @@ The bins are these.
 
 The table below is the output of ``make fcov`` over the logs of one session's runs of the suite
 with the cover modules on the current RTL. The tests ran in several ``make`` calls at three
-jobs, the cover-point tests and the short tests first, on a machine shared with other jobs. 22
+jobs, the cover-point tests and the short tests first, on a machine shared with other jobs. 19
 tests were not run to the end in that session and add no hits: top_target1, top_target1_44,
 top_target2, top_target1_ref, top_target1_44_ref, top_target2_ref, top_xeng_pause,
-top_dead_full, top_dead_midcell, top_xeng_stall_long, top_target4_skew, top_skew_past,
-top_mode_44_16_8_4k, top_mode_88_8_8_8k, top_mode_88_4_16_4k, top_mode_44_4_8_8k,
-top_mode_walk_a, top_mode_walk_b, top_target3_bypass, top_target3_bypass_44, top_target3_idle,
-top_power_wake. Every other test passed. Of 88 bins, 88 were hit and 0 missed. The last column
-names up to three of the passing tests that hit the bin.
+top_xeng_stall_long, top_target4_skew, top_mode_44_16_8_4k, top_mode_88_8_8_8k,
+top_mode_88_4_16_4k, top_mode_44_4_8_8k, top_mode_walk_a, top_mode_walk_b, top_target3_bypass,
+top_target3_bypass_44, top_target3_idle, top_power_wake. Every other test passed. Of 88 bins, 88
+were hit and 0 missed. The last column names up to three of the passing tests that hit the bin.
 
 ===========  =================================  =======  ======  ============================================================================
 Group        Bin                                Hits     Status  Tests that hit it
 ===========  =================================  =======  ======  ============================================================================
-rtr_bypass   in_N_taken                         2795767  hit     rtr_all_a, rtr_all_b, rtr_all_c and 50 more
-rtr_bypass   in_N_refused_vc_busy               23248    hit     rtr_all_a, rtr_all_b, rtr_all_c and 23 more
-rtr_bypass   in_N_refused_vc_written            15592    hit     rtr_all_a, rtr_all_b, rtr_all_c and 23 more
+rtr_bypass   in_N_taken                         3386661  hit     rtr_all_a, rtr_all_b, rtr_all_c and 53 more
+rtr_bypass   in_N_refused_vc_busy               24017    hit     rtr_all_a, rtr_all_b, rtr_all_c and 26 more
+rtr_bypass   in_N_refused_vc_written            17894    hit     rtr_all_a, rtr_all_b, rtr_all_c and 26 more
 rtr_bypass   in_N_refused_cell_buffered         3007     hit     rtr_all_a, rtr_all_b, rtr_all_c and 7 more
-rtr_bypass   in_N_refused_output_not_free       27710    hit     rtr_all_a, rtr_all_b, rtr_all_c and 25 more
-rtr_bypass   in_E_taken                         2711182  hit     rtr_all_a, rtr_all_b, rtr_all_c and 52 more
-rtr_bypass   in_E_refused_vc_busy               53619    hit     rtr_all_a, rtr_all_b, rtr_all_c and 24 more
-rtr_bypass   in_E_refused_vc_written            19222    hit     rtr_all_a, rtr_all_b, rtr_all_c and 25 more
-rtr_bypass   in_E_refused_cell_buffered         2620     hit     rtr_all_a, rtr_all_b, rtr_all_c and 6 more
-rtr_bypass   in_E_refused_output_not_free       25004    hit     rtr_all_a, rtr_all_b, rtr_all_c and 27 more
-rtr_bypass   in_S_taken                         2572691  hit     rtr_all_a, rtr_all_b, rtr_all_c and 51 more
-rtr_bypass   in_S_refused_vc_busy               85664    hit     rtr_all_a, rtr_all_b, rtr_all_c and 25 more
-rtr_bypass   in_S_refused_vc_written            31487    hit     rtr_all_a, rtr_all_b, rtr_all_c and 28 more
+rtr_bypass   in_N_refused_output_not_free       32316    hit     rtr_all_a, rtr_all_b, rtr_all_c and 28 more
+rtr_bypass   in_E_taken                         3310453  hit     rtr_all_a, rtr_all_b, rtr_all_c and 55 more
+rtr_bypass   in_E_refused_vc_busy               54397    hit     rtr_all_a, rtr_all_b, rtr_all_c and 27 more
+rtr_bypass   in_E_refused_vc_written            19998    hit     rtr_all_a, rtr_all_b, rtr_all_c and 28 more
+rtr_bypass   in_E_refused_cell_buffered         2621     hit     rtr_all_a, rtr_all_b, rtr_all_c and 7 more
+rtr_bypass   in_E_refused_output_not_free       25789    hit     rtr_all_a, rtr_all_b, rtr_all_c and 30 more
+rtr_bypass   in_S_taken                         3168160  hit     rtr_all_a, rtr_all_b, rtr_all_c and 54 more
+rtr_bypass   in_S_refused_vc_busy               86441    hit     rtr_all_a, rtr_all_b, rtr_all_c and 28 more
+rtr_bypass   in_S_refused_vc_written            33624    hit     rtr_all_a, rtr_all_b, rtr_all_c and 31 more
 rtr_bypass   in_S_refused_cell_buffered         4011     hit     rtr_all_a, rtr_all_b, rtr_all_c and 6 more
-rtr_bypass   in_S_refused_output_not_free       44354    hit     rtr_all_a, rtr_all_b, rtr_all_c and 28 more
-rtr_bypass   in_W_taken                         2735959  hit     rtr_all_a, rtr_all_b, rtr_all_c and 52 more
-rtr_bypass   in_W_refused_vc_busy               57426    hit     rtr_all_a, rtr_all_b, rtr_all_c and 28 more
-rtr_bypass   in_W_refused_vc_written            26610    hit     rtr_all_a, rtr_all_b, rtr_all_c and 29 more
-rtr_bypass   in_W_refused_cell_buffered         5855     hit     rtr_all_a, rtr_all_b, rtr_all_c and 21 more
-rtr_bypass   in_W_refused_output_not_free       50411    hit     rtr_all_a, rtr_all_b, rtr_all_c and 28 more
-rtr_bypass   in_L_taken                         5162858  hit     rtr_all_a, rtr_all_b, rtr_all_c and 52 more
-rtr_bypass   in_L_refused_vc_busy               107707   hit     rtr_all_a, rtr_all_b, rtr_all_c and 27 more
-rtr_bypass   in_L_refused_vc_written            58594    hit     rtr_all_a, rtr_all_b, rtr_all_c and 27 more
+rtr_bypass   in_S_refused_output_not_free       47262    hit     rtr_all_a, rtr_all_b, rtr_all_c and 31 more
+rtr_bypass   in_W_taken                         3318593  hit     rtr_all_a, rtr_all_b, rtr_all_c and 55 more
+rtr_bypass   in_W_refused_vc_busy               61267    hit     rtr_all_a, rtr_all_b, rtr_all_c and 31 more
+rtr_bypass   in_W_refused_vc_written            29428    hit     rtr_all_a, rtr_all_b, rtr_all_c and 32 more
+rtr_bypass   in_W_refused_cell_buffered         6624     hit     rtr_all_a, rtr_all_b, rtr_all_c and 24 more
+rtr_bypass   in_W_refused_output_not_free       58600    hit     rtr_all_a, rtr_all_b, rtr_all_c and 31 more
+rtr_bypass   in_L_taken                         6085129  hit     rtr_all_a, rtr_all_b, rtr_all_c and 55 more
+rtr_bypass   in_L_refused_vc_busy               118549   hit     rtr_all_a, rtr_all_b, rtr_all_c and 30 more
+rtr_bypass   in_L_refused_vc_written            68150    hit     rtr_all_a, rtr_all_b, rtr_all_c and 30 more
 rtr_bypass   in_L_refused_cell_buffered         2787     hit     rtr_all_a, rtr_all_b, rtr_all_c and 5 more
-rtr_bypass   in_L_refused_output_not_free       62965    hit     rtr_all_a, rtr_all_b, rtr_all_c and 29 more
+rtr_bypass   in_L_refused_output_not_free       72524    hit     rtr_all_a, rtr_all_b, rtr_all_c and 32 more
 rtr_credit   zero_vn0_vc0                       55       hit     rtr_all_a, rtr_all_b, rtr_all_c and 6 more
 rtr_credit   zero_vn0_vc1                       50       hit     rtr_all_a, rtr_all_b, rtr_all_c and 4 more
 rtr_credit   zero_vn1_vc0                       3590     hit     rtr_all_a, rtr_all_b, rtr_all_c and 9 more
 rtr_credit   zero_vn1_vc1                       1837     hit     rtr_all_a, rtr_all_b, rtr_all_c and 5 more
-rtr_vn1      beside_vn0_traffic                 17744    hit     rtr_all_a, rtr_all_b, rtr_all_c and 12 more
+rtr_vn1      beside_vn0_traffic                 17844    hit     rtr_all_a, rtr_all_b, rtr_all_c and 13 more
 rtr_vn1      vn0_output_blocked                 3        hit     rtr_all_a, rtr_all_c
-top_mode     fmt88_srcP_egrP                    6558     hit     top_e2e, top_e2e_2x2, top_numpy and 34 more
+top_mode     fmt88_srcP_egrP                    7326     hit     top_e2e, top_e2e_2x2, top_numpy and 37 more
 top_mode     fmt88_srcP_egrP2                   281      hit     top_commit_skew, top_recycle, top_mode_steps_small
 top_mode     fmt88_srcP2_egrP                   512      hit     top_commit_dead, top_commit_add, top_commit_halve and 2 more
 top_mode     fmt88_srcP2_egrP2                  64       hit     top_mode_steps_small
@@ -503,10 +502,10 @@ top_mode     fmt44_srcP2_egrP                   192      hit     top_mode_steps_
 top_mode     fmt44_srcP2_egrP2                  192      hit     top_mode_steps_small, top_mode_stall
 top_mode     fmt44_srcP4_egrP                   64       hit     top_mode_steps_small
 top_mode     fmt44_srcP4_egrP2                  256      hit     top_commit_stall_small, top_mode_steps_small
-top_mode     chan_1024                          8247     hit     top_e2e, top_e2e_2x2, top_numpy and 38 more
+top_mode     chan_1024                          9015     hit     top_e2e, top_e2e_2x2, top_numpy and 41 more
 top_mode     chan_between                       192      hit     top_commit_stall_small
 top_mode     chan_8192                          512      hit     top_mode_steps_small
-top_commit   landing_no_cells_in_flight         46       hit     top_e2e, top_e2e_2x2, top_numpy and 38 more
+top_commit   landing_no_cells_in_flight         49       hit     top_e2e, top_e2e_2x2, top_numpy and 41 more
 top_commit   landing_cells_in_flight            19       hit     top_commit_dead, top_commit_skew, top_commit_add and 6 more
 top_commit   format_changed                     5        hit     top_commit_stall_small, top_mode_steps_small, top_mode_44_8_16_1k and 1 more
 top_commit   sources_changed                    12       hit     top_commit_dead, top_commit_add, top_commit_halve and 5 more
@@ -523,9 +522,9 @@ top_error    len_err_long                       1        hit     top_hdr_long
 top_error    late_group                         473      hit     top_halt_resume, top_late_groups, top_halt_resume_b and 1 more
 top_error    overflow_group                     1798     hit     top_recycle, top_halt_resume, top_xeng_stall_reads and 3 more
 top_error    stale_slot_arrival                 1        hit     top_stale_arrival
-top_error    stale_slot_scrub                   511      hit     top_halt_resume, top_halt_resume_b, top_halt_resume_c and 1 more
+top_error    stale_slot_scrub                   519      hit     top_halt_resume, top_skew_past, top_halt_resume_b and 2 more
 top_error    overflow_unsafe_position           9        hit     top_recycle
-top_error    link_down                          49       hit     top_dead, top_commit_dead, top_silent and 2 more
+top_error    link_down                          81       hit     top_dead, top_commit_dead, top_silent and 4 more
 top_error    late_cell                          640      hit     top_drain_short, top_drain_short_s1
 top_error    commit_nack_bad_table              2        hit     top_apb_refusals, top_sched_reload
 top_error    commit_nack_other                  1        hit     top_apb_refusals
@@ -536,12 +535,12 @@ top_error    apb_bad_address_write              6        hit     top_apb_refusal
 top_error    apb_read_only_write                6        hit     top_apb_refusals
 top_error    apb_illegal_ctrl                   2        hit     top_apb_refusals
 top_error    apb_tile_write_strobe              1        hit     top_apb_refusals
-top_release  complete                           132021   hit     top_e2e, top_e2e_2x2, top_numpy and 38 more
-top_release  drain_bound_one_missing            8882     hit     top_dead, top_commit_dead, top_bad_ts and 7 more
-top_release  drain_bound_some_missing           2160     hit     top_recycle, top_hdr_short, top_dead_two and 1 more
+top_release  complete                           137445   hit     top_e2e, top_e2e_2x2, top_numpy and 41 more
+top_release  drain_bound_one_missing            15730    hit     top_dead, top_commit_dead, top_bad_ts and 9 more
+top_release  drain_bound_some_missing           2176     hit     top_recycle, top_hdr_short, top_skew_past and 2 more
 top_release  drain_bound_all_missing            128      hit     top_drain_short_s1
 top_release  late_cell                          640      hit     top_drain_short, top_drain_short_s1
-top_xeng     none                               128339   hit     top_e2e, top_e2e_2x2, top_numpy and 33 more
+top_xeng     none                               140627   hit     top_e2e, top_e2e_2x2, top_numpy and 36 more
 top_xeng     random_stall                       2165     hit     top_backpressure
 top_xeng     burst_stall                        1        hit     top_apb_refusals
 top_xeng     long_stall                         37       hit     top_backpressure, top_xeng_stall_reads, top_commit_stall_small and 1 more
@@ -552,9 +551,9 @@ top_vn1      tile_read_egress_stalled           456      hit     top_xeng_stall_
 
 No bin was missed.
 
-The tests below were written for the bins that the other tests missed, and for bins that only
-the long 4x4 runs hit (the mode combinations and a commit in a stall), so that a short run
-reaches them too. They run in ``make test``.
+The tests below were written for the bins that the other tests missed, and for bins that the
+suite reaches only in long 4x4 runs (the mode combinations and a commit in a stall), so that a
+short run reaches them too. They run in ``make test``.
 
 ======================  =====  =======================================================  ========
 make test name          Mesh   What it checks                                           Status
@@ -621,6 +620,9 @@ The cover points have these limits.
 * The header error's kind is judged against tile 0's configurations, so an error in the cycle
   of an activation can be sorted into the wrong kind.
 * ``late_cell`` is listed under ``top_error`` and ``top_release`` from one counter.
+* Whether an arrival or the scrubber frees a stale slot depends on the scrubber's position,
+  which the specification leaves free, so a change of the staging can move the one hit of
+  ``stale_slot_arrival`` in top_stale_arrival. The test's checks hold either way.
 * The router bins name the input port but not the router, and the bench's directed cases and
   the top-level routers add to the same bins.
 
