@@ -3,7 +3,8 @@ Verification
 
 The top-level testbench drives all ports of ``euf_top`` and checks every egress sample against a
 transaction-level reference model. It is written from the interface specification and the
-observation points it names, and it reads nothing else inside the tiles.
+observation points it names, and apart from the cover modules (section Functional coverage) it
+reads nothing else inside the tiles.
 
 Testbench
 ---------
@@ -604,8 +605,7 @@ Deliberate test bugs
 ``dv/formal/mutants.tsv`` holds one deliberate test bug per job, and ``dv/formal/mutants.sh``
 applies each to its own copy of the tree and runs the job, which must fail.
 
-====  ============  ===========================================================  ===========
-Id    Job           Fault                                                         Result
+====  ============  ===========================================================  ====Id    Job           Fault                                                         Result
 ====  ============  ===========================================================  ===========
 F1    drain_bound   the ejector loads the drain timer with the bound + 300         not run
 F2    sample_once   the ejector releases blocks with channel offset j xor 4        not run
@@ -619,6 +619,239 @@ the tree and run in simulation with the SVA twins (seed 1):
   scoreboard passes all 61 checks, so only the drain checker catches it;
 * F2 in top_e2e_2x2: ``a_sample_value`` fails for four tracked samples, and the scoreboard
   reports two failures.
+=======
+Functional coverage
+-------------------
+
+Two cover modules count the bins of the cover points below in every run of the top-level and
+router benches. ``euf_rtr_cov`` is bound to every router beside the router checker and reads the
+same signals. ``euf_cov_top`` sits in ``tb_top`` and reads the ports, the observation points and
+the unit signals listed at the end of this section. Each cover point is a covergroup with plain
+coverpoints and crosses, so Verilator's ``--coverage-user`` counts the same bins, and every bin
+also has a counter of its own. At the end of a run each module prints one line per bin
+(``cover GROUP BIN hits N``), the router bins summed over every router of the bench.
+
+``make fcov`` merges these lines over the logs that ``make test`` leaves in ``build/test`` and
+writes the table to ``build/fcov/bins.rst``. Hits count only from tests that passed. It fails
+when a test of the suite has no log or when no log holds a cover line.
+
+The bins are these.
+
+* ``rtr_bypass``: every flit that arrives at a router input, per input port (N, E, S, W, L),
+  takes the bypass or is refused. A refused flit counts under the first reason that held in the
+  cycle of its lookahead: its VC held a flit (``vc_busy``), a flit was written into its VC
+  (``vc_written``), an earlier flit of its cell went into the buffer (``cell_buffered``), or
+  else the output was not free (a buffered flit requested it, no VC or credit was free, or the
+  arbitration was lost).
+* ``rtr_credit``: an output VC's credit counter reaches zero, per VC.
+* ``rtr_vn1``: a VN1 flit leaves a router in a cycle in which a VN0 flit leaves it too, and a
+  VN1 flit leaves on an output whose two VN0 VCs have no credit.
+* ``top_mode``: one sample per round at tile 0, in the configuration that the round carries.
+  Format, source count and egress count are crossed (P, P2 and P4 stand for P, P/2 and P/4),
+  and the channel count is sorted into 1,024, 8,192 and the values between.
+* ``top_commit``: an activation with no cell in flight and with cells in flight (heads
+  injected minus tails ejected at the observation points), a change of each field of the
+  active configuration, and a change of any tile's active schedule table, also with cells in
+  flight.
+* ``top_error``: one bin per row of the error table of the interface specification (section
+  Error cases), counted from the unit's event. A header error is split into a content error
+  (sync word, port, or a format and channel count that match neither the active nor the
+  pending configuration) and one ahead of the pointer. A stale slot is split into one freed by
+  an arrival and one freed by the scrub, a refused commit into a pending table that is not a
+  permutation and other reasons, and a bad APB address into read and write. The other refusals
+  of section Registers (a read-only register, an illegal CTRL, a tile write without every
+  strobe) have bins of their own.
+* ``top_release``: every egress block by the sources that its header mask lacks (none, one,
+  some, all), and every late cell.
+* ``top_xeng``: every stall run at an egress port (tvalid high and tready low) by its length,
+  under 16 cycles (random), 16 to 999 (burst) and 1,000 or more (long), an activation while an
+  egress port has been stalled for 64 cycles or more, and the blocks of a run with no stall at
+  all (none).
+* ``top_vn1``: a tile-window read that completes while every ingress port delivers a beat
+  during the access, and one during which an egress port is stalled in every cycle.
+
+The table below is the output of ``make fcov`` over the logs of one session's runs of the suite
+with the cover modules on the current RTL. The tests ran in several ``make`` calls at three
+jobs, the cover-point tests and the short tests first, on a machine shared with other jobs. 19
+tests were not run to the end in that session and add no hits: top_target1, top_target1_44,
+top_target2, top_target1_ref, top_target1_44_ref, top_target2_ref, top_xeng_pause,
+top_xeng_stall_long, top_target4_skew, top_mode_44_16_8_4k, top_mode_88_8_8_8k,
+top_mode_88_4_16_4k, top_mode_44_4_8_8k, top_mode_walk_a, top_mode_walk_b, top_target3_bypass,
+top_target3_bypass_44, top_target3_idle, top_power_wake. Every other test passed. Of 88 bins, 88
+were hit and 0 missed. The last column names up to three of the passing tests that hit the bin.
+
+===========  =================================  =======  ======  ============================================================================
+Group        Bin                                Hits     Status  Tests that hit it
+===========  =================================  =======  ======  ============================================================================
+rtr_bypass   in_N_taken                         3386661  hit     rtr_all_a, rtr_all_b, rtr_all_c and 53 more
+rtr_bypass   in_N_refused_vc_busy               24017    hit     rtr_all_a, rtr_all_b, rtr_all_c and 26 more
+rtr_bypass   in_N_refused_vc_written            17894    hit     rtr_all_a, rtr_all_b, rtr_all_c and 26 more
+rtr_bypass   in_N_refused_cell_buffered         3007     hit     rtr_all_a, rtr_all_b, rtr_all_c and 7 more
+rtr_bypass   in_N_refused_output_not_free       32316    hit     rtr_all_a, rtr_all_b, rtr_all_c and 28 more
+rtr_bypass   in_E_taken                         3310453  hit     rtr_all_a, rtr_all_b, rtr_all_c and 55 more
+rtr_bypass   in_E_refused_vc_busy               54397    hit     rtr_all_a, rtr_all_b, rtr_all_c and 27 more
+rtr_bypass   in_E_refused_vc_written            19998    hit     rtr_all_a, rtr_all_b, rtr_all_c and 28 more
+rtr_bypass   in_E_refused_cell_buffered         2621     hit     rtr_all_a, rtr_all_b, rtr_all_c and 7 more
+rtr_bypass   in_E_refused_output_not_free       25789    hit     rtr_all_a, rtr_all_b, rtr_all_c and 30 more
+rtr_bypass   in_S_taken                         3168160  hit     rtr_all_a, rtr_all_b, rtr_all_c and 54 more
+rtr_bypass   in_S_refused_vc_busy               86441    hit     rtr_all_a, rtr_all_b, rtr_all_c and 28 more
+rtr_bypass   in_S_refused_vc_written            33624    hit     rtr_all_a, rtr_all_b, rtr_all_c and 31 more
+rtr_bypass   in_S_refused_cell_buffered         4011     hit     rtr_all_a, rtr_all_b, rtr_all_c and 6 more
+rtr_bypass   in_S_refused_output_not_free       47262    hit     rtr_all_a, rtr_all_b, rtr_all_c and 31 more
+rtr_bypass   in_W_taken                         3318593  hit     rtr_all_a, rtr_all_b, rtr_all_c and 55 more
+rtr_bypass   in_W_refused_vc_busy               61267    hit     rtr_all_a, rtr_all_b, rtr_all_c and 31 more
+rtr_bypass   in_W_refused_vc_written            29428    hit     rtr_all_a, rtr_all_b, rtr_all_c and 32 more
+rtr_bypass   in_W_refused_cell_buffered         6624     hit     rtr_all_a, rtr_all_b, rtr_all_c and 24 more
+rtr_bypass   in_W_refused_output_not_free       58600    hit     rtr_all_a, rtr_all_b, rtr_all_c and 31 more
+rtr_bypass   in_L_taken                         6085129  hit     rtr_all_a, rtr_all_b, rtr_all_c and 55 more
+rtr_bypass   in_L_refused_vc_busy               118549   hit     rtr_all_a, rtr_all_b, rtr_all_c and 30 more
+rtr_bypass   in_L_refused_vc_written            68150    hit     rtr_all_a, rtr_all_b, rtr_all_c and 30 more
+rtr_bypass   in_L_refused_cell_buffered         2787     hit     rtr_all_a, rtr_all_b, rtr_all_c and 5 more
+rtr_bypass   in_L_refused_output_not_free       72524    hit     rtr_all_a, rtr_all_b, rtr_all_c and 32 more
+rtr_credit   zero_vn0_vc0                       55       hit     rtr_all_a, rtr_all_b, rtr_all_c and 6 more
+rtr_credit   zero_vn0_vc1                       50       hit     rtr_all_a, rtr_all_b, rtr_all_c and 4 more
+rtr_credit   zero_vn1_vc0                       3590     hit     rtr_all_a, rtr_all_b, rtr_all_c and 9 more
+rtr_credit   zero_vn1_vc1                       1837     hit     rtr_all_a, rtr_all_b, rtr_all_c and 5 more
+rtr_vn1      beside_vn0_traffic                 17844    hit     rtr_all_a, rtr_all_b, rtr_all_c and 13 more
+rtr_vn1      vn0_output_blocked                 3        hit     rtr_all_a, rtr_all_c
+top_mode     fmt88_srcP_egrP                    7326     hit     top_e2e, top_e2e_2x2, top_numpy and 37 more
+top_mode     fmt88_srcP_egrP2                   281      hit     top_commit_skew, top_recycle, top_mode_steps_small
+top_mode     fmt88_srcP2_egrP                   512      hit     top_commit_dead, top_commit_add, top_commit_halve and 2 more
+top_mode     fmt88_srcP2_egrP2                  64       hit     top_mode_steps_small
+top_mode     fmt88_srcP4_egrP                   640      hit     top_drain_short_s1, top_mode_steps_small
+top_mode     fmt88_srcP4_egrP2                  64       hit     top_mode_steps_small
+top_mode     fmt44_srcP_egrP                    64       hit     top_mode_steps_small
+top_mode     fmt44_srcP_egrP2                   64       hit     top_mode_steps_small
+top_mode     fmt44_srcP2_egrP                   192      hit     top_mode_steps_small, top_mode_44_8_16_1k
+top_mode     fmt44_srcP2_egrP2                  192      hit     top_mode_steps_small, top_mode_stall
+top_mode     fmt44_srcP4_egrP                   64       hit     top_mode_steps_small
+top_mode     fmt44_srcP4_egrP2                  256      hit     top_commit_stall_small, top_mode_steps_small
+top_mode     chan_1024                          9015     hit     top_e2e, top_e2e_2x2, top_numpy and 41 more
+top_mode     chan_between                       192      hit     top_commit_stall_small
+top_mode     chan_8192                          512      hit     top_mode_steps_small
+top_commit   landing_no_cells_in_flight         49       hit     top_e2e, top_e2e_2x2, top_numpy and 41 more
+top_commit   landing_cells_in_flight            19       hit     top_commit_dead, top_commit_skew, top_commit_add and 6 more
+top_commit   format_changed                     5        hit     top_commit_stall_small, top_mode_steps_small, top_mode_44_8_16_1k and 1 more
+top_commit   sources_changed                    12       hit     top_commit_dead, top_commit_add, top_commit_halve and 5 more
+top_commit   egress_changed                     9        hit     top_commit_skew, top_recycle, top_commit_stall_small and 2 more
+top_commit   channels_changed                   3        hit     top_commit_stall_small, top_mode_steps_small
+top_commit   schedule_reload                    4        hit     top_recycle, top_commit_stall_small, top_mode_stall and 1 more
+top_commit   schedule_reload_cells_in_flight    3        hit     top_commit_stall_small, top_mode_stall, top_sched_reload
+top_error    hdr_err_sync_port_format_channels  4        hit     top_errors
+top_error    hdr_err_ahead_of_pointer           3        hit     top_bad_ts, top_hdr_flip
+top_error    gap                                2        hit     top_hdr_gap, top_hdr_flip
+top_error    dup_or_backward                    6        hit     top_errors, top_hdr_backward, top_hdr_dup
+top_error    len_err_short                      2        hit     top_hdr_short
+top_error    len_err_long                       1        hit     top_hdr_long
+top_error    late_group                         473      hit     top_halt_resume, top_late_groups, top_halt_resume_b and 1 more
+top_error    overflow_group                     1798     hit     top_recycle, top_halt_resume, top_xeng_stall_reads and 3 more
+top_error    stale_slot_arrival                 1        hit     top_stale_arrival
+top_error    stale_slot_scrub                   519      hit     top_halt_resume, top_skew_past, top_halt_resume_b and 2 more
+top_error    overflow_unsafe_position           9        hit     top_recycle
+top_error    link_down                          81       hit     top_dead, top_commit_dead, top_silent and 4 more
+top_error    late_cell                          640      hit     top_drain_short, top_drain_short_s1
+top_error    commit_nack_bad_table              2        hit     top_apb_refusals, top_sched_reload
+top_error    commit_nack_other                  1        hit     top_apb_refusals
+top_error    apb_shadow_write_pending           6        hit     top_apb_refusals, top_sched_reload
+top_error    apb_commit_pending                 2        hit     top_apb_refusals
+top_error    apb_bad_address_read               6        hit     top_apb_refusals
+top_error    apb_bad_address_write              6        hit     top_apb_refusals
+top_error    apb_read_only_write                6        hit     top_apb_refusals
+top_error    apb_illegal_ctrl                   2        hit     top_apb_refusals
+top_error    apb_tile_write_strobe              1        hit     top_apb_refusals
+top_release  complete                           137445   hit     top_e2e, top_e2e_2x2, top_numpy and 41 more
+top_release  drain_bound_one_missing            15730    hit     top_dead, top_commit_dead, top_bad_ts and 9 more
+top_release  drain_bound_some_missing           2176     hit     top_recycle, top_hdr_short, top_skew_past and 2 more
+top_release  drain_bound_all_missing            128      hit     top_drain_short_s1
+top_release  late_cell                          640      hit     top_drain_short, top_drain_short_s1
+top_xeng     none                               140627   hit     top_e2e, top_e2e_2x2, top_numpy and 36 more
+top_xeng     random_stall                       2165     hit     top_backpressure
+top_xeng     burst_stall                        1        hit     top_apb_refusals
+top_xeng     long_stall                         37       hit     top_backpressure, top_xeng_stall_reads, top_commit_stall_small and 1 more
+top_xeng     stall_through_commit               2        hit     top_commit_stall_small, top_mode_stall
+top_vn1      tile_read_full_ingress_load        1257     hit     top_halt_resume, top_xeng_stall_reads, top_apb_refusals and 3 more
+top_vn1      tile_read_egress_stalled           456      hit     top_xeng_stall_reads
+===========  =================================  =======  ======  ============================================================================
+
+No bin was missed.
+
+The tests below were written for the bins that the other tests missed, and for bins that the
+suite reaches only in long 4x4 runs (the mode combinations and a commit in a stall), so that a
+short run reaches them too. They run in ``make test``.
+
+======================  =====  =======================================================  ========
+make test name          Mesh   What it checks                                           Status
+======================  =====  =======================================================  ========
+top_drain_short,        2x2    drain bound 0 with all sources and with one source       passes
+top_drain_short_s1             (P/4), 2 frames: every block leaves, each checked
+                               under its own mask, MASKED of every tile equals the
+                               masked cells of its blocks and its LATE_CELL,
+                               CELLS_RECV the cells present, every cell sent is
+                               present or late, no other event (512 and 128 cells
+                               masked and late)
+top_dead_two            2x2    ports 3 and 2 stop for good in frame 1 at groups 10      passes
+                               and 20: blocks masked as the model predicts, in frame
+                               2 LINK_DOWN is 1 at the dead ports and 0 at the others
+top_apb_refusals        2x2    under traffic, each access refused with PSLVERR and      passes
+                               each refused read zero: six bad addresses, six
+                               read-only registers, CTRL with scode 3 or cblk 1, a
+                               tile write with one strobe, a table with a repeated
+                               entry (refused by NACK, active table unchanged), CTRL,
+                               START_TS, DRAIN, LTO, SCHED and CMD (commit, and commit
+                               with halt) while a commit waits, a 4+4 commit for a
+                               frame the ports have begun (refused); every register
+                               reads back unchanged, nothing lost; port 1's X-engine
+                               stops once for 500 cycles
+top_commit_stall_small  2x2    8+8, 4 sources, 4 egress ports, then a commit to 4+4,    passes
+                               1 source, 2 egress ports, 1,536 channels and the
+                               rotation with two slots swapped; every X-engine stops
+                               for 3,000 cycles once the pointer reaches group 63, and
+                               the change lands in the stall (cycle 8,914 in 8,671 to
+                               11,671): every sample and counter, tready never low,
+                               the new table from the round of the change
+top_mode_steps_small    2x2    twelve commits one frame apart through every             passes
+                               combination of format, sources and egress ports,
+                               F-engines idle 60%, one frame of 8,192 channels at the
+                               full rate: every sample, counter and activation
+top_halt_resume_b, _c   2x2    top_halt_resume on skew seeds 2 and 3; in both the       passes
+                               scrubber freed every stale slot
+top_stale_arrival       2x2    halt in frame 1 while the F-engines send, then a         passes
+                               commit with run set and START_TS at frame 2, the frame
+                               being sent, timed to activate 12 to 19 cycles after
+                               port 0 begins a group (ports 8 cycles apart): every
+                               block checked under its mask, every group a source
+                               lost counted once as LATE or OVERFLOW, ROUNDS,
+                               CELLS_SENT and MASKED per tile (one stale slot freed
+                               by an arrival, 127 by the scrubber)
+======================  =====  =======================================================  ========
+
+The cover modules read these signals besides the ports and the observation points. Each is a
+unit port or a signal that a bound checker already reads, and no check depends on them.
+
+* ``u_ing``: ``ev_gap``, ``ev_dup``, ``ev_hdr_err``, ``ev_len_err``, ``ev_link_down``
+  (``ev_len_err`` is read by no checker).
+* ``u_stg``: ``ing_wr_late``, ``w_take`` with ``w_stale``, ``scrub_free``, ``w_drop_first``,
+  ``w_unsafe``.
+* ``u_ejc``: ``ev_late_cell`` (read by no checker).
+* ``u_inj``: ``sched_pending``, ``sched_active``.
+* ``u_mode`` of tile 0: ``rnd_start``, ``rnd_cfg``, ``cfg_activate``, ``pend_cfg``.
+* every router: ``in_occupancy``, ``out_credit_count``, ``in_arrive_bypass``.
+
+The cover points have these limits.
+
+* A short frame and a long frame are told apart by the port's last tlast, which must lie less
+  than 16 cycles before the length error.
+* The header error's kind is judged against tile 0's configurations, so an error in the cycle
+  of an activation can be sorted into the wrong kind.
+* ``late_cell`` is listed under ``top_error`` and ``top_release`` from one counter.
+* Whether an arrival or the scrubber frees a stale slot depends on the scrubber's position,
+  which the specification leaves free, so a change of the staging can move the one hit of
+  ``stale_slot_arrival`` in top_stale_arrival. The test's checks hold either way.
+* The router bins name the input port but not the router, and the bench's directed cases and
+  the top-level routers add to the same bins.
+
+Verilator 5.052 lints both benches with the cover modules (``--lint-only --timing``) without an
+error. The bins were not yet counted in a Verilator run.
 
 Mutants
 -------

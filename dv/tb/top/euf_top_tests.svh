@@ -518,6 +518,7 @@
   `include "euf_top_case_tests.svh"
   `include "euf_top_power_tests.svh"
   `include "euf_top_weak_tests.svh"
+  `include "euf_top_fcov_tests.svh"
 
   // TEST SELECTION
   initial begin
@@ -568,6 +569,7 @@
         if (!found) run_case_test(test_name, found);
         if (!found) run_power_test(test_name, found);
         if (!found) run_weak_test(test_name, found);
+        if (!found) run_fcov_test(test_name, found);
         if (!found) $fatal(1, "unknown test %s", test_name);
       end
     endcase
