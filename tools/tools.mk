@@ -18,4 +18,4 @@ SYNTH_SUMMARY := tools/synth_summary.py
 TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr -version; eqcheck --version
 
 # PRESENCE
-TOOL_COMMANDS := poppy gatesyn verilator slang verible-verilog-format eqy
+TOOL_COMMANDS := poppy gatesyn verilator verilator_coverage slang verible-verilog-format eqy
