@@ -7,7 +7,7 @@ RTL_F := rtl/euf_top.f
 INC := +incdir+rtl/include
 SEED ?= 1
 
-.PHONY: all lint test elab model mutants synth clean tools-check tool-versions
+.PHONY: all lint test elab model mutants synth coverage clean tools-check tool-versions
 all: lint test elab
 
 tool-versions:
@@ -84,6 +84,22 @@ mutants:
 	@dv/mutants/prove.sh > $(BUILD)/mutants/proofs.tsv
 	@cat $(BUILD)/mutants/proofs.tsv
 	@dv/mutants/summary.sh $(BUILD)/mutants/results.tsv $(BUILD)/mutants/proofs.tsv
+
+# COVERAGE
+# Line and branch coverage of every test of the suite under Verilator, outside CI. Each bench
+# builds once per compile option, and the simulator's random start state maps to Verilator's
+# random reset. COV_ONLY names a subset of tests for a quick look.
+COV_DIR := $(BUILD)/coverage
+COV_JOBS ?= 4
+
+coverage: SIM_RANDOM_STATE = +verilator+rand+reset+2 +verilator+seed+$(1)
+coverage: $(NUMPY_CASES)
+	@mkdir -p $(COV_DIR)
+	@: > $(COV_DIR)/tests.tsv
+	@$(foreach t,$(TESTS),printf '%s\t%s\t%s\t%s\t%s\n' '$(t)' '$(BENCH_$(t))' '$(TOP_$(t))' \
+	  '$(or $(SEED_$(t)),$(SEED))' '$(ARGS_$(t))' >> $(COV_DIR)/tests.tsv;)
+	python3 dv/scripts/coverage.py --tests $(COV_DIR)/tests.tsv --out $(COV_DIR) \
+	  --jobs $(COV_JOBS) --known "$(KNOWN_FAIL)" $(if $(COV_ONLY),--only "$(COV_ONLY)")
 
 # PROTOCOL MODELS
 model:

@@ -1,0 +1,422 @@
+#!/usr/bin/env python3
+
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import re
+import subprocess
+import sys
+import threading
+from collections import defaultdict
+
+TARGET = 90.0
+
+# Units in the order of the table, each with the RTL file names it owns
+UNITS = [
+    "euf_ing", "euf_stg", "euf_inj", "euf_rtr", "euf_ntf", "euf_ejc", "euf_seq", "euf_mode",
+    "euf_pwr", "euf_csr", "euf_tgt", "euf_tile", "euf_top", "common"
+]
+
+# The loop limits keep the test tasks of the top bench from being unrolled into one function of
+# several million lines.
+VERILATOR_FLAGS = [
+    "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--x-initial",
+    "unique", "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "-Wno-MULTIDRIVEN", "--unroll-count", "1", "--unroll-stmts", "1"
+]
+OPT = "-O1"
+
+# Verilator inlines every task, so the top bench's test sequence becomes one coroutine of some
+# hundred thousand lines. Its file is compiled without optimization, which takes a third of the
+# time, while the model's evaluation stays at OPT.
+LARGE_SOURCE = 8 << 20
+
+
+def unit_of(path):
+    """Unit of an RTL file, or None for a file outside rtl/."""
+    if not path.startswith("rtl/"):
+        return None
+    if path.startswith("rtl/common/"):
+        return "common"
+    name = os.path.splitext(os.path.basename(path))[0]
+    owners = [unit for unit in UNITS if name == unit or name.startswith(unit + "_")]
+    return max(owners, key=len) if owners else name
+
+
+# TEST TABLE
+def read_tests(path):
+    tests = []
+    with open(path) as table:
+        for row in table:
+            fields = row.rstrip("\n").split("\t")
+            if len(fields) != 5 or not fields[0]:
+                continue
+            name, benches, top, seed, args = fields
+            args = re.sub(r"-G\s+", "-G", args).split()
+            build = [a for a in args if a.startswith("-G") or a.startswith("+define+")]
+            run = [a for a in args if a not in build]
+            if not any(a.startswith("+verilator+seed+") for a in run):
+                run.append("+verilator+seed+" + seed)
+            tests.append({
+                "name": name,
+                "benches": benches.split(),
+                "top": top,
+                "build": build,
+                "run": run
+            })
+    return tests
+
+
+def build_key(test):
+    text = " ".join(test["benches"] + [test["top"]] + test["build"])
+    label = "_".join(re.sub(r"[^A-Za-z0-9]+", "", a) for a in test["build"])
+    digest = hashlib.sha1(text.encode()).hexdigest()[:8]
+    return f"{test['top']}_{label}_{digest}" if label else f"{test['top']}_{digest}"
+
+
+# BUILD AND RUN
+# A build holds as many job slots as it has compile threads, and a run holds one.
+SLOTS = threading.Semaphore(1)
+TAKE = threading.Lock()
+
+
+def hold(count):
+    with TAKE:
+        for _ in range(count):
+            SLOTS.acquire()
+
+
+def release(count):
+    for _ in range(count):
+        SLOTS.release()
+
+
+def build(out, key, test, threads):
+    hold(threads)
+    try:
+        return build_now(out, key, test, threads)
+    finally:
+        release(threads)
+
+
+def build_now(out, key, test, threads):
+    obj = os.path.join(out, "obj", key)
+    log = os.path.join(out, "obj", key + ".log")
+    os.makedirs(obj, exist_ok=True)
+    model = "V" + test["top"]
+    cmd = ["verilator"] + VERILATOR_FLAGS + ["--top-module", test["top"], "-Mdir", obj]
+    for bench in test["benches"]:
+        cmd += ["-f", bench]
+    cmd += test["build"]
+    with open(log, "w") as handle:
+        handle.write(" ".join(cmd) + "\n")
+        handle.flush()
+        result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT)
+        if result.returncode != 0:
+            return key, False, log
+        large = os.path.join(obj, "large.mk")
+        with open(large, "w") as rules:
+            rules.write(f"OPT_FAST = {OPT}\nOPT_SLOW = -O0\n")
+            for name in sorted(os.listdir(obj)):
+                path = os.path.join(obj, name)
+                if name.endswith(".cpp") and os.path.getsize(path) > LARGE_SOURCE:
+                    rules.write(f"{name[:-4]}.o: OPT_FAST = -O0\n")
+        cmd = ["make", "-C", obj, "-f", model + ".mk", "-f", "large.mk", "-j", str(threads),
+               model]
+        handle.write(" ".join(cmd) + "\n")
+        handle.flush()
+        result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT)
+    binary = os.path.join(obj, model)
+    return key, result.returncode == 0 and os.path.exists(binary), log
+
+
+def run(out, key, test, timeout):
+    hold(1)
+    try:
+        return run_now(out, key, test, timeout)
+    finally:
+        release(1)
+
+
+def run_now(out, key, test, timeout):
+    name = test["name"]
+    binary = os.path.join(out, "obj", key, "V" + test["top"])
+    dat = os.path.join(out, "tests", name + ".dat")
+    log = os.path.join(out, "tests", name + ".log")
+    if os.path.exists(dat):
+        os.remove(dat)
+    cmd = [binary] + test["run"] + ["+verilator+coverage+file+" + dat]
+    with open(log, "w") as handle:
+        handle.write(" ".join(cmd) + "\n")
+        handle.flush()
+        try:
+            rc = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT,
+                                timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            rc = "timeout"
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    closing = re.findall(r"\b\d+ passed, 0 failed", text)
+    failed = re.search(r"\b\d+ passed, [1-9]\d* failed", text)
+    passed = rc == 0 and closing and not failed and os.path.exists(dat)
+    return name, passed, rc, log
+
+
+# COVERAGE DATA
+def read_points(path):
+    """Coverage points of the RTL, merged over instances: {(file, line, col, kind, label): (count, lines)}."""
+    points = {}
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    with open(path, errors="replace") as handle:
+        for row in handle:
+            match = pattern.match(row.rstrip("\n"))
+            if not match:
+                continue
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
+            source = os.path.normpath(fields.get("f", ""))
+            if not source.startswith("rtl/") or fields.get("t") not in ("line", "branch"):
+                continue
+            key = (source, int(fields["l"]), int(fields.get("n", 0)), fields["t"],
+                   fields.get("o", ""))
+            span = set()
+            for part in fields.get("S", "").split(","):
+                if "-" in part:
+                    low, high = part.split("-")
+                    span.update(range(int(low), int(high) + 1))
+                elif part:
+                    span.add(int(part))
+            count = int(match.group(2))
+            old = points.get(key)
+            if old:
+                points[key] = (max(old[0], count), old[1] | span)
+            else:
+                points[key] = (count, span)
+    return points
+
+
+def read_exclusions(doc):
+    """Rows of the list table titled "Coverage exclusions": (file, text, points, reason)."""
+    rows = []
+    inside = False
+    with open(doc) as handle:
+        for row in handle:
+            if row.startswith(".. list-table:: Coverage exclusions"):
+                inside = True
+                continue
+            if not inside:
+                continue
+            if row.strip() and not row.startswith(" "):
+                break
+            item = row.strip()
+            if item.startswith("* - "):
+                rows.append([item[4:]])
+            elif item.startswith("- ") and rows:
+                rows[-1].append(item[2:])
+            elif item and rows and not item.startswith(":"):
+                rows[-1][-1] += " " + item
+    cells = [[cell.strip().strip("`") for cell in row] for row in rows]
+    for row in cells:
+        if len(row) != 4:
+            raise SystemExit(f"coverage exclusion row without four cells: {row}")
+    return [tuple(row) for row in cells[1:]]
+
+
+def apply_exclusions(points, exclusions, root):
+    """Marks excluded lines and branches; returns (excluded lines, excluded branches, problems)."""
+    lines_out = set()
+    branches_out = set()
+    problems = []
+    sources = {}
+    for source, text, kind, reason in exclusions:
+        if source not in sources:
+            try:
+                with open(os.path.join(root, source)) as handle:
+                    sources[source] = handle.read().split("\n")
+            except OSError:
+                problems.append(f"exclusion names a missing file: {source}")
+                continue
+        found = [n + 1 for n, line in enumerate(sources[source]) if text in line]
+        if len(found) != 1:
+            problems.append(f"exclusion text found {len(found)} times in {source}: {text}")
+            continue
+        line = found[0]
+        hit_points = []
+        for key, (count, span) in points.items():
+            if key[0] != source:
+                continue
+            if kind in ("line", "both") and line in span:
+                lines_out.add((source, line))
+                if count:
+                    hit_points.append(key)
+            if kind in ("branch", "both") and key[3] == "branch" and key[1] == line:
+                branches_out.add(key)
+                if count:
+                    hit_points.append(key)
+        if kind in ("line", "both") and (source, line) not in lines_out:
+            problems.append(f"exclusion matches no line point: {source}:{line}")
+        if hit_points:
+            problems.append(f"excluded but reached: {source}:{line} ({text})")
+    return lines_out, branches_out, problems
+
+
+def figures(points, lines_out, branches_out):
+    lines = defaultdict(int)
+    for (source, _, _, _, _), (count, span) in points.items():
+        for line in span:
+            lines[(source, line)] = max(lines[(source, line)], count)
+    result = defaultdict(lambda: [0, 0, 0, 0, 0, 0, 0, 0])
+    for (source, line), count in lines.items():
+        row = result[unit_of(source)]
+        row[0] += count > 0
+        row[1] += 1
+        if (source, line) not in lines_out:
+            row[4] += count > 0
+            row[5] += 1
+    for key, (count, _) in points.items():
+        if key[3] != "branch":
+            continue
+        row = result[unit_of(key[0])]
+        row[2] += count > 0
+        row[3] += 1
+        if key not in branches_out:
+            row[6] += count > 0
+            row[7] += 1
+    return result, lines
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def write_uncovered(path, points, lines, lines_out, branches_out, root):
+    texts = {}
+
+    def text_of(source, line):
+        if source not in texts:
+            with open(os.path.join(root, source), errors="replace") as handle:
+                texts[source] = handle.read().split("\n")
+        return texts[source][line - 1].strip() if line <= len(texts[source]) else ""
+
+    with open(path, "w") as handle:
+        for (source, line), count in sorted(lines.items()):
+            if count == 0 and (source, line) not in lines_out:
+                handle.write(f"line    {source}:{line}  {text_of(source, line)}\n")
+        for key in sorted(points):
+            if key[3] == "branch" and points[key][0] == 0 and key not in branches_out:
+                handle.write(f"branch  {key[0]}:{key[1]}:{key[2]} {key[4]}  "
+                             f"{text_of(key[0], key[1])}\n")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--tests", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--doc", default="doc/verification.rst")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=3600)
+    parser.add_argument("--known", default="")
+    parser.add_argument("--only", default="", help="run only these tests (for a partial look)")
+    opts = parser.parse_args()
+    root = os.getcwd()
+    tests = read_tests(opts.tests)
+    if opts.only:
+        tests = [t for t in tests if t["name"] in opts.only.split()]
+    known = set(opts.known.split())
+    os.makedirs(os.path.join(opts.out, "tests"), exist_ok=True)
+
+    # Builds two at a time, each with half the jobs; a bench's runs start once it is built
+    builds = {}
+    for test in tests:
+        builds.setdefault(build_key(test), test)
+    share = defaultdict(int)
+    for test in tests:
+        share[build_key(test)] += 1
+    builds = dict(sorted(builds.items(), key=lambda item: -share[item[0]]))
+    threads = max(1, opts.jobs // 2)
+    global SLOTS
+    SLOTS = threading.Semaphore(opts.jobs)
+    outcome = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=2) as build_pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as run_pool:
+        pending = {build_pool.submit(build, opts.out, key, test, threads)
+                   for key, test in builds.items()}
+        runs = set()
+        while pending or runs:
+            done, _ = concurrent.futures.wait(pending | runs,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for job in done:
+                if job in pending:
+                    pending.discard(job)
+                    key, ok, log = job.result()
+                    print(f"build {key}: {'ok' if ok else 'FAILED, log ' + log}", flush=True)
+                    for test in tests:
+                        if build_key(test) != key:
+                            continue
+                        if ok:
+                            runs.add(run_pool.submit(run, opts.out, key, test, opts.timeout))
+                        else:
+                            outcome[test["name"]] = (False, "no build", log)
+                else:
+                    runs.discard(job)
+                    name, passed, rc, log = job.result()
+                    outcome[name] = (passed, rc, log)
+                    print(f"run {name}: {'pass' if passed else f'FAIL (rc={rc}, log {log})'}",
+                          flush=True)
+
+    # Merge of the passing runs
+    dats = [os.path.join(opts.out, "tests", t["name"] + ".dat") for t in tests
+            if outcome[t["name"]][0]]
+    merged = os.path.join(opts.out, "merged.dat")
+    if not dats:
+        print("no passing run to merge")
+        return 1
+    subprocess.run(["verilator_coverage", "--write", merged] + dats, check=True)
+    annotate = os.path.join(opts.out, "annotate")
+    subprocess.run(["verilator_coverage", "--annotate", annotate, "--annotate-min", "1", merged],
+                   check=True, stdout=subprocess.DEVNULL)
+
+    # Figures
+    points = read_points(merged)
+    exclusions = read_exclusions(opts.doc)
+    lines_out, branches_out, problems = apply_exclusions(points, exclusions, root)
+    result, lines = figures(points, lines_out, branches_out)
+    write_uncovered(os.path.join(opts.out, "uncovered.txt"), points, lines, lines_out,
+                    branches_out, root)
+
+    header = ("| Unit | Lines | Branches | Lines, with exclusions | Branches, with exclusions |\n"
+              "|---|---|---|---|---|\n")
+    table = header
+    below = []
+    order = UNITS + sorted(set(result) - set(UNITS))
+    for unit in order:
+        if unit not in result:
+            below.append(f"{unit}: no coverage points")
+            continue
+        row = result[unit]
+        cells = []
+        for hit, total in ((row[0], row[1]), (row[2], row[3]), (row[4], row[5]), (row[6],
+                                                                                  row[7])):
+            cells.append(f"{percent(hit, total):.1f}% ({hit}/{total})")
+        table += f"| {unit} | " + " | ".join(cells) + " |\n"
+        if percent(row[4], row[5]) < TARGET or percent(row[6], row[7]) < TARGET:
+            below.append(f"{unit}: below {TARGET:.0f}% with exclusions")
+    with open(os.path.join(opts.out, "summary.md"), "w") as handle:
+        handle.write(table)
+    print(table)
+
+    failed = [t["name"] for t in tests if not outcome[t["name"]][0]]
+    unknown = [name for name in failed if name not in known]
+    print(f"runs: {len(tests) - len(failed)} passed, {len(failed)} failed "
+          f"({len(failed) - len(unknown)} of them known issues)")
+    for name in failed:
+        print(f"failed run: {name} ({'known issue' if name in known else 'rc=' + str(outcome[name][1])})")
+    for problem in problems:
+        print("exclusion problem: " + problem)
+    for item in below:
+        print("target missed: " + item)
+    return 1 if unknown or problems or below else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
