@@ -7,7 +7,7 @@ RTL_F := rtl/euf_top.f
 INC := +incdir+rtl/include
 SEED ?= 1
 
-.PHONY: all lint test elab model mutants synth coverage clean tools-check tool-versions
+.PHONY: all lint test elab model mutants synth coverage coverage-report clean tools-check tool-versions
 all: lint test elab
 
 tool-versions:
@@ -88,18 +88,25 @@ mutants:
 # COVERAGE
 # Line and branch coverage of every test of the suite under Verilator, outside CI. Each bench
 # builds once per compile option, and the simulator's random start state maps to Verilator's
-# random reset. COV_ONLY names a subset of tests for a quick look.
+# random reset. COV_ONLY names a subset of tests for a quick look, and coverage-report redoes
+# the figures from the runs already made.
 COV_DIR := $(BUILD)/coverage
 COV_JOBS ?= 4
+COV_SCRIPT = python3 dv/scripts/coverage.py --tests $(COV_DIR)/tests.tsv --out $(COV_DIR) \
+  --known "$(KNOWN_FAIL)" $(if $(COV_ONLY),--only "$(COV_ONLY)")
 
-coverage: SIM_RANDOM_STATE = +verilator+rand+reset+2 +verilator+seed+$(1)
-coverage: $(NUMPY_CASES)
-	@mkdir -p $(COV_DIR)
-	@: > $(COV_DIR)/tests.tsv
+coverage: $(COV_DIR)/tests.tsv $(NUMPY_CASES)
+	$(COV_SCRIPT) --jobs $(COV_JOBS)
+
+coverage-report: $(COV_DIR)/tests.tsv
+	$(COV_SCRIPT) --report
+
+$(COV_DIR)/tests.tsv: SIM_RANDOM_STATE = +verilator+rand+reset+2 +verilator+seed+$(1)
+$(COV_DIR)/tests.tsv: FORCE
+	@mkdir -p $(@D)
+	@: > $@
 	@$(foreach t,$(TESTS),printf '%s\t%s\t%s\t%s\t%s\n' '$(t)' '$(BENCH_$(t))' '$(TOP_$(t))' \
-	  '$(or $(SEED_$(t)),$(SEED))' '$(ARGS_$(t))' >> $(COV_DIR)/tests.tsv;)
-	python3 dv/scripts/coverage.py --tests $(COV_DIR)/tests.tsv --out $(COV_DIR) \
-	  --jobs $(COV_JOBS) --known "$(KNOWN_FAIL)" $(if $(COV_ONLY),--only "$(COV_ONLY)")
+	  '$(or $(SEED_$(t)),$(SEED))' '$(ARGS_$(t))' >> $@;)
 
 # PROTOCOL MODELS
 model:

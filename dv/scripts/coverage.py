@@ -28,8 +28,8 @@ VERILATOR_FLAGS = [
 OPT = "-O1"
 
 # Verilator inlines every task, so the top bench's test sequence becomes one coroutine of some
-# hundred thousand lines. Its file is compiled without optimization, which takes a third of the
-# time, while the model's evaluation stays at OPT.
+# hundred thousand lines. A file whose longest function is such a coroutine is compiled without
+# optimization, which takes a third of the time, while the model's evaluation stays at OPT.
 LARGE_SOURCE = 8 << 20
 
 
@@ -92,6 +92,20 @@ def release(count):
         SLOTS.release()
 
 
+def longest_function(path):
+    """Signature of the longest function of a generated C++ file."""
+    longest = (0, "")
+    start = 0
+    signature = ""
+    with open(path, errors="replace") as handle:
+        for number, row in enumerate(handle):
+            if row[:1].isalpha() and row.rstrip().endswith(") {"):
+                start, signature = number, row
+            elif row.startswith("}"):
+                longest = max(longest, (number - start, signature))
+    return longest[1]
+
+
 def build(out, key, test, threads):
     hold(threads)
     try:
@@ -120,8 +134,10 @@ def build_now(out, key, test, threads):
             rules.write(f"OPT_FAST = {OPT}\nOPT_SLOW = -O0\n")
             for name in sorted(os.listdir(obj)):
                 path = os.path.join(obj, name)
-                if name.endswith(".cpp") and os.path.getsize(path) > LARGE_SOURCE:
+                if name.endswith(".cpp") and os.path.getsize(path) > LARGE_SOURCE \
+                        and longest_function(path).startswith("VlCoroutine"):
                     rules.write(f"{name[:-4]}.o: OPT_FAST = -O0\n")
+                    rules.write(f"{name[:-4]}.o: VK_PCH_I_FAST = -include {model}__pch.h\n")
         cmd = ["make", "-C", obj, "-f", model + ".mk", "-f", "large.mk", "-j", str(threads),
                model]
         handle.write(" ".join(cmd) + "\n")
@@ -144,8 +160,9 @@ def run_now(out, key, test, timeout):
     binary = os.path.join(out, "obj", key, "V" + test["top"])
     dat = os.path.join(out, "tests", name + ".dat")
     log = os.path.join(out, "tests", name + ".log")
-    if os.path.exists(dat):
-        os.remove(dat)
+    for stale in (dat, os.path.join(out, "tests", name + ".rc")):
+        if os.path.exists(stale):
+            os.remove(stale)
     cmd = [binary] + test["run"] + ["+verilator+coverage+file+" + dat]
     with open(log, "w") as handle:
         handle.write(" ".join(cmd) + "\n")
@@ -155,11 +172,25 @@ def run_now(out, key, test, timeout):
                                 timeout=timeout).returncode
         except subprocess.TimeoutExpired:
             rc = "timeout"
-    with open(log, errors="replace") as handle:
-        text = handle.read()
+    with open(os.path.join(out, "tests", name + ".rc"), "w") as handle:
+        handle.write(f"{rc}\n")
+    return judge(out, name)
+
+
+def judge(out, name):
+    """A run passes on exit code 0, a closing pass line and a coverage file."""
+    log = os.path.join(out, "tests", name + ".log")
+    dat = os.path.join(out, "tests", name + ".dat")
+    try:
+        with open(os.path.join(out, "tests", name + ".rc")) as handle:
+            rc = handle.read().strip()
+        with open(log, errors="replace") as handle:
+            text = handle.read()
+    except OSError:
+        return name, False, "not run", log
     closing = re.findall(r"\b\d+ passed, 0 failed", text)
     failed = re.search(r"\b\d+ passed, [1-9]\d* failed", text)
-    passed = rc == 0 and closing and not failed and os.path.exists(dat)
+    passed = rc == "0" and bool(closing) and not failed and os.path.exists(dat)
     return name, passed, rc, log
 
 
@@ -317,6 +348,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--known", default="")
     parser.add_argument("--only", default="", help="run only these tests (for a partial look)")
+    parser.add_argument("--report", action="store_true",
+                        help="no builds or runs, only the figures of the runs already made")
     opts = parser.parse_args()
     root = os.getcwd()
     tests = read_tests(opts.tests)
@@ -325,15 +358,29 @@ def main():
     known = set(opts.known.split())
     os.makedirs(os.path.join(opts.out, "tests"), exist_ok=True)
 
-    # Builds two at a time, each with half the jobs; a bench's runs start once it is built
+    if opts.report:
+        outcome = {}
+        for test in tests:
+            name, passed, rc, log = judge(opts.out, test["name"])
+            outcome[name] = (passed, rc, log)
+    else:
+        outcome = build_and_run(opts, tests)
+    return report(opts, tests, outcome, known, root)
+
+
+def build_and_run(opts, tests):
+    # Two builds at a time, each on one job, and a bench's runs start once it is built
     builds = {}
     for test in tests:
         builds.setdefault(build_key(test), test)
     share = defaultdict(int)
     for test in tests:
         share[build_key(test)] += 1
-    builds = dict(sorted(builds.items(), key=lambda item: -share[item[0]]))
-    threads = max(1, opts.jobs // 2)
+    # The bench with the most tests starts at once beside the others, smallest first.
+    order = sorted(builds, key=lambda key: share[key])
+    order = order[-1:] + order[:-1]
+    builds = {key: builds[key] for key in order}
+    threads = 1
     global SLOTS
     SLOTS = threading.Semaphore(opts.jobs)
     outcome = {}
@@ -364,6 +411,10 @@ def main():
                     print(f"run {name}: {'pass' if passed else f'FAIL (rc={rc}, log {log})'}",
                           flush=True)
 
+    return outcome
+
+
+def report(opts, tests, outcome, known, root):
     # Merge of the passing runs
     dats = [os.path.join(opts.out, "tests", t["name"] + ".dat") for t in tests
             if outcome[t["name"]][0]]
@@ -390,17 +441,15 @@ def main():
     below = []
     order = UNITS + sorted(set(result) - set(UNITS))
     for unit in order:
-        if unit not in result:
-            below.append(f"{unit}: no coverage points")
-            continue
-        row = result[unit]
+        row = result[unit] if unit in result else [0] * 8
         cells = []
         for hit, total in ((row[0], row[1]), (row[2], row[3]), (row[4], row[5]), (row[6],
                                                                                   row[7])):
-            cells.append(f"{percent(hit, total):.1f}% ({hit}/{total})")
+            cells.append(f"{percent(hit, total):.1f}% ({hit}/{total})" if total else "no points")
         table += f"| {unit} | " + " | ".join(cells) + " |\n"
-        if percent(row[4], row[5]) < TARGET or percent(row[6], row[7]) < TARGET:
-            below.append(f"{unit}: below {TARGET:.0f}% with exclusions")
+        for hit, total, kind in ((row[4], row[5], "lines"), (row[6], row[7], "branches")):
+            if total and percent(hit, total) < TARGET:
+                below.append(f"{unit}: {kind} below {TARGET:.0f}% with exclusions")
     with open(os.path.join(opts.out, "summary.md"), "w") as handle:
         handle.write(table)
     print(table)

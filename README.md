@@ -64,6 +64,7 @@ make -j$(nproc) -k lint test elab && make mutants
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on its own copy of the tree |
 | `make model` | the Murphi protocol models (outside CI, needs the `rumur` package) |
 | `make synth` | synthesis of the full 4x4 array at the slow corner of ASAP7 (outside CI, 10 to 16 minutes, 7 GB); see `syn/README.rst` |
+| `make coverage` | every test of `make test` again in Verilator with line and branch coverage, figures per unit (outside CI) |
 
 ## Measured results
 
