@@ -431,6 +431,52 @@ Note that a row whose line moved is applied to the occurrence of its text neares
 line. M09 and M14 were drawn on two lines with the same text, which now both resolve to the same
 line of ``euf_ing.v``, so they apply one fault twice.
 
+Coverage
+--------
+
+``make coverage`` runs every test of ``make test`` again in Verilator with line and branch
+coverage and merges the results. It runs outside CI. The suite tables in ``dv/tests`` give each
+test's file lists, top, seed and plusargs, so a test added there is measured as well. A bench is
+compiled once for each set of parameter overrides and defines, and its tests run from that one
+binary. The simulator's random start state becomes Verilator's random reset
+(``+verilator+rand+reset+2`` with the test's seed), which also randomizes the testbench's own
+variables. A test that fails or cannot run in Verilator fails ``make coverage``, and only passing
+runs are merged.
+
+We count as Verilator reports:
+
+* A line is a source line inside a coverage point of Verilator (the statements of procedural
+  blocks and the arms of their branches). Continuous assignments carry no point.
+* A branch is a point of type branch, one arm of an ``if`` with its ``else`` or of a ``?:``
+  operator. Verilator files ``case`` items and the arms of ``else if`` chains as line points, so
+  they count as lines only.
+* Lines and branches are merged over all instances and parameter sets of a file. A unit holds its
+  own files (``euf_rtr`` with its input, output and VC buffer, ``euf_inj`` with its schedule
+  table, ``euf_ejc`` with its bank) and ``common`` holds ``rtl/common`` and the functions included
+  from ``rtl/include``.
+
+The results go to ``build/coverage``: ``merged.dat``, the table ``summary.md``, every line and
+branch not reached in ``uncovered.txt``, annotated sources in ``annotate/`` and one log per test
+in ``tests/``. The README has the table. ``make coverage-report`` redoes the figures from the runs
+already made, for example after an edit of the exclusions, and lists each test that has not run.
+``euf_top`` holds only instances, generate blocks and continuous assignments, so Verilator gives
+it no point and the table says so.
+
+Lines and branches that cannot be reached are listed in a table titled "Coverage exclusions",
+with the columns File, Text on the line, Points (line, branch or both) and Reason.
+``make coverage`` takes them out of the second pair of figures and keeps them in the first. A row
+names its line by a piece of its text, which must occur exactly once in the file, so that the list
+follows edits that move lines. The run fails when a row's text is missing or occurs twice, and
+when an excluded line or branch was reached, since its reason would then be wrong.
+
+No line or branch is excluded yet, so the table is empty and both pairs of figures are equal.
+
+The figures in the README come from a run that had finished the unit benches and the 2x2
+top-level tests (42 of 81, every one passing in Verilator) but none of the 39 tests on the 4x4
+array. Its 11 lines and branches not reached are in ``euf_ing.v`` and ``euf_stg.v`` (the slot
+map's first write, the end of a lost refill, the link-down timer's saturation and the hunt
+state after a header). They have been neither shown reachable by a test nor shown unreachable.
+
 Known issues
 ------------
 

@@ -37,7 +37,7 @@ def unit_of(path):
     """Unit of an RTL file, or None for a file outside rtl/."""
     if not path.startswith("rtl/"):
         return None
-    if path.startswith("rtl/common/"):
+    if path.startswith("rtl/common/") or path.startswith("rtl/include/"):
         return "common"
     name = os.path.splitext(os.path.basename(path))[0]
     owners = [unit for unit in UNITS if name == unit or name.startswith(unit + "_")]
@@ -369,7 +369,7 @@ def main():
 
 
 def build_and_run(opts, tests):
-    # Two builds at a time, each on one job, and a bench's runs start once it is built
+    # Three builds at a time, each on one job, and a bench's runs start once it is built
     builds = {}
     for test in tests:
         builds.setdefault(build_key(test), test)
@@ -384,7 +384,7 @@ def build_and_run(opts, tests):
     global SLOTS
     SLOTS = threading.Semaphore(opts.jobs)
     outcome = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=2) as build_pool, \
+    with concurrent.futures.ThreadPoolExecutor(max_workers=3) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as run_pool:
         pending = {build_pool.submit(build, opts.out, key, test, threads)
                    for key, test in builds.items()}
@@ -456,10 +456,16 @@ def report(opts, tests, outcome, known, root):
 
     failed = [t["name"] for t in tests if not outcome[t["name"]][0]]
     unknown = [name for name in failed if name not in known]
-    print(f"runs: {len(tests) - len(failed)} passed, {len(failed)} failed "
-          f"({len(failed) - len(unknown)} of them known issues)")
+    missing = [name for name in failed if outcome[name][1] == "not run"]
+    print(f"runs: {len(tests) - len(failed)} passed, {len(failed) - len(missing)} failed "
+          f"({len([n for n in failed if n in known])} of them known issues), "
+          f"{len(missing)} not run")
     for name in failed:
-        print(f"failed run: {name} ({'known issue' if name in known else 'rc=' + str(outcome[name][1])})")
+        if name in missing:
+            print(f"not run: {name}")
+        else:
+            print(f"failed run: {name} "
+                  f"({'known issue' if name in known else 'rc=' + str(outcome[name][1])})")
     for problem in problems:
         print("exclusion problem: " + problem)
     for item in below:

@@ -96,6 +96,38 @@ output a receiver reads. Two rows (M09 and M14) now plant the same fault, becaus
 lines became one.
 `make model` runs the protocol models (`doc/models.rst`).
 
+## Coverage
+
+`make coverage` runs every test of `make test` again in Verilator with line and branch coverage
+and gives the figures per unit (outside CI). `doc/verification.rst` says how lines and branches
+are counted and where exclusions go. The target is 90% of lines and 90% of branches in every
+unit. The first pair of figures counts every point and the second leaves out the listed
+exclusions, of which there are none yet.
+
+| Unit | Lines | Branches | Lines, with exclusions | Branches, with exclusions |
+|---|---|---|---|---|
+| euf_ing | 100.0% (217/217) | 97.1% (66/68) | 100.0% (217/217) | 97.1% (66/68) |
+| euf_stg | 97.2% (210/216) | 96.9% (95/98) | 97.2% (210/216) | 96.9% (95/98) |
+| euf_inj | 100.0% (239/239) | 100.0% (102/102) | 100.0% (239/239) | 100.0% (102/102) |
+| euf_rtr | 100.0% (204/204) | 100.0% (80/80) | 100.0% (204/204) | 100.0% (80/80) |
+| euf_ntf | 100.0% (12/12) | 100.0% (2/2) | 100.0% (12/12) | 100.0% (2/2) |
+| euf_ejc | 100.0% (182/182) | 100.0% (74/74) | 100.0% (182/182) | 100.0% (74/74) |
+| euf_seq | 100.0% (113/113) | 100.0% (40/40) | 100.0% (113/113) | 100.0% (40/40) |
+| euf_mode | 100.0% (133/133) | 100.0% (40/40) | 100.0% (133/133) | 100.0% (40/40) |
+| euf_pwr | 100.0% (10/10) | 100.0% (4/4) | 100.0% (10/10) | 100.0% (4/4) |
+| euf_csr | 100.0% (205/205) | 100.0% (60/60) | 100.0% (205/205) | 100.0% (60/60) |
+| euf_tgt | 100.0% (88/88) | 100.0% (16/16) | 100.0% (88/88) | 100.0% (16/16) |
+| euf_tile | 100.0% (5/5) | 100.0% (2/2) | 100.0% (5/5) | 100.0% (2/2) |
+| euf_top | no points | no points | no points | no points |
+| common | 100.0% (58/58) | 100.0% (30/30) | 100.0% (58/58) | 100.0% (30/30) |
+
+These figures are from a `make coverage` run that had finished 42 of the 81 tests when they were
+taken with `make coverage-report`: the unit benches and every 2x2 top-level test, all of which
+passed in Verilator. The 39 tests on the 4x4 array had not run, because the 4x4 bench was still
+being compiled. The figures may change once they are added, since a 4x4 build can also add points.
+`build/coverage/uncovered.txt` lists the 11 lines and branches not reached, all in the ingress
+and the staging.
+
 ## Known issues
 
 - `make synth` misses 425 MHz on the netlist timed with ideal clocks and unbuffered wires, by
@@ -104,7 +136,10 @@ lines became one.
   macros (best -74.1 ps), the pointer to the slot state (-32.6 ps) and the scrubber (-30.2 ps).
   The figures move by up to 150 ps between runs. The synthesis tool's layout estimate meets
   the clock on all of them.
-- Coverage, formal proofs, layout, equivalence of the netlist and gate-level simulation are not
+- `make coverage` has not finished a full run: the 39 tests on the 4x4 array have not run in
+  Verilator yet, and the 11 lines and branches of the ingress and staging not reached have
+  neither a test nor an exclusion.
+- Formal proofs, layout, equivalence of the netlist and gate-level simulation are not
   run yet.
 - The ingress clock enable takes s_axis_tvalid straight from the port, so the input delay of
   tvalid ends at a clock gate rather than at a flop.
