@@ -473,9 +473,9 @@ No line or branch is excluded yet, so the table is empty and both pairs of figur
 
 The figures in the README come from a run that had finished the unit benches and the 2x2
 top-level tests (42 of 81, every one passing in Verilator) but none of the 39 tests on the 4x4
-array. Its 11 lines and branches not reached are in ``euf_ing.v`` and ``euf_stg.v`` (the slot
-map's first write, the end of a lost refill, the link-down timer's saturation and the hunt
-state after a header). They have been neither shown reachable by a test nor shown unreachable.
+array. Its 11 lines and branches not reached are in ``euf_ing.v`` and ``euf_stg.v`` (the
+staging's first write to an unmapped slot and the end of a lost refill, the ingress idle timer
+held at its top value and a return to the hunt state). They have been neither shown reachable by a test nor shown unreachable.
 
 Known issues
 ------------
