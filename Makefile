@@ -7,7 +7,7 @@ RTL_F := rtl/euf_top.f
 INC := +incdir+rtl/include
 SEED ?= 1
 
-.PHONY: all lint test fcov elab model mutants synth pnr tile-synth gates gates-equiv gates-sim clean tools-check tool-versions
+.PHONY: all lint test fcov elab model mutants synth pnr tile-synth gates gates-equiv gates-sim coverage coverage-report clean tools-check tool-versions
 all: lint test elab
 
 tool-versions:
@@ -181,6 +181,29 @@ mutants:
 	@dv/mutants/prove.sh > $(BUILD)/mutants/proofs.tsv
 	@cat $(BUILD)/mutants/proofs.tsv
 	@dv/mutants/summary.sh $(BUILD)/mutants/results.tsv $(BUILD)/mutants/proofs.tsv
+
+# COVERAGE
+# Line and branch coverage of every test of the suite under Verilator, outside CI. Each bench
+# builds once per compile option, and the simulator's random start state maps to Verilator's
+# random reset. COV_ONLY names a subset of tests for a quick look, and coverage-report redoes
+# the figures from the runs already made.
+COV_DIR := $(BUILD)/coverage
+COV_JOBS ?= 4
+COV_SCRIPT = python3 dv/scripts/coverage.py --tests $(COV_DIR)/tests.tsv --out $(COV_DIR) \
+  --known "$(KNOWN_FAIL)" $(if $(COV_ONLY),--only "$(COV_ONLY)")
+
+coverage: $(COV_DIR)/tests.tsv $(NUMPY_CASES)
+	$(COV_SCRIPT) --jobs $(COV_JOBS)
+
+coverage-report: $(COV_DIR)/tests.tsv
+	$(COV_SCRIPT) --report
+
+$(COV_DIR)/tests.tsv: SIM_RANDOM_STATE = +verilator+rand+reset+2 +verilator+seed+$(1)
+$(COV_DIR)/tests.tsv: FORCE
+	@mkdir -p $(@D)
+	@: > $@
+	@$(foreach t,$(TESTS),printf '%s\t%s\t%s\t%s\t%s\n' '$(t)' '$(BENCH_$(t))' '$(TOP_$(t))' \
+	  '$(or $(SEED_$(t)),$(SEED))' '$(ARGS_$(t))' >> $@;)
 
 # PROTOCOL MODELS
 model:

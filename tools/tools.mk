@@ -31,4 +31,4 @@ GATE_SIM_FLAGS := -nospecify
 TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr -version; eqcheck --version
 
 # PRESENCE
-TOOL_COMMANDS := poppy gatesyn verilator slang verible-verilog-format eqy
+TOOL_COMMANDS := poppy gatesyn verilator verilator_coverage slang verible-verilog-format eqy

@@ -67,6 +67,7 @@ make -j$(nproc) -k lint test elab && make mutants
 | `make synth` | synthesis of the full 4x4 array at the slow corner of ASAP7 (outside CI, 10 to 16 minutes, 7 GB); see `syn/README.rst` |
 | `make pnr` | synthesis and layout of one interior tile to GDS at the WC and BC corners (outside CI, about 25 minutes on four cores); see `syn/README.rst` |
 | `make gates` | equivalence of the synthesized and routed tile netlists with the RTL, and the end-to-end test with the routed tile in the array (outside CI, after `make pnr`) |
+| `make coverage` | every test of `make test` again in Verilator with line and branch coverage, figures per unit (outside CI) |
 
 ## Measured results
 
@@ -104,6 +105,38 @@ output a receiver reads. Two rows (M09 and M14) now plant the same fault, becaus
 lines became one.
 `make model` runs the protocol models (`doc/models.rst`).
 
+## Coverage
+
+`make coverage` runs every test of `make test` again in Verilator with line and branch coverage
+and gives the figures per unit (outside CI). `doc/verification.rst` says how lines and branches
+are counted and where exclusions go. The target is 90% of lines and 90% of branches in every
+unit. The first pair of figures counts every point and the second leaves out the listed
+exclusions, of which there are none yet.
+
+| Unit | Lines | Branches | Lines, with exclusions | Branches, with exclusions |
+|---|---|---|---|---|
+| euf_ing | 100.0% (217/217) | 97.1% (66/68) | 100.0% (217/217) | 97.1% (66/68) |
+| euf_stg | 97.2% (210/216) | 96.9% (95/98) | 97.2% (210/216) | 96.9% (95/98) |
+| euf_inj | 100.0% (239/239) | 100.0% (102/102) | 100.0% (239/239) | 100.0% (102/102) |
+| euf_rtr | 100.0% (204/204) | 100.0% (80/80) | 100.0% (204/204) | 100.0% (80/80) |
+| euf_ntf | 100.0% (12/12) | 100.0% (2/2) | 100.0% (12/12) | 100.0% (2/2) |
+| euf_ejc | 100.0% (182/182) | 100.0% (74/74) | 100.0% (182/182) | 100.0% (74/74) |
+| euf_seq | 100.0% (113/113) | 100.0% (40/40) | 100.0% (113/113) | 100.0% (40/40) |
+| euf_mode | 100.0% (133/133) | 100.0% (40/40) | 100.0% (133/133) | 100.0% (40/40) |
+| euf_pwr | 100.0% (10/10) | 100.0% (4/4) | 100.0% (10/10) | 100.0% (4/4) |
+| euf_csr | 100.0% (205/205) | 100.0% (60/60) | 100.0% (205/205) | 100.0% (60/60) |
+| euf_tgt | 100.0% (88/88) | 100.0% (16/16) | 100.0% (88/88) | 100.0% (16/16) |
+| euf_tile | 100.0% (5/5) | 100.0% (2/2) | 100.0% (5/5) | 100.0% (2/2) |
+| euf_top | no points | no points | no points | no points |
+| common | 100.0% (58/58) | 100.0% (30/30) | 100.0% (58/58) | 100.0% (30/30) |
+
+These figures are from a `make coverage` run that had finished 42 of the 81 tests when they were
+taken with `make coverage-report`: the unit benches and every 2x2 top-level test, all of which
+passed in Verilator. The 39 tests on the 4x4 array had not run, because the 4x4 bench was still
+being compiled. The figures may change once they are added, since a 4x4 build can also add points.
+`build/coverage/uncovered.txt` lists the 11 lines and branches not reached, all in the ingress
+and the staging.
+
 ## Known issues
 
 - `make synth` misses 425 MHz on the netlist timed with ideal clocks and unbuffered wires, by
@@ -112,8 +145,10 @@ lines became one.
   macros (best -74.1 ps), the pointer to the slot state (-32.6 ps) and the scrubber (-30.2 ps).
   The figures move by up to 150 ps between runs. The synthesis tool's layout estimate meets
   the clock on all of them.
-- Coverage and formal proofs are not run yet. Layout, equivalence checking and the gate-level
-  test cover one tile, not the whole array.
+- `make coverage` has not finished a full run: the 39 tests on the 4x4 array have not run in
+  Verilator yet, and the 11 lines and branches of the ingress and staging not reached have
+  neither a test nor an exclusion.
+- Layout, equivalence checking and the gate-level test cover one tile, not the whole array.
 - The ingress clock enable takes s_axis_tvalid straight from the port, so the input delay of
   tvalid ends at a clock gate rather than at a flop.
 - The tile-window bound of 256 cycles is shown by construction only for a stalled fabric. At
