@@ -188,7 +188,7 @@ Frame length:
 
 An active source port is presumed up from reset release and from every activation, and until it
 has accepted a header it waits for the group at the pointer. It goes down when no beat arrives
-for the link timeout (LINK_DOWN, one event, exactly link timeout + 1 cycles after the last beat,
+for the link timeout (LINK_DOWN, one event, exactly link timeout + 2 cycles after the last beat,
 0 disables the timer). The group in progress is dropped. A down port never reports WAIT or
 PAST, and it still reports HAVE, NEAR and FORCE for the groups it holds, so they are sent. It is
 up again when a header is accepted. Sources report nothing while run is clear.

@@ -131,6 +131,8 @@ module euf_tile #(
   wire                        ing_wr_word;
   wire                        ing_wr_abort;
   wire                        ing_wr_late;
+  wire                        ing_nx_valid;
+  wire [    `EUF_GROUP_W-1:0] ing_nx_group;
   wire                        ing_up;
   wire                        ing_behind;
   wire                        ing_same;
@@ -299,6 +301,7 @@ module euf_tile #(
       .TILE(TILE)
   ) u_ing (
       .clk(clk_ing),
+      .clk_port(clk),
       .rst_n(rst_n),
       .s_axis_tdata(s_axis_tdata),
       .s_axis_tvalid(s_axis_tvalid),
@@ -319,6 +322,8 @@ module euf_tile #(
       .ing_wr_word(ing_wr_word),
       .ing_wr_abort(ing_wr_abort),
       .ing_wr_late(ing_wr_late),
+      .ing_nx_valid(ing_nx_valid),
+      .ing_nx_group(ing_nx_group),
       .ing_up(ing_up),
       .ing_behind(ing_behind),
       .ing_same(ing_same),
@@ -349,6 +354,8 @@ module euf_tile #(
       .ing_wr_word(ing_wr_word),
       .ing_wr_abort(ing_wr_abort),
       .ing_wr_late(ing_wr_late),
+      .ing_nx_valid(ing_nx_valid),
+      .ing_nx_group(ing_nx_group),
       .ing_up(ing_up),
       .ing_behind(ing_behind),
       .ing_same(ing_same),
@@ -594,14 +601,15 @@ module euf_tile #(
   // The ingress writes into the staging and the ejector hands blocks to the sequencer across
   // gated domains, so the pulses that cross also wake the receiving unit. The event pulses of
   // a gated unit keep its clock for one more edge, or a pulse set on the last busy edge would
-  // stay high and be counted every cycle. A beat on the ingress stream, a staging read and a
-  // flit for the ejector wake their unit in the cycle they arrive.
+  // stay high and be counted every cycle. A staging read and a flit for the ejector wake their
+  // unit in the cycle they arrive. A beat on the ingress stream lands in the input register on
+  // the free clock and wakes the ingress from there.
   // The staging keeps the previous pointer for its jump check, which goes stale while the
   // clock is off. The commit window clocks it once, so that the check is current before a
   // new configuration can make the port a source.
-  wire ing_wake = ing_busy | s_axis_tvalid | cfg_activate;
-  wire stg_wake = stg_busy | ing_wr_valid | ing_wr_abort | ing_wr_late | ev_late | ev_overflow
-      | stg_rd_req | commit_win;
+  wire ing_wake = ing_busy | cfg_activate;
+  wire stg_wake = stg_busy | ing_wr_valid | ing_nx_valid | ing_wr_abort | ing_wr_late | ev_late
+      | ev_overflow | stg_rd_req | commit_win;
   wire inj_wake = inj_busy | ev_cell_sent;
   wire ejc_wake = ejc_busy | to_ejc;
   wire seq_wake = seq_busy | rel_valid;

@@ -6,6 +6,7 @@ module euf_ing #(
     parameter TILE = 0
 ) (
     input  wire                       clk,
+    input  wire                       clk_port,
     input  wire                       rst_n,
     input  wire [    `EUF_AXIS_W-1:0] s_axis_tdata,
     input  wire                       s_axis_tvalid,
@@ -29,6 +30,8 @@ module euf_ing #(
     output wire                       ing_wr_word,
     output wire                       ing_wr_abort,
     output wire                       ing_wr_late,
+    output wire                       ing_nx_valid,
+    output wire [   `EUF_GROUP_W-1:0] ing_nx_group,
     output wire                       ing_up,
     output wire                       ing_behind,
     output wire                       ing_same,
@@ -191,14 +194,16 @@ module euf_ing #(
 
   // INPUT REGISTER
   // tready follows the tile reset, which is itself registered, so a beat offered in the first
-  // cycle after reset is taken and none is taken during reset.
+  // cycle after reset is taken and none is taken during reset. The register runs on the free
+  // clock, so every input port ends at a flop and the clock gate of the unit is enabled from
+  // in_valid_reg rather than from the port.
   reg in_valid_reg;
   reg in_last_reg;
   reg [AXIS_W-1:0] in_data_reg;
 
   wire beat = s_axis_tvalid && rst_n;
 
-  always @(posedge clk) begin
+  always @(posedge clk_port) begin
     if (!rst_n) begin
       in_valid_reg <= 1'b0;
       in_last_reg  <= 1'b0;
@@ -210,7 +215,7 @@ module euf_ing #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk_port) begin
     if (beat) begin
       in_data_reg <= s_axis_tdata;
     end
@@ -359,15 +364,16 @@ module euf_ing #(
   // LINK TIMER
   // A source port is presumed up from reset and from every activation, so the timer also
   // restarts there. It runs only while the port is a source of the active or armed pending
-  // configuration, so ports left out never report a link loss.
+  // configuration, so ports left out never report a link loss. A beat reaches the timer
+  // through the input register, one cycle after it was taken.
   wire timer_on = act_source || pend_source;
   wire timeout = up_reg && timer_on && !cfg_activate && !in_valid_reg && !a_valid_reg && !h_valid_reg
-      && (link_timeout != {LTO_W{1'b0}}) && (idle_reg >= link_timeout - 1'b1) && !beat;
+      && (link_timeout != {LTO_W{1'b0}}) && (idle_reg >= link_timeout - 1'b1);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       idle_reg <= {LTO_W{1'b0}};
-    end else if (beat || !up_reg || !timer_on || cfg_activate) begin
+    end else if (in_valid_reg || !up_reg || !timer_on || cfg_activate) begin
       idle_reg <= {LTO_W{1'b0}};
     end else if (idle_reg != {LTO_W{1'b0}} - 1'b1) begin
       idle_reg <= idle_reg + 1'b1;
@@ -523,6 +529,26 @@ module euf_ing #(
     end
   end
 
+  // NEXT GROUP
+  // The group of a kept first beat is announced to the staging, which looks its slot up
+  // before the first word is packed three beats later.
+  reg nx_valid_reg;
+  reg [GROUP_W-1:0] nx_group_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      nx_valid_reg <= 1'b0;
+    end else begin
+      nx_valid_reg <= group_first && keep_beat;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (group_first && keep_beat) begin
+      nx_group_reg <= group;
+    end
+  end
+
   // EVENTS
   reg  abort_reg;
   reg  late_reg;
@@ -606,8 +632,8 @@ module euf_ing #(
       || (split_held_reg != seq_update) || (start_passed_reg != start_reached)
       || (start_far_reg != start_far_next);
 
-  assign busy = in_valid_reg || a_valid_reg || h_valid_reg || wr_valid_reg || abort_reg || late_reg
-      || gap_reg || dup_reg || hdr_err_reg || len_err_reg || link_down_reg
+  assign busy = in_valid_reg || a_valid_reg || h_valid_reg || wr_valid_reg || nx_valid_reg
+      || abort_reg || late_reg || gap_reg || dup_reg || hdr_err_reg || len_err_reg || link_down_reg
       || (idle_reg != {LTO_W{1'b0}}) || start_moving;
 
   // OBSERVATION
@@ -625,6 +651,8 @@ module euf_ing #(
   assign ing_wr_word = wr_word_reg;
   assign ing_wr_abort = abort_reg;
   assign ing_wr_late = late_reg;
+  assign ing_nx_valid = nx_valid_reg;
+  assign ing_nx_group = nx_group_reg;
   // A port presumed up without a stream expects every group, so it reports q as ahead of it.
   assign ing_up = up_reg;
   assign ing_behind = frame_behind || !stream_reg;

@@ -16,6 +16,11 @@ module euf_stg #(
     input  wire                       ing_wr_word,
     input  wire                       ing_wr_abort,
     input  wire                       ing_wr_late,
+    input  wire                       ing_nx_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // The slot bits are looked up, and the checker compares the whole group with the first cell.
+    input  wire [   `EUF_GROUP_W-1:0] ing_nx_group,
+    // verilator lint_on UNUSEDSIGNAL
     input  wire                       ing_up,
     input  wire                       ing_behind,
     input  wire                       ing_same,
@@ -206,18 +211,20 @@ module euf_stg #(
       && (slot_ghi_reg[start_slot] == rnd_group[GROUP_W-1:SLOT_W]);
   wire do_start = start_hit && !flush;
 
-  // SLOT AGE
-  // Every slot is compared with the pointer in parallel, so the writer selects one bit and its
-  // slot lookup does not wait for a subtraction.
-  reg [SLOTS-1:0] slot_older;
-  integer age_index;
-
-  always @(*) begin
-    for (age_index = 0; age_index < SLOTS; age_index = age_index + 1) begin
-      slot_older[age_index] = older(slot_tag_reg[age_index], slot_ghi_reg[age_index],
-                                    age_index[SLOT_W-1:0], ptr_tag, ptr_group);
-    end
-  end
+  // WRITER SLOT VIEW
+  // The ingress announces the group of its next first cell at least three cycles ahead. The
+  // slot is looked up then and its copy follows every later update of that slot, so the first
+  // cell decides from flops. The age is taken one cycle after the tag, against the pointer of
+  // that cycle, and the tag of the slot does not change between the announcement and the
+  // first cell.
+  reg v_live_reg;  // announced, first cell not yet taken
+  reg [SLOT_W-1:0] v_slot_reg;
+  reg [1:0] v_state_reg;
+  reg [TAG_W-1:0] v_tag_reg;
+  reg [GHI_W-1:0] v_ghi_reg;
+  reg [MAP_W-1:0] v_map_reg;
+  reg v_map_ok_reg;
+  reg v_older_reg;
 
   // WRITER
   wire [SLOT_W-1:0] w_slot = ing_wr_group[SLOT_W-1:0];
@@ -227,15 +234,14 @@ module euf_stg #(
 
   // The slot a round starts on this cycle counts as releasing, so a group arriving into it
   // takes the refill path and finds read 0 not yet made. That start is looked up through the
-  // writer's own slot, which keeps the start slot's lookup off the writer's path.
-  wire w_start = rnd_start && (start_slot == w_slot) && (slot_state_reg[w_slot] == SL_CLOSED)
-      && (slot_tag_reg[w_slot] == rnd_ts[TAG_W-1:0])
-      && (slot_ghi_reg[w_slot] == rnd_group[GROUP_W-1:SLOT_W]);
-  wire [1:0] w_state = w_start ? SL_RELEASE : slot_state_reg[w_slot];
+  // view, which keeps the start slot's lookup off the writer's path.
+  wire w_start = rnd_start && (start_slot == v_slot_reg) && (v_state_reg == SL_CLOSED)
+      && (v_tag_reg == rnd_ts[TAG_W-1:0]) && (v_ghi_reg == rnd_group[GROUP_W-1:SLOT_W]);
+  wire [1:0] w_state = w_start ? SL_RELEASE : v_state_reg;
   wire w_held = (w_state == SL_FILL) || (w_state == SL_CLOSED);
-  wire w_stale = w_held && slot_older[w_slot];
+  wire w_stale = w_held && v_older_reg;
   wire w_take = w_first && ((w_state == SL_EMPTY) || w_stale);
-  wire w_refill_ok = rel_act_reg && (rel_slot_reg == w_slot) && !rf_act_reg && map_ok_reg[w_slot]
+  wire w_refill_ok = rel_act_reg && (rel_slot_reg == w_slot) && !rf_act_reg && v_map_ok_reg
       && (rd_count_reg != {(CELL_W + 1) {1'b0}}) && !w_start;
   wire w_refill = w_first && (w_state == SL_RELEASE) && w_refill_ok;
   wire w_drop_first = w_first && !w_take && !w_refill;
@@ -245,9 +251,10 @@ module euf_stg #(
   wire w_unsafe = w_cell_start && wr_refill_reg && ({1'b0, ing_wr_cell} >= rd_count_reg);
   // A slot whose map was left partial by an incomplete release restarts from the identity. A
   // first cell is enqueued only when taken or refilled, and the refill has its own position and
-  // slot, so w_first stands for w_take in the position and address below.
-  wire [CELL_W-1:0] map_pos = (w_first && !map_ok_reg[w_slot]) ? ing_wr_cell
-      : slot_map_reg[w_slot][ing_wr_cell*CELL_W+:CELL_W];
+  // slot, so w_first stands for w_take in the position and address below. The rest of the
+  // group reads the view's map, which stays on its slot until the next announcement.
+  wire [CELL_W-1:0] map_pos = (w_first && !v_map_ok_reg) ? ing_wr_cell
+      : v_map_reg[ing_wr_cell*CELL_W+:CELL_W];
   wire [CELL_W-1:0] freed_pos = freed_reg[ing_wr_cell*CELL_W+:CELL_W];
   wire in_refill = w_refill || (w_next && wr_refill_reg);
   wire [CELL_W-1:0] w_pos = ing_wr_word ? wr_pos_reg : (in_refill ? freed_pos : map_pos);
@@ -278,10 +285,28 @@ module euf_stg #(
   wire end_lost = end_keep && !rd_complete && !rf_closed_next;
 
   // READ LOOKUP
+  // The request is looked up in its own cycle and the outcome registered, so the RAM address
+  // comes from flops. A round started on the slot in that cycle counts as made with no read
+  // yet. In the next cycle the release must still be open on the same slot, which covers a
+  // release ending, restarting elsewhere or flushed at the edge between.
+  wire [SLOT_W-1:0] lk_slot = stg_rd_group[SLOT_W-1:0];
+  wire [1:0] lk_state = slot_state_reg[lk_slot];
+  wire lk_match = (slot_tag_reg[lk_slot] == stg_rd_ts[TAG_W-1:0])
+      && (slot_ghi_reg[lk_slot] == stg_rd_group[GROUP_W-1:SLOT_W]);
+  wire lk_open = (lk_state == SL_RELEASE) && !rd_mask_reg[stg_rd_cell];
+  wire lk_starting = rnd_start && (start_slot == lk_slot) && (lk_state == SL_CLOSED);
+  wire lk_release = lk_match && (lk_open || lk_starting);
+
   reg rq_valid_reg;
+  // verilator lint_off UNUSEDSIGNAL
+  // The request's tag and high group bits are kept for the read owner check only.
   reg [GROUP_W-1:0] rq_group_reg;
   reg [TAG_W-1:0] rq_tag_reg;
+  // verilator lint_on UNUSEDSIGNAL
   reg [CELL_W-1:0] rq_cell_reg;
+  reg lk_release_reg;
+  reg lk_valid_reg;
+  reg [CELL_W-1:0] lk_pos_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -293,34 +318,71 @@ module euf_stg #(
 
   always @(posedge clk) begin
     if (stg_rd_req) begin
-      rq_group_reg <= stg_rd_group;
-      rq_tag_reg   <= stg_rd_ts[TAG_W-1:0];
-      rq_cell_reg  <= stg_rd_cell;
+      rq_group_reg   <= stg_rd_group;
+      rq_tag_reg     <= stg_rd_ts[TAG_W-1:0];
+      rq_cell_reg    <= stg_rd_cell;
+      lk_release_reg <= lk_release;
+      lk_valid_reg   <= slot_valid_reg[lk_slot][stg_rd_cell];
+      lk_pos_reg     <= slot_map_reg[lk_slot][stg_rd_cell*CELL_W+:CELL_W];
     end
   end
 
   wire [SLOT_W-1:0] rq_slot = rq_group_reg[SLOT_W-1:0];
   wire rq_release = rq_valid_reg && rel_act_reg && !end_now && (rel_slot_reg == rq_slot)
-      && (slot_state_reg[rq_slot] == SL_RELEASE) && (slot_tag_reg[rq_slot] == rq_tag_reg)
-      && (slot_ghi_reg[rq_slot] == rq_group_reg[GROUP_W-1:SLOT_W]) && !rd_mask_reg[rq_cell_reg];
-  wire rq_hit = rq_release && slot_valid_reg[rq_slot][rq_cell_reg];
-  wire [CELL_W-1:0] rq_pos = slot_map_reg[rq_slot][rq_cell_reg*CELL_W+:CELL_W];
+      && lk_release_reg;
+  wire rq_hit = rq_release && lk_valid_reg;
+  wire [CELL_W-1:0] rq_pos = lk_pos_reg;
 
   // SCRUBBER
-  // Walks the slots one per cycle and frees held groups that the pointer has passed. It
-  // yields to any other late event in the cycle so that ev_late counts each group.
-  // A stale first cell is always taken, so w_first stands for w_take in the block below, and
-  // a start on the scrubbed slot is looked up through the scrubber's own slot.
-  wire scrub_own = wr_act_reg && (wr_slot_reg == scrub_reg);
-  wire scrub_start = rnd_start && (start_slot == scrub_reg)
-      && (slot_state_reg[scrub_reg] == SL_CLOSED) && (slot_tag_reg[scrub_reg] == rnd_ts[TAG_W-1:0])
-      && (slot_ghi_reg[scrub_reg] == rnd_group[GROUP_W-1:SLOT_W]);
-  wire scrub_hit = ((slot_state_reg[scrub_reg] == SL_CLOSED)
-      || ((slot_state_reg[scrub_reg] == SL_FILL) && !scrub_own))
-      && older(
-      slot_tag_reg[scrub_reg], slot_ghi_reg[scrub_reg], scrub_reg, ptr_tag, ptr_group
-  ) && !scrub_start;
-  wire scrub_block = ing_wr_late || (w_first && w_stale) || (w_first && (w_slot == scrub_reg));
+  // Walks the slots one per cycle and frees held groups that the pointer has passed, in three
+  // steps: the slot is read, its age is taken against the pointer, and the slot is freed. A
+  // slot that any other update changes between the read and the free is passed over until its
+  // next visit. The free yields to any other late event in its cycle so that ev_late counts
+  // each group. A stale first cell is always taken, so w_first stands for w_take below.
+  wire [SLOTS-1:0] one_slot = {{(SLOTS - 1) {1'b0}}, 1'b1};
+  wire [SLOTS-1:0] slot_changed = (w_take ? (one_slot << w_slot) : {SLOTS{1'b0}})
+      | ((w_commit || w_abort) ? (one_slot << wr_slot_reg) : {SLOTS{1'b0}})
+      | (do_start ? (one_slot << start_slot) : {SLOTS{1'b0}})
+      | (end_now ? (one_slot << rel_slot_reg) : {SLOTS{1'b0}}) | {SLOTS{flush}};
+
+  reg [SLOT_W-1:0] scrub_rd_slot_reg;
+  reg [1:0] scrub_rd_state_reg;
+  reg [TAG_W-1:0] scrub_rd_tag_reg;
+  reg [GHI_W-1:0] scrub_rd_ghi_reg;
+  reg scrub_rd_keep_reg;
+  reg [SLOT_W-1:0] scrub_age_slot_reg;
+  reg [1:0] scrub_age_state_reg;
+  reg scrub_age_older_reg;
+  reg scrub_age_keep_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_rd_keep_reg  <= 1'b0;
+      scrub_age_keep_reg <= 1'b0;
+    end else begin
+      scrub_rd_keep_reg  <= !slot_changed[scrub_reg];
+      scrub_age_keep_reg <= scrub_rd_keep_reg && !slot_changed[scrub_rd_slot_reg];
+    end
+  end
+
+  always @(posedge clk) begin
+    scrub_rd_slot_reg   <= scrub_reg;
+    scrub_rd_state_reg  <= slot_state_reg[scrub_reg];
+    scrub_rd_tag_reg    <= slot_tag_reg[scrub_reg];
+    scrub_rd_ghi_reg    <= slot_ghi_reg[scrub_reg];
+    scrub_age_slot_reg  <= scrub_rd_slot_reg;
+    scrub_age_state_reg <= scrub_rd_state_reg;
+    scrub_age_older_reg <= older(
+        scrub_rd_tag_reg, scrub_rd_ghi_reg, scrub_rd_slot_reg, ptr_tag, ptr_group
+    );
+  end
+
+  wire scrub_own = wr_act_reg && (wr_slot_reg == scrub_age_slot_reg);
+  wire scrub_start = rnd_start && (start_slot == scrub_age_slot_reg);
+  wire scrub_hit = scrub_age_keep_reg && ((scrub_age_state_reg == SL_CLOSED)
+      || ((scrub_age_state_reg == SL_FILL) && !scrub_own)) && scrub_age_older_reg && !scrub_start;
+  wire scrub_block = ing_wr_late || (w_first && w_stale)
+      || (w_first && (w_slot == scrub_age_slot_reg));
   wire scrub_free = scrub_hit && !scrub_block && !flush;
 
   // SLOT UPDATE
@@ -354,7 +416,7 @@ module euf_stg #(
       end
 
       if (w_take) begin
-        if (!map_ok_reg[w_slot]) begin
+        if (!v_map_ok_reg) begin
           slot_map_reg[w_slot] <= MAP_IDENTITY;
           map_ok_reg[w_slot]   <= 1'b1;
         end
@@ -369,8 +431,8 @@ module euf_stg #(
       end
 
       if (scrub_free) begin
-        slot_state_reg[scrub_reg] <= SL_EMPTY;
-        slot_valid_reg[scrub_reg] <= {CELLS{1'b0}};
+        slot_state_reg[scrub_age_slot_reg] <= SL_EMPTY;
+        slot_valid_reg[scrub_age_slot_reg] <= {CELLS{1'b0}};
       end
 
       // Unread cells of the released group are dropped here. After an incomplete set of reads
@@ -395,6 +457,107 @@ module euf_stg #(
           slot_state_reg[slot_index] <= SL_EMPTY;
           slot_valid_reg[slot_index] <= {CELLS{1'b0}};
         end
+      end
+    end
+  end
+
+  // VIEW UPDATE
+  // The view takes the slot's registers at an announcement and then applies each update of
+  // this edge that lands on its slot, in the order of the slot update above, so after every
+  // edge it equals the slot. The tag changes only by a take or a release end with a refill,
+  // neither of which can meet the slot before its first cell.
+  wire [SLOT_W-1:0] view_slot = ing_nx_valid ? ing_nx_group[SLOT_W-1:0] : v_slot_reg;
+  reg [1:0] view_state;
+  reg [TAG_W-1:0] view_tag;
+  reg [GHI_W-1:0] view_ghi;
+  reg [MAP_W-1:0] view_map;
+  reg view_map_ok;
+  reg view_map_ok_held;
+
+  always @(*) begin
+    if (ing_nx_valid) begin
+      view_state = slot_state_reg[view_slot];
+      view_tag = slot_tag_reg[view_slot];
+      view_ghi = slot_ghi_reg[view_slot];
+      view_map = slot_map_reg[view_slot];
+      view_map_ok = map_ok_reg[view_slot];
+    end else begin
+      view_state = v_state_reg;
+      view_tag = v_tag_reg;
+      view_ghi = v_ghi_reg;
+      view_map = v_map_reg;
+      view_map_ok = v_map_ok_reg;
+    end
+    view_map_ok_held = view_map_ok;
+
+    // Close and abort
+    if (w_close && !wr_refill_reg && (wr_slot_reg == view_slot)) begin
+      view_state = SL_CLOSED;
+    end
+    if (w_abort && !wr_refill_reg && (wr_slot_reg == view_slot)) begin
+      view_state = SL_EMPTY;
+    end
+
+    // Take
+    if (w_take && (w_slot == view_slot)) begin
+      if (!view_map_ok_held) begin
+        view_map = MAP_IDENTITY;
+        view_map_ok = 1'b1;
+      end
+      view_state = SL_FILL;
+      view_tag = ing_wr_tag;
+      view_ghi = w_ghi;
+    end
+
+    // Start and scrub
+    if (do_start && (start_slot == view_slot)) begin
+      view_state = SL_RELEASE;
+    end
+    if (scrub_free && (scrub_age_slot_reg == view_slot)) begin
+      view_state = SL_EMPTY;
+    end
+
+    // Release end
+    if (end_now && (rel_slot_reg == view_slot)) begin
+      view_map = freed_reg;
+      view_map_ok = view_map_ok_held && rd_complete;
+      if (end_keep) begin
+        view_state = (rf_closed_next || !rd_complete) ? SL_CLOSED : SL_FILL;
+        view_tag = rf_tag_next;
+        view_ghi = rf_ghi_next;
+      end else begin
+        view_state = SL_EMPTY;
+      end
+    end
+
+    // Flush
+    if (flush) begin
+      view_state = SL_EMPTY;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      v_live_reg <= 1'b0;
+      v_slot_reg <= {SLOT_W{1'b0}};
+      v_state_reg <= SL_EMPTY;
+      v_tag_reg <= {TAG_W{1'b0}};
+      v_ghi_reg <= {GHI_W{1'b0}};
+      v_map_reg <= MAP_IDENTITY;
+      v_map_ok_reg <= 1'b1;
+      v_older_reg <= 1'b0;
+    end else begin
+      v_slot_reg <= view_slot;
+      v_state_reg <= view_state;
+      v_tag_reg <= view_tag;
+      v_ghi_reg <= view_ghi;
+      v_map_reg <= view_map;
+      v_map_ok_reg <= view_map_ok;
+      v_older_reg <= older(v_tag_reg, v_ghi_reg, v_slot_reg, ptr_tag, ptr_group);
+      if (ing_nx_valid) begin
+        v_live_reg <= 1'b1;
+      end else if (w_first || ing_wr_abort) begin
+        v_live_reg <= 1'b0;
       end
     end
   end
@@ -474,9 +637,7 @@ module euf_stg #(
         freed_reg[rd_count_reg[CELL_W-1:0]*CELL_W+:CELL_W] <= rq_pos;
       end
 
-      if (scrub_free || !scrub_hit) begin
-        scrub_reg <= (scrub_reg == SLOT_LAST) ? {SLOT_W{1'b0}} : scrub_reg + 1'b1;
-      end
+      scrub_reg <= (scrub_reg == SLOT_LAST) ? {SLOT_W{1'b0}} : scrub_reg + 1'b1;
 
       if (flush) begin
         wr_act_reg <= 1'b0;
@@ -614,7 +775,6 @@ module euf_stg #(
   localparam [CNT_W-1:0] FORCE_LEVEL = FORCE_CELLS_ALL[CNT_W-1:0];
   localparam PAD_W = CNT_W - CELL_W - 1;
 
-  wire [SLOTS-1:0] one_slot = {{(SLOTS - 1) {1'b0}}, 1'b1};
   wire [SLOTS-1:0] partial_slots = (wr_act_reg ? (one_slot << wr_slot_reg) : {SLOTS{1'b0}})
       | (rel_act_reg ? (one_slot << rel_slot_reg) : {SLOTS{1'b0}});
   wire [SLOTS-1:0] whole_slots = occupied & ~partial_slots;
@@ -676,6 +836,6 @@ module euf_stg #(
   assign ev_late = late_reg;
   assign ev_overflow = overflow_reg;
   assign busy = (|occupied) || buf_valid || wr_act_reg || rq_valid_reg || rd1_valid_reg
-      || rsp_valid_reg || rel_act_reg;
+      || rsp_valid_reg || rel_act_reg || v_live_reg;
 
 endmodule

@@ -64,6 +64,8 @@ module tb_stg #(
   wire ing_wr_word;
   wire ing_wr_abort;
   wire ing_wr_late;
+  wire ing_nx_valid;
+  wire [8:0] ing_nx_group;
   wire ing_up;
   wire ing_behind;
   wire ing_same;
@@ -90,6 +92,7 @@ module tb_stg #(
       .TILE(TILE)
   ) u_ing (
       .clk             (clk),
+      .clk_port        (clk),
       .rst_n           (rst_n),
       .s_axis_tdata    (s_axis_tdata),
       .s_axis_tvalid   (s_axis_tvalid),
@@ -110,6 +113,8 @@ module tb_stg #(
       .ing_wr_word     (ing_wr_word),
       .ing_wr_abort    (ing_wr_abort),
       .ing_wr_late     (ing_wr_late),
+      .ing_nx_valid    (ing_nx_valid),
+      .ing_nx_group    (ing_nx_group),
       .ing_up          (ing_up),
       .ing_behind      (ing_behind),
       .ing_same        (ing_same),
@@ -138,6 +143,8 @@ module tb_stg #(
       .ing_wr_word  (ing_wr_word),
       .ing_wr_abort (ing_wr_abort),
       .ing_wr_late  (ing_wr_late),
+      .ing_nx_valid (ing_nx_valid),
+      .ing_nx_group (ing_nx_group),
       .ing_up       (ing_up),
       .ing_behind   (ing_behind),
       .ing_same     (ing_same),
@@ -1106,8 +1113,9 @@ module tb_stg #(
     check(n_link_down == 0 && ing_up, "link: still up before the timeout");
     idle_cycles(40);
     check(n_link_down == 1 && !ing_up, "link: down once after the timeout");
-    // The port goes down after LTO_SHORT cycles without a beat, and the event follows.
-    check(down_cycle - last_beat_cycle == longint'(LTO_SHORT) + 64'd1, $sformatf(
+    // The port goes down after LTO_SHORT cycles without a beat, and the event follows one
+    // cycle behind the input register.
+    check(down_cycle - last_beat_cycle == longint'(LTO_SHORT) + 64'd2, $sformatf(
           "link: event %0d cycles after the last beat", down_cycle - last_beat_cycle));
     check(!stg_wait && !stg_have, "link: down port neither waits nor has");
     for (int i = 0; i < 20; i++) put_beat(beat_value(START_TS, 100, i % 8), i == 10);
