@@ -4,7 +4,8 @@
 module euf_stg_chk #(
     parameter int SLOTS  = 32,
     parameter int SLOT_W = 5,
-    parameter int ADDR_W = 10
+    parameter int ADDR_W = 10,
+    parameter int GHI_W  = 4
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -41,7 +42,35 @@ module euf_stg_chk #(
     input logic                       late_scrub,
     input logic                       overflow_first,
     input logic                       overflow_unsafe,
-    input logic                       overflow_end
+    input logic                       overflow_end,
+    // slot view and lookups
+    input logic [               15:0] slot_tag       [SLOTS],
+    input logic [          GHI_W-1:0] slot_ghi       [SLOTS],
+    input logic [               63:0] slot_map       [SLOTS],
+    input logic [          SLOTS-1:0] map_ok,
+    input logic [      `EUF_TS_W-1:0] ptr_ts,
+    input logic [   `EUF_GROUP_W-1:0] ptr_group,
+    input logic                       ing_nx_valid,
+    input logic [   `EUF_GROUP_W-1:0] ing_nx_group,
+    input logic                       v_live,
+    input logic [         SLOT_W-1:0] v_slot,
+    input logic [                1:0] v_state,
+    input logic [               15:0] v_tag,
+    input logic [          GHI_W-1:0] v_ghi,
+    input logic [               63:0] v_map,
+    input logic                       v_map_ok,
+    input logic                       v_older,
+    input logic                       w_first,
+    input logic                       w_cell_start,
+    input logic                       wr_act,
+    input logic                       wr_refill,
+    input logic [         SLOT_W-1:0] wr_slot,
+    input logic                       rq_valid,
+    input logic                       rq_release,
+    input logic                       end_now,
+    input logic [               15:0] rd_mask,
+    input logic                       scrub_free,
+    input logic [         SLOT_W-1:0] scrub_slot
 );
 
   // CHECKS LIVE
@@ -118,6 +147,83 @@ module euf_stg_chk #(
         pending_hit = 1'b1;
       end
     end
+  end
+
+  // FRESH LOOKUPS
+  // The unit decides from registered copies. Each is compared here with a lookup of the slot
+  // registers in the cycle of its use.
+  localparam logic [1:0] SL_FILL = 2'd1;
+  localparam logic [1:0] SL_CLOSED = 2'd2;
+
+  function automatic logic behind(input logic [15:0] tag, input logic [GHI_W-1:0] ghi,
+                                  input logic [SLOT_W-1:0] slot, input logic [15:0] ref_tag,
+                                  input logic [`EUF_GROUP_W-1:0] ref_group);
+    logic signed [15:0] distance;
+    distance = signed'(tag - ref_tag);
+    return (distance < 0) || ((distance == 0) && ({ghi, slot} < ref_group));
+  endfunction
+
+  logic [15:0] ptr_tag_prev;
+  logic [`EUF_GROUP_W-1:0] ptr_group_prev;
+  logic [`EUF_GROUP_W-1:0] announced;
+
+  always_ff @(posedge clk) begin
+    ptr_tag_prev   <= ptr_ts[15:0];
+    ptr_group_prev <= ptr_group;
+    if (ing_nx_valid) announced <= ing_nx_group;
+  end
+
+  wire [SLOT_W-1:0] w_slot = ing_wr_group[SLOT_W-1:0];
+  wire [SLOT_W-1:0] rq_slot = rq_group[SLOT_W-1:0];
+  wire fresh_release = rel_act && !end_now && (rel_slot == rq_slot)
+      && (slot_state[rq_slot] == SL_RELEASE) && (slot_tag[rq_slot] == rq_tag)
+      && (slot_ghi[rq_slot] == rq_group[`EUF_GROUP_W-1:SLOT_W]) && !rd_mask[rq_cell];
+  wire fresh_hit = fresh_release && slot_valid[rq_slot][rq_cell];
+
+  a_view_equal :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (v_state == slot_state[v_slot]) && (v_tag == slot_tag[v_slot]) && (v_ghi == slot_ghi[v_slot])
+      && (v_map == slot_map[v_slot]) && (v_map_ok == map_ok[v_slot]))
+  else begin
+    errors++;
+    $error("a_view_equal");
+  end
+
+  a_view_first :
+  assert property (@(posedge clk) disable iff (chk_off)
+      w_first |-> v_live && (v_slot == w_slot) && (announced == ing_wr_group)
+      && (v_older == behind(slot_tag[w_slot], slot_ghi[w_slot], w_slot, ptr_tag_prev,
+                            ptr_group_prev)))
+  else begin
+    errors++;
+    $error("a_view_first");
+  end
+
+  a_view_group :
+  assert property (@(posedge clk) disable iff (chk_off)
+      w_cell_start && !wr_refill |-> (v_slot == w_slot) && (wr_slot == w_slot))
+  else begin
+    errors++;
+    $error("a_view_group");
+  end
+
+  a_lookup_fresh :
+  assert property (@(posedge clk) disable iff (chk_off)
+      rq_valid |-> (rq_release == fresh_release) && (rq_hit == fresh_hit)
+      && (!rq_hit || (rd0_addr == {rq_slot, slot_map[rq_slot][rq_cell*4+:4], 1'b0})))
+  else begin
+    errors++;
+    $error("a_lookup_fresh");
+  end
+
+  a_scrub_fresh :
+  assert property (@(posedge clk) disable iff (chk_off)
+      scrub_free |-> ((slot_state[scrub_slot] == SL_CLOSED)
+      || ((slot_state[scrub_slot] == SL_FILL) && !(wr_act && (wr_slot == scrub_slot))))
+      && behind(slot_tag[scrub_slot], slot_ghi[scrub_slot], scrub_slot, ptr_ts[15:0], ptr_group))
+  else begin
+    errors++;
+    $error("a_scrub_fresh");
   end
 
   // READ PORT
@@ -257,7 +363,8 @@ endmodule
 bind euf_stg euf_stg_chk #(
     .SLOTS (SLOTS),
     .SLOT_W(SLOT_W),
-    .ADDR_W(ADDR_W)
+    .ADDR_W(ADDR_W),
+    .GHI_W (GHI_W)
 ) u_stg_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -294,5 +401,32 @@ bind euf_stg euf_stg_chk #(
     .late_scrub     (scrub_free),
     .overflow_first (w_drop_first),
     .overflow_unsafe(w_unsafe),
-    .overflow_end   (end_lost)
+    .overflow_end   (end_lost),
+    .slot_tag       (slot_tag_reg),
+    .slot_ghi       (slot_ghi_reg),
+    .slot_map       (slot_map_reg),
+    .map_ok         (map_ok_reg),
+    .ptr_ts         (ptr_ts),
+    .ptr_group      (ptr_group),
+    .ing_nx_valid   (ing_nx_valid),
+    .ing_nx_group   (ing_nx_group),
+    .v_live         (v_live_reg),
+    .v_slot         (v_slot_reg),
+    .v_state        (v_state_reg),
+    .v_tag          (v_tag_reg),
+    .v_ghi          (v_ghi_reg),
+    .v_map          (v_map_reg),
+    .v_map_ok       (v_map_ok_reg),
+    .v_older        (v_older_reg),
+    .w_first        (w_first),
+    .w_cell_start   (w_cell_start),
+    .wr_act         (wr_act_reg),
+    .wr_refill      (wr_refill_reg),
+    .wr_slot        (wr_slot_reg),
+    .rq_valid       (rq_valid_reg),
+    .rq_release     (rq_release),
+    .end_now        (end_now),
+    .rd_mask        (rd_mask_reg),
+    .scrub_free     (scrub_free),
+    .scrub_slot     (scrub_age_slot_reg)
 );

@@ -310,6 +310,20 @@ module tb_stg #(
   logic [15:0] round_hits[int];
   logic [15:0] round_reads[int];
 
+  // VIEW BYPASS HOOKS
+  // A hook acts at the edge after which the ingress announces group hook_group, so that its
+  // update reaches the staging in the cycle of the slot lookup.
+  typedef enum int {
+    HOOK_NONE,
+    HOOK_START_READ,  // round start for the pointer's group, with its first read
+    HOOK_END,         // round end of the open release
+    HOOK_FLUSH        // pointer jump of 2**16 timestamps
+  } hook_t;
+  hook_t hook_kind = HOOK_NONE;
+  int hook_group = 0;
+  bit hold_end = 1'b0;  // the round end waits for a hook
+  wire announce_next = u_ing.group_first && u_ing.keep_beat && (int'(u_ing.group) == hook_group);
+
   function automatic int group_index(input logic [63:0] ts, input int g);
     return int'((ts - START_TS) / T) * GROUPS + g;
   endfunction
@@ -358,8 +372,26 @@ module tb_stg #(
         next_read <= next_read + 1;
       end
 
-      if (run && (phase == 3'd6) && (kslot == 15)) begin
+      if (run && (phase == 3'd6) && (kslot == 15) && !hold_end) begin
         rnd_end <= 1'b1;
+      end
+
+      if ((hook_kind != HOOK_NONE) && announce_next) begin
+        case (hook_kind)
+          HOOK_START_READ: begin
+            begin_round();
+            rd_req <= 1'b1;
+            rd_group <= ptr_group;
+            rd_ts <= ptr_ts;
+            rd_cell <= 4'(TILE % 16);
+            round_reads[rounds-1][TILE%16] = 1'b1;
+            next_read <= 1;
+          end
+          HOOK_END: rnd_end <= 1'b1;
+          HOOK_FLUSH: ptr_ts <= ptr_ts + 64'h1_0000;
+          default: ;
+        endcase
+        hook_kind = HOOK_NONE;
       end
 
       if (phase == 3'd7) begin
@@ -509,7 +541,38 @@ module tb_stg #(
     end
   end
 
+  // Updates that land on the slot of the view in the cycle of its lookup, and on the view
+  // while it is held.
+  int n_view_start, n_view_end, n_view_scrub, n_view_flush, n_view_take, n_view_close;
+  int n_lookup_start;
+  bit hook_taken;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ing_nx_valid) begin
+        n_view_start += u_stg.do_start && (u_stg.start_slot == u_stg.view_slot);
+        n_view_end += u_stg.end_now && (u_stg.rel_slot_reg == u_stg.view_slot);
+        n_view_scrub += u_stg.scrub_free && (u_stg.scrub_age_slot_reg == u_stg.view_slot);
+        n_view_flush += u_stg.flush;
+      end else begin
+        n_view_take += u_stg.w_take && (u_stg.w_slot == u_stg.v_slot_reg);
+        n_view_close += u_stg.w_close && !u_stg.wr_refill_reg
+            && (u_stg.wr_slot_reg == u_stg.v_slot_reg);
+      end
+      n_lookup_start += rd_req && u_stg.lk_starting && u_stg.lk_release;
+      if (u_stg.w_first && (int'(ing_wr_group) == hook_group)) hook_taken = u_stg.w_take;
+    end
+  end
+
   task automatic clear_counts();
+    n_view_start = 0;
+    n_view_end = 0;
+    n_view_scrub = 0;
+    n_view_flush = 0;
+    n_view_take = 0;
+    n_view_close = 0;
+    n_lookup_start = 0;
+    hook_taken = 1'b0;
     n_gap = 0;
     n_dup = 0;
     n_hdr_err = 0;
@@ -589,6 +652,8 @@ module tb_stg #(
     pend_armed = 1'b0;
     ptr_ts = START_TS;
     ptr_group = '0;
+    hook_kind = HOOK_NONE;
+    hold_end = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     reset_last_cycle = cycle - 1;
@@ -1363,6 +1428,94 @@ module tb_stg #(
     expect_full(START_TS + T, 0, GROUPS - 1, "long next frame F + T");
   endtask
 
+  // Data beats first to first + count - 1 of frame ts, without the header and without tlast.
+  task automatic send_part(input logic [63:0] ts, input int first, input int count);
+    for (int i = first; i < first + count; i++) begin
+      put_beat(beat_value(ts, i / 8, i % 8), 1'b0);
+      data_beats_sent++;
+    end
+  endtask
+
+  // The view bypass tests fill every slot with groups 0 to SLOTS - 1 of one frame and then
+  // send group SLOTS, whose announcement looks up slot 0 in the cycle of the update under test.
+  task automatic fill_slots();
+    restart();
+    put_beat(header_value(START_TS, TILE, CBLK), 1'b0);
+    send_part(START_TS, 0, SLOTS * 128);
+    idle_cycles(40);
+    check(u_stg.slot_state_reg[0] == 2'd2, "view: slot 0 closed before the test");
+    hook_group = SLOTS;
+  endtask
+
+  // A round start for group 0, with its first read, in the cycle of the lookup: the view sees
+  // the slot releasing, the read finds it open, and group SLOTS refills the slot after read 0.
+  task automatic test_view_start();
+    $display("test_view_start");
+    fill_slots();
+    hook_kind = HOOK_START_READ;
+    send_part(START_TS, SLOTS * 128, 128);
+    idle_cycles(200);
+    check(n_view_start == 1, $sformatf("view start: %0d starts at the lookup", n_view_start));
+    check(n_lookup_start == 1, $sformatf("view start: %0d reads at the start", n_lookup_start));
+    check((n_refill == 1) && (n_overflow == 0), $sformatf(
+          "view start: refill %0d overflow %0d", n_refill, n_overflow));
+    wait_rounds_idle(400);
+    expect_full(START_TS, 0, 0, "view start group 0");
+  endtask
+
+  // The release of group 0 ends in the cycle of the lookup, so group SLOTS takes the empty slot.
+  task automatic test_view_end();
+    $display("test_view_end");
+    fill_slots();
+    hold_end = 1'b1;
+    manual_start();
+    while (next_read < 16) @(negedge clk);
+    idle_cycles(8);
+    check(u_stg.rel_act_reg, "view end: release still open");
+    hook_kind = HOOK_END;
+    send_part(START_TS, SLOTS * 128, 128);
+    idle_cycles(40);
+    check(n_view_end == 1, $sformatf("view end: %0d release ends at the lookup", n_view_end));
+    check(hook_taken && (n_overflow == 0) && (n_refill == 0), $sformatf(
+          "view end: taken %0d overflow %0d refill %0d", hook_taken, n_overflow, n_refill));
+    check(u_stg.slot_state_reg[0] == 2'd2, "view end: slot 0 holds the new group");
+    expect_full(START_TS, 0, 0, "view end group 0");
+  endtask
+
+  // A pointer jump in the cycle of the lookup empties the slots, so group SLOTS takes slot 0.
+  task automatic test_view_flush();
+    $display("test_view_flush");
+    fill_slots();
+    hook_kind = HOOK_FLUSH;
+    send_part(START_TS, SLOTS * 128, 128);
+    idle_cycles(40);
+    check(n_view_flush == 1, $sformatf("view flush: %0d flushes at the lookup", n_view_flush));
+    check(hook_taken && (n_overflow == 0), $sformatf(
+          "view flush: taken %0d overflow %0d", hook_taken, n_overflow));
+  endtask
+
+  // The scrubber frees group 0 in the cycle of the lookup. The pointer passes group 0 as the
+  // first beat of group SLOTS is driven, and that beat is timed to the scrubber: it is
+  // announced three cycles later, when the free of slot 0 is two cycles behind the visit.
+  task automatic test_view_scrub();
+    $display("test_view_scrub");
+    fill_slots();
+    @(negedge clk);
+    while (int'(u_stg.scrub_reg) != SLOTS - 2) @(negedge clk);
+    ptr_group = 9'd1;
+    s_axis_tdata  = beat_value(START_TS, SLOTS * 16, 0);
+    s_axis_tlast  = 1'b0;
+    s_axis_tvalid = 1'b1;
+    @(posedge clk);
+    s_axis_tvalid <= 1'b0;
+    pace_count = 1;
+    send_part(START_TS, SLOTS * 128 + 1, 127);
+    idle_cycles(40);
+    check(n_view_scrub == 1, $sformatf("view scrub: %0d frees at the lookup", n_view_scrub));
+    check(hook_taken && (n_late == 1) && (n_overflow == 0), $sformatf(
+          "view scrub: taken %0d late %0d overflow %0d", hook_taken, n_late, n_overflow));
+  endtask
+
   // WATCHDOG
   initial begin
     repeat (WATCHDOG) @(posedge clk);
@@ -1419,6 +1572,16 @@ module tb_stg #(
     test_never_up();
     show_counts();
     test_long_next();
+    show_counts();
+    check((n_view_take > 0) && (n_view_close > 0), $sformatf(
+          "view: %0d takes and %0d closes while held", n_view_take, n_view_close));
+    test_view_start();
+    show_counts();
+    test_view_end();
+    show_counts();
+    test_view_flush();
+    show_counts();
+    test_view_scrub();
     show_counts();
     void'($urandom(SOAK_SEED));
     for (int i = 0; i < 4; i++) test_soak(i);
