@@ -123,8 +123,12 @@ Each cell position has a valid bit. A slot is empty, filling (the ingress is wri
 closed (its last cell is written, or a refill was cut short) or releasing (its round has
 started).
 
-An injector read request is registered and looked up against the slot state and tag. On a hit
-the two words are read in consecutive cycles. The response follows the request by a fixed two
+An injector read request is looked up against the slot state and tag in the cycle it arrives,
+and the outcome (open release, valid bit, position) is registered, so the RAM address comes
+from flops. A round that starts on the slot in the same cycle counts as started with no read
+made. In the next cycle the release must still be open on the same slot, which covers a release
+that ends, restarts on another slot or is flushed at the edge in between. On a hit the two
+words are read in consecutive cycles. The response follows the request by a fixed two
 cycles, as two words on a hit and one miss response otherwise. The request itself counts as the read
 of that cell, hit or miss. Reads take the RAM port ahead of writes, and ingress words wait in a
 two-entry write buffer. The injector leaves at least three idle cycles between reads, which is
@@ -148,9 +152,72 @@ The other arrival cases follow the interface specification.
 * A held group older than the pointer is stale. A scrubber visits one slot per cycle and frees
   such a group, counting it LATE, and an arrival frees a stale slot itself if the scrubber has
   not reached it. The group of the running round is not stale before its last read.
+  The scrubber reads the slot, takes its age and frees it in three consecutive cycles. A slot
+  that another update (take, close, abort, start, release end or flush) changes in those cycles
+  is passed over until the next visit, 32 cycles later.
 * A pointer move backward or by 4,096 timestamps or more empties all slots, because the 16-bit
   tags would otherwise alias. An activation that removes the port from the sources does the
   same.
+
+Writer slot view
+~~~~~~~~~~~~~~~~
+
+A first cell decides between take, refill and drop from registers. The ingress announces the
+group of every kept first beat (ing_nx_valid, ing_nx_group) three or more cycles before that
+beat's word reaches the staging, since the word needs three more beats. In the cycle of the
+announcement the staging reads the slot's state, tag, map and map flag, and settles the state
+against the updates of that edge. In the next cycle it completes the tag and map from the
+registers that then hold the updated values, and from then on the copy (the view) follows every
+update of its slot. The age of the view is registered one cycle after its tag, so it is ready
+three cycles after the announcement. After the first cell the view stays on the slot and serves
+the map positions of the remaining cells of the group.
+
+Each update of the slot reaches the view at the same edge as the slot.
+
+==================  ==========================================================================
+Update              Effect on the view (lookup edge, and every later edge)
+==================  ==========================================================================
+take                filling, with the new tag and group bits; the map restarts from the
+                    identity if it was partial
+close               closed, when the writer's last word lands on the view's slot
+abort               empty, when the writer's group is cut short on the view's slot
+start               releasing, when a round starts on the view's slot
+scrub               empty, when the scrubber frees the view's slot
+release end         the freed map and its flag, and closed or filling with the refill's tag if
+                    a refill is kept, else empty
+flush               empty
+==================  ==========================================================================
+
+At the lookup edge the announced group's own first cell has not arrived, and the previous
+group of the port has been closed in another slot, so a take, close or abort cannot land on the
+announced slot there. The view handles them at that edge all the same. The staging checker
+asserts that the view equals the slot after every edge and that the age is that of the slot
+against the pointer of the cycle before, and the unit bench lands a start, a release end, a
+scrub and a flush on the lookup edge.
+
+Pointer relations
+~~~~~~~~~~~~~~~~~
+
+The age of the view and the scrubber's age are registered, so the writer and the scrubber
+judge a held group against the pointer of the cycle before. The pointer moves only forward
+between flushes, and only at a decision edge or an activation, so a group that was older than
+that pointer is still older. The lag therefore only postpones a group becoming stale, by one
+cycle after the pointer passes it.
+
+That case needs a pointer move past a held group without a round for it. A closed group at q
+gives HAVE and is released, so the group passed is one still filling (whose slot the writer owns
+until it closes), one passed by a jump to the next frame, or one older than START_TS at an
+activation. A first cell that arrives for the same slot in the first cycle after such a move
+finds the group at or after the old pointer and is dropped with OVERFLOW. The old group is then
+freed by the scrubber and counted LATE. We accept this, because it needs a port 32 groups ahead
+of a group it never completed or a frame jump, and it changes neither the barrier nor any round.
+
+The barrier bits are not delayed. They are loaded in phase 0, the cycle after the pointer moves,
+so they take the slot at q and the pointer combinationally. The flush on a pointer jump also
+follows the pointer in the cycle after the move.
+
+Barrier bits
+~~~~~~~~~~~~
 
 The barrier bits come from the slot at q, the ingress stream position and a registered fill
 level. The level counts a held slot as 16 cells, the releasing slot as its unread cells plus its
@@ -409,12 +476,14 @@ configuration. The other units take it through a register.
 =========  ===========  ==================================================================
 Unit       Member as    Also clocked while
 =========  ===========  ==================================================================
-ingress    source       a beat is offered, a beat or word is in its pipeline, an event
+ingress    source       a beat is in the input register, a beat, word or group
+                        announcement is in its pipeline, an event
                         pulse or the link timer is running, the start bits have not
                         settled, or an activation is signalled
 staging    source       a slot is held, the write buffer or a read is busy, the ingress
-                        offers a word, an abort or a late group, the injector requests a
-                        read, an event pulse is high, or a commit window opens
+                        offers a word, an announcement, an abort or a late group, the view
+                        waits for its first cell, the injector requests a read, an event
+                        pulse is high, or a commit window opens
 injector   source       a read, a cell or a flit is in progress, a local credit is out, a
                         VN1 request or response is offered, a schedule entry is written,
                         or a commit window or an activation is signalled
@@ -427,8 +496,11 @@ sequencer  egress       a block is queued or offered, the flit FIFO holds data, 
 
 These wake-ups reach the gate without a register, so a unit is clocked in the same cycle as
 its work arrives, and no flit, request, credit or beat can reach a stopped unit. The ingress
-enable takes s_axis_tvalid straight from the port, so the input delay of tvalid ends at a clock
-gate rather than at a flop. The target is
+input register (s_axis_tvalid, s_axis_tlast and s_axis_tdata) runs on the free clock, so every
+input port ends at a flop, and the ingress enable is raised by that register's valid bit. The
+beat then reaches the first gated stage one cycle later, as it did before, so the ingress adds
+no latency to data. The link timer counts from that register, which puts LINK_DOWN at link
+timeout + 2 cycles after the last beat. The target is
 never gated, so a VN1 counter read of a gated tile is answered, and its response wakes the
 injector of that tile. A commit that adds sources or egress ports raises the membership
 enables once pending is armed, or on an idle fabric once it is active, and in both cases at

@@ -170,7 +170,9 @@ mode_random_state    against a rule model: identical state at every tile, vector
 stg_a, stg_small,    ingress and staging at 64 KB and 8 KB: every read cell against     passes
 stg_random_state     an independent pattern, skew and FORCE, the 4,096-cycle window,
                      start-up skew, position recycling (safe and unsafe), late,
-                     stale, overflow, header rules, short and long frames, link down
+                     stale, overflow, header rules, short and long frames, link down,
+                     a round start (with a read), release end, scrub and flush on
+                     the cycle of the writer's slot lookup
 smoke_2x2,           top level at 2x2 and 4x4: ports in reset, registers, tile          passes
 smoke_4x4            windows over VN1, refusals while pending, commit applied and
                      refused, halt, clock enables of an idle tile

@@ -70,7 +70,11 @@ module euf_stg_chk #(
     input logic                       end_now,
     input logic [               15:0] rd_mask,
     input logic                       scrub_free,
-    input logic [         SLOT_W-1:0] scrub_slot
+    input logic [         SLOT_W-1:0] scrub_slot,
+    input logic                       rnd_start,
+    input logic [      `EUF_TS_W-1:0] rnd_ts,
+    input logic [   `EUF_GROUP_W-1:0] rnd_group,
+    input logic                       start_hit
 );
 
   // CHECKS LIVE
@@ -224,6 +228,18 @@ module euf_stg_chk #(
   else begin
     errors++;
     $error("a_scrub_fresh");
+  end
+
+  wire [SLOT_W-1:0] rnd_slot = rnd_group[SLOT_W-1:0];
+
+  a_start_fresh :
+  assert property (@(posedge clk) disable iff (chk_off)
+      start_hit == (rnd_start && (slot_state[rnd_slot] == SL_CLOSED)
+      && (slot_tag[rnd_slot] == rnd_ts[15:0])
+      && (slot_ghi[rnd_slot] == rnd_group[`EUF_GROUP_W-1:SLOT_W])))
+  else begin
+    errors++;
+    $error("a_start_fresh");
   end
 
   // READ PORT
@@ -428,5 +444,9 @@ bind euf_stg euf_stg_chk #(
     .end_now        (end_now),
     .rd_mask        (rd_mask_reg),
     .scrub_free     (scrub_free),
-    .scrub_slot     (scrub_age_slot_reg)
+    .scrub_slot     (scrub_age_slot_reg),
+    .rnd_start      (rnd_start),
+    .rnd_ts         (rnd_ts),
+    .rnd_group      (rnd_group),
+    .start_hit      (start_hit)
 );

@@ -37,10 +37,11 @@ module euf_stg #(
     input  wire                       rnd_start,
     input  wire                       rnd_end,
     // verilator lint_off UNUSEDSIGNAL
-    // Slots keep the low timestamp bits only.
+    // The start is looked up at the pointer a cycle ahead, so only the slot bits are used, and
+    // the checker compares the group with that lookup.
     input  wire [      `EUF_TS_W-1:0] rnd_ts,
-    // verilator lint_on UNUSEDSIGNAL
     input  wire [   `EUF_GROUP_W-1:0] rnd_group,
+    // verilator lint_on UNUSEDSIGNAL
     input  wire                       stg_rd_req,
     input  wire [   `EUF_GROUP_W-1:0] stg_rd_group,
     // verilator lint_off UNUSEDSIGNAL
@@ -205,18 +206,19 @@ module euf_stg #(
   wire flush = ptr_jump || (cfg_activate && !act_source);
 
   // RELEASE START
+  // A round starts for the group that the pointer held in the cycle before, so whether its
+  // slot is closed and holds it is registered from the slot at the pointer (start_ready_reg,
+  // below the slot update).
+  reg start_ready_reg;
   wire [SLOT_W-1:0] start_slot = rnd_group[SLOT_W-1:0];
-  wire start_hit = rnd_start && (slot_state_reg[start_slot] == SL_CLOSED)
-      && (slot_tag_reg[start_slot] == rnd_ts[TAG_W-1:0])
-      && (slot_ghi_reg[start_slot] == rnd_group[GROUP_W-1:SLOT_W]);
+  wire start_hit = rnd_start && start_ready_reg;
   wire do_start = start_hit && !flush;
 
   // WRITER SLOT VIEW
-  // The ingress announces the group of its next first cell at least three cycles ahead. The
-  // slot is looked up then and its copy follows every later update of that slot, so the first
-  // cell decides from flops. The age is taken one cycle after the tag, against the pointer of
-  // that cycle, and the tag of the slot does not change between the announcement and the
-  // first cell.
+  // The ingress announces the group of its next first cell three or more cycles ahead. The
+  // slot is looked up then, and its copy follows every later update of that slot, so the first
+  // cell decides from flops. The copy is complete two cycles after the announcement and its
+  // age one cycle later, taken against the pointer of the cycle before.
   reg v_live_reg;  // announced, first cell not yet taken
   reg [SLOT_W-1:0] v_slot_reg;
   reg [1:0] v_state_reg;
@@ -233,10 +235,8 @@ module euf_stg #(
   wire w_next = ing_wr_valid && !w_first && wr_act_reg;
 
   // The slot a round starts on this cycle counts as releasing, so a group arriving into it
-  // takes the refill path and finds read 0 not yet made. That start is looked up through the
-  // view, which keeps the start slot's lookup off the writer's path.
-  wire w_start = rnd_start && (start_slot == v_slot_reg) && (v_state_reg == SL_CLOSED)
-      && (v_tag_reg == rnd_ts[TAG_W-1:0]) && (v_ghi_reg == rnd_group[GROUP_W-1:SLOT_W]);
+  // takes the refill path and finds read 0 not yet made.
+  wire w_start = start_hit && (start_slot == v_slot_reg);
   wire [1:0] w_state = w_start ? SL_RELEASE : v_state_reg;
   wire w_held = (w_state == SL_FILL) || (w_state == SL_CLOSED);
   wire w_stale = w_held && v_older_reg;
@@ -461,12 +461,144 @@ module euf_stg #(
     end
   end
 
+  // SLOT AT THE POINTER
+  // The slot at the pointer after this edge's updates, so that a round started at this edge
+  // finds its slot's state in start_ready_reg in the next cycle.
+  wire [SLOT_W-1:0] q_slot = ptr_group[SLOT_W-1:0];
+  reg [1:0] q_state_next;
+  reg [TAG_W-1:0] q_tag_next;
+  reg [GHI_W-1:0] q_ghi_next;
+
+  always @(*) begin
+    q_state_next = slot_state_reg[q_slot];
+    q_tag_next = slot_tag_reg[q_slot];
+    q_ghi_next = slot_ghi_reg[q_slot];
+    if (w_close && !wr_refill_reg && (wr_slot_reg == q_slot)) begin
+      q_state_next = SL_CLOSED;
+    end
+    if (w_abort && !wr_refill_reg && (wr_slot_reg == q_slot)) begin
+      q_state_next = SL_EMPTY;
+    end
+    if (w_take && (w_slot == q_slot)) begin
+      q_state_next = SL_FILL;
+      q_tag_next = ing_wr_tag;
+      q_ghi_next = w_ghi;
+    end
+    if (do_start && (start_slot == q_slot)) begin
+      q_state_next = SL_RELEASE;
+    end
+    if (scrub_free && (scrub_age_slot_reg == q_slot)) begin
+      q_state_next = SL_EMPTY;
+    end
+    if (end_now && (rel_slot_reg == q_slot)) begin
+      q_state_next = end_keep ? ((rf_closed_next || !rd_complete) ? SL_CLOSED : SL_FILL) : SL_EMPTY;
+      if (end_keep) begin
+        q_tag_next = rf_tag_next;
+        q_ghi_next = rf_ghi_next;
+      end
+    end
+    if (flush) begin
+      q_state_next = SL_EMPTY;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_ready_reg <= 1'b0;
+    end else begin
+      start_ready_reg <= (q_state_next == SL_CLOSED) && (q_tag_next == ptr_tag)
+          && (q_ghi_next == ptr_group[GROUP_W-1:SLOT_W]);
+    end
+  end
+
+  // VIEW LOOKUP
+  // The announced slot is read in the cycle of the announcement, together with the updates of
+  // that edge to it. The state is settled there, and the new tag and map are taken in the next
+  // cycle from the registers that hold them then (the refill's tag, the freed positions).
+  wire [SLOT_W-1:0] nx_slot = ing_nx_group[SLOT_W-1:0];
+  wire nx_take = w_take && (w_slot == nx_slot);
+  wire nx_end = end_now && (rel_slot_reg == nx_slot);
+  reg [1:0] nx_state;
+
+  always @(*) begin
+    nx_state = slot_state_reg[nx_slot];
+    if (w_close && !wr_refill_reg && (wr_slot_reg == nx_slot)) begin
+      nx_state = SL_CLOSED;
+    end
+    if (w_abort && !wr_refill_reg && (wr_slot_reg == nx_slot)) begin
+      nx_state = SL_EMPTY;
+    end
+    if (nx_take) begin
+      nx_state = SL_FILL;
+    end
+    if (do_start && (start_slot == nx_slot)) begin
+      nx_state = SL_RELEASE;
+    end
+    if (scrub_free && (scrub_age_slot_reg == nx_slot)) begin
+      nx_state = SL_EMPTY;
+    end
+    if (nx_end) begin
+      nx_state = end_keep ? ((rf_closed_next || !rd_complete) ? SL_CLOSED : SL_FILL) : SL_EMPTY;
+    end
+    if (flush) begin
+      nx_state = SL_EMPTY;
+    end
+  end
+
+  reg look_valid_reg;
+  reg [SLOT_W-1:0] look_slot_reg;
+  reg [1:0] look_state_reg;
+  reg [TAG_W-1:0] look_tag_reg;
+  reg [GHI_W-1:0] look_ghi_reg;
+  reg [MAP_W-1:0] look_map_reg;
+  reg look_map_ok_reg;
+  reg look_take_reg;
+  reg [TAG_W-1:0] look_take_tag_reg;
+  reg [GHI_W-1:0] look_take_ghi_reg;
+  reg look_end_reg;
+  reg look_keep_reg;
+  reg look_complete_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      look_valid_reg <= 1'b0;
+    end else begin
+      look_valid_reg <= ing_nx_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ing_nx_valid) begin
+      look_slot_reg <= nx_slot;
+      look_state_reg <= nx_state;
+      look_tag_reg <= slot_tag_reg[nx_slot];
+      look_ghi_reg <= slot_ghi_reg[nx_slot];
+      look_map_reg <= slot_map_reg[nx_slot];
+      look_map_ok_reg <= map_ok_reg[nx_slot];
+      look_take_reg <= nx_take;
+      look_take_tag_reg <= ing_wr_tag;
+      look_take_ghi_reg <= w_ghi;
+      look_end_reg <= nx_end;
+      look_keep_reg <= end_keep;
+      look_complete_reg <= rd_complete;
+    end
+  end
+
   // VIEW UPDATE
-  // The view takes the slot's registers at an announcement and then applies each update of
-  // this edge that lands on its slot, in the order of the slot update above, so after every
-  // edge it equals the slot. The tag changes only by a take or a release end with a refill,
-  // neither of which can meet the slot before its first cell.
-  wire [SLOT_W-1:0] view_slot = ing_nx_valid ? ing_nx_group[SLOT_W-1:0] : v_slot_reg;
+  // The view takes the looked-up slot and then applies each update of this edge that lands on
+  // its slot, in the order of the slot update above, so after every edge it equals the slot.
+  // The tag changes only by a take or a release end with a refill, neither of which can meet
+  // the slot before its first cell.
+  wire [TAG_W-1:0] look_tag = (look_end_reg && look_keep_reg) ? rf_tag_reg
+      : (look_take_reg ? look_take_tag_reg : look_tag_reg);
+  wire [GHI_W-1:0] look_ghi = (look_end_reg && look_keep_reg) ? rf_ghi_reg
+      : (look_take_reg ? look_take_ghi_reg : look_ghi_reg);
+  wire [MAP_W-1:0] look_map = look_end_reg ? freed_reg
+      : ((look_take_reg && !look_map_ok_reg) ? MAP_IDENTITY : look_map_reg);
+  wire look_map_ok = look_end_reg ? (look_map_ok_reg && look_complete_reg)
+      : (look_take_reg || look_map_ok_reg);
+
+  wire [SLOT_W-1:0] view_slot = look_valid_reg ? look_slot_reg : v_slot_reg;
   reg [1:0] view_state;
   reg [TAG_W-1:0] view_tag;
   reg [GHI_W-1:0] view_ghi;
@@ -475,12 +607,12 @@ module euf_stg #(
   reg view_map_ok_held;
 
   always @(*) begin
-    if (ing_nx_valid) begin
-      view_state = slot_state_reg[view_slot];
-      view_tag = slot_tag_reg[view_slot];
-      view_ghi = slot_ghi_reg[view_slot];
-      view_map = slot_map_reg[view_slot];
-      view_map_ok = map_ok_reg[view_slot];
+    if (look_valid_reg) begin
+      view_state = look_state_reg;
+      view_tag = look_tag;
+      view_ghi = look_ghi;
+      view_map = look_map;
+      view_map_ok = look_map_ok;
     end else begin
       view_state = v_state_reg;
       view_tag = v_tag_reg;
@@ -741,7 +873,6 @@ module euf_stg #(
 
   `include "euf_ts_below.vh"
 
-  wire [SLOT_W-1:0] q_slot = ptr_group[SLOT_W-1:0];
   wire q_held = (slot_state_reg[q_slot] == SL_CLOSED) && (slot_tag_reg[q_slot] == ptr_tag)
       && (slot_ghi_reg[q_slot] == ptr_group[GROUP_W-1:SLOT_W]) && !ptr_jump;
   wire q_pend = pend_armed && !split_below(ptr_ts, pend_cfg[`EUF_CFG_STS_LSB+:TS_W]);

@@ -550,9 +550,9 @@ module tb_stg #(
   always @(posedge clk) begin
     if (rst_n) begin
       if (ing_nx_valid) begin
-        n_view_start += u_stg.do_start && (u_stg.start_slot == u_stg.view_slot);
-        n_view_end += u_stg.end_now && (u_stg.rel_slot_reg == u_stg.view_slot);
-        n_view_scrub += u_stg.scrub_free && (u_stg.scrub_age_slot_reg == u_stg.view_slot);
+        n_view_start += u_stg.do_start && (u_stg.start_slot == u_stg.nx_slot);
+        n_view_end += u_stg.end_now && (u_stg.rel_slot_reg == u_stg.nx_slot);
+        n_view_scrub += u_stg.scrub_free && (u_stg.scrub_age_slot_reg == u_stg.nx_slot);
         n_view_flush += u_stg.flush;
       end else begin
         n_view_take += u_stg.w_take && (u_stg.w_slot == u_stg.v_slot_reg);
