@@ -357,9 +357,34 @@ module euf_ing #(
   wire seq_whole = (d_seq[1:0] == 2'b00) && ((seq_t_reg == T_8B) || !d_seq[2]);
   wire err_next = err_valid_reg && !d_err[5] && d_err[4] && (d_err[3:0] == err_t_reg);
 
-  // Pointer relation of the current frame, used for the late check and the barrier.
+  // Pointer relation of the current frame, used for the barrier.
   wire frame_behind = split_below(pos_ts_reg, ptr_ts);
   wire frame_same = pos_ts_reg == ptr_ts;
+
+  // LATE CHECK
+  // A first beat is judged against the pointer of the cycle before, from registered
+  // relations, so that the wide packing enables do not wait for a 64-bit order. The stream
+  // position may have moved at that edge, so the relation of the header in hand is registered
+  // as well and split_held_reg picks between them. The pointer moves only forward between
+  // flushes, so the check finds a group late at worst one cycle after the pointer passed it,
+  // and a group it misses that way is written and then freed by the staging as late.
+  reg split_held_reg;  // the stream position moved at the last edge
+  reg held_behind_reg;
+  reg held_same_reg;
+  reg pos_behind_reg;
+  reg pos_same_reg;
+  reg [GROUP_W-1:0] ptr_group_prev_reg;
+
+  always @(posedge clk) begin
+    held_behind_reg <= split_below(h_ts, ptr_ts);
+    held_same_reg <= h_ts == ptr_ts;
+    pos_behind_reg <= frame_behind;
+    pos_same_reg <= frame_same;
+    ptr_group_prev_reg <= ptr_group;
+  end
+
+  wire late_behind = split_held_reg ? held_behind_reg : pos_behind_reg;
+  wire late_same = split_held_reg ? held_same_reg : pos_same_reg;
 
   // LINK TIMER
   // A source port is presumed up from reset and from every activation, so the timer also
@@ -411,7 +436,7 @@ module euf_ing #(
   wire [CELL_W-1:0] cell_index = chan_reg[CELL_W-1:0];
   wire [GROUP_W-1:0] group = chan_reg[CHAN_W-1:CELL_W];
   wire group_first = data_beat && (beat_reg == 3'd0) && (cell_index == {CELL_W{1'b0}});
-  wire group_late = frame_behind || (frame_same && (group < ptr_group));
+  wire group_late = late_behind || (late_same && (group < ptr_group_prev_reg));
   wire short_frame = data_beat && h_last_reg && !last_expected;
   wire long_frame = data_beat && !h_last_reg && last_expected;
   wire keep_beat = data_beat && !short_frame && !(group_first ? group_late : drop_group_reg);
@@ -594,7 +619,6 @@ module euf_ing #(
   // register, so the header decision and the part subtraction share no cycle.
   reg [SPLIT_W-1:0] held_split_reg;
   reg [SPLIT_W-1:0] pos_split_reg;
-  reg split_held_reg;
   reg start_passed_reg;
   reg start_far_reg;
 

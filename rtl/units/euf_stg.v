@@ -148,16 +148,13 @@ module euf_stg #(
   reg [CELL_W:0] rd_count_reg;
   reg [MAP_W-1:0] freed_reg;
   reg [SLOT_W-1:0] scrub_reg;
-  reg [TS_W-1:0] ptr_prev_reg;
 
   // POINTER RELATION
-  // The pointer moves at the decision edge and the jump must act in the next cycle, so the
-  // previous pointer is registered. The move is below 2**JUMP_W exactly when the high part is
-  // unchanged, or one up with a borrow from the low part.
-  //
-  // One up is tested without an incrementer, whose 52-bit carry missed the clock: the bits that
-  // differ must be a run of ones from bit 0, the old value must hold ones below the top of the
-  // run, and a zero at its top unless the run covers the whole word.
+  // The move is below 2**JUMP_W exactly when the high part is unchanged, or one up with a
+  // borrow from the low part. One up is tested without an incrementer, whose 52-bit carry
+  // missed the clock: the bits that differ must be a run of ones from bit 0, the old value must
+  // hold ones below the top of the run, and a zero at its top unless the run covers the whole
+  // word.
   function successor;
     input [JUMP_HI_W-1:0] next;
     input [JUMP_HI_W-1:0] prev;
@@ -180,11 +177,27 @@ module euf_stg #(
     end
   endfunction
 
+  // Only an activation can move the pointer backward or far: it loads START_TS, and
+  // cfg_activate is high in the next cycle. Every other move is one group or one frame
+  // forward. The move to START_TS is therefore judged one cycle ahead from the pending
+  // configuration, and the jump is that judgement when the pointer holds START_TS under
+  // cfg_activate.
   wire [TAG_W-1:0] ptr_tag = ptr_ts[TAG_W-1:0];
-  wire ptr_borrow = ptr_ts[JUMP_W-1:0] < ptr_prev_reg[JUMP_W-1:0];
-  wire ptr_hi_same = ptr_ts[TS_W-1:JUMP_W] == ptr_prev_reg[TS_W-1:JUMP_W];
-  wire ptr_hi_next = successor(ptr_ts[TS_W-1:JUMP_W], ptr_prev_reg[TS_W-1:JUMP_W]);
-  wire ptr_jump = ptr_borrow ? !ptr_hi_next : !ptr_hi_same;
+  wire [TS_W-1:0] pend_sts = pend_cfg[`EUF_CFG_STS_LSB+:TS_W];
+  wire sts_borrow = pend_sts[JUMP_W-1:0] < ptr_ts[JUMP_W-1:0];
+  wire sts_hi_same = pend_sts[TS_W-1:JUMP_W] == ptr_ts[TS_W-1:JUMP_W];
+  wire sts_hi_next = successor(pend_sts[TS_W-1:JUMP_W], ptr_ts[TS_W-1:JUMP_W]);
+  reg jump_ahead_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      jump_ahead_reg <= 1'b0;
+    end else begin
+      jump_ahead_reg <= sts_borrow ? !sts_hi_next : !sts_hi_same;
+    end
+  end
+
+  wire ptr_jump = cfg_activate && jump_ahead_reg && (ptr_ts == pend_sts);
 
   // A slot's group is older than the pointer when its tag is behind the pointer's, or equal
   // with a lower group. Tags are exact because older groups are scrubbed long before the
@@ -714,10 +727,7 @@ module euf_stg #(
       rd_count_reg <= {(CELL_W + 1) {1'b0}};
       freed_reg <= MAP_IDENTITY;
       scrub_reg <= {SLOT_W{1'b0}};
-      ptr_prev_reg <= {TS_W{1'b0}};
     end else begin
-      ptr_prev_reg <= ptr_ts;
-
       // Writer
       if (w_take || w_refill) begin
         wr_act_reg <= 1'b1;

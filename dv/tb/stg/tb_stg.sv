@@ -317,11 +317,12 @@ module tb_stg #(
     HOOK_NONE,
     HOOK_START_READ,  // round start for the pointer's group, with its first read
     HOOK_END,         // round end of the open release
-    HOOK_FLUSH        // pointer jump of 2**16 timestamps
+    HOOK_FLUSH        // activation that loads the pointer 2**16 timestamps ahead
   } hook_t;
   hook_t hook_kind = HOOK_NONE;
   int hook_group = 0;
   bit hold_end = 1'b0;  // the round end waits for a hook
+  bit activate_pulse = 1'b0;  // the hook raised cfg_activate for one cycle
   wire announce_next = u_ing.group_first && u_ing.keep_beat && (int'(u_ing.group) == hook_group);
 
   function automatic int group_index(input logic [63:0] ts, input int g);
@@ -376,6 +377,11 @@ module tb_stg #(
         rnd_end <= 1'b1;
       end
 
+      if (activate_pulse) begin
+        cfg_activate  <= 1'b0;
+        activate_pulse = 1'b0;
+      end
+
       if ((hook_kind != HOOK_NONE) && announce_next) begin
         case (hook_kind)
           HOOK_START_READ: begin
@@ -388,7 +394,11 @@ module tb_stg #(
             next_read <= 1;
           end
           HOOK_END: rnd_end <= 1'b1;
-          HOOK_FLUSH: ptr_ts <= ptr_ts + 64'h1_0000;
+          HOOK_FLUSH: begin
+            ptr_ts <= pend_cfg[`EUF_CFG_STS_LSB+:64];
+            cfg_activate <= 1'b1;
+            activate_pulse = 1'b1;
+          end
           default: ;
         endcase
         hook_kind = HOOK_NONE;
@@ -890,10 +900,16 @@ module tb_stg #(
         wait (data_beats_sent >= 4 * 128);
         @(negedge clk);
         check(busy && stg_have, "jump: holds groups before the load");
+        // An activation loads the pointer with the pending START_TS.
+        pend_cfg[`EUF_CFG_STS_LSB+:64] = START_TS + 64'h1_0000;
+        @(negedge clk);
         ptr_ts = START_TS + 64'h1_0000;
+        cfg_activate = 1'b1;
         #0;
         check(!stg_have && !stg_near && !stg_force, "jump: no barrier bits in the load cycle");
-        repeat (2) @(negedge clk);
+        @(negedge clk);
+        cfg_activate = 1'b0;
+        @(negedge clk);
         check(!busy && (n_late == 0), "jump: flushed without late events");
       end
     join
@@ -1486,6 +1502,7 @@ module tb_stg #(
   task automatic test_view_flush();
     $display("test_view_flush");
     fill_slots();
+    pend_cfg[`EUF_CFG_STS_LSB+:64] = START_TS + 64'h1_0000;
     hook_kind = HOOK_FLUSH;
     send_part(START_TS, SLOTS * 128, 128);
     idle_cycles(40);
