@@ -212,9 +212,23 @@ finds the group at or after the old pointer and is dropped with OVERFLOW. The ol
 freed by the scrubber and counted LATE. We accept this, because it needs a port 32 groups ahead
 of a group it never completed or a frame jump, and it changes neither the barrier nor any round.
 
+The ingress judges the lateness of a first beat in the same way, against the pointer of the
+cycle before. A group that the pointer passes in that one cycle is written, and the staging then
+frees it and counts it LATE, as for a group that becomes late while it arrives. The count is the
+same as for a group dropped at its first beat.
+
 The barrier bits are not delayed. They are loaded in phase 0, the cycle after the pointer moves,
-so they take the slot at q and the pointer combinationally. The flush on a pointer jump also
-follows the pointer in the cycle after the move.
+so they take the slot at q and the pointer combinationally. Three other decisions are judged a
+cycle ahead without a change of timing.
+
+* A round starts for the group that the pointer held in the cycle before, so the slot at the
+  pointer, with the updates of each edge applied, is registered as ready to start.
+* Only an activation moves the pointer backward or far, by loading START_TS, with
+  cfg_activate high in the next cycle. The move from the pointer to the pending START_TS is
+  registered every cycle, and the flush acts when the pointer holds START_TS under
+  cfg_activate.
+* The slot updates take one-hot copies of their slot indices (writer, release, view, pointer,
+  scrubber) rather than decoding them.
 
 Barrier bits
 ~~~~~~~~~~~~

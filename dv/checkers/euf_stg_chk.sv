@@ -74,7 +74,12 @@ module euf_stg_chk #(
     input logic                       rnd_start,
     input logic [      `EUF_TS_W-1:0] rnd_ts,
     input logic [   `EUF_GROUP_W-1:0] rnd_group,
-    input logic                       start_hit
+    input logic                       start_hit,
+    input logic [          SLOTS-1:0] wr_sel,
+    input logic [          SLOTS-1:0] rel_sel,
+    input logic [          SLOTS-1:0] v_sel,
+    input logic [          SLOTS-1:0] start_sel,
+    input logic [          SLOTS-1:0] scrub_sel
 );
 
   // CHECKS LIVE
@@ -240,6 +245,17 @@ module euf_stg_chk #(
   else begin
     errors++;
     $error("a_start_fresh");
+  end
+
+  // One-hot selects of the slot update
+  a_select :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (wr_sel == (SLOTS'(1) << wr_slot)) && (rel_sel == (SLOTS'(1) << rel_slot))
+      && (v_sel == (SLOTS'(1) << v_slot)) && (scrub_sel == (SLOTS'(1) << scrub_slot))
+      && (!rnd_start || (start_sel == (SLOTS'(1) << rnd_slot))))
+  else begin
+    errors++;
+    $error("a_select");
   end
 
   // READ PORT
@@ -448,5 +464,10 @@ bind euf_stg euf_stg_chk #(
     .rnd_start      (rnd_start),
     .rnd_ts         (rnd_ts),
     .rnd_group      (rnd_group),
-    .start_hit      (start_hit)
+    .start_hit      (start_hit),
+    .wr_sel         (wr_sel_reg),
+    .rel_sel        (rel_sel_reg),
+    .v_sel          (v_sel_reg),
+    .start_sel      (start_sel_reg),
+    .scrub_sel      (scrub_sel_reg)
 );

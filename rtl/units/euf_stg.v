@@ -221,11 +221,12 @@ module euf_stg #(
   // RELEASE START
   // A round starts for the group that the pointer held in the cycle before, so whether its
   // slot is closed and holds it is registered from the slot at the pointer (start_ready_reg,
-  // below the slot update).
+  // below the slot update). A flush in the same cycle empties the slot and ends the release
+  // after the start, so the start needs no flush term.
   reg start_ready_reg;
   wire [SLOT_W-1:0] start_slot = rnd_group[SLOT_W-1:0];
   wire start_hit = rnd_start && start_ready_reg;
-  wire do_start = start_hit && !flush;
+  wire do_start = start_hit;
 
   // WRITER SLOT VIEW
   // The ingress announces the group of its next first cell three or more cycles ahead. The
@@ -398,6 +399,16 @@ module euf_stg #(
       || (w_first && (w_slot == scrub_age_slot_reg));
   wire scrub_free = scrub_hit && !scrub_block && !flush;
 
+  // SLOT SELECTS
+  // One-hot copies of the slot indices that the updates below use, so that no update waits
+  // for a decoder. A take lands on the view's slot, which the checker holds equal to w_slot at
+  // every first cell, and a start on the slot that the pointer held in the cycle before.
+  reg [SLOTS-1:0] wr_sel_reg;
+  reg [SLOTS-1:0] rel_sel_reg;
+  reg [SLOTS-1:0] v_sel_reg;
+  reg [SLOTS-1:0] start_sel_reg;
+  reg [SLOTS-1:0] scrub_sel_reg;
+
   // SLOT UPDATE
   integer slot_index;
 
@@ -412,56 +423,58 @@ module euf_stg #(
       end
       map_ok_reg <= {SLOTS{1'b1}};
     end else begin
-      if (rq_release) begin
-        slot_valid_reg[rq_slot][rq_cell_reg] <= 1'b0;
-      end
-
-      if (w_commit && !wr_refill_reg) begin
-        slot_valid_reg[wr_slot_reg][ing_wr_cell] <= 1'b1;
-        if (w_close) begin
-          slot_state_reg[wr_slot_reg] <= SL_CLOSED;
+      for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
+        if (rq_release && rel_sel_reg[slot_index]) begin
+          slot_valid_reg[slot_index][rq_cell_reg] <= 1'b0;
         end
-      end
 
-      if (w_abort && !wr_refill_reg) begin
-        slot_state_reg[wr_slot_reg] <= SL_EMPTY;
-        slot_valid_reg[wr_slot_reg] <= {CELLS{1'b0}};
-      end
-
-      if (w_take) begin
-        if (!v_map_ok_reg) begin
-          slot_map_reg[w_slot] <= MAP_IDENTITY;
-          map_ok_reg[w_slot]   <= 1'b1;
+        if (w_commit && !wr_refill_reg && wr_sel_reg[slot_index]) begin
+          slot_valid_reg[slot_index][ing_wr_cell] <= 1'b1;
+          if (w_close) begin
+            slot_state_reg[slot_index] <= SL_CLOSED;
+          end
         end
-        slot_state_reg[w_slot] <= SL_FILL;
-        slot_tag_reg[w_slot]   <= ing_wr_tag;
-        slot_ghi_reg[w_slot]   <= w_ghi;
-        slot_valid_reg[w_slot] <= {CELLS{1'b0}};
-      end
 
-      if (do_start) begin
-        slot_state_reg[start_slot] <= SL_RELEASE;
-      end
+        if (w_abort && !wr_refill_reg && wr_sel_reg[slot_index]) begin
+          slot_state_reg[slot_index] <= SL_EMPTY;
+          slot_valid_reg[slot_index] <= {CELLS{1'b0}};
+        end
 
-      if (scrub_free) begin
-        slot_state_reg[scrub_age_slot_reg] <= SL_EMPTY;
-        slot_valid_reg[scrub_age_slot_reg] <= {CELLS{1'b0}};
-      end
+        if (w_take && v_sel_reg[slot_index]) begin
+          if (!v_map_ok_reg) begin
+            slot_map_reg[slot_index] <= MAP_IDENTITY;
+            map_ok_reg[slot_index]   <= 1'b1;
+          end
+          slot_state_reg[slot_index] <= SL_FILL;
+          slot_tag_reg[slot_index]   <= ing_wr_tag;
+          slot_ghi_reg[slot_index]   <= w_ghi;
+          slot_valid_reg[slot_index] <= {CELLS{1'b0}};
+        end
 
-      // Unread cells of the released group are dropped here. After an incomplete set of reads
-      // only the refill's own positions are known, so the refill is closed and the map is
-      // marked partial until the slot is next taken empty.
-      if (end_now) begin
-        slot_map_reg[rel_slot_reg] <= freed_reg;
-        map_ok_reg[rel_slot_reg]   <= map_ok_reg[rel_slot_reg] && rd_complete;
-        if (end_keep) begin
-          slot_state_reg[rel_slot_reg] <= (rf_closed_next || !rd_complete) ? SL_CLOSED : SL_FILL;
-          slot_tag_reg[rel_slot_reg]   <= rf_tag_next;
-          slot_ghi_reg[rel_slot_reg]   <= rf_ghi_next;
-          slot_valid_reg[rel_slot_reg] <= rf_valid_next;
-        end else begin
-          slot_state_reg[rel_slot_reg] <= SL_EMPTY;
-          slot_valid_reg[rel_slot_reg] <= {CELLS{1'b0}};
+        if (do_start && start_sel_reg[slot_index]) begin
+          slot_state_reg[slot_index] <= SL_RELEASE;
+        end
+
+        if (scrub_free && scrub_sel_reg[slot_index]) begin
+          slot_state_reg[slot_index] <= SL_EMPTY;
+          slot_valid_reg[slot_index] <= {CELLS{1'b0}};
+        end
+
+        // Unread cells of the released group are dropped here. After an incomplete set of
+        // reads only the refill's own positions are known, so the refill is closed and the map
+        // is marked partial until the slot is next taken empty.
+        if (end_now && rel_sel_reg[slot_index]) begin
+          slot_map_reg[slot_index] <= freed_reg;
+          map_ok_reg[slot_index]   <= map_ok_reg[slot_index] && rd_complete;
+          if (end_keep) begin
+            slot_state_reg[slot_index] <= (rf_closed_next || !rd_complete) ? SL_CLOSED : SL_FILL;
+            slot_tag_reg[slot_index]   <= rf_tag_next;
+            slot_ghi_reg[slot_index]   <= rf_ghi_next;
+            slot_valid_reg[slot_index] <= rf_valid_next;
+          end else begin
+            slot_state_reg[slot_index] <= SL_EMPTY;
+            slot_valid_reg[slot_index] <= {CELLS{1'b0}};
+          end
         end
       end
 
@@ -705,6 +718,29 @@ module euf_stg #(
         v_live_reg <= 1'b0;
       end
     end
+  end
+
+  // SELECT UPDATE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_sel_reg <= one_slot;
+      rel_sel_reg <= one_slot;
+      v_sel_reg <= one_slot;
+      start_sel_reg <= one_slot;
+    end else begin
+      if (w_take || w_refill) begin
+        wr_sel_reg <= one_slot << w_slot;
+      end
+      if (do_start) begin
+        rel_sel_reg <= start_sel_reg;
+      end
+      v_sel_reg <= one_slot << view_slot;
+      start_sel_reg <= one_slot << q_slot;
+    end
+  end
+
+  always @(posedge clk) begin
+    scrub_sel_reg <= one_slot << scrub_rd_slot_reg;
   end
 
   // WRITER, REFILL AND RELEASE REGISTERS
