@@ -193,8 +193,9 @@ for the link timeout (LINK_DOWN, one event, exactly link timeout + 2 cycles afte
 PAST, and it still reports HAVE, NEAR and FORCE for the groups it holds, so they are sent. It is
 up again when a header is accepted. Sources report nothing while run is clear.
 
-A group is checked for lateness at its first beat. A group older than the pointer is dropped with
-one LATE. A group that becomes late while it is arriving is written, then freed and counted late.
+A group is checked for lateness at its first beat, against the pointer of the cycle before. A
+group older than that pointer is dropped with one LATE. A group that becomes late after that
+check, while it is arriving, is written, then freed and counted late.
 
 Egress block
 ------------
@@ -415,7 +416,8 @@ without the slow port.
   4,096 timestamps or more, every staging slot is emptied without an event, because the groups
   held belong to a stream position the fabric has left.
 * A group arriving into a slot whose unreleased group is at or after the pointer and has not
-  begun release is dropped whole (OVERFLOW).
+  begun release is dropped whole (OVERFLOW). This and the stale case are judged at the first
+  cell against the pointer of the cycle before.
 * A group arriving into a slot whose group is being released takes, for its cell j, the position
   freed by the j-th read of the old group. If that read has not happened yet, the rest of the
   arriving group is dropped, its cells stay invalid and one OVERFLOW is counted.
