@@ -223,10 +223,11 @@ cycle ahead without a change of timing.
 
 * A round starts for the group that the pointer held in the cycle before, so the slot at the
   pointer, with the updates of each edge applied, is registered as ready to start.
-* Only an activation moves the pointer backward or far, by loading START_TS, with
-  cfg_activate high in the next cycle. The move from the pointer to the pending START_TS is
-  registered every cycle, and the flush acts when the pointer holds START_TS under
-  cfg_activate.
+* Only an activation on an idle fabric (run clear, halted, or HALT in the window) moves the
+  pointer backward or far, by loading START_TS, with cfg_activate high in the next cycle.
+  The move from the pointer to the pending START_TS and the idle condition are registered
+  every cycle, so the flush under cfg_activate needs no comparison with the pointer that has
+  just moved. An activation between rounds on a running fabric never loads the pointer.
 * The slot updates take one-hot copies of their slot indices (writer, release, view, pointer,
   scrubber) rather than decoding them.
 

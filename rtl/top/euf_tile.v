@@ -364,6 +364,8 @@ module euf_tile #(
       .pend_cfg(pend_cfg),
       .pend_armed(pend_armed),
       .cfg_activate(cfg_activate),
+      .halted(st_halted),
+      .vec_halt(ntf_vec[P+`EUF_NV_HALT]),
       .ptr_ts(ptr_ts),
       .ptr_group(ptr_group),
       .rnd_start(rnd_start),

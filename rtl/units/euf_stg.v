@@ -32,6 +32,8 @@ module euf_stg #(
     // verilator lint_on UNUSEDSIGNAL
     input  wire                       pend_armed,
     input  wire                       cfg_activate,
+    input  wire                       halted,
+    input  wire                       vec_halt,
     input  wire [      `EUF_TS_W-1:0] ptr_ts,
     input  wire [   `EUF_GROUP_W-1:0] ptr_group,
     input  wire                       rnd_start,
@@ -177,27 +179,30 @@ module euf_stg #(
     end
   endfunction
 
-  // Only an activation can move the pointer backward or far: it loads START_TS, and
-  // cfg_activate is high in the next cycle. Every other move is one group or one frame
-  // forward. The move to START_TS is therefore judged one cycle ahead from the pending
-  // configuration, and the jump is that judgement when the pointer holds START_TS under
-  // cfg_activate.
+  // Only an activation on a fabric that is idle (stopped or halted, or halted by this window)
+  // can move the pointer backward or far: it loads START_TS, and cfg_activate is high in the
+  // next cycle. Every other move is one group or one frame forward. Both the move from the
+  // pointer to the pending START_TS and the idle condition are therefore registered one cycle
+  // ahead, and the jump needs no comparison with the pointer that has just moved.
   wire [TAG_W-1:0] ptr_tag = ptr_ts[TAG_W-1:0];
   wire [TS_W-1:0] pend_sts = pend_cfg[`EUF_CFG_STS_LSB+:TS_W];
   wire sts_borrow = pend_sts[JUMP_W-1:0] < ptr_ts[JUMP_W-1:0];
   wire sts_hi_same = pend_sts[TS_W-1:JUMP_W] == ptr_ts[TS_W-1:JUMP_W];
   wire sts_hi_next = successor(pend_sts[TS_W-1:JUMP_W], ptr_ts[TS_W-1:JUMP_W]);
   reg jump_ahead_reg;
+  reg idle_ahead_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       jump_ahead_reg <= 1'b0;
+      idle_ahead_reg <= 1'b0;
     end else begin
       jump_ahead_reg <= sts_borrow ? !sts_hi_next : !sts_hi_same;
+      idle_ahead_reg <= !act_cfg[`EUF_CFG_RUN_BIT] || halted || vec_halt;
     end
   end
 
-  wire ptr_jump = cfg_activate && jump_ahead_reg && (ptr_ts == pend_sts);
+  wire ptr_jump = cfg_activate && idle_ahead_reg && jump_ahead_reg;
 
   // A slot's group is older than the pointer when its tag is behind the pointer's, or equal
   // with a lower group. Tags are exact because older groups are scrubbed long before the

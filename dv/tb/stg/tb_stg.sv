@@ -40,6 +40,7 @@ module tb_stg #(
   logic [`EUF_CFG_W-1:0] cfg_shadow;
   logic pend_armed;
   logic cfg_activate;
+  logic halted = 1'b0;  // the fabric is halted, so an activation loads the pointer
   logic [63:0] ptr_ts;
   logic [8:0] ptr_group;
   logic rnd_start;
@@ -153,6 +154,8 @@ module tb_stg #(
       .pend_cfg     (pend_cfg),
       .pend_armed   (pend_armed),
       .cfg_activate (cfg_activate),
+      .halted       (halted),
+      .vec_halt     (1'b0),
       .ptr_ts       (ptr_ts),
       .ptr_group    (ptr_group),
       .rnd_start    (rnd_start),
@@ -664,6 +667,7 @@ module tb_stg #(
     ptr_group = '0;
     hook_kind = HOOK_NONE;
     hold_end = 1'b0;
+    halted = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     reset_last_cycle = cycle - 1;
@@ -900,8 +904,9 @@ module tb_stg #(
         wait (data_beats_sent >= 4 * 128);
         @(negedge clk);
         check(busy && stg_have, "jump: holds groups before the load");
-        // An activation loads the pointer with the pending START_TS.
+        // An activation on a halted fabric loads the pointer with the pending START_TS.
         pend_cfg[`EUF_CFG_STS_LSB+:64] = START_TS + 64'h1_0000;
+        halted = 1'b1;
         @(negedge clk);
         ptr_ts = START_TS + 64'h1_0000;
         cfg_activate = 1'b1;
@@ -909,6 +914,7 @@ module tb_stg #(
         check(!stg_have && !stg_near && !stg_force, "jump: no barrier bits in the load cycle");
         @(negedge clk);
         cfg_activate = 1'b0;
+        halted = 1'b0;
         @(negedge clk);
         check(!busy && (n_late == 0), "jump: flushed without late events");
       end
@@ -1503,6 +1509,7 @@ module tb_stg #(
     $display("test_view_flush");
     fill_slots();
     pend_cfg[`EUF_CFG_STS_LSB+:64] = START_TS + 64'h1_0000;
+    halted = 1'b1;
     hook_kind = HOOK_FLUSH;
     send_part(START_TS, SLOTS * 128, 128);
     idle_cycles(40);

@@ -105,8 +105,6 @@ lines became one.
   the clock on all of them.
 - Coverage, formal proofs, layout, equivalence of the netlist and gate-level simulation are not
   run yet.
-- The ingress clock enable takes s_axis_tvalid straight from the port, so the input delay of
-  tvalid ends at a clock gate rather than at a flop.
 - The tile-window bound of 256 cycles is shown by construction only for a stalled fabric. At
   full load it rests on round-robin arbitration and on measurement (51 cycles worst in
   top_xeng_stall_reads).
@@ -117,9 +115,11 @@ lines became one.
   Only VN1 reads and schedule writes cross gated routers (top_power_wake).
 - The commit walks use 1,024 and 1,536 channels, so the frame wrap at 8,192 channels runs only
   in the directed mode tests, for one frame.
-- The staging's previous pointer, kept for its jump check, goes stale while its clock is off.
-  The commit window clocks it once, and that it is then current rests on reasoning and a
-  unit-bench probe, not on a test in the suite.
+- The staging judges a pointer jump one cycle ahead, from the pointer and the pending
+  START_TS, and that judgement goes stale while its clock is off. The commit window clocks it
+  once, and that it is then current at the activation rests on reasoning (the pointer does not
+  move between the commit window and an activation on an idle fabric) and on the unit bench,
+  not on a top-level test.
 - At 2x2 with half the egress ports and all sources the ejector holds rounds back (about 270
   cycles per round), as the specification expects for that combination.
 - `make model` takes about ten minutes in all, although each single run stays under five.
