@@ -146,7 +146,8 @@ slots of skew.
 
 The other arrival cases follow the interface specification.
 
-* A group older than the pointer at its first beat is late, dropped and counted LATE.
+* A group older than the pointer at its first beat is late, dropped and counted LATE. The
+  ingress takes the pointer of the cycle before (see Pointer relations).
 * A group arriving into a slot held by an unreleased group at or after the pointer is dropped
   whole (OVERFLOW).
 * A held group older than the pointer is stale. A scrubber visits one slot per cycle and frees
@@ -218,7 +219,7 @@ frees it and counts it LATE, as for a group that becomes late while it arrives. 
 same as for a group dropped at its first beat.
 
 The barrier bits are not delayed. They are loaded in phase 0, the cycle after the pointer moves,
-so they take the slot at q and the pointer combinationally. Three other decisions are judged a
+so they take the slot at q and the pointer combinationally. Two other decisions are judged a
 cycle ahead without a change of timing.
 
 * A round starts for the group that the pointer held in the cycle before, so the slot at the
@@ -228,8 +229,9 @@ cycle ahead without a change of timing.
   The move from the pointer to the pending START_TS and the idle condition are registered
   every cycle, so the flush under cfg_activate needs no comparison with the pointer that has
   just moved. An activation between rounds on a running fabric never loads the pointer.
-* The slot updates take one-hot copies of their slot indices (writer, release, view, pointer,
-  scrubber) rather than decoding them.
+
+The slot updates take one-hot copies of their slot indices (writer, release, view, pointer,
+scrubber) rather than decoding them, and the checker holds each copy equal to its index.
 
 Barrier bits
 ~~~~~~~~~~~~
