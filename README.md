@@ -85,9 +85,9 @@ The reference schedule (`sw/euf_ref_sched.h`, made by `sw/gen_ref_sched.py`) is 
 of every schedule table at 4x4. With the bypass the rotation schedule also meets targets 1
 and 2. The 8-source, 8-egress mode runs on a variant schedule made by the same generator.
 
-`make synth` gives 2,165,330 cells (557,153 registers), 776,861 um2 including 192 SRAM macros
-(128 fakeram7_256x256 and 64 fakeram7_64x256), and a worst setup slack of -322.4 ps at the slow
-corner. The failing paths are listed below.
+`make synth` gives 2,167,865 cells (562,841 registers), 778,484 um2 including 192 SRAM macros
+(128 fakeram7_256x256 and 64 fakeram7_64x256), and a worst setup slack of -243.1 ps at the slow
+corner (-75.9 ps in the run before). The failing paths are listed below.
 
 `make mutants` runs the 30 deliberate test bugs of `dv/mutants/mutants.tsv`: 29 are killed, and
 one (M02) is waived because an equivalence proof (`dv/mutants/proof`) shows it changes no
@@ -97,12 +97,12 @@ lines became one.
 
 ## Known issues
 
-- `make synth` misses 425 MHz on the netlist timed with ideal clocks and unbuffered wires, by
-  up to 322.4 ps at 769 endpoints, all in the staging: the writer from the ingress group
-  register (best -182.4 ps over the last runs, after two attempts), the read lookup to the RAM
-  macros (best -74.1 ps), the pointer to the slot state (-32.6 ps) and the scrubber (-30.2 ps).
-  The figures move by up to 150 ps between runs. The synthesis tool's layout estimate meets
-  the clock on all of them.
+- `make synth` misses 425 MHz on the netlist timed with ideal clocks and unbuffered wires, in
+  the staging only, after two attempts at the clock since its rework: by 75.9 ps at 52
+  endpoints at best (the flush on a pointer jump, since rebuilt) and by 243.1 ps at 2,660
+  endpoints with the RTL as it stands (the round start from the slot at the pointer, and the
+  end of a release gating the write data of the staging macros). The figures move by more than
+  150 ps between runs; `syn/README.rst` lists the classes and the fixes not yet made.
 - Coverage, formal proofs, layout, equivalence of the netlist and gate-level simulation are not
   run yet.
 - The tile-window bound of 256 cycles is shown by construction only for a stalled fabric. At
