@@ -156,7 +156,7 @@
              LinkTimeout);
     check(case_irq_rise > last_beat + LinkTimeout,
           $sformatf("irq rose at cycle %0d, the port goes down at %0d", case_irq_rise,
-                    last_beat + LinkTimeout + 1));
+                    last_beat + LinkTimeout + 2));
     u_apb.read_ok(`EUF_RA_IRQ_STATUS, value);
     check(value[`EUF_IRQ_LINK_DOWN], $sformatf("IRQ_STATUS 0x%08h, LINK_DOWN clear", value));
 `ifndef EUF_TB_IDEAL
