@@ -89,7 +89,7 @@ module euf_stg_chk #(
   always @(posedge clk) chk_live_reg <= (rst_n === 1'b1);
   wire chk_off = (rst_n !== 1'b1) || (chk_live_reg !== 1'b1);
 
-  int errors = 0;
+  int  errors = 0;
 
   localparam int RD_LAT = `EUF_STG_RD_LAT;
   localparam logic [1:0] SL_EMPTY = 2'd0;
@@ -201,8 +201,9 @@ module euf_stg_chk #(
   a_view_first :
   assert property (@(posedge clk) disable iff (chk_off)
       w_first |-> v_live && (v_slot == w_slot) && (announced == ing_wr_group)
-      && (v_older == behind(slot_tag[w_slot], slot_ghi[w_slot], w_slot, ptr_tag_prev,
-                            ptr_group_prev)))
+      && (v_older == behind(
+      slot_tag[w_slot], slot_ghi[w_slot], w_slot, ptr_tag_prev, ptr_group_prev
+  )))
   else begin
     errors++;
     $error("a_view_first");
@@ -229,7 +230,9 @@ module euf_stg_chk #(
   assert property (@(posedge clk) disable iff (chk_off)
       scrub_free |-> ((slot_state[scrub_slot] == SL_CLOSED)
       || ((slot_state[scrub_slot] == SL_FILL) && !(wr_act && (wr_slot == scrub_slot))))
-      && behind(slot_tag[scrub_slot], slot_ghi[scrub_slot], scrub_slot, ptr_ts[15:0], ptr_group))
+      && behind(
+      slot_tag[scrub_slot], slot_ghi[scrub_slot], scrub_slot, ptr_ts[15:0], ptr_group
+  ))
   else begin
     errors++;
     $error("a_scrub_fresh");

@@ -385,11 +385,11 @@ module euf_stg #(
   end
 
   always @(posedge clk) begin
-    scrub_rd_slot_reg   <= scrub_reg;
-    scrub_rd_state_reg  <= slot_state_reg[scrub_reg];
-    scrub_rd_tag_reg    <= slot_tag_reg[scrub_reg];
-    scrub_rd_ghi_reg    <= slot_ghi_reg[scrub_reg];
-    scrub_age_slot_reg  <= scrub_rd_slot_reg;
+    scrub_rd_slot_reg <= scrub_reg;
+    scrub_rd_state_reg <= slot_state_reg[scrub_reg];
+    scrub_rd_tag_reg <= slot_tag_reg[scrub_reg];
+    scrub_rd_ghi_reg <= slot_ghi_reg[scrub_reg];
+    scrub_age_slot_reg <= scrub_rd_slot_reg;
     scrub_age_state_reg <= scrub_rd_state_reg;
     scrub_age_older_reg <= older(
         scrub_rd_tag_reg, scrub_rd_ghi_reg, scrub_rd_slot_reg, ptr_tag, ptr_group
@@ -502,8 +502,8 @@ module euf_stg #(
 
   always @(*) begin
     q_state_next = slot_state_reg[q_slot];
-    q_tag_next = slot_tag_reg[q_slot];
-    q_ghi_next = slot_ghi_reg[q_slot];
+    q_tag_next   = slot_tag_reg[q_slot];
+    q_ghi_next   = slot_ghi_reg[q_slot];
     if (w_close && !wr_refill_reg && (wr_slot_reg == q_slot)) begin
       q_state_next = SL_CLOSED;
     end
@@ -512,8 +512,8 @@ module euf_stg #(
     end
     if (w_take && (w_slot == q_slot)) begin
       q_state_next = SL_FILL;
-      q_tag_next = ing_wr_tag;
-      q_ghi_next = w_ghi;
+      q_tag_next   = ing_wr_tag;
+      q_ghi_next   = w_ghi;
     end
     if (do_start && (start_slot == q_slot)) begin
       q_state_next = SL_RELEASE;
@@ -668,8 +668,8 @@ module euf_stg #(
         view_map_ok = 1'b1;
       end
       view_state = SL_FILL;
-      view_tag = ing_wr_tag;
-      view_ghi = w_ghi;
+      view_tag   = ing_wr_tag;
+      view_ghi   = w_ghi;
     end
 
     // Start and scrub
@@ -686,8 +686,8 @@ module euf_stg #(
       view_map_ok = view_map_ok_held && rd_complete;
       if (end_keep) begin
         view_state = (rf_closed_next || !rd_complete) ? SL_CLOSED : SL_FILL;
-        view_tag = rf_tag_next;
-        view_ghi = rf_ghi_next;
+        view_tag   = rf_tag_next;
+        view_ghi   = rf_ghi_next;
       end else begin
         view_state = SL_EMPTY;
       end

@@ -381,7 +381,7 @@ module tb_stg #(
       end
 
       if (activate_pulse) begin
-        cfg_activate  <= 1'b0;
+        cfg_activate <= 1'b0;
         activate_pulse = 1'b0;
       end
 
@@ -402,7 +402,7 @@ module tb_stg #(
             cfg_activate <= 1'b1;
             activate_pulse = 1'b1;
           end
-          default: ;
+          default:  ;
         endcase
         hook_kind = HOOK_NONE;
       end
@@ -1527,8 +1527,8 @@ module tb_stg #(
     @(negedge clk);
     while (int'(u_stg.scrub_reg) != SLOTS - 2) @(negedge clk);
     ptr_group = 9'd1;
-    s_axis_tdata  = beat_value(START_TS, SLOTS * 16, 0);
-    s_axis_tlast  = 1'b0;
+    s_axis_tdata = beat_value(START_TS, SLOTS * 16, 0);
+    s_axis_tlast = 1'b0;
     s_axis_tvalid = 1'b1;
     @(posedge clk);
     s_axis_tvalid <= 1'b0;
