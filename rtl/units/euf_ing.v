@@ -6,6 +6,7 @@ module euf_ing #(
     parameter TILE = 0
 ) (
     input  wire                       clk,
+    input  wire                       clk_port,
     input  wire                       rst_n,
     input  wire [    `EUF_AXIS_W-1:0] s_axis_tdata,
     input  wire                       s_axis_tvalid,
@@ -29,6 +30,8 @@ module euf_ing #(
     output wire                       ing_wr_word,
     output wire                       ing_wr_abort,
     output wire                       ing_wr_late,
+    output wire                       ing_nx_valid,
+    output wire [   `EUF_GROUP_W-1:0] ing_nx_group,
     output wire                       ing_up,
     output wire                       ing_behind,
     output wire                       ing_same,
@@ -191,14 +194,16 @@ module euf_ing #(
 
   // INPUT REGISTER
   // tready follows the tile reset, which is itself registered, so a beat offered in the first
-  // cycle after reset is taken and none is taken during reset.
+  // cycle after reset is taken and none is taken during reset. The register runs on the free
+  // clock, so every input port ends at a flop and the clock gate of the unit is enabled from
+  // in_valid_reg rather than from the port.
   reg in_valid_reg;
   reg in_last_reg;
   reg [AXIS_W-1:0] in_data_reg;
 
   wire beat = s_axis_tvalid && rst_n;
 
-  always @(posedge clk) begin
+  always @(posedge clk_port) begin
     if (!rst_n) begin
       in_valid_reg <= 1'b0;
       in_last_reg  <= 1'b0;
@@ -210,7 +215,7 @@ module euf_ing #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk_port) begin
     if (beat) begin
       in_data_reg <= s_axis_tdata;
     end
@@ -352,22 +357,48 @@ module euf_ing #(
   wire seq_whole = (d_seq[1:0] == 2'b00) && ((seq_t_reg == T_8B) || !d_seq[2]);
   wire err_next = err_valid_reg && !d_err[5] && d_err[4] && (d_err[3:0] == err_t_reg);
 
-  // Pointer relation of the current frame, used for the late check and the barrier.
+  // Pointer relation of the current frame, used for the barrier.
   wire frame_behind = split_below(pos_ts_reg, ptr_ts);
   wire frame_same = pos_ts_reg == ptr_ts;
+
+  // LATE CHECK
+  // A first beat is judged against the pointer of the cycle before, from registered
+  // relations, so that the wide packing enables do not wait for a 64-bit order. The stream
+  // position may have moved at that edge, so the relation of the header in hand is registered
+  // as well and split_held_reg picks between them. The pointer moves only forward between
+  // flushes, so the check finds a group late at worst one cycle after the pointer passed it,
+  // and a group it misses that way is written and then freed by the staging as late.
+  reg split_held_reg;  // the stream position moved at the last edge
+  reg held_behind_reg;
+  reg held_same_reg;
+  reg pos_behind_reg;
+  reg pos_same_reg;
+  reg [GROUP_W-1:0] ptr_group_prev_reg;
+
+  always @(posedge clk) begin
+    held_behind_reg <= split_below(h_ts, ptr_ts);
+    held_same_reg <= h_ts == ptr_ts;
+    pos_behind_reg <= frame_behind;
+    pos_same_reg <= frame_same;
+    ptr_group_prev_reg <= ptr_group;
+  end
+
+  wire late_behind = split_held_reg ? held_behind_reg : pos_behind_reg;
+  wire late_same = split_held_reg ? held_same_reg : pos_same_reg;
 
   // LINK TIMER
   // A source port is presumed up from reset and from every activation, so the timer also
   // restarts there. It runs only while the port is a source of the active or armed pending
-  // configuration, so ports left out never report a link loss.
+  // configuration, so ports left out never report a link loss. A beat reaches the timer
+  // through the input register, one cycle after it was taken.
   wire timer_on = act_source || pend_source;
   wire timeout = up_reg && timer_on && !cfg_activate && !in_valid_reg && !a_valid_reg && !h_valid_reg
-      && (link_timeout != {LTO_W{1'b0}}) && (idle_reg >= link_timeout - 1'b1) && !beat;
+      && (link_timeout != {LTO_W{1'b0}}) && (idle_reg >= link_timeout - 1'b1);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       idle_reg <= {LTO_W{1'b0}};
-    end else if (beat || !up_reg || !timer_on || cfg_activate) begin
+    end else if (in_valid_reg || !up_reg || !timer_on || cfg_activate) begin
       idle_reg <= {LTO_W{1'b0}};
     end else if (idle_reg != {LTO_W{1'b0}} - 1'b1) begin
       idle_reg <= idle_reg + 1'b1;
@@ -405,7 +436,7 @@ module euf_ing #(
   wire [CELL_W-1:0] cell_index = chan_reg[CELL_W-1:0];
   wire [GROUP_W-1:0] group = chan_reg[CHAN_W-1:CELL_W];
   wire group_first = data_beat && (beat_reg == 3'd0) && (cell_index == {CELL_W{1'b0}});
-  wire group_late = frame_behind || (frame_same && (group < ptr_group));
+  wire group_late = late_behind || (late_same && (group < ptr_group_prev_reg));
   wire short_frame = data_beat && h_last_reg && !last_expected;
   wire long_frame = data_beat && !h_last_reg && last_expected;
   wire keep_beat = data_beat && !short_frame && !(group_first ? group_late : drop_group_reg);
@@ -523,6 +554,26 @@ module euf_ing #(
     end
   end
 
+  // NEXT GROUP
+  // The group of a kept first beat is announced to the staging, which looks its slot up
+  // before the first word is packed three beats later.
+  reg nx_valid_reg;
+  reg [GROUP_W-1:0] nx_group_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      nx_valid_reg <= 1'b0;
+    end else begin
+      nx_valid_reg <= group_first && keep_beat;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (group_first && keep_beat) begin
+      nx_group_reg <= group;
+    end
+  end
+
   // EVENTS
   reg  abort_reg;
   reg  late_reg;
@@ -568,7 +619,6 @@ module euf_ing #(
   // register, so the header decision and the part subtraction share no cycle.
   reg [SPLIT_W-1:0] held_split_reg;
   reg [SPLIT_W-1:0] pos_split_reg;
-  reg split_held_reg;
   reg start_passed_reg;
   reg start_far_reg;
 
@@ -606,8 +656,8 @@ module euf_ing #(
       || (split_held_reg != seq_update) || (start_passed_reg != start_reached)
       || (start_far_reg != start_far_next);
 
-  assign busy = in_valid_reg || a_valid_reg || h_valid_reg || wr_valid_reg || abort_reg || late_reg
-      || gap_reg || dup_reg || hdr_err_reg || len_err_reg || link_down_reg
+  assign busy = in_valid_reg || a_valid_reg || h_valid_reg || wr_valid_reg || nx_valid_reg
+      || abort_reg || late_reg || gap_reg || dup_reg || hdr_err_reg || len_err_reg || link_down_reg
       || (idle_reg != {LTO_W{1'b0}}) || start_moving;
 
   // OBSERVATION
@@ -625,6 +675,8 @@ module euf_ing #(
   assign ing_wr_word = wr_word_reg;
   assign ing_wr_abort = abort_reg;
   assign ing_wr_late = late_reg;
+  assign ing_nx_valid = nx_valid_reg;
+  assign ing_nx_group = nx_group_reg;
   // A port presumed up without a stream expects every group, so it reports q as ahead of it.
   assign ing_up = up_reg;
   assign ing_behind = frame_behind || !stream_reg;

@@ -16,6 +16,11 @@ module euf_stg #(
     input  wire                       ing_wr_word,
     input  wire                       ing_wr_abort,
     input  wire                       ing_wr_late,
+    input  wire                       ing_nx_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // The slot bits are looked up, and the checker compares the whole group with the first cell.
+    input  wire [   `EUF_GROUP_W-1:0] ing_nx_group,
+    // verilator lint_on UNUSEDSIGNAL
     input  wire                       ing_up,
     input  wire                       ing_behind,
     input  wire                       ing_same,
@@ -27,15 +32,18 @@ module euf_stg #(
     // verilator lint_on UNUSEDSIGNAL
     input  wire                       pend_armed,
     input  wire                       cfg_activate,
+    input  wire                       halted,
+    input  wire                       vec_halt,
     input  wire [      `EUF_TS_W-1:0] ptr_ts,
     input  wire [   `EUF_GROUP_W-1:0] ptr_group,
     input  wire                       rnd_start,
     input  wire                       rnd_end,
     // verilator lint_off UNUSEDSIGNAL
-    // Slots keep the low timestamp bits only.
+    // The start is looked up at the pointer a cycle ahead, so only the slot bits are used, and
+    // the checker compares the group with that lookup.
     input  wire [      `EUF_TS_W-1:0] rnd_ts,
-    // verilator lint_on UNUSEDSIGNAL
     input  wire [   `EUF_GROUP_W-1:0] rnd_group,
+    // verilator lint_on UNUSEDSIGNAL
     input  wire                       stg_rd_req,
     input  wire [   `EUF_GROUP_W-1:0] stg_rd_group,
     // verilator lint_off UNUSEDSIGNAL
@@ -142,16 +150,13 @@ module euf_stg #(
   reg [CELL_W:0] rd_count_reg;
   reg [MAP_W-1:0] freed_reg;
   reg [SLOT_W-1:0] scrub_reg;
-  reg [TS_W-1:0] ptr_prev_reg;
 
   // POINTER RELATION
-  // The pointer moves at the decision edge and the jump must act in the next cycle, so the
-  // previous pointer is registered. The move is below 2**JUMP_W exactly when the high part is
-  // unchanged, or one up with a borrow from the low part.
-  //
-  // One up is tested without an incrementer, whose 52-bit carry missed the clock: the bits that
-  // differ must be a run of ones from bit 0, the old value must hold ones below the top of the
-  // run, and a zero at its top unless the run covers the whole word.
+  // The move is below 2**JUMP_W exactly when the high part is unchanged, or one up with a
+  // borrow from the low part. One up is tested without an incrementer, whose 52-bit carry
+  // missed the clock: the bits that differ must be a run of ones from bit 0, the old value must
+  // hold ones below the top of the run, and a zero at its top unless the run covers the whole
+  // word.
   function successor;
     input [JUMP_HI_W-1:0] next;
     input [JUMP_HI_W-1:0] prev;
@@ -174,11 +179,30 @@ module euf_stg #(
     end
   endfunction
 
+  // Only an activation on a fabric that is idle (stopped or halted, or halted by this window)
+  // can move the pointer backward or far: it loads START_TS, and cfg_activate is high in the
+  // next cycle. Every other move is one group or one frame forward. Both the move from the
+  // pointer to the pending START_TS and the idle condition are therefore registered one cycle
+  // ahead, and the jump needs no comparison with the pointer that has just moved.
   wire [TAG_W-1:0] ptr_tag = ptr_ts[TAG_W-1:0];
-  wire ptr_borrow = ptr_ts[JUMP_W-1:0] < ptr_prev_reg[JUMP_W-1:0];
-  wire ptr_hi_same = ptr_ts[TS_W-1:JUMP_W] == ptr_prev_reg[TS_W-1:JUMP_W];
-  wire ptr_hi_next = successor(ptr_ts[TS_W-1:JUMP_W], ptr_prev_reg[TS_W-1:JUMP_W]);
-  wire ptr_jump = ptr_borrow ? !ptr_hi_next : !ptr_hi_same;
+  wire [TS_W-1:0] pend_sts = pend_cfg[`EUF_CFG_STS_LSB+:TS_W];
+  wire sts_borrow = pend_sts[JUMP_W-1:0] < ptr_ts[JUMP_W-1:0];
+  wire sts_hi_same = pend_sts[TS_W-1:JUMP_W] == ptr_ts[TS_W-1:JUMP_W];
+  wire sts_hi_next = successor(pend_sts[TS_W-1:JUMP_W], ptr_ts[TS_W-1:JUMP_W]);
+  reg jump_ahead_reg;
+  reg idle_ahead_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      jump_ahead_reg <= 1'b0;
+      idle_ahead_reg <= 1'b0;
+    end else begin
+      jump_ahead_reg <= sts_borrow ? !sts_hi_next : !sts_hi_same;
+      idle_ahead_reg <= !act_cfg[`EUF_CFG_RUN_BIT] || halted || vec_halt;
+    end
+  end
+
+  wire ptr_jump = cfg_activate && idle_ahead_reg && jump_ahead_reg;
 
   // A slot's group is older than the pointer when its tag is behind the pointer's, or equal
   // with a lower group. Tags are exact because older groups are scrubbed long before the
@@ -200,24 +224,28 @@ module euf_stg #(
   wire flush = ptr_jump || (cfg_activate && !act_source);
 
   // RELEASE START
+  // A round starts for the group that the pointer held in the cycle before, so whether its
+  // slot is closed and holds it is registered from the slot at the pointer (start_ready_reg,
+  // below the slot update). A flush in the same cycle empties the slot and ends the release
+  // after the start, so the start needs no flush term.
+  reg start_ready_reg;
   wire [SLOT_W-1:0] start_slot = rnd_group[SLOT_W-1:0];
-  wire start_hit = rnd_start && (slot_state_reg[start_slot] == SL_CLOSED)
-      && (slot_tag_reg[start_slot] == rnd_ts[TAG_W-1:0])
-      && (slot_ghi_reg[start_slot] == rnd_group[GROUP_W-1:SLOT_W]);
-  wire do_start = start_hit && !flush;
+  wire start_hit = rnd_start && start_ready_reg;
+  wire do_start = start_hit;
 
-  // SLOT AGE
-  // Every slot is compared with the pointer in parallel, so the writer selects one bit and its
-  // slot lookup does not wait for a subtraction.
-  reg [SLOTS-1:0] slot_older;
-  integer age_index;
-
-  always @(*) begin
-    for (age_index = 0; age_index < SLOTS; age_index = age_index + 1) begin
-      slot_older[age_index] = older(slot_tag_reg[age_index], slot_ghi_reg[age_index],
-                                    age_index[SLOT_W-1:0], ptr_tag, ptr_group);
-    end
-  end
+  // WRITER SLOT VIEW
+  // The ingress announces the group of its next first cell three or more cycles ahead. The
+  // slot is looked up then, and its copy follows every later update of that slot, so the first
+  // cell decides from flops. The copy is complete two cycles after the announcement and its
+  // age one cycle later, taken against the pointer of the cycle before.
+  reg v_live_reg;  // announced, first cell not yet taken
+  reg [SLOT_W-1:0] v_slot_reg;
+  reg [1:0] v_state_reg;
+  reg [TAG_W-1:0] v_tag_reg;
+  reg [GHI_W-1:0] v_ghi_reg;
+  reg [MAP_W-1:0] v_map_reg;
+  reg v_map_ok_reg;
+  reg v_older_reg;
 
   // WRITER
   wire [SLOT_W-1:0] w_slot = ing_wr_group[SLOT_W-1:0];
@@ -226,16 +254,13 @@ module euf_stg #(
   wire w_next = ing_wr_valid && !w_first && wr_act_reg;
 
   // The slot a round starts on this cycle counts as releasing, so a group arriving into it
-  // takes the refill path and finds read 0 not yet made. That start is looked up through the
-  // writer's own slot, which keeps the start slot's lookup off the writer's path.
-  wire w_start = rnd_start && (start_slot == w_slot) && (slot_state_reg[w_slot] == SL_CLOSED)
-      && (slot_tag_reg[w_slot] == rnd_ts[TAG_W-1:0])
-      && (slot_ghi_reg[w_slot] == rnd_group[GROUP_W-1:SLOT_W]);
-  wire [1:0] w_state = w_start ? SL_RELEASE : slot_state_reg[w_slot];
+  // takes the refill path and finds read 0 not yet made.
+  wire w_start = start_hit && (start_slot == v_slot_reg);
+  wire [1:0] w_state = w_start ? SL_RELEASE : v_state_reg;
   wire w_held = (w_state == SL_FILL) || (w_state == SL_CLOSED);
-  wire w_stale = w_held && slot_older[w_slot];
+  wire w_stale = w_held && v_older_reg;
   wire w_take = w_first && ((w_state == SL_EMPTY) || w_stale);
-  wire w_refill_ok = rel_act_reg && (rel_slot_reg == w_slot) && !rf_act_reg && map_ok_reg[w_slot]
+  wire w_refill_ok = rel_act_reg && (rel_slot_reg == w_slot) && !rf_act_reg && v_map_ok_reg
       && (rd_count_reg != {(CELL_W + 1) {1'b0}}) && !w_start;
   wire w_refill = w_first && (w_state == SL_RELEASE) && w_refill_ok;
   wire w_drop_first = w_first && !w_take && !w_refill;
@@ -245,9 +270,10 @@ module euf_stg #(
   wire w_unsafe = w_cell_start && wr_refill_reg && ({1'b0, ing_wr_cell} >= rd_count_reg);
   // A slot whose map was left partial by an incomplete release restarts from the identity. A
   // first cell is enqueued only when taken or refilled, and the refill has its own position and
-  // slot, so w_first stands for w_take in the position and address below.
-  wire [CELL_W-1:0] map_pos = (w_first && !map_ok_reg[w_slot]) ? ing_wr_cell
-      : slot_map_reg[w_slot][ing_wr_cell*CELL_W+:CELL_W];
+  // slot, so w_first stands for w_take in the position and address below. The rest of the
+  // group reads the view's map, which stays on its slot until the next announcement.
+  wire [CELL_W-1:0] map_pos = (w_first && !v_map_ok_reg) ? ing_wr_cell
+      : v_map_reg[ing_wr_cell*CELL_W+:CELL_W];
   wire [CELL_W-1:0] freed_pos = freed_reg[ing_wr_cell*CELL_W+:CELL_W];
   wire in_refill = w_refill || (w_next && wr_refill_reg);
   wire [CELL_W-1:0] w_pos = ing_wr_word ? wr_pos_reg : (in_refill ? freed_pos : map_pos);
@@ -278,10 +304,28 @@ module euf_stg #(
   wire end_lost = end_keep && !rd_complete && !rf_closed_next;
 
   // READ LOOKUP
+  // The request is looked up in its own cycle and the outcome registered, so the RAM address
+  // comes from flops. A round started on the slot in that cycle counts as made with no read
+  // yet. In the next cycle the release must still be open on the same slot, which covers a
+  // release ending, restarting elsewhere or flushed at the edge between.
+  wire [SLOT_W-1:0] lk_slot = stg_rd_group[SLOT_W-1:0];
+  wire [1:0] lk_state = slot_state_reg[lk_slot];
+  wire lk_match = (slot_tag_reg[lk_slot] == stg_rd_ts[TAG_W-1:0])
+      && (slot_ghi_reg[lk_slot] == stg_rd_group[GROUP_W-1:SLOT_W]);
+  wire lk_open = (lk_state == SL_RELEASE) && !rd_mask_reg[stg_rd_cell];
+  wire lk_starting = rnd_start && (start_slot == lk_slot) && (lk_state == SL_CLOSED);
+  wire lk_release = lk_match && (lk_open || lk_starting);
+
   reg rq_valid_reg;
+  // verilator lint_off UNUSEDSIGNAL
+  // The request's tag and high group bits are kept for the read owner check only.
   reg [GROUP_W-1:0] rq_group_reg;
   reg [TAG_W-1:0] rq_tag_reg;
+  // verilator lint_on UNUSEDSIGNAL
   reg [CELL_W-1:0] rq_cell_reg;
+  reg lk_release_reg;
+  reg lk_valid_reg;
+  reg [CELL_W-1:0] lk_pos_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -293,35 +337,82 @@ module euf_stg #(
 
   always @(posedge clk) begin
     if (stg_rd_req) begin
-      rq_group_reg <= stg_rd_group;
-      rq_tag_reg   <= stg_rd_ts[TAG_W-1:0];
-      rq_cell_reg  <= stg_rd_cell;
+      rq_group_reg   <= stg_rd_group;
+      rq_tag_reg     <= stg_rd_ts[TAG_W-1:0];
+      rq_cell_reg    <= stg_rd_cell;
+      lk_release_reg <= lk_release;
+      lk_valid_reg   <= slot_valid_reg[lk_slot][stg_rd_cell];
+      lk_pos_reg     <= slot_map_reg[lk_slot][stg_rd_cell*CELL_W+:CELL_W];
     end
   end
 
   wire [SLOT_W-1:0] rq_slot = rq_group_reg[SLOT_W-1:0];
   wire rq_release = rq_valid_reg && rel_act_reg && !end_now && (rel_slot_reg == rq_slot)
-      && (slot_state_reg[rq_slot] == SL_RELEASE) && (slot_tag_reg[rq_slot] == rq_tag_reg)
-      && (slot_ghi_reg[rq_slot] == rq_group_reg[GROUP_W-1:SLOT_W]) && !rd_mask_reg[rq_cell_reg];
-  wire rq_hit = rq_release && slot_valid_reg[rq_slot][rq_cell_reg];
-  wire [CELL_W-1:0] rq_pos = slot_map_reg[rq_slot][rq_cell_reg*CELL_W+:CELL_W];
+      && lk_release_reg;
+  wire rq_hit = rq_release && lk_valid_reg;
+  wire [CELL_W-1:0] rq_pos = lk_pos_reg;
 
   // SCRUBBER
-  // Walks the slots one per cycle and frees held groups that the pointer has passed. It
-  // yields to any other late event in the cycle so that ev_late counts each group.
-  // A stale first cell is always taken, so w_first stands for w_take in the block below, and
-  // a start on the scrubbed slot is looked up through the scrubber's own slot.
-  wire scrub_own = wr_act_reg && (wr_slot_reg == scrub_reg);
-  wire scrub_start = rnd_start && (start_slot == scrub_reg)
-      && (slot_state_reg[scrub_reg] == SL_CLOSED) && (slot_tag_reg[scrub_reg] == rnd_ts[TAG_W-1:0])
-      && (slot_ghi_reg[scrub_reg] == rnd_group[GROUP_W-1:SLOT_W]);
-  wire scrub_hit = ((slot_state_reg[scrub_reg] == SL_CLOSED)
-      || ((slot_state_reg[scrub_reg] == SL_FILL) && !scrub_own))
-      && older(
-      slot_tag_reg[scrub_reg], slot_ghi_reg[scrub_reg], scrub_reg, ptr_tag, ptr_group
-  ) && !scrub_start;
-  wire scrub_block = ing_wr_late || (w_first && w_stale) || (w_first && (w_slot == scrub_reg));
+  // Walks the slots one per cycle and frees held groups that the pointer has passed, in three
+  // steps: the slot is read, its age is taken against the pointer, and the slot is freed. A
+  // slot that any other update changes between the read and the free is passed over until its
+  // next visit. The free yields to any other late event in its cycle so that ev_late counts
+  // each group. A stale first cell is always taken, so w_first stands for w_take below.
+  wire [SLOTS-1:0] one_slot = {{(SLOTS - 1) {1'b0}}, 1'b1};
+  wire [SLOTS-1:0] slot_changed = (w_take ? (one_slot << w_slot) : {SLOTS{1'b0}})
+      | ((w_commit || w_abort) ? (one_slot << wr_slot_reg) : {SLOTS{1'b0}})
+      | (do_start ? (one_slot << start_slot) : {SLOTS{1'b0}})
+      | (end_now ? (one_slot << rel_slot_reg) : {SLOTS{1'b0}}) | {SLOTS{flush}};
+
+  reg [SLOT_W-1:0] scrub_rd_slot_reg;
+  reg [1:0] scrub_rd_state_reg;
+  reg [TAG_W-1:0] scrub_rd_tag_reg;
+  reg [GHI_W-1:0] scrub_rd_ghi_reg;
+  reg scrub_rd_keep_reg;
+  reg [SLOT_W-1:0] scrub_age_slot_reg;
+  reg [1:0] scrub_age_state_reg;
+  reg scrub_age_older_reg;
+  reg scrub_age_keep_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_rd_keep_reg  <= 1'b0;
+      scrub_age_keep_reg <= 1'b0;
+    end else begin
+      scrub_rd_keep_reg  <= !slot_changed[scrub_reg];
+      scrub_age_keep_reg <= scrub_rd_keep_reg && !slot_changed[scrub_rd_slot_reg];
+    end
+  end
+
+  always @(posedge clk) begin
+    scrub_rd_slot_reg <= scrub_reg;
+    scrub_rd_state_reg <= slot_state_reg[scrub_reg];
+    scrub_rd_tag_reg <= slot_tag_reg[scrub_reg];
+    scrub_rd_ghi_reg <= slot_ghi_reg[scrub_reg];
+    scrub_age_slot_reg <= scrub_rd_slot_reg;
+    scrub_age_state_reg <= scrub_rd_state_reg;
+    scrub_age_older_reg <= older(
+        scrub_rd_tag_reg, scrub_rd_ghi_reg, scrub_rd_slot_reg, ptr_tag, ptr_group
+    );
+  end
+
+  wire scrub_own = wr_act_reg && (wr_slot_reg == scrub_age_slot_reg);
+  wire scrub_start = rnd_start && (start_slot == scrub_age_slot_reg);
+  wire scrub_hit = scrub_age_keep_reg && ((scrub_age_state_reg == SL_CLOSED)
+      || ((scrub_age_state_reg == SL_FILL) && !scrub_own)) && scrub_age_older_reg && !scrub_start;
+  wire scrub_block = ing_wr_late || (w_first && w_stale)
+      || (w_first && (w_slot == scrub_age_slot_reg));
   wire scrub_free = scrub_hit && !scrub_block && !flush;
+
+  // SLOT SELECTS
+  // One-hot copies of the slot indices that the updates below use, so that no update waits
+  // for a decoder. A take lands on the view's slot, which the checker holds equal to w_slot at
+  // every first cell, and a start on the slot that the pointer held in the cycle before.
+  reg [SLOTS-1:0] wr_sel_reg;
+  reg [SLOTS-1:0] rel_sel_reg;
+  reg [SLOTS-1:0] v_sel_reg;
+  reg [SLOTS-1:0] start_sel_reg;
+  reg [SLOTS-1:0] scrub_sel_reg;
 
   // SLOT UPDATE
   integer slot_index;
@@ -337,56 +428,58 @@ module euf_stg #(
       end
       map_ok_reg <= {SLOTS{1'b1}};
     end else begin
-      if (rq_release) begin
-        slot_valid_reg[rq_slot][rq_cell_reg] <= 1'b0;
-      end
-
-      if (w_commit && !wr_refill_reg) begin
-        slot_valid_reg[wr_slot_reg][ing_wr_cell] <= 1'b1;
-        if (w_close) begin
-          slot_state_reg[wr_slot_reg] <= SL_CLOSED;
+      for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
+        if (rq_release && rel_sel_reg[slot_index]) begin
+          slot_valid_reg[slot_index][rq_cell_reg] <= 1'b0;
         end
-      end
 
-      if (w_abort && !wr_refill_reg) begin
-        slot_state_reg[wr_slot_reg] <= SL_EMPTY;
-        slot_valid_reg[wr_slot_reg] <= {CELLS{1'b0}};
-      end
-
-      if (w_take) begin
-        if (!map_ok_reg[w_slot]) begin
-          slot_map_reg[w_slot] <= MAP_IDENTITY;
-          map_ok_reg[w_slot]   <= 1'b1;
+        if (w_commit && !wr_refill_reg && wr_sel_reg[slot_index]) begin
+          slot_valid_reg[slot_index][ing_wr_cell] <= 1'b1;
+          if (w_close) begin
+            slot_state_reg[slot_index] <= SL_CLOSED;
+          end
         end
-        slot_state_reg[w_slot] <= SL_FILL;
-        slot_tag_reg[w_slot]   <= ing_wr_tag;
-        slot_ghi_reg[w_slot]   <= w_ghi;
-        slot_valid_reg[w_slot] <= {CELLS{1'b0}};
-      end
 
-      if (do_start) begin
-        slot_state_reg[start_slot] <= SL_RELEASE;
-      end
+        if (w_abort && !wr_refill_reg && wr_sel_reg[slot_index]) begin
+          slot_state_reg[slot_index] <= SL_EMPTY;
+          slot_valid_reg[slot_index] <= {CELLS{1'b0}};
+        end
 
-      if (scrub_free) begin
-        slot_state_reg[scrub_reg] <= SL_EMPTY;
-        slot_valid_reg[scrub_reg] <= {CELLS{1'b0}};
-      end
+        if (w_take && v_sel_reg[slot_index]) begin
+          if (!v_map_ok_reg) begin
+            slot_map_reg[slot_index] <= MAP_IDENTITY;
+            map_ok_reg[slot_index]   <= 1'b1;
+          end
+          slot_state_reg[slot_index] <= SL_FILL;
+          slot_tag_reg[slot_index]   <= ing_wr_tag;
+          slot_ghi_reg[slot_index]   <= w_ghi;
+          slot_valid_reg[slot_index] <= {CELLS{1'b0}};
+        end
 
-      // Unread cells of the released group are dropped here. After an incomplete set of reads
-      // only the refill's own positions are known, so the refill is closed and the map is
-      // marked partial until the slot is next taken empty.
-      if (end_now) begin
-        slot_map_reg[rel_slot_reg] <= freed_reg;
-        map_ok_reg[rel_slot_reg]   <= map_ok_reg[rel_slot_reg] && rd_complete;
-        if (end_keep) begin
-          slot_state_reg[rel_slot_reg] <= (rf_closed_next || !rd_complete) ? SL_CLOSED : SL_FILL;
-          slot_tag_reg[rel_slot_reg]   <= rf_tag_next;
-          slot_ghi_reg[rel_slot_reg]   <= rf_ghi_next;
-          slot_valid_reg[rel_slot_reg] <= rf_valid_next;
-        end else begin
-          slot_state_reg[rel_slot_reg] <= SL_EMPTY;
-          slot_valid_reg[rel_slot_reg] <= {CELLS{1'b0}};
+        if (do_start && start_sel_reg[slot_index]) begin
+          slot_state_reg[slot_index] <= SL_RELEASE;
+        end
+
+        if (scrub_free && scrub_sel_reg[slot_index]) begin
+          slot_state_reg[slot_index] <= SL_EMPTY;
+          slot_valid_reg[slot_index] <= {CELLS{1'b0}};
+        end
+
+        // Unread cells of the released group are dropped here. After an incomplete set of
+        // reads only the refill's own positions are known, so the refill is closed and the map
+        // is marked partial until the slot is next taken empty.
+        if (end_now && rel_sel_reg[slot_index]) begin
+          slot_map_reg[slot_index] <= freed_reg;
+          map_ok_reg[slot_index]   <= map_ok_reg[slot_index] && rd_complete;
+          if (end_keep) begin
+            slot_state_reg[slot_index] <= (rf_closed_next || !rd_complete) ? SL_CLOSED : SL_FILL;
+            slot_tag_reg[slot_index]   <= rf_tag_next;
+            slot_ghi_reg[slot_index]   <= rf_ghi_next;
+            slot_valid_reg[slot_index] <= rf_valid_next;
+          end else begin
+            slot_state_reg[slot_index] <= SL_EMPTY;
+            slot_valid_reg[slot_index] <= {CELLS{1'b0}};
+          end
         end
       end
 
@@ -397,6 +490,262 @@ module euf_stg #(
         end
       end
     end
+  end
+
+  // SLOT AT THE POINTER
+  // The slot at the pointer after this edge's updates, so that a round started at this edge
+  // finds its slot's state in start_ready_reg in the next cycle.
+  wire [SLOT_W-1:0] q_slot = ptr_group[SLOT_W-1:0];
+  reg [1:0] q_state_next;
+  reg [TAG_W-1:0] q_tag_next;
+  reg [GHI_W-1:0] q_ghi_next;
+
+  always @(*) begin
+    q_state_next = slot_state_reg[q_slot];
+    q_tag_next   = slot_tag_reg[q_slot];
+    q_ghi_next   = slot_ghi_reg[q_slot];
+    if (w_close && !wr_refill_reg && (wr_slot_reg == q_slot)) begin
+      q_state_next = SL_CLOSED;
+    end
+    if (w_abort && !wr_refill_reg && (wr_slot_reg == q_slot)) begin
+      q_state_next = SL_EMPTY;
+    end
+    if (w_take && (w_slot == q_slot)) begin
+      q_state_next = SL_FILL;
+      q_tag_next   = ing_wr_tag;
+      q_ghi_next   = w_ghi;
+    end
+    if (do_start && (start_slot == q_slot)) begin
+      q_state_next = SL_RELEASE;
+    end
+    if (scrub_free && (scrub_age_slot_reg == q_slot)) begin
+      q_state_next = SL_EMPTY;
+    end
+    if (end_now && (rel_slot_reg == q_slot)) begin
+      q_state_next = end_keep ? ((rf_closed_next || !rd_complete) ? SL_CLOSED : SL_FILL) : SL_EMPTY;
+      if (end_keep) begin
+        q_tag_next = rf_tag_next;
+        q_ghi_next = rf_ghi_next;
+      end
+    end
+    if (flush) begin
+      q_state_next = SL_EMPTY;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_ready_reg <= 1'b0;
+    end else begin
+      start_ready_reg <= (q_state_next == SL_CLOSED) && (q_tag_next == ptr_tag)
+          && (q_ghi_next == ptr_group[GROUP_W-1:SLOT_W]);
+    end
+  end
+
+  // VIEW LOOKUP
+  // The announced slot is read in the cycle of the announcement, together with the updates of
+  // that edge to it. The state is settled there, and the new tag and map are taken in the next
+  // cycle from the registers that hold them then (the refill's tag, the freed positions).
+  wire [SLOT_W-1:0] nx_slot = ing_nx_group[SLOT_W-1:0];
+  wire nx_take = w_take && (w_slot == nx_slot);
+  wire nx_end = end_now && (rel_slot_reg == nx_slot);
+  reg [1:0] nx_state;
+
+  always @(*) begin
+    nx_state = slot_state_reg[nx_slot];
+    if (w_close && !wr_refill_reg && (wr_slot_reg == nx_slot)) begin
+      nx_state = SL_CLOSED;
+    end
+    if (w_abort && !wr_refill_reg && (wr_slot_reg == nx_slot)) begin
+      nx_state = SL_EMPTY;
+    end
+    if (nx_take) begin
+      nx_state = SL_FILL;
+    end
+    if (do_start && (start_slot == nx_slot)) begin
+      nx_state = SL_RELEASE;
+    end
+    if (scrub_free && (scrub_age_slot_reg == nx_slot)) begin
+      nx_state = SL_EMPTY;
+    end
+    if (nx_end) begin
+      nx_state = end_keep ? ((rf_closed_next || !rd_complete) ? SL_CLOSED : SL_FILL) : SL_EMPTY;
+    end
+    if (flush) begin
+      nx_state = SL_EMPTY;
+    end
+  end
+
+  reg look_valid_reg;
+  reg [SLOT_W-1:0] look_slot_reg;
+  reg [1:0] look_state_reg;
+  reg [TAG_W-1:0] look_tag_reg;
+  reg [GHI_W-1:0] look_ghi_reg;
+  reg [MAP_W-1:0] look_map_reg;
+  reg look_map_ok_reg;
+  reg look_take_reg;
+  reg [TAG_W-1:0] look_take_tag_reg;
+  reg [GHI_W-1:0] look_take_ghi_reg;
+  reg look_end_reg;
+  reg look_keep_reg;
+  reg look_complete_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      look_valid_reg <= 1'b0;
+    end else begin
+      look_valid_reg <= ing_nx_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ing_nx_valid) begin
+      look_slot_reg <= nx_slot;
+      look_state_reg <= nx_state;
+      look_tag_reg <= slot_tag_reg[nx_slot];
+      look_ghi_reg <= slot_ghi_reg[nx_slot];
+      look_map_reg <= slot_map_reg[nx_slot];
+      look_map_ok_reg <= map_ok_reg[nx_slot];
+      look_take_reg <= nx_take;
+      look_take_tag_reg <= ing_wr_tag;
+      look_take_ghi_reg <= w_ghi;
+      look_end_reg <= nx_end;
+      look_keep_reg <= end_keep;
+      look_complete_reg <= rd_complete;
+    end
+  end
+
+  // VIEW UPDATE
+  // The view takes the looked-up slot and then applies each update of this edge that lands on
+  // its slot, in the order of the slot update above, so after every edge it equals the slot.
+  // The tag changes only by a take or a release end with a refill, neither of which can meet
+  // the slot before its first cell.
+  wire [TAG_W-1:0] look_tag = (look_end_reg && look_keep_reg) ? rf_tag_reg
+      : (look_take_reg ? look_take_tag_reg : look_tag_reg);
+  wire [GHI_W-1:0] look_ghi = (look_end_reg && look_keep_reg) ? rf_ghi_reg
+      : (look_take_reg ? look_take_ghi_reg : look_ghi_reg);
+  wire [MAP_W-1:0] look_map = look_end_reg ? freed_reg
+      : ((look_take_reg && !look_map_ok_reg) ? MAP_IDENTITY : look_map_reg);
+  wire look_map_ok = look_end_reg ? (look_map_ok_reg && look_complete_reg)
+      : (look_take_reg || look_map_ok_reg);
+
+  wire [SLOT_W-1:0] view_slot = look_valid_reg ? look_slot_reg : v_slot_reg;
+  reg [1:0] view_state;
+  reg [TAG_W-1:0] view_tag;
+  reg [GHI_W-1:0] view_ghi;
+  reg [MAP_W-1:0] view_map;
+  reg view_map_ok;
+  reg view_map_ok_held;
+
+  always @(*) begin
+    if (look_valid_reg) begin
+      view_state = look_state_reg;
+      view_tag = look_tag;
+      view_ghi = look_ghi;
+      view_map = look_map;
+      view_map_ok = look_map_ok;
+    end else begin
+      view_state = v_state_reg;
+      view_tag = v_tag_reg;
+      view_ghi = v_ghi_reg;
+      view_map = v_map_reg;
+      view_map_ok = v_map_ok_reg;
+    end
+    view_map_ok_held = view_map_ok;
+
+    // Close and abort
+    if (w_close && !wr_refill_reg && (wr_slot_reg == view_slot)) begin
+      view_state = SL_CLOSED;
+    end
+    if (w_abort && !wr_refill_reg && (wr_slot_reg == view_slot)) begin
+      view_state = SL_EMPTY;
+    end
+
+    // Take
+    if (w_take && (w_slot == view_slot)) begin
+      if (!view_map_ok_held) begin
+        view_map = MAP_IDENTITY;
+        view_map_ok = 1'b1;
+      end
+      view_state = SL_FILL;
+      view_tag   = ing_wr_tag;
+      view_ghi   = w_ghi;
+    end
+
+    // Start and scrub
+    if (do_start && (start_slot == view_slot)) begin
+      view_state = SL_RELEASE;
+    end
+    if (scrub_free && (scrub_age_slot_reg == view_slot)) begin
+      view_state = SL_EMPTY;
+    end
+
+    // Release end
+    if (end_now && (rel_slot_reg == view_slot)) begin
+      view_map = freed_reg;
+      view_map_ok = view_map_ok_held && rd_complete;
+      if (end_keep) begin
+        view_state = (rf_closed_next || !rd_complete) ? SL_CLOSED : SL_FILL;
+        view_tag   = rf_tag_next;
+        view_ghi   = rf_ghi_next;
+      end else begin
+        view_state = SL_EMPTY;
+      end
+    end
+
+    // Flush
+    if (flush) begin
+      view_state = SL_EMPTY;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      v_live_reg <= 1'b0;
+      v_slot_reg <= {SLOT_W{1'b0}};
+      v_state_reg <= SL_EMPTY;
+      v_tag_reg <= {TAG_W{1'b0}};
+      v_ghi_reg <= {GHI_W{1'b0}};
+      v_map_reg <= MAP_IDENTITY;
+      v_map_ok_reg <= 1'b1;
+      v_older_reg <= 1'b0;
+    end else begin
+      v_slot_reg <= view_slot;
+      v_state_reg <= view_state;
+      v_tag_reg <= view_tag;
+      v_ghi_reg <= view_ghi;
+      v_map_reg <= view_map;
+      v_map_ok_reg <= view_map_ok;
+      v_older_reg <= older(v_tag_reg, v_ghi_reg, v_slot_reg, ptr_tag, ptr_group);
+      if (ing_nx_valid) begin
+        v_live_reg <= 1'b1;
+      end else if (w_first || ing_wr_abort) begin
+        v_live_reg <= 1'b0;
+      end
+    end
+  end
+
+  // SELECT UPDATE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_sel_reg <= one_slot;
+      rel_sel_reg <= one_slot;
+      v_sel_reg <= one_slot;
+      start_sel_reg <= one_slot;
+    end else begin
+      if (w_take || w_refill) begin
+        wr_sel_reg <= one_slot << w_slot;
+      end
+      if (do_start) begin
+        rel_sel_reg <= start_sel_reg;
+      end
+      v_sel_reg <= one_slot << view_slot;
+      start_sel_reg <= one_slot << q_slot;
+    end
+  end
+
+  always @(posedge clk) begin
+    scrub_sel_reg <= one_slot << scrub_rd_slot_reg;
   end
 
   // WRITER, REFILL AND RELEASE REGISTERS
@@ -419,10 +768,7 @@ module euf_stg #(
       rd_count_reg <= {(CELL_W + 1) {1'b0}};
       freed_reg <= MAP_IDENTITY;
       scrub_reg <= {SLOT_W{1'b0}};
-      ptr_prev_reg <= {TS_W{1'b0}};
     end else begin
-      ptr_prev_reg <= ptr_ts;
-
       // Writer
       if (w_take || w_refill) begin
         wr_act_reg <= 1'b1;
@@ -474,9 +820,7 @@ module euf_stg #(
         freed_reg[rd_count_reg[CELL_W-1:0]*CELL_W+:CELL_W] <= rq_pos;
       end
 
-      if (scrub_free || !scrub_hit) begin
-        scrub_reg <= (scrub_reg == SLOT_LAST) ? {SLOT_W{1'b0}} : scrub_reg + 1'b1;
-      end
+      scrub_reg <= (scrub_reg == SLOT_LAST) ? {SLOT_W{1'b0}} : scrub_reg + 1'b1;
 
       if (flush) begin
         wr_act_reg <= 1'b0;
@@ -580,7 +924,6 @@ module euf_stg #(
 
   `include "euf_ts_below.vh"
 
-  wire [SLOT_W-1:0] q_slot = ptr_group[SLOT_W-1:0];
   wire q_held = (slot_state_reg[q_slot] == SL_CLOSED) && (slot_tag_reg[q_slot] == ptr_tag)
       && (slot_ghi_reg[q_slot] == ptr_group[GROUP_W-1:SLOT_W]) && !ptr_jump;
   wire q_pend = pend_armed && !split_below(ptr_ts, pend_cfg[`EUF_CFG_STS_LSB+:TS_W]);
@@ -614,7 +957,6 @@ module euf_stg #(
   localparam [CNT_W-1:0] FORCE_LEVEL = FORCE_CELLS_ALL[CNT_W-1:0];
   localparam PAD_W = CNT_W - CELL_W - 1;
 
-  wire [SLOTS-1:0] one_slot = {{(SLOTS - 1) {1'b0}}, 1'b1};
   wire [SLOTS-1:0] partial_slots = (wr_act_reg ? (one_slot << wr_slot_reg) : {SLOTS{1'b0}})
       | (rel_act_reg ? (one_slot << rel_slot_reg) : {SLOTS{1'b0}});
   wire [SLOTS-1:0] whole_slots = occupied & ~partial_slots;
@@ -676,6 +1018,6 @@ module euf_stg #(
   assign ev_late = late_reg;
   assign ev_overflow = overflow_reg;
   assign busy = (|occupied) || buf_valid || wr_act_reg || rq_valid_reg || rd1_valid_reg
-      || rsp_valid_reg || rel_act_reg;
+      || rsp_valid_reg || rel_act_reg || v_live_reg;
 
 endmodule

@@ -89,9 +89,9 @@ The reference schedule (`sw/euf_ref_sched.h`, made by `sw/gen_ref_sched.py`) is 
 of every schedule table at 4x4. With the bypass the rotation schedule also meets targets 1
 and 2. The 8-source, 8-egress mode runs on a variant schedule made by the same generator.
 
-`make synth` gives 2,165,330 cells (557,153 registers), 776,861 um2 including 192 SRAM macros
-(128 fakeram7_256x256 and 64 fakeram7_64x256), and a worst setup slack of -322.4 ps at the slow
-corner. The failing paths are listed below.
+`make synth` gives 2,167,865 cells (562,841 registers), 778,484 um2 including 192 SRAM macros
+(128 fakeram7_256x256 and 64 fakeram7_64x256), and a worst setup slack of -243.1 ps at the slow
+corner (-75.9 ps in the run before). The failing paths are listed below.
 
 `make pnr` lays out tile 5 of the 4x4 array with 64 KB of staging (the unit that the array
 repeats, see `syn/README.rst`): 361.55 x 361.55 um, 12 macros, worst setup slack +186.4 ps
@@ -139,18 +139,16 @@ and the staging.
 
 ## Known issues
 
-- `make synth` misses 425 MHz on the netlist timed with ideal clocks and unbuffered wires, by
-  up to 322.4 ps at 769 endpoints, all in the staging: the writer from the ingress group
-  register (best -182.4 ps over the last runs, after two attempts), the read lookup to the RAM
-  macros (best -74.1 ps), the pointer to the slot state (-32.6 ps) and the scrubber (-30.2 ps).
-  The figures move by up to 150 ps between runs. The synthesis tool's layout estimate meets
-  the clock on all of them.
+- `make synth` misses 425 MHz on the netlist timed with ideal clocks and unbuffered wires, in
+  the staging only, after two attempts at the clock since its rework: by 75.9 ps at 52
+  endpoints at best (the flush on a pointer jump, since rebuilt) and by 243.1 ps at 2,660
+  endpoints with the RTL as it stands (the round start from the slot at the pointer, and the
+  end of a release gating the write data of the staging macros). The figures move by more than
+  150 ps between runs; `syn/README.rst` lists the classes and the fixes not yet made.
 - `make coverage` has not finished a full run: the 39 tests on the 4x4 array have not run in
   Verilator yet, and the 11 lines and branches of the ingress and staging not reached have
   neither a test nor an exclusion.
 - Layout, equivalence checking and the gate-level test cover one tile, not the whole array.
-- The ingress clock enable takes s_axis_tvalid straight from the port, so the input delay of
-  tvalid ends at a clock gate rather than at a flop.
 - The tile-window bound of 256 cycles is shown by construction only for a stalled fabric. At
   full load it rests on round-robin arbitration and on measurement. The top checker asserts it
   on every tile-window access of the top-level and smoke tests, and top_window_reads measured
@@ -164,11 +162,13 @@ and the staging.
 - The commit walk through 8,192 channels (top_mode_walk_wide) runs at 2x2 with one source in
   its wide frames, because a frame of 8,192 channels lasts 69,633 cycles. The 4x4 walks use
   1,024 and 1,536 channels.
-- The staging's previous pointer, kept for its jump check, goes stale while its clock is off,
-  and the commit window clocks it once. top_staging_wake wakes idle stagings after a pointer
-  jump of 16,384 spectra, with their first groups arriving a few slots after the commit. A
-  flush of an empty staging shows at no port, so the test sees a stale pointer only where it
-  drops groups.
+- The staging judges a pointer jump one cycle ahead, from the pointer and the pending
+  START_TS, and that judgement goes stale while its clock is off. The commit window clocks it
+  once, and that it is then current at the activation rests on reasoning (the pointer does not
+  move between the commit window and an activation on an idle fabric) and on the unit bench,
+  not on a top-level test. top_staging_wake
+  wakes idle stagings after a pointer jump of 16,384 spectra, but a flush of an empty staging
+  shows at no port, so it sees a stale judgement only where groups are dropped.
 - At 2x2 with half the egress ports and all sources the ejector holds rounds back (about 270
   cycles per round), as the specification expects for that combination.
 - `make model` takes about ten minutes in all, although each single run stays under five.
