@@ -76,7 +76,22 @@ def unit_of(path):
     return None, None
 
 
-def candidates(rtl_units):
+def changed_lines(root, since):
+    """Line numbers of rtl/units that were added or changed since a commit, by file name."""
+    diff = subprocess.run(["git", "-C", root, "diff", "-U0", since, "--", "rtl/units"],
+                          check=True, capture_output=True, text=True).stdout
+    lines, name = {}, None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            name = os.path.basename(text[4:]) if text[4:] != "/dev/null" else None
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+        if hunk and name:
+            first, count = int(hunk.group(1)), int(hunk.group(2) or "1")
+            lines.setdefault(name, set()).update(range(first, first + count))
+    return lines
+
+
+def candidates(rtl_units, only=None):
     control, other = [], []
     for name in sorted(os.listdir(rtl_units)):
         if not name.endswith(".v"):
@@ -87,6 +102,8 @@ def candidates(rtl_units):
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
                 text = text.rstrip("\n")
+                if only is not None and number not in only.get(name, ()):
+                    continue
                 code = text.split("//")[0].rstrip()
                 if not code.strip() or SKIP.match(code) or "\t" in code:
                     continue
@@ -129,6 +146,8 @@ def main():
     parser.add_argument("--out", default=None)
     parser.add_argument("--append", action="store_true",
                         help="a later draw: add rows to the table until it holds --count, half control")
+    parser.add_argument("--changed-since", default=None, metavar="COMMIT",
+                        help="a later draw only: draw from the lines changed since this commit")
     args = parser.parse_args()
     root = os.path.abspath(args.root)
     out = args.out or os.path.join(root, "dv", "mutants", "mutants.tsv")
@@ -182,7 +201,8 @@ def append(root, out, args):
     if need <= 0:
         sys.exit("the table is full")
     need_control = max(0, min(need, args.count // 2 - have_control))
-    control, other = candidates(os.path.join(root, "rtl", "units"))
+    only = changed_lines(root, args.changed_since) if args.changed_since else None
+    control, other = candidates(os.path.join(root, "rtl", "units"), only)
 
     def free(keys):
         result = []
@@ -216,7 +236,8 @@ def append(root, out, args):
         unit, test = unit_of(path)
         added.append([f"M{number:02d}", path, line, text.strip(), new.strip(), unit, test])
     with open(out, "a") as handle:
-        handle.write(f"# later draw, seed: {args.seed}\n")
+        scope = f", lines changed since {args.changed_since}" if args.changed_since else ""
+        handle.write(f"# later draw, seed: {args.seed}{scope}\n")
         for row in added:
             handle.write("\t".join(row) + "\n")
     print(f"added {len(added)} rows to {out}")
