@@ -110,7 +110,7 @@ module euf_inj #(
   localparam [(1<<XY_W)-1:0] EAST_SET = {{((1 << XY_W) - 1) {1'b1}}, 1'b0} << TILE_X_I;
   localparam [(1<<XY_W)-1:0] SOUTH_SET = {{((1 << XY_W) - 1) {1'b1}}, 1'b0} << TILE_Y_I;
 
-  function [`EUF_PORT_W-1:0] route;
+  function automatic [`EUF_PORT_W-1:0] route;
     input [XY_W-1:0] dest_x;
     input [XY_W-1:0] dest_y;
     begin
@@ -154,7 +154,7 @@ module euf_inj #(
   wire read_first = rnd_start & src_active;
   wire run_source = rnd_run & src_active;
 
-  function [E_W-1:0] entry_next;
+  function automatic [E_W-1:0] entry_next;
     input [E_W-1:0] entry;
     begin
       entry_next = (entry == ENTRY_LAST) ? {E_W{1'b0}} : entry + 1'b1;

@@ -79,7 +79,7 @@ module euf_rtr_input #(
   localparam [COORD_W-1:0] NORTH_Y = NORTH_Y_INT[COORD_W-1:0];
 
   // XY ROUTE
-  function [PORT_W-1:0] xy_port;
+  function automatic [PORT_W-1:0] xy_port;
     input [COORD_W-1:0] cur_x;
     input [COORD_W-1:0] cur_y;
     input [COORD_W-1:0] dest_x;
@@ -100,7 +100,7 @@ module euf_rtr_input #(
   endfunction
 
   // Route at the neighbour behind output port
-  function [PORT_W-1:0] next_port;
+  function automatic [PORT_W-1:0] next_port;
     input [PORT_W-1:0] port;
     input [COORD_W-1:0] dest_x;
     input [COORD_W-1:0] dest_y;
