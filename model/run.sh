@@ -83,5 +83,6 @@ expect_fail barrier_busy_pend barrier.m "ejector ring overrun" S0=2 E0=1 CS=2 CE
 # ROUTER
 check router_vc router_vc.m
 expect_fail router_vc_weak router_vc.m "out of order" WEAK_BYPASS=true
+expect_fail router_vc_no_hold router_vc.m "not free" NO_HOLD=true
 
 exit $status
