@@ -14,8 +14,12 @@ ELAB := gatesyn lint --rules chip --no-latches --blackbox euf_cg
 SYNTH := gatesyn tools/synth.tcl
 SYNTH_SUMMARY := tools/synth_summary.py
 
+# FORMAL PROOFS
+# Runs one proof job file; the caller adds the work folder (-d DIR) and the job file.
+FORMAL := sby -f
+
 # VERSIONS
 TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr -version; eqcheck --version
 
 # PRESENCE
-TOOL_COMMANDS := poppy gatesyn verilator slang verible-verilog-format eqy
+TOOL_COMMANDS := poppy gatesyn verilator slang verible-verilog-format eqy sby yosys-smtbmc yices-smt2
