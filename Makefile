@@ -1,4 +1,4 @@
-# Eufaula-CT build: lint, test, elab and model.
+# Eufaula-CT build: lint, test, elab, formal and model.
 
 include tools/tools.mk
 
@@ -7,7 +7,7 @@ RTL_F := rtl/euf_top.f
 INC := +incdir+rtl/include
 SEED ?= 1
 
-.PHONY: all lint test elab model mutants synth clean tools-check tool-versions
+.PHONY: all lint test elab formal formal-mutants model mutants synth clean tools-check tool-versions
 all: lint test elab
 
 tool-versions:
@@ -84,6 +84,16 @@ mutants:
 	@dv/mutants/prove.sh > $(BUILD)/mutants/proofs.tsv
 	@cat $(BUILD)/mutants/proofs.tsv
 	@dv/mutants/summary.sh $(BUILD)/mutants/results.tsv $(BUILD)/mutants/proofs.tsv
+
+# FORMAL PROOFS
+# Every job in dv/formal runs on the 2x2 array, in parallel, and each must end PASS.
+# formal-mutants applies each deliberate test bug of dv/formal/mutants.tsv to its own copy of
+# the tree and passes only if the bug's job fails on it.
+formal:
+	@FORMAL="$(FORMAL)" dv/formal/run.sh $(BUILD)/formal
+
+formal-mutants:
+	@FORMAL="$(FORMAL)" dv/formal/mutants.sh $(BUILD)/formal_mutants
 
 # PROTOCOL MODELS
 model:

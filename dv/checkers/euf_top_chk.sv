@@ -164,6 +164,11 @@ module euf_top_chk #(
     a_same_phase :
     assert property (@(posedge clk) disable iff (!rst_n) phase[t*3+:3] == phase[2:0])
     else $error("%m: tile %0d phase differs from tile 0", t);
+
+    a_same_round :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        gen_tile[t].u_tile.u_mode.round_count == gen_tile[0].u_tile.u_mode.round_count)
+    else $error("%m: tile %0d round count differs from tile 0", t);
   end
 
   for (genvar t = 0; t < P; t++) begin : gen_window
@@ -204,8 +209,101 @@ module euf_top_chk #(
             .sender_credits    (gen_tile[a].u_tile.u_rtr.out_credit_count[d*CR_W*CNT_W+:CR_W*CNT_W]),
             .receiver_occupancy(gen_tile[B].u_tile.u_rtr.in_occupancy[OPP*CR_W*OCC_W+:CR_W*OCC_W])
         );
+
+        euf_flit_count_chk u_count_chk (
+            .clk  (clk),
+            .rst_n(rst_n),
+            .take (gen_tile[a].u_tile.u_rtr.gen_out[d].u_out.take_all),
+            .la   (gen_tile[a].u_tile.u_rtr.out_la[d*LA_W+:LA_W]),
+            .flit (gen_tile[a].u_tile.u_rtr.out_flit[d*LNK_W+:`EUF_LF_CTRL_W])
+        );
+      end else begin : gen_edge
+        a_edge_silent :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !gen_tile[a].u_tile.u_rtr.out_la[d*LA_W+`EUF_LA_VALID]
+            && !gen_tile[a].u_tile.u_rtr.out_flit[d*LNK_W+`EUF_LF_VALID])
+        else $error("%m: tile %0d sends off the mesh edge on port %0d", a, d);
       end
     end
+  end
+
+  // CREDITS ON THE LOCAL LINKS
+  // The injector feeds the local router input. The local output feeds the ejector (VN0), the
+  // target (VN1 requests) and, for VN1 responses, the control block at tile 0. Other tiles take
+  // a stray response and return its credit in the same cycle, so the flit on the link stands for
+  // that credit and the credit is not counted again.
+  localparam int PORT_L = 4;
+
+  for (genvar t = 0; t < P; t++) begin : gen_local
+    logic [CR_W*CNT_W-1:0] inj_credits;
+    logic [     CR_W-1:0] sink_credit;
+    logic [CR_W*OCC_W-1:0] sink_occupancy;
+
+    for (genvar c = 0; c < CR_W; c++) begin : gen_inj_count
+      assign inj_credits[c*CNT_W+:CNT_W] = CNT_W'(gen_tile[t].u_tile.u_inj.gen_credit[c].u_credit.count);
+    end
+
+    assign sink_credit[1:0] = gen_tile[t].u_tile.u_ejc.ej_credit;
+    assign sink_credit[2] = gen_tile[t].u_tile.u_tgt.v1_req_credit;
+    assign sink_credit[3] = (t == 0) ? u_csr.v1_rsp_credit : 1'b0;
+    assign sink_occupancy[0+:2*OCC_W] = '0;
+    assign sink_occupancy[2*OCC_W+:OCC_W] = OCC_W'(gen_tile[t].u_tile.u_tgt.u_req_buf.count);
+    assign sink_occupancy[3*OCC_W+:OCC_W] = '0;
+
+    euf_link_chk #(
+        .FLIT_W(FLIT_W),
+        .SEND_W(CNT_W),
+        .RECV_W(OCC_W)
+    ) u_inject_chk (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .flit              (gen_tile[t].u_tile.u_inj.loc_flit),
+        .la                (gen_tile[t].u_tile.u_inj.loc_la),
+        .credit            (gen_tile[t].u_tile.u_rtr.in_credit[PORT_L*CR_W+:CR_W]),
+        .sender_credits    (inj_credits),
+        .receiver_occupancy(gen_tile[t].u_tile.u_rtr.in_occupancy[PORT_L*CR_W*OCC_W+:CR_W*OCC_W])
+    );
+
+    euf_flit_count_chk u_inject_count_chk (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .take (gen_tile[t].u_tile.u_inj.credit_take),
+        .la   (gen_tile[t].u_tile.u_inj.loc_la),
+        .flit (gen_tile[t].u_tile.u_inj.loc_flit[`EUF_LF_CTRL_W-1:0])
+    );
+
+    euf_link_chk #(
+        .FLIT_W(FLIT_W),
+        .SEND_W(CNT_W),
+        .RECV_W(OCC_W)
+    ) u_eject_chk (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .flit              (gen_tile[t].u_tile.u_rtr.out_flit[PORT_L*LNK_W+:LNK_W]),
+        .la                (gen_tile[t].u_tile.u_rtr.out_la[PORT_L*LA_W+:LA_W]),
+        .credit            (sink_credit),
+        .sender_credits    (gen_tile[t].u_tile.u_rtr.out_credit_count[PORT_L*CR_W*CNT_W+:CR_W*CNT_W]),
+        .receiver_occupancy(sink_occupancy)
+    );
+
+    // A cell in progress holds the credits of its remaining payload flits.
+    wire inj_cell_act = gen_tile[t].u_tile.u_inj.cell_act_reg;
+    wire [2:0] inj_cell_flit = gen_tile[t].u_tile.u_inj.cell_flit_reg;
+    wire [CNT_W-1:0] inj_cell_credits = inj_credits[gen_tile[t].u_tile.u_inj.cell_vc_reg*CNT_W+:CNT_W];
+
+    a_inj_cell_credits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        inj_cell_act |-> inj_cell_flit >= 3'd1 && inj_cell_flit <= 3'd4
+        && inj_cell_credits >= 3'd5 - inj_cell_flit)
+    else $error("%m: tile %0d cell at flit %0d with %0d credits", t, inj_cell_flit, inj_cell_credits);
+
+    euf_flit_count_chk u_eject_count_chk (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .take (gen_tile[t].u_tile.u_rtr.gen_out[PORT_L].u_out.take_all),
+        .la   (gen_tile[t].u_tile.u_rtr.out_la[PORT_L*LA_W+:LA_W]),
+        .flit (gen_tile[t].u_tile.u_rtr.out_flit[PORT_L*LNK_W+:`EUF_LF_CTRL_W])
+    );
   end
 
 endmodule

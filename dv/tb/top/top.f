@@ -8,6 +8,7 @@ dv/checkers/euf_ejc_chk.sv
 dv/checkers/euf_ing_chk.sv
 dv/checkers/euf_inj_chk.sv
 dv/checkers/euf_link_chk.sv
+dv/checkers/euf_flit_count_chk.sv
 dv/checkers/euf_mode_chk.sv
 dv/checkers/euf_ntf_chk.sv
 dv/checkers/euf_pwr_chk.sv
