@@ -5,8 +5,9 @@ Two Murphi models check the ordering protocol of the fabric before and beside th
 ``make model`` runs them through ``model/run.sh``, outside CI. The script translates
 each model, compiles the verifier with ``-O2 -mcx16``, runs it, and fails on any error,
 failed property or run past its time limit (280 s). It also runs three variants with a
-rule the design review rejected, and fails unless each of them shows its
-counterexample, so the checks are known to be able to fail.
+rule the design review rejected and one without the router's hold of buffered heads, and
+fails unless each of them shows its counterexample, so the checks are known to be able to
+fail. ``MODEL_ONLY`` limits a run to the checks whose names start with its value.
 
 Barrier model
 -------------
@@ -69,40 +70,50 @@ The model fails on the first of these:
 Router input VC model
 ---------------------
 
-``model/router_vc.m`` follows one VN0 input VC of the router cycle by cycle, as the RTL
-is built, with a cell of five flits, a 6-flit input VC and a 6-flit downstream VC.
+``model/router_vc.m`` follows one VN0 input VC of the router and one output port with its two
+downstream VN0 VCs, cycle by cycle, as the RTL is built. A cell is five flits, the input VC
+and each downstream VC hold six.
 
-- A buffered flit is written with switch allocation of its input (BW, SA-I), requests
-  the output in the next cycle (SA-O, with VA for a head), leaves the buffer into the
-  read register when granted, and crosses in the cycle after (ST). Its credit goes
+- A buffered flit is written with switch allocation of its input (BW, SA-I). SA-I picks it
+  for SA-O in the next cycle from the state after this cycle's buffered grants, without the
+  lookahead takes of the same cycle. A head is picked only while a downstream VC is free, a
+  payload flit while its VC has a credit. When granted, the flit leaves the buffer into the
+  read register, takes its credit and crosses in the cycle after (ST). Its credit goes
   upstream in the cycle after the grant.
-- A flit's lookahead bids for the output one cycle before the flit. It qualifies only
-  if the VC is empty, is not being written and holds no earlier flit of the cell. A
-  head needs a free downstream VC with all credits home, a payload flit two credits.
-  A winning flit crosses in the cycle it arrives and returns its credit in the next.
-- Another input may request the same output in any cycle, with a buffered flit or a
-  lookahead. Buffered requests beat lookaheads, and between two requests of one class
-  either may win. A losing lookahead leaves its flit to be written as usual.
-- The downstream VC drains at any rate and returns credits a cycle later.
-- Virtual cut-through holds at both ends: a head is sent or allocated only into an
-  empty VC.
+- A flit's lookahead bids for the output one cycle before the flit. It qualifies only if the
+  VC is empty, is not being written and holds no earlier flit of the cell. A head needs a
+  free downstream VC, a payload flit two credits. A winning flit crosses in the cycle it
+  arrives and returns its credit in the next.
+- VC allocation gives a head VC0 when it is free, else VC1. A VC is free when no packet holds
+  it and all its credits are home.
+- The other inputs are one abstract requester. In any cycle it may request the output with a
+  buffered flit or a lookahead of a packet that holds its VC, or with a head that takes a
+  free VC, buffered or on the bypass, and it may release a VC it holds. Buffered requests
+  beat lookaheads, and between two requests of one class either may win.
+- In the cycle after any lookahead head took a VC at the output, buffered heads are held at
+  SA-O, as in the RTL. A held head is no request, so a lookahead may win that cycle.
+- The downstream VCs drain at any rate and return credits a cycle later.
 
-It checks flit order within and across cells (which also catches loss and
-duplication), input and output credit conservation, at most one credit per cycle on
-the wire, that a bypass grant always has its flit, and that the router always drains.
+It checks flit order within and across cells (which also catches loss and duplication), that
+a head is allocated only a free VC and a flit goes only into the VC its packet holds, input
+and output credit conservation, at most one credit per cycle on the wire, that a bypass grant
+always has its flit, and that the router always drains.
 
-The run router_vc_weak sets the constant WEAK_BYPASS, which drops the conditions on the
-flit's own VC from the bypass rule, in a copy that ``model/run.sh`` makes. It shows review
-row 2.
+Two runs use a copy of the model that ``model/run.sh`` makes with one constant changed, and
+each must show its counterexample.
+
+- router_vc_weak sets WEAK_BYPASS, which drops the conditions on the flit's own VC from the
+  bypass rule. It shows review row 2.
+- router_vc_no_hold sets NO_HOLD, which removes the hold of buffered heads.
 
 Results
 -------
 
 Each barrier row is from one run of ``make model`` on this machine (8 threads), which took 10
-minutes in all. The barrier runs differ only in their scenario constants. The two router rows
-are from a later run of the router checks of ``model/run.sh`` alone (rumur 2025.02.02), after
-the model was brought in line with the built pipeline. The barrier model was not changed and
-was not run again then.
+minutes in all. The barrier runs differ only in their scenario constants. The three router rows
+are from a later run of ``MODEL_ONLY=router MODEL_THREADS=2 make model`` (rumur 2025.02.02),
+after the router model gained the second downstream VC and the hold, on a machine shared with
+other jobs. The barrier model was not changed and was not run again then.
 
 .. list-table::
    :header-rows: 1
@@ -153,19 +164,30 @@ was not run again then.
      - under 1 minute
      - ring overrun found, as expected
    * - router_vc
-     - bypass rule as built
-     - 2,516
-     - under 1 s
+     - bypass rule and hold as built
+     - 56,558
+     - 116 s
      - pass
    * - router_vc_weak
      - bypass rule without the conditions on the own VC
-     - 504
+     - 726
      - under 1 s
      - flit order counterexample, as expected
+   * - router_vc_no_hold
+     - buffered heads not held after a lookahead head took a VC
+     - 350
+     - under 1 s
+     - head allocated into a VC that is not free, as expected
 
 Times include translating and compiling the verifier, about 40 s per barrier run. The
 barrier runs together take about ten minutes, so ``make model`` as a whole is past the
 five-minute mark, while every single run stays well under it.
+
+Without the hold, the router allocates a VC twice in four cycles. Another input's buffered
+head takes VC0, so the modelled head's lookahead loses and its head is written to the buffer.
+In that cycle SA-I picks the head, since VC1 is still free, and another input's lookahead head
+takes VC1. In the next cycle the picked head is granted with no free VC left. With the hold it
+waits one cycle and then stays unpicked until a VC is free again.
 
 The weakened router shows review row 2 in five cycles. A head's lookahead wins the
 output and the head bypasses. The first payload flit's lookahead loses to another
@@ -195,14 +217,15 @@ What the models leave out
   full liveness check did not finish in five minutes at this size.
 - The staging positions are counted, not mapped, so the position table of the
   recycling scheme is left to the staging tests.
-- The router model has one input VC and abstracts the other inputs as one requester
-  that may claim the output in any cycle. SA-I between the two VCs of one input, VN1,
-  the second downstream VC and the XY route computation are not modelled.
+- The router model has one input VC and one output port, and abstracts the other inputs
+  as one requester. SA-I between the two VCs of one input, VN1 and the XY route
+  computation are not modelled.
+- The other inputs' flits use no credits of the modelled VCs, and their heads take only
+  a VC that is free at their grant. The hold that protects their buffered heads after a
+  lookahead take of this input is therefore assumed, and it is checked only for the
+  modelled input.
 - In the router model a returned credit can be used in the cycle it arrives, which
   is one cycle earlier than in the RTL. This only adds behaviour.
-- The RTL holds every buffered head of an output for the cycle after a lookahead head
-  took a VC there. Within the one modelled input VC that case cannot arise, and for the
-  other inputs it only delays a head by a cycle, so the hold is not modelled.
 
 Decisions the specification must state
 --------------------------------------

@@ -1,11 +1,13 @@
 #!/bin/sh
 # Model-check the barrier and router protocols. Exits nonzero on any error,
 # failed property or run that does not finish within its time limit.
+# MODEL_ONLY=prefix runs only the runs whose names start with it.
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
 work=${1:-${MODEL_WORK:-$(mktemp -d)}}
 limit=${MODEL_LIMIT:-280}
 threads=${MODEL_THREADS:-0}
+only=${MODEL_ONLY:-}
 status=0
 mkdir -p "$work"
 
@@ -14,6 +16,7 @@ check() {
     name=$1
     file=$2
     shift 2
+    case "$name" in "$only"*) ;; *) return ;; esac
     src="$work/$name.m"
     cp "$here/$file" "$src"
     for kv in "$@"; do
@@ -56,6 +59,7 @@ expect_fail() {
     file=$2
     pattern=$3
     shift 3
+    case "$name" in "$only"*) ;; *) return ;; esac
     saved=$status
     check "$name" "$file" "$@" > "$work/$name.result"
     status=$saved
