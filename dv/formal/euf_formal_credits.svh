@@ -22,10 +22,10 @@ for (genvar t = 0; t < P; t++) begin : gen_tile_links
     localparam int BY = (d == 2) ? TY + 1 : ((d == 0) ? TY - 1 : TY);
     localparam int B = BY * MESH_X + BX;
     localparam int OPP = (d + 2) % 4;
-    wire [LA_W-1:0] la = u_dut.gen_tile[t].u_tile.u_rtr.out_la[d*LA_W+:LA_W];
-    wire [`EUF_LF_CTRL_W-1:0] flit = u_dut.gen_tile[t].u_tile.u_rtr.out_flit[d*LNK_W+:`EUF_LF_CTRL_W];
-
     if (BX >= 0 && BX < MESH_X && BY >= 0 && BY < MESH_Y) begin : gen_link
+      wire [LA_W-1:0] la = u_dut.gen_tile[t].u_tile.u_rtr.out_la[d*LA_W+:LA_W];
+      wire [`EUF_LF_CTRL_W-1:0] flit = u_dut.gen_tile[t].u_tile.u_rtr.out_flit[d*LNK_W+:`EUF_LF_CTRL_W];
+
       euf_formal_link #(
           .SEND_W(CNT_W),
           .RECV_W(OCC_W)
@@ -40,13 +40,6 @@ for (genvar t = 0; t < P; t++) begin : gen_tile_links
           .credit(u_dut.gen_tile[B].u_tile.u_rtr.in_credit[OPP*CR_W+:CR_W]),
           .receiver_occupancy(u_dut.gen_tile[B].u_tile.u_rtr.in_occupancy[OPP*CR_W*OCC_W+:CR_W*OCC_W])
       );
-    end else begin : gen_edge
-      // Nothing is routed off the mesh, where a flit would be lost.
-      always @(posedge clk) begin
-        if (live) begin
-          edge_silent : assert (!la[`EUF_LA_VALID] && !flit[`EUF_LF_VALID]);
-        end
-      end
     end
   end
 

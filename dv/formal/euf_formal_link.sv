@@ -54,6 +54,11 @@ module euf_formal_link #(
       if (live) begin
         credits_balanced : assert (total == 6'(DEPTH));
         flits_counted : assert (sent_reg[k] - received_reg[k] == on_link);
+        // Helper for the induction: a credit is taken only from a counter that holds one,
+        // even in a cycle in which another comes back.
+        if (take[k]) begin
+          credit_taken_from_count : assert (sender_credits[k*SEND_W+:SEND_W] != '0);
+        end
       end
     end
   end

@@ -161,18 +161,34 @@ module euf_formal_top (
 
   // CHECKS LIVE
   // Checks run from the second cycle after the tiles leave reset. All tiles and the control
-  // block share one reset depth, so tile 0 stands for all of them.
-  // The reset pipelines start unknown, so checks wait until the tiles have been in reset.
+  // block share one reset depth, so tile 0 stands for all of them. The reset pipelines start
+  // unknown, so checks wait until the tiles have been in reset.
   wire tile_rst_n = u_dut.tile_rst_n[0];
   logic reset_seen_reg = 1'b0;
-  logic live_reg = 1'b0;
+  logic tile_rst_n_last_reg = 1'b0;
 
   always @(posedge clk) begin
     if (!tile_rst_n) reset_seen_reg <= 1'b1;
-    live_reg <= tile_rst_n && reset_seen_reg;
+    tile_rst_n_last_reg <= tile_rst_n;
   end
 
-  wire live = tile_rst_n && live_reg;
+  wire live = tile_rst_n && tile_rst_n_last_reg && reset_seen_reg;
+
+  // Helpers for the induction: the start-up reset holds rst_n low, and the reset pipelines of
+  // the tiles and the control block, all fed by rst_n, agree once it has filled them.
+  always @(posedge clk) begin
+    if (!boot_done) begin
+      boot_in_reset : assert (!rst_n_reg);
+    end
+  end
+
+  for (genvar t = 0; t < P; t++) begin : gen_reset_pipe
+    always @(posedge clk) begin
+      if (boot_reg >= 2'd2) begin
+        reset_pipes_agree : assert (u_dut.gen_tile[t].u_rst.stage_reg == u_dut.u_rst_csr.stage_reg);
+      end
+    end
+  end
 
 `ifdef EUF_FORMAL_CREDITS
 `include "euf_formal_credits.svh"
