@@ -115,3 +115,20 @@ for (genvar t = 0; t < P; t++) begin : gen_inj_cell
     end
   end
 end
+
+// ROUTER INPUT PICKS
+// Helper for the induction: SA-I never picks an empty VC, so every dequeue, and the credit it
+// returns, has a flit behind it.
+for (genvar t = 0; t < P; t++) begin : gen_input_pick
+  for (genvar p = 0; p < `EUF_NPORT; p++) begin : gen_port
+    wire sel_valid = u_dut.gen_tile[t].u_tile.u_rtr.gen_in[p].u_in.sel_valid_reg;
+    wire [1:0] sel_vcid = u_dut.gen_tile[t].u_tile.u_rtr.gen_in[p].u_in.sel_vcid_reg;
+    wire [CR_W*OCC_W-1:0] occupancy = u_dut.gen_tile[t].u_tile.u_rtr.in_occupancy[p*CR_W*OCC_W+:CR_W*OCC_W];
+
+    always @(posedge clk) begin
+      if (live && sel_valid) begin
+        pick_not_empty : assert (occupancy[sel_vcid*OCC_W+:OCC_W] != '0);
+      end
+    end
+  end
+end

@@ -2,7 +2,8 @@
 # Run formal jobs in parallel and pass only if every job ends PASS.
 # Usage: run.sh WORK_DIR [JOB.sby ...]; all dv/formal/*.sby when no job is named.
 # FORMAL is the proof command (from the make include), FORMAL_TIMEOUT the limit per job in
-# seconds and FORMAL_JOBS the number of jobs at once.
+# seconds and FORMAL_JOBS the number of jobs at once. A job file has no tasks section, since
+# each job gets its own work folder.
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
 work=${1:?work folder}
