@@ -33,8 +33,9 @@ The bench (``dv/tb/top``) is module based, with tasks and bus functional models.
   and checks that every tile takes, at the end of each window, the OR of the own bits loaded at
   its start. It also counts ingress ready low cycles and per-port throughput.
 * The bound checker ``dv/checkers/euf_top_chk.sv`` holds the port handshakes, the reset
-  behaviour at the ports, equal phase, vector and active configuration at every tile, and the
-  credit balance of every mesh link.
+  behaviour at the ports, equal phase, vector, round count and active configuration at every
+  tile, and the credit balance and flit counts of every mesh link, injector link and local
+  output link. These are the concurrent twins of the formal properties.
 * The mode tests watch every change of ``u_mode.act_cfg``. It must reach every tile in the same
   cycle, in phase 0 after a window whose vector (``u_mode.obs_vec_taken``) had every done bit
   set, and the first cells that the tiles inject after it must carry one round number that no
@@ -431,9 +432,171 @@ Note that a row whose line moved is applied to the occurrence of its text neares
 line. M09 and M14 were drawn on two lines with the same text, which now both resolve to the same
 line of ``euf_ing.v``, so they apply one fault twice.
 
+Formal proofs
+-------------
+
+``make formal`` runs every job file in ``dv/formal`` in parallel, one per core at most, and
+passes only if each job ends PASS. An undecided proof, an error or a job that runs past
+``FORMAL_TIMEOUT`` (1,800 s by default) fails. A bounded job must state its depth on a
+``# bounded:`` line of its file and passes only as a completed check of that depth. The
+results go to ``build/formal/results.tsv``.
+
+Every job proves properties of ``euf_top`` at 2x2 with 8 KB staging (``STG_BYTES`` = 8192,
+the smallest the specification allows), 1,024 channels and 256-bit flits, with the RAMs as
+their simulation models. The harness ``dv/formal/euf_formal_top.sv`` wraps the array, and a
+job adds its own properties to it with a define. The proof flow takes immediate assertions
+only, so each property is written over the design and over counters and registers of the
+harness. Its concurrent twin in ``dv/checkers`` is bound into every top-level test, at 2x2 and
+at 4x4.
+
+We set the proofs up as follows.
+
+* The clock gates are latches on the clock, so the jobs run in multiclock mode. The design
+  clock toggles on every proof step, so a cycle is two steps, and a unit whose enable is low
+  misses the edge as it would in silicon. ``test_en`` is held low.
+* Memories are mapped to flip-flops before the proof, and every bit that reaches no assertion
+  is removed with the rest of the logic outside the cone of the properties. Most payload bits
+  go this way. No logic is cut or made free.
+* The SystemVerilog reader of the proof flow joined the call sites of a static function into
+  one set of nets, which shorted the lookahead and flit destination fields. The route
+  functions of the router input and the injector are declared automatic for that reason,
+  which changes nothing in simulation or synthesis.
+
+The environment is constrained by these assumptions and no others.
+
+======================  ==================================================================
+Port                    Assumption
+======================  ==================================================================
+clock, reset, test      ``rst_n`` is low for the first three cycles and free afterwards, so
+                        resets in mid-traffic are included. ``test_en`` is low.
+all inputs              driven from registers on the design clock, so they change only at
+                        clock edges
+ingress AXI4-Stream     tvalid is low while ``rst_n`` is low. A beat that is offered and
+                        not taken stays, with the same tdata and tlast, until it is taken
+                        or reset comes. Data is free otherwise.
+egress AXI4-Stream      tready is free
+APB4                    PSEL is low in reset and PENABLE comes only with PSEL. A setup phase
+                        is followed by an access phase, and PADDR, PWRITE, PWDATA, PSTRB
+                        and PPROT hold from the setup phase to the cycle with PREADY, after
+                        which PENABLE drops. A CTRL write carries cblk = 2 (1,024 channels).
+                        Every other value, address and strobe is free, those the block
+                        refuses included.
+======================  ==================================================================
+
+The jobs and their results are below. A time is the wall time of the job in ``make formal``
+on this machine while other jobs shared it. Every property named here is an assertion of the
+job, and the helpers are assertions too, proved together with the properties.
+
+credits (``dv/formal/credits.sby``)
+  Credits and flits on every link of the array: the eight mesh links, the injector into the
+  local router input at each tile and the local router output into the tile sinks, each for
+  the four VCs of VN0 and VN1. ``credits_balanced``: the sender's credit count, the
+  lookahead and the flit on the link, the credit on the return wire and the receiver's
+  occupancy add up to the VC depth (6 on VN0, 2 on VN1). The sender is a router output or
+  the injector, the receiver a router input VC, the ejector (no buffer, a credit register),
+  the target's request buffer or the control block. At tiles 1 to 3 a stray VN1 response
+  returns its credit in its arrival cycle, so there the flit stands for that credit.
+  ``flits_counted``: the flits sent, counted at the sender's credit takes, less the flits
+  received, counted at the receiver's input, equal the lookaheads and flits on the link, so no
+  flit is created, lost or duplicated. ``flit_after_la`` and ``flit_vc_of_la``: each flit
+  follows its lookahead by one cycle on its VC. Helpers: a cell that has started in the
+  injector holds the credits of its remaining flits, a credit is taken only from a counter
+  that holds one, SA-I never picks an empty VC, the start-up reset holds ``rst_n`` low, and
+  the reset pipelines agree.
+
+order (``dv/formal/order.sby``)
+  One order at every tile. ``same_vector``: in phase 7, the decision phase of every window,
+  every tile's notification node holds the vector of tile 0. ``same_active_cfg``: every
+  tile's active configuration equals tile 0's in every cycle, so a change happens in the same
+  cycle at every tile. ``same_round``: the round counts are equal, so that cycle falls in the
+  same round. Helpers: equal phase, the node contents by phase (the tile's own bits loaded in
+  phase 0, then with its neighbours' in phase 2, then the OR of all four from phase 3 to the
+  next phase 0), and every register of ``euf_mode`` that lives past one cycle and the tile's
+  configuration shadow equal at every tile.
+
+=======  ==========================================  ===========  ====================
+Job      Result                                      Time         Concurrent twins
+=======  ==========================================  ===========  ====================
+credits  not decided: the base case passed to 8      1,464 s      ``a_credit_conserved``,
+         steps (4 cycles), and the induction at                   ``a_flits_counted``,
+         8 steps failed on a start state that no                  ``a_la_then_flit``,
+         run reaches (see below)                                  ``a_flit_after_la``,
+                                                                  ``a_inj_cell_credits``
+order    proved unbounded by k-induction at 6 steps  575 s        ``a_same_vector``,
+         (3 cycles)                                               ``a_vector_is_or``,
+                                                                  ``a_same_cfg``,
+                                                                  ``a_same_round``,
+                                                                  ``a_same_phase``
+=======  ==========================================  ===========  ====================
+
+Both jobs use the Yices engine of smtbmc. Each time is one run of the job alone through
+``dv/formal/run.sh`` on this machine while other jobs kept all eight cores busy (a load of
+about 55), and about five minutes of each is reading and preparing the design.
+``make formal`` as a whole was not timed. With two jobs of these times it is past the
+15 minutes allowed for CI on this machine, so it does not run in CI.
+
+The credits induction needed changes that its runs showed. The first runs found a harness
+clock that could stand still and a start in which one tile missed the reset of the others,
+both fixed in the harness. The later ones ended on start states that no run from reset
+reaches: a credit taken from an empty counter while another came back, and then a loop of
+dequeues from an empty VC, each returning a credit. The last helper
+(``pick_not_empty``) was added after the last completed run, and the run with it had not
+finished when this was written. Until the job passes, ``make formal`` fails, and the credits
+job is in the known issues.
+
+The twins are in the bound top checker (``dv/checkers/euf_top_chk.sv``), which every
+``tb_top`` test loads at 2x2 and at 4x4: ``a_credit_conserved`` of ``euf_link_chk`` on every
+mesh link and, in ``gen_local``, on the injector and local output links; ``a_flits_counted`` of
+``euf_flit_count_chk`` on the same links; ``a_la_then_flit`` and ``a_flit_after_la`` of
+``euf_link_chk``; ``a_inj_cell_credits``; ``a_same_vector`` (the vector each tile takes at the
+decision edge) with ``a_vector_is_or``; ``a_same_cfg``; ``a_same_round``; ``a_same_phase``.
+The top checker also asserts ``a_edge_silent``, that no flit or lookahead leaves the mesh
+edge, which no formal job proves (see below).
+
+The proofs leave these open.
+
+* Only the 2x2 array with 8 KB staging and 256-bit flits is proved. The 4x4 array runs the
+  twins in simulation only.
+* No job proves that nothing is routed off the mesh edge, where a flit would be lost. An
+  induction over the stored routes of every VC needs helpers that were not written, so the
+  edge is left to ``a_edge_silent`` in simulation.
+* The properties say nothing about payload data, sample placement or masks, which the
+  reference model checks in simulation.
+* ``test_en`` is held low, so the proofs do not cover the forced-open clock gates.
+* Once mapped, the arrays of three and six entries (the injector's cell queue, the VC
+  buffers) have read multiplexers that can address a missing entry. The proof takes any
+  value there, which only adds behaviour.
+
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+``make formal-mutants`` applies each row of ``dv/formal/mutants.tsv`` to its own copy of the
+tree in ``build/formal_mutants`` and runs the row's job there as a bounded check of the row's
+depth. A row passes only if the job fails on an assertion. These are deliberate test bugs and
+never part of the product.
+
+=====  =======  ===============  ==============================================  ==================
+Bug    Job      File             Fault                                           Caught by
+=====  =======  ===============  ==============================================  ==================
+FM1    credits  ``euf_tgt.v``    the target returns a request's credit both      ``credits_balanced``
+                                 when the request arrives and when it is         at the tile 0 local
+                                 popped                                          output, VN1 VC0,
+                                                                                 step 23 (cycle 11)
+FM2    order    ``euf_ntf.v``    the notification node drops its south           ``node_near`` at
+                                 neighbour from the merge                        tiles 0 and 1, step
+                                                                                 17 (cycle 8)
+=====  =======  ===============  ==============================================  ==================
+
+Both rows ran as bounded checks of 40 steps (20 cycles) in ``make formal-mutants``, which took
+25 minutes on this machine with other jobs running (FM1 1,521 s and FM2 1,241 s, in
+parallel). FM2 is caught first by a helper, since the nodes of tiles 0 and 1 miss the bits of
+tiles 2 and 3 in phase 2, before the decision phase of that window.
+
 Known issues
 ------------
 
+* The credits formal job is not yet decided (see Formal proofs), so ``make formal`` fails.
 * At 2x2 with E = P/2 and all sources a round takes about 270 cycles and BUSY is set in nearly
   every window, so commit_skew runs the F-engines at about 40% of the beat rate from START_TS.
   The specification runs that combination at full rate only with at most P/2 sources.
