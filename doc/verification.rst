@@ -483,9 +483,8 @@ APB4                    PSEL is low in reset and PENABLE comes only with PSEL. A
                         refuses included.
 ======================  ==================================================================
 
-The jobs and their results are below. A time is the wall time of the job in ``make formal``
-on this machine while other jobs shared it. Every property named here is an assertion of the
-job, and the helpers are assertions too, proved together with the properties.
+The jobs and their results are below. Every property named here is an assertion of the job,
+and the helpers are assertions too, proved together with the properties.
 
 credits (``dv/formal/credits.sby``)
   Credits and flits on every link of the array: the eight mesh links, the injector into the
