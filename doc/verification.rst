@@ -517,8 +517,8 @@ order (``dv/formal/order.sby``)
 Job      Result                                      Time         Concurrent twins
 =======  ==========================================  ===========  ====================
 credits  not decided: the base case passed to 8      1,464 s and  ``a_credit_conserved``,
-         steps (4 cycles), and the induction at      about        ``a_flits_counted``,
-         8 steps failed on a start state that no     1,000 s      ``a_la_then_flit``,
+         steps (4 cycles), and the induction at      891 s        ``a_flits_counted``,
+         8 steps failed on a start state that no                  ``a_la_then_flit``,
          run reaches (see below)                                  ``a_flit_after_la``,
                                                                   ``a_inj_cell_credits``
 order    proved unbounded by k-induction at 6 steps  575 s        ``a_same_vector``,
@@ -540,9 +540,12 @@ both fixed in the harness. The later ones ended on start states that no run from
 reaches: a credit taken from an empty counter while another came back, and then a loop of
 dequeues from an empty VC, each returning a credit. The helpers ``credit_taken_from_count``
 and ``pick_not_empty`` rule these out. With them the balance and lookahead assertions of
-every link hold in the induction, and the last run (about 1,000 s) failed only on
-``flits_counted`` of the injector link at tile 3, VN0 VC0, from another unreachable start.
-The job is therefore undecided, ``make formal`` fails, and the job is in the known issues.
+every link hold in the induction, and the last run (891 s) failed only on ``flits_counted``
+of the injector link at tile 3, VN0 VC0. There the harness counted a credit take of the
+injector in a cycle whose edge the injector's clock gate kept from it, so the injector neither
+took the credit nor sent the flit. The harness now counts an injector take only at an edge
+that reaches the injector. That change came after the last run and has not been run, so the
+job is undecided, ``make formal`` fails, and the job is in the known issues.
 
 The twins are in the bound top checker (``dv/checkers/euf_top_chk.sv``), which every
 ``tb_top`` test loads at 2x2 and at 4x4: ``a_credit_conserved`` of ``euf_link_chk`` on every

@@ -44,7 +44,9 @@ for (genvar t = 0; t < P; t++) begin : gen_tile_links
   end
 
   // INJECTOR INTO THE LOCAL INPUT
+  // The injector is clock gated, so a take counts only at an edge that reaches it.
   wire [CR_W*CNT_W-1:0] inj_credits;
+  wire inj_clock_on = u_dut.gen_tile[t].u_tile.u_pwr.u_cg_inj.en_latch;
 
   for (genvar c = 0; c < CR_W; c++) begin : gen_inj_count
     assign inj_credits[c*CNT_W+:CNT_W] = CNT_W'(u_dut.gen_tile[t].u_tile.u_inj.gen_credit[c].u_credit.count_reg);
@@ -58,7 +60,7 @@ for (genvar t = 0; t < P; t++) begin : gen_tile_links
       .live(live),
       .clear(link_clear),
       .sender_credits(inj_credits),
-      .take(u_dut.gen_tile[t].u_tile.u_inj.credit_take),
+      .take(u_dut.gen_tile[t].u_tile.u_inj.credit_take & {CR_W{inj_clock_on}}),
       .la(u_dut.gen_tile[t].u_tile.u_inj.la_reg),
       .flit(u_dut.gen_tile[t].u_tile.u_inj.out_ctrl_reg),
       .credit(u_dut.gen_tile[t].u_tile.u_rtr.in_credit[PORT_L*CR_W+:CR_W]),
