@@ -544,8 +544,9 @@ every link hold in the induction, and the last run (891 s) failed only on ``flit
 of the injector link at tile 3, VN0 VC0. There the harness counted a credit take of the
 injector in a cycle whose edge the injector's clock gate kept from it, so the injector neither
 took the credit nor sent the flit. The harness now counts an injector take only at an edge
-that reaches the injector. That change came after the last run and has not been run, so the
-job is undecided, ``make formal`` fails, and the job is in the known issues.
+that reaches the injector. A run with that change (about 760 s) failed the induction on the
+helper ``credit_taken_from_count`` of the mesh link from tile 3 west, VN0 VC0, which was not
+looked into. The job is undecided, ``make formal`` fails, and the job is in the known issues.
 
 The twins are in the bound top checker (``dv/checkers/euf_top_chk.sv``), which every
 ``tb_top`` test loads at 2x2 and at 4x4: ``a_credit_conserved`` of ``euf_link_chk`` on every
