@@ -1,4 +1,4 @@
-# Eufaula-CT build: lint, test, elab and model.
+# Eufaula-CT build: lint, test, elab, formal and model.
 
 include tools/tools.mk
 
@@ -7,7 +7,7 @@ RTL_F := rtl/euf_top.f
 INC := +incdir+rtl/include
 SEED ?= 1
 
-.PHONY: all lint test fcov elab model mutants synth pnr tile-synth gates gates-equiv gates-sim coverage coverage-report clean tools-check tool-versions
+.PHONY: all lint test fcov elab formal formal-mutants model mutants synth pnr tile-synth gates gates-equiv gates-sim coverage coverage-report clean tools-check tool-versions
 all: lint test elab
 
 tool-versions:
@@ -204,6 +204,16 @@ $(COV_DIR)/tests.tsv: FORCE
 	@: > $@
 	@$(foreach t,$(TESTS),printf '%s\t%s\t%s\t%s\t%s\n' '$(t)' '$(BENCH_$(t))' '$(TOP_$(t))' \
 	  '$(or $(SEED_$(t)),$(SEED))' '$(ARGS_$(t))' >> $@;)
+
+# FORMAL PROOFS
+# Every job in dv/formal runs on the 2x2 array, in parallel, and each must end PASS.
+# formal-mutants applies each deliberate test bug of dv/formal/mutants.tsv to its own copy of
+# the tree and passes only if the bug's job fails on it.
+formal:
+	@FORMAL="$(FORMAL)" dv/formal/run.sh $(BUILD)/formal
+
+formal-mutants:
+	@FORMAL="$(FORMAL)" dv/formal/mutants.sh $(BUILD)/formal_mutants
 
 # PROTOCOL MODELS
 model:

@@ -34,8 +34,9 @@ The bench (``dv/tb/top``) is module based, with tasks and bus functional models.
   and checks that every tile takes, at the end of each window, the OR of the own bits loaded at
   its start. It also counts ingress ready low cycles and per-port throughput.
 * The bound checker ``dv/checkers/euf_top_chk.sv`` holds the port handshakes, the reset
-  behaviour at the ports, equal phase, vector and active configuration at every tile, and the
-  credit balance of every mesh link. It also fails any tile-window access that is not complete
+  behaviour at the ports, equal phase, vector, round count and active configuration at every
+  tile, and the credit balance and flit counts of every mesh link, injector link and local
+  output link. These are the concurrent twins of the formal properties. It also fails any tile-window access that is not complete
   256 cycles after its setup phase, counting both ends as the interface specification does, so
   every top-level test and both smoke tests carry the tile-window bound. With the bound set to
   22 and 23 in a copy, smoke_4x4 failed and passed on its tile 15 read of 23 cycles.
@@ -466,162 +467,6 @@ are 2 and 3, and the sources and egress tiles of those modes all sit in row 0.
 The commit_dead, silent, bad_ts and commit_add cases were also run at 4x4 by hand and passed
 (bad_ts with ``+SCHED=ref``); the suite keeps the 2x2 runs to stay near ten minutes.
 
-Formal proofs
--------------
-
-Sample once (``dv/formal/sample_once.sby``)
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-The job uses the tracked-sample method. The harness (``euf_fml_sample``) chooses one sample by
-free constants at reset: source port, antenna, polarization, channel, time within the cell and
-frame timestamp, and a nonzero 16-bit value. The F-engine of that port sends the value at the
-sample's beat and bit position in the ingress frame format, and every other data bit is zero.
-The checker (``euf_sample_chk``) then asserts at every egress port:
-
-* the block with the sample's header (ts, chan) appears at most once over all ports, and only at
-  port (c mod 16) mod E;
-* in that block, at beat 1 + t x S x B + p x B + h and the sample's bit position, the value is
-  the one sent when the header mask has bit p set, and zero when it is clear;
-* the block holds that beat (it is not cut short), and its format is the frame's;
-* no other data beat of any block on any port holds a nonzero bit, so the sample is never copied
-  or moved elsewhere.
-
-Together these say that the sample appears exactly once in its place or its block carries the
-source masked, except that a block that never appears (a skipped group, or one still in flight at
-the end of the bound) is not flagged.
-
-Drain bound (``dv/formal/drain_bound.sby``)
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-The checker (``euf_drain_chk``, one per egress tile) picks a round at its start by a free input,
-counts the releases of its blocks at the ejector (``rel_valid`` and ``rel_ready`` with the
-block's ts and group) and times the round from its close (``rnd_close``). It asserts the bound
-of the interface specification (section Ejection and the drain bound):
-
-* once the drain bound D in force at the close has passed, every further block of the round is
-  released within 4 cycles of the expiry or of the previous release, counting only cycles in
-  which the sequencer has room;
-* a full sequencer has room again within 1 + 8P + 8 cycles in which the X-engine is ready;
-* the round releases no more blocks than it allocated at the tile (16 / E, or none).
-
-Because X-engine ready is free in every cycle, the stalled case is part of the same job: cycles
-in which the X-engine holds the sequencer full do not count, and release resumes within the
-bounds once it is ready again.
-
-Environment of both jobs
-^^^^^^^^^^^^^^^^^^^^^^^^
-
-Both jobs check ``euf_top`` at 2x2 (P = 4) with 8 KB of staging per port, the smallest staging
-the documents give, and the RAM wrappers' simulation models. The sample job keeps FLIT_W = 256,
-so cells are whole, and the drain job uses FLIT_W = 64, because it reads no payload. The
-environment (``euf_fml_env``) is legal but reduced, and every restriction is listed here.
-
-* Reset is held for the first four cycles and never again. Reset in traffic is not covered.
-* ``test_en`` is high, and the proofs read ``dv/formal/euf_cg_open.v`` in place of the clock gate
-  wrapper, because they have one implicit clock. Every gate is therefore open, as in the test
-  mode, and the gating itself is checked only in simulation.
-* APB runs one fixed legal sequence: DRAIN and LTO get free 16-bit values, CTRL gets run, 8+8,
-  all sources, all egress ports and 1,024 channels, and CMD.commit follows. START_TS stays 0.
-  There is no halt, no second commit and no tile-window access.
-* Each F-engine sends legal frames of that format: a header with the right sync word, port, format
-  and channel count, a free first timestamp and then timestamps in sequence, 8,192 data beats and
-  tlast on the last. Valid is free in every cycle from cycle 8, so gaps, skew, late groups and
-  ports that stop (and go down after the free link timeout) are all covered. Error frames
-  (bad headers, duplicates, short and long frames) are not.
-* X-engine ready is free in every cycle.
-* In the sample job every data bit but the tracked sample is zero, and in the drain job every
-  data bit is zero. With legal frames the design takes no decision on payload data, and the zero
-  background is what lets the sample job see a copy of the sample anywhere.
-* Registers without reset start at zero. RAM contents start free.
-
-Depth, run time and what is left open
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-Neither job is unbounded, and neither has yet finished its bound. Both are written as bounded
-model checks (smtbmc with yices), 350 cycles for the sample job and 400 for the drain job. A 2x2
-round is 16 slots of 8 cycles, 128 cycles, and the bound has to reach past the first round:
-
-* the commit of run takes about 40 cycles from reset to the activation window;
-* group 0 needs 129 ingress beats (header and 16 channels of 8 beats) before HAVE;
-* the round starts one window later and closes 128 cycles after that.
-
-The first round therefore closes at about cycle 320 at the earliest, and the first block reaches
-an egress port at about cycle 250. A shallower bound checks nothing of either property, so we
-did not cut the depth to make the jobs pass.
-
-What was run, on the shared 8-core machine under heavy load:
-
-* The drain model took 3 to 6 minutes to build. A yices run of it without the per-step
-  assumption check reached step 43 (cycle 43, before any round) after 17 minutes, with steps 41
-  to 43 taking about 2.5 minutes each and growing. With bitwuzla 6 steps took 88 seconds, the
-  later ones 12 to 23 seconds each. The sample model (FLIT_W = 256) did not finish the
-  assumption check of step 1 within a minute. At these rates the bounds above take far longer
-  than a working day, so neither job was run to its depth, and ``make formal`` fails on both (a
-  job that does not finish is a failure).
-* A bit-level run (abc bmc3 after mapping the RAMs, so that constants fold through the zero
-  data) was set up as a job. The drain model has 2.15 million cells at bit level, and the job's
-  AIG conversion took 14 to 24 minutes and stopped on undefined constants that the conversion
-  makes after our script. Converted by hand instead, with the undefined constants set to zero
-  after mapping, the drain model became an AIG of 108,711 latches and 784,483 AND gates, and
-  bmc3 reached frame 90 in 5 minutes, about 25 seconds a frame and growing (frames 0 to 56 fold
-  to constants). It was stopped there, far short of the first round close. This is the route
-  to finish both jobs, but the job files still use smtbmc, whose flow was the one run to the
-  end of its setup.
-* k-induction and PDR were not run. Induction on the whole array needs invariants over every
-  RAM and queue of four tiles, and PDR is out of reach at 2 million cells.
-
-Left open, until the jobs finish: every consequent of both properties beyond the first steps,
-that is no sample reaching an egress port and no round closing. The lasting limits of the
-environment are listed above (no reset in traffic, no error frames, no halt or second commit,
-one format, clock gates open). "At least once" is not claimed: a block that never appears is not
-flagged by the sample job.
-
-SVA twins
-^^^^^^^^^
-
-Both checkers are also bound in simulation (``dv/tb/top/top.f`` and ``dv/tb/top_smoke/smoke.f``),
-so they are on in every top-level test at 2x2 and 4x4, with their concurrent assertions and with
-the clock gates working. In simulation ``euf_sample_chk`` tracks eight samples per run, each in
-the first two groups of one of the first two frames of a random port, chosen by the seed, and
-checks every tracked block for place, value, zero when masked, length and at most one copy. The
-check that no other lane holds the sample needs the zero background, so it runs only in the
-proofs. ``euf_drain_chk`` tracks one round at a time at every tile, the next round that starts
-after the previous one is done.
-
-The drain checker times each round from its own close with its own bound. Blocks release in
-round order, so after a commit that lowers DRAIN an older round can still hold back a newer one,
-and the checker would then report a correct design. No test run here lowers DRAIN, and the proofs
-commit it once.
-
-With the checkers on, these tests passed: smoke_2x2, smoke_4x4, top_e2e, top_e2e_2x2, top_dead,
-top_backpressure, top_dead_midcell, top_dead_full, top_reset, top_errors, top_hdr_long,
-top_hdr_dup, top_commit_halve, top_mode_walk_a (eight mode changes at 4x4), and the X-engine
-stall tests top_xeng_stall_reads,
-top_xeng_stall_long and top_xeng_pause. The rest of ``make test`` was not run with them. In top_dead the
-drain checker is exercised (with its bound set to 0 cycles it fails there), and two tracked
-samples of seed 1 were checked present.
-
-Deliberate test bugs
-^^^^^^^^^^^^^^^^^^^^
-
-``dv/formal/mutants.tsv`` holds one deliberate test bug per job, and ``dv/formal/mutants.sh``
-applies each to its own copy of the tree and runs the job, which must fail.
-
-====  ============  ===========================================================  ====Id    Job           Fault                                                         Result
-====  ============  ===========================================================  ===========
-F1    drain_bound   the ejector loads the drain timer with the bound + 300         not run
-F2    sample_once   the ejector releases blocks with channel offset j xor 4        not run
-====  ============  ===========================================================  ===========
-
-The script was not run to the end, because the jobs do not reach their depth (see above), so
-neither job has yet been shown to catch its bug. The same two faults were applied to copies of
-the tree and run in simulation with the SVA twins (seed 1):
-
-* F1 in top_dead: ``a_release_after_drain`` fails at every tile, 30,696 times, while the
-  scoreboard passes all 61 checks, so only the drain checker catches it;
-* F2 in top_e2e_2x2: ``a_sample_value`` fails for four tracked samples, and the scoreboard
-  reports two failures.
-=======
 Functional coverage
 -------------------
 
@@ -937,9 +782,331 @@ array. Its 11 lines and branches not reached are in ``euf_ing.v`` and ``euf_stg.
 staging's first write to an unmapped slot and the end of a lost refill, the ingress idle timer
 held at its top value and a return to the hunt state). They have been neither shown reachable by a test nor shown unreachable.
 
+Formal proofs
+-------------
+
+``make formal`` runs every job file in ``dv/formal`` in parallel, one per core at most, and
+passes only if each job ends PASS. An undecided proof, an error or a job that runs past
+``FORMAL_TIMEOUT`` (1,800 s by default) fails. A bounded job must state its depth on a
+``# bounded:`` line of its file and passes only as a completed check of that depth. The
+results go to ``build/formal/results.tsv``.
+
+Every job proves properties of ``euf_top`` at 2x2 with 8 KB staging (``STG_BYTES`` = 8192,
+the smallest the specification allows), 1,024 channels and 256-bit flits, with the RAMs as
+their simulation models. The harness ``dv/formal/euf_formal_top.sv`` wraps the array, and a
+job adds its own properties to it with a define. The proof flow takes immediate assertions
+only, so each property is written over the design and over counters and registers of the
+harness. Its concurrent twin in ``dv/checkers`` is bound into every top-level test, at 2x2 and
+at 4x4.
+
+We set the proofs up as follows.
+
+* The clock gates are latches on the clock, so the jobs run in multiclock mode. The design
+  clock toggles on every proof step, so a cycle is two steps, and a unit whose enable is low
+  misses the edge as it would in silicon. ``test_en`` is held low.
+* Memories are mapped to flip-flops before the proof, and every bit that reaches no assertion
+  is removed with the rest of the logic outside the cone of the properties. Most payload bits
+  go this way. No logic is cut or made free.
+* The SystemVerilog reader of the proof flow joined the call sites of a static function into
+  one set of nets, which shorted the lookahead and flit destination fields. The route
+  functions of the router input and the injector are declared automatic for that reason,
+  which changes nothing in simulation or synthesis.
+
+The environment is constrained by these assumptions and no others.
+
+======================  ==================================================================
+Port                    Assumption
+======================  ==================================================================
+clock, reset, test      ``rst_n`` is low for the first three cycles and free afterwards, so
+                        resets in mid-traffic are included. ``test_en`` is low.
+all inputs              driven from registers on the design clock, so they change only at
+                        clock edges
+ingress AXI4-Stream     tvalid is low while ``rst_n`` is low. A beat that is offered and
+                        not taken stays, with the same tdata and tlast, until it is taken
+                        or reset comes. Data is free otherwise.
+egress AXI4-Stream      tready is free
+APB4                    PSEL is low in reset and PENABLE comes only with PSEL. A setup phase
+                        is followed by an access phase, and PADDR, PWRITE, PWDATA, PSTRB
+                        and PPROT hold from the setup phase to the cycle with PREADY, after
+                        which PENABLE drops. A CTRL write carries cblk = 2 (1,024 channels).
+                        Every other value, address and strobe is free, those the block
+                        refuses included.
+======================  ==================================================================
+
+The jobs and their results are below. Every property named here is an assertion of the job,
+and the helpers are assertions too, proved together with the properties.
+
+credits (``dv/formal/credits.sby``)
+  Credits and flits on every link of the array: the eight mesh links, the injector into the
+  local router input at each tile and the local router output into the tile sinks, each for
+  the four VCs of VN0 and VN1. ``credits_balanced``: the sender's credit count, the
+  lookahead and the flit on the link, the credit on the return wire and the receiver's
+  occupancy add up to the VC depth (6 on VN0, 2 on VN1). The sender is a router output or
+  the injector, the receiver a router input VC, the ejector (no buffer, a credit register),
+  the target's request buffer or the control block. At tiles 1 to 3 a stray VN1 response
+  returns its credit in its arrival cycle, so there the flit stands for that credit.
+  ``flits_counted``: the flits sent, counted at the sender's credit takes, less the flits
+  received, counted at the receiver's input, equal the lookaheads and flits on the link, so no
+  flit is created, lost or duplicated. ``flit_after_la`` and ``flit_vc_of_la``: each flit
+  follows its lookahead by one cycle on its VC. Helpers: a cell that has started in the
+  injector holds the credits of its remaining flits, a credit is taken only from a counter
+  that holds one, SA-I never picks an empty VC, the start-up reset holds ``rst_n`` low, and
+  the reset pipelines agree.
+
+order (``dv/formal/order.sby``)
+  One order at every tile. ``same_vector``: in phase 7, the decision phase of every window,
+  every tile's notification node holds the vector of tile 0. ``same_active_cfg``: every
+  tile's active configuration equals tile 0's in every cycle, so a change happens in the same
+  cycle at every tile. ``same_round``: the round counts are equal, so that cycle falls in the
+  same round. Helpers: equal phase, the node contents by phase (the tile's own bits loaded in
+  phase 0, then with its neighbours' in phase 2, then the OR of all four from phase 3 to the
+  next phase 0), and every register of ``euf_mode`` that lives past one cycle and the tile's
+  configuration shadow equal at every tile.
+
+=======  ==========================================  ===========  ====================
+Job      Result                                      Time         Concurrent twins
+=======  ==========================================  ===========  ====================
+credits  not decided: the base case passed to 8      1,464 s and  ``a_credit_conserved``,
+         steps (4 cycles), and the induction at      891 s        ``a_flits_counted``,
+         8 steps failed on a start state that no                  ``a_la_then_flit``,
+         run reaches (see below)                                  ``a_flit_after_la``,
+                                                                  ``a_inj_cell_credits``
+order    proved unbounded by k-induction at 6 steps  575 s        ``a_same_vector``,
+         (3 cycles)                                               ``a_vector_is_or``,
+                                                                  ``a_same_cfg``,
+                                                                  ``a_same_round``,
+                                                                  ``a_same_phase``
+=======  ==========================================  ===========  ====================
+
+Both jobs use the Yices engine of smtbmc. Each time is one run of the job alone through
+``dv/formal/run.sh`` on this machine while other jobs kept all eight cores busy (a load of
+about 55), and about five minutes of each is reading and preparing the design.
+``make formal`` as a whole was not timed. With two jobs of these times it is past the
+15 minutes allowed for CI on this machine, so it does not run in CI.
+
+The credits induction needed changes that its runs showed. The first runs found a harness
+clock that could stand still and a start in which one tile missed the reset of the others,
+both fixed in the harness. The later ones ended on start states that no run from reset
+reaches: a credit taken from an empty counter while another came back, and then a loop of
+dequeues from an empty VC, each returning a credit. The helpers ``credit_taken_from_count``
+and ``pick_not_empty`` rule these out. With them the balance and lookahead assertions of
+every link hold in the induction, and the last run (891 s) failed only on ``flits_counted``
+of the injector link at tile 3, VN0 VC0. There the harness counted a credit take of the
+injector in a cycle whose edge the injector's clock gate kept from it, so the injector neither
+took the credit nor sent the flit. The harness now counts an injector take only at an edge
+that reaches the injector. A run with that change (about 760 s) failed the induction on the
+helper ``credit_taken_from_count`` of the mesh link from tile 3 west, VN0 VC0, which was not
+looked into. The job is undecided, ``make formal`` fails, and the job is in the known issues.
+
+The twins are in the bound top checker (``dv/checkers/euf_top_chk.sv``), which every
+``tb_top`` test loads at 2x2 and at 4x4: ``a_credit_conserved`` of ``euf_link_chk`` on every
+mesh link and, in ``gen_local``, on the injector and local output links; ``a_flits_counted`` of
+``euf_flit_count_chk`` on the same links; ``a_la_then_flit`` and ``a_flit_after_la`` of
+``euf_link_chk``; ``a_inj_cell_credits``; ``a_same_vector`` (the vector each tile takes at the
+decision edge) with ``a_vector_is_or``; ``a_same_cfg``; ``a_same_round``; ``a_same_phase``.
+The top checker also asserts ``a_edge_silent``, that no flit or lookahead leaves the mesh
+edge, which no formal job proves (see below).
+
+The proofs leave these open.
+
+* Only the 2x2 array with 8 KB staging and 256-bit flits is proved. The 4x4 array runs the
+  twins in simulation only.
+* No job proves that nothing is routed off the mesh edge, where a flit would be lost. An
+  induction over the stored routes of every VC needs helpers that were not written, so the
+  edge is left to ``a_edge_silent`` in simulation.
+* The properties say nothing about payload data, sample placement or masks, which the
+  reference model checks in simulation.
+* ``test_en`` is held low, so the proofs do not cover the forced-open clock gates.
+* Once mapped, the arrays of three and six entries (the injector's cell queue, the VC
+  buffers) have read multiplexers that can address a missing entry. The proof takes any
+  value there, which only adds behaviour.
+
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+``make formal-mutants`` applies each row of ``dv/formal/mutants.tsv`` to its own copy of the
+tree in ``build/formal_mutants`` and runs the row's job there as a bounded check of the row's
+depth. A row passes only if the job fails on an assertion. These are deliberate test bugs and
+never part of the product.
+
+=====  =======  ===============  ==============================================  ==================
+Bug    Job      File             Fault                                           Caught by
+=====  =======  ===============  ==============================================  ==================
+FM1    credits  ``euf_tgt.v``    the target returns a request's credit both      ``credits_balanced``
+                                 when the request arrives and when it is         at the tile 0 local
+                                 popped                                          output, VN1 VC0,
+                                                                                 step 23 (cycle 11)
+FM2    order    ``euf_ntf.v``    the notification node drops its south           ``node_near`` at
+                                 neighbour from the merge                        tiles 0 and 1, step
+                                                                                 17 (cycle 8)
+=====  =======  ===============  ==============================================  ==================
+
+Both rows ran as bounded checks of 40 steps (20 cycles) in ``make formal-mutants``, which took
+25 minutes on this machine with other jobs running (FM1 1,521 s and FM2 1,241 s, in
+parallel). FM2 is caught first by a helper, since the nodes of tiles 0 and 1 miss the bits of
+tiles 2 and 3 in phase 2, before the decision phase of that window.
+
+Proofs of samples and of the drain bound
+----------------------------------------
+
+Sample once (``dv/formal/sample_once.sby``)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The job uses the tracked-sample method. The harness (``euf_fml_sample``) chooses one sample by
+free constants at reset: source port, antenna, polarization, channel, time within the cell and
+frame timestamp, and a nonzero 16-bit value. The F-engine of that port sends the value at the
+sample's beat and bit position in the ingress frame format, and every other data bit is zero.
+The checker (``euf_sample_chk``) then asserts at every egress port:
+
+* the block with the sample's header (ts, chan) appears at most once over all ports, and only at
+  port (c mod 16) mod E;
+* in that block, at beat 1 + t x S x B + p x B + h and the sample's bit position, the value is
+  the one sent when the header mask has bit p set, and zero when it is clear;
+* the block holds that beat (it is not cut short), and its format is the frame's;
+* no other data beat of any block on any port holds a nonzero bit, so the sample is never copied
+  or moved elsewhere.
+
+Together these say that the sample appears exactly once in its place or its block carries the
+source masked, except that a block that never appears (a skipped group, or one still in flight at
+the end of the bound) is not flagged.
+
+Drain bound (``dv/formal/drain_bound.sby``)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The checker (``euf_drain_chk``, one per egress tile) picks a round at its start by a free input,
+counts the releases of its blocks at the ejector (``rel_valid`` and ``rel_ready`` with the
+block's ts and group) and times the round from its close (``rnd_close``). It asserts the bound
+of the interface specification (section Ejection and the drain bound):
+
+* once the drain bound D in force at the close has passed, every further block of the round is
+  released within 4 cycles of the expiry or of the previous release, counting only cycles in
+  which the sequencer has room;
+* a full sequencer has room again within 1 + 8P + 8 cycles in which the X-engine is ready;
+* the round releases no more blocks than it allocated at the tile (16 / E, or none).
+
+Because X-engine ready is free in every cycle, the stalled case is part of the same job: cycles
+in which the X-engine holds the sequencer full do not count, and release resumes within the
+bounds once it is ready again.
+
+Environment of both jobs
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Both jobs check ``euf_top`` at 2x2 (P = 4) with 8 KB of staging per port, the smallest staging
+the documents give, and the RAM wrappers' simulation models. The sample job keeps FLIT_W = 256,
+so cells are whole, and the drain job uses FLIT_W = 64, because it reads no payload. The
+environment (``euf_fml_env``) is legal but reduced, and every restriction is listed here.
+
+* Reset is held for the first four cycles and never again. Reset in traffic is not covered.
+* ``test_en`` is high, and the proofs read ``dv/formal/euf_cg_open.v`` in place of the clock gate
+  wrapper, because they have one implicit clock. Every gate is therefore open, as in the test
+  mode, and the gating itself is checked only in simulation.
+* APB runs one fixed legal sequence: DRAIN and LTO get free 16-bit values, CTRL gets run, 8+8,
+  all sources, all egress ports and 1,024 channels, and CMD.commit follows. START_TS stays 0.
+  There is no halt, no second commit and no tile-window access.
+* Each F-engine sends legal frames of that format: a header with the right sync word, port, format
+  and channel count, a free first timestamp and then timestamps in sequence, 8,192 data beats and
+  tlast on the last. Valid is free in every cycle from cycle 8, so gaps, skew, late groups and
+  ports that stop (and go down after the free link timeout) are all covered. Error frames
+  (bad headers, duplicates, short and long frames) are not.
+* X-engine ready is free in every cycle.
+* In the sample job every data bit but the tracked sample is zero, and in the drain job every
+  data bit is zero. With legal frames the design takes no decision on payload data, and the zero
+  background is what lets the sample job see a copy of the sample anywhere.
+* Registers without reset start at zero. RAM contents start free.
+
+Depth, run time and what is left open
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Neither job is unbounded, and neither has yet finished its bound. Both are written as bounded
+model checks (smtbmc with yices), 350 cycles for the sample job and 400 for the drain job. A 2x2
+round is 16 slots of 8 cycles, 128 cycles, and the bound has to reach past the first round:
+
+* the commit of run takes about 40 cycles from reset to the activation window;
+* group 0 needs 129 ingress beats (header and 16 channels of 8 beats) before HAVE;
+* the round starts one window later and closes 128 cycles after that.
+
+The first round therefore closes at about cycle 320 at the earliest, and the first block reaches
+an egress port at about cycle 250. A shallower bound checks nothing of either property, so we
+did not cut the depth to make the jobs pass.
+
+What was run, on the shared 8-core machine under heavy load:
+
+* The drain model took 3 to 6 minutes to build. A yices run of it without the per-step
+  assumption check reached step 43 (cycle 43, before any round) after 17 minutes, with steps 41
+  to 43 taking about 2.5 minutes each and growing. With bitwuzla 6 steps took 88 seconds, the
+  later ones 12 to 23 seconds each. The sample model (FLIT_W = 256) did not finish the
+  assumption check of step 1 within a minute. At these rates the bounds above take far longer
+  than a working day, so neither job was run to its depth, and ``make formal`` fails on both (a
+  job that does not finish is a failure).
+* A bit-level run (abc bmc3 after mapping the RAMs, so that constants fold through the zero
+  data) was set up as a job. The drain model has 2.15 million cells at bit level, and the job's
+  AIG conversion took 14 to 24 minutes and stopped on undefined constants that the conversion
+  makes after our script. Converted by hand instead, with the undefined constants set to zero
+  after mapping, the drain model became an AIG of 108,711 latches and 784,483 AND gates, and
+  bmc3 reached frame 90 in 5 minutes, about 25 seconds a frame and growing (frames 0 to 56 fold
+  to constants). It was stopped there, far short of the first round close. This is the route
+  to finish both jobs, but the job files still use smtbmc, whose flow was the one run to the
+  end of its setup.
+* k-induction and PDR were not run. Induction on the whole array needs invariants over every
+  RAM and queue of four tiles, and PDR is out of reach at 2 million cells.
+
+Left open, until the jobs finish: every consequent of both properties beyond the first steps,
+that is no sample reaching an egress port and no round closing. The lasting limits of the
+environment are listed above (no reset in traffic, no error frames, no halt or second commit,
+one format, clock gates open). "At least once" is not claimed: a block that never appears is not
+flagged by the sample job.
+
+SVA twins
+^^^^^^^^^
+
+Both checkers are also bound in simulation (``dv/tb/top/top.f`` and ``dv/tb/top_smoke/smoke.f``),
+so they are on in every top-level test at 2x2 and 4x4, with their concurrent assertions and with
+the clock gates working. In simulation ``euf_sample_chk`` tracks eight samples per run, each in
+the first two groups of one of the first two frames of a random port, chosen by the seed, and
+checks every tracked block for place, value, zero when masked, length and at most one copy. The
+check that no other lane holds the sample needs the zero background, so it runs only in the
+proofs. ``euf_drain_chk`` tracks one round at a time at every tile, the next round that starts
+after the previous one is done.
+
+The drain checker times each round from its own close with its own bound. Blocks release in
+round order, so after a commit that lowers DRAIN an older round can still hold back a newer one,
+and the checker would then report a correct design. No test run here lowers DRAIN, and the proofs
+commit it once.
+
+With the checkers on, these tests passed: smoke_2x2, smoke_4x4, top_e2e, top_e2e_2x2, top_dead,
+top_backpressure, top_dead_midcell, top_dead_full, top_reset, top_errors, top_hdr_long,
+top_hdr_dup, top_commit_halve, top_mode_walk_a (eight mode changes at 4x4), and the X-engine
+stall tests top_xeng_stall_reads,
+top_xeng_stall_long and top_xeng_pause. The rest of ``make test`` was not run with them. In top_dead the
+drain checker is exercised (with its bound set to 0 cycles it fails there), and two tracked
+samples of seed 1 were checked present.
+
+Deliberate test bugs
+^^^^^^^^^^^^^^^^^^^^
+
+``dv/formal/mutants.tsv`` holds one deliberate test bug per job, and ``dv/formal/mutants.sh``
+applies each to its own copy of the tree and runs the job, which must fail.
+
+====  ============  ===========================================================  ====Id    Job           Fault                                                         Result
+====  ============  ===========================================================  ===========
+F1    drain_bound   the ejector loads the drain timer with the bound + 300         not run
+F2    sample_once   the ejector releases blocks with channel offset j xor 4        not run
+====  ============  ===========================================================  ===========
+
+The script was not run to the end, because the jobs do not reach their depth (see above), so
+neither job has yet been shown to catch its bug. The same two faults were applied to copies of
+the tree and run in simulation with the SVA twins (seed 1):
+
+* F1 in top_dead: ``a_release_after_drain`` fails at every tile, 30,696 times, while the
+  scoreboard passes all 61 checks, so only the drain checker catches it;
+* F2 in top_e2e_2x2: ``a_sample_value`` fails for four tracked samples, and the scoreboard
+  reports two failures.
+=======
 Known issues
 ------------
 
+* The credits formal job is not yet decided (see Formal proofs), so ``make formal`` fails.
 * At 2x2 with E = P/2 and all sources a round takes about 270 cycles and BUSY is set in nearly
   every window, so commit_skew runs the F-engines at about 40% of the beat rate from START_TS.
   The specification runs that combination at full rate only with at most P/2 sources.

@@ -27,8 +27,12 @@ EQUIV := tools/equiv.sh
 # Cell models run without their timing.
 GATE_SIM_FLAGS := -nospecify
 
+# FORMAL PROOFS
+# Runs one proof job file; the caller adds the work folder (-d DIR) and the job file.
+FORMAL := sby -f
+
 # VERSIONS
 TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr -version; eqcheck --version
 
 # PRESENCE
-TOOL_COMMANDS := poppy gatesyn verilator verilator_coverage slang verible-verilog-format eqy
+TOOL_COMMANDS := poppy gatesyn verilator verilator_coverage slang verible-verilog-format eqy sby yosys-smtbmc yices-smt2

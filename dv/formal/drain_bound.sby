@@ -1,12 +1,8 @@
-[tasks]
-bmc
-
-# Bounded: a model check of 400 cycles (3.1 rounds of 128 cycles from reset), not an
-# unbounded proof.
+# bounded: a model check of 400 cycles (3.1 rounds of 128 cycles from reset), not an unbounded proof.
 
 [options]
-bmc: mode bmc
-bmc: depth 400
+mode bmc
+depth 400
 
 [engines]
 smtbmc yices

@@ -1,12 +1,8 @@
-[tasks]
-bmc
-
-# Bounded: a model check of 350 cycles (2.7 rounds of 128 cycles from reset), not an
-# unbounded proof.
+# bounded: a model check of 350 cycles (2.7 rounds of 128 cycles from reset), not an unbounded proof.
 
 [options]
-bmc: mode bmc
-bmc: depth 350
+mode bmc
+depth 350
 
 [engines]
 smtbmc yices
