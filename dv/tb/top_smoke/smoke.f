@@ -11,6 +11,7 @@ dv/checkers/euf_mode_chk.sv
 dv/checkers/euf_ntf_chk.sv
 dv/checkers/euf_rtr_chk.sv
 dv/checkers/euf_link_chk.sv
+dv/checkers/euf_flit_count_chk.sv
 dv/checkers/euf_ing_chk.sv
 dv/checkers/euf_stg_chk.sv
 dv/checkers/euf_top_chk.sv
