@@ -1540,6 +1540,86 @@ module tb_stg #(
           "view scrub: taken %0d late %0d overflow %0d", hook_taken, n_late, n_overflow));
   endtask
 
+  // A pointer load with a borrow from the low 12 bits is small only when the high part moves
+  // up by exactly one. Every other such load, far ahead or backward, empties the staging
+  // without LATE events.
+  task automatic jump_borrow_case(input logic [63:0] from_ts, input logic [63:0] to_ts,
+                                  input string what);
+    restart();
+    ptr_ts = from_ts;
+    put_beat(header_value(from_ts, TILE, CBLK), 1'b0);
+    send_part(from_ts, 0, 2 * 128);
+    idle_cycles(40);
+    check(busy && stg_have, $sformatf("%s: holds groups before the load", what));
+    pend_cfg[`EUF_CFG_STS_LSB+:64] = to_ts;
+    halted = 1'b1;
+    @(negedge clk);
+    ptr_ts = to_ts;
+    cfg_activate = 1'b1;
+    @(negedge clk);
+    cfg_activate = 1'b0;
+    halted = 1'b0;
+    @(negedge clk);
+    check(!busy && !stg_have, $sformatf("%s: staging empty after the load", what));
+    idle_cycles(100);
+    check(!busy && (n_late == 0) && (n_overflow == 0), $sformatf(
+          "%s: busy %0d late %0d overflow %0d after the load", what, busy, n_late, n_overflow));
+  endtask
+
+  task automatic test_jump_borrow();
+    $display("test_jump_borrow");
+    jump_borrow_case(START_TS + T, START_TS + 64'h3000, "jump high +3");
+    jump_borrow_case(START_TS + 64'h1000 + T, START_TS, "jump high -1");
+  endtask
+
+  // A round start with half the reads made ends the release of group 0 and leaves slot 0 with
+  // a partial map. Group SLOTS then takes slot 0 and must be stored with every cell.
+  task automatic test_partial_map();
+    $display("test_partial_map");
+    restart();
+    put_beat(header_value(START_TS, TILE, CBLK), 1'b0);
+    send_part(START_TS, 0, 2 * 128);
+    idle_cycles(40);
+    read_skip = 16'hFF00;
+    manual_start();
+    read_skip = '0;
+    while (run || (rounds != 1)) @(negedge clk);
+    check(next_read == 8, $sformatf("partial map: %0d reads before the next start", next_read));
+    begin_round();
+    send_part(START_TS, 2 * 128, (SLOTS - 1) * 128);
+    idle_cycles(40);
+    check(u_stg.u_stg_chk.errors == 0, "partial map: staging checker clean after the take");
+    auto_mode = 1'b1;
+    wait_rounds_idle(SLOTS * 140 + 400);
+    check(ones(round_hits[0]) == 8, $sformatf(
+          "partial map: group 0 read %0d cells", ones(round_hits[0])));
+    expect_full(START_TS, 1, SLOTS, "partial map groups");
+  endtask
+
+  // A reset of one cycle while every slot is held, with the pointer back at (0, 0) as the mode
+  // unit leaves reset. The tags are in the upper half of the tag range, so the discarded groups
+  // would be older than that pointer. Reset empties every slot, so no LATE event follows.
+  task automatic test_reset_short();
+    logic [63:0] ts;
+    $display("test_reset_short");
+    restart();
+    ts = START_TS + 64'h8000;
+    ptr_ts = ts;
+    put_beat(header_value(ts, TILE, CBLK), 1'b0);
+    send_part(ts, 0, SLOTS * 128);
+    idle_cycles(40);
+    check(busy && stg_have, "short reset: holds groups before the reset");
+    n_late = 0;
+    rst_n = 1'b0;
+    ptr_ts = '0;
+    ptr_group = '0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    idle_cycles(3 * SLOTS);
+    check(!busy && (n_late == 0), $sformatf(
+          "short reset: busy %0d late %0d after the reset", busy, n_late));
+  endtask
+
   // WATCHDOG
   initial begin
     repeat (WATCHDOG) @(posedge clk);
@@ -1607,6 +1687,9 @@ module tb_stg #(
     show_counts();
     test_view_scrub();
     show_counts();
+    test_jump_borrow();
+    test_partial_map();
+    test_reset_short();
     void'($urandom(SOAK_SEED));
     for (int i = 0; i < 4; i++) test_soak(i);
     check(rsp_errors == 0, $sformatf("%0d read response errors", rsp_errors));
