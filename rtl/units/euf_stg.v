@@ -203,6 +203,7 @@ module euf_stg #(
   end
 
   wire ptr_jump = cfg_activate && idle_ahead_reg && jump_ahead_reg;
+  wire ptr_load = cfg_activate && idle_ahead_reg;
 
   // A slot's group is older than the pointer when its tag is behind the pointer's, or equal
   // with a lower group. Tags are exact because older groups are scrubbed long before the
@@ -246,19 +247,29 @@ module euf_stg #(
   reg [MAP_W-1:0] v_map_reg;
   reg v_map_ok_reg;
   reg v_older_reg;
+  reg v_older_load_reg;  // age against the START_TS that a load in this cycle brings
+  reg v_void_reg;  // the announced group was judged before a flush
+  reg flush_last_reg;
 
   // WRITER
   wire [SLOT_W-1:0] w_slot = ing_wr_group[SLOT_W-1:0];
   wire [GHI_W-1:0] w_ghi = ing_wr_group[GROUP_W-1:SLOT_W];
-  wire w_first = ing_wr_valid && !ing_wr_word && (ing_wr_cell == {CELL_W{1'b0}});
-  wire w_next = ing_wr_valid && !w_first && wr_act_reg;
+  // The ingress judges a first beat against the pointer of the cycle before, so a group
+  // announced up to the cycle after a flush may belong to the stream position the flush has
+  // left. Its first cell is ignored without an event, and so is the rest of the group, since
+  // the writer is then idle. Otherwise its tag could alias a group of the new position.
+  wire w_head = ing_wr_valid && !ing_wr_word && (ing_wr_cell == {CELL_W{1'b0}});
+  wire w_first = w_head && !v_void_reg;
+  wire w_next = ing_wr_valid && !w_head && wr_act_reg;
 
   // The slot a round starts on this cycle counts as releasing, so a group arriving into it
   // takes the refill path and finds read 0 not yet made.
   wire w_start = start_hit && (start_slot == v_slot_reg);
   wire [1:0] w_state = w_start ? SL_RELEASE : v_state_reg;
   wire w_held = (w_state == SL_FILL) || (w_state == SL_CLOSED);
-  wire w_stale = w_held && v_older_reg;
+  // The age is registered against the pointer of the cycle before. In the cycle after a load
+  // that pointer is the old one, so the age against the loaded (START_TS, 0) is used instead.
+  wire w_stale = w_held && (ptr_load ? v_older_load_reg : v_older_reg);
   wire w_take = w_first && ((w_state == SL_EMPTY) || w_stale);
   wire w_refill_ok = rel_act_reg && (rel_slot_reg == w_slot) && !rf_act_reg && v_map_ok_reg
       && (rd_count_reg != {(CELL_W + 1) {1'b0}}) && !w_start;
@@ -709,6 +720,9 @@ module euf_stg #(
       v_map_reg <= MAP_IDENTITY;
       v_map_ok_reg <= 1'b1;
       v_older_reg <= 1'b0;
+      v_older_load_reg <= 1'b0;
+      v_void_reg <= 1'b0;
+      flush_last_reg <= 1'b0;
     end else begin
       v_slot_reg <= view_slot;
       v_state_reg <= view_state;
@@ -717,9 +731,23 @@ module euf_stg #(
       v_map_reg <= view_map;
       v_map_ok_reg <= view_map_ok;
       v_older_reg <= older(v_tag_reg, v_ghi_reg, v_slot_reg, ptr_tag, ptr_group);
-      if (ing_nx_valid) begin
+      v_older_load_reg <= older(
+          v_tag_reg, v_ghi_reg, v_slot_reg, pend_sts[TAG_W-1:0], {GROUP_W{1'b0}}
+      );
+      flush_last_reg <= flush;
+
+      // Void announcements
+      if (flush || (flush_last_reg && ing_nx_valid)) begin
+        v_void_reg <= 1'b1;
+      end else if (ing_nx_valid) begin
+        v_void_reg <= 1'b0;
+      end
+
+      // The wait also ends at a flush, because a port that the activation removes never
+      // delivers the first cell or an abort, and the wait holds the staging clock on.
+      if (ing_nx_valid && !flush && !flush_last_reg) begin
         v_live_reg <= 1'b1;
-      end else if (w_first || ing_wr_abort) begin
+      end else if (w_head || ing_wr_abort || flush) begin
         v_live_reg <= 1'b0;
       end
     end

@@ -180,6 +180,19 @@ module tb_stg #(
       .busy         (busy)
   );
 
+  // WAIT FOR THE FIRST CELL
+  // The staging waits for an announced first cell only while the ingress is inside that group,
+  // or in the cycle in which its abort reaches the staging.
+  int last_reads = 0;
+
+  a_wait_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_stg.v_live_reg |-> (u_ing.frame_state_reg == 2'd2) || u_ing.abort_reg);
+
+  always @(posedge clk) begin
+    if (rst_n && u_stg.u_stg_chk.last_read && u_stg.rq_hit) last_reads++;
+  end
+
   // RESULTS
   int passed = 0;
   int failed = 0;
@@ -320,13 +333,29 @@ module tb_stg #(
     HOOK_NONE,
     HOOK_START_READ,  // round start for the pointer's group, with its first read
     HOOK_END,         // round end of the open release
-    HOOK_FLUSH        // activation that loads the pointer 2**16 timestamps ahead
+    HOOK_FLUSH,       // activation that loads the pointer 2**16 timestamps ahead
+    HOOK_BEAT_FLUSH,  // the same load, timed to a data beat
+    HOOK_BEAT_LOAD    // activation that loads the pending START_TS, timed to a data beat
   } hook_t;
   hook_t hook_kind = HOOK_NONE;
   int hook_group = 0;
   bit hold_end = 1'b0;  // the round end waits for a hook
   bit activate_pulse = 1'b0;  // the hook raised cfg_activate for one cycle
   wire announce_next = u_ing.group_first && u_ing.keep_beat && (int'(u_ing.group) == hook_group);
+
+  // A beat hook acts at the edge after which beat hook_beat of channel hook_chan of frame
+  // hook_ts sits in the ingress stage named by hook_stage: 0 is the first precheck stage, so the
+  // beat is judged in the cycle of the load, and 1 is the decode stage, so a first cell's last
+  // beat there puts its first word at the staging in the cycle of the load.
+  logic [63:0] hook_ts;
+  int hook_chan = 0;
+  int hook_beat = 0;
+  int hook_stage = 0;
+  wire hook_at_a = u_ing.a_valid_reg && (u_ing.a_data_reg[127:80] == hook_ts[47:0])
+      && (int'(u_ing.a_data_reg[79:64]) == hook_chan) && (int'(u_ing.a_data_reg[63:56]) == hook_beat);
+  wire hook_at_h = u_ing.data_beat && (u_ing.pos_ts_reg == hook_ts)
+      && (int'(u_ing.chan_reg) == hook_chan) && (int'(u_ing.beat_reg) == hook_beat);
+  wire beat_hook = (hook_stage == 0) ? hook_at_a : hook_at_h;
 
   function automatic int group_index(input logic [63:0] ts, input int g);
     return int'((ts - START_TS) / T) * GROUPS + g;
@@ -385,7 +414,7 @@ module tb_stg #(
         activate_pulse = 1'b0;
       end
 
-      if ((hook_kind != HOOK_NONE) && announce_next) begin
+      if ((hook_kind inside {HOOK_START_READ, HOOK_END, HOOK_FLUSH}) && announce_next) begin
         case (hook_kind)
           HOOK_START_READ: begin
             begin_round();
@@ -404,6 +433,14 @@ module tb_stg #(
           end
           default:  ;
         endcase
+        hook_kind = HOOK_NONE;
+      end
+
+      if (((hook_kind == HOOK_BEAT_FLUSH) || (hook_kind == HOOK_BEAT_LOAD)) && beat_hook) begin
+        ptr_ts <= pend_cfg[`EUF_CFG_STS_LSB+:64];
+        ptr_group <= '0;
+        cfg_activate <= 1'b1;
+        activate_pulse = 1'b1;
         hook_kind = HOOK_NONE;
       end
 
@@ -1504,7 +1541,8 @@ module tb_stg #(
     expect_full(START_TS, 0, 0, "view end group 0");
   endtask
 
-  // A pointer jump in the cycle of the lookup empties the slots, so group SLOTS takes slot 0.
+  // A pointer jump in the cycle of the lookup empties the slots. Group SLOTS was judged against
+  // the old pointer, so its first cell is ignored and slot 0 stays empty.
   task automatic test_view_flush();
     $display("test_view_flush");
     fill_slots();
@@ -1514,8 +1552,8 @@ module tb_stg #(
     send_part(START_TS, SLOTS * 128, 128);
     idle_cycles(40);
     check(n_view_flush == 1, $sformatf("view flush: %0d flushes at the lookup", n_view_flush));
-    check(hook_taken && (n_overflow == 0), $sformatf(
-          "view flush: taken %0d overflow %0d", hook_taken, n_overflow));
+    check(!hook_taken && (n_overflow == 0) && (u_stg.occupied == '0), $sformatf(
+          "view flush: taken %0d overflow %0d occupied %h", hook_taken, n_overflow, u_stg.occupied));
   endtask
 
   // The scrubber frees group 0 in the cycle of the lookup. The pointer passes group 0 as the
@@ -1538,6 +1576,76 @@ module tb_stg #(
     check(n_view_scrub == 1, $sformatf("view scrub: %0d frees at the lookup", n_view_scrub));
     check(hook_taken && (n_late == 1) && (n_overflow == 0), $sformatf(
           "view scrub: taken %0d late %0d overflow %0d", hook_taken, n_late, n_overflow));
+  endtask
+
+
+  // A load 2**16 timestamps ahead with a group of the old position in flight: the writer part
+  // way through group 0, or the first beat of group 1 judged in the cycle of the load. Nothing
+  // of the old frame may be held afterwards, as its tag equals that of the new position.
+  task automatic test_flush_flight(input int chan, input int beat);
+    $display("test_flush_flight: channel %0d beat %0d", chan, beat);
+    restart();
+    pend_cfg[`EUF_CFG_STS_LSB+:64] = START_TS + 64'h1_0000;
+    halted = 1'b1;
+    hook_ts = START_TS;
+    hook_chan = chan;
+    hook_beat = beat;
+    hook_stage = 0;
+    hook_kind = HOOK_BEAT_FLUSH;
+    put_beat(header_value(START_TS, TILE, CBLK), 1'b0);
+    send_part(START_TS, 0, 8 * 16 * 3);
+    idle_cycles(60);
+    halted = 1'b0;
+    check(hook_kind == HOOK_NONE, "flush flight: load made");
+    check((u_stg.occupied == '0) && !stg_have && (n_overflow == 0), $sformatf(
+          "flush flight: occupied %h have %b overflow %0d", u_stg.occupied, stg_have, n_overflow));
+  endtask
+
+  // After a halt the slots hold groups at or after the old pointer. A commit loads START_TS one
+  // frame ahead, without a flush, in the cycle in which the first word of group 0 of that frame
+  // reaches the staging. The old group in slot 0 is stale by then, so the new one takes it.
+  task automatic test_load_stale();
+    $display("test_load_stale");
+    restart();
+    send_frame(START_TS);
+    idle_cycles(60);
+    clear_counts();
+    pend_cfg[`EUF_CFG_STS_LSB+:64] = START_TS + T;
+    halted = 1'b1;
+    hook_group = 0;
+    hook_ts = START_TS + T;
+    hook_chan = 0;
+    hook_beat = 3;
+    hook_stage = 1;
+    hook_kind = HOOK_BEAT_LOAD;
+    put_beat(header_value(START_TS + T, TILE, CBLK), 1'b0);
+    send_part(START_TS + T, 0, 128);
+    idle_cycles(60);
+    halted = 1'b0;
+    check(hook_kind == HOOK_NONE, "load stale: load made");
+    check(hook_taken && (n_overflow == 0), $sformatf(
+          "load stale: taken %0d overflow %0d", hook_taken, n_overflow));
+    check((u_stg.slot_state_reg[0] == 2'd2) && (u_stg.slot_tag_reg[0] == 16'(START_TS + T)),
+          "load stale: slot 0 holds group 0 of the new frame");
+  endtask
+
+  // The port stops two beats into the first cell of an announced group, and an activation then
+  // removes it from the sources. The staging must let its clock go.
+  task automatic test_dead_wait();
+    $display("test_dead_wait");
+    restart();
+    put_beat(header_value(START_TS, TILE, CBLK), 1'b0);
+    send_part(START_TS, 0, 128 + 2);
+    idle_cycles(10);
+    check(u_stg.v_live_reg, "dead wait: waits for the first cell of group 1");
+    act_cfg = make_cfg(1'b1, `EUF_SRC_QUARTER, START_TS);
+    @(negedge clk);
+    cfg_activate = 1'b1;
+    @(negedge clk);
+    cfg_activate = 1'b0;
+    idle_cycles(60);
+    check(!u_stg.v_live_reg && !busy, $sformatf(
+          "dead wait: wait %b busy %b after the port left the sources", u_stg.v_live_reg, busy));
   endtask
 
   // WATCHDOG
@@ -1607,8 +1715,19 @@ module tb_stg #(
     show_counts();
     test_view_scrub();
     show_counts();
+    test_flush_flight(5, 3);
+    show_counts();
+    test_flush_flight(16, 0);
+    show_counts();
+    test_flush_flight(15, 7);
+    show_counts();
+    test_load_stale();
+    show_counts();
+    test_dead_wait();
+    show_counts();
     void'($urandom(SOAK_SEED));
     for (int i = 0; i < 4; i++) test_soak(i);
+    check(last_reads > 0, $sformatf("%0d last reads of a release checked", last_reads));
     check(rsp_errors == 0, $sformatf("%0d read response errors", rsp_errors));
     check(u_ing.u_ing_chk.errors == 0, "ingress checker clean");
     check(u_stg.u_stg_chk.errors == 0, "staging checker clean");
