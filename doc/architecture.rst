@@ -130,7 +130,9 @@ made. In the next cycle the release must still be open on the same slot, which c
 that ends, restarts on another slot or is flushed at the edge in between. On a hit the two
 words are read in consecutive cycles. The response follows the request by a fixed two
 cycles, as two words on a hit and one miss response otherwise. The request itself counts as the read
-of that cell, hit or miss. Reads take the RAM port ahead of writes, and ingress words wait in a
+of that cell, hit or miss, and it is recorded at the edge after the lookup together with the
+registered outcome. The release therefore cannot end before its last read has been checked, and
+the last of the 16 reads of a complete group hits like the others. Reads take the RAM port ahead of writes, and ingress words wait in a
 two-entry write buffer. The injector leaves at least three idle cycles between reads, which is
 enough for the buffer since the ingress delivers one word per 4.25 cycles. A release ends with
 the round once all 16 reads are made. Reads that slip past keep it open, and the next round
@@ -155,10 +157,16 @@ The other arrival cases follow the interface specification.
   not reached it. The group of the running round is not stale before its last read.
   The scrubber reads the slot, takes its age and frees it in three consecutive cycles. A slot
   that another update (take, close, abort, start, release end or flush) changes in those cycles
-  is passed over until the next visit, 32 cycles later.
+  is passed over until the next visit, 32 cycles later. This includes an update at the edge
+  that ends the read cycle, such as a round start there. An update at the free edge wins over
+  the free: a take into the slot frees the old group itself and counts it once, a start or a
+  flush cancels the free, and a slot that the writer owns or that is releasing is never freed.
 * A pointer move backward or by 4,096 timestamps or more empties all slots, because the 16-bit
   tags would otherwise alias. An activation that removes the port from the sources does the
-  same.
+  same. The flush also drops, without an event, the rest of the group being written and every
+  group announced before the flush or in the cycle after it, whose first beat the ingress
+  judged against the pointer before the load. Their first cells are ignored, so no group of
+  the stream position that the fabric has left is held after the flush.
 
 Writer slot view
 ~~~~~~~~~~~~~~~~
@@ -186,15 +194,24 @@ start               releasing, when a round starts on the view's slot
 scrub               empty, when the scrubber frees the view's slot
 release end         the freed map and its flag, and closed or filling with the refill's tag if
                     a refill is kept, else empty
-flush               empty
+flush               empty, and the announced group is void (see Staging)
+read n              none, because a first cell takes the refill check and the freed positions
+                    from the release registers in its own cycle, so every read up to then
+                    counts, including one made in the start cycle or on the lookup edge
 ==================  ==========================================================================
 
-At the lookup edge the announced group's own first cell has not arrived, and the previous
-group of the port has been closed in another slot, so a take, close or abort cannot land on the
-announced slot there. The view handles them at that edge all the same. The staging checker
-asserts that the view equals the slot after every edge and that the age is that of the slot
-against the pointer of the cycle before, and the unit bench lands a start, a release end, a
-scrub and a flush on the lookup edge.
+The view moves to the announced slot at the edge after the lookup, so its registers equal the
+slot that they name after every edge. Its age lags one more cycle. At the lookup edge the
+announced group's own first cell has not arrived, so a take cannot land on the announced slot
+there. Nor can an abort, although the aborted group may share the slot (with 64 groups, a
+frame cut short in group 32 and group 0 of the next frame). The abort reaches the staging in
+the cycle after the short beat, directly and not through the write buffer, and the next first
+beat follows a header, so the abort lands at least two edges before the lookup edge. The view
+handles every update at that edge all the same. The staging checker asserts that the view
+equals its slot after every edge and that the age used by a first cell is that of the slot
+against the pointer of the cycle before, or against the loaded pointer in the cycle after a
+load. The unit bench lands a start, a release end, a scrub and a flush on the lookup edge, and
+an abort just ahead of it.
 
 Pointer relations
 ~~~~~~~~~~~~~~~~~
@@ -208,15 +225,25 @@ cycle after the pointer passes it.
 That case needs a pointer move past a held group without a round for it. A closed group at q
 gives HAVE and is released, so the group passed is one still filling (whose slot the writer owns
 until it closes), one passed by a jump to the next frame, or one older than START_TS at an
-activation. A first cell that arrives for the same slot in the first cycle after such a move
-finds the group at or after the old pointer and is dropped with OVERFLOW. The old group is then
-freed by the scrubber and counted LATE. We accept this, because it needs a port 32 groups ahead
-of a group it never completed or a frame jump, and it changes neither the barrier nor any round.
+activation. After a halt every slot can hold such a group, so a load is handled exactly. The
+age of the view against the pending START_TS (group 0) is registered as well, and in the cycle
+after a load (cfg_activate on an idle fabric) a first cell uses it. After the other two moves a
+first cell that arrives for the same slot in the first cycle finds the group at or after the old
+pointer and is dropped with OVERFLOW, and the old group is then freed by the scrubber and
+counted LATE. We accept this, because it needs a port 32 groups ahead of a group it never
+completed or of a frame jump, and it changes neither the barrier nor any round.
 
 The ingress judges the lateness of a first beat in the same way, against the pointer of the
 cycle before. A group that the pointer passes in that one cycle is written, and the staging then
 frees it and counts it LATE, as for a group that becomes late while it arrives. The count is the
-same as for a group dropped at its first beat.
+same as for a group dropped at its first beat. At a load the cycle after it still sees the old
+pointer, which has two effects.
+
+* Without a flush, a group between the old pointer and START_TS is written and then freed as
+  LATE.
+* With a flush, a group whose first beat is judged up to the cycle after the load is dropped
+  without an event, even when it is on time by the loaded pointer. For example, a backward load
+  from (ts0, 40) to (ts0, 0) loses group (ts0, 25) if its first beat falls in that cycle.
 
 The barrier bits are not delayed. They are loaded in phase 0, the cycle after the pointer moves,
 so they take the slot at q and the pointer combinationally. Two other decisions are judged a
@@ -508,7 +535,8 @@ ingress    source       a beat is in the input register, a beat, word or group
                         settled, or an activation is signalled
 staging    source       a slot is held, the write buffer or a read is busy, the ingress
                         offers a word, an announcement, an abort or a late group, the view
-                        waits for its first cell, the injector requests a read, an event
+                        waits for its first cell (until the cell, an abort or a flush),
+                        the injector requests a read, an event
                         pulse is high, or a commit window opens
 injector   source       a read, a cell or a flit is in progress, a local credit is out, a
                         VN1 request or response is offered, a schedule entry is written,

@@ -414,10 +414,13 @@ without the slow port.
   does so if it comes first.
 * When the pointer is loaded (a commit from an idle or halted fabric) and moves backward or by
   4,096 timestamps or more, every staging slot is emptied without an event, because the groups
-  held belong to a stream position the fabric has left.
+  held belong to a stream position the fabric has left. The rest of the group being written,
+  and every group whose first beat the ingress checks no later than the cycle after the load,
+  are dropped in the same way.
 * A group arriving into a slot whose unreleased group is at or after the pointer and has not
   begun release is dropped whole (OVERFLOW). This and the stale case are judged at the first
-  cell against the pointer of the cycle before.
+  cell against the pointer of the cycle before, and in the cycle after a pointer load against
+  the loaded (START_TS, 0).
 * A group arriving into a slot whose group is being released takes, for its cell j, the position
   freed by the j-th read of the old group. If that read has not happened yet, the rest of the
   arriving group is dropped, its cells stay invalid and one OVERFLOW is counted.

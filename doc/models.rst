@@ -198,8 +198,11 @@ What the models leave out
 - The model's steps are slots, so an arrival is judged against the pointer as it stands.
   The ingress and the staging judge a first beat or cell against the pointer of the cycle
   before. In the first cycle after a move this can only let a group that just became late
-  in, to be freed later as late, or drop a group as overflow whose slot just became stale.
-  Neither changes a round or the barrier, so the model was not changed for it.
+  in, to be freed later as late, or drop a group as overflow whose slot just became stale
+  (after a pointer load the staging uses the loaded pointer, so only after a step or a
+  frame jump). Neither changes a round or the barrier, so the model was not changed for
+  it. A load that flushes the staging also drops, without an event, the groups whose first
+  beat was judged up to the cycle after it, which the model does not show either.
 - The router model has one input VC and abstracts the other inputs as one requester
   that may claim the output in any cycle. SA-I between the two VCs of one input, VN1,
   the second downstream VC and the XY route computation are not modelled.

@@ -193,6 +193,19 @@ module tb_stg #(
     if (rst_n && u_stg.u_stg_chk.last_read && u_stg.rq_hit) last_reads++;
   end
 
+  // Edges from the last abort on slot 0 to the next lookup of slot 0.
+  longint abort_cycle = -1;
+  longint abort_gap = -1;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_stg.w_abort && (u_stg.wr_slot_reg == '0)) abort_cycle = cycle;
+      if (ing_nx_valid && (u_stg.nx_slot == '0) && (abort_cycle >= 0) && (abort_gap < 0)) begin
+        abort_gap = cycle - abort_cycle;
+      end
+    end
+  end
+
   // RESULTS
   int passed = 0;
   int failed = 0;
@@ -1648,6 +1661,25 @@ module tb_stg #(
           "dead wait: wait %b busy %b after the port left the sources", u_stg.v_live_reg, busy));
   endtask
 
+  // A frame cut short in the second cell of group SLOTS, which uses slot 0, is followed at once
+  // by the next frame, whose group 0 is announced for the same slot. The abort lands ahead of
+  // the lookup, and group 0 takes the slot.
+  task automatic test_abort_lookup();
+    $display("test_abort_lookup");
+    restart();
+    auto_mode = 1'b1;
+    abort_cycle = -1;
+    abort_gap = -1;
+    send_frame(START_TS, SLOTS * 128 + 12);
+    send_frame(START_TS + T);
+    wait_rounds_idle(800);
+    check(abort_gap >= 2, $sformatf("abort lookup: abort %0d edges ahead of the lookup", abort_gap));
+    check((n_len_err == 1) && (n_overflow == 0), $sformatf(
+          "abort lookup: length errors %0d overflow %0d", n_len_err, n_overflow));
+    expect_full(START_TS, 0, SLOTS - 1, "abort lookup frame F");
+    expect_full(START_TS + T, 0, GROUPS - 1, "abort lookup frame F + T");
+  endtask
+
   // WATCHDOG
   initial begin
     repeat (WATCHDOG) @(posedge clk);
@@ -1724,6 +1756,8 @@ module tb_stg #(
     test_load_stale();
     show_counts();
     test_dead_wait();
+    show_counts();
+    test_abort_lookup();
     show_counts();
     void'($urandom(SOAK_SEED));
     for (int i = 0; i < 4; i++) test_soak(i);
