@@ -370,6 +370,10 @@ module tb_stg #(
       && (int'(u_ing.chan_reg) == hook_chan) && (int'(u_ing.beat_reg) == hook_beat);
   wire beat_hook = (hook_stage == 0) ? hook_at_a : hook_at_h;
 
+  // Round start for the group at the pointer in the cycle in which the scrubber is at step
+  // scrub_step (0 read, 1 age, 2 free) of slot 0, or -1 for none.
+  int scrub_step = -1;
+
   function automatic int group_index(input logic [63:0] ts, input int g);
     return int'((ts - START_TS) / T) * GROUPS + g;
   endfunction
@@ -447,6 +451,11 @@ module tb_stg #(
           default:  ;
         endcase
         hook_kind = HOOK_NONE;
+      end
+
+      if ((scrub_step >= 0) && (int'(u_stg.scrub_reg) == (scrub_step + SLOTS - 1) % SLOTS)) begin
+        begin_round();
+        scrub_step = -1;
       end
 
       if (((hook_kind == HOOK_BEAT_FLUSH) || (hook_kind == HOOK_BEAT_LOAD)) && beat_hook) begin
@@ -1680,6 +1689,23 @@ module tb_stg #(
     expect_full(START_TS + T, 0, GROUPS - 1, "abort lookup frame F + T");
   endtask
 
+  // A round for group 0 starts while the scrubber visits slot 0, with the start on its read, age
+  // or free step. The pointer moves past group 0 at the start, so the scrubber must pass the
+  // slot over, and the round must release the group whole without a late event.
+  task automatic test_scrub_start(input int step);
+    $display("test_scrub_start: step %0d", step);
+    restart();
+    put_beat(header_value(START_TS, TILE, CBLK), 1'b0);
+    send_part(START_TS, 0, 2 * 128);
+    idle_cycles(40);
+    check(u_stg.slot_state_reg[0] == 2'd2, "scrub start: slot 0 closed");
+    scrub_step = step;
+    while (scrub_step >= 0) @(negedge clk);
+    wait_rounds_idle(300);
+    check(n_late == 0, $sformatf("scrub start %0d: %0d late", step, n_late));
+    expect_full(START_TS, 0, 0, $sformatf("scrub start %0d group 0", step));
+  endtask
+
   // WATCHDOG
   initial begin
     repeat (WATCHDOG) @(posedge clk);
@@ -1758,6 +1784,8 @@ module tb_stg #(
     test_dead_wait();
     show_counts();
     test_abort_lookup();
+    show_counts();
+    for (int step = 0; step < 3; step++) test_scrub_start(step);
     show_counts();
     void'($urandom(SOAK_SEED));
     for (int i = 0; i < 4; i++) test_soak(i);
