@@ -3,8 +3,7 @@ Design review
 
 The plan was reviewed twice before design work, each time by reviewers who had no
 part in it and who worked concrete cases through it. The table keeps every fault that
-was shown, with its fix and the test or run that covers it. A test that does not exist
-yet is marked planned.
+was shown, with its fix and the test or run that covers it.
 
 The first review found thirteen faults.
 
@@ -226,3 +225,89 @@ a worked case showed in the plan as written, with its fix.
      - A slot is stale only if its group is older than the pointer and is not the
        group of the running round before its last read.
      - make model (barrier, refill assertion), stg_a (release and refill cases)
+
+A review of the staging and ingress rework found the faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - S-1
+     - The text let the 16th read request end the release, so the check in the cycle
+       after the lookup would find no open release and every port would lose its last
+       cell of every round.
+     - high
+     - None in the RTL, which records a read at the edge after its lookup, so the release
+       is still open there. The text now says so.
+     - top_target1_ref, stg_a (checker rule that the last read of a complete group hits)
+   * - S-2
+     - After a halt the slots hold groups at or after the old pointer. A commit loads
+       START_TS less than 4,096 timestamps ahead without a flush, and a first cell in
+       the next cycle was aged against the old pointer, so an on-time group was
+       dropped as OVERFLOW.
+     - high
+     - The age of the view against the pending START_TS is also registered, and a first
+       cell in the cycle after a load uses it.
+     - stg_a, stg_small (load with a stale slot, failed before the fix)
+   * - S-3
+     - A load 65,536 timestamps ahead flushes the staging, but a group whose first beat
+       was judged against the old pointer was then taken into an emptied slot. Its tag
+       equals that of the same group at the new position, so its data would be sent
+       under the new frame (data corruption).
+     - high
+     - A flush makes void the announced group and any group announced in the next cycle.
+       Their first cells and the rest of them are ignored without an event. The group
+       being written was already stopped by the flush.
+     - stg_a, stg_small (load during a group, at a first beat and at a last beat; the first
+       beat case failed before the fix), view flush case
+   * - S-4
+     - A port stops two beats into the first cell of an announced group and a commit
+       removes it from the sources. The wait for the first cell never ended, so the
+       staging clock stayed on and the idle target failed.
+     - medium
+     - A flush ends the wait, as do the first cell and an abort (a link loss inside a
+       group raises one). The unit bench asserts that the wait implies a group in
+       progress at the ingress.
+     - stg_a (dead port before a commit, failed before the fix)
+   * - S-5
+     - The text said that an abort cannot land on the announced slot at the lookup edge,
+       but a frame cut short in group 32 is followed by group 0 in the same slot.
+     - low
+     - Text. The abort is not buffered, so it lands at least two edges before the lookup,
+       and the view handles it at that edge all the same.
+     - stg_a, stg_small (cut frame followed by the next frame, edges measured)
+   * - S-6
+     - The checker rule that the view equals its slot after every edge seemed to fail
+       when a release ends on the lookup edge, if the tag and map completed later.
+     - low
+     - None in the checker, as the view moves to the announced slot at the edge after the
+       lookup with that edge's updates applied. The text now says when it moves.
+     - stg_a (release end at the lookup edge)
+   * - S-7
+     - The view's update table left out the reads, which change the refill check and the
+       freed positions.
+     - low
+     - Text. A first cell takes both from the release registers in its own cycle, which
+       the table now states.
+     - stg_a (start with a read at the lookup edge, recycling soak)
+   * - S-8
+     - A backward load from (ts0, 40) to (ts0, 0) with a group (ts0, 25) whose first beat
+       falls in the cycle after the load dropped it as LATE, though it is on time.
+     - low
+     - Stated as accepted. With S-3 the group is now dropped without an event, and judging
+       it against the loaded pointer would need a full timestamp order in that cycle.
+     - stg_a (first beat at the load cycle), the backward case itself is not run
+   * - S-9
+     - The scrubber's steps had no edge rules, so a start at the end of its read cycle
+       could free the running round's group, and a take on the free edge could count
+       LATE twice.
+     - low
+     - Text. An update at the edge that ends the read cycle passes the slot over, and
+       every update at the free edge wins over the free, as the RTL already did.
+     - stg_a, stg_small (a round start on each step), view scrub case. A take on the free
+       edge is not run.
