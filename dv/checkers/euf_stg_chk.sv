@@ -61,6 +61,9 @@ module euf_stg_chk #(
     input logic                       v_map_ok,
     input logic                       v_older,
     input logic                       w_first,
+    input logic                       w_held,
+    input logic                       w_stale,
+    input logic                       ptr_load,
     input logic                       w_cell_start,
     input logic                       wr_act,
     input logic                       wr_refill,
@@ -207,6 +210,17 @@ module euf_stg_chk #(
   else begin
     errors++;
     $error("a_view_first");
+  end
+
+  // In the cycle after a pointer load the age is taken against the loaded pointer.
+  a_load_age :
+  assert property (@(posedge clk) disable iff (chk_off)
+      w_first && ptr_load && w_held |-> w_stale == behind(
+      slot_tag[w_slot], slot_ghi[w_slot], w_slot, ptr_ts[15:0], ptr_group
+  ))
+  else begin
+    errors++;
+    $error("a_load_age");
   end
 
   a_view_group :
@@ -471,6 +485,9 @@ bind euf_stg euf_stg_chk #(
     .v_map_ok       (v_map_ok_reg),
     .v_older        (v_older_reg),
     .w_first        (w_first),
+    .w_held         (w_held),
+    .w_stale        (w_stale),
+    .ptr_load       (ptr_load),
     .w_cell_start   (w_cell_start),
     .wr_act         (wr_act_reg),
     .wr_refill      (wr_refill_reg),

@@ -584,6 +584,7 @@ module tb_stg #(
 
   // EVENT COUNTS
   int n_gap, n_dup, n_hdr_err, n_len_err, n_link_down, n_late, n_overflow;
+  int n_load_first = 0;  // first cells on a held slot in the cycle after a load
   int n_refill;
   int n_stale_take;
   longint last_beat_cycle = 0;
@@ -603,6 +604,7 @@ module tb_stg #(
       // white-box count of refills, to show the recycling path ran
       n_refill += u_stg.w_refill;
       n_stale_take += u_stg.w_take && u_stg.w_stale;
+      n_load_first += u_stg.w_first && u_stg.ptr_load && u_stg.w_held;
       if (s_axis_tvalid && s_axis_tready) last_beat_cycle = cycle;
       if (ev_link_down) down_cycle = cycle;
       if (stg_force && (force_rise < 0)) force_rise = data_beats_sent;
@@ -654,6 +656,7 @@ module tb_stg #(
     n_overflow = 0;
     n_refill = 0;
     n_stale_take = 0;
+    n_load_first = 0;
     force_rise = -1;
     rounds = 0;
     round_ts.delete();
@@ -1645,8 +1648,9 @@ module tb_stg #(
     idle_cycles(60);
     halted = 1'b0;
     check(hook_kind == HOOK_NONE, "load stale: load made");
-    check(hook_taken && (n_overflow == 0), $sformatf(
-          "load stale: taken %0d overflow %0d", hook_taken, n_overflow));
+    check(hook_taken && (n_overflow == 0) && (n_load_first == 1), $sformatf(
+          "load stale: taken %0d overflow %0d after-load firsts %0d", hook_taken, n_overflow,
+          n_load_first));
     check((u_stg.slot_state_reg[0] == 2'd2) && (u_stg.slot_tag_reg[0] == 16'(START_TS + T)),
           "load stale: slot 0 holds group 0 of the new frame");
   endtask
