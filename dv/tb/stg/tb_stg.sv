@@ -206,6 +206,24 @@ module tb_stg #(
     end
   end
 
+  // First cells and the scrubber position they meet, and takes on the scrubber's free edge.
+  int first_scrub = -1;
+  int n_take_on_free = 0;
+  bit free_take_next = 1'b0;
+  logic [1:0] free_take_state;  // slot state after a take on the free edge
+
+  always @(posedge clk) begin
+    if (free_take_next) free_take_state = u_stg.slot_state_reg[u_stg.wr_slot_reg];
+    free_take_next = 1'b0;
+    if (rst_n && u_stg.w_first) begin
+      first_scrub = int'(u_stg.scrub_reg);
+      if (u_stg.w_take && u_stg.scrub_hit && (u_stg.scrub_age_slot_reg == u_stg.w_slot)) begin
+        n_take_on_free++;
+        free_take_next = 1'b1;
+      end
+    end
+  end
+
   // RESULTS
   int passed = 0;
   int failed = 0;
@@ -1710,6 +1728,50 @@ module tb_stg #(
     expect_full(START_TS, 0, 0, $sformatf("scrub start %0d group 0", step));
   endtask
 
+  // The first cell of group SLOTS lands on the free edge of the scrubber's visit to slot 0,
+  // whose group 0 the pointer has just passed. The take frees the old group and counts it
+  // once. The delay from the last beat of the first cell to the staging is measured first.
+  task automatic drive_beat(input logic [63:0] ts, input int index);
+    @(negedge clk);
+    s_axis_tdata = beat_value(ts, index / 8, index % 8);
+    s_axis_tlast = 1'b0;
+    s_axis_tvalid = 1'b1;
+    @(negedge clk);
+    s_axis_tvalid = 1'b0;
+    data_beats_sent++;
+  endtask
+
+  task automatic test_scrub_take();
+    int delay;
+    int drive_scrub;
+    $display("test_scrub_take");
+    restart();
+    put_beat(header_value(START_TS, TILE, CBLK), 1'b0);
+    send_part(START_TS, 0, 3);
+    idle_cycles(10);
+    first_scrub = -1;
+    drive_scrub = int'(u_stg.scrub_reg);
+    drive_beat(START_TS, 3);
+    idle_cycles(10);
+    delay = (first_scrub - drive_scrub + SLOTS) % SLOTS;
+
+    fill_slots();
+    send_part(START_TS, SLOTS * 128, 3);
+    idle_cycles(10);
+    while (int'(u_stg.scrub_reg) != (2 - delay + 2 * SLOTS) % SLOTS) @(negedge clk);
+    ptr_group = 9'd1;
+    drive_beat(START_TS, SLOTS * 128 + 3);
+    send_part(START_TS, SLOTS * 128 + 4, 124);
+    idle_cycles(40);
+    check(n_take_on_free == 1, $sformatf("scrub take: %0d takes on the free edge", n_take_on_free));
+    check(free_take_state == 2'd1, $sformatf("scrub take: slot state %0d after the take",
+                                             free_take_state));
+    check((n_late == 1) && (n_overflow == 0), $sformatf(
+          "scrub take: late %0d overflow %0d", n_late, n_overflow));
+    check((u_stg.slot_state_reg[0] == 2'd2) && (u_stg.slot_ghi_reg[0] == 9'(SLOTS) >> $clog2(SLOTS)),
+          "scrub take: slot 0 holds group SLOTS");
+  endtask
+
   // WATCHDOG
   initial begin
     repeat (WATCHDOG) @(posedge clk);
@@ -1790,6 +1852,8 @@ module tb_stg #(
     test_abort_lookup();
     show_counts();
     for (int step = 0; step < 3; step++) test_scrub_start(step);
+    show_counts();
+    test_scrub_take();
     show_counts();
     void'($urandom(SOAK_SEED));
     for (int i = 0; i < 4; i++) test_soak(i);
