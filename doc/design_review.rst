@@ -309,5 +309,5 @@ A review of the staging and ingress rework found the faults below.
      - low
      - Text. An update at the edge that ends the read cycle passes the slot over, and
        every update at the free edge wins over the free, as the RTL already did.
-     - stg_a, stg_small (a round start on each step), view scrub case. A take on the free
-       edge is not run.
+     - stg_a, stg_small (a round start on each step, a take on the free edge), view
+       scrub case
