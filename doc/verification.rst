@@ -185,7 +185,10 @@ stg_random_state     an independent pattern, skew and FORCE, the 4,096-cycle win
                      start-up skew, position recycling (safe and unsafe), late,
                      stale, overflow, header rules, short and long frames, link down,
                      a round start (with a read), release end, scrub and flush on
-                     the cycle of the writer's slot lookup
+                     the cycle of the writer's slot lookup, an abort ahead of it,
+                     loads with a group in flight, a load with a stale slot, a
+                     dead port before a commit, and a start or take on each
+                     scrubber step
 smoke_2x2,           top level at 2x2 and 4x4: ports in reset, registers, tile          passes
 smoke_4x4            windows over VN1, refusals while pending, commit applied and
                      refused, halt, clock enables of an idle tile
