@@ -76,7 +76,9 @@ module euf_pwr_chk (
   // WORK PENDING IS CLOCKED
   // Every unit with a busy line, a valid input or a non-empty buffer has its enable high in the
   // same cycle, so the edge that takes the work is never gated.
-  wire ing_pending = ing_busy || s_axis_tvalid || cfg_activate;
+  // The ingress input register runs on the free clock, so a beat is taken with the gate off
+  // and the ingress clock must follow in the next cycle (a_ing_beat).
+  wire ing_pending = ing_busy || cfg_activate;
   wire stg_pending = stg_busy || ing_wr_valid || ing_wr_abort || stg_rd_req || stg_buf_valid;
   wire inj_pending = inj_busy || stg_rsp_valid || v1_req_valid || v1_rsp_valid || sched_wr_en
       || commit_win || cfg_activate || (loc_credit != 4'd0);
@@ -88,6 +90,13 @@ module euf_pwr_chk (
   else begin
     errors++;
     $error("%m: ingress work pending with its clock gated");
+  end
+
+  a_ing_beat :
+  assert property (@(posedge clk) disable iff (!live) s_axis_tvalid |=> ing_en)
+  else begin
+    errors++;
+    $error("%m: ingress beat taken and its clock not enabled in the next cycle");
   end
 
   a_stg_pending :
