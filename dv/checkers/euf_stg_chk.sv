@@ -242,10 +242,11 @@ module euf_stg_chk #(
 
   // The read that completes a release is looked up while the release is open, so it hits a
   // valid cell like the other 15.
-  wire last_read = rq_valid && rel_act && !rnd_start && (rel_slot == rq_slot)
-      && ($countones(rd_mask) == 15) && !rd_mask[rq_cell] && (slot_state[rq_slot] == SL_RELEASE)
-      && (slot_tag[rq_slot] == rq_tag) && (slot_ghi[rq_slot] == rq_group[`EUF_GROUP_W-1:SLOT_W])
-      && slot_valid[rq_slot][rq_cell];
+  wire last_read = rq_valid && rel_act && !rnd_start && (rel_slot == rq_slot) && ($countones(
+      rd_mask
+  ) == 15) && !rd_mask[rq_cell] && (slot_state[rq_slot] == SL_RELEASE) &&
+      (slot_tag[rq_slot] == rq_tag) && (slot_ghi[rq_slot] == rq_group[`EUF_GROUP_W-1:SLOT_W]) &&
+      slot_valid[rq_slot][rq_cell];
 
   a_last_read :
   assert property (@(posedge clk) disable iff (chk_off) last_read |-> rq_hit)

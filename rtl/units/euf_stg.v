@@ -247,7 +247,7 @@ module euf_stg #(
   reg [MAP_W-1:0] v_map_reg;
   reg v_map_ok_reg;
   reg v_older_reg;
-  reg v_older_load_reg;  // age against the START_TS that a load in this cycle brings
+  reg v_older_load_reg;  // age against the pending START_TS, used after a load
   reg v_void_reg;  // the announced group was judged before a flush
   reg flush_last_reg;
 

@@ -1596,7 +1596,8 @@ module tb_stg #(
     idle_cycles(40);
     check(n_view_flush == 1, $sformatf("view flush: %0d flushes at the lookup", n_view_flush));
     check(!hook_taken && (n_overflow == 0) && (u_stg.occupied == '0), $sformatf(
-          "view flush: taken %0d overflow %0d occupied %h", hook_taken, n_overflow, u_stg.occupied));
+          "view flush: taken %0d overflow %0d occupied %h", hook_taken, n_overflow, u_stg.occupied
+          ));
   endtask
 
   // The scrubber frees group 0 in the cycle of the lookup. The pointer passes group 0 as the
@@ -1667,8 +1668,11 @@ module tb_stg #(
     halted = 1'b0;
     check(hook_kind == HOOK_NONE, "load stale: load made");
     check(hook_taken && (n_overflow == 0) && (n_load_first == 1), $sformatf(
-          "load stale: taken %0d overflow %0d after-load firsts %0d", hook_taken, n_overflow,
-          n_load_first));
+          "load stale: taken %0d overflow %0d after-load firsts %0d",
+          hook_taken,
+          n_overflow,
+          n_load_first
+          ));
     check((u_stg.slot_state_reg[0] == 2'd2) && (u_stg.slot_tag_reg[0] == 16'(START_TS + T)),
           "load stale: slot 0 holds group 0 of the new frame");
   endtask
@@ -1698,13 +1702,14 @@ module tb_stg #(
   task automatic test_abort_lookup();
     $display("test_abort_lookup");
     restart();
-    auto_mode = 1'b1;
+    auto_mode   = 1'b1;
     abort_cycle = -1;
-    abort_gap = -1;
+    abort_gap   = -1;
     send_frame(START_TS, SLOTS * 128 + 12);
     send_frame(START_TS + T);
     wait_rounds_idle(800);
-    check(abort_gap >= 2, $sformatf("abort lookup: abort %0d edges ahead of the lookup", abort_gap));
+    check(abort_gap >= 2, $sformatf("abort lookup: abort %0d edges ahead of the lookup", abort_gap
+          ));
     check((n_len_err == 1) && (n_overflow == 0), $sformatf(
           "abort lookup: length errors %0d overflow %0d", n_len_err, n_overflow));
     expect_full(START_TS, 0, SLOTS - 1, "abort lookup frame F");
@@ -1733,8 +1738,8 @@ module tb_stg #(
   // once. The delay from the last beat of the first cell to the staging is measured first.
   task automatic drive_beat(input logic [63:0] ts, input int index);
     @(negedge clk);
-    s_axis_tdata = beat_value(ts, index / 8, index % 8);
-    s_axis_tlast = 1'b0;
+    s_axis_tdata  = beat_value(ts, index / 8, index % 8);
+    s_axis_tlast  = 1'b0;
     s_axis_tvalid = 1'b1;
     @(negedge clk);
     s_axis_tvalid = 1'b0;
@@ -1764,12 +1769,12 @@ module tb_stg #(
     send_part(START_TS, SLOTS * 128 + 4, 124);
     idle_cycles(40);
     check(n_take_on_free == 1, $sformatf("scrub take: %0d takes on the free edge", n_take_on_free));
-    check(free_take_state == 2'd1, $sformatf("scrub take: slot state %0d after the take",
-                                             free_take_state));
+    check(free_take_state == 2'd1, $sformatf(
+          "scrub take: slot state %0d after the take", free_take_state));
     check((n_late == 1) && (n_overflow == 0), $sformatf(
           "scrub take: late %0d overflow %0d", n_late, n_overflow));
-    check((u_stg.slot_state_reg[0] == 2'd2) && (u_stg.slot_ghi_reg[0] == 9'(SLOTS) >> $clog2(SLOTS)),
-          "scrub take: slot 0 holds group SLOTS");
+    check((u_stg.slot_state_reg[0] == 2'd2) && (u_stg.slot_ghi_reg[0] == 9'(SLOTS) >> $clog2(SLOTS
+          )), "scrub take: slot 0 holds group SLOTS");
   endtask
 
   // WATCHDOG
