@@ -61,6 +61,9 @@ module euf_stg_chk #(
     input logic                       v_map_ok,
     input logic                       v_older,
     input logic                       w_first,
+    input logic                       w_held,
+    input logic                       w_stale,
+    input logic                       ptr_load,
     input logic                       w_cell_start,
     input logic                       wr_act,
     input logic                       wr_refill,
@@ -209,6 +212,17 @@ module euf_stg_chk #(
     $error("a_view_first");
   end
 
+  // In the cycle after a pointer load the age is taken against the loaded pointer.
+  a_load_age :
+  assert property (@(posedge clk) disable iff (chk_off)
+      w_first && ptr_load && w_held |-> w_stale == behind(
+      slot_tag[w_slot], slot_ghi[w_slot], w_slot, ptr_ts[15:0], ptr_group
+  ))
+  else begin
+    errors++;
+    $error("a_load_age");
+  end
+
   a_view_group :
   assert property (@(posedge clk) disable iff (chk_off)
       w_cell_start && !wr_refill |-> (v_slot == w_slot) && (wr_slot == w_slot))
@@ -225,6 +239,24 @@ module euf_stg_chk #(
     errors++;
     $error("a_lookup_fresh");
   end
+
+  // The read that completes a release is looked up while the release is open, so it hits a
+  // valid cell like the other 15.
+  wire last_read = rq_valid && rel_act && !rnd_start && (rel_slot == rq_slot) && ($countones(
+      rd_mask
+  ) == 15) && !rd_mask[rq_cell] && (slot_state[rq_slot] == SL_RELEASE) &&
+      (slot_tag[rq_slot] == rq_tag) && (slot_ghi[rq_slot] == rq_group[`EUF_GROUP_W-1:SLOT_W]) &&
+      slot_valid[rq_slot][rq_cell];
+
+  a_last_read :
+  assert property (@(posedge clk) disable iff (chk_off) last_read |-> rq_hit)
+  else begin
+    errors++;
+    $error("a_last_read");
+  end
+
+  c_last_read :
+  cover property (@(posedge clk) disable iff (chk_off) last_read && rq_hit);
 
   a_scrub_fresh :
   assert property (@(posedge clk) disable iff (chk_off)
@@ -454,6 +486,9 @@ bind euf_stg euf_stg_chk #(
     .v_map_ok       (v_map_ok_reg),
     .v_older        (v_older_reg),
     .w_first        (w_first),
+    .w_held         (w_held),
+    .w_stale        (w_stale),
+    .ptr_load       (ptr_load),
     .w_cell_start   (w_cell_start),
     .wr_act         (wr_act_reg),
     .wr_refill      (wr_refill_reg),

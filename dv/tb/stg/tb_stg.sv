@@ -180,6 +180,50 @@ module tb_stg #(
       .busy         (busy)
   );
 
+  // WAIT FOR THE FIRST CELL
+  // The staging waits for an announced first cell only while the ingress is inside that group,
+  // or in the cycle in which its abort reaches the staging.
+  int last_reads = 0;
+
+  a_wait_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_stg.v_live_reg |-> (u_ing.frame_state_reg == 2'd2) || u_ing.abort_reg);
+
+  always @(posedge clk) begin
+    if (rst_n && u_stg.u_stg_chk.last_read && u_stg.rq_hit) last_reads++;
+  end
+
+  // Edges from the last abort on slot 0 to the next lookup of slot 0.
+  longint abort_cycle = -1;
+  longint abort_gap = -1;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_stg.w_abort && (u_stg.wr_slot_reg == '0)) abort_cycle = cycle;
+      if (ing_nx_valid && (u_stg.nx_slot == '0) && (abort_cycle >= 0) && (abort_gap < 0)) begin
+        abort_gap = cycle - abort_cycle;
+      end
+    end
+  end
+
+  // First cells and the scrubber position they meet, and takes on the scrubber's free edge.
+  int first_scrub = -1;
+  int n_take_on_free = 0;
+  bit free_take_next = 1'b0;
+  logic [1:0] free_take_state;  // slot state after a take on the free edge
+
+  always @(posedge clk) begin
+    if (free_take_next) free_take_state = u_stg.slot_state_reg[u_stg.wr_slot_reg];
+    free_take_next = 1'b0;
+    if (rst_n && u_stg.w_first) begin
+      first_scrub = int'(u_stg.scrub_reg);
+      if (u_stg.w_take && u_stg.scrub_hit && (u_stg.scrub_age_slot_reg == u_stg.w_slot)) begin
+        n_take_on_free++;
+        free_take_next = 1'b1;
+      end
+    end
+  end
+
   // RESULTS
   int passed = 0;
   int failed = 0;
@@ -320,13 +364,33 @@ module tb_stg #(
     HOOK_NONE,
     HOOK_START_READ,  // round start for the pointer's group, with its first read
     HOOK_END,         // round end of the open release
-    HOOK_FLUSH        // activation that loads the pointer 2**16 timestamps ahead
+    HOOK_FLUSH,       // activation that loads the pointer 2**16 timestamps ahead
+    HOOK_BEAT_FLUSH,  // the same load, timed to a data beat
+    HOOK_BEAT_LOAD    // activation that loads the pending START_TS, timed to a data beat
   } hook_t;
   hook_t hook_kind = HOOK_NONE;
   int hook_group = 0;
   bit hold_end = 1'b0;  // the round end waits for a hook
   bit activate_pulse = 1'b0;  // the hook raised cfg_activate for one cycle
   wire announce_next = u_ing.group_first && u_ing.keep_beat && (int'(u_ing.group) == hook_group);
+
+  // A beat hook acts at the edge after which beat hook_beat of channel hook_chan of frame
+  // hook_ts sits in the ingress stage named by hook_stage: 0 is the first precheck stage, so the
+  // beat is judged in the cycle of the load, and 1 is the decode stage, so a first cell's last
+  // beat there puts its first word at the staging in the cycle of the load.
+  logic [63:0] hook_ts;
+  int hook_chan = 0;
+  int hook_beat = 0;
+  int hook_stage = 0;
+  wire hook_at_a = u_ing.a_valid_reg && (u_ing.a_data_reg[127:80] == hook_ts[47:0])
+      && (int'(u_ing.a_data_reg[79:64]) == hook_chan) && (int'(u_ing.a_data_reg[63:56]) == hook_beat);
+  wire hook_at_h = u_ing.data_beat && (u_ing.pos_ts_reg == hook_ts)
+      && (int'(u_ing.chan_reg) == hook_chan) && (int'(u_ing.beat_reg) == hook_beat);
+  wire beat_hook = (hook_stage == 0) ? hook_at_a : hook_at_h;
+
+  // Round start for the group at the pointer in the cycle in which the scrubber is at step
+  // scrub_step (0 read, 1 age, 2 free) of slot 0, or -1 for none.
+  int scrub_step = -1;
 
   function automatic int group_index(input logic [63:0] ts, input int g);
     return int'((ts - START_TS) / T) * GROUPS + g;
@@ -385,7 +449,7 @@ module tb_stg #(
         activate_pulse = 1'b0;
       end
 
-      if ((hook_kind != HOOK_NONE) && announce_next) begin
+      if ((hook_kind inside {HOOK_START_READ, HOOK_END, HOOK_FLUSH}) && announce_next) begin
         case (hook_kind)
           HOOK_START_READ: begin
             begin_round();
@@ -404,6 +468,19 @@ module tb_stg #(
           end
           default:  ;
         endcase
+        hook_kind = HOOK_NONE;
+      end
+
+      if ((scrub_step >= 0) && (int'(u_stg.scrub_reg) == (scrub_step + SLOTS - 1) % SLOTS)) begin
+        begin_round();
+        scrub_step = -1;
+      end
+
+      if (((hook_kind == HOOK_BEAT_FLUSH) || (hook_kind == HOOK_BEAT_LOAD)) && beat_hook) begin
+        ptr_ts <= pend_cfg[`EUF_CFG_STS_LSB+:64];
+        ptr_group <= '0;
+        cfg_activate <= 1'b1;
+        activate_pulse = 1'b1;
         hook_kind = HOOK_NONE;
       end
 
@@ -525,6 +602,7 @@ module tb_stg #(
 
   // EVENT COUNTS
   int n_gap, n_dup, n_hdr_err, n_len_err, n_link_down, n_late, n_overflow;
+  int n_load_first = 0;  // first cells on a held slot in the cycle after a load
   int n_refill;
   int n_stale_take;
   longint last_beat_cycle = 0;
@@ -544,6 +622,7 @@ module tb_stg #(
       // white-box count of refills, to show the recycling path ran
       n_refill += u_stg.w_refill;
       n_stale_take += u_stg.w_take && u_stg.w_stale;
+      n_load_first += u_stg.w_first && u_stg.ptr_load && u_stg.w_held;
       if (s_axis_tvalid && s_axis_tready) last_beat_cycle = cycle;
       if (ev_link_down) down_cycle = cycle;
       if (stg_force && (force_rise < 0)) force_rise = data_beats_sent;
@@ -595,6 +674,7 @@ module tb_stg #(
     n_overflow = 0;
     n_refill = 0;
     n_stale_take = 0;
+    n_load_first = 0;
     force_rise = -1;
     rounds = 0;
     round_ts.delete();
@@ -1504,7 +1584,8 @@ module tb_stg #(
     expect_full(START_TS, 0, 0, "view end group 0");
   endtask
 
-  // A pointer jump in the cycle of the lookup empties the slots, so group SLOTS takes slot 0.
+  // A pointer jump in the cycle of the lookup empties the slots. Group SLOTS was judged against
+  // the old pointer, so its first cell is ignored and slot 0 stays empty.
   task automatic test_view_flush();
     $display("test_view_flush");
     fill_slots();
@@ -1514,8 +1595,9 @@ module tb_stg #(
     send_part(START_TS, SLOTS * 128, 128);
     idle_cycles(40);
     check(n_view_flush == 1, $sformatf("view flush: %0d flushes at the lookup", n_view_flush));
-    check(hook_taken && (n_overflow == 0), $sformatf(
-          "view flush: taken %0d overflow %0d", hook_taken, n_overflow));
+    check(!hook_taken && (n_overflow == 0) && (u_stg.occupied == '0), $sformatf(
+          "view flush: taken %0d overflow %0d occupied %h", hook_taken, n_overflow, u_stg.occupied
+          ));
   endtask
 
   // The scrubber frees group 0 in the cycle of the lookup. The pointer passes group 0 as the
@@ -1538,6 +1620,161 @@ module tb_stg #(
     check(n_view_scrub == 1, $sformatf("view scrub: %0d frees at the lookup", n_view_scrub));
     check(hook_taken && (n_late == 1) && (n_overflow == 0), $sformatf(
           "view scrub: taken %0d late %0d overflow %0d", hook_taken, n_late, n_overflow));
+  endtask
+
+
+  // A load 2**16 timestamps ahead with a group of the old position in flight: the writer part
+  // way through group 0, or the first beat of group 1 judged in the cycle of the load. Nothing
+  // of the old frame may be held afterwards, as its tag equals that of the new position.
+  task automatic test_flush_flight(input int chan, input int beat);
+    $display("test_flush_flight: channel %0d beat %0d", chan, beat);
+    restart();
+    pend_cfg[`EUF_CFG_STS_LSB+:64] = START_TS + 64'h1_0000;
+    halted = 1'b1;
+    hook_ts = START_TS;
+    hook_chan = chan;
+    hook_beat = beat;
+    hook_stage = 0;
+    hook_kind = HOOK_BEAT_FLUSH;
+    put_beat(header_value(START_TS, TILE, CBLK), 1'b0);
+    send_part(START_TS, 0, 8 * 16 * 3);
+    idle_cycles(60);
+    halted = 1'b0;
+    check(hook_kind == HOOK_NONE, "flush flight: load made");
+    check((u_stg.occupied == '0) && !stg_have && (n_overflow == 0), $sformatf(
+          "flush flight: occupied %h have %b overflow %0d", u_stg.occupied, stg_have, n_overflow));
+  endtask
+
+  // After a halt the slots hold groups at or after the old pointer. A commit loads START_TS one
+  // frame ahead, without a flush, in the cycle in which the first word of group 0 of that frame
+  // reaches the staging. The old group in slot 0 is stale by then, so the new one takes it.
+  task automatic test_load_stale();
+    $display("test_load_stale");
+    restart();
+    send_frame(START_TS);
+    idle_cycles(60);
+    clear_counts();
+    pend_cfg[`EUF_CFG_STS_LSB+:64] = START_TS + T;
+    halted = 1'b1;
+    hook_group = 0;
+    hook_ts = START_TS + T;
+    hook_chan = 0;
+    hook_beat = 3;
+    hook_stage = 1;
+    hook_kind = HOOK_BEAT_LOAD;
+    put_beat(header_value(START_TS + T, TILE, CBLK), 1'b0);
+    send_part(START_TS + T, 0, 128);
+    idle_cycles(60);
+    halted = 1'b0;
+    check(hook_kind == HOOK_NONE, "load stale: load made");
+    check(hook_taken && (n_overflow == 0) && (n_load_first == 1), $sformatf(
+          "load stale: taken %0d overflow %0d after-load firsts %0d",
+          hook_taken,
+          n_overflow,
+          n_load_first
+          ));
+    check((u_stg.slot_state_reg[0] == 2'd2) && (u_stg.slot_tag_reg[0] == 16'(START_TS + T)),
+          "load stale: slot 0 holds group 0 of the new frame");
+  endtask
+
+  // The port stops two beats into the first cell of an announced group, and an activation then
+  // removes it from the sources. The staging must let its clock go.
+  task automatic test_dead_wait();
+    $display("test_dead_wait");
+    restart();
+    put_beat(header_value(START_TS, TILE, CBLK), 1'b0);
+    send_part(START_TS, 0, 128 + 2);
+    idle_cycles(10);
+    check(u_stg.v_live_reg, "dead wait: waits for the first cell of group 1");
+    act_cfg = make_cfg(1'b1, `EUF_SRC_QUARTER, START_TS);
+    @(negedge clk);
+    cfg_activate = 1'b1;
+    @(negedge clk);
+    cfg_activate = 1'b0;
+    idle_cycles(60);
+    check(!u_stg.v_live_reg && !busy, $sformatf(
+          "dead wait: wait %b busy %b after the port left the sources", u_stg.v_live_reg, busy));
+  endtask
+
+  // A frame cut short in the second cell of group SLOTS, which uses slot 0, is followed at once
+  // by the next frame, whose group 0 is announced for the same slot. The abort lands ahead of
+  // the lookup, and group 0 takes the slot.
+  task automatic test_abort_lookup();
+    $display("test_abort_lookup");
+    restart();
+    auto_mode   = 1'b1;
+    abort_cycle = -1;
+    abort_gap   = -1;
+    send_frame(START_TS, SLOTS * 128 + 12);
+    send_frame(START_TS + T);
+    wait_rounds_idle(800);
+    check(abort_gap >= 2, $sformatf("abort lookup: abort %0d edges ahead of the lookup", abort_gap
+          ));
+    check((n_len_err == 1) && (n_overflow == 0), $sformatf(
+          "abort lookup: length errors %0d overflow %0d", n_len_err, n_overflow));
+    expect_full(START_TS, 0, SLOTS - 1, "abort lookup frame F");
+    expect_full(START_TS + T, 0, GROUPS - 1, "abort lookup frame F + T");
+  endtask
+
+  // A round for group 0 starts while the scrubber visits slot 0, with the start on its read, age
+  // or free step. The pointer moves past group 0 at the start, so the scrubber must pass the
+  // slot over, and the round must release the group whole without a late event.
+  task automatic test_scrub_start(input int step);
+    $display("test_scrub_start: step %0d", step);
+    restart();
+    put_beat(header_value(START_TS, TILE, CBLK), 1'b0);
+    send_part(START_TS, 0, 2 * 128);
+    idle_cycles(40);
+    check(u_stg.slot_state_reg[0] == 2'd2, "scrub start: slot 0 closed");
+    scrub_step = step;
+    while (scrub_step >= 0) @(negedge clk);
+    wait_rounds_idle(300);
+    check(n_late == 0, $sformatf("scrub start %0d: %0d late", step, n_late));
+    expect_full(START_TS, 0, 0, $sformatf("scrub start %0d group 0", step));
+  endtask
+
+  // The first cell of group SLOTS lands on the free edge of the scrubber's visit to slot 0,
+  // whose group 0 the pointer has just passed. The take frees the old group and counts it
+  // once. The delay from the last beat of the first cell to the staging is measured first.
+  task automatic drive_beat(input logic [63:0] ts, input int index);
+    @(negedge clk);
+    s_axis_tdata  = beat_value(ts, index / 8, index % 8);
+    s_axis_tlast  = 1'b0;
+    s_axis_tvalid = 1'b1;
+    @(negedge clk);
+    s_axis_tvalid = 1'b0;
+    data_beats_sent++;
+  endtask
+
+  task automatic test_scrub_take();
+    int delay;
+    int drive_scrub;
+    $display("test_scrub_take");
+    restart();
+    put_beat(header_value(START_TS, TILE, CBLK), 1'b0);
+    send_part(START_TS, 0, 3);
+    idle_cycles(10);
+    first_scrub = -1;
+    drive_scrub = int'(u_stg.scrub_reg);
+    drive_beat(START_TS, 3);
+    idle_cycles(10);
+    delay = (first_scrub - drive_scrub + SLOTS) % SLOTS;
+
+    fill_slots();
+    send_part(START_TS, SLOTS * 128, 3);
+    idle_cycles(10);
+    while (int'(u_stg.scrub_reg) != (2 - delay + 2 * SLOTS) % SLOTS) @(negedge clk);
+    ptr_group = 9'd1;
+    drive_beat(START_TS, SLOTS * 128 + 3);
+    send_part(START_TS, SLOTS * 128 + 4, 124);
+    idle_cycles(40);
+    check(n_take_on_free == 1, $sformatf("scrub take: %0d takes on the free edge", n_take_on_free));
+    check(free_take_state == 2'd1, $sformatf(
+          "scrub take: slot state %0d after the take", free_take_state));
+    check((n_late == 1) && (n_overflow == 0), $sformatf(
+          "scrub take: late %0d overflow %0d", n_late, n_overflow));
+    check((u_stg.slot_state_reg[0] == 2'd2) && (u_stg.slot_ghi_reg[0] == 9'(SLOTS) >> $clog2(SLOTS
+          )), "scrub take: slot 0 holds group SLOTS");
   endtask
 
   // A pointer load with a borrow from the low 12 bits is small only when the high part moves
@@ -1687,11 +1924,28 @@ module tb_stg #(
     show_counts();
     test_view_scrub();
     show_counts();
+    test_flush_flight(5, 3);
+    show_counts();
+    test_flush_flight(16, 0);
+    show_counts();
+    test_flush_flight(15, 7);
+    show_counts();
+    test_load_stale();
+    show_counts();
+    test_dead_wait();
+    show_counts();
+    test_abort_lookup();
+    show_counts();
+    for (int step = 0; step < 3; step++) test_scrub_start(step);
+    show_counts();
+    test_scrub_take();
+    show_counts();
     test_jump_borrow();
     test_partial_map();
     test_reset_short();
     void'($urandom(SOAK_SEED));
     for (int i = 0; i < 4; i++) test_soak(i);
+    check(last_reads > 0, $sformatf("%0d last reads of a release checked", last_reads));
     check(rsp_errors == 0, $sformatf("%0d read response errors", rsp_errors));
     check(u_ing.u_ing_chk.errors == 0, "ingress checker clean");
     check(u_stg.u_stg_chk.errors == 0, "staging checker clean");
