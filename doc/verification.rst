@@ -954,7 +954,7 @@ Proofs of samples and of the drain bound
 ----------------------------------------
 
 Sample once (``dv/formal/sample_once.sby``)
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The job uses the tracked-sample method. The harness (``euf_fml_sample``) chooses one sample by
 free constants at reset: source port, antenna, polarization, channel, time within the cell and
@@ -975,7 +975,7 @@ source masked, except that a block that never appears (a skipped group, or one s
 the end of the bound) is not flagged.
 
 Drain bound (``dv/formal/drain_bound.sby``)
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The checker (``euf_drain_chk``, one per egress tile) picks a round at its start by a free input,
 counts the releases of its blocks at the ejector (``rel_valid`` and ``rel_ready`` with the
@@ -993,7 +993,7 @@ in which the X-engine holds the sequencer full do not count, and release resumes
 bounds once it is ready again.
 
 Environment of both jobs
-^^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 Both jobs check ``euf_top`` at 2x2 (P = 4) with 8 KB of staging per port, the smallest staging
 the documents give, and the RAM wrappers' simulation models. The sample job keeps FLIT_W = 256,
@@ -1019,7 +1019,7 @@ environment (``euf_fml_env``) is legal but reduced, and every restriction is lis
 * Registers without reset start at zero. RAM contents start free.
 
 Depth, run time and what is left open
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Neither job is unbounded, and neither has yet finished its bound. Both are written as bounded
 model checks (smtbmc with yices), 350 cycles for the sample job and 400 for the drain job. A 2x2
@@ -1061,7 +1061,7 @@ one format, clock gates open). "At least once" is not claimed: a block that neve
 flagged by the sample job.
 
 SVA twins
-^^^^^^^^^
+~~~~~~~~~
 
 Both checkers are also bound in simulation (``dv/tb/top/top.f`` and ``dv/tb/top_smoke/smoke.f``),
 so they are on in every top-level test at 2x2 and 4x4, with their concurrent assertions and with
@@ -1086,12 +1086,13 @@ drain checker is exercised (with its bound set to 0 cycles it fails there), and 
 samples of seed 1 were checked present.
 
 Deliberate test bugs
-^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~
 
 ``dv/formal/mutants.tsv`` holds one deliberate test bug per job, and ``dv/formal/mutants.sh``
 applies each to its own copy of the tree and runs the job, which must fail.
 
-====  ============  ===========================================================  ====Id    Job           Fault                                                         Result
+====  ============  ===========================================================  ===========
+Id    Job           Fault                                                         Result
 ====  ============  ===========================================================  ===========
 F1    drain_bound   the ejector loads the drain timer with the bound + 300         not run
 F2    sample_once   the ejector releases blocks with channel offset j xor 4        not run
@@ -1105,7 +1106,7 @@ the tree and run in simulation with the SVA twins (seed 1):
   scoreboard passes all 61 checks, so only the drain checker catches it;
 * F2 in top_e2e_2x2: ``a_sample_value`` fails for four tracked samples, and the scoreboard
   reports two failures.
-=======
+
 Known issues
 ------------
 
