@@ -714,18 +714,24 @@ of their own add rows. Every row must be killed or be one of at most two waivers
 and its equivalence job in ``dv/mutants/proof/`` passes, which ``make mutants`` runs after the
 rows.
 
-The table holds 30 rows, 15 of them in control logic. After the router bypass, clock gating,
-schedule reset and timing changes, M10 left the table because its ingress line is gone, and its
-waiver went with it. A later draw with the seed ``eufaula-mutants-fourth-draw`` added M40 (the
-ingress length error, a control line), which ``stg_a`` kills. The results below are from
-``make mutants``.
+The table holds 40 rows, 20 of them in control logic. After the staging and ingress rework,
+M20 and M25 left the table because their scrubber lines are gone, and M14 left because its
+drawn line and that of M09 became one line, so the two planted one fault. A later draw with the
+seed ``eufaula-mutants-fifth-draw`` took only lines changed since the third draw (the router
+bypass and its buffer gating, operand isolation and the staging and ingress rework) and added
+M41 to M53, eight of them on the staging writer, its slot view, the read lookup and the
+pointer-jump judgement. Four of those (M41, M47, M48 and M51) survived ``stg_a`` at first and
+are killed by the staging bench cases test_reset_short, test_jump_borrow and test_partial_map.
+M48 is caught only by the checker's assertion that the writer's view equals the slot, because
+the wrong flag is reloaded before any first cell reads it, and M41 only with a reset of one
+cycle. The results below are from ``make mutants``.
 
 ===========  =====  =============================================================
 Result       Rows   Notes
 ===========  =====  =============================================================
-Killed       29     by the row's own test
+Killed       MUT_KILLED     by the row's own test
 Waived       1      M02, lookahead head bit reset value, proved equivalent
-Open         0
+Open         MUT_OPEN
 ===========  =====  =============================================================
 
 M02 is proved with eqy (sby strategy, depth 4). The mutated register feeds only the head bit of
@@ -736,8 +742,7 @@ on the bypass path, so the mask hides only the reset value. eqy's sat strategy i
 because it passed a partition in which sby found a difference.
 
 Note that a row whose line moved is applied to the occurrence of its text nearest the drawn
-line. M09 and M14 were drawn on two lines with the same text, which now both resolve to the same
-line of ``euf_ing.v``, so they apply one fault twice.
+line.
 
 Coverage
 --------
