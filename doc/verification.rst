@@ -520,108 +520,105 @@ The bins are these.
 * ``top_vn1``: a tile-window read that completes while every ingress port delivers a beat
   during the access, and one during which an egress port is stalled in every cycle.
 
-The table below is the output of ``make fcov`` over the logs of one session's runs of the suite
-with the cover modules on the current RTL. The tests ran in several ``make`` calls at three
-jobs, the cover-point tests and the short tests first, on a machine shared with other jobs. 19
-tests were not run to the end in that session and add no hits: top_target1, top_target1_44,
-top_target2, top_target1_ref, top_target1_44_ref, top_target2_ref, top_xeng_pause,
-top_xeng_stall_long, top_target4_skew, top_mode_44_16_8_4k, top_mode_88_8_8_8k,
-top_mode_88_4_16_4k, top_mode_44_4_8_8k, top_mode_walk_a, top_mode_walk_b, top_target3_bypass,
-top_target3_bypass_44, top_target3_idle, top_power_wake. Every other test passed. Of 88 bins, 88
-were hit and 0 missed. The last column names up to three of the passing tests that hit the bin.
+The table below is the output of ``make fcov`` over the logs of one complete run of ``make
+test`` on the RTL as released. Hits count only from passing tests, so the two known failures
+(top_mode_walk_b and top_mode_walk_wide) add none. Of 88 bins, 88 were hit and 0 missed. The
+last column names up to three of the passing tests that hit the bin.
 
-===========  =================================  =======  ======  ============================================================================
-Group        Bin                                Hits     Status  Tests that hit it
-===========  =================================  =======  ======  ============================================================================
-rtr_bypass   in_N_taken                         3386661  hit     rtr_all_a, rtr_all_b, rtr_all_c and 53 more
-rtr_bypass   in_N_refused_vc_busy               24017    hit     rtr_all_a, rtr_all_b, rtr_all_c and 26 more
-rtr_bypass   in_N_refused_vc_written            17894    hit     rtr_all_a, rtr_all_b, rtr_all_c and 26 more
-rtr_bypass   in_N_refused_cell_buffered         3007     hit     rtr_all_a, rtr_all_b, rtr_all_c and 7 more
-rtr_bypass   in_N_refused_output_not_free       32316    hit     rtr_all_a, rtr_all_b, rtr_all_c and 28 more
-rtr_bypass   in_E_taken                         3310453  hit     rtr_all_a, rtr_all_b, rtr_all_c and 55 more
-rtr_bypass   in_E_refused_vc_busy               54397    hit     rtr_all_a, rtr_all_b, rtr_all_c and 27 more
-rtr_bypass   in_E_refused_vc_written            19998    hit     rtr_all_a, rtr_all_b, rtr_all_c and 28 more
-rtr_bypass   in_E_refused_cell_buffered         2621     hit     rtr_all_a, rtr_all_b, rtr_all_c and 7 more
-rtr_bypass   in_E_refused_output_not_free       25789    hit     rtr_all_a, rtr_all_b, rtr_all_c and 30 more
-rtr_bypass   in_S_taken                         3168160  hit     rtr_all_a, rtr_all_b, rtr_all_c and 54 more
-rtr_bypass   in_S_refused_vc_busy               86441    hit     rtr_all_a, rtr_all_b, rtr_all_c and 28 more
-rtr_bypass   in_S_refused_vc_written            33624    hit     rtr_all_a, rtr_all_b, rtr_all_c and 31 more
-rtr_bypass   in_S_refused_cell_buffered         4011     hit     rtr_all_a, rtr_all_b, rtr_all_c and 6 more
-rtr_bypass   in_S_refused_output_not_free       47262    hit     rtr_all_a, rtr_all_b, rtr_all_c and 31 more
-rtr_bypass   in_W_taken                         3318593  hit     rtr_all_a, rtr_all_b, rtr_all_c and 55 more
-rtr_bypass   in_W_refused_vc_busy               61267    hit     rtr_all_a, rtr_all_b, rtr_all_c and 31 more
-rtr_bypass   in_W_refused_vc_written            29428    hit     rtr_all_a, rtr_all_b, rtr_all_c and 32 more
-rtr_bypass   in_W_refused_cell_buffered         6624     hit     rtr_all_a, rtr_all_b, rtr_all_c and 24 more
-rtr_bypass   in_W_refused_output_not_free       58600    hit     rtr_all_a, rtr_all_b, rtr_all_c and 31 more
-rtr_bypass   in_L_taken                         6085129  hit     rtr_all_a, rtr_all_b, rtr_all_c and 55 more
-rtr_bypass   in_L_refused_vc_busy               118549   hit     rtr_all_a, rtr_all_b, rtr_all_c and 30 more
-rtr_bypass   in_L_refused_vc_written            68150    hit     rtr_all_a, rtr_all_b, rtr_all_c and 30 more
-rtr_bypass   in_L_refused_cell_buffered         2787     hit     rtr_all_a, rtr_all_b, rtr_all_c and 5 more
-rtr_bypass   in_L_refused_output_not_free       72524    hit     rtr_all_a, rtr_all_b, rtr_all_c and 32 more
-rtr_credit   zero_vn0_vc0                       55       hit     rtr_all_a, rtr_all_b, rtr_all_c and 6 more
-rtr_credit   zero_vn0_vc1                       50       hit     rtr_all_a, rtr_all_b, rtr_all_c and 4 more
-rtr_credit   zero_vn1_vc0                       3590     hit     rtr_all_a, rtr_all_b, rtr_all_c and 9 more
-rtr_credit   zero_vn1_vc1                       1837     hit     rtr_all_a, rtr_all_b, rtr_all_c and 5 more
-rtr_vn1      beside_vn0_traffic                 17844    hit     rtr_all_a, rtr_all_b, rtr_all_c and 13 more
-rtr_vn1      vn0_output_blocked                 3        hit     rtr_all_a, rtr_all_c
-top_mode     fmt88_srcP_egrP                    7326     hit     top_e2e, top_e2e_2x2, top_numpy and 37 more
-top_mode     fmt88_srcP_egrP2                   281      hit     top_commit_skew, top_recycle, top_mode_steps_small
-top_mode     fmt88_srcP2_egrP                   512      hit     top_commit_dead, top_commit_add, top_commit_halve and 2 more
-top_mode     fmt88_srcP2_egrP2                  64       hit     top_mode_steps_small
-top_mode     fmt88_srcP4_egrP                   640      hit     top_drain_short_s1, top_mode_steps_small
-top_mode     fmt88_srcP4_egrP2                  64       hit     top_mode_steps_small
-top_mode     fmt44_srcP_egrP                    64       hit     top_mode_steps_small
-top_mode     fmt44_srcP_egrP2                   64       hit     top_mode_steps_small
-top_mode     fmt44_srcP2_egrP                   192      hit     top_mode_steps_small, top_mode_44_8_16_1k
-top_mode     fmt44_srcP2_egrP2                  192      hit     top_mode_steps_small, top_mode_stall
-top_mode     fmt44_srcP4_egrP                   64       hit     top_mode_steps_small
-top_mode     fmt44_srcP4_egrP2                  256      hit     top_commit_stall_small, top_mode_steps_small
-top_mode     chan_1024                          9015     hit     top_e2e, top_e2e_2x2, top_numpy and 41 more
-top_mode     chan_between                       192      hit     top_commit_stall_small
-top_mode     chan_8192                          512      hit     top_mode_steps_small
-top_commit   landing_no_cells_in_flight         49       hit     top_e2e, top_e2e_2x2, top_numpy and 41 more
-top_commit   landing_cells_in_flight            19       hit     top_commit_dead, top_commit_skew, top_commit_add and 6 more
-top_commit   format_changed                     5        hit     top_commit_stall_small, top_mode_steps_small, top_mode_44_8_16_1k and 1 more
-top_commit   sources_changed                    12       hit     top_commit_dead, top_commit_add, top_commit_halve and 5 more
-top_commit   egress_changed                     9        hit     top_commit_skew, top_recycle, top_commit_stall_small and 2 more
-top_commit   channels_changed                   3        hit     top_commit_stall_small, top_mode_steps_small
-top_commit   schedule_reload                    4        hit     top_recycle, top_commit_stall_small, top_mode_stall and 1 more
-top_commit   schedule_reload_cells_in_flight    3        hit     top_commit_stall_small, top_mode_stall, top_sched_reload
-top_error    hdr_err_sync_port_format_channels  4        hit     top_errors
-top_error    hdr_err_ahead_of_pointer           3        hit     top_bad_ts, top_hdr_flip
-top_error    gap                                2        hit     top_hdr_gap, top_hdr_flip
-top_error    dup_or_backward                    6        hit     top_errors, top_hdr_backward, top_hdr_dup
-top_error    len_err_short                      2        hit     top_hdr_short
-top_error    len_err_long                       1        hit     top_hdr_long
-top_error    late_group                         473      hit     top_halt_resume, top_late_groups, top_halt_resume_b and 1 more
-top_error    overflow_group                     1798     hit     top_recycle, top_halt_resume, top_xeng_stall_reads and 3 more
-top_error    stale_slot_arrival                 1        hit     top_stale_arrival
-top_error    stale_slot_scrub                   519      hit     top_halt_resume, top_skew_past, top_halt_resume_b and 2 more
-top_error    overflow_unsafe_position           9        hit     top_recycle
-top_error    link_down                          81       hit     top_dead, top_commit_dead, top_silent and 4 more
-top_error    late_cell                          640      hit     top_drain_short, top_drain_short_s1
-top_error    commit_nack_bad_table              2        hit     top_apb_refusals, top_sched_reload
-top_error    commit_nack_other                  1        hit     top_apb_refusals
-top_error    apb_shadow_write_pending           6        hit     top_apb_refusals, top_sched_reload
-top_error    apb_commit_pending                 2        hit     top_apb_refusals
-top_error    apb_bad_address_read               6        hit     top_apb_refusals
-top_error    apb_bad_address_write              6        hit     top_apb_refusals
-top_error    apb_read_only_write                6        hit     top_apb_refusals
-top_error    apb_illegal_ctrl                   2        hit     top_apb_refusals
-top_error    apb_tile_write_strobe              1        hit     top_apb_refusals
-top_release  complete                           137445   hit     top_e2e, top_e2e_2x2, top_numpy and 41 more
-top_release  drain_bound_one_missing            15730    hit     top_dead, top_commit_dead, top_bad_ts and 9 more
-top_release  drain_bound_some_missing           2176     hit     top_recycle, top_hdr_short, top_skew_past and 2 more
-top_release  drain_bound_all_missing            128      hit     top_drain_short_s1
-top_release  late_cell                          640      hit     top_drain_short, top_drain_short_s1
-top_xeng     none                               140627   hit     top_e2e, top_e2e_2x2, top_numpy and 36 more
-top_xeng     random_stall                       2165     hit     top_backpressure
-top_xeng     burst_stall                        1        hit     top_apb_refusals
-top_xeng     long_stall                         37       hit     top_backpressure, top_xeng_stall_reads, top_commit_stall_small and 1 more
-top_xeng     stall_through_commit               2        hit     top_commit_stall_small, top_mode_stall
-top_vn1      tile_read_full_ingress_load        1257     hit     top_halt_resume, top_xeng_stall_reads, top_apb_refusals and 3 more
-top_vn1      tile_read_egress_stalled           456      hit     top_xeng_stall_reads
-===========  =================================  =======  ======  ============================================================================
+===========  =================================  ========  ======  ============================================================================
+Group        Bin                                Hits      Status  Tests that hit it
+===========  =================================  ========  ======  ============================================================================
+rtr_bypass   in_N_taken                         8038302   hit     rtr_all_a, rtr_all_b, rtr_all_c and 76 more
+rtr_bypass   in_N_refused_vc_busy               175331    hit     rtr_all_a, rtr_all_b, rtr_all_c and 45 more
+rtr_bypass   in_N_refused_vc_written            70271     hit     rtr_all_a, rtr_all_b, rtr_all_c and 45 more
+rtr_bypass   in_N_refused_cell_buffered         5891      hit     rtr_all_a, rtr_all_b, rtr_all_c and 17 more
+rtr_bypass   in_N_refused_output_not_free       115021    hit     rtr_all_a, rtr_all_b, rtr_all_c and 47 more
+rtr_bypass   in_E_taken                         8127214   hit     rtr_all_a, rtr_all_b, rtr_all_c and 78 more
+rtr_bypass   in_E_refused_vc_busy               322872    hit     rtr_all_a, rtr_all_b, rtr_all_c and 47 more
+rtr_bypass   in_E_refused_vc_written            124875    hit     rtr_all_a, rtr_all_b, rtr_all_c and 48 more
+rtr_bypass   in_E_refused_cell_buffered         10021     hit     rtr_all_a, rtr_all_b, rtr_all_c and 14 more
+rtr_bypass   in_E_refused_output_not_free       148833    hit     rtr_all_a, rtr_all_b, rtr_all_c and 52 more
+rtr_bypass   in_S_taken                         7586146   hit     rtr_all_a, rtr_all_b, rtr_all_c and 77 more
+rtr_bypass   in_S_refused_vc_busy               285238    hit     rtr_all_a, rtr_all_b, rtr_all_c and 47 more
+rtr_bypass   in_S_refused_vc_written            93059     hit     rtr_all_a, rtr_all_b, rtr_all_c and 50 more
+rtr_bypass   in_S_refused_cell_buffered         6766      hit     rtr_all_a, rtr_all_b, rtr_all_c and 13 more
+rtr_bypass   in_S_refused_output_not_free       135103    hit     rtr_all_a, rtr_all_b, rtr_all_c and 52 more
+rtr_bypass   in_W_taken                         7997370   hit     rtr_all_a, rtr_all_b, rtr_all_c and 78 more
+rtr_bypass   in_W_refused_vc_busy               383482    hit     rtr_all_a, rtr_all_b, rtr_all_c and 54 more
+rtr_bypass   in_W_refused_vc_written            161389    hit     rtr_all_a, rtr_all_b, rtr_all_c and 55 more
+rtr_bypass   in_W_refused_cell_buffered         15691     hit     rtr_all_a, rtr_all_b, rtr_all_c and 45 more
+rtr_bypass   in_W_refused_output_not_free       237189    hit     rtr_all_a, rtr_all_b, rtr_all_c and 55 more
+rtr_bypass   in_L_taken                         13754361  hit     rtr_all_a, rtr_all_b, rtr_all_c and 78 more
+rtr_bypass   in_L_refused_vc_busy               532087    hit     rtr_all_a, rtr_all_b, rtr_all_c and 53 more
+rtr_bypass   in_L_refused_vc_written            276796    hit     rtr_all_a, rtr_all_b, rtr_all_c and 53 more
+rtr_bypass   in_L_refused_cell_buffered         2793      hit     rtr_all_a, rtr_all_b, rtr_all_c and 6 more
+rtr_bypass   in_L_refused_output_not_free       283769    hit     rtr_all_a, rtr_all_b, rtr_all_c and 55 more
+rtr_credit   zero_vn0_vc0                       58        hit     rtr_all_a, rtr_all_b, rtr_all_c and 7 more
+rtr_credit   zero_vn0_vc1                       52        hit     rtr_all_a, rtr_all_b, rtr_all_c and 5 more
+rtr_credit   zero_vn1_vc0                       3630      hit     rtr_all_a, rtr_all_b, rtr_all_c and 11 more
+rtr_credit   zero_vn1_vc1                       1841      hit     rtr_all_a, rtr_all_b, rtr_all_c and 6 more
+rtr_vn1      beside_vn0_traffic                 42880     hit     rtr_all_a, rtr_all_b, rtr_all_c and 21 more
+rtr_vn1      vn0_output_blocked                 3         hit     rtr_all_a, rtr_all_c
+top_mode     fmt88_srcP_egrP                    10820     hit     top_e2e, top_e2e_2x2, top_numpy and 50 more
+top_mode     fmt88_srcP_egrP2                   281       hit     top_commit_skew, top_recycle, top_mode_steps_small
+top_mode     fmt88_srcP2_egrP                   576       hit     top_commit_dead, top_commit_add, top_commit_halve and 3 more
+top_mode     fmt88_srcP2_egrP2                  1728      hit     top_mode_steps_small, top_mode_88_8_8_8k, top_mode_walk_a and 3 more
+top_mode     fmt88_srcP4_egrP                   992       hit     top_drain_short_s1, top_mode_steps_small, top_mode_88_4_16_4k and 1 more
+top_mode     fmt88_srcP4_egrP2                  160       hit     top_mode_steps_small, top_mode_walk_a
+top_mode     fmt44_srcP_egrP                    1856      hit     top_target1_44, top_target1_44_ref, top_mode_steps_small and 2 more
+top_mode     fmt44_srcP_egrP2                   224       hit     top_mode_steps_small, top_mode_44_16_8_4k
+top_mode     fmt44_srcP2_egrP                   288       hit     top_mode_steps_small, top_mode_44_8_16_1k, top_mode_walk_a
+top_mode     fmt44_srcP2_egrP2                  192       hit     top_mode_steps_small, top_mode_stall
+top_mode     fmt44_srcP4_egrP                   64        hit     top_mode_steps_small
+top_mode     fmt44_srcP4_egrP2                  832       hit     top_commit_stall_small, top_mode_steps_small, top_mode_44_4_8_8k and 1 more
+top_mode     chan_1024                          15485     hit     top_e2e, top_e2e_2x2, top_numpy and 59 more
+top_mode     chan_between                       992       hit     top_commit_stall_small, top_mode_44_16_8_4k, top_mode_88_4_16_4k and 1 more
+top_mode     chan_8192                          1536      hit     top_mode_steps_small, top_mode_88_8_8_8k, top_mode_44_4_8_8k
+top_commit   landing_no_cells_in_flight         72        hit     top_e2e, top_e2e_2x2, top_numpy and 63 more
+top_commit   landing_cells_in_flight            29        hit     top_commit_dead, top_commit_skew, top_commit_add and 9 more
+top_commit   format_changed                     15        hit     top_target1_44, top_target1_44_ref, top_commit_stall_small and 8 more
+top_commit   sources_changed                    26        hit     top_commit_dead, top_commit_add, top_commit_halve and 12 more
+top_commit   egress_changed                     20        hit     top_commit_skew, top_recycle, top_commit_stall_small and 9 more
+top_commit   channels_changed                   13        hit     top_commit_stall_small, top_mode_steps_small, top_mode_44_16_8_4k and 4 more
+top_commit   schedule_reload                    19        hit     top_target1, top_target1_44, top_target2 and 9 more
+top_commit   schedule_reload_cells_in_flight    11        hit     top_commit_stall_small, top_mode_walk_a, top_mode_stall and 3 more
+top_error    hdr_err_sync_port_format_channels  4         hit     top_errors
+top_error    hdr_err_ahead_of_pointer           35        hit     top_bad_ts, top_hdr_flip, top_xeng_stall_long
+top_error    gap                                2         hit     top_hdr_gap, top_hdr_flip
+top_error    dup_or_backward                    6         hit     top_errors, top_hdr_backward, top_hdr_dup
+top_error    len_err_short                      2         hit     top_hdr_short
+top_error    len_err_long                       1         hit     top_hdr_long
+top_error    late_group                         473       hit     top_halt_resume, top_late_groups, top_halt_resume_b and 1 more
+top_error    overflow_group                     4262      hit     top_recycle, top_halt_resume, top_xeng_stall_reads and 5 more
+top_error    stale_slot_arrival                 1         hit     top_stale_arrival
+top_error    stale_slot_scrub                   519       hit     top_halt_resume, top_skew_past, top_halt_resume_b and 2 more
+top_error    overflow_unsafe_position           10        hit     top_recycle, top_mode_44_16_8_4k
+top_error    link_down                          81        hit     top_dead, top_commit_dead, top_silent and 4 more
+top_error    late_cell                          640       hit     top_drain_short, top_drain_short_s1
+top_error    commit_nack_bad_table              2         hit     top_apb_refusals, top_sched_reload
+top_error    commit_nack_other                  1         hit     top_apb_refusals
+top_error    apb_shadow_write_pending           6         hit     top_apb_refusals, top_sched_reload
+top_error    apb_commit_pending                 2         hit     top_apb_refusals
+top_error    apb_bad_address_read               6         hit     top_apb_refusals
+top_error    apb_bad_address_write              6         hit     top_apb_refusals
+top_error    apb_read_only_write                6         hit     top_apb_refusals
+top_error    apb_illegal_ctrl                   2         hit     top_apb_refusals
+top_error    apb_tile_write_strobe              1         hit     top_apb_refusals
+top_release  complete                           270148    hit     top_e2e, top_e2e_2x2, top_numpy and 63 more
+top_release  drain_bound_one_missing            15730     hit     top_dead, top_commit_dead, top_bad_ts and 9 more
+top_release  drain_bound_some_missing           2177      hit     top_recycle, top_hdr_short, top_skew_past and 2 more
+top_release  drain_bound_all_missing            128       hit     top_drain_short_s1
+top_release  late_cell                          640       hit     top_drain_short, top_drain_short_s1
+top_xeng     none                               256851    hit     top_e2e, top_e2e_2x2, top_numpy and 54 more
+top_xeng     random_stall                       24327     hit     top_backpressure, top_window_reads, top_window_reads_44
+top_xeng     burst_stall                        1         hit     top_apb_refusals
+top_xeng     long_stall                         69        hit     top_backpressure, top_xeng_pause, top_xeng_stall_reads and 3 more
+top_xeng     stall_through_commit               2         hit     top_commit_stall_small, top_mode_stall
+top_vn1      tile_read_full_ingress_load        4714      hit     top_halt_resume, top_xeng_stall_reads, top_xeng_stall_long and 8 more
+top_vn1      tile_read_egress_stalled           1151      hit     top_xeng_stall_reads, top_xeng_stall_long
+===========  =================================  ========  ======  ============================================================================
+
+88 bins, 88 hit, 0 missed, from 96 logs
 
 No bin was missed.
 
@@ -729,9 +726,9 @@ cycle. The results below are from ``make mutants``.
 ===========  =====  =============================================================
 Result       Rows   Notes
 ===========  =====  =============================================================
-Killed       MUT_KILLED     by the row's own test
+Killed       39     by the row's own test
 Waived       1      M02, lookahead head bit reset value, proved equivalent
-Open         MUT_OPEN
+Open         0
 ===========  =====  =============================================================
 
 M02 is proved with eqy (sby strategy, depth 4). The mutated register feeds only the head bit of
@@ -784,8 +781,8 @@ when an excluded line or branch was reached, since its reason would then be wron
 
 No line or branch is excluded yet, so the table is empty and both pairs of figures are equal.
 
-The figures in the README come from a run that had finished the unit benches and the 2x2
-top-level tests (42 of 81, every one passing in Verilator) but none of the 39 tests on the 4x4
+The figures in the README come from a run on the RTL before the staging and ingress rework,
+which had finished the unit benches and the 2x2 top-level tests (42 of 81, every one passing in Verilator) but none of the 39 tests on the 4x4
 array. Its 11 lines and branches not reached are in ``euf_ing.v`` and ``euf_stg.v`` (the
 staging's first write to an unmapped slot and the end of a lost refill, the ingress idle timer
 held at its top value and a return to the hunt state). They have been neither shown reachable by a test nor shown unreachable.
@@ -1116,6 +1113,10 @@ Known issues
 ------------
 
 * The credits formal job is not yet decided (see Formal proofs), so ``make formal`` fails.
+* top_mode_walk_b and top_mode_walk_wide fail on the staging checker's ``a_select`` assertion,
+  once in every idle tile some hundreds of cycles after a commit that leaves it idle, while
+  their scoreboards match every block. Both are in the suite's known failures, and the cause is
+  not yet analysed.
 * At 2x2 with E = P/2 and all sources a round takes about 270 cycles and BUSY is set in nearly
   every window, so commit_skew runs the F-engines at about 40% of the beat rate from START_TS.
   The specification runs that combination at full rate only with at most P/2 sources.

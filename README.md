@@ -1,5 +1,7 @@
 # Eufaula-CT
 
+Release 1.0 (ID register 0x45554610).
+
 Eufaula-CT is a 16-port corner-turn cell fabric for the correlator ASIC of a large-N radio
 array. It takes channelized samples from 16 F-engine links in time order and delivers them to
 16 X-engine links in channel order, for 128 dual-polarization antennas at 8+8 bits over 200 MHz
@@ -37,15 +39,56 @@ Each tile holds one ingress and one egress port:
 | euf_tgt | tile register window and statistics counters |
 | euf_csr | APB4 registers, commit and halt control, interrupt |
 
+## Ports and modes
+
+| port | width | use |
+| --- | --- | --- |
+| `s_axis_*` | 16 x 128-bit AXI4-Stream | F-engine links, 8 antennas x 2 pol per port, spectra in channel order behind a 64-bit timestamp header |
+| `m_axis_*` | 16 x 128-bit AXI4-Stream | X-engine links, per channel block one header beat (channel, timestamp, 16-bit source-valid mask) then T time samples of 128 antennas x 2 pol |
+| `s_apb_*`, `irq` | APB4, 32 bits, one level interrupt | configuration, commit and halt, statistics, tile windows |
+| `clk`, `rst_n`, `test_en` | 1 each | one 425 MHz clock, synchronous reset, clock-gate override |
+
+`s_axis_tready` stays high whenever the block is out of reset, so data it cannot keep is
+dropped and counted. The run-time modes are committed between rounds without reset, at the
+same round boundary at every tile:
+
+- sample format 8+8 (T = 4) or 4+4 (T = 8);
+- 16, 8 or 4 active sources;
+- 16 or 8 egress ports;
+- 1,024 to 8,192 channels per spectrum, in steps of 512;
+- the 16-slot schedule table of every tile, loaded through a shadow copy.
+
+`doc/interface.rst` specifies every port, format, register, error case and ordering rule.
+
+## Features
+
+- Ingress header checks, timestamp alignment to the global round, gap, duplicate and late
+  group detection, and a link-down timer. The AXI inputs land on flops of the free-running
+  clock.
+- A 64 KB skew buffer per port (32 groups of 16 channels) that absorbs 4,096 cycles of
+  F-engine skew and drops late or overflowing groups with counters.
+- A deterministic TDM all-to-all schedule with a shadow table, and a reference schedule as the
+  reset value at 4x4.
+- A 5-port router with XY routing, two virtual networks (VN0 data, VN1 control and counter
+  reads), credit flow control, a 3-stage pipeline and lookahead bypass.
+- A one-bit-per-tile OR-broadcast notification mesh with a fixed 8-cycle window, which gives
+  every tile the same round-done vector, commit and halt.
+- A reorder buffer per egress that releases in channel order, or after the programmable drain
+  bound with the missing sources zero-filled and masked.
+- Clock enables per unit from the running mode and occupancy, router buffer gating and operand
+  isolation of idle datapaths.
+- Statistics (cells, flit-hops, bypassed flit-hops, late, dropped, masked) per tile through
+  the tile windows, and one interrupt.
+
 ## Documents
 
 - `doc/interface.rst`: ports, formats, registers, error cases and ordering rules (the specification).
 - `doc/architecture.rst`: the microarchitecture and its budgets.
-- `doc/design_review.rst`: faults found in the plan, their fixes and the tests that cover them.
+- `doc/design_review.rst`: faults found in the plan and in later reworks, their fixes and the tests that cover them.
 - `doc/models.rst`: the protocol models and what they found.
-- `doc/verification.rst`: the test plan.
+- `doc/verification.rst`: the test plan, coverage, formal proofs and mutants.
 - `sw/euf_regs.h`: the register header for software.
-- `syn/README.rst`: the synthesis constraints, budgets, macro mapping and results.
+- `syn/README.rst`: the synthesis and layout constraints, budgets, macro mapping and results.
 - `tools/README.rst`: which tool runs each step, and their versions.
 
 ## Build and test
@@ -61,18 +104,19 @@ make -j$(nproc) -k lint test elab && make mutants
 | `make lint` | Verilator `-Wall` and slang on the 4x4 and 2x2 builds |
 | `make test` | unit benches and top-level tests in the simulator, with assertions on |
 | `make elab` | synthesis lint of the whole design: no latch outside the clock gate, no loop, no undriven or multiply driven net |
-| `make fcov` | the functional coverage bins merged over the logs of `make test`, as a table (`doc/verification.rst`, section Functional coverage) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on its own copy of the tree |
-| `make model` | the Murphi protocol models (outside CI, needs the `rumur` package) |
-| `make synth` | synthesis of the full 4x4 array at the slow corner of ASAP7 (outside CI, 10 to 16 minutes, 7 GB); see `syn/README.rst` |
-| `make pnr` | synthesis and layout of one interior tile to GDS at the WC and BC corners (outside CI, about 25 minutes on four cores); see `syn/README.rst` |
-| `make gates` | equivalence of the synthesized and routed tile netlists with the RTL, and the end-to-end test with the routed tile in the array (outside CI, after `make pnr`) |
+| `make fcov` | the functional coverage bins merged over the logs of `make test` (outside CI) |
 | `make coverage` | every test of `make test` again in Verilator with line and branch coverage, figures per unit (outside CI) |
+| `make formal` | the SymbiYosys jobs on the 2x2 array (outside CI) |
+| `make model` | the Murphi protocol models (outside CI, needs the `rumur` package) |
+| `make synth` | synthesis of the full 4x4 array at the slow corner of ASAP7 (outside CI, 10 to 16 minutes, 7 GB) |
+| `make pnr` | synthesis and layout of one interior tile to GDS at the WC and BC corners (outside CI, about 25 minutes on four cores) |
+| `make gates` | equivalence of the synthesized and routed tile netlists with the RTL, and the end-to-end test with the routed tile in the array (outside CI, after `make pnr`) |
 
 ## Measured results
 
 Each figure comes from `make test` (the test named) on the 4x4 array at 425 MHz simulated
-time, or from the target named.
+time. The figures were measured again after the staging and ingress rework.
 
 | target | requirement | measured | test |
 | --- | --- | --- | --- |
@@ -86,32 +130,42 @@ time, or from the target named.
 | 4, skew | 4,096 cycles absorbed without loss | 4,096 cycles between ports 0 to 7 and 8 to 15 at full rate, 0 of 3,072 groups lost; one group past the window loses exactly group 0 of each late port, counted once as LATE | top_target4_skew, top_skew_past |
 
 The reference schedule (`sw/euf_ref_sched.h`, made by `sw/gen_ref_sched.py`) is the reset value
-of every schedule table at 4x4. With the bypass the rotation schedule also meets targets 1
-and 2. The 8-source, 8-egress mode runs on a variant schedule made by the same generator.
+of every schedule table at 4x4. The rotation schedule also meets targets 1 and 2. The
+8-source, 8-egress mode runs on a variant schedule made by the same generator.
 
-`make synth` gives 2,167,865 cells (562,841 registers), 778,484 um2 including 192 SRAM macros
-(128 fakeram7_256x256 and 64 fakeram7_64x256), and a worst setup slack of -243.1 ps at the slow
-corner (-75.9 ps in the run before). The failing paths are listed below.
+## Implementation
 
-`make pnr` lays out tile 5 of the 4x4 array with 64 KB of staging (the unit that the array
-repeats, see `syn/README.rst`): 361.55 x 361.55 um, 12 macros, worst setup slack +186.4 ps
-at WC, worst hold slack +12.6 ps at BC, no router DRC or antenna violation. `make gates` proves
-both tile netlists equal to the RTL and passes the end-to-end test with the routed tile in the
-array, started from unknown values, with every control output of the tile known after reset.
+The full 4x4 array is synthesized whole. It is too large for the layout flow in one piece, so
+`make pnr` lays out one tile, the unit that the array repeats: tile 5 (X=1, Y=1) with 64 KB of
+staging, from the same config and the tile's own SDC. `syn/README.rst` gives the budgets, the
+paths and the full tables.
 
-`make mutants` runs the 30 deliberate test bugs of `dv/mutants/mutants.tsv`: 29 are killed, and
-one (M02) is waived because an equivalence proof (`dv/mutants/proof`) shows it changes no
-output a receiver reads. Two rows (M09 and M14) now plant the same fault, because their drawn
-lines became one.
-`make model` runs the protocol models (`doc/models.rst`).
+| item | result | target |
+| --- | --- | --- |
+| array cells | 2,183,976 (562,892 registers), 778,327 um2 with 192 SRAM macros | `make synth` |
+| array worst setup slack, slow corner, ideal clocks | -251.2 ps at 5 staging endpoints, -564.3 ps in all | `make synth` |
+| tile die | 361.65 x 361.65 um, 41.9% utilization, 185,872 cells, 12 macros | `make pnr` |
+| tile setup slack at WC, hold slack at BC | +249.6 ps, +14.3 ps | `make pnr` |
+| tile router DRC and antenna violations | 0 and 0 | `make pnr` |
+| tile netlists against the RTL | synthesized and routed netlists proved equivalent | `make gates` |
+| gate-level test | routed tile 5 in the 4x4 array, started from unknown values: 3,072 blocks matched, 355 checks passed, no unknown control output and no difference to the RTL tile in 31,190 cycles | `make gates` |
 
-## Coverage
+## Verification
 
-`make coverage` runs every test of `make test` again in Verilator with line and branch coverage
-and gives the figures per unit (outside CI). `doc/verification.rst` says how lines and branches
-are counted and where exclusions go. The target is 90% of lines and 90% of branches in every
-unit. The first pair of figures counts every point and the second leaves out the listed
-exclusions, of which there are none yet.
+| check | result | target |
+| --- | --- | --- |
+| tests | 98 unit and top-level tests: 96 pass and 2 are known failures (see Known issues) | `make test` |
+| mutants | 40 deliberate test bugs: 39 killed by their tests, 1 (M02) waived as proved equivalent | `make mutants` |
+| functional coverage | 88 of 88 bins hit over one run of the suite (`doc/verification.rst`, section Functional coverage) | `make fcov` |
+| line and branch coverage | at least 90% of lines and branches in every unit with points, over the unit benches and the 2x2 top-level tests only (table below) | `make coverage` |
+| formal, order | proved unbounded by k-induction (same notification vector at every tile in every decision phase, same active configuration and round) | `make formal` |
+| formal, credits | not decided: the induction fails on an unreachable start state | `make formal` |
+| formal, sample once and drain bound | not decided: the bounded checks do not reach their depth; their SVA twins run in every top-level test | `make formal` |
+| protocol models | barrier and router models pass, and each rejected rule shows its counterexample | `make model` |
+
+The line and branch figures below come from a `make coverage` run that finished the unit
+benches and every 2x2 top-level test (42 of 81 tests then in the suite, all passing in
+Verilator), on the RTL before the staging and ingress rework. The 4x4 tests had not run.
 
 | Unit | Lines | Branches | Lines, with exclusions | Branches, with exclusions |
 |---|---|---|---|---|
@@ -130,31 +184,54 @@ exclusions, of which there are none yet.
 | euf_top | no points | no points | no points | no points |
 | common | 100.0% (58/58) | 100.0% (30/30) | 100.0% (58/58) | 100.0% (30/30) |
 
-These figures are from a `make coverage` run that had finished 42 of the 81 tests when they were
-taken with `make coverage-report`: the unit benches and every 2x2 top-level test, all of which
-passed in Verilator. The 39 tests on the 4x4 array had not run, because the 4x4 bench was still
-being compiled. The figures may change once they are added, since a 4x4 build can also add points.
-`build/coverage/uncovered.txt` lists the 11 lines and branches not reached, all in the ingress
-and the staging.
-
 ## Known issues
 
-- `make synth` misses 425 MHz on the netlist timed with ideal clocks and unbuffered wires, in
-  the staging only, after two attempts at the clock since its rework: by 75.9 ps at 52
-  endpoints at best (the flush on a pointer jump, since rebuilt) and by 243.1 ps at 2,660
-  endpoints with the RTL as it stands (the round start from the slot at the pointer, and the
-  end of a release gating the write data of the staging macros). The figures move by more than
-  150 ps between runs; `syn/README.rst` lists the classes and the fixes not yet made.
-- `make coverage` has not finished a full run: the 39 tests on the 4x4 array have not run in
-  Verilator yet, and the 11 lines and branches of the ingress and staging not reached have
-  neither a test nor an exclusion.
+- top_mode_walk_b and top_mode_walk_wide fail on the staging checker's assertion that the
+  one-hot slot selects match their slot indexes (`a_select`). It fires once in every idle
+  tile, some hundreds of cycles after a commit that leaves the tile idle, while the
+  scoreboard matches every block (10,752 and 24,576). The cause is not yet analysed. By
+  reasoning, a select register of a staging whose clock is off keeps the slot of its last
+  clocked cycle while the round inputs from the mode controller move on, and a start that a
+  stale select could misdirect needs a closed group, which an idle staging does not hold.
+  Both tests stay in the suite as known failures.
+- `make synth` misses 425 MHz on the array netlist timed with ideal clocks and unbuffered
+  wires, in the staging only, after two attempts at the clock since its rework. The best run
+  missed by 75.9 ps at 52 endpoints, and the run of the RTL as released by 251.2 ps at 5
+  endpoints, all at the staging's round-start register (`u_stg.start_ready_reg`). The same
+  RTL synthesized as one tile meets the clock with 268.7 ps to spare, and its layout meets it
+  at both corners. The figures move by more than 150 ps between runs, and `syn/README.rst`
+  lists the paths and the fixes not yet made.
+- `make formal` fails. The order job is proved, but the credits job is not decided (its
+  induction fails on a start state that no run reaches), and the sample-once and drain-bound
+  jobs, bounded model checks of 350 and 400 cycles on the full 2x2 array, do not reach their
+  depth. The deliberate test bugs F1 and F2 are therefore not shown caught by their proofs,
+  only by the SVA twins in simulation. The formal environment is reduced (one configuration,
+  no halt or second commit, zero data besides the tracked sample), as `doc/verification.rst`
+  lists. `make formal` is not part of CI.
+- `make coverage` has not finished a full run. The 4x4 tests have not run in Verilator, the
+  figures predate the staging and ingress rework, and 11 lines and branches of the ingress and
+  staging not reached have neither a test nor an exclusion. Verilator puts no point on a
+  continuous assignment, so logic written that way is not measured.
 - Layout, equivalence checking and the gate-level test cover one tile, not the whole array.
+  The equivalence proofs let an unknown of the RTL stand for any value, so they say nothing
+  about a read past the three entries of the injector's tables.
+- `euf_stg.v` holds about 800 lines of logic, past the size at which the house style splits a
+  module.
+- After a pointer load that flushes the staging, a group whose first beat falls in the cycle
+  after the load is dropped without an event even when it is on time for the new pointer (a
+  backward load from group 40 to group 0 can lose group 25 this way). After a step or a frame
+  jump of the pointer, a first cell in the next cycle can be dropped as OVERFLOW and the old
+  group counted LATE later. Both follow from judging arrivals against the pointer of the
+  cycle before, and the backward case is not run.
+- The staging judges a pointer jump one cycle ahead, from the pointer and the pending
+  START_TS, and that judgement goes stale while its clock is off. The commit window clocks it
+  once. top_staging_wake wakes idle stagings after a pointer jump of 16,384 spectra, but a
+  flush of an empty staging shows at no port, so the test sees a stale judgement only where
+  groups are dropped.
 - The tile-window bound of 256 cycles is shown by construction only for a stalled fabric. At
   full load it rests on round-robin arbitration and on measurement. The top checker asserts it
-  on every tile-window access of the top-level and smoke tests, and top_window_reads measured
-  37 cycles worst over 1,317 reads at full load with random X-engines.
-- The router model (`make model`) leaves out the one-cycle hold of buffered heads after a
-  lookahead head takes a VC. The router bench and the bound checker cover it.
+  on every tile-window access, and top_window_reads measured 37 cycles worst over 1,317 reads
+  at full load with random X-engines.
 - No run-time mode routes VN0 through an idle tile, because XY routing keeps every cell in
   rows 0 and 1 whenever tiles are idle. A gated router buffer woken by data is therefore tested
   at the router bench (rtr_gate_wake), and at the top only VN1 reads and schedule writes cross
@@ -162,16 +239,14 @@ and the staging.
 - The commit walk through 8,192 channels (top_mode_walk_wide) runs at 2x2 with one source in
   its wide frames, because a frame of 8,192 channels lasts 69,633 cycles. The 4x4 walks use
   1,024 and 1,536 channels.
-- The staging judges a pointer jump one cycle ahead, from the pointer and the pending
-  START_TS, and that judgement goes stale while its clock is off. The commit window clocks it
-  once, and that it is then current at the activation rests on reasoning (the pointer does not
-  move between the commit window and an activation on an idle fabric) and on the unit bench,
-  not on a top-level test. top_staging_wake
-  wakes idle stagings after a pointer jump of 16,384 spectra, but a flush of an empty staging
-  shows at no port, so it sees a stale judgement only where groups are dropped.
+- The drain checker would flag a correct design after a commit that lowers DRAIN, because an
+  older round can hold a newer one back. No test lowers DRAIN.
+- Mutant M48 is caught only by the staging checker's view assertion, and M41 only with a
+  reset of one cycle.
 - At 2x2 with half the egress ports and all sources the ejector holds rounds back (about 270
   cycles per round), as the specification expects for that combination.
 - `make model` takes about ten minutes in all, although each single run stays under five.
-- The CI command takes about 37 minutes on an 8-core machine (81 tests, then the 30 mutants),
-  against an aim of ten. The full-size tests dominate, and a 2-core machine would need several
-  times as long.
+- The CI command took 53 minutes for lint, test and elab and 9 minutes for the mutants on this
+  8-core machine, while a layout and a synthesis ran beside it, against an aim of ten minutes
+  for the first three and of 60 minutes in all. The full-size tests dominate, and a 2-core
+  machine would need several times as long.
