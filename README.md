@@ -161,7 +161,7 @@ paths and the full tables.
 | formal, order | proved unbounded by k-induction (same notification vector at every tile in every decision phase, same active configuration and round) | `make formal` |
 | formal, credits | not decided: the induction fails on an unreachable start state | `make formal` |
 | formal, sample once and drain bound | not decided: the bounded checks do not reach their depth; their SVA twins run in every top-level test | `make formal` |
-| protocol models | barrier and router models pass, and each rejected rule shows its counterexample | `make model` |
+| protocol models | the router model passes with the hold of buffered heads, and its weakened rules show their counterexamples; the barrier model was not run again after the staging rework | `make model` |
 
 The line and branch figures below come from a `make coverage` run that finished the unit
 benches and every 2x2 top-level test (42 of 81 tests then in the suite, all passing in
