@@ -258,7 +258,10 @@ cycle ahead without a change of timing.
   just moved. An activation between rounds on a running fabric never loads the pointer.
 
 The slot updates take one-hot copies of their slot indices (writer, release, view, pointer,
-scrubber) rather than decoding them, and the checker holds each copy equal to its index.
+scrubber) rather than decoding them, and the checker holds each copy equal to its index. The
+copy of the pointer is checked where a start uses it, because it goes stale while the
+staging clock is off. A start needs the ready bit, which is set only for a closed slot, and a
+closed slot keeps the staging busy and its clock on.
 
 Barrier bits
 ~~~~~~~~~~~~

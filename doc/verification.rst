@@ -188,8 +188,9 @@ stg_random_state     an independent pattern, skew and FORCE, the 4,096-cycle win
                      a round start (with a read), release end, scrub and flush on
                      the cycle of the writer's slot lookup, an abort ahead of it,
                      loads with a group in flight, a load with a stale slot, a
-                     dead port before a commit, and a start or take on each
-                     scrubber step
+                     dead port before a commit, a start or take on each
+                     scrubber step, and a round start on the one edge of a
+                     gated staging after the pointer has moved
 smoke_2x2,           top level at 2x2 and 4x4: ports in reset, registers, tile          passes
 smoke_4x4            windows over VN1, refusals while pending, commit applied and
                      refused, halt, clock enables of an idle tile
@@ -1113,10 +1114,6 @@ Known issues
 ------------
 
 * The credits formal job is not yet decided (see Formal proofs), so ``make formal`` fails.
-* top_mode_walk_b and top_mode_walk_wide fail on the staging checker's ``a_select`` assertion,
-  once in every idle tile some hundreds of cycles after a commit that leaves it idle, while
-  their scoreboards match every block. Both are in the suite's known failures, and the cause is
-  not yet analysed.
 * At 2x2 with E = P/2 and all sources a round takes about 270 cycles and BUSY is set in nearly
   every window, so commit_skew runs the F-engines at about 40% of the beat rate from START_TS.
   The specification runs that combination at full rate only with at most P/2 sources.

@@ -78,6 +78,8 @@ module euf_stg_chk #(
     input logic [      `EUF_TS_W-1:0] rnd_ts,
     input logic [   `EUF_GROUP_W-1:0] rnd_group,
     input logic                       start_hit,
+    input logic                       start_ready,
+    input logic                       busy,
     input logic [          SLOTS-1:0] wr_sel,
     input logic [          SLOTS-1:0] rel_sel,
     input logic [          SLOTS-1:0] v_sel,
@@ -283,14 +285,28 @@ module euf_stg_chk #(
   end
 
   // One-hot selects of the slot update
+  // The checker samples on the staging's own gated clock. The start select is written at every
+  // edge from the pointer, which moves on while the clock is off, so it is compared where a
+  // start uses it. The first edge after the clock was off can meet a round start (the commit
+  // window clocks an idle staging once), and there the select names the slot of the last
+  // clocked edge. a_start_ready_busy shows that no start can use it then: start_ready comes
+  // from the same edge as the select, and while it is set busy holds the clock on (the power
+  // checker's a_stg_pending), so the edge before every start is clocked.
   a_select :
   assert property (@(posedge clk) disable iff (chk_off)
       (wr_sel == (SLOTS'(1) << wr_slot)) && (rel_sel == (SLOTS'(1) << rel_slot))
       && (v_sel == (SLOTS'(1) << v_slot)) && (scrub_sel == (SLOTS'(1) << scrub_slot))
-      && (!rnd_start || (start_sel == (SLOTS'(1) << rnd_slot))))
+      && (!start_hit || (start_sel == (SLOTS'(1) << rnd_slot))))
   else begin
     errors++;
     $error("a_select");
+  end
+
+  a_start_ready_busy :
+  assert property (@(posedge clk) disable iff (chk_off) start_ready |-> busy)
+  else begin
+    errors++;
+    $error("a_start_ready_busy");
   end
 
   // READ PORT
@@ -503,6 +519,8 @@ bind euf_stg euf_stg_chk #(
     .rnd_ts         (rnd_ts),
     .rnd_group      (rnd_group),
     .start_hit      (start_hit),
+    .start_ready    (start_ready_reg),
+    .busy           (busy),
     .wr_sel         (wr_sel_reg),
     .rel_sel        (rel_sel_reg),
     .v_sel          (v_sel_reg),

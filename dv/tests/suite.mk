@@ -2,7 +2,7 @@
 
 TESTS :=
 # Tests that fail and stay in the suite, each with its line in the README's known issues.
-KNOWN_FAIL := top_mode_walk_b top_mode_walk_wide
+KNOWN_FAIL :=
 
 # ROUTER
 TESTS += rtr_all_a rtr_all_b rtr_all_c

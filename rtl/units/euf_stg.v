@@ -389,18 +389,20 @@ module euf_stg #(
     if (!rst_n) begin
       scrub_rd_keep_reg  <= 1'b0;
       scrub_age_keep_reg <= 1'b0;
+      scrub_rd_slot_reg  <= {SLOT_W{1'b0}};
+      scrub_age_slot_reg <= {SLOT_W{1'b0}};
     end else begin
       scrub_rd_keep_reg  <= !slot_changed[scrub_reg];
       scrub_age_keep_reg <= scrub_rd_keep_reg && !slot_changed[scrub_rd_slot_reg];
+      scrub_rd_slot_reg  <= scrub_reg;
+      scrub_age_slot_reg <= scrub_rd_slot_reg;
     end
   end
 
   always @(posedge clk) begin
-    scrub_rd_slot_reg <= scrub_reg;
     scrub_rd_state_reg <= slot_state_reg[scrub_reg];
     scrub_rd_tag_reg <= slot_tag_reg[scrub_reg];
     scrub_rd_ghi_reg <= slot_ghi_reg[scrub_reg];
-    scrub_age_slot_reg <= scrub_rd_slot_reg;
     scrub_age_state_reg <= scrub_rd_state_reg;
     scrub_age_older_reg <= older(
         scrub_rd_tag_reg, scrub_rd_ghi_reg, scrub_rd_slot_reg, ptr_tag, ptr_group
@@ -419,6 +421,9 @@ module euf_stg #(
   // One-hot copies of the slot indices that the updates below use, so that no update waits
   // for a decoder. A take lands on the view's slot, which the checker holds equal to w_slot at
   // every first cell, and a start on the slot that the pointer held in the cycle before.
+  // The start select follows the pointer only while the staging is clocked, so after the clock
+  // has been off it names an old slot. No start uses it then, because start_ready_reg is set
+  // from the same edge and only for a closed slot, which keeps busy and the clock on.
   reg [SLOTS-1:0] wr_sel_reg;
   reg [SLOTS-1:0] rel_sel_reg;
   reg [SLOTS-1:0] v_sel_reg;
@@ -760,6 +765,7 @@ module euf_stg #(
       rel_sel_reg <= one_slot;
       v_sel_reg <= one_slot;
       start_sel_reg <= one_slot;
+      scrub_sel_reg <= one_slot;
     end else begin
       if (w_take || w_refill) begin
         wr_sel_reg <= one_slot << w_slot;
@@ -769,11 +775,8 @@ module euf_stg #(
       end
       v_sel_reg <= one_slot << view_slot;
       start_sel_reg <= one_slot << q_slot;
+      scrub_sel_reg <= one_slot << scrub_rd_slot_reg;
     end
-  end
-
-  always @(posedge clk) begin
-    scrub_sel_reg <= one_slot << scrub_rd_slot_reg;
   end
 
   // WRITER, REFILL AND RELEASE REGISTERS

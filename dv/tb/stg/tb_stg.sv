@@ -9,6 +9,7 @@ module tb_stg #(
   localparam int P = 16;
   localparam int TILE = 5;
   localparam int SLOTS = STG_BYTES / 2048;
+  localparam int SLOT_W = $clog2(SLOTS);
   localparam int CBLK = 2;  // 1,024 channels
   localparam int GROUPS = CBLK * 32;
   localparam int CHANNELS = CBLK * 512;
@@ -129,12 +130,28 @@ module tb_stg #(
       .ev_link_down    (ev_link_down)
   );
 
+  // STAGING CLOCK
+  // The staging runs behind a clock gate, as in the tile. With gate_free low its clock runs on
+  // the tile's wake lines of the staging alone, and wake_pulse stands for the commit window.
+  bit gate_free = 1'b1;
+  bit wake_pulse = 1'b0;
+  wire clk_stg;
+  wire stg_en = gate_free || busy || ing_wr_valid || ing_nx_valid || ing_wr_abort || ing_wr_late
+      || ev_late || ev_overflow || rd_req || wake_pulse;
+
+  euf_cg u_cg_stg (
+      .clk    (clk),
+      .en     (stg_en),
+      .test_en(1'b0),
+      .gclk   (clk_stg)
+  );
+
   euf_stg #(
       .P        (P),
       .TILE     (TILE),
       .STG_BYTES(STG_BYTES)
   ) u_stg (
-      .clk          (clk),
+      .clk          (clk_stg),
       .rst_n        (rst_n),
       .ing_wr_valid (ing_wr_valid),
       .ing_wr_data  (ing_wr_data),
@@ -633,6 +650,22 @@ module tb_stg #(
     end
   end
 
+  // Staging edges, cycles with its clock off, starts, and round starts whose start select
+  // names another slot than the round's group.
+  int n_stg_edges, n_stg_off, n_starts, n_stale_select;
+
+  always @(posedge clk_stg) begin
+    if (rst_n) begin
+      n_stg_edges++;
+      n_starts += u_stg.do_start;
+      n_stale_select += rnd_start && (u_stg.start_sel_reg != (SLOTS'(1) << rnd_group[SLOT_W-1:0]));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) n_stg_off += !u_cg_stg.en_latch;
+  end
+
   // Updates that land on the slot of the view in the cycle of its lookup, and on the view
   // while it is held.
   int n_view_start, n_view_end, n_view_scrub, n_view_flush, n_view_take, n_view_close;
@@ -732,6 +765,8 @@ module tb_stg #(
   task automatic restart(input logic [1:0] src = `EUF_SRC_FULL, input int lto = LTO);
     rst_n = 1'b0;
     s_axis_tvalid <= 1'b0;
+    gate_free = 1'b1;
+    wake_pulse = 1'b0;
     auto_mode = 1'b0;
     other_have = 1'b0;
     other_wait = 1'b0;
@@ -1857,6 +1892,63 @@ module tb_stg #(
           "short reset: busy %0d late %0d after the reset", busy, n_late));
   endtask
 
+  // The staging clock stops while the staging is empty, and the pointer moves on five groups.
+  // One edge then meets a round start for the pointer's group, as the commit window does at an
+  // idle tile, so the start select still names slot 0. The start must find nothing. A frame
+  // then runs with the clock on the wake lines alone, paused after every group until the
+  // staging has emptied, so the clock stops before every group.
+  task automatic test_gated_wake();
+    int edges;
+    int busy_groups;
+    $display("test_gated_wake");
+    restart();
+    gate_free = 1'b0;
+    idle_cycles(8);
+    check(!busy && !u_cg_stg.en_latch, "gated wake: staging empty and its clock off");
+    repeat (5) begin
+      @(negedge clk);
+      advance_ptr();
+    end
+    idle_cycles(4);
+    edges = n_stg_edges;
+    n_stale_select = 0;
+    n_starts = 0;
+    rnd_ts = ptr_ts;
+    rnd_group = ptr_group;
+    rnd_start = 1'b1;
+    wake_pulse = 1'b1;
+    @(negedge clk);
+    wake_pulse = 1'b0;
+    idle_cycles(8);
+    check((n_stg_edges == edges + 1) && (n_stale_select == 1), $sformatf(
+          "gated wake: %0d edges, %0d stale selects", n_stg_edges - edges, n_stale_select));
+    check((n_starts == 0) && !busy && (n_late == 0) && (n_overflow == 0), $sformatf(
+          "gated wake: %0d starts, busy %0d, %0d late", n_starts, busy, n_late + n_overflow));
+
+    ptr_ts <= START_TS + T;
+    ptr_group <= '0;
+    n_stg_off   = 0;
+    busy_groups = 0;
+    auto_mode   = 1'b1;
+    put_beat(header_value(START_TS + T, TILE, CBLK), 1'b0);
+    for (int g = 0; g < GROUPS; g++) begin
+      send_part(START_TS + T, g * 128, (g == GROUPS - 1) ? 127 : 128);
+      if (g == GROUPS - 1) begin
+        put_beat(beat_value(START_TS + T, CHANNELS - 1, 7), 1'b1);
+        data_beats_sent++;
+      end
+      idle_cycles(400);
+      busy_groups += busy;
+    end
+    expect_full(START_TS + T, 0, GROUPS - 1, "gated wake frame");
+    check(
+        (n_starts == GROUPS) && (rounds == GROUPS) && (n_late == 0) && (n_overflow == 0), $sformatf(
+        "gated wake frame: %0d starts, %0d rounds, %0d late", n_starts, rounds, n_late + n_overflow
+        ));
+    check((busy_groups == 0) && (n_stg_off > GROUPS * 100), $sformatf(
+          "gated wake frame: busy after %0d groups, clock off %0d", busy_groups, n_stg_off));
+  endtask
+
   // WATCHDOG
   initial begin
     repeat (WATCHDOG) @(posedge clk);
@@ -1943,6 +2035,8 @@ module tb_stg #(
     test_jump_borrow();
     test_partial_map();
     test_reset_short();
+    test_gated_wake();
+    show_counts();
     void'($urandom(SOAK_SEED));
     for (int i = 0; i < 4; i++) test_soak(i);
     check(last_reads > 0, $sformatf("%0d last reads of a release checked", last_reads));
