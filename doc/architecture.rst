@@ -123,6 +123,14 @@ Each cell position has a valid bit. A slot is empty, filling (the ingress is wri
 closed (its last cell is written, or a refill was cut short) or releasing (its round has
 started).
 
+The unit is written as three modules.
+
+* euf_stg keeps the writer, refill and release registers, the pointer relations, the barrier
+  bits and the occupancy.
+* euf_stg_slots holds the slot table with its one-hot selects, the writer's view, the scrubber
+  and every lookup of the table.
+* euf_stg_port holds the write buffer, the SRAM and the read responses.
+
 An injector read request is looked up against the slot state and tag in the cycle it arrives,
 and the outcome (open release, valid bit, position) is registered, so the RAM address comes
 from flops. A round that starts on the slot in the same cycle counts as started with no read

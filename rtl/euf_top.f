@@ -11,6 +11,8 @@ rtl/units/euf_pwr.v
 rtl/units/euf_mode.v
 rtl/units/euf_ntf.v
 rtl/units/euf_ing.v
+rtl/units/euf_stg_slots.v
+rtl/units/euf_stg_port.v
 rtl/units/euf_stg.v
 rtl/units/euf_inj_sched.v
 rtl/units/euf_inj.v

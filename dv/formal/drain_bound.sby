@@ -8,7 +8,7 @@ depth 400
 smtbmc yices
 
 [script]
-read_verilog -sv -formal -D EUF_FORMAL -I . euf_cg_open.v euf_credit_cnt.v euf_fifo.v euf_ram_1r1w.v euf_ram_sp.v euf_rr_arb.v euf_rst_pipe.v euf_csr.v euf_pwr.v euf_mode.v euf_ntf.v euf_ing.v euf_stg.v euf_inj_sched.v euf_inj.v euf_rtr_vcbuf.v euf_rtr_input.v euf_rtr_output.v euf_rtr.v euf_ejc_bank.v euf_ejc.v euf_seq.v euf_tgt.v euf_tile.v euf_top.v euf_drain_chk.sv euf_fml_env.sv euf_fml_drain.sv
+read_verilog -sv -formal -D EUF_FORMAL -I . euf_cg_open.v euf_credit_cnt.v euf_fifo.v euf_ram_1r1w.v euf_ram_sp.v euf_rr_arb.v euf_rst_pipe.v euf_csr.v euf_pwr.v euf_mode.v euf_ntf.v euf_ing.v euf_stg_slots.v euf_stg_port.v euf_stg.v euf_inj_sched.v euf_inj.v euf_rtr_vcbuf.v euf_rtr_input.v euf_rtr_output.v euf_rtr.v euf_ejc_bank.v euf_ejc.v euf_seq.v euf_tgt.v euf_tile.v euf_top.v euf_drain_chk.sv euf_fml_env.sv euf_fml_drain.sv
 hierarchy -top euf_fml_drain
 proc
 flatten
@@ -34,6 +34,8 @@ euf_cg_open.v
 ../../rtl/units/euf_mode.v
 ../../rtl/units/euf_ntf.v
 ../../rtl/units/euf_ing.v
+../../rtl/units/euf_stg_slots.v
+../../rtl/units/euf_stg_port.v
 ../../rtl/units/euf_stg.v
 ../../rtl/units/euf_inj_sched.v
 ../../rtl/units/euf_inj.v

@@ -197,6 +197,15 @@ module tb_stg #(
       .busy         (busy)
   );
 
+  // SLOT TABLE TAPS
+  wire [SLOT_W-1:0] stg_scrub = u_stg.u_slots.scrub_reg;
+  wire [SLOT_W-1:0] stg_scrub_age = u_stg.u_slots.scrub_age_slot_reg;
+  wire stg_scrub_hit = u_stg.u_slots.scrub_hit;
+  wire [SLOTS-1:0] stg_start_sel = u_stg.u_slots.start_sel_reg;
+  wire [1:0] slot0_state = u_stg.u_slots.slot_state_reg[0];
+  wire [15:0] slot0_tag = u_stg.u_slots.slot_tag_reg[0];
+  wire [8-SLOT_W:0] slot0_ghi = u_stg.u_slots.slot_ghi_reg[0];
+
   // WAIT FOR THE FIRST CELL
   // The staging waits for an announced first cell only while the ingress is inside that group,
   // or in the cycle in which its abort reaches the staging.
@@ -230,11 +239,11 @@ module tb_stg #(
   logic [1:0] free_take_state;  // slot state after a take on the free edge
 
   always @(posedge clk) begin
-    if (free_take_next) free_take_state = u_stg.slot_state_reg[u_stg.wr_slot_reg];
+    if (free_take_next) free_take_state = u_stg.u_slots.slot_state_reg[u_stg.wr_slot_reg];
     free_take_next = 1'b0;
     if (rst_n && u_stg.w_first) begin
-      first_scrub = int'(u_stg.scrub_reg);
-      if (u_stg.w_take && u_stg.scrub_hit && (u_stg.scrub_age_slot_reg == u_stg.w_slot)) begin
+      first_scrub = int'(stg_scrub);
+      if (u_stg.w_take && stg_scrub_hit && (stg_scrub_age == u_stg.w_slot)) begin
         n_take_on_free++;
         free_take_next = 1'b1;
       end
@@ -488,7 +497,7 @@ module tb_stg #(
         hook_kind = HOOK_NONE;
       end
 
-      if ((scrub_step >= 0) && (int'(u_stg.scrub_reg) == (scrub_step + SLOTS - 1) % SLOTS)) begin
+      if ((scrub_step >= 0) && (int'(stg_scrub) == (scrub_step + SLOTS - 1) % SLOTS)) begin
         begin_round();
         scrub_step = -1;
       end
@@ -658,7 +667,7 @@ module tb_stg #(
     if (rst_n) begin
       n_stg_edges++;
       n_starts += u_stg.do_start;
-      n_stale_select += rnd_start && (u_stg.start_sel_reg != (SLOTS'(1) << rnd_group[SLOT_W-1:0]));
+      n_stale_select += rnd_start && (stg_start_sel != (SLOTS'(1) << rnd_group[SLOT_W-1:0]));
     end
   end
 
@@ -677,14 +686,14 @@ module tb_stg #(
       if (ing_nx_valid) begin
         n_view_start += u_stg.do_start && (u_stg.start_slot == u_stg.nx_slot);
         n_view_end += u_stg.end_now && (u_stg.rel_slot_reg == u_stg.nx_slot);
-        n_view_scrub += u_stg.scrub_free && (u_stg.scrub_age_slot_reg == u_stg.nx_slot);
+        n_view_scrub += u_stg.scrub_free && (stg_scrub_age == u_stg.nx_slot);
         n_view_flush += u_stg.flush;
       end else begin
-        n_view_take += u_stg.w_take && (u_stg.w_slot == u_stg.v_slot_reg);
+        n_view_take += u_stg.w_take && (u_stg.w_slot == u_stg.v_slot);
         n_view_close += u_stg.w_close && !u_stg.wr_refill_reg
-            && (u_stg.wr_slot_reg == u_stg.v_slot_reg);
+            && (u_stg.wr_slot_reg == u_stg.v_slot);
       end
-      n_lookup_start += rd_req && u_stg.lk_starting && u_stg.lk_release;
+      n_lookup_start += rd_req && u_stg.u_slots.lk_starting && u_stg.lk_release;
       if (u_stg.w_first && (int'(ing_wr_group) == hook_group)) hook_taken = u_stg.w_take;
     end
   end
@@ -1580,7 +1589,7 @@ module tb_stg #(
     put_beat(header_value(START_TS, TILE, CBLK), 1'b0);
     send_part(START_TS, 0, SLOTS * 128);
     idle_cycles(40);
-    check(u_stg.slot_state_reg[0] == 2'd2, "view: slot 0 closed before the test");
+    check(slot0_state == 2'd2, "view: slot 0 closed before the test");
     hook_group = SLOTS;
   endtask
 
@@ -1615,7 +1624,7 @@ module tb_stg #(
     check(n_view_end == 1, $sformatf("view end: %0d release ends at the lookup", n_view_end));
     check(hook_taken && (n_overflow == 0) && (n_refill == 0), $sformatf(
           "view end: taken %0d overflow %0d refill %0d", hook_taken, n_overflow, n_refill));
-    check(u_stg.slot_state_reg[0] == 2'd2, "view end: slot 0 holds the new group");
+    check(slot0_state == 2'd2, "view end: slot 0 holds the new group");
     expect_full(START_TS, 0, 0, "view end group 0");
   endtask
 
@@ -1642,7 +1651,7 @@ module tb_stg #(
     $display("test_view_scrub");
     fill_slots();
     @(negedge clk);
-    while (int'(u_stg.scrub_reg) != SLOTS - 2) @(negedge clk);
+    while (int'(stg_scrub) != SLOTS - 2) @(negedge clk);
     ptr_group = 9'd1;
     s_axis_tdata = beat_value(START_TS, SLOTS * 16, 0);
     s_axis_tlast = 1'b0;
@@ -1708,7 +1717,7 @@ module tb_stg #(
           n_overflow,
           n_load_first
           ));
-    check((u_stg.slot_state_reg[0] == 2'd2) && (u_stg.slot_tag_reg[0] == 16'(START_TS + T)),
+    check((slot0_state == 2'd2) && (slot0_tag == 16'(START_TS + T)),
           "load stale: slot 0 holds group 0 of the new frame");
   endtask
 
@@ -1760,7 +1769,7 @@ module tb_stg #(
     put_beat(header_value(START_TS, TILE, CBLK), 1'b0);
     send_part(START_TS, 0, 2 * 128);
     idle_cycles(40);
-    check(u_stg.slot_state_reg[0] == 2'd2, "scrub start: slot 0 closed");
+    check(slot0_state == 2'd2, "scrub start: slot 0 closed");
     scrub_step = step;
     while (scrub_step >= 0) @(negedge clk);
     wait_rounds_idle(300);
@@ -1790,7 +1799,7 @@ module tb_stg #(
     send_part(START_TS, 0, 3);
     idle_cycles(10);
     first_scrub = -1;
-    drive_scrub = int'(u_stg.scrub_reg);
+    drive_scrub = int'(stg_scrub);
     drive_beat(START_TS, 3);
     idle_cycles(10);
     delay = (first_scrub - drive_scrub + SLOTS) % SLOTS;
@@ -1798,7 +1807,7 @@ module tb_stg #(
     fill_slots();
     send_part(START_TS, SLOTS * 128, 3);
     idle_cycles(10);
-    while (int'(u_stg.scrub_reg) != (2 - delay + 2 * SLOTS) % SLOTS) @(negedge clk);
+    while (int'(stg_scrub) != (2 - delay + 2 * SLOTS) % SLOTS) @(negedge clk);
     ptr_group = 9'd1;
     drive_beat(START_TS, SLOTS * 128 + 3);
     send_part(START_TS, SLOTS * 128 + 4, 124);
@@ -1808,8 +1817,8 @@ module tb_stg #(
           "scrub take: slot state %0d after the take", free_take_state));
     check((n_late == 1) && (n_overflow == 0), $sformatf(
           "scrub take: late %0d overflow %0d", n_late, n_overflow));
-    check((u_stg.slot_state_reg[0] == 2'd2) && (u_stg.slot_ghi_reg[0] == 9'(SLOTS) >> $clog2(SLOTS
-          )), "scrub take: slot 0 holds group SLOTS");
+    check((slot0_state == 2'd2) && (slot0_ghi == 9'(SLOTS) >> $clog2(SLOTS)),
+          "scrub take: slot 0 holds group SLOTS");
   endtask
 
   // A pointer load with a borrow from the low 12 bits is small only when the high part moves

@@ -207,8 +207,6 @@ Verilator), on the RTL before the staging and ingress rework. The 4x4 tests had 
 - Layout, equivalence checking and the gate-level test cover one tile, not the whole array.
   The equivalence proofs let an unknown of the RTL stand for any value, so they say nothing
   about a read past the three entries of the injector's tables.
-- `euf_stg.v` holds about 800 lines of logic, past the size at which the house style splits a
-  module.
 - After a pointer load that flushes the staging, a group whose first beat falls in the cycle
   after the load is dropped without an event even when it is on time for the new pointer (a
   backward load from group 40 to group 0 can lose group 25 this way). After a step or a frame
