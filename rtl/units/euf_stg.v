@@ -282,10 +282,11 @@ module euf_stg #(
   wire end_lost = end_keep && !rd_complete && !rf_closed_next;
 
   // READ REQUEST
-  // The slot table looks the request up in its own cycle and the outcome is registered here.
-  wire lk_release;
-  wire lk_valid;
-  wire [CELL_W-1:0] lk_pos;
+  // The slot table looks the request up and decides in the next cycle whether the read is
+  // made (rq_release) and hits.
+  wire rq_release;
+  wire rq_hit;
+  wire [CELL_W-1:0] rq_pos;
 
   reg rq_valid_reg;
   // verilator lint_off UNUSEDSIGNAL
@@ -294,9 +295,6 @@ module euf_stg #(
   reg [TAG_W-1:0] rq_tag_reg;
   // verilator lint_on UNUSEDSIGNAL
   reg [CELL_W-1:0] rq_cell_reg;
-  reg lk_release_reg;
-  reg lk_valid_reg;
-  reg [CELL_W-1:0] lk_pos_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -308,20 +306,13 @@ module euf_stg #(
 
   always @(posedge clk) begin
     if (stg_rd_req) begin
-      rq_group_reg   <= stg_rd_group;
-      rq_tag_reg     <= stg_rd_ts[TAG_W-1:0];
-      rq_cell_reg    <= stg_rd_cell;
-      lk_release_reg <= lk_release;
-      lk_valid_reg   <= lk_valid;
-      lk_pos_reg     <= lk_pos;
+      rq_group_reg <= stg_rd_group;
+      rq_tag_reg   <= stg_rd_ts[TAG_W-1:0];
+      rq_cell_reg  <= stg_rd_cell;
     end
   end
 
   wire [SLOT_W-1:0] rq_slot = rq_group_reg[SLOT_W-1:0];
-  wire rq_release = rq_valid_reg && rel_act_reg && !end_now && (rel_slot_reg == rq_slot)
-      && lk_release_reg;
-  wire rq_hit = rq_release && lk_valid_reg;
-  wire [CELL_W-1:0] rq_pos = lk_pos_reg;
 
   // SLOT TABLE
   wire [SLOT_W-1:0] nx_slot = ing_nx_group[SLOT_W-1:0];
@@ -365,10 +356,13 @@ module euf_stg #(
       .rd_complete   (rd_complete),
       .rd_mask       (rd_mask_reg),
       .freed         (freed_reg),
-      .rq_release    (rq_release),
       .rq_cell       (rq_cell_reg),
+      .rel_act       (rel_act_reg),
       .flush         (flush),
       .ing_nx_valid  (ing_nx_valid),
+      .stg_rd_req    (stg_rd_req),
+      .rq_valid      (rq_valid_reg),
+      .rq_slot       (rq_slot),
       .nx_slot       (nx_slot),
       .stg_rd_group  (stg_rd_group),
       .stg_rd_tag    (stg_rd_ts[TAG_W-1:0]),
@@ -384,9 +378,9 @@ module euf_stg #(
       .v_older       (v_older),
       .v_older_load  (v_older_load),
       .scrub_free    (scrub_free),
-      .lk_release    (lk_release),
-      .lk_valid      (lk_valid),
-      .lk_pos        (lk_pos),
+      .rq_release    (rq_release),
+      .rq_hit        (rq_hit),
+      .rq_pos        (rq_pos),
       .q_match       (q_match),
       .occupied      (occupied),
       .hold_near     (hold_near)

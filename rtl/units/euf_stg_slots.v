@@ -43,12 +43,15 @@ module euf_stg_slots #(
     input wire                                        rd_complete,
     input wire [                `EUF_GROUP_CELLS-1:0] rd_mask,
     input wire [`EUF_GROUP_CELLS*`EUF_CELL_IDX_W-1:0] freed,
-    input wire                                        rq_release,
     input wire [                 `EUF_CELL_IDX_W-1:0] rq_cell,
+    input wire                                        rel_act,
     input wire                                        flush,
 
     // LOOKUPS
     input wire                       ing_nx_valid,
+    input wire                       stg_rd_req,
+    input wire                       rq_valid,
+    input wire [         SLOT_W-1:0] rq_slot,
     input wire [         SLOT_W-1:0] nx_slot,
     input wire [   `EUF_GROUP_W-1:0] stg_rd_group,
     input wire [ `EUF_STG_TAG_W-1:0] stg_rd_tag,
@@ -66,9 +69,9 @@ module euf_stg_slots #(
     output wire                                        v_older,
     output wire                                        v_older_load,
     output wire                                        scrub_free,
-    output wire                                        lk_release,
-    output wire                                        lk_valid,
-    output wire [                 `EUF_CELL_IDX_W-1:0] lk_pos,
+    output wire                                        rq_release,
+    output wire                                        rq_hit,
+    output wire [                 `EUF_CELL_IDX_W-1:0] rq_pos,
     output wire                                        q_match,
     output reg  [                           SLOTS-1:0] occupied,
     output reg                                         hold_near
@@ -141,9 +144,23 @@ module euf_stg_slots #(
       && (slot_ghi_reg[lk_slot] == stg_rd_group[GROUP_W-1:SLOT_W]);
   wire lk_open = (lk_state == SL_RELEASE) && !rd_mask[stg_rd_cell];
   wire lk_starting = rnd_start && (start_slot == lk_slot) && (lk_state == SL_CLOSED);
-  assign lk_release = lk_match && (lk_open || lk_starting);
-  assign lk_valid = slot_valid_reg[lk_slot][stg_rd_cell];
-  assign lk_pos = slot_map_reg[lk_slot][stg_rd_cell*CELL_W+:CELL_W];
+  wire lk_release = lk_match && (lk_open || lk_starting);
+
+  reg lk_release_reg;
+  reg lk_valid_reg;
+  reg [CELL_W-1:0] lk_pos_reg;
+
+  always @(posedge clk) begin
+    if (stg_rd_req) begin
+      lk_release_reg <= lk_release;
+      lk_valid_reg   <= slot_valid_reg[lk_slot][stg_rd_cell];
+      lk_pos_reg     <= slot_map_reg[lk_slot][stg_rd_cell*CELL_W+:CELL_W];
+    end
+  end
+
+  assign rq_release = rq_valid && rel_act && !end_now && (rel_slot == rq_slot) && lk_release_reg;
+  assign rq_hit = rq_release && lk_valid_reg;
+  assign rq_pos = lk_pos_reg;
 
   // SCRUBBER
   // Walks the slots one per cycle and frees held groups that the pointer has passed, in three

@@ -693,7 +693,7 @@ module tb_stg #(
         n_view_close += u_stg.w_close && !u_stg.wr_refill_reg
             && (u_stg.wr_slot_reg == u_stg.v_slot);
       end
-      n_lookup_start += rd_req && u_stg.u_slots.lk_starting && u_stg.lk_release;
+      n_lookup_start += rd_req && u_stg.u_slots.lk_starting && u_stg.u_slots.lk_release;
       if (u_stg.w_first && (int'(ing_wr_group) == hook_group)) hook_taken = u_stg.w_take;
     end
   end
