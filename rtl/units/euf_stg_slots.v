@@ -238,44 +238,50 @@ module euf_stg_slots #(
   reg [SLOTS-1:0] scrub_sel_reg;
 
   // SLOT AT THE POINTER
-  // The slot at the pointer after this edge's updates, so that a round started at this edge
-  // finds its slot's state in start_ready_reg in the next cycle.
+  // Whether the slot at the pointer holds the pointer's group, closed, after this edge's
+  // updates, so that a round started at this edge finds it in start_ready_reg in the next
+  // cycle. Every slot's tag and the tag that a release end writes are compared with the
+  // pointer in parallel, and the last update of the edge to that slot selects the outcome, in
+  // the order of the slot update (flush, release end, scrub, start, take, abort, close).
   wire [SLOT_W-1:0] q_slot = ptr_group[SLOT_W-1:0];
-  reg [1:0] q_state_next;
-  reg [TAG_W-1:0] q_tag_next;
-  reg [GHI_W-1:0] q_ghi_next;
-  reg start_ready_reg;
+  wire [GHI_W-1:0] q_ghi = ptr_group[GROUP_W-1:SLOT_W];
+  reg [SLOTS-1:0] ptr_tag_match;
+  reg [SLOTS-1:0] slot_closed;
+  integer match_index;
 
   always @(*) begin
-    q_state_next = slot_state_reg[q_slot];
-    q_tag_next   = slot_tag_reg[q_slot];
-    q_ghi_next   = slot_ghi_reg[q_slot];
-    if (w_close && !wr_refill && (wr_slot == q_slot)) begin
-      q_state_next = SL_CLOSED;
+    for (match_index = 0; match_index < SLOTS; match_index = match_index + 1) begin
+      ptr_tag_match[match_index] = (slot_tag_reg[match_index] == ptr_tag)
+          && (slot_ghi_reg[match_index] == q_ghi);
+      slot_closed[match_index] = slot_state_reg[match_index] == SL_CLOSED;
     end
-    if (w_abort && !wr_refill && (wr_slot == q_slot)) begin
-      q_state_next = SL_EMPTY;
-    end
-    if (w_take && (w_slot == q_slot)) begin
-      q_state_next = SL_FILL;
-      q_tag_next   = ing_wr_tag;
-      q_ghi_next   = w_ghi;
-    end
-    if (do_start && (start_slot == q_slot)) begin
-      q_state_next = SL_RELEASE;
-    end
-    if (scrub_free && (scrub_age_slot_reg == q_slot)) begin
-      q_state_next = SL_EMPTY;
-    end
-    if (end_now && (rel_slot == q_slot)) begin
-      q_state_next = end_keep ? ((rf_closed_next || !rd_complete) ? SL_CLOSED : SL_FILL) : SL_EMPTY;
-      if (end_keep) begin
-        q_tag_next = rf_tag_next;
-        q_ghi_next = rf_ghi_next;
-      end
-    end
+  end
+
+  wire q_tag_match = ptr_tag_match[q_slot];
+  wire q_writer = !wr_refill && (wr_slot == q_slot);
+  wire q_end = end_now && (rel_slot == q_slot);
+  wire q_clear = (scrub_free && (scrub_age_slot_reg == q_slot))
+      || (do_start && (start_slot == q_slot)) || (w_take && (w_slot == q_slot))
+      || (w_abort && q_writer);
+  wire q_close = w_close && q_writer;
+  wire rf_match_new = (ing_wr_tag == ptr_tag) && (w_ghi == q_ghi);
+  wire rf_match_old = (rf_tag == ptr_tag) && (rf_ghi == q_ghi);
+  wire q_end_ready = end_keep && (rf_closed_next || !rd_complete)
+      && (w_refill ? rf_match_new : rf_match_old);
+  reg start_ready_reg;
+  reg start_ready_next;
+
+  always @(*) begin
     if (flush) begin
-      q_state_next = SL_EMPTY;
+      start_ready_next = 1'b0;
+    end else if (q_end) begin
+      start_ready_next = q_end_ready;
+    end else if (q_clear) begin
+      start_ready_next = 1'b0;
+    end else if (q_close) begin
+      start_ready_next = q_tag_match;
+    end else begin
+      start_ready_next = slot_closed[q_slot] && q_tag_match;
     end
   end
 
@@ -283,8 +289,7 @@ module euf_stg_slots #(
     if (!rst_n) begin
       start_ready_reg <= 1'b0;
     end else begin
-      start_ready_reg <= (q_state_next == SL_CLOSED) && (q_tag_next == ptr_tag)
-          && (q_ghi_next == ptr_group[GROUP_W-1:SLOT_W]);
+      start_ready_reg <= start_ready_next;
     end
   end
 
@@ -566,8 +571,7 @@ module euf_stg_slots #(
   end
 
   // BARRIER LOOKUPS
-  assign q_match = (slot_state_reg[q_slot] == SL_CLOSED) && (slot_tag_reg[q_slot] == ptr_tag)
-      && (slot_ghi_reg[q_slot] == ptr_group[GROUP_W-1:SLOT_W]);
+  assign q_match = slot_closed[q_slot] && q_tag_match;
 
   integer near_index;
 
