@@ -21,7 +21,8 @@ module euf_drain_chk #(
     input logic                   rel_ready,
     input logic [  `EUF_TS_W-1:0] rel_ts,
     input logic [`EUF_CHAN_W-1:0] rel_chan,
-    input logic                   m_axis_tready
+    input logic                   m_axis_tready,
+    input logic                   ejc_busy
 );
 
   localparam AGE_W = 18;
@@ -158,6 +159,44 @@ module euf_drain_chk #(
   a_blocks_once :
   assert property (@(posedge clk) disable iff (chk_off)
       trk_on_reg |-> (trk_released_reg <= trk_blocks_reg));
+
+  // ENVIRONMENT OF THE UNIT PROOF
+  // The drain proof takes the ejector and sequencer alone and assumes these of the array.
+  logic [`EUF_RND_W-1:0] env_count_reg;
+  logic                  env_open_reg;
+  logic [`EUF_RND_W-1:0] env_open_num_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      env_count_reg <= {`EUF_RND_W{1'b0}};
+      env_open_reg <= 1'b0;
+      env_open_num_reg <= {`EUF_RND_W{1'b0}};
+    end else if (rnd_start) begin
+      env_count_reg <= env_count_reg + 1'b1;
+      env_open_reg <= 1'b1;
+      env_open_num_reg <= rnd_num;
+    end else if (rnd_close) begin
+      env_open_reg <= 1'b0;
+    end
+  end
+
+  a_env_round_number :
+  assert property (@(posedge clk) disable iff (chk_off) rnd_start |-> (rnd_num == env_count_reg));
+
+  a_env_close_open_round :
+  assert property (@(posedge clk) disable iff (chk_off)
+      rnd_close |-> (env_open_reg && (rnd_close_num == env_open_num_reg)));
+
+  a_env_one_open_round :
+  assert property (@(posedge clk) disable iff (chk_off) rnd_start |-> (!env_open_reg || rnd_close));
+
+  a_env_drain_kept :
+  assert property (@(posedge clk) disable iff (chk_off)
+      $past(ejc_busy) |-> (act_cfg[`EUF_CFG_DRAIN_LSB+:16] >= $past(act_cfg[`EUF_CFG_DRAIN_LSB+:16])));
+
+  a_env_round_ids :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (rnd_start && trk_on_reg) |-> ((rnd_ts != trk_ts_reg) || (rnd_group != trk_group_reg)));
 `endif
 
 endmodule
@@ -181,6 +220,7 @@ bind euf_tile euf_drain_chk #(
     .rel_ready(rel_ready),
     .rel_ts(rel_ts),
     .rel_chan(rel_chan),
-    .m_axis_tready(m_axis_tready)
+    .m_axis_tready(m_axis_tready),
+    .ejc_busy(ejc_busy)
 );
 `endif
