@@ -1,7 +1,7 @@
 // Drain bound proof harness: the 2x2 array under its legal environment and one drain checker per egress tile.
 `include "euf_defs.vh"
 
-module euf_fml_drain (
+module euf_fml_drain_top (
     input wire             clk,
     input wire [      3:0] fe_valid,
     input wire [ 4*64-1:0] fe_first_ts,
@@ -88,7 +88,8 @@ module euf_fml_drain (
           .rel_ready(rel_ready),
           .rel_ts(rel_ts),
           .rel_chan(rel_chan),
-          .m_axis_tready(xe_ready[t])
+          .m_axis_tready(xe_ready[t]),
+          .ejc_busy(1'b0)
       );
     end
   endgenerate

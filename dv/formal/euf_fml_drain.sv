@@ -1,0 +1,323 @@
+// Drain bound proof harness: the egress side of one tile under the guarantees of the rest of the array.
+`include "euf_defs.vh"
+
+module euf_fml_drain #(
+    parameter P = 4,
+    parameter TILE = 0,
+    parameter FLIT_W = 64
+) (
+    input wire                               clk,
+    input wire                               reset_in,
+    input wire [`EUF_LF_CTRL_W+FLIT_W-1:0] ej_flit,
+    input wire                               rnd_start,
+    input wire [            `EUF_TS_W-1:0] rnd_ts,
+    input wire [         `EUF_GROUP_W-1:0] rnd_group,
+    input wire [           `EUF_CFG_W-1:0] rnd_cfg,
+    input wire                               rnd_close,
+    input wire [           `EUF_CFG_W-1:0] act_cfg,
+    input wire [           `EUF_CFG_W-1:0] pend_cfg,
+    input wire                               pend_armed,
+    input wire                               m_axis_tready
+);
+
+  localparam CELL_W = 6;
+
+  // RESET
+  // Reset is held in the first cycle and is free afterwards, so resets in traffic are included.
+  reg started_reg = 1'b0;
+  always @(posedge clk) started_reg <= 1'b1;
+  wire rst_n = started_reg & ~reset_in;
+
+  // ROUND NUMBERS
+  // Rounds are numbered from 0 after reset in start order, and a close names the open round.
+  reg [`EUF_RND_W-1:0] count_reg;
+  reg                  open_reg;
+  reg [`EUF_RND_W-1:0] open_num_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_reg <= {`EUF_RND_W{1'b0}};
+      open_reg <= 1'b0;
+      open_num_reg <= {`EUF_RND_W{1'b0}};
+    end else begin
+      if (rnd_start) begin
+        count_reg <= count_reg + 1'b1;
+        open_reg <= 1'b1;
+        open_num_reg <= count_reg;
+      end else if (rnd_close) begin
+        open_reg <= 1'b0;
+      end
+    end
+  end
+
+  wire [`EUF_RND_W-1:0] rnd_num = count_reg;
+  wire [`EUF_RND_W-1:0] rnd_close_num = open_num_reg;
+
+  // EJECTOR AND SEQUENCER
+  wire                   rel_valid;
+  wire                   rel_ready;
+  wire [     CELL_W-1:0] rel_base;
+  wire                   rel_fmt;
+  wire [            1:0] rel_src_code;
+  wire                   rel_egr_code;
+  wire [          P-1:0] rel_mask;
+  wire [  `EUF_TS_W-1:0] rel_ts;
+  wire [`EUF_CHAN_W-1:0] rel_chan;
+  wire                   rd_valid;
+  wire                   rd_ready;
+  wire [     CELL_W-1:0] rd_cell;
+  wire [            1:0] rd_flit;
+  wire [     FLIT_W-1:0] rd_data;
+  wire                   free_valid;
+  wire [            4:0] free_cells;
+  wire                   ejc_busy;
+  wire                   seq_busy;
+
+  // verilator lint_off UNUSEDSIGNAL
+  wire [             1:0] ej_credit;
+  wire                    busy_ntf;
+  wire                    ev_cell_recv;
+  wire                    ev_late_cell;
+  wire [             4:0] masked_inc;
+  wire                    obs_tail;
+  wire [            15:0] obs_tag;
+  wire [ `EUF_AXIS_W-1:0] m_axis_tdata;
+  wire                    m_axis_tvalid;
+  wire                    m_axis_tlast;
+  // verilator lint_on UNUSEDSIGNAL
+
+  euf_ejc #(
+      .P(P),
+      .TILE(TILE),
+      .FLIT_W(FLIT_W),
+      .CELL_W(CELL_W)
+  ) u_ejc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ej_flit(ej_flit),
+      .ej_credit(ej_credit),
+      .rnd_start(rnd_start),
+      .rnd_num(rnd_num),
+      .rnd_ts(rnd_ts),
+      .rnd_group(rnd_group),
+      .rnd_cfg(rnd_cfg),
+      .rnd_close(rnd_close),
+      .rnd_close_num(rnd_close_num),
+      .act_cfg(act_cfg),
+      .pend_cfg(pend_cfg),
+      .pend_armed(pend_armed),
+      .busy_ntf(busy_ntf),
+      .busy(ejc_busy),
+      .rel_valid(rel_valid),
+      .rel_ready(rel_ready),
+      .rel_base(rel_base),
+      .rel_fmt(rel_fmt),
+      .rel_src_code(rel_src_code),
+      .rel_egr_code(rel_egr_code),
+      .rel_mask(rel_mask),
+      .rel_ts(rel_ts),
+      .rel_chan(rel_chan),
+      .rd_valid(rd_valid),
+      .rd_ready(rd_ready),
+      .rd_cell(rd_cell),
+      .rd_flit(rd_flit),
+      .rd_data(rd_data),
+      .free_valid(free_valid),
+      .free_cells(free_cells),
+      .ev_cell_recv(ev_cell_recv),
+      .ev_late_cell(ev_late_cell),
+      .masked_inc(masked_inc),
+      .obs_tail(obs_tail),
+      .obs_tag(obs_tag)
+  );
+
+  euf_seq #(
+      .P(P),
+      .FLIT_W(FLIT_W),
+      .CELL_W(CELL_W)
+  ) u_seq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rel_valid(rel_valid),
+      .rel_ready(rel_ready),
+      .rel_base(rel_base),
+      .rel_fmt(rel_fmt),
+      .rel_src_code(rel_src_code),
+      .rel_egr_code(rel_egr_code),
+      .rel_mask(rel_mask),
+      .rel_ts(rel_ts),
+      .rel_chan(rel_chan),
+      .rd_valid(rd_valid),
+      .rd_ready(rd_ready),
+      .rd_cell(rd_cell),
+      .rd_flit(rd_flit),
+      .rd_data(rd_data),
+      .free_valid(free_valid),
+      .free_cells(free_cells),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tlast(m_axis_tlast),
+      .busy(seq_busy)
+  );
+
+  // PROPERTY
+  euf_drain_chk #(
+      .P(P),
+      .TILE(TILE)
+  ) u_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rnd_start(rnd_start),
+      .rnd_num(rnd_num),
+      .rnd_ts(rnd_ts),
+      .rnd_group(rnd_group),
+      .rnd_cfg(rnd_cfg),
+      .rnd_close(rnd_close),
+      .rnd_close_num(rnd_close_num),
+      .act_cfg(act_cfg),
+      .rel_valid(rel_valid),
+      .rel_ready(rel_ready),
+      .rel_ts(rel_ts),
+      .rel_chan(rel_chan),
+      .m_axis_tready(m_axis_tready),
+      .ejc_busy(ejc_busy)
+  );
+
+  // LINK FLIT ORDER
+  // Each VC carries a head and then four payload flits, the tail last.
+  wire       in_valid = ej_flit[`EUF_LF_VALID] & ~ej_flit[`EUF_LF_VN];
+  wire       in_vc = ej_flit[`EUF_LF_VC];
+  wire       in_head = ej_flit[`EUF_LF_HEAD];
+  wire       in_tail = ej_flit[`EUF_LF_TAIL];
+  reg  [1:0] vc_open_reg;
+  reg  [1:0] vc_count_reg[0:1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vc_open_reg <= 2'b00;
+      vc_count_reg[0] <= 2'd0;
+      vc_count_reg[1] <= 2'd0;
+    end else if (in_valid) begin
+      if (in_head) begin
+        vc_open_reg[in_vc] <= 1'b1;
+        vc_count_reg[in_vc] <= 2'd0;
+      end else begin
+        vc_count_reg[in_vc] <= vc_count_reg[in_vc] + 1'b1;
+        if (in_tail) begin
+          vc_open_reg[in_vc] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // DRAIN SETTING
+  reg [15:0] drain_last_reg;
+  reg        busy_last_reg;
+
+  always @(posedge clk) begin
+    drain_last_reg <= act_cfg[`EUF_CFG_DRAIN_LSB+:16];
+    busy_last_reg  <= ejc_busy;
+  end
+
+  // ENVIRONMENT
+  always @(*) begin
+    env_close_open_round : assume (!rnd_close || open_reg);
+    env_one_open_round : assume (!rnd_start || !open_reg || rnd_close);
+    env_round_fits : assume (!rnd_start || (u_ejc.start_need == 0) || u_ejc.alloc);
+    env_round_stamp : assume (!rnd_start || ((rnd_ts == {{(`EUF_TS_W - `EUF_RND_W) {1'b0}}, count_reg})
+        && (rnd_group == {`EUF_GROUP_W{1'b0}})));
+    env_head_on_closed_vc : assume (!(in_valid && in_head) || !vc_open_reg[in_vc]);
+    env_payload_on_open_vc : assume (!(in_valid && !in_head) || vc_open_reg[in_vc]);
+    env_tail_is_fourth : assume (!(in_valid && !in_head) || (in_tail == (vc_count_reg[in_vc] == 2'd3)));
+    if (started_reg && busy_last_reg) begin
+      env_drain_not_lowered : assume (act_cfg[`EUF_CFG_DRAIN_LSB+:16] >= drain_last_reg);
+    end
+  end
+
+  // PROOF HELPERS
+  // Invariants that tie the checker to the ejector's round table, for the induction. Each is an
+  // assertion of the job and is proved with the property.
+  localparam LOG2P = $clog2(P);
+  localparam [15:0] ZERO16 = 16'd0;
+
+  wire [3:0] order_head = u_ejc.u_order.mem_reg[u_ejc.u_order.rd_ptr_reg];
+  wire [4:0] order_count = u_ejc.u_order.count_reg;
+  wire [3:0] trk_idx = u_chk.trk_num_reg[3:0];
+  wire [3:0] trk_pos = trk_idx - order_head;
+  wire trk_live = u_chk.trk_on_reg && (u_chk.trk_blocks_reg != u_chk.trk_released_reg);
+  wire [15:0] trk_timer = u_chk.trk_age_reg <= {2'b00, u_chk.trk_drain_reg} ?
+      u_chk.trk_drain_reg - u_chk.trk_age_reg[15:0] : ZERO16;
+
+  always @(*) begin
+    if (rst_n && started_reg) begin
+      h_order_count : assert (order_count <= 5'd16);
+      h_order_ptrs : assert (u_ejc.u_order.wr_ptr_reg == u_ejc.u_order.rd_ptr_reg + order_count[3:0]);
+      h_last_idx : assert (u_ejc.last_idx_reg == count_reg[3:0] - 4'd1);
+      h_order_last : assert ((order_count == 5'd0)
+          || (order_head + order_count[3:0] - 4'd1 == u_ejc.last_idx_reg));
+      h_open_last : assert (!open_reg || (open_num_reg == count_reg - 1'b1));
+      h_hd_oldest : assert (!u_ejc.hd_valid_reg || (u_ejc.order_valid && (u_ejc.hd_idx_reg == u_ejc.order_idx)));
+      h_hd_ready : assert (!u_ejc.hd_ready_reg || u_ejc.hd_valid_reg);
+      h_hd_last : assert (!u_ejc.hd_valid_reg || (u_ejc.hd_last_reg == (u_ejc.rel_blk_reg == u_ejc.old_last_blk)));
+      h_rel_blk : assert (!u_ejc.order_valid || (u_ejc.rel_blk_reg <= u_ejc.old_last_blk));
+      h_rel_blk_idle : assert (u_ejc.order_valid || (u_ejc.rel_blk_reg == 3'd0));
+      h_age_open : assert (u_chk.trk_closed_reg || (u_chk.trk_age_reg == 18'd0));
+      h_wait_loaded : assert ((u_chk.wait_reg == 10'd0) || u_ejc.hd_valid_reg);
+      h_wait_ready : assert ((u_chk.wait_reg <= 10'd1) || u_ejc.hd_ready_reg);
+      if (trk_live) begin
+        h_trk_valid : assert (u_ejc.tbl_valid_reg[trk_idx] && (u_ejc.tbl_rnd_reg[trk_idx] == u_chk.trk_num_reg));
+        h_trk_stamp : assert ((u_chk.trk_ts_reg == {{(`EUF_TS_W - `EUF_RND_W) {1'b0}}, u_chk.trk_num_reg})
+            && (u_chk.trk_group_reg == {`EUF_GROUP_W{1'b0}}));
+        h_trk_closed : assert (u_ejc.tbl_closed_reg[trk_idx] == u_chk.trk_closed_reg);
+        h_trk_blocks : assert ({2'b00, u_chk.trk_blocks_reg} == 7'd1 << (3'd4 - (LOG2P[2:0] - {2'b00, u_ejc.tbl_egr_reg[trk_idx]})));
+        h_trk_timer : assert (!u_chk.trk_closed_reg || (u_ejc.tbl_drain_reg[trk_idx] == trk_timer));
+        h_trk_released : assert ((u_chk.trk_released_reg == 5'd0) || (u_ejc.order_valid && (u_ejc.order_idx == trk_idx)));
+        h_trk_rel_blk : assert (!(u_ejc.order_valid && (u_ejc.order_idx == trk_idx))
+            || ({2'b00, u_ejc.rel_blk_reg} == u_chk.trk_released_reg));
+      end
+      if (u_chk.trk_on_reg && !trk_live) begin
+        h_trk_done_open : assert (u_chk.trk_closed_reg || (open_reg && (open_num_reg == u_chk.trk_num_reg)));
+        h_trk_done_gone : assert (!u_ejc.tbl_valid_reg[trk_idx] || (u_ejc.tbl_rnd_reg[trk_idx] != u_chk.trk_num_reg));
+      end
+    end
+  end
+
+  genvar e, k;
+  generate
+    for (k = 0; k < 16; k = k + 1) begin : g_order
+      wire [3:0] slot = u_ejc.u_order.rd_ptr_reg + k[3:0];
+      wire [3:0] idx = order_head + k[3:0];
+      always @(*) begin
+        if (rst_n && started_reg && (k < order_count)) begin
+          h_order_run : assert (u_ejc.u_order.mem_reg[slot] == idx);
+        end
+      end
+    end
+
+    for (e = 0; e < 16; e = e + 1) begin : g_entry
+      wire [3:0] pos = e - order_head;
+      wire [3:0] back = u_ejc.last_idx_reg - e;
+      wire valid = u_ejc.tbl_valid_reg[e];
+      wire closed = u_ejc.tbl_closed_reg[e];
+      wire [15:0] timer = u_ejc.tbl_drain_reg[e];
+      always @(*) begin
+        if (rst_n && started_reg) begin
+          h_valid_in_order : assert (valid == ({1'b0, pos} < order_count));
+          if (valid) begin
+            h_entry_rnd : assert (u_ejc.tbl_rnd_reg[e] == count_reg - 1'b1 - {4'd0, back});
+            h_entry_stamp : assert (u_ejc.tbl_ts_reg[e] == {{(`EUF_TS_W - `EUF_RND_W) {1'b0}}, u_ejc.tbl_rnd_reg[e]});
+            h_entry_group : assert (u_ejc.tbl_group_reg[e] == {`EUF_GROUP_W{1'b0}});
+            h_entry_closed : assert (closed == !(open_reg && (u_ejc.tbl_rnd_reg[e] == open_num_reg)));
+            h_entry_open_timer : assert (closed || (timer == ZERO16));
+            h_entry_timer_bound : assert (!closed || (busy_last_reg && (timer <= drain_last_reg)));
+            if (trk_live && (pos < trk_pos) && u_chk.trk_closed_reg) begin
+              h_older_first : assert (closed && (timer <= u_ejc.tbl_drain_reg[trk_idx]));
+            end
+          end
+        end
+      end
+    end
+  endgenerate
+
+endmodule
