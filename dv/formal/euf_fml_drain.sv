@@ -244,7 +244,6 @@ module euf_fml_drain #(
   wire [3:0] order_head = u_ejc.u_order.mem_reg[u_ejc.u_order.rd_ptr_reg];
   wire [4:0] order_count = u_ejc.u_order.count_reg;
   wire [3:0] trk_idx = u_chk.trk_num_reg[3:0];
-  wire [3:0] trk_pos = trk_idx - order_head;
   wire trk_live = u_chk.trk_on_reg && (u_chk.trk_blocks_reg != u_chk.trk_released_reg);
   wire [15:0] trk_timer = u_chk.trk_age_reg <= {2'b00, u_chk.trk_drain_reg} ?
       u_chk.trk_drain_reg - u_chk.trk_age_reg[15:0] : ZERO16;
@@ -311,8 +310,22 @@ module euf_fml_drain #(
             h_entry_closed : assert (closed == !(open_reg && (u_ejc.tbl_rnd_reg[e] == open_num_reg)));
             h_entry_open_timer : assert (closed || (timer == ZERO16));
             h_entry_timer_bound : assert (!closed || (busy_last_reg && (timer <= drain_last_reg)));
-            if (trk_live && (pos < trk_pos) && u_chk.trk_closed_reg) begin
-              h_older_first : assert (closed && (timer <= u_ejc.tbl_drain_reg[trk_idx]));
+          end
+        end
+      end
+    end
+
+    // An older closed round never expires after a newer one.
+    for (e = 0; e < 16; e = e + 1) begin : g_older
+      for (k = 0; k < 16; k = k + 1) begin : g_newer
+        if (e != k) begin : g_pair
+          wire [3:0] pos_older = e - order_head;
+          wire [3:0] pos_newer = k - order_head;
+          wire both = u_ejc.tbl_valid_reg[e] && u_ejc.tbl_valid_reg[k] && u_ejc.tbl_closed_reg[k];
+          always @(*) begin
+            if (rst_n && started_reg && both && (pos_older < pos_newer)) begin
+              h_older_first : assert (u_ejc.tbl_closed_reg[e]
+                  && (u_ejc.tbl_drain_reg[e] <= u_ejc.tbl_drain_reg[k]));
             end
           end
         end
