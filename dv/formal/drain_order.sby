@@ -3,7 +3,7 @@ mode prove
 depth 1
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D EUF_FORMAL -I . euf_fifo.v euf_ram_sp.v euf_ejc_bank.v euf_ejc.v euf_seq.v euf_drain_chk.sv euf_fml_drain.sv --top euf_fml_drain

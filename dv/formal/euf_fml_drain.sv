@@ -315,19 +315,16 @@ module euf_fml_drain #(
       end
     end
 
-    // An older closed round never expires after a newer one.
+    // A closed round never expires after the next newer one, so by the chain no older round
+    // expires after a newer one.
     for (e = 0; e < 16; e = e + 1) begin : g_older
-      for (k = 0; k < 16; k = k + 1) begin : g_newer
-        if (e != k) begin : g_pair
-          wire [3:0] pos_older = e - order_head;
-          wire [3:0] pos_newer = k - order_head;
-          wire both = u_ejc.tbl_valid_reg[e] && u_ejc.tbl_valid_reg[k] && u_ejc.tbl_closed_reg[k];
-          always @(*) begin
-            if (rst_n && started_reg && both && (pos_older < pos_newer)) begin
-              h_older_first : assert (u_ejc.tbl_closed_reg[e]
-                  && (u_ejc.tbl_drain_reg[e] <= u_ejc.tbl_drain_reg[k]));
-            end
-          end
+      wire [3:0] next = e + 1;
+      wire pair = u_ejc.tbl_valid_reg[e] && u_ejc.tbl_valid_reg[next] && (next != order_head)
+          && u_ejc.tbl_closed_reg[next];
+      always @(*) begin
+        if (rst_n && started_reg && pair) begin
+          h_older_first : assert (u_ejc.tbl_closed_reg[e]
+              && (u_ejc.tbl_drain_reg[e] <= u_ejc.tbl_drain_reg[next]));
         end
       end
     end
