@@ -802,7 +802,8 @@ their simulation models. The harness ``dv/formal/euf_formal_top.sv`` wraps the a
 job adds its own properties to it with a define. The proof flow takes immediate assertions
 only, so each property is written over the design and over counters and registers of the
 harness. Its concurrent twin in ``dv/checkers`` is bound into every top-level test, at 2x2 and
-at 4x4.
+at 4x4. The sample and drain jobs have harnesses of their own, and the drain jobs prove their
+property on one tile's egress side (section Proofs of samples and of the drain bound).
 
 We set the proofs up as follows.
 
@@ -976,30 +977,159 @@ Together these say that the sample appears exactly once in its place or its bloc
 source masked, except that a block that never appears (a skipped group, or one still in flight at
 the end of the bound) is not flagged.
 
-Drain bound (``dv/formal/drain_bound.sby``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Drain bound (``dv/formal/drain_*.sby``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The checker (``euf_drain_chk``, one per egress tile) picks a round at its start by a free input,
-counts the releases of its blocks at the ejector (``rel_valid`` and ``rel_ready`` with the
-block's ts and group) and times the round from its close (``rnd_close``). It asserts the bound
-of the interface specification (section Ejection and the drain bound):
+The checker (``euf_drain_chk``) picks a round at its start by a free input, counts the releases of
+its blocks at the ejector (``rel_valid`` and ``rel_ready`` with the block's ts and group) and
+times the round from its close (``rnd_close``). It asserts the bound of the interface
+specification (section Ejection and the drain bound):
 
-* once the drain bound D in force at the close has passed, every further block of the round is
-  released within 4 cycles of the expiry or of the previous release, counting only cycles in
-  which the sequencer has room;
-* a full sequencer has room again within 1 + 8P + 8 cycles in which the X-engine is ready;
-* the round releases no more blocks than it allocated at the tile (16 / E, or none).
+* ``a_release_after_drain``: once the drain bound D in force at the close has passed, every
+  further block of the round is released within 4 cycles of the expiry or of the previous
+  release, counting only cycles in which the sequencer has room;
+* ``a_sequencer_frees``: a full sequencer has room again within 1 + 8P + 8 cycles in which the
+  X-engine is ready;
+* ``a_blocks_once``: the round releases no more blocks than it allocated at the tile (16 / E, or
+  none).
 
-Because X-engine ready is free in every cycle, the stalled case is part of the same job: cycles
-in which the X-engine holds the sequencer full do not count, and release resumes within the
-bounds once it is ready again.
+The property concerns the ejector and the sequencer once the round is notified closed, so the jobs
+prove it on the egress side of one tile and take the rest of the array as an environment. The
+harness (``dv/formal/euf_fml_drain.sv``) holds ``euf_ejc`` with its bank, ``euf_seq`` and the
+checker, at P = 4, tile 0 and FLIT_W = 64 (the narrowest flit the specification allows, since no
+payload bit is read). The unit runs on the plain clock. Every input is free in every cycle:
+reset after the first cycle, the link flits with their head fields, ``rnd_start`` and
+``rnd_close`` with their timing, the round configuration, the active and pending configurations
+and X-engine ready. The harness numbers the rounds, and the assumptions below are the only
+constraints.
 
-Environment of both jobs
-~~~~~~~~~~~~~~~~~~~~~~~~
+==========================  ============================================  ==========================
+Assumption                  Meaning                                       Kept by the array, checked by
+==========================  ============================================  ==========================
+round numbers               rounds are numbered from 0 after reset in     ``a_env_round_number``
+                            start order (8 bits)                          (``euf_drain_chk``)
+close names the open round  ``rnd_close`` only while a round is open,     ``a_env_close_open_round``
+                            with that round's number                      (``euf_drain_chk``)
+one open round              a round starts only when none is open or      ``a_env_one_open_round``
+                            the open one closes in the same cycle         (``euf_drain_chk``)
+round fits (BUSY)           a round with cells at the tile starts only    ``a_round_fits``
+                            if the ejector allocates it                   (``euf_ejc_chk``)
+flit order                  each VC carries a head, then four payload     ``a_head_on_closed_vc``,
+                            flits with the tail last                      ``a_payload_on_open_vc``,
+                                                                          ``a_tail_is_fourth_payload``
+                                                                          (``euf_ejc_chk``)
+DRAIN not lowered           the DRAIN field of the active configuration   ``a_env_drain_kept``
+                            does not drop in a cycle after one in which   (``euf_drain_chk``)
+                            the ejector was busy
+round stamps                each round gets its number as its timestamp   see below
+                            and group 0
+==========================  ============================================  ==========================
 
-Both jobs check ``euf_top`` at 2x2 (P = 4) with 8 KB of staging per port, the smallest staging
+The ejector and the sequencer carry a round's ts and group to the stream without deciding
+anything on them, so the stamps lose no behaviour of the unit. They only make the block identity
+that the checker counts by unique among the rounds held, which the array gives as long as the
+pointer moves forward (``a_env_round_ids`` checks it against the tracked round in simulation).
+The new ``a_env_*`` assertions are concurrent assertions of ``euf_drain_chk`` and run in every
+top-level test. At tile 0 every round has cells at the tile, so with the round-fits assumption no
+round number can come back while the tile still holds the round of that number.
+
+The induction needs invariants that tie the checker to the round table. They are assertions of
+the harness (``h_*``):
+
+* table: the order queue holds consecutive table indices ending at the last round started, a
+  table entry is valid exactly when it is in the queue, each valid entry holds the number and
+  stamp of its place, and only the open round's entry is not closed, with its timer at zero;
+* tracking: the tracked round, while it has blocks left, is valid in the table with the
+  checker's number, stamp, block count and closed state, the release block index equals the
+  checker's count once it is the oldest round, and the head block registers describe the
+  oldest round;
+* timers: every closed entry's timer is at most the DRAIN setting of the previous cycle, in
+  which the ejector was busy, and the tracked round's timer equals D minus the checker's age
+  (or zero once that is past D);
+* order: a closed round's timer is no greater than that of the next newer round, so by the
+  chain the older rounds expire first;
+* wait: one or two counted cycles of the wait mean that the head block is loaded or ready.
+
+One induction over all of them (depth 3) had not finished after 23 minutes, so the proof is split
+into five jobs. Each proves one group by k-induction (smtbmc with yices, and with bitwuzla for drain_order) and takes as assumptions
+only groups that other jobs prove without it, so no job relies on its own result. The release
+bound counts cycles by ``rel_ready`` whatever drives it, so the sequencer's outputs are cut to
+free inputs in all five jobs (yosys ``cutpoint``), which only adds behaviour: free cell returns
+can only widen the rounds that the round-fits assumption lets start.
+
+==============  ========================================  ===================================
+Job             Proves                                    Takes as proved
+==============  ========================================  ===================================
+drain_table     table                                     none
+drain_track     tracking                                  table
+drain_timers    timers                                    table, tracking
+drain_order     order                                     table, the timer bound of timers
+drain_bound     ``a_release_after_drain``,                table, tracking, timers, order
+                ``a_blocks_once``, wait
+==============  ========================================  ===================================
+
+The five jobs were run together with ``dv/formal/run.sh build/formal dv/formal/drain_*.sby`` (the
+runner of ``make formal``), on this machine while other jobs kept the load at 50 to 65. The times
+include reading and preparing the model. ``make formal`` as a whole was not run.
+
+==============  ======  ======  ===========================================
+Job             Depth   Time    Result
+==============  ======  ======  ===========================================
+drain_table     1       80 s    PASS, proved unbounded by k-induction
+drain_track     1       32 s    PASS, proved unbounded by k-induction
+drain_timers    1       38 s    PASS, proved unbounded by k-induction
+drain_order     1       22 s    PASS, proved unbounded by k-induction
+drain_bound     2       19 s    PASS, proved unbounded by k-induction
+==============  ======  ======  ===========================================
+
+The bound job needs depth 2 because the checker's assertions are clocked, so the model sees
+each of them one cycle late. So ``a_release_after_drain`` and ``a_blocks_once`` hold in every reachable state of one
+tile's ejector, at P = 4 and tile 0, under the assumptions above. This is a unit proof with
+assumptions, not a proof on the whole array. Deliberate test bug F4 (release on expiry dropped)
+fails ``a_release_after_drain`` at cycle 10, which shows that expired rounds with blocks left
+are reached under these assumptions.
+
+``a_sequencer_frees`` is not proved. A PDR run (abc pdr) of the unit with only that property
+ran for 30 minutes without converging, and an induction needs invariants over the sequencer's
+reader, flit FIFO and emitter that were not written. It stays checked by its concurrent twin in
+simulation, so the part of the specification's bound that covers a full sequencer rests on
+simulation.
+
+What the unit proof does not cover:
+
+* The clock gates. The unit runs on the plain clock, so a cycle in which the ejector's or the
+  sequencer's gate is closed is not modelled. The gates are checked in simulation
+  (``a_busy_with_open_cell`` of ``euf_ejc_chk``, ``a_ejc_pending`` and ``a_seq_pending`` of
+  ``euf_pwr_chk``).
+* Tiles outside the egress set at E = P/2 (tiles P/2 to P - 1). The job runs tile 0, which
+  takes cells in every mode. At a tile that holds no cells for a round, a round started 256
+  rounds after one that the tile still holds carries the same 8-bit number, and its close
+  matches the held round's table entry and loads its drain timer again, so that round's
+  remaining blocks wait a second drain bound. A bounded run of the harness at tile 3 with free
+  round numbers (standing for the 256 rounds in between) failed ``a_release_after_drain`` at
+  cycle 10 this way. In the array it needs the tile's X-engine to hold a closed round for 256
+  rounds after a commit that takes the tile out of the egress set, which no test does. It is
+  listed in the known issues.
+* A DRAIN setting lowered while the ejector holds a round, which the checker cannot judge (see
+  SVA twins).
+* P = 4 only, and FLIT_W = 64.
+
+Whole-array run (``dv/formal/long/drain_bound_top.sby``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first form of the drain job, a bounded model check of 400 cycles of ``euf_top`` at 2x2 with
+one checker per egress tile (harness ``euf_fml_drain_top``), is kept in ``dv/formal/long``, where
+``make formal`` does not run it. It is left open: it never reached its depth, and the figures
+below (section Depth, run time and what is left open) are its best. It runs alone with
+``FORMAL="sby -f" dv/formal/run.sh build/formal_long dv/formal/long/drain_bound_top.sby``. It was
+not run again after the move.
+
+Environment of the array jobs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sample job and the whole-array drain run check ``euf_top`` at 2x2 (P = 4) with 8 KB of staging per port, the smallest staging
 the documents give, and the RAM wrappers' simulation models. The sample job keeps FLIT_W = 256,
-so cells are whole, and the drain job uses FLIT_W = 64, because it reads no payload. The
+so cells are whole, and the drain run uses FLIT_W = 64, because it reads no payload. The
 environment (``euf_fml_env``) is legal but reduced, and every restriction is listed here.
 
 * Reset is held for the first four cycles and never again. Reset in traffic is not covered.
@@ -1015,7 +1145,7 @@ environment (``euf_fml_env``) is legal but reduced, and every restriction is lis
   ports that stop (and go down after the free link timeout) are all covered. Error frames
   (bad headers, duplicates, short and long frames) are not.
 * X-engine ready is free in every cycle.
-* In the sample job every data bit but the tracked sample is zero, and in the drain job every
+* In the sample job every data bit but the tracked sample is zero, and in the drain run every
   data bit is zero. With legal frames the design takes no decision on payload data, and the zero
   background is what lets the sample job see a copy of the sample anywhere.
 * Registers without reset start at zero. RAM contents start free.
@@ -1023,8 +1153,9 @@ environment (``euf_fml_env``) is legal but reduced, and every restriction is lis
 Depth, run time and what is left open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Neither job is unbounded, and neither has yet finished its bound. Both are written as bounded
-model checks (smtbmc with yices), 350 cycles for the sample job and 400 for the drain job. A 2x2
+Neither the sample job nor the whole-array drain run is unbounded, and neither has yet finished
+its bound. Both are written as bounded model checks (smtbmc with yices), 350 cycles for the
+sample job and 400 for the drain run. A 2x2
 round is 16 slots of 8 cycles, 128 cycles, and the bound has to reach past the first round:
 
 * the commit of run takes about 40 cycles from reset to the activation window;
@@ -1042,8 +1173,9 @@ What was run, on the shared 8-core machine under heavy load:
   to 43 taking about 2.5 minutes each and growing. With bitwuzla 6 steps took 88 seconds, the
   later ones 12 to 23 seconds each. The sample model (FLIT_W = 256) did not finish the
   assumption check of step 1 within a minute. At these rates the bounds above take far longer
-  than a working day, so neither job was run to its depth, and ``make formal`` fails on both (a
-  job that does not finish is a failure).
+  than a working day, so neither was run to its depth. ``make formal`` fails on the sample job (a
+  job that does not finish is a failure), and the drain run was moved out of it when the unit
+  proof replaced it.
 * A bit-level run (abc bmc3 after mapping the RAMs, so that constants fold through the zero
   data) was set up as a job. The drain model has 2.15 million cells at bit level, and the job's
   AIG conversion took 14 to 24 minutes and stopped on undefined constants that the conversion
@@ -1053,11 +1185,13 @@ What was run, on the shared 8-core machine under heavy load:
   to constants). It was stopped there, far short of the first round close. This is the route
   to finish both jobs, but the job files still use smtbmc, whose flow was the one run to the
   end of its setup.
-* k-induction and PDR were not run. Induction on the whole array needs invariants over every
-  RAM and queue of four tiles, and PDR is out of reach at 2 million cells.
+* k-induction and PDR were not run on the whole array. Induction there needs invariants over
+  every RAM and queue of four tiles, and PDR is out of reach at 2 million cells, which is why the
+  drain bound is proved on one tile's egress side instead.
 
-Left open, until the jobs finish: every consequent of both properties beyond the first steps,
-that is no sample reaching an egress port and no round closing. The lasting limits of the
+Left open, until these runs finish: every consequent of the sample property, and of the drain
+property for the whole array, beyond the first steps, that is no sample reaching an egress port
+and no round closing in the array. The lasting limits of the
 environment are listed above (no reset in traffic, no error frames, no halt or second commit,
 one format, clock gates open). "At least once" is not claimed: a block that never appears is not
 flagged by the sample job.
@@ -1076,8 +1210,15 @@ after the previous one is done.
 
 The drain checker times each round from its own close with its own bound. Blocks release in
 round order, so after a commit that lowers DRAIN an older round can still hold back a newer one,
-and the checker would then report a correct design. No test run here lowers DRAIN, and the proofs
-commit it once.
+and the checker would then report a correct design. No test run here lowers DRAIN, the unit proof
+assumes that it is not lowered while the ejector is busy, and ``a_env_drain_kept`` flags a test
+that does so.
+
+The checker also asserts, in simulation only, the environment that the unit proof of the drain
+bound assumes (section Drain bound): ``a_env_round_number``, ``a_env_close_open_round``,
+``a_env_one_open_round``, ``a_env_drain_kept`` and ``a_env_round_ids``. With them, top_reset,
+top_dead, top_e2e_2x2 and top_backpressure passed. Their concurrent twins of the round-fits and
+flit-order assumptions (``euf_ejc_chk``) were already on in every top-level test.
 
 With the checkers on, these tests passed: smoke_2x2, smoke_4x4, top_e2e, top_e2e_2x2, top_dead,
 top_backpressure, top_dead_midcell, top_dead_full, top_reset, top_errors, top_hdr_long,
@@ -1090,18 +1231,25 @@ samples of seed 1 were checked present.
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
-``dv/formal/mutants.tsv`` holds one deliberate test bug per job, and ``dv/formal/mutants.sh``
+``dv/formal/mutants.tsv`` holds deliberate test bugs for the sample and drain jobs, and ``dv/formal/mutants.sh``
 applies each to its own copy of the tree and runs the job, which must fail.
 
-====  ============  ===========================================================  ===========
+====  ============  ===========================================================  ==============
 Id    Job           Fault                                                         Result
-====  ============  ===========================================================  ===========
-F1    drain_bound   the ejector loads the drain timer with the bound + 300         not run
+====  ============  ===========================================================  ==============
+F1    drain_timers  the ejector loads the drain timer with the bound + 300         caught
 F2    sample_once   the ejector releases blocks with channel offset j xor 4        not run
-====  ============  ===========================================================  ===========
+F3    drain_timers  the ejector loads the drain timer from the pending            caught
+                    configuration instead of the active one
+F4    drain_bound   the ejector releases only complete blocks, never on expiry     caught
+====  ============  ===========================================================  ==============
 
-The script was not run to the end, because the jobs do not reach their depth (see above), so
-neither job has yet been shown to catch its bug. The same two faults were applied to copies of
+F1, F3 and F4 were run by ``dv/formal/mutants.sh`` as bounded checks of 16 steps (16 cycles, as
+the drain jobs have one clock) on a copy of the tree holding those rows only. F1 and F3 fail the
+timer invariant ``h_trk_timer`` at step 3 (15 s and 11 s), and F4 fails ``a_release_after_drain``
+at step 10 (19 s). F1 and F3 are caught by a helper, because the bound job assumes the timer
+invariants that the timer job proves. F2 was not run, because the sample job does not reach its
+depth (see above), so it has not yet been shown to catch its bug. The same two faults were applied to copies of
 the tree and run in simulation with the SVA twins (seed 1):
 
 * F1 in top_dead: ``a_release_after_drain`` fails at every tile, 30,696 times, while the
@@ -1124,10 +1272,17 @@ Known issues
   the 16 slots. After an X-engine stall the rounds therefore run at a mean of 129.0 cycles
   (top_xeng_pause), not back to back at 128 cycles as the interface specification states in
   its barrier rule, and a backlog drains at 7 cycles per round rather than 8.
-* ``make formal`` fails on sample_once and drain_bound: neither bounded model check finishes its
-  depth (350 and 400 cycles) in reasonable time on the full 2x2 array, so the sample and
-  drain-bound properties are checked only by their SVA twins in simulation (section Formal
-  proofs).
+* ``a_sequencer_frees``, the sequencer part of the drain bound, is not proved, and the drain
+  bound on the whole array is left open (section Proofs of samples and of the drain bound).
+* ``make formal`` fails on sample_once: its bounded model check does not finish its depth (350
+  cycles) in reasonable time on the full 2x2 array, so the sample property is checked only by
+  its SVA twin in simulation. The drain bound is proved on one tile's egress side, and its
+  whole-array run is left open (section Proofs of samples and of the drain bound).
+* At a tile outside the egress set (E = P/2), the close of a round that carries the same 8-bit
+  number as a round the tile still holds, 256 rounds later, reloads that round's drain timer, so
+  its remaining blocks wait a second drain bound. The ejector matches a close against its round
+  table without checking that the entry is still open. Found by a bounded run of the drain
+  harness at tile 3, not by a test.
 
 Not yet covered
 ---------------
