@@ -1054,7 +1054,8 @@ One induction over all of them (depth 3) had not finished after 23 minutes, so t
 into five jobs. Each proves one group by k-induction (smtbmc with yices, and with bitwuzla for drain_order) and takes as assumptions
 only groups that other jobs prove without it, so no job relies on its own result. The release
 bound counts cycles by ``rel_ready`` whatever drives it, so the sequencer's outputs are cut to
-free inputs in all five jobs (yosys ``cutpoint``), which only adds behaviour: free cell returns
+free inputs in all five jobs (yosys ``cutpoint`` on ``rel_ready``, the bank read request and the
+cell returns), which only adds behaviour: free cell returns
 can only widen the rounds that the round-fits assumption lets start.
 
 ==============  ========================================  ===================================
@@ -1075,11 +1076,11 @@ include reading and preparing the model. ``make formal`` as a whole was not run.
 ==============  ======  ======  ===========================================
 Job             Depth   Time    Result
 ==============  ======  ======  ===========================================
-drain_table     1       80 s    PASS, proved unbounded by k-induction
-drain_track     1       32 s    PASS, proved unbounded by k-induction
-drain_timers    1       38 s    PASS, proved unbounded by k-induction
-drain_order     1       22 s    PASS, proved unbounded by k-induction
-drain_bound     2       19 s    PASS, proved unbounded by k-induction
+drain_table     1       78 s    PASS, proved unbounded by k-induction
+drain_track     1       40 s    PASS, proved unbounded by k-induction
+drain_timers    1       44 s    PASS, proved unbounded by k-induction
+drain_order     1       28 s    PASS, proved unbounded by k-induction
+drain_bound     2       31 s    PASS, proved unbounded by k-induction
 ==============  ======  ======  ===========================================
 
 The bound job needs depth 2 because the checker's assertions are clocked, so the model sees
@@ -1246,8 +1247,8 @@ F4    drain_bound   the ejector releases only complete blocks, never on expiry  
 
 F1, F3 and F4 were run by ``dv/formal/mutants.sh`` as bounded checks of 16 steps (16 cycles, as
 the drain jobs have one clock) on a copy of the tree holding those rows only. F1 and F3 fail the
-timer invariant ``h_trk_timer`` at step 3 (15 s and 11 s), and F4 fails ``a_release_after_drain``
-at step 10 (19 s). F1 and F3 are caught by a helper, because the bound job assumes the timer
+timer invariant ``h_entry_timer_bound`` at step 3 (20 s and 21 s), and F4 fails
+``a_release_after_drain`` at step 10 (30 s). F1 and F3 are caught by a helper, because the bound job assumes the timer
 invariants that the timer job proves. F2 was not run, because the sample job does not reach its
 depth (see above), so it has not yet been shown to catch its bug. The same two faults were applied to copies of
 the tree and run in simulation with the SVA twins (seed 1):

@@ -11,7 +11,7 @@ prep -top euf_fml_drain
 setundef -undriven -anyseq w:*pick
 # The release bound counts by rel_ready whatever drives it, so the sequencer's outputs are cut
 # to free inputs, and its own bound is left out of these jobs.
-cutpoint euf_fml_drain/u_seq
+cutpoint w:rel_ready w:rd_valid w:rd_cell w:rd_flit w:free_valid w:free_cells
 chformal -remove t:$check n:*a_sequencer_frees %i
 # Proves that older closed rounds never expire after newer ones, taking the table
 # invariants and the timer bound from drain_table and drain_timers.

@@ -11,7 +11,7 @@ prep -top euf_fml_drain
 setundef -undriven -anyseq w:*pick
 # The release bound counts by rel_ready whatever drives it, so the sequencer's outputs are cut
 # to free inputs, and its own bound is left out of these jobs.
-cutpoint euf_fml_drain/u_seq
+cutpoint w:rel_ready w:rd_valid w:rd_cell w:rd_flit w:free_valid w:free_cells
 chformal -remove t:$check n:*a_sequencer_frees %i
 # Proves the tracked-round invariants. The table invariants are taken from drain_table.
 chformal -assert2assume t:$check n:*h_order_* n:*h_last_idx n:*h_open_last n:*h_valid_in_order n:*h_entry_rnd n:*h_entry_stamp n:*h_entry_group n:*h_entry_closed n:*h_entry_open_timer %u %u %u %u %u %u %u %u %i
