@@ -236,8 +236,8 @@ module euf_fml_drain #(
   end
 
   // PROOF HELPERS
-  // Invariants that tie the checker to the ejector's round table, for the induction. Each is an
-  // assertion of the job and is proved with the property.
+  // Invariants that tie the checker to the ejector's round table, for the induction. Each group
+  // is proved by one drain job, and the jobs that need it take it as an assumption.
   localparam LOG2P = $clog2(P);
   localparam [15:0] ZERO16 = 16'd0;
 
