@@ -1218,7 +1218,7 @@ that does so.
 The checker also asserts, in simulation only, the environment that the unit proof of the drain
 bound assumes (section Drain bound): ``a_env_round_number``, ``a_env_close_open_round``,
 ``a_env_one_open_round``, ``a_env_drain_kept`` and ``a_env_round_ids``. With them, top_reset,
-top_dead, top_e2e_2x2 and top_backpressure passed. Their concurrent twins of the round-fits and
+top_dead, top_e2e_2x2, top_backpressure, top_commit_halve and top_xeng_pause passed. Their concurrent twins of the round-fits and
 flit-order assumptions (``euf_ejc_chk``) were already on in every top-level test.
 
 With the checkers on, these tests passed: smoke_2x2, smoke_4x4, top_e2e, top_e2e_2x2, top_dead,
