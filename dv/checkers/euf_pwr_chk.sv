@@ -59,11 +59,12 @@ module euf_pwr_chk (
   int  errors = 0;
 
   // RESET
+  // Every reset edge reaches every unit, so a reset of one cycle returns the whole tile to idle.
   a_reset_open :
-  assert property (@(posedge clk) rst_n === 1'b0 |=> stg_en && inj_en && ejc_en && seq_en)
+  assert property (@(posedge clk) rst_n === 1'b0 |-> stg_en && inj_en && ejc_en && seq_en)
   else begin
     errors++;
-    $error("%m: a gated unit was not clocked after a reset cycle");
+    $error("%m: a gated unit was not clocked in a reset cycle");
   end
 
   a_reset_open_ing :

@@ -75,10 +75,12 @@ module euf_pwr #(
   // The ingress takes its membership without the register, because its link timer starts in
   // the first cycle in which the port is a source of the armed pending configuration.
   wire ing_en = !rst_n | act_source | pend_source | ing_busy;
-  wire stg_en = source_en_reg | stg_busy;
-  wire inj_en = source_en_reg | inj_busy;
-  wire ejc_en = egress_en_reg | ejc_busy;
-  wire seq_en = egress_en_reg | seq_busy;
+  // Reset also opens every gate in its own cycle, because the registered enables follow one
+  // edge late and a unit of an idle tile would otherwise miss a reset of one cycle.
+  wire stg_en = !rst_n | source_en_reg | stg_busy;
+  wire inj_en = !rst_n | source_en_reg | inj_busy;
+  wire ejc_en = !rst_n | egress_en_reg | ejc_busy;
+  wire seq_en = !rst_n | egress_en_reg | seq_busy;
 
   // OBSERVATION
   // verilator lint_off UNUSEDSIGNAL
