@@ -1857,6 +1857,227 @@ module tb_stg #(
           "short reset: busy %0d late %0d after the reset", busy, n_late));
   endtask
 
+  // CASES RUN ALONE
+  // Each of these runs on its own when named by +CASE, and not in the sequence of the main
+  // block.
+
+  // A link timeout of zero disables the timer. The port stays up and waiting for longer than
+  // its idle count can hold, then takes a frame as the start of its stream.
+  task automatic test_timer_off();
+    $display("test_timer_off");
+    restart(`EUF_SRC_FULL, 0);
+    idle_cycles(70000);
+    check(u_ing.idle_reg == 16'hFFFF, $sformatf(
+          "timer off: idle count %h held at its top value", u_ing.idle_reg));
+    check(ing_up && stg_wait && !stg_have && !stg_past && (n_link_down == 0),
+          "timer off: no link loss, the port waits for q");
+    auto_mode = 1'b1;
+    send_frame(START_TS);
+    idle_cycles(100);
+    check(u_ing.idle_reg < 16'd200, $sformatf(
+          "timer off: idle count restarted by the last beat (%0d)", u_ing.idle_reg));
+    wait_rounds_idle(800);
+    expect_full(START_TS, 0, GROUPS - 1, "timer off frame 0");
+    check(
+        (n_link_down == 0) && (n_hdr_err == 0) && (n_gap == 0) && (n_dup == 0) && (n_len_err == 0)
+          && (n_late == 0) && (n_overflow == 0),
+        "timer off: no events");
+  endtask
+
+  // A port without a stream gets a header-only frame for another port. The header error drops
+  // it, and the port has still no stream, so beats without a sync word that follow are not
+  // headers and raise no event, as after reset. The next valid header starts the stream.
+  task automatic test_hunt_header();
+    $display("test_hunt_header");
+    restart();
+    put_beat(header_value(START_TS, (TILE + 1) % 16, CBLK), 1'b1);
+    settle();
+    check((n_hdr_err == 1) && (u_ing.frame_state_reg == 2'd0), $sformatf(
+          "hunt: header error (%0d), hunting for a sync word (state %0d)",
+          n_hdr_err,
+          u_ing.frame_state_reg
+          ));
+    for (int i = 0; i < 4; i++) put_beat(beat_value(START_TS, 0, i), i == 3);
+    settle();
+    check((n_hdr_err == 1) && (n_len_err == 0) && !u_ing.stream_reg,
+          "hunt: beats without a sync word dropped quietly");
+    auto_mode = 1'b1;
+    send_frame(START_TS);
+    wait_rounds_idle(800);
+    expect_full(START_TS, 0, GROUPS - 1, "hunt frame 0");
+    check(
+        (n_hdr_err == 1) && (n_gap == 0) && (n_dup == 0) && (n_len_err == 0) && (n_late == 0)
+          && (n_overflow == 0),
+        "hunt: the next header starts the stream without an event");
+  endtask
+
+  // The round for group 0 makes no reads in its last eight slots, and group SLOTS refills
+  // slot 0 behind the reads it makes. The next round starts once three cells are refilled and
+  // while the refill is between cells, so the release ends with reads missing. The refilled cells stay in the slot, the rest of group SLOTS is dropped with one
+  // OVERFLOW, and the round that ended the release is not disturbed.
+  int n_end_lost = 0;
+  logic [15:0] lost_kept = '0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_stg.end_lost && u_stg.wr_refill_reg) begin
+      n_end_lost++;
+      lost_kept = u_stg.rf_valid_next;
+    end
+  end
+
+  task automatic test_refill_lost();
+    int r;
+    int reads_made;
+    int polls = 0;
+    int refilled = 0;
+    bit prefix;
+    $display("test_refill_lost");
+    fill_slots();
+    n_end_lost = 0;
+    read_skip  = 16'hFF00;
+    manual_start();
+    read_skip = '0;
+    fork
+      send_part(START_TS, SLOTS * 128, 128);
+      begin
+        // Polled rather than waited on, since the condition goes through a function.
+        while ((polls < 400) && !(u_stg.wr_refill_reg && (refilled >= 3))) begin
+          polls++;
+          @(negedge clk);
+          refilled = ones(u_stg.rf_valid_reg);
+        end
+        @(negedge clk);
+        reads_made = next_read;
+        check(u_stg.wr_act_reg && !u_stg.rf_closed_reg && (rounds == 1) && (reads_made < 8),
+              $sformatf("refill lost: refill open with %0d reads made", reads_made));
+        begin_round();
+      end
+    join
+    idle_cycles(40);
+    check(n_end_lost == 1, $sformatf("refill lost: %0d release ends with a refill open", n_end_lost
+          ));
+    check((n_overflow == 1) && (n_late == 0), $sformatf(
+          "refill lost: overflow %0d late %0d", n_overflow, n_late));
+    auto_mode = 1'b1;
+    wait_rounds_idle(SLOTS * 140 + 400);
+    check(ones(round_hits[0]) == reads_made, $sformatf(
+          "refill lost: group 0 read %0d cells, %0d reads made", ones(round_hits[0]), reads_made));
+    expect_full(START_TS, 1, SLOTS - 1, "refill lost groups");
+    r = round_of(START_TS, SLOTS);
+    prefix = (lost_kept != '0) && (((lost_kept + 1'b1) & lost_kept) == '0);
+    check(prefix && (ones(lost_kept) <= reads_made), $sformatf(
+          "refill lost: cells kept %h, %0d reads made", lost_kept, reads_made));
+    check((r >= 0) && (round_hits[r] == lost_kept), $sformatf(
+          "refill lost: group SLOTS hits %h, kept %h", (r < 0) ? 16'h0 : round_hits[r], lost_kept));
+    check((n_overflow == 1) && (n_late == 0), $sformatf(
+          "refill lost: overflow %0d late %0d at the end", n_overflow, n_late));
+  endtask
+
+  // Group SLOTS refills slot 0 behind the reads of group 0, and its frame ends early in the
+  // fourth cell. The short frame drops the refilled cells with one LEN_ERR and no OVERFLOW,
+  // group 0 is released whole, and slot 0 is empty once the release ends. The next frame is
+  // then taken whole.
+  int n_refill_drop = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) n_refill_drop += u_stg.w_abort && u_stg.wr_refill_reg;
+  end
+
+  task automatic test_refill_abort();
+    int r;
+    $display("test_refill_abort");
+    fill_slots();
+    n_refill_drop = 0;
+    manual_start();
+    send_part(START_TS, SLOTS * 128, 3 * 8 + 4);
+    put_beat(beat_value(START_TS, SLOTS * 16 + 3, 4), 1'b1);
+    data_beats_sent++;
+    idle_cycles(40);
+    check((n_refill_drop == 1) && (n_refill == 1), $sformatf(
+          "refill abort: %0d aborts of %0d refills", n_refill_drop, n_refill));
+    check((n_len_err == 1) && (n_overflow == 0) && (n_late == 0), $sformatf(
+          "refill abort: len %0d overflow %0d late %0d", n_len_err, n_overflow, n_late));
+    while (u_stg.rel_act_reg) @(negedge clk);
+    check(u_stg.slot_state_reg[0] == 2'd0, "refill abort: slot 0 empty after the release");
+    auto_mode = 1'b1;
+    while (int'(ptr_group) != SLOTS) @(negedge clk);
+    send_frame(START_TS + T);
+    wait_rounds_idle(800);
+    expect_full(START_TS, 0, SLOTS - 1, "refill abort frame F");
+    r = round_of(START_TS, SLOTS);
+    check((r < 0) || (round_hits[r] == 0), "refill abort: cut group not held");
+    expect_full(START_TS + T, 0, GROUPS - 1, "refill abort frame F + T");
+    check((n_len_err == 1) && (n_overflow == 0) && (n_late == 0) && (n_hdr_err == 0), $sformatf(
+          "refill abort: len %0d overflow %0d late %0d hdr %0d at the end",
+          n_len_err,
+          n_overflow,
+          n_late,
+          n_hdr_err
+          ));
+  endtask
+
+  // The release of group 0 stays open after its 16 reads while group SLOTS refills slot 0
+  // whole, and it ends in the cycle in which group 2 * SLOTS is announced for the same slot.
+  // The slot then holds group SLOTS, at or after the pointer, so group 2 * SLOTS is dropped with
+  // one OVERFLOW, as are groups SLOTS + 1 to 2 * SLOTS - 1 on their held slots.
+  int n_view_end_keep = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) n_view_end_keep += u_stg.look_valid_reg && u_stg.look_end_reg && u_stg.look_keep_reg;
+  end
+
+  task automatic test_view_end_refill();
+    $display("test_view_end_refill");
+    fill_slots();
+    n_view_end_keep = 0;
+    hold_end = 1'b1;
+    manual_start();
+    send_part(START_TS, SLOTS * 128, 128);
+    idle_cycles(40);
+    check(u_stg.rel_act_reg && u_stg.rf_act_reg && u_stg.rf_closed_reg && (n_refill == 1),
+          "view end refill: release open, refill complete");
+    if (2 * SLOTS < GROUPS) begin
+      hook_group = 2 * SLOTS;
+      hook_kind  = HOOK_END;
+      send_part(START_TS, (SLOTS + 1) * 128, SLOTS * 128);
+    end else begin
+      send_part(START_TS, (SLOTS + 1) * 128, (GROUPS - SLOTS - 1) * 128 - 1);
+      put_beat(beat_value(START_TS, CHANNELS - 1, 7), 1'b1);
+      data_beats_sent++;
+      hook_group = 0;
+      hook_kind  = HOOK_END;
+      put_beat(header_value(START_TS + T, TILE, CBLK), 1'b0);
+      send_part(START_TS + T, 0, 128);
+    end
+    idle_cycles(40);
+    check((n_view_end == 1) && (n_view_end_keep == 1), $sformatf(
+          "view end refill: %0d release ends at the lookup, %0d with the refill kept",
+          n_view_end,
+          n_view_end_keep
+          ));
+    check((n_overflow == SLOTS) && (n_late == 0), $sformatf(
+          "view end refill: overflow %0d late %0d", n_overflow, n_late));
+    hold_end  = 1'b0;
+    auto_mode = 1'b1;
+    wait_rounds_idle(SLOTS * 140 + 400);
+    expect_full(START_TS, 0, SLOTS, "view end refill groups");
+    check(round_of(START_TS, SLOTS + 1) < 0, "view end refill: dropped group gets no round");
+    check((n_overflow == SLOTS) && (n_late == 0), $sformatf(
+          "view end refill: overflow %0d late %0d at the end", n_overflow, n_late));
+  endtask
+
+  task automatic run_case(input string name);
+    case (name)
+      "timer_off": test_timer_off();
+      "hunt_header": test_hunt_header();
+      "refill_lost": test_refill_lost();
+      "refill_abort": test_refill_abort();
+      "view_end_refill": test_view_end_refill();
+      default: check(1'b0, $sformatf("no case named %s", name));
+    endcase
+    show_counts();
+  endtask
+
   // WATCHDOG
   initial begin
     repeat (WATCHDOG) @(posedge clk);
@@ -1866,6 +2087,8 @@ module tb_stg #(
   end
 
   // MAIN
+  string case_name;
+
   initial begin
     act_cfg = make_cfg(1'b1, `EUF_SRC_FULL, START_TS);
     pend_cfg = act_cfg;
@@ -1876,6 +2099,14 @@ module tb_stg #(
     rd_group = '0;
     rd_ts = '0;
     rd_cell = '0;
+    if ($value$plusargs("CASE=%s", case_name)) begin
+      run_case(case_name);
+      check(rsp_errors == 0, $sformatf("%0d read response errors", rsp_errors));
+      check(u_ing.u_ing_chk.errors == 0, "ingress checker clean");
+      check(u_stg.u_stg_chk.errors == 0, "staging checker clean");
+      $display("%0d passed, %0d failed", passed, failed);
+      $finish;
+    end
     test_normal();
     show_counts();
     test_skew();
