@@ -776,16 +776,83 @@ Lines and branches that cannot be reached are listed in a table titled "Coverage
 with the columns File, Text on the line, Points (line, branch or both) and Reason.
 ``make coverage`` takes them out of the second pair of figures and keeps them in the first. A row
 names its line by a piece of its text, which must occur exactly once in the file, so that the list
-follows edits that move lines. The run fails when a row's text is missing or occurs twice, and
-when an excluded line or branch was reached, since its reason would then be wrong.
+follows edits that move lines. Where the line's own text occurs more than once, the row gives a
+piece of an earlier line that occurs once, then `` ... `` and the piece of the line, and so names
+the first line after the earlier one that holds it. Where another arm on the same line is
+reached, the Points cell names the excluded arm by Verilator's label after the kind (``both if``
+or ``branch cond_then``, for example). The run fails when a row's text is missing or occurs
+twice, and when an excluded line or branch was reached, since its reason would then be wrong.
 
-No line or branch is excluded yet, so the table is empty and both pairs of figures are equal.
+The rows below follow from the mode unit and the injector. While a release is open the pointer
+holds the group after the released one, or group 0 of the next frame after the last group of a
+frame. The mode unit moves the pointer at the decision edge of a round start and raises
+``rnd_start`` one cycle later with ``rnd_group`` holding the pointer from before the move. It
+moves the pointer again only at a decision with the done bit of every tile set, and the
+injector of a source tile sets that bit only once every read of its round has been answered,
+which ends the release at ``rnd_end`` or at the last read. A port that an activation removes
+from the sources is flushed in that cycle, so a tile whose injector does not read has no release
+open. A frame holds a multiple of 32 groups and the slot count divides 32.
+
+.. list-table:: Coverage exclusions
+   :header-rows: 1
+   :widths: 12 36 10 42
+
+   * - File
+     - Text on the line
+     - Points
+     - Reason
+   * - rtl/units/euf_stg.v
+     - ``if (do_start && (start_slot == q_slot)) begin``
+     - both if
+     - A round start is for the slot before the pointer's slot (slot SLOTS - 1 against slot 0
+       after the last group of a frame), never for the slot at the pointer.
+   * - rtl/units/euf_stg.v
+     - ``q_state_next = SL_RELEASE;``
+     - line
+     - Body of the start branch above.
+   * - rtl/units/euf_stg.v
+     - ``if (end_now && (rel_slot_reg == q_slot)) begin``
+     - both if
+     - A release ends while the pointer holds the group after the released one, so never on the
+       slot at the pointer. The unit bench reaches it only by moving the pointer with reads
+       outstanding, which the mode unit never does.
+   * - rtl/units/euf_stg.v
+     - ``q_state_next = end_keep ?``
+     - both
+     - Body of the release end branch above.
+   * - rtl/units/euf_stg.v
+     - ``q_state_next = end_keep ? ... if (end_keep) begin``
+     - both
+     - Inside the release end branch above. The line's own text also occurs in the slot and view
+       updates.
+   * - rtl/units/euf_stg.v
+     - ``q_tag_next = rf_tag_next;``
+     - line
+     - Inside the release end branch above.
+   * - rtl/units/euf_stg.v
+     - ``q_ghi_next = rf_ghi_next;``
+     - line
+     - Inside the release end branch above.
+
+Three more arms of ``euf_stg.v`` cannot be reached from reset but are not in the table: the
+``look_take_reg`` terms of ``look_tag``, ``look_ghi`` and ``look_map``. The register holds a take
+in the cycle of an announcement, and none can fall there. The ingress announces a group at its
+first kept beat, at least three cycles before the first word of the group reaches the staging,
+and the next announcement comes at least three cycles after that word, since a short frame
+needs its tlast beat and a header beat in between. The tests that start from a random state
+(``top_random_state_a`` and ``top_random_state_b``) evaluate the three arms with the random value
+that the register holds before its first load, so Verilator counts them as reached and a row
+would fail the run. The same start state can mark other arms of registers without reset as
+reached before the first reset edge.
 
 The figures in the README come from a run on the RTL before the staging and ingress rework,
 which had finished the unit benches and the 2x2 top-level tests (42 of 81, every one passing in Verilator) but none of the 39 tests on the 4x4
 array. Its 11 lines and branches not reached are in ``euf_ing.v`` and ``euf_stg.v`` (the
 staging's first write to an unmapped slot and the end of a lost refill, the ingress idle timer
-held at its top value and a return to the hunt state). They have been neither shown reachable by a test nor shown unreachable.
+held at its top value and a return to the hunt state). On the reworked RTL the staging bench
+reaches all four, the first in its partial map case (``stg_a``) and the others in the cases of
+``dv/tests/suite_cov.mk``, and the table above lists the lines and branches of the two files
+that no test reaches.
 
 Formal proofs
 -------------

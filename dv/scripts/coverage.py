@@ -253,13 +253,25 @@ def read_exclusions(doc):
     return [tuple(row) for row in cells[1:]]
 
 
+def find_text(lines, text):
+    """Line numbers that a row's text names. "A ... B" names the first line holding B after the
+    one line holding A, for a line whose own text occurs more than once in the file."""
+    anchor, _, piece = text.rpartition(" ... ")
+    found = [n + 1 for n, line in enumerate(lines) if (anchor or piece) in line]
+    if not anchor or len(found) != 1:
+        return found
+    return [n + 1 for n in range(found[0], len(lines)) if piece in lines[n]][:1]
+
+
 def apply_exclusions(points, exclusions, root):
     """Marks excluded lines and branches; returns (excluded lines, excluded branches, problems)."""
     lines_out = set()
     branches_out = set()
     problems = []
     sources = {}
-    for source, text, kind, reason in exclusions:
+    for source, text, points_cell, reason in exclusions:
+        # A branch row may name one arm by Verilator's label (if, else, cond_then, cond_else)
+        kind, _, arm = points_cell.partition(" ")
         if source not in sources:
             try:
                 with open(os.path.join(root, source)) as handle:
@@ -267,7 +279,7 @@ def apply_exclusions(points, exclusions, root):
             except OSError:
                 problems.append(f"exclusion names a missing file: {source}")
                 continue
-        found = [n + 1 for n, line in enumerate(sources[source]) if text in line]
+        found = find_text(sources[source], text)
         if len(found) != 1:
             problems.append(f"exclusion text found {len(found)} times in {source}: {text}")
             continue
@@ -280,7 +292,8 @@ def apply_exclusions(points, exclusions, root):
                 lines_out.add((source, line))
                 if count:
                     hit_points.append(key)
-            if kind in ("branch", "both") and key[3] == "branch" and key[1] == line:
+            if kind in ("branch", "both") and key[3] == "branch" and key[1] == line \
+                    and arm in ("", key[4]):
                 branches_out.add(key)
                 if count:
                     hit_points.append(key)
