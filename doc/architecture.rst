@@ -123,6 +123,14 @@ Each cell position has a valid bit. A slot is empty, filling (the ingress is wri
 closed (its last cell is written, or a refill was cut short) or releasing (its round has
 started).
 
+The unit is written as three modules.
+
+* euf_stg keeps the writer, refill and release registers, the pointer relations, the barrier
+  bits and the occupancy.
+* euf_stg_slots holds the slot table with its one-hot selects, the writer's view, the scrubber
+  and every lookup of the table.
+* euf_stg_port holds the write buffer, the SRAM and the read responses.
+
 An injector read request is looked up against the slot state and tag in the cycle it arrives,
 and the outcome (open release, valid bit, position) is registered, so the RAM address comes
 from flops. A round that starts on the slot in the same cycle counts as started with no read
@@ -258,7 +266,10 @@ cycle ahead without a change of timing.
   just moved. An activation between rounds on a running fabric never loads the pointer.
 
 The slot updates take one-hot copies of their slot indices (writer, release, view, pointer,
-scrubber) rather than decoding them, and the checker holds each copy equal to its index.
+scrubber) rather than decoding them, and the checker holds each copy equal to its index. The
+copy of the pointer is checked where a start uses it, because it goes stale while the
+staging clock is off. A start needs the ready bit, which is set only for a closed slot, and a
+closed slot keeps the staging busy and its clock on.
 
 Barrier bits
 ~~~~~~~~~~~~

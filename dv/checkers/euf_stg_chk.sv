@@ -78,6 +78,8 @@ module euf_stg_chk #(
     input logic [      `EUF_TS_W-1:0] rnd_ts,
     input logic [   `EUF_GROUP_W-1:0] rnd_group,
     input logic                       start_hit,
+    input logic                       start_ready,
+    input logic                       busy,
     input logic [          SLOTS-1:0] wr_sel,
     input logic [          SLOTS-1:0] rel_sel,
     input logic [          SLOTS-1:0] v_sel,
@@ -283,14 +285,28 @@ module euf_stg_chk #(
   end
 
   // One-hot selects of the slot update
+  // The checker samples on the staging's own gated clock. The start select is written at every
+  // edge from the pointer, which moves on while the clock is off, so it is compared where a
+  // start uses it. The first edge after the clock was off can meet a round start (the commit
+  // window clocks an idle staging once), and there the select names the slot of the last
+  // clocked edge. a_start_ready_busy shows that no start can use it then: start_ready comes
+  // from the same edge as the select, and while it is set busy holds the clock on (the power
+  // checker's a_stg_pending), so the edge before every start is clocked.
   a_select :
   assert property (@(posedge clk) disable iff (chk_off)
       (wr_sel == (SLOTS'(1) << wr_slot)) && (rel_sel == (SLOTS'(1) << rel_slot))
       && (v_sel == (SLOTS'(1) << v_slot)) && (scrub_sel == (SLOTS'(1) << scrub_slot))
-      && (!rnd_start || (start_sel == (SLOTS'(1) << rnd_slot))))
+      && (!start_hit || (start_sel == (SLOTS'(1) << rnd_slot))))
   else begin
     errors++;
     $error("a_select");
+  end
+
+  a_start_ready_busy :
+  assert property (@(posedge clk) disable iff (chk_off) start_ready |-> busy)
+  else begin
+    errors++;
+    $error("a_start_ready_busy");
   end
 
   // READ PORT
@@ -445,21 +461,21 @@ bind euf_stg euf_stg_chk #(
     .stg_near       (stg_near),
     .stg_past       (stg_past),
     .stg_force      (stg_force),
-    .slot_state     (slot_state_reg),
-    .slot_valid     (slot_valid_reg),
+    .slot_state     (u_slots.slot_state_reg),
+    .slot_valid     (u_slots.slot_valid_reg),
     .rel_act        (rel_act_reg),
     .rel_slot       (rel_slot_reg),
     .rf_act         (rf_act_reg),
     .w_enqueue      (w_enqueue),
-    .buf_ready      (buf_ready),
-    .buf_pop        (buf_pop),
+    .buf_ready      (u_port.buf_ready),
+    .buf_pop        (u_port.buf_pop),
     .w_addr         (w_addr),
     .ing_wr_tag     (ing_wr_tag),
     .ing_wr_group   (ing_wr_group),
     .ing_wr_cell    (ing_wr_cell),
     .ing_wr_word    (ing_wr_word),
     .rq_hit         (rq_hit),
-    .rd0_addr       (rd0_addr),
+    .rd0_addr       (u_port.rd0_addr),
     .rq_tag         (rq_tag_reg),
     .rq_group       (rq_group_reg),
     .rq_cell        (rq_cell_reg),
@@ -469,22 +485,22 @@ bind euf_stg euf_stg_chk #(
     .overflow_first (w_drop_first),
     .overflow_unsafe(w_unsafe),
     .overflow_end   (end_lost),
-    .slot_tag       (slot_tag_reg),
-    .slot_ghi       (slot_ghi_reg),
-    .slot_map       (slot_map_reg),
-    .map_ok         (map_ok_reg),
+    .slot_tag       (u_slots.slot_tag_reg),
+    .slot_ghi       (u_slots.slot_ghi_reg),
+    .slot_map       (u_slots.slot_map_reg),
+    .map_ok         (u_slots.map_ok_reg),
     .ptr_ts         (ptr_ts),
     .ptr_group      (ptr_group),
     .ing_nx_valid   (ing_nx_valid),
     .ing_nx_group   (ing_nx_group),
     .v_live         (v_live_reg),
-    .v_slot         (v_slot_reg),
-    .v_state        (v_state_reg),
-    .v_tag          (v_tag_reg),
-    .v_ghi          (v_ghi_reg),
-    .v_map          (v_map_reg),
-    .v_map_ok       (v_map_ok_reg),
-    .v_older        (v_older_reg),
+    .v_slot         (v_slot),
+    .v_state        (v_state),
+    .v_tag          (u_slots.v_tag_reg),
+    .v_ghi          (u_slots.v_ghi_reg),
+    .v_map          (v_map),
+    .v_map_ok       (v_map_ok),
+    .v_older        (v_older),
     .w_first        (w_first),
     .w_held         (w_held),
     .w_stale        (w_stale),
@@ -498,14 +514,16 @@ bind euf_stg euf_stg_chk #(
     .end_now        (end_now),
     .rd_mask        (rd_mask_reg),
     .scrub_free     (scrub_free),
-    .scrub_slot     (scrub_age_slot_reg),
+    .scrub_slot     (u_slots.scrub_age_slot_reg),
     .rnd_start      (rnd_start),
     .rnd_ts         (rnd_ts),
     .rnd_group      (rnd_group),
     .start_hit      (start_hit),
-    .wr_sel         (wr_sel_reg),
-    .rel_sel        (rel_sel_reg),
-    .v_sel          (v_sel_reg),
-    .start_sel      (start_sel_reg),
-    .scrub_sel      (scrub_sel_reg)
+    .start_ready    (start_ready),
+    .busy           (busy),
+    .wr_sel         (u_slots.wr_sel_reg),
+    .rel_sel        (u_slots.rel_sel_reg),
+    .v_sel          (u_slots.v_sel_reg),
+    .start_sel      (u_slots.start_sel_reg),
+    .scrub_sel      (u_slots.scrub_sel_reg)
 );

@@ -9,6 +9,7 @@ module tb_stg #(
   localparam int P = 16;
   localparam int TILE = 5;
   localparam int SLOTS = STG_BYTES / 2048;
+  localparam int SLOT_W = $clog2(SLOTS);
   localparam int CBLK = 2;  // 1,024 channels
   localparam int GROUPS = CBLK * 32;
   localparam int CHANNELS = CBLK * 512;
@@ -129,12 +130,28 @@ module tb_stg #(
       .ev_link_down    (ev_link_down)
   );
 
+  // STAGING CLOCK
+  // The staging runs behind a clock gate, as in the tile. With gate_free low its clock runs on
+  // the tile's wake lines of the staging alone, and wake_pulse stands for the commit window.
+  bit gate_free = 1'b1;
+  bit wake_pulse = 1'b0;
+  wire clk_stg;
+  wire stg_en = gate_free || busy || ing_wr_valid || ing_nx_valid || ing_wr_abort || ing_wr_late
+      || ev_late || ev_overflow || rd_req || wake_pulse;
+
+  euf_cg u_cg_stg (
+      .clk    (clk),
+      .en     (stg_en),
+      .test_en(1'b0),
+      .gclk   (clk_stg)
+  );
+
   euf_stg #(
       .P        (P),
       .TILE     (TILE),
       .STG_BYTES(STG_BYTES)
   ) u_stg (
-      .clk          (clk),
+      .clk          (clk_stg),
       .rst_n        (rst_n),
       .ing_wr_valid (ing_wr_valid),
       .ing_wr_data  (ing_wr_data),
@@ -180,6 +197,15 @@ module tb_stg #(
       .busy         (busy)
   );
 
+  // SLOT TABLE TAPS
+  wire [SLOT_W-1:0] stg_scrub = u_stg.u_slots.scrub_reg;
+  wire [SLOT_W-1:0] stg_scrub_age = u_stg.u_slots.scrub_age_slot_reg;
+  wire stg_scrub_hit = u_stg.u_slots.scrub_hit;
+  wire [SLOTS-1:0] stg_start_sel = u_stg.u_slots.start_sel_reg;
+  wire [1:0] slot0_state = u_stg.u_slots.slot_state_reg[0];
+  wire [15:0] slot0_tag = u_stg.u_slots.slot_tag_reg[0];
+  wire [8-SLOT_W:0] slot0_ghi = u_stg.u_slots.slot_ghi_reg[0];
+
   // WAIT FOR THE FIRST CELL
   // The staging waits for an announced first cell only while the ingress is inside that group,
   // or in the cycle in which its abort reaches the staging.
@@ -213,11 +239,11 @@ module tb_stg #(
   logic [1:0] free_take_state;  // slot state after a take on the free edge
 
   always @(posedge clk) begin
-    if (free_take_next) free_take_state = u_stg.slot_state_reg[u_stg.wr_slot_reg];
+    if (free_take_next) free_take_state = u_stg.u_slots.slot_state_reg[u_stg.wr_slot_reg];
     free_take_next = 1'b0;
     if (rst_n && u_stg.w_first) begin
-      first_scrub = int'(u_stg.scrub_reg);
-      if (u_stg.w_take && u_stg.scrub_hit && (u_stg.scrub_age_slot_reg == u_stg.w_slot)) begin
+      first_scrub = int'(stg_scrub);
+      if (u_stg.w_take && stg_scrub_hit && (stg_scrub_age == u_stg.w_slot)) begin
         n_take_on_free++;
         free_take_next = 1'b1;
       end
@@ -471,7 +497,7 @@ module tb_stg #(
         hook_kind = HOOK_NONE;
       end
 
-      if ((scrub_step >= 0) && (int'(u_stg.scrub_reg) == (scrub_step + SLOTS - 1) % SLOTS)) begin
+      if ((scrub_step >= 0) && (int'(stg_scrub) == (scrub_step + SLOTS - 1) % SLOTS)) begin
         begin_round();
         scrub_step = -1;
       end
@@ -633,6 +659,22 @@ module tb_stg #(
     end
   end
 
+  // Staging edges, cycles with its clock off, starts, and round starts whose start select
+  // names another slot than the round's group.
+  int n_stg_edges, n_stg_off, n_starts, n_stale_select;
+
+  always @(posedge clk_stg) begin
+    if (rst_n) begin
+      n_stg_edges++;
+      n_starts += u_stg.do_start;
+      n_stale_select += rnd_start && (stg_start_sel != (SLOTS'(1) << rnd_group[SLOT_W-1:0]));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) n_stg_off += !u_cg_stg.en_latch;
+  end
+
   // Updates that land on the slot of the view in the cycle of its lookup, and on the view
   // while it is held.
   int n_view_start, n_view_end, n_view_scrub, n_view_flush, n_view_take, n_view_close;
@@ -644,14 +686,14 @@ module tb_stg #(
       if (ing_nx_valid) begin
         n_view_start += u_stg.do_start && (u_stg.start_slot == u_stg.nx_slot);
         n_view_end += u_stg.end_now && (u_stg.rel_slot_reg == u_stg.nx_slot);
-        n_view_scrub += u_stg.scrub_free && (u_stg.scrub_age_slot_reg == u_stg.nx_slot);
+        n_view_scrub += u_stg.scrub_free && (stg_scrub_age == u_stg.nx_slot);
         n_view_flush += u_stg.flush;
       end else begin
-        n_view_take += u_stg.w_take && (u_stg.w_slot == u_stg.v_slot_reg);
+        n_view_take += u_stg.w_take && (u_stg.w_slot == u_stg.v_slot);
         n_view_close += u_stg.w_close && !u_stg.wr_refill_reg
-            && (u_stg.wr_slot_reg == u_stg.v_slot_reg);
+            && (u_stg.wr_slot_reg == u_stg.v_slot);
       end
-      n_lookup_start += rd_req && u_stg.lk_starting && u_stg.lk_release;
+      n_lookup_start += rd_req && u_stg.u_slots.lk_starting && u_stg.lk_release;
       if (u_stg.w_first && (int'(ing_wr_group) == hook_group)) hook_taken = u_stg.w_take;
     end
   end
@@ -732,6 +774,8 @@ module tb_stg #(
   task automatic restart(input logic [1:0] src = `EUF_SRC_FULL, input int lto = LTO);
     rst_n = 1'b0;
     s_axis_tvalid <= 1'b0;
+    gate_free = 1'b1;
+    wake_pulse = 1'b0;
     auto_mode = 1'b0;
     other_have = 1'b0;
     other_wait = 1'b0;
@@ -1545,7 +1589,7 @@ module tb_stg #(
     put_beat(header_value(START_TS, TILE, CBLK), 1'b0);
     send_part(START_TS, 0, SLOTS * 128);
     idle_cycles(40);
-    check(u_stg.slot_state_reg[0] == 2'd2, "view: slot 0 closed before the test");
+    check(slot0_state == 2'd2, "view: slot 0 closed before the test");
     hook_group = SLOTS;
   endtask
 
@@ -1580,7 +1624,7 @@ module tb_stg #(
     check(n_view_end == 1, $sformatf("view end: %0d release ends at the lookup", n_view_end));
     check(hook_taken && (n_overflow == 0) && (n_refill == 0), $sformatf(
           "view end: taken %0d overflow %0d refill %0d", hook_taken, n_overflow, n_refill));
-    check(u_stg.slot_state_reg[0] == 2'd2, "view end: slot 0 holds the new group");
+    check(slot0_state == 2'd2, "view end: slot 0 holds the new group");
     expect_full(START_TS, 0, 0, "view end group 0");
   endtask
 
@@ -1607,7 +1651,7 @@ module tb_stg #(
     $display("test_view_scrub");
     fill_slots();
     @(negedge clk);
-    while (int'(u_stg.scrub_reg) != SLOTS - 2) @(negedge clk);
+    while (int'(stg_scrub) != SLOTS - 2) @(negedge clk);
     ptr_group = 9'd1;
     s_axis_tdata = beat_value(START_TS, SLOTS * 16, 0);
     s_axis_tlast = 1'b0;
@@ -1673,7 +1717,7 @@ module tb_stg #(
           n_overflow,
           n_load_first
           ));
-    check((u_stg.slot_state_reg[0] == 2'd2) && (u_stg.slot_tag_reg[0] == 16'(START_TS + T)),
+    check((slot0_state == 2'd2) && (slot0_tag == 16'(START_TS + T)),
           "load stale: slot 0 holds group 0 of the new frame");
   endtask
 
@@ -1725,7 +1769,7 @@ module tb_stg #(
     put_beat(header_value(START_TS, TILE, CBLK), 1'b0);
     send_part(START_TS, 0, 2 * 128);
     idle_cycles(40);
-    check(u_stg.slot_state_reg[0] == 2'd2, "scrub start: slot 0 closed");
+    check(slot0_state == 2'd2, "scrub start: slot 0 closed");
     scrub_step = step;
     while (scrub_step >= 0) @(negedge clk);
     wait_rounds_idle(300);
@@ -1755,7 +1799,7 @@ module tb_stg #(
     send_part(START_TS, 0, 3);
     idle_cycles(10);
     first_scrub = -1;
-    drive_scrub = int'(u_stg.scrub_reg);
+    drive_scrub = int'(stg_scrub);
     drive_beat(START_TS, 3);
     idle_cycles(10);
     delay = (first_scrub - drive_scrub + SLOTS) % SLOTS;
@@ -1763,7 +1807,7 @@ module tb_stg #(
     fill_slots();
     send_part(START_TS, SLOTS * 128, 3);
     idle_cycles(10);
-    while (int'(u_stg.scrub_reg) != (2 - delay + 2 * SLOTS) % SLOTS) @(negedge clk);
+    while (int'(stg_scrub) != (2 - delay + 2 * SLOTS) % SLOTS) @(negedge clk);
     ptr_group = 9'd1;
     drive_beat(START_TS, SLOTS * 128 + 3);
     send_part(START_TS, SLOTS * 128 + 4, 124);
@@ -1773,8 +1817,8 @@ module tb_stg #(
           "scrub take: slot state %0d after the take", free_take_state));
     check((n_late == 1) && (n_overflow == 0), $sformatf(
           "scrub take: late %0d overflow %0d", n_late, n_overflow));
-    check((u_stg.slot_state_reg[0] == 2'd2) && (u_stg.slot_ghi_reg[0] == 9'(SLOTS) >> $clog2(SLOTS
-          )), "scrub take: slot 0 holds group SLOTS");
+    check((slot0_state == 2'd2) && (slot0_ghi == 9'(SLOTS) >> $clog2(SLOTS)),
+          "scrub take: slot 0 holds group SLOTS");
   endtask
 
   // A pointer load with a borrow from the low 12 bits is small only when the high part moves
@@ -1855,6 +1899,63 @@ module tb_stg #(
     idle_cycles(3 * SLOTS);
     check(!busy && (n_late == 0), $sformatf(
           "short reset: busy %0d late %0d after the reset", busy, n_late));
+  endtask
+
+  // The staging clock stops while the staging is empty, and the pointer moves on five groups.
+  // One edge then meets a round start for the pointer's group, as the commit window does at an
+  // idle tile, so the start select still names slot 0. The start must find nothing. A frame
+  // then runs with the clock on the wake lines alone, paused after every group until the
+  // staging has emptied, so the clock stops before every group.
+  task automatic test_gated_wake();
+    int edges;
+    int busy_groups;
+    $display("test_gated_wake");
+    restart();
+    gate_free = 1'b0;
+    idle_cycles(8);
+    check(!busy && !u_cg_stg.en_latch, "gated wake: staging empty and its clock off");
+    repeat (5) begin
+      @(negedge clk);
+      advance_ptr();
+    end
+    idle_cycles(4);
+    edges = n_stg_edges;
+    n_stale_select = 0;
+    n_starts = 0;
+    rnd_ts = ptr_ts;
+    rnd_group = ptr_group;
+    rnd_start = 1'b1;
+    wake_pulse = 1'b1;
+    @(negedge clk);
+    wake_pulse = 1'b0;
+    idle_cycles(8);
+    check((n_stg_edges == edges + 1) && (n_stale_select == 1), $sformatf(
+          "gated wake: %0d edges, %0d stale selects", n_stg_edges - edges, n_stale_select));
+    check((n_starts == 0) && !busy && (n_late == 0) && (n_overflow == 0), $sformatf(
+          "gated wake: %0d starts, busy %0d, %0d late", n_starts, busy, n_late + n_overflow));
+
+    ptr_ts <= START_TS + T;
+    ptr_group <= '0;
+    n_stg_off   = 0;
+    busy_groups = 0;
+    auto_mode   = 1'b1;
+    put_beat(header_value(START_TS + T, TILE, CBLK), 1'b0);
+    for (int g = 0; g < GROUPS; g++) begin
+      send_part(START_TS + T, g * 128, (g == GROUPS - 1) ? 127 : 128);
+      if (g == GROUPS - 1) begin
+        put_beat(beat_value(START_TS + T, CHANNELS - 1, 7), 1'b1);
+        data_beats_sent++;
+      end
+      idle_cycles(400);
+      busy_groups += busy;
+    end
+    expect_full(START_TS + T, 0, GROUPS - 1, "gated wake frame");
+    check(
+        (n_starts == GROUPS) && (rounds == GROUPS) && (n_late == 0) && (n_overflow == 0), $sformatf(
+        "gated wake frame: %0d starts, %0d rounds, %0d late", n_starts, rounds, n_late + n_overflow
+        ));
+    check((busy_groups == 0) && (n_stg_off > GROUPS * 100), $sformatf(
+          "gated wake frame: busy after %0d groups, clock off %0d", busy_groups, n_stg_off));
   endtask
 
   // CASES RUN ALONE
@@ -1998,7 +2099,7 @@ module tb_stg #(
     check((n_len_err == 1) && (n_overflow == 0) && (n_late == 0), $sformatf(
           "refill abort: len %0d overflow %0d late %0d", n_len_err, n_overflow, n_late));
     while (u_stg.rel_act_reg) @(negedge clk);
-    check(u_stg.slot_state_reg[0] == 2'd0, "refill abort: slot 0 empty after the release");
+    check(slot0_state == 2'd0, "refill abort: slot 0 empty after the release");
     auto_mode = 1'b1;
     while (int'(ptr_group) != SLOTS) @(negedge clk);
     send_frame(START_TS + T);
@@ -2023,7 +2124,9 @@ module tb_stg #(
   int n_view_end_keep = 0;
 
   always @(posedge clk) begin
-    if (rst_n) n_view_end_keep += u_stg.look_valid_reg && u_stg.look_end_reg && u_stg.look_keep_reg;
+    if (rst_n)
+      n_view_end_keep += u_stg.u_slots.look_valid_reg && u_stg.u_slots.look_end_reg
+        && u_stg.u_slots.look_keep_reg;
   end
 
   task automatic test_view_end_refill();
@@ -2174,6 +2277,8 @@ module tb_stg #(
     test_jump_borrow();
     test_partial_map();
     test_reset_short();
+    test_gated_wake();
+    show_counts();
     void'($urandom(SOAK_SEED));
     for (int i = 0; i < 4; i++) test_soak(i);
     check(last_reads > 0, $sformatf("%0d last reads of a release checked", last_reads));
