@@ -802,42 +802,42 @@ open. A frame holds a multiple of 32 groups and the slot count divides 32.
      - Text on the line
      - Points
      - Reason
-   * - rtl/units/euf_stg.v
+   * - rtl/units/euf_stg_slots.v
      - ``if (do_start && (start_slot == q_slot)) begin``
      - both if
      - A round start is for the slot before the pointer's slot (slot SLOTS - 1 against slot 0
        after the last group of a frame), never for the slot at the pointer.
-   * - rtl/units/euf_stg.v
+   * - rtl/units/euf_stg_slots.v
      - ``q_state_next = SL_RELEASE;``
      - line
      - Body of the start branch above.
-   * - rtl/units/euf_stg.v
-     - ``if (end_now && (rel_slot_reg == q_slot)) begin``
+   * - rtl/units/euf_stg_slots.v
+     - ``if (end_now && (rel_slot == q_slot)) begin``
      - both if
      - A release ends while the pointer holds the group after the released one, so never on the
        slot at the pointer. The unit bench reaches it only by moving the pointer with reads
        outstanding, which the mode unit never does.
-   * - rtl/units/euf_stg.v
+   * - rtl/units/euf_stg_slots.v
      - ``q_state_next = end_keep ?``
      - both
      - Body of the release end branch above.
-   * - rtl/units/euf_stg.v
+   * - rtl/units/euf_stg_slots.v
      - ``q_state_next = end_keep ? ... if (end_keep) begin``
      - both
      - Inside the release end branch above. The line's own text also occurs in the slot and view
        updates.
-   * - rtl/units/euf_stg.v
+   * - rtl/units/euf_stg_slots.v
      - ``q_tag_next = rf_tag_next;``
      - line
      - Inside the release end branch above.
-   * - rtl/units/euf_stg.v
+   * - rtl/units/euf_stg_slots.v
      - ``q_ghi_next = rf_ghi_next;``
      - line
      - Inside the release end branch above.
 
-Three more arms of ``euf_stg.v`` cannot be reached from reset but are not in the table: the
-``look_take_reg`` terms of ``look_tag``, ``look_ghi`` and ``look_map``. The register holds a take
-in the cycle of an announcement, and none can fall there. The ingress announces a group at its
+Three more arms of ``euf_stg_slots.v`` cannot be reached from reset but are not in the table:
+the ``look_take_reg`` terms of ``look_tag``, ``look_ghi`` and ``look_map``. The register holds a
+take in the cycle of an announcement, and none can fall there. The ingress announces a group at its
 first kept beat, at least three cycles before the first word of the group reaches the staging,
 and the next announcement comes at least three cycles after that word, since a short frame
 needs its tlast beat and a header beat in between. The tests that start from a random state
@@ -852,8 +852,8 @@ array. Its 11 lines and branches not reached are in ``euf_ing.v`` and ``euf_stg.
 staging's first write to an unmapped slot and the end of a lost refill, the ingress idle timer
 held at its top value and a return to the hunt state). On the reworked RTL the staging bench
 reaches all four, the first in its partial map case (``stg_a``) and the others in the cases of
-``dv/tests/suite_cov.mk``, and the table above lists the lines and branches of the two files
-that no test reaches.
+``dv/tests/suite_cov.mk``, and the table above lists the lines and branches of the ingress and
+staging files that no test reaches.
 
 Formal proofs
 -------------
