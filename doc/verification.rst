@@ -853,7 +853,10 @@ staging's first write to an unmapped slot and the end of a lost refill, the ingr
 held at its top value and a return to the hunt state). On the reworked RTL the staging bench
 reaches all four, the first in its partial map case (``stg_a``) and the others in the cases of
 ``dv/tests/suite_cov.mk``, and the table above lists the lines and branches of the ingress and
-staging files that no test reaches.
+staging files that no test reaches. The end of a lost refill needs a round start with reads of
+the old group missing, which the injector's done bit rules out at the top level, so its case
+(``stg_refill_lost``) tests the staging's fallback for it in the unit bench, as the partial map
+case does.
 
 Formal proofs
 -------------
