@@ -272,6 +272,10 @@ def apply_exclusions(points, exclusions, root):
     for source, text, points_cell, reason in exclusions:
         # A branch row may name one arm by Verilator's label (if, else, cond_then, cond_else)
         kind, _, arm = points_cell.partition(" ")
+        if kind not in ("line", "branch", "both") or (arm and kind == "line") \
+                or arm not in ("", "if", "else", "cond_then", "cond_else"):
+            problems.append(f"exclusion with unknown points: {points_cell}")
+            continue
         if source not in sources:
             try:
                 with open(os.path.join(root, source)) as handle:
