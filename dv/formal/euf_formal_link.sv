@@ -69,6 +69,8 @@ module euf_formal_link #(
       flit_after_la : assert (flit[`EUF_LF_VALID] == la_last_reg[`EUF_LA_VALID]);
       if (flit[`EUF_LF_VALID]) begin
         flit_vc_of_la : assert (flit_vcid == {la_last_reg[`EUF_LA_VN], la_last_reg[`EUF_LA_VC]});
+        // Helper for the induction: the head flag matches too.
+        flit_head_of_la : assert (flit[`EUF_LF_HEAD] == la_last_reg[`EUF_LA_HEAD]);
       end
     end
   end
