@@ -509,3 +509,70 @@ for (genvar t = 0; t < P; t++) begin : gen_head_dest
     end
   end
 end
+
+// INJECTOR ROUTES
+// Helpers for the induction: the cell queue pointers stay inside the three entries, a busy
+// entry holds the route of its destination, and the entry of the cell in progress and of the
+// staged VN0 flit stays busy. A VN0 lookahead of the injector carries the route of its
+// destination, and once the head has left the lookahead stage, the local router VC of the
+// cell in progress holds the cell's destination.
+for (genvar t = 0; t < P; t++) begin : gen_inj_route
+  localparam int TX = t % MESH_X;
+  localparam int TY = t / MESH_X;
+  localparam int ENTRIES = 3;
+
+  wire [2:0] busy = u_dut.gen_tile[t].u_tile.u_inj.entry_busy_reg;
+  wire [1:0] alloc_ptr = u_dut.gen_tile[t].u_tile.u_inj.alloc_ptr_reg;
+  wire [1:0] rsp_ptr = u_dut.gen_tile[t].u_tile.u_inj.rsp_ptr_reg;
+  wire [1:0] launch_ptr = u_dut.gen_tile[t].u_tile.u_inj.launch_ptr_reg;
+  wire [1:0] cell_entry = u_dut.gen_tile[t].u_tile.u_inj.cell_entry_reg;
+  wire [1:0] stage_entry = u_dut.gen_tile[t].u_tile.u_inj.stage_entry_reg;
+  wire cell_act = u_dut.gen_tile[t].u_tile.u_inj.cell_act_reg;
+  wire cell_vc = u_dut.gen_tile[t].u_tile.u_inj.cell_vc_reg;
+  wire stage_valid = u_dut.gen_tile[t].u_tile.u_inj.stage_valid_reg;
+  wire stage_vn = u_dut.gen_tile[t].u_tile.u_inj.stage_vn_reg;
+  wire [LA_W-1:0] la = u_dut.gen_tile[t].u_tile.u_inj.la_reg;
+  wire [3*4-1:0] entry_dest;
+  wire [3*3-1:0] entry_port;
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : gen_entry
+    assign entry_dest[e*4+:4] = {u_dut.gen_tile[t].u_tile.u_inj.entry_dy_reg[e],
+                                 u_dut.gen_tile[t].u_tile.u_inj.entry_dx_reg[e]};
+    assign entry_port[e*3+:3] = u_dut.gen_tile[t].u_tile.u_inj.entry_port_reg[e];
+
+    always @(posedge clk) begin
+      if (live && busy[e]) begin
+        entry_route_of_dest : assert (entry_port[e*3+:3] == route_at(TX, TY, entry_dest[e*4+:4]));
+      end
+    end
+  end
+
+  wire [`EUF_LF_CTRL_W-1:0] local_ctrl = u_dut.gen_tile[t].u_tile.u_rtr.in_flit[PORT_L*LNK_W+:`EUF_LF_CTRL_W];
+  wire [3:0] local_in_dest = u_dut.gen_tile[t].u_tile.u_rtr.in_flit[PORT_L*LNK_W+`EUF_LF_DATA+:4];
+  wire [7:0] local_dest = {u_dut.gen_tile[t].u_tile.u_rtr.gen_in[PORT_L].u_in.gen_vn0[1].dest_reg,
+                           u_dut.gen_tile[t].u_tile.u_rtr.gen_in[PORT_L].u_in.gen_vn0[0].dest_reg};
+  wire head_arriving = local_ctrl[`EUF_LF_VALID] && !local_ctrl[`EUF_LF_VN]
+      && local_ctrl[`EUF_LF_VC] == cell_vc && local_ctrl[`EUF_LF_HEAD];
+  wire [3:0] head_dest = head_arriving ? local_in_dest : local_dest[cell_vc*4+:4];
+  wire head_staged = la[`EUF_LA_VALID] && !la[`EUF_LA_VN] && la[`EUF_LA_HEAD]
+      && la[`EUF_LA_VC] == cell_vc;
+
+  always @(posedge clk) begin
+    if (live) begin
+      queue_pointers : assert (alloc_ptr < 2'd3 && rsp_ptr < 2'd3 && launch_ptr < 2'd3
+          && cell_entry < 2'd3 && stage_entry < 2'd3);
+      if (cell_act) begin
+        cell_entry_busy : assert (busy[cell_entry]);
+        if (!head_staged) begin
+          cell_local_dest : assert (head_dest == entry_dest[cell_entry*4+:4]);
+        end
+      end
+      if (stage_valid && !stage_vn) begin
+        stage_entry_busy : assert (busy[stage_entry]);
+      end
+      if (la[`EUF_LA_VALID] && !la[`EUF_LA_VN]) begin
+        inj_la_route_of_dest : assert (la[`EUF_LA_PORT_LSB+:3] == route_at(TX, TY, la[`EUF_LA_DX_LSB+:4]));
+      end
+    end
+  end
+end
