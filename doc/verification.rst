@@ -856,7 +856,49 @@ credits (``dv/formal/credits.sby``)
   follows its lookahead by one cycle on its VC. Helpers: a cell that has started in the
   injector holds the credits of its remaining flits, a credit is taken only from a counter
   that holds one, SA-I never picks an empty VC, the start-up reset holds ``rst_n`` low, and
-  the reset pipelines agree.
+  the reset pipelines agree. A second set of helpers, listed below, ties the router's
+  pipeline registers to its credit counters.
+
+  =============================  ========================================================
+  Helper group                   Assertions
+  =============================  ========================================================
+  requests against credits       ``request_has_credit``: a registered SA-I request of a
+                                 packet that keeps its downstream VC names an output
+                                 whose counter for that VC is not empty.
+                                 ``request_has_free_vc``: a head that needs VC
+                                 allocation requests an output with a free VN0 VC,
+                                 unless a lookahead head took one in the last cycle.
+  switch pipeline                ``switch_one_source``, ``switch_la_valid``,
+                                 ``switch_read_granted``, ``switch_bypass_granted``,
+                                 ``request_one_output``, ``la_took_is_bypass_head``:
+                                 the crossbar and bypass selects have one source each,
+                                 with the input's buffer read or bypass flag behind it
+                                 and the lookahead on the link beside it.
+  edge inputs                    ``edge_input_idle``: a router input on the mesh edge
+                                 stays empty.
+  routes                         ``vc_route_of_dest``, ``request_on_route``,
+                                 ``la_route_of_dest``, ``entry_route_of_dest``,
+                                 ``inj_la_route_of_dest``: the stored routes of a VN0
+                                 VC, of a lookahead and of an injector queue entry are
+                                 the XY routes of their destination.
+  held VCs                       ``held_route_known``, ``held_at_output``,
+                                 ``held_by_bypass``: an input VC whose packet holds a
+                                 downstream VC has its route, and that output holds the
+                                 VC as allocated. ``payload_la_dest``: a payload
+                                 lookahead of a held VC carries its head's destination.
+  head destinations              ``flit_head_of_la``, ``flit_dest_of_la``,
+                                 ``inj_flit_dest_of_la``, ``read_dest_of_la``,
+                                 ``front_head_unheld``, ``front_dest``,
+                                 ``downstream_dest``, ``cell_local_dest``: the head
+                                 flag and destination travel with the head from the
+                                 injector's queue entry through the VC fronts, buffer
+                                 reads and links, and the VC a packet took downstream
+                                 holds the packet's destination.
+  injector queue                 ``queue_pointers``, ``cell_entry_busy``,
+                                 ``stage_entry_busy``: the queue pointers stay inside
+                                 the three entries, and the entries of the cell in
+                                 progress and of the staged flit stay busy.
+  =============================  ========================================================
 
 order (``dv/formal/order.sby``)
   One order at every tile. ``same_vector``: in phase 7, the decision phase of every window,
@@ -871,11 +913,11 @@ order (``dv/formal/order.sby``)
 =======  ==========================================  ===========  ====================
 Job      Result                                      Time         Concurrent twins
 =======  ==========================================  ===========  ====================
-credits  not decided: the base case passed to 8      1,464 s and  ``a_credit_conserved``,
-         steps (4 cycles), and the induction at      891 s        ``a_flits_counted``,
-         8 steps failed on a start state that no                  ``a_la_then_flit``,
-         run reaches (see below)                                  ``a_flit_after_la``,
-                                                                  ``a_inj_cell_credits``
+credits  not decided: the base case passed to 8      2,587 s      ``a_credit_conserved``,
+         steps (4 cycles), and the induction at                   ``a_flits_counted``,
+         8 steps failed on the helper                             ``a_la_then_flit``,
+         ``queue_pointers`` in a start state that                 ``a_flit_after_la``,
+         no run reaches (see below)                               ``a_inj_cell_credits``
 order    proved unbounded by k-induction at 6 steps  575 s        ``a_same_vector``,
          (3 cycles)                                               ``a_vector_is_or``,
                                                                   ``a_same_cfg``,
@@ -883,9 +925,11 @@ order    proved unbounded by k-induction at 6 steps  575 s        ``a_same_vecto
                                                                   ``a_same_phase``
 =======  ==========================================  ===========  ====================
 
-Both jobs use the Yices engine of smtbmc. Each time is one run of the job alone through
-``dv/formal/run.sh`` on this machine while other jobs kept all eight cores busy (a load of
-about 55), and about five minutes of each is reading and preparing the design.
+Both jobs use the Yices engine of smtbmc. The order time is one run of the job alone through
+``dv/formal/run.sh``, the credits time one run of ``sby -f`` on the job file as that script
+calls it. Both ran on this machine while other jobs kept all eight cores busy (a load of 40
+to 70), and reading and preparing the design took five to fifteen minutes of each. The credits
+run took 1,105 s of processor time.
 ``make formal`` as a whole was not timed. With two jobs of these times it is past the
 15 minutes allowed for CI on this machine, so it does not run in CI.
 
@@ -900,8 +944,55 @@ of the injector link at tile 3, VN0 VC0. There the harness counted a credit take
 injector in a cycle whose edge the injector's clock gate kept from it, so the injector neither
 took the credit nor sent the flit. The harness now counts an injector take only at an edge
 that reaches the injector. A run with that change (about 760 s) failed the induction on the
-helper ``credit_taken_from_count`` of the mesh link from tile 3 west, VN0 VC0, which was not
-looked into. The job is undecided, ``make formal`` fails, and the job is in the known issues.
+helper ``credit_taken_from_count`` of the mesh link from tile 3 west, VN0 VC0.
+
+We worked that failure from the design, since its trace was not kept. A router output takes
+a credit in three ways. A buffered grant takes the credit of the VC that SA-I saw as
+available one cycle earlier. A head that needs VC allocation takes the VC that VA picks,
+which is VC0 when no VC is free. A lookahead takes only from a counter with two credits or
+from a free VC. In a start state in which a payload lookahead bypasses to an output VC that
+the output does not hold as allocated, that VC is no longer free in the next cycle, a
+buffered head then gets VC0, and VC0 can be empty. No run from reset gets there, because a
+payload lookahead carries the route and VC of its head. The second set of helpers says so,
+from the request registers through the routes and destinations of every VC, lookahead, flit
+and injector queue entry. Each was first run in simulation (see below).
+
+With all of them, the base case passed to 8 steps and the induction at 8 steps failed on
+``queue_pointers`` of the injector at tile 1, with every other assertion holding in that
+step. The start state has the injector's response pointer at 3, outside the queue, while the
+tiles are in reset for one cycle. The injector's clock gate is closed at the one edge at
+which that reset is seen, so the injector keeps the pointer and the assertion fails once the
+checks are live. Two more helpers are needed next: the queue pointers checked from the first
+reset on rather than only while the checks are live, and the read and write pointers of the
+six-entry VC buffers kept below 6, since a pointer of 6 or 7 reads an unconstrained front
+entry once memories are mapped. Neither has been written or run. The job is undecided,
+``make formal`` fails, and the job is in the known issues.
+
+The same trace shows a behaviour of the design itself. The power unit forces the unit
+enables on in reset through a register, so a tile whose injector is idle and not a source
+sees a reset of one cycle at an edge that the injector does not get. The injector then keeps
+its state, its schedule tables included, where the interface specification (section Reset)
+says that reset returns every unit to its idle state. The staging, ejector and sequencer
+enables are built the same way. This was found by reading the trace and the power unit, and
+has not been reproduced in simulation.
+
+The helpers can also run in simulation. ``dv/formal/euf_formal_sim.sv`` binds them into
+``tb_top`` at the mesh size of the test, and a top-level test runs them when that file and
+``dv/formal/euf_formal_link.sv`` are added to its file list, with ``dv/formal`` on the include
+path. Before the proof run we ran them this way, and none failed.
+
+==========================================  ======  =========================================
+Test                                        Mesh    Helpers in the run
+==========================================  ======  =========================================
+e2e                                         2x2     all
+backpressure, reset, apb_refusals           2x2     all but head destinations and injector
+                                                    queue
+e2e                                         4x4     all but injector queue
+==========================================  ======  =========================================
+
+Inverted copies of the helpers of buffered flits (``front_head_unheld``, ``front_dest``,
+``read_dest_of_la``, ``request_has_credit``) never fired in the 2x2 e2e and backpressure runs,
+where every flit took the bypass, and fired in the 4x4 run. Only that run checks them.
 
 The twins are in the bound top checker (``dv/checkers/euf_top_chk.sv``), which every
 ``tb_top`` test loads at 2x2 and at 4x4: ``a_credit_conserved`` of ``euf_link_chk`` on every
@@ -935,22 +1026,46 @@ tree in ``build/formal_mutants`` and runs the row's job there as a bounded check
 depth. A row passes only if the job fails on an assertion. These are deliberate test bugs and
 never part of the product.
 
-=====  =======  ===============  ==============================================  ==================
-Bug    Job      File             Fault                                           Caught by
-=====  =======  ===============  ==============================================  ==================
-FM1    credits  ``euf_tgt.v``    the target returns a request's credit both      ``credits_balanced``
-                                 when the request arrives and when it is         at the tile 0 local
-                                 popped                                          output, VN1 VC0,
-                                                                                 step 23 (cycle 11)
-FM2    order    ``euf_ntf.v``    the notification node drops its south           ``node_near`` at
-                                 neighbour from the merge                        tiles 0 and 1, step
-                                                                                 17 (cycle 8)
-=====  =======  ===============  ==============================================  ==================
+=====  =======  ======================  ============================================  =====================
+Bug    Job      File                    Fault                                         Caught by
+=====  =======  ======================  ============================================  =====================
+FM1    credits  ``euf_tgt.v``           the target returns a request's credit both    ``credits_balanced``
+                                        when the request arrives and when it is       at the tile 0 local
+                                        popped                                        output, VN1 VC0,
+                                                                                      step 23 (cycle 11)
+FM3    credits  ``euf_rtr_output.v``    an output keeps its flit valid after the      ``flit_after_la``,
+                                        flit has crossed, so the last flit is sent    ``credits_balanced``
+                                        again in every idle cycle                     and ``flits_counted``
+                                                                                      at the tile 0 local
+                                                                                      output, VN1 VC0,
+                                                                                      step 23 (cycle 11)
+FM4    credits  ``euf_inj.v``           the injector takes a credit and sends its     ``credits_balanced``
+                                        flit without a lookahead                      and ``flits_counted``
+                                                                                      at the tile 0
+                                                                                      injector, VN1 VC0,
+                                                                                      step 17 (cycle 8)
+FM5    credits  ``euf_inj.v``           the injector's lookahead names the other VC   FM5_RESULT
+                                        of the flit's network
+FM2    order    ``euf_ntf.v``           the notification node drops its south         ``node_near`` at
+                                        neighbour from the merge                      tiles 0 and 1, step
+                                                                                      17 (cycle 8)
+=====  =======  ======================  ============================================  =====================
 
-Both rows ran as bounded checks of 40 steps (20 cycles) in ``make formal-mutants``, which took
-25 minutes on this machine with other jobs running (FM1 1,521 s and FM2 1,241 s, in
+FM1 and FM2 ran as bounded checks of 40 steps (20 cycles) in ``make formal-mutants``, which
+took 25 minutes on this machine with other jobs running (FM1 1,521 s and FM2 1,241 s, in
 parallel). FM2 is caught first by a helper, since the nodes of tiles 0 and 1 miss the bits of
 tiles 2 and 3 in phase 2, before the decision phase of that window.
+
+FM3 to FM5 aim at ``flits_counted``, ``flit_after_la`` and ``flit_vc_of_la``, which FM1 does not
+reach. They run as bounded checks of 30 steps (15 cycles), since the first VN1 request from the
+control block reaches the injector of tile 0 at about step 17. We ran them through
+``dv/formal/mutants.sh`` on a copy of the table that held only these rows, at a load of 40 to
+70: FM3 took 2,653 s and FM4 2,263 s, in parallel, FM5 FM5_TIME. FM3 and FM4 ran before the
+injector queue helpers were added to the job, which can only make a bounded check fail
+earlier. A lookahead and its flit are counted together in the balance, so every fault of the
+link also breaks ``credits_balanced``, and the check stops at the first step with a failure.
+FM4 is therefore caught by the balance and the flit count in the cycle of the missing
+lookahead, one cycle before ``flit_after_la`` would see the flit without it.
 
 Proofs of samples and of the drain bound
 ----------------------------------------
