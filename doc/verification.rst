@@ -1044,8 +1044,19 @@ FM4    credits  ``euf_inj.v``           the injector takes a credit and sends it
                                                                                       at the tile 0
                                                                                       injector, VN1 VC0,
                                                                                       step 17 (cycle 8)
-FM5    credits  ``euf_inj.v``           the injector's lookahead names the other VC   FM5_RESULT
-                                        of the flit's network
+FM5    credits  ``euf_inj.v``           the injector's lookahead names the other VC   ``credits_balanced``
+                                        of the flit's network                         and ``flits_counted``
+                                                                                      at the tile 0
+                                                                                      injector, VN1 VC0
+                                                                                      and VC1, step 17
+                                                                                      (cycle 8)
+FM6    credits  ``euf_inj.v``           the injector sends its flit on the other VC   ``flit_vc_of_la``,
+                                        of its lookahead's network                    ``credits_balanced``
+                                                                                      and ``flits_counted``
+                                                                                      at the tile 0
+                                                                                      injector, VN1 VC0
+                                                                                      and VC1, step 19
+                                                                                      (cycle 9)
 FM2    order    ``euf_ntf.v``           the notification node drops its south         ``node_near`` at
                                         neighbour from the merge                      tiles 0 and 1, step
                                                                                       17 (cycle 8)
@@ -1056,16 +1067,18 @@ took 25 minutes on this machine with other jobs running (FM1 1,521 s and FM2 1,2
 parallel). FM2 is caught first by a helper, since the nodes of tiles 0 and 1 miss the bits of
 tiles 2 and 3 in phase 2, before the decision phase of that window.
 
-FM3 to FM5 aim at ``flits_counted``, ``flit_after_la`` and ``flit_vc_of_la``, which FM1 does not
+FM3 to FM6 aim at ``flits_counted``, ``flit_after_la`` and ``flit_vc_of_la``, which FM1 does not
 reach. They run as bounded checks of 30 steps (15 cycles), since the first VN1 request from the
 control block reaches the injector of tile 0 at about step 17. We ran them through
-``dv/formal/mutants.sh`` on a copy of the table that held only these rows, at a load of 40 to
-70: FM3 took 2,653 s and FM4 2,263 s, in parallel, FM5 FM5_TIME. FM3 and FM4 ran before the
-injector queue helpers were added to the job, which can only make a bounded check fail
-earlier. A lookahead and its flit are counted together in the balance, so every fault of the
-link also breaks ``credits_balanced``, and the check stops at the first step with a failure.
-FM4 is therefore caught by the balance and the flit count in the cycle of the missing
-lookahead, one cycle before ``flit_after_la`` would see the flit without it.
+``dv/formal/mutants.sh`` on copies of the table that held only these rows, while other jobs
+kept the machine loaded (a load of 25 to 70). FM3 took 2,653 s and FM4 2,263 s, run together,
+and FM5 863 s and FM6 697 s in runs of their own. FM3 and FM4 ran before the injector queue
+helpers were added to the job, which can only make a bounded check fail earlier. A lookahead and its flit are counted together in the balance, so every fault of
+the link also breaks ``credits_balanced``, and the check stops at the first step with a
+failure. FM4 and FM5 are therefore caught by the balance and the flit count in the cycle of
+the wrong lookahead, one cycle before ``flit_after_la`` or ``flit_vc_of_la`` would see the
+flit. FM6 changes the flit and leaves its lookahead, so that ``flit_vc_of_la`` fails in the
+same step as the balance.
 
 Proofs of samples and of the drain bound
 ----------------------------------------
