@@ -1203,6 +1203,71 @@ module tb_mode_env #(
         "random run reached every rule");
   endtask
 
+  // The ports restarted behind START_TS after going down, so none reports a header at or past
+  // it and a commit that halves the frame arms with the pointer beyond the new frame's end.
+  // The interface specification's barrier rule then wraps the pointer on its next step and
+  // skips no group on a frame jump.
+  task automatic scn_shrink_behind();
+    logic [CFG_W-1:0] c;
+    int unsigned skips;
+    bit applied;
+    apply_reset("shrink behind the pointer");
+    next_window();
+    start_fabric(0, 4, 3000);
+    near_in[0] = 1;
+    windows(100);
+    near_in[0] = 0;
+    check(ptr_ts_0 == 3000 && ptr_group_0 == 100, "pointer at group 100 of 128");
+    @(negedge clk);
+    skips = skip_count_0;
+    check(skips == 100, "one skip per near step");
+    next_window();
+
+    c = make_cfg(1, 0, 0, 0, 2, 2996);
+    cfg_shadow = c;
+    csr_commit = 1;
+    next_window();
+    check(st_taken_0, "commit of 64 groups per frame taken");
+    next_window();
+    check(pend_armed_0 && !st_refused_0 && act_cfg_0 != c,
+          "no port past START_TS: the change of channel count arms");
+    next_window();
+    check(cfg_activate_0 && act_cfg_0 == c && ptr_ts_0 == 3000 && ptr_group_0 == 100,
+          "activation at the next boundary keeps the pointer beyond the new frame");
+    windows(2);
+    check(ptr_ts_0 == 3000 && ptr_group_0 == 100 && skip_count_0 == skips,
+          "silent links leave the pointer still");
+
+    // a frame jump from beyond the end skips nothing
+    past_in[P-1] = 1;
+    next_window();
+    past_in[P-1] = 0;
+    check(ptr_ts_0 == 3004 && ptr_group_0 == 0, "past jumps to group 0 of the next frame");
+    @(negedge clk);
+    check(skip_count_0 == skips, "no group left in the frame to skip");
+
+    // a near step from beyond the end wraps to the next frame
+    apply_reset("shrink behind the pointer, near step");
+    next_window();
+    start_fabric(0, 4, 3100);
+    near_in[0] = 1;
+    windows(90);
+    near_in[0] = 0;
+    check(ptr_ts_0 == 3100 && ptr_group_0 == 90, "pointer at group 90 of 128");
+    commit_and_wait(make_cfg(1, 0, 0, 0, 2, 3096), applied);
+    check(applied && ptr_ts_0 == 3100 && ptr_group_0 == 90,
+          "the change applies with the pointer beyond the new frame");
+    @(negedge clk);
+    skips = skip_count_0;
+    next_window();
+    near_in[1%P] = 1;
+    next_window();
+    near_in[1%P] = 0;
+    check(ptr_ts_0 == 3104 && ptr_group_0 == 0, "near wraps to group 0 of the next frame");
+    @(negedge clk);
+    check(skip_count_0 == skips + 1, "the near step counts one skip");
+  endtask
+
   initial begin
     finished = 0;
     passed = 0;
@@ -1221,6 +1286,7 @@ module tb_mode_env #(
     scn_halt_resume();
     scn_reset_mid_round();
     scn_random();
+    if ($test$plusargs("SHRINK_BEHIND")) scn_shrink_behind();
     @(negedge clk);
     finished = 1;
   end
