@@ -181,6 +181,10 @@ mode_a, mode_b,      mode controller and notification node in 2x2 and 4x4 meshes
 mode_random_state    against a rule model: identical state at every tile, vector is
                      the OR of the own bits, barrier rule, commit, nack, arming,
                      activation only between rounds, halt and resume
+mode_shrink_behind   the mode bench with one more case: a commit that halves the        passes
+                     frame arms with no port past START_TS and activates with the
+                     pointer beyond the new frame's end, then a frame jump skips
+                     nothing and a near step wraps to the next frame
 stg_a, stg_small,    ingress and staging at 64 KB and 8 KB: every read cell against     passes
 stg_random_state     an independent pattern, skew and FORCE, the 4,096-cycle window,
                      start-up skew, position recycling (safe and unsafe), late,
