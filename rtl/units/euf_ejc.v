@@ -274,7 +274,10 @@ module euf_ejc #(
   assign alloc = rnd_start & (start_need != {USED_W{1'b0}}) & (free_now >= start_need) & ~tbl_valid_reg[start_idx];
 
   wire [RIDX_W-1:0] close_idx = rnd_close_num[RIDX_W-1:0];
-  wire close_hit = rnd_close & tbl_valid_reg[close_idx] & (tbl_rnd_reg[close_idx] == rnd_close_num);
+  // A close for an entry already closed is a later round with the same number, whose cells this
+  // tile does not hold, so it must not restart the drain timer.
+  wire close_hit = rnd_close & tbl_valid_reg[close_idx] & ~tbl_closed_reg[close_idx]
+      & (tbl_rnd_reg[close_idx] == rnd_close_num);
 
   // The order queue has an entry per valid table entry and cannot overflow, so its room and
   // count are left unused.

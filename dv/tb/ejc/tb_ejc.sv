@@ -335,6 +335,34 @@ module tb_ejc;
     u_low.check(busy_cycles > busy_before, "long_stall: BUSY never held a round back");
   endtask
 
+  // A round held at the high tile by a missing source and a long drain bound shares its 8-bit
+  // number with the round 256 later, which that tile takes no cells of. The later close must
+  // leave the held round's drain timer alone, so the held round leaves one drain bound after
+  // its own close, not one after the later close.
+  task automatic t_alias_close();
+    int closed_at;
+    int rel_before;
+    knobs(0, 0, 0, 0, ReadyAlways);
+    round_gap = 40;
+    rel_before = u_high.rel_count;
+    u_high.dead_src = 3;
+    start_round(make_cfg(0, 0, 0, 60000));
+    u_high.dead_src = -1;
+    for (int i = 0; i < 256; i++) begin
+      start_round(make_cfg(0, 2, 1, 60000));
+    end
+    while (close_q.size() > 0) @(posedge clk);
+    closed_at = cycle;
+    u_high.check(u_high.rel_count == rel_before,
+                 "alias_close: the held round left before the later close");
+    while (u_high.rel_count == rel_before && (cycle - closed_at) < 70000) @(posedge clk);
+    $display("alias_close: the held round left %0d cycles after the later close",
+             cycle - closed_at);
+    u_high.check((cycle - closed_at) < 55000,
+                 "alias_close: the later close restarted the held round's drain bound");
+    wait_idle("alias_close");
+  endtask
+
   // Sustained rate: rounds as fast as BUSY allows. The X-engine holds off until the ring is
   // full of blocks and never stalls after that, so every cycle from the first beat on has a
   // block ready unless the sequencer falls behind.
@@ -419,6 +447,7 @@ module tb_ejc;
     t_stray();
     t_mixed();
     t_long_stall();
+    t_alias_close();
     t_rate(0, 0, 0);
     t_rate(1, 0, 0);
     t_rate(1, 1, 1);
