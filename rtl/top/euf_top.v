@@ -281,9 +281,23 @@ module euf_top #(
   endgenerate
 
   // READY IN RESET
-  // The units see reset through the pipeline, so the raw input also holds both ready outputs
-  // low from the first cycle of a reset.
-  assign s_axis_tready = tile_tready & {P{rst_n}};
-  assign s_apb_pready  = csr_pready & rst_n;
+  // The units see reset through the pipeline, so both ready outputs are also held low from the
+  // first cycle of a reset until the third cycle after it. A reset of one cycle would otherwise
+  // reach the tiles two cycles after the ports had opened again and drop what they took.
+  localparam [1:0] OPEN_CYCLE = 2'd2;
+  reg [1:0] open_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_count_reg <= 2'd0;
+    end else if (open_count_reg != OPEN_CYCLE) begin
+      open_count_reg <= open_count_reg + 2'd1;
+    end
+  end
+
+  wire ports_open = rst_n && (open_count_reg == OPEN_CYCLE);
+
+  assign s_axis_tready = tile_tready & {P{ports_open}};
+  assign s_apb_pready  = csr_pready & ports_open;
 
 endmodule

@@ -913,6 +913,35 @@
     check_monitors(1'b0);
   endtask
 
+  // A reset of one cycle while no tile is a source and every gated unit is idle. The shadow
+  // tables hold a written layout before it and must be back at the reset schedule after it, and
+  // a run from there must be whole.
+  task automatic test_sched_reset_short();
+    bit [31:0] status;
+    if (P != 16) $fatal(1, "the reference schedule is for the 4x4 array");
+    cfg = make_cfg(1'b0, 0, 0, Channels, StartTs);
+    reset_dut();
+    shadow_copy = reference_table();
+    write_shadow_table(variant_table());
+    expect_table(variant_table(), 1'b0, "shadow tables before the reset");
+    repeat (50) @(posedge clk);
+    reset_dut(1);
+    shadow_copy = reference_table();
+    expect_table(reference_table(), 1'b0, "shadow tables after a reset of one cycle");
+    expect_table(reference_table(), 1'b1, "active tables after a reset of one cycle");
+    u_apb.configure(1'b1, cfg.fmt, 0, 0, cfg.channels, cfg.start_ts, 96, 65535);
+    u_apb.commit(1'b1, status);
+    expect_table(reference_table(), 1'b1, "active tables after a commit from reset");
+    clear_plan();
+    plan_streams(P, StartTs, 2, cfg.fmt, Channels);
+    random_skew(32);
+    predict_from_plan(cfg);
+    feng_go = 1'b1;
+    wait_traffic();
+    check_counters(1'b1, 1'b1);
+    check_monitors(1'b0);
+  endtask
+
   // TEST SELECTION
   task automatic run_mode_test(string name, output bit found);
     int fmt_arg, sources, egress, channels, frames;
@@ -930,6 +959,7 @@
       "mode_stall": test_mode_stall();
       "sched_reload": test_sched_reload();
       "sched_reset": test_sched_reset();
+      "sched_reset_short": test_sched_reset_short();
       default: found = 1'b0;
     endcase
   endtask
