@@ -311,3 +311,39 @@ A review of the staging and ingress rework found the faults below.
        every update at the free edge wins over the free, as the RTL already did.
      - stg_a, stg_small (a round start on each step, a take on the free edge), view
        scrub case
+
+The induction traces of the formal proofs and a test written from them found the faults
+below after the release review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - P-1
+     - A reset of one cycle while a tile is neither a source nor an egress. The staging,
+       injector, ejector and sequencer gates opened only from the registered enables, one
+       edge after the reset, so those units kept their state, schedule tables included.
+     - high
+     - Every gate also opens on the tile reset itself, and the power checker asserts that
+       every gate is open in every reset cycle.
+     - top_sched_reset_short, ``a_reset_open`` in every top-level test
+   * - P-2
+     - Both ready outputs opened again one cycle after a reset of one cycle, before the
+       reset had reached the tiles through their pipelines, so a beat or an access taken
+       there was lost.
+     - medium
+     - The top holds both ready outputs low until the third cycle after the reset, as the
+       interface specification (section Reset) states for every reset length.
+     - top_sched_reset_short (``a_ready_low_in_pipe``)
+   * - P-3
+     - A round held at a tile that is not an egress of the rounds after it shares its
+       8-bit number with the round 256 later. The close of that later round restarted the
+       held round's drain timer, so its blocks waited a second drain bound.
+     - low
+     - A close is taken only by a table entry that is still open.
+     - ejc_a and ejc_b (alias close case)

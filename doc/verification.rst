@@ -807,37 +807,17 @@ open. A frame holds a multiple of 32 groups and the slot count divides 32.
      - Points
      - Reason
    * - rtl/units/euf_stg_slots.v
-     - ``if (do_start && (start_slot == q_slot)) begin``
-     - both if
-     - A round start is for the slot before the pointer's slot (slot SLOTS - 1 against slot 0
-       after the last group of a frame), never for the slot at the pointer.
-   * - rtl/units/euf_stg_slots.v
-     - ``q_state_next = SL_RELEASE;``
+     - ``end else if (q_end) begin``
      - line
-     - Body of the start branch above.
-   * - rtl/units/euf_stg_slots.v
-     - ``if (end_now && (rel_slot == q_slot)) begin``
-     - both if
      - A release ends while the pointer holds the group after the released one, so never on the
        slot at the pointer. The unit bench reaches it only by moving the pointer with reads
-       outstanding, which the mode unit never does.
+       outstanding, which the mode unit never does. A round start on the slot at the pointer is
+       ruled out the same way (it is for the slot before the pointer's), but it is one term of
+       ``q_clear`` and carries no point of its own.
    * - rtl/units/euf_stg_slots.v
-     - ``q_state_next = end_keep ?``
-     - both
-     - Body of the release end branch above.
-   * - rtl/units/euf_stg_slots.v
-     - ``q_state_next = end_keep ? ... if (end_keep) begin``
-     - both
-     - Inside the release end branch above. The line's own text also occurs in the slot and view
-       updates.
-   * - rtl/units/euf_stg_slots.v
-     - ``q_tag_next = rf_tag_next;``
+     - ``start_ready_next = q_end_ready;``
      - line
-     - Inside the release end branch above.
-   * - rtl/units/euf_stg_slots.v
-     - ``q_ghi_next = rf_ghi_next;``
-     - line
-     - Inside the release end branch above.
+     - Body of the release end arm above.
 
 Three more arms of ``euf_stg_slots.v`` cannot be reached from reset but are not in the table:
 the ``look_take_reg`` terms of ``look_tag``, ``look_ghi`` and ``look_map``. The register holds a
