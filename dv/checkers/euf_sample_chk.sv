@@ -318,6 +318,14 @@ module euf_sample_chk #(
           a_sample_nowhere_else : assert (out_stray == {P{1'b0}});
         end
       end
+
+      // reach of the bound
+      always @(posedge clk) begin
+        if (rst_n) begin
+          c_block_start : cover (|out_blk_start);
+          c_sample_out : cover (|(out_blk_beat & out_present) && entered_reg);
+        end
+      end
 `else
       a_block_once :
       assert property (@(posedge clk) disable iff (chk_off) !start_twice && !start_many);

@@ -3,7 +3,9 @@
 
 module euf_fml_env #(
     parameter FLIT_W       = 256,
-    parameter TRACKED_DATA = 1
+    parameter TRACKED_DATA = 1,
+    parameter FIRST_TS_W   = 64,  // free low bits of each port's first timestamp
+    parameter GAPS         = 1  // ingress valid free, or else high from the start of traffic
 ) (
     input wire clk,
 
@@ -47,6 +49,7 @@ module euf_fml_env #(
   localparam [9:0] RESET_CYCLES = 10'd4;
   localparam [9:0] TRAFFIC_START = 10'd8;  // ingress ready is high from here on
   localparam [9:0] APB_START = 10'd9;
+  localparam [63:0] FIRST_TS_MASK = (FIRST_TS_W >= 64) ? {64{1'b1}} : ((64'd1 << FIRST_TS_W) - 64'd1);
   localparam [31:0] CTRL_RUN = 32'h0000_0201;  // run, 8+8, all sources and egress ports, 1,024 channels
 
   // TIME AND RESET
@@ -126,14 +129,15 @@ module euf_fml_env #(
       reg [13:0] beat_reg = 14'd0;
       reg started_reg = 1'b0;
       reg [63:0] ts_reg = 64'd0;
-      wire [63:0] ts = started_reg ? ts_reg + 64'd4 : fe_first_ts[p*64+:64];
+      wire [63:0] first_ts = fe_first_ts[p*64+:64] & FIRST_TS_MASK;
+      wire [63:0] ts = started_reg ? ts_reg + 64'd4 : first_ts;
       wire [127:0] header = {
         `EUF_IH_SYNC, 22'd0, CBLK, `EUF_FMT_8B, PORT_ID, ts
       };
       wire trk_here = TRACKED_DATA && trk_in_frame && (trk_port == PORT_ID)
           && (ts_reg == trk_ts) && (beat_reg == trk_beat);
       wire [127:0] payload = trk_here ? trk_lane : 128'd0;
-      wire valid = fe_valid[p] && (cycle_reg >= TRAFFIC_START);
+      wire valid = (fe_valid[p] || !GAPS) && (cycle_reg >= TRAFFIC_START);
       assign s_axis_tvalid[p] = valid;
       assign s_axis_tdata[p*AXIS_W+:AXIS_W] = (beat_reg == 14'd0) ? header : payload;
       assign s_axis_tlast[p] = beat_reg == FRAME_LAST;

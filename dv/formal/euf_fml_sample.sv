@@ -1,7 +1,13 @@
 // Sample proof harness: the 2x2 array under its legal environment and the tracked-sample checker.
 `include "euf_defs.vh"
 
-module euf_fml_sample (
+module euf_fml_sample #(
+    parameter PORT = -1,  // source port of the sample, -1 for free
+    parameter ANT  = -1,  // antenna within the port, -1 for free
+    parameter POL  = -1,  // polarization, -1 for free
+    parameter FIRST_TS_W = 64,  // free low bits of each port's first timestamp
+    parameter GAPS = 1  // ingress valid free, or else high from the start of traffic
+) (
     input wire             clk,
     input wire [      3:0] fe_valid,
     input wire [ 4*64-1:0] fe_first_ts,
@@ -13,9 +19,12 @@ module euf_fml_sample (
   localparam AXIS_W = 4 * `EUF_AXIS_W;
 
   // TRACKED SAMPLE
-  (* anyconst *) reg [3:0] trk_port;
-  (* anyconst *) reg [2:0] trk_ant;
-  (* anyconst *) reg trk_pol;
+  (* anyconst *) reg [3:0] any_port;
+  (* anyconst *) reg [2:0] any_ant;
+  (* anyconst *) reg any_pol;
+  wire [3:0] trk_port = (PORT < 0) ? any_port : PORT;
+  wire [2:0] trk_ant = (ANT < 0) ? any_ant : ANT;
+  wire trk_pol = (POL < 0) ? any_pol : POL;
   (* anyconst *) reg [`EUF_CHAN_W-1:0] trk_chan;
   (* anyconst *) reg [2:0] trk_time;
   (* anyconst *) reg [`EUF_TS_W-1:0] trk_ts;
@@ -37,7 +46,9 @@ module euf_fml_sample (
 
   euf_fml_env #(
       .FLIT_W(256),
-      .TRACKED_DATA(1)
+      .TRACKED_DATA(1),
+      .FIRST_TS_W(FIRST_TS_W),
+      .GAPS(GAPS)
   ) u_env (
       .clk(clk),
       .fe_valid(fe_valid),

@@ -1,49 +1,25 @@
-# bounded: a model check of 350 cycles (2.7 rounds of 128 cycles from reset), not an unbounded proof.
+# bounded: a model check of 280 cycles from reset (the first blocks leave the array from about cycle 250), not an unbounded proof.
 
 [options]
 mode bmc
-depth 350
+depth 280
+vcd off
+skip_prep on
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
-read_verilog -sv -formal -D EUF_FORMAL -I . euf_cg_open.v euf_credit_cnt.v euf_fifo.v euf_ram_1r1w.v euf_ram_sp.v euf_rr_arb.v euf_rst_pipe.v euf_csr.v euf_pwr.v euf_mode.v euf_ntf.v euf_ing.v euf_stg.v euf_inj_sched.v euf_inj.v euf_rtr_vcbuf.v euf_rtr_input.v euf_rtr_output.v euf_rtr.v euf_ejc_bank.v euf_ejc.v euf_seq.v euf_tgt.v euf_tile.v euf_top.v euf_sample_chk.sv euf_fml_env.sv euf_fml_sample.sv
-hierarchy -top euf_fml_sample
-prep -top euf_fml_sample
-setundef -zero -init
-setundef -zero
+read_verilog -sv -formal -D EUF_FORMAL -I rtl/include rtl/common/*.v rtl/units/*.v rtl/top/*.v
+read_verilog -sv -formal -D EUF_FORMAL -I rtl/include -overwrite euf_cg_open.v euf_fml_sample_ram.v
+read_verilog -sv -formal -D EUF_FORMAL -I rtl/include euf_sample_chk.sv euf_fml_env.sv euf_fml_sample.sv
+script euf_fml_sample_map.ys
 
 [files]
-../../rtl/include/euf_cfg_source.vh
-../../rtl/include/euf_defs.vh
-../../rtl/include/euf_ref_sched.vh
-../../rtl/include/euf_ts_below.vh
-../../rtl/common/euf_credit_cnt.v
-../../rtl/common/euf_fifo.v
-../../rtl/common/euf_ram_1r1w.v
-../../rtl/common/euf_ram_sp.v
-../../rtl/common/euf_rr_arb.v
-../../rtl/common/euf_rst_pipe.v
-../../rtl/units/euf_csr.v
-../../rtl/units/euf_pwr.v
-../../rtl/units/euf_mode.v
-../../rtl/units/euf_ntf.v
-../../rtl/units/euf_ing.v
-../../rtl/units/euf_stg.v
-../../rtl/units/euf_inj_sched.v
-../../rtl/units/euf_inj.v
-../../rtl/units/euf_rtr_vcbuf.v
-../../rtl/units/euf_rtr_input.v
-../../rtl/units/euf_rtr_output.v
-../../rtl/units/euf_rtr.v
-../../rtl/units/euf_ejc_bank.v
-../../rtl/units/euf_ejc.v
-../../rtl/units/euf_seq.v
-../../rtl/units/euf_tgt.v
-../../rtl/top/euf_tile.v
-../../rtl/top/euf_top.v
+rtl ../../rtl
 euf_cg_open.v
+euf_fml_sample_ram.v
+euf_fml_sample_map.ys
 ../checkers/euf_sample_chk.sv
 euf_fml_env.sv
 euf_fml_sample.sv
