@@ -974,7 +974,23 @@ The checker (``euf_sample_chk``) then asserts at every egress port:
 
 Together these say that the sample appears exactly once in its place or its block carries the
 source masked, except that a block that never appears (a skipped group, or one still in flight at
-the end of the bound) is not flagged.
+the end of the bound) is not flagged. Two cover statements of the checker mark the reach of a
+bound: ``c_block_start`` (the header of the sample's block leaves an egress port) and
+``c_sample_out`` (the sample's beat leaves with the sample present in the mask).
+
+The job is a bit-level bounded check (abc bmc3). Its script (``euf_fml_sample_map.ys``) maps the
+RAMs and the logic to gates per module, ties undefined bits to zero and then flattens the array.
+In this job the RAM wrapper is replaced by ``euf_fml_sample_ram.v``, which keeps only the one
+nonzero word that a RAM can hold under the zero data background, with its address, and reads
+zero at every other address. Its assertion ``a_ram_one_word`` fails the proof if a second
+nonzero word is ever written while the first is held, so the model is exact in every run that
+passes. This shrinks the 64 KB of staging and ejector RAM per tile to one word per bank.
+
+The harness has parameters for split or reduced runs, all free in the job as committed:
+``PORT``, ``ANT`` and ``POL`` fix the sample's source port, antenna and polarization,
+``FIRST_TS_W`` keeps only the low bits of each port's first timestamp, and ``GAPS`` = 0 holds
+ingress valid high from cycle 8. A run with any of them set covers only its part, and a set of
+runs covers the whole only if their values together span every choice.
 
 Drain bound (``dv/formal/drain_bound.sby``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1018,49 +1034,70 @@ environment (``euf_fml_env``) is legal but reduced, and every restriction is lis
 * In the sample job every data bit but the tracked sample is zero, and in the drain job every
   data bit is zero. With legal frames the design takes no decision on payload data, and the zero
   background is what lets the sample job see a copy of the sample anywhere.
-* Registers without reset start at zero. RAM contents start free.
+* Registers without reset start at zero. RAM contents start free in the drain job and at zero
+  in the sample job, whose RAM model reads zero from a word never written. A design fault that
+  sends out a word that was never written (stale macro contents) is therefore not seen by the
+  sample job, which reads zero there.
+* The sample job ties undefined bits (the result of a select past the end of a vector) to zero.
 
 Depth, run time and what is left open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Neither job is unbounded, and neither has yet finished its bound. Both are written as bounded
-model checks (smtbmc with yices), 350 cycles for the sample job and 400 for the drain job. A 2x2
-round is 16 slots of 8 cycles, 128 cycles, and the bound has to reach past the first round:
+Neither job is unbounded, and neither has yet finished its bound. The sample job is a bounded
+check of 280 cycles (bit level, abc bmc3, one step per cycle) and the drain job one of 400
+cycles (smtbmc with yices). A 2x2 round is 16 slots of 8 cycles, 128 cycles, and the bound has
+to reach past the first blocks:
 
 * the commit of run takes about 40 cycles from reset to the activation window;
 * group 0 needs 129 ingress beats (header and 16 channels of 8 beats) before HAVE;
 * the round starts one window later and closes 128 cycles after that.
 
-The first round therefore closes at about cycle 320 at the earliest, and the first block reaches
-an egress port at about cycle 250. A shallower bound checks nothing of either property, so we
-did not cut the depth to make the jobs pass.
+The first block reaches an egress port at about cycle 250 and the first round closes at about
+cycle 320. A shallower bound checks nothing of either property, so we did not cut the depth to
+make the jobs pass. The 280 cycles of the sample job cover the first complete blocks, which
+need every source's cell, but not the masked blocks of a round, which leave only after its
+close and the drain bound.
 
-What was run, on the shared 8-core machine under heavy load:
+What was run for the sample job, on the shared 8-core machine with a load average of 40 to 65
+(other helpers' simulations and proofs), so every time below is several times the time on an
+idle machine:
+
+* With the one-word RAM model and the mapping script, the job's own model step (reading,
+  elaborating, mapping and flattening) took 867 s (361 s of processor time, 4.9 GB). The
+  flattened array has about 124,000 flip-flops. The proof flow's own conversion to an AIG runs
+  after that and took several more minutes, so the job spends about half of its
+  ``FORMAL_TIMEOUT`` before the first frame.
+* Converted by hand in the same way, with the sample's port, antenna and polarization fixed
+  (one lane of data), the model is an AIG of 124,364 latches and 915,643 AND gates. bmc3 took
+  6 s to frame 0, passed frames 0 to 50 in about 40 s, and then slowed to 13, 25 and 30 s for
+  frames 54, 55 and 56, with the conflicts growing tenfold. It was stopped at frame 56. With
+  Glucose (``-g``) it reached frame 52 after 99 s, and with CaDiCaL (``-c``) frame 40 after 85 s.
+* ABC's ``scorr`` on the same AIG had not finished after 10 minutes and was stopped.
+
+So the job does not reach its depth within ``FORMAL_TIMEOUT``, and ``make formal`` fails on it
+(a job that does not finish is a failure). No frame past 56 was checked, and ``c_sample_out``
+has not been reached in a proof. The drain job's runs are described in its own notes below.
 
 * The drain model took 3 to 6 minutes to build. A yices run of it without the per-step
   assumption check reached step 43 (cycle 43, before any round) after 17 minutes, with steps 41
   to 43 taking about 2.5 minutes each and growing. With bitwuzla 6 steps took 88 seconds, the
-  later ones 12 to 23 seconds each. The sample model (FLIT_W = 256) did not finish the
-  assumption check of step 1 within a minute. At these rates the bounds above take far longer
-  than a working day, so neither job was run to its depth, and ``make formal`` fails on both (a
-  job that does not finish is a failure).
-* A bit-level run (abc bmc3 after mapping the RAMs, so that constants fold through the zero
-  data) was set up as a job. The drain model has 2.15 million cells at bit level, and the job's
-  AIG conversion took 14 to 24 minutes and stopped on undefined constants that the conversion
-  makes after our script. Converted by hand instead, with the undefined constants set to zero
-  after mapping, the drain model became an AIG of 108,711 latches and 784,483 AND gates, and
-  bmc3 reached frame 90 in 5 minutes, about 25 seconds a frame and growing (frames 0 to 56 fold
-  to constants). It was stopped there, far short of the first round close. This is the route
-  to finish both jobs, but the job files still use smtbmc, whose flow was the one run to the
-  end of its setup.
+  later ones 12 to 23 seconds each. At these rates its bound takes far longer than a working
+  day.
+* A bit-level run of the drain model (abc bmc3 after mapping the RAMs) converted by hand, with
+  the undefined constants set to zero after mapping, became an AIG of 108,711 latches and
+  784,483 AND gates, and bmc3 reached frame 90 in 5 minutes, about 25 seconds a frame and
+  growing (frames 0 to 56 fold to constants). It was stopped there, far short of the first
+  round close.
 * k-induction and PDR were not run. Induction on the whole array needs invariants over every
-  RAM and queue of four tiles, and PDR is out of reach at 2 million cells.
+  RAM and queue of four tiles, and PDR is out of reach at this size. The compositional proof of
+  the sample placement (the egress half, ``euf_ejc`` and ``euf_seq``, and the ingress half,
+  ``euf_ing``, ``euf_stg`` and ``euf_inj``, each with its network side free) was not written.
 
 Left open, until the jobs finish: every consequent of both properties beyond the first steps,
 that is no sample reaching an egress port and no round closing. The lasting limits of the
 environment are listed above (no reset in traffic, no error frames, no halt or second commit,
-one format, clock gates open). "At least once" is not claimed: a block that never appears is not
-flagged by the sample job.
+one format, clock gates open, RAMs from zero in the sample job). "At least once" is not
+claimed: a block that never appears is not flagged by the sample job.
 
 SVA twins
 ~~~~~~~~~
@@ -1100,8 +1137,10 @@ F1    drain_bound   the ejector loads the drain timer with the bound + 300      
 F2    sample_once   the ejector releases blocks with channel offset j xor 4        not run
 ====  ============  ===========================================================  ===========
 
-The script was not run to the end, because the jobs do not reach their depth (see above), so
-neither job has yet been shown to catch its bug. The same two faults were applied to copies of
+F2 runs to 280 cycles, the sample job's depth. The script was not run to the end, because the
+jobs do not reach their depth (see above), and F2 can show only in a frame past the first
+egress block, so neither job has yet been shown to catch its bug. The script now copies
+``dv/checkers`` into each copy as well, which both jobs read. The same two faults were applied to copies of
 the tree and run in simulation with the SVA twins (seed 1):
 
 * F1 in top_dead: ``a_release_after_drain`` fails at every tile, 30,696 times, while the
@@ -1125,7 +1164,8 @@ Known issues
   (top_xeng_pause), not back to back at 128 cycles as the interface specification states in
   its barrier rule, and a backlog drains at 7 cycles per round rather than 8.
 * ``make formal`` fails on sample_once and drain_bound: neither bounded model check finishes its
-  depth (350 and 400 cycles) in reasonable time on the full 2x2 array, so the sample and
+  depth (280 and 400 cycles) within ``FORMAL_TIMEOUT`` on the full 2x2 array (the sample job's
+  best depth is frame 56, far short of the first egress block at about cycle 250), so the sample and
   drain-bound properties are checked only by their SVA twins in simulation (section Formal
   proofs).
 

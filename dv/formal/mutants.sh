@@ -21,6 +21,7 @@ run_row() {
     mkdir -p "$dir/dv"
     cp -r "$root/rtl" "$dir/rtl"
     cp -r "$root/dv/formal" "$dir/dv/formal"
+    cp -r "$root/dv/checkers" "$dir/dv/checkers"
     if ! python3 - "$dir/$file" "$old" "$new" <<'PY'
 import sys
 path, old, new = sys.argv[1:4]

@@ -203,7 +203,7 @@ Verilator), on the RTL before the staging and ingress rework. The 4x4 tests had 
   lists the paths and the fixes not yet made.
 - `make formal` fails. The order job is proved, but the credits job is not decided (its
   induction fails on a start state that no run reaches), and the sample-once and drain-bound
-  jobs, bounded model checks of 350 and 400 cycles on the full 2x2 array, do not reach their
+  jobs, bounded model checks of 280 and 400 cycles on the full 2x2 array, do not reach their
   depth. The deliberate test bugs F1 and F2 are therefore not shown caught by their proofs,
   only by the SVA twins in simulation. The formal environment is reduced (one configuration,
   no halt or second commit, zero data besides the tracked sample), as `doc/verification.rst`
