@@ -14,6 +14,9 @@ read_verilog -sv -formal -D EUF_FORMAL -I rtl/include rtl/common/*.v rtl/units/*
 read_verilog -sv -formal -D EUF_FORMAL -I rtl/include -overwrite euf_cg_open.v euf_fml_sample_ram.v
 read_verilog -sv -formal -D EUF_FORMAL -I rtl/include euf_sample_chk.sv euf_fml_env.sv euf_fml_sample.sv
 script euf_fml_sample_map.ys
+async2sync
+chformal -lower
+chformal -cover -remove
 
 [files]
 rtl ../../rtl
