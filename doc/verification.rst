@@ -1063,20 +1063,29 @@ What was run for the sample job, on the shared 8-core machine with a load averag
 idle machine:
 
 * With the one-word RAM model and the mapping script, the job's own model step (reading,
-  elaborating, mapping and flattening) took 867 s (361 s of processor time, 4.9 GB). The
-  flattened array has about 124,000 flip-flops. The proof flow's own conversion to an AIG runs
-  after that and took several more minutes, so the job spends about half of its
-  ``FORMAL_TIMEOUT`` before the first frame.
-* Converted by hand in the same way, with the sample's port, antenna and polarization fixed
-  (one lane of data), the model is an AIG of 124,364 latches and 915,643 AND gates. bmc3 took
-  6 s to frame 0, passed frames 0 to 50 in about 40 s, and then slowed to 13, 25 and 30 s for
-  frames 54, 55 and 56, with the conflicts growing tenfold. It was stopped at frame 56. With
-  Glucose (``-g``) it reached frame 52 after 99 s, and with CaDiCaL (``-c``) frame 40 after 85 s.
-* ABC's ``scorr`` on the same AIG had not finished after 10 minutes and was stopped.
+  elaborating, mapping and flattening) took 867 s (361 s of processor time, 4.9 GB), and the
+  proof flow's conversion to an AIG about 490 s more. A second build, at a lower load, took
+  604 s for the model step and 664 s for the same conversion run by hand. The job thus
+  spends about 1,400 s of its 1,800 s ``FORMAL_TIMEOUT`` before the first frame.
+* The job's AIG, built as the job builds it and run by hand, has 124,902 latches and 967,532
+  AND gates. bmc3 passed frames 0 to 52 in 40 s and then slowed sharply, with frame 54 done at
+  108 s and frame 55 at 178 s, the conflicts doubling each frame. Of its 4,913 inputs, 4,512
+  have no name in the map file. They appear to be the start values that the AIG writer adds
+  for latches left without one, which makes the model more general, not less. Their source was
+  not traced. The script now sets start values again after flattening, which was not rerun.
+* With the sample's port, antenna and polarization fixed (one lane of data), an earlier build
+  of 124,364 latches and 915,643 AND gates reached frame 56 after 132 s, with frames 54 to 56
+  taking 13, 25 and 30 s. With Glucose (``-g``) it reached frame 52 after 99 s, and with
+  CaDiCaL (``-c``) frame 40 after 85 s. ABC's ``scorr`` on it had not finished after 10
+  minutes.
+* With ingress valid held high (``GAPS`` = 0), the model (154,126 latches, 1,129,434 AND
+  gates) has few conflicts, but the unrolling grows by about 250,000 variables a frame, and
+  bmc3 reached frame 79 after 259 s at about 35 s a frame and growing.
 
 So the job does not reach its depth within ``FORMAL_TIMEOUT``, and ``make formal`` fails on it
-(a job that does not finish is a failure). No frame past 56 was checked, and ``c_sample_out``
-has not been reached in a proof. The drain job's runs are described in its own notes below.
+(a job that does not finish is a failure). No run passed frame 79, none with the full
+environment passed frame 56, and ``c_sample_out`` has not been reached in a proof. The drain
+job's runs are below.
 
 * The drain model took 3 to 6 minutes to build. A yices run of it without the per-step
   assumption check reached step 43 (cycle 43, before any round) after 17 minutes, with steps 41

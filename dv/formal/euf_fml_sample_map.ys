@@ -16,5 +16,6 @@ opt_expr
 opt_clean
 setundef -zero
 flatten
+setundef -zero -init
 opt_expr
 opt_clean
