@@ -1067,9 +1067,11 @@ idle machine:
   proof flow's conversion to an AIG about 490 s more. A second build, at a lower load, took
   604 s for the model step and 664 s for the same conversion run by hand. The job thus
   spends about 1,400 s of its 1,800 s ``FORMAL_TIMEOUT`` before the first frame.
-* The job's AIG, built as the job builds it and run by hand, has 124,902 latches and 967,532
-  AND gates. bmc3 passed frames 0 to 52 in 40 s and then slowed sharply, with frame 54 done at
-  108 s and frame 55 at 178 s, the conflicts doubling each frame. Of its 4,913 inputs, 4,512
+* The job itself, run as ``make formal`` runs it at a load average of about 20, finished its
+  model at 570 s and its AIG at 1,117 s, and bmc3 then reached frame 58 at 1,697 s. At the
+  1,800 s limit it was in frame 59. Its AIG has 124,902 latches and 967,532 AND gates. Run by
+  hand on the same AIG, bmc3 passed frames 0 to 52 in 40 s and then slowed sharply (frame 55
+  at 178 s, frame 59 at 855 s), the conflicts doubling each frame. Of its 4,913 inputs, 4,512
   have no name in the map file. They appear to be the start values that the AIG writer adds
   for latches left without one, which makes the model more general, not less. Their source was
   not traced. The script now sets start values again after flattening, which was not rerun.
@@ -1080,11 +1082,11 @@ idle machine:
   minutes.
 * With ingress valid held high (``GAPS`` = 0), the model (154,126 latches, 1,129,434 AND
   gates) has few conflicts, but the unrolling grows by about 250,000 variables a frame, and
-  bmc3 reached frame 79 after 259 s at about 35 s a frame and growing.
+  bmc3 reached frame 91 after 1,063 s at about 100 s a frame and growing.
 
 So the job does not reach its depth within ``FORMAL_TIMEOUT``, and ``make formal`` fails on it
-(a job that does not finish is a failure). No run passed frame 79, none with the full
-environment passed frame 56, and ``c_sample_out`` has not been reached in a proof. The drain
+(a job that does not finish is a failure). Its best depth within the limit is frame 58 (cycle
+58). No run passed frame 91, none with the full environment passed frame 59, and ``c_sample_out`` has not been reached in a proof. The drain
 job's runs are below.
 
 * The drain model took 3 to 6 minutes to build. A yices run of it without the per-step
@@ -1173,10 +1175,10 @@ Known issues
   (top_xeng_pause), not back to back at 128 cycles as the interface specification states in
   its barrier rule, and a backlog drains at 7 cycles per round rather than 8.
 * ``make formal`` fails on sample_once and drain_bound: neither bounded model check finishes its
-  depth (280 and 400 cycles) within ``FORMAL_TIMEOUT`` on the full 2x2 array (the sample job's
-  best depth is frame 56, far short of the first egress block at about cycle 250), so the sample and
-  drain-bound properties are checked only by their SVA twins in simulation (section Formal
-  proofs).
+  depth (280 and 400 cycles) within ``FORMAL_TIMEOUT`` on the full 2x2 array (the sample
+  job's best depth is frame 58, far short of the first egress block at about cycle 250), so
+  the sample and drain-bound properties are checked only by their SVA twins in simulation
+  (section Formal proofs).
 
 Not yet covered
 ---------------
