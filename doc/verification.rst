@@ -1158,7 +1158,23 @@ The checker (``euf_sample_chk``) then asserts at every egress port:
 
 Together these say that the sample appears exactly once in its place or its block carries the
 source masked, except that a block that never appears (a skipped group, or one still in flight at
-the end of the bound) is not flagged.
+the end of the bound) is not flagged. Two cover statements of the checker mark the reach of a
+bound: ``c_block_start`` (the header of the sample's block leaves an egress port) and
+``c_sample_out`` (the sample's beat leaves with the sample present in the mask).
+
+The job is a bit-level bounded check (abc bmc3). Its script (``euf_fml_sample_map.ys``) maps the
+RAMs and the logic to gates per module, ties undefined bits to zero and then flattens the array.
+In this job the RAM wrapper is replaced by ``euf_fml_sample_ram.v``, which keeps only the one
+nonzero word that a RAM can hold under the zero data background, with its address, and reads
+zero at every other address. Its assertion ``a_ram_one_word`` fails the proof if a second
+nonzero word is ever written while the first is held, so the model is exact in every run that
+passes. This shrinks the 64 KB of staging and ejector RAM per tile to one word per bank.
+
+The harness has parameters for split or reduced runs, all free in the job as committed:
+``PORT``, ``ANT`` and ``POL`` fix the sample's source port, antenna and polarization,
+``FIRST_TS_W`` keeps only the low bits of each port's first timestamp, and ``GAPS`` = 0 holds
+ingress valid high from cycle 8. A run with any of them set covers only its part, and a set of
+runs covers the whole only if their values together span every choice.
 
 Drain bound (``dv/formal/drain_*.sby``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1332,53 +1348,85 @@ environment (``euf_fml_env``) is legal but reduced, and every restriction is lis
 * In the sample job every data bit but the tracked sample is zero, and in the drain run every
   data bit is zero. With legal frames the design takes no decision on payload data, and the zero
   background is what lets the sample job see a copy of the sample anywhere.
-* Registers without reset start at zero. RAM contents start free.
+* Registers without reset start at zero. RAM contents start free in the drain job and at zero
+  in the sample job, whose RAM model reads zero from a word never written. A design fault that
+  sends out a word that was never written (stale macro contents) is therefore not seen by the
+  sample job, which reads zero there.
+* The sample job ties undefined bits (the result of a select past the end of a vector) to zero.
 
 Depth, run time and what is left open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Neither the sample job nor the whole-array drain run is unbounded, and neither has yet finished
-its bound. Both are written as bounded model checks (smtbmc with yices), 350 cycles for the
-sample job and 400 for the drain run. A 2x2
-round is 16 slots of 8 cycles, 128 cycles, and the bound has to reach past the first round:
+its bound. The sample job is a bounded check of 280 cycles (bit level, abc bmc3, one step per
+cycle) and the whole-array drain run, now outside ``make formal``, one of 400 cycles (smtbmc with
+yices). A 2x2 round is 16 slots of 8 cycles, 128 cycles, and the bound has to reach past the
+first blocks:
 
 * the commit of run takes about 40 cycles from reset to the activation window;
 * group 0 needs 129 ingress beats (header and 16 channels of 8 beats) before HAVE;
 * the round starts one window later and closes 128 cycles after that.
 
-The first round therefore closes at about cycle 320 at the earliest, and the first block reaches
-an egress port at about cycle 250. A shallower bound checks nothing of either property, so we
-did not cut the depth to make the jobs pass.
+The first block reaches an egress port at about cycle 250 and the first round closes at about
+cycle 320. A shallower bound checks nothing of either property, so we did not cut the depth to
+make the jobs pass. The 280 cycles of the sample job cover the first complete blocks, which
+need every source's cell, but not the masked blocks of a round, which leave only after its
+close and the drain bound.
 
-What was run, on the shared 8-core machine under heavy load:
+What was run for the sample job, on the shared 8-core machine with a load average of 40 to 65
+(other helpers' simulations and proofs), so every time below is several times the time on an
+idle machine:
+
+* With the one-word RAM model and the mapping script, the job's own model step (reading,
+  elaborating, mapping and flattening) took 867 s (361 s of processor time, 4.9 GB), and the
+  proof flow's conversion to an AIG about 490 s more. A second build, at a lower load, took
+  604 s for the model step and 664 s for the same conversion run by hand. The job thus
+  spends about 1,400 s of its 1,800 s ``FORMAL_TIMEOUT`` before the first frame.
+* The job itself, run as ``make formal`` runs it at a load average of about 20, finished its
+  model at 570 s and its AIG at 1,117 s, and bmc3 then reached frame 58 at 1,697 s. At the
+  1,800 s limit it was in frame 59. Its AIG has 124,902 latches and 967,532 AND gates. Run by
+  hand on the same AIG, bmc3 passed frames 0 to 52 in 40 s and then slowed sharply (frame 55
+  at 178 s, frame 59 at 855 s), the conflicts doubling each frame. Of its 4,913 inputs, 4,512
+  have no name in the map file. They appear to be the start values that the AIG writer adds
+  for latches left without one, which makes the model more general, not less. Their source was
+  not traced. The script now sets start values again after flattening, which was not rerun.
+* With the sample's port, antenna and polarization fixed (one lane of data), an earlier build
+  of 124,364 latches and 915,643 AND gates reached frame 56 after 132 s, with frames 54 to 56
+  taking 13, 25 and 30 s. With Glucose (``-g``) it reached frame 52 after 99 s, and with
+  CaDiCaL (``-c``) frame 40 after 85 s. ABC's ``scorr`` on it had not finished after 10
+  minutes.
+* With ingress valid held high (``GAPS`` = 0), the model (154,126 latches, 1,129,434 AND
+  gates) has few conflicts, but the unrolling grows by about 250,000 variables a frame, and
+  bmc3 reached frame 91 after 1,063 s at about 100 s a frame and growing.
+
+So the job does not reach its depth within ``FORMAL_TIMEOUT``, and ``make formal`` fails on it
+(a job that does not finish is a failure). Its best depth within the limit is frame 58 (cycle
+58). No run passed frame 91, none with the full environment passed frame 59, and ``c_sample_out`` has not been reached in a proof. The drain
+job's runs are below.
 
 * The drain model took 3 to 6 minutes to build. A yices run of it without the per-step
   assumption check reached step 43 (cycle 43, before any round) after 17 minutes, with steps 41
   to 43 taking about 2.5 minutes each and growing. With bitwuzla 6 steps took 88 seconds, the
-  later ones 12 to 23 seconds each. The sample model (FLIT_W = 256) did not finish the
-  assumption check of step 1 within a minute. At these rates the bounds above take far longer
-  than a working day, so neither was run to its depth. ``make formal`` fails on the sample job (a
-  job that does not finish is a failure), and the drain run was moved out of it when the unit
+  later ones 12 to 23 seconds each. At these rates its bound takes far longer than a working
+  day, so it was not run to its depth, and it was moved out of ``make formal`` when the unit
   proof replaced it.
-* A bit-level run (abc bmc3 after mapping the RAMs, so that constants fold through the zero
-  data) was set up as a job. The drain model has 2.15 million cells at bit level, and the job's
-  AIG conversion took 14 to 24 minutes and stopped on undefined constants that the conversion
-  makes after our script. Converted by hand instead, with the undefined constants set to zero
-  after mapping, the drain model became an AIG of 108,711 latches and 784,483 AND gates, and
-  bmc3 reached frame 90 in 5 minutes, about 25 seconds a frame and growing (frames 0 to 56 fold
-  to constants). It was stopped there, far short of the first round close. This is the route
-  to finish both jobs, but the job files still use smtbmc, whose flow was the one run to the
-  end of its setup.
+* A bit-level run of the drain model (abc bmc3 after mapping the RAMs) converted by hand, with
+  the undefined constants set to zero after mapping, became an AIG of 108,711 latches and
+  784,483 AND gates, and bmc3 reached frame 90 in 5 minutes, about 25 seconds a frame and
+  growing (frames 0 to 56 fold to constants). It was stopped there, far short of the first
+  round close.
 * k-induction and PDR were not run on the whole array. Induction there needs invariants over
-  every RAM and queue of four tiles, and PDR is out of reach at 2 million cells, which is why the
-  drain bound is proved on one tile's egress side instead.
+  every RAM and queue of four tiles, and PDR is out of reach at this size, which is why the
+  drain bound is proved on one tile's egress side instead. The compositional proof of the
+  sample placement (the egress half, ``euf_ejc`` and ``euf_seq``, and the ingress half,
+  ``euf_ing``, ``euf_stg`` and ``euf_inj``, each with its network side free) was not written.
 
 Left open, until these runs finish: every consequent of the sample property, and of the drain
 property for the whole array, beyond the first steps, that is no sample reaching an egress port
 and no round closing in the array. The lasting limits of the
 environment are listed above (no reset in traffic, no error frames, no halt or second commit,
-one format, clock gates open). "At least once" is not claimed: a block that never appears is not
-flagged by the sample job.
+one format, clock gates open, RAMs from zero in the sample job). "At least once" is not
+claimed: a block that never appears is not flagged by the sample job.
 
 SVA twins
 ~~~~~~~~~
@@ -1431,9 +1479,12 @@ F4    drain_bound   the ejector releases only complete blocks, never on expiry  
 F1, F3 and F4 were run by ``dv/formal/mutants.sh`` as bounded checks of 16 steps (16 cycles, as
 the drain jobs have one clock) on a copy of the tree holding those rows only. F1 and F3 fail the
 timer invariant ``h_entry_timer_bound`` at step 3 (20 s and 21 s), and F4 fails
-``a_release_after_drain`` at step 10 (30 s). F1 and F3 are caught by a helper, because the bound job assumes the timer
-invariants that the timer job proves. F2 was not run, because the sample job does not reach its
-depth (see above), so it has not yet been shown to catch its bug. The same two faults were applied to copies of
+``a_release_after_drain`` at step 10 (30 s). F1 and F3 are caught by a helper, because the bound
+job assumes the timer invariants that the timer job proves. F2 runs to 280 cycles, the sample
+job's depth, and was not run, because the sample job does not reach its depth (see above) and F2
+can show only in a frame past the first egress block. So the sample job has not yet been shown
+to catch its bug. The script copies ``dv/checkers`` into each copy as well, which both kinds of
+job read. The same two faults F1 and F2 were applied to copies of
 the tree and run in simulation with the SVA twins (seed 1):
 
 * F1 in top_dead: ``a_release_after_drain`` fails at every tile, 30,696 times, while the
@@ -1454,15 +1505,10 @@ Known issues
   its barrier rule, and a backlog drains at 7 cycles per round rather than 8.
 * ``a_sequencer_frees``, the sequencer part of the drain bound, is not proved, and the drain
   bound on the whole array is left open (section Proofs of samples and of the drain bound).
-* ``make formal`` fails on sample_once: its bounded model check does not finish its depth (350
-  cycles) in reasonable time on the full 2x2 array, so the sample property is checked only by
-  its SVA twin in simulation. The drain bound is proved on one tile's egress side, and its
-  whole-array run is left open (section Proofs of samples and of the drain bound).
-* At a tile outside the egress set (E = P/2), the close of a round that carries the same 8-bit
-  number as a round the tile still holds, 256 rounds later, reloads that round's drain timer, so
-  its remaining blocks wait a second drain bound. The ejector matches a close against its round
-  table without checking that the entry is still open. Found by a bounded run of the drain
-  harness at tile 3, not by a test.
+* ``make formal`` fails on sample_once: its bounded check does not finish its depth (280 cycles)
+  within ``FORMAL_TIMEOUT`` on the full 2x2 array. Its best depth is frame 58, far short of the
+  first egress block at about cycle 250, so the sample property is checked only by its SVA twin
+  in simulation (section Proofs of samples and of the drain bound).
 
 Not yet covered
 ---------------
