@@ -634,22 +634,16 @@
   endtask
 
   // TEST SELECTION
-  task automatic run_case_test(string name, output bit found);
-    found = 1'b1;
-    case (name)
-      "dead_midcell": test_dead_midcell();
-      "hdr_backward": test_header("backward");
-      "hdr_dup": test_header("dup");
-      "hdr_gap": test_header("gap");
-      "hdr_flip": test_header("flip");
-      "hdr_short": test_header("short");
-      "hdr_long": test_header("long");
-      "commit_halve": test_commit_halve();
-      "xeng_stall_reads": test_xeng_stall_reads(8000, 3);
-      "xeng_stall_long": test_xeng_stall_reads(12000, 4);
-      "target4_skew": test_target4_skew();
-      "skew_past": test_skew_past();
-      "late_groups": test_late_groups();
-      default: found = 1'b0;
-    endcase
-  endtask
+  `EUF_TOP_TEST("dead_midcell", test_dead_midcell())
+  `EUF_TOP_TEST("hdr_backward", test_header("backward"))
+  `EUF_TOP_TEST("hdr_dup", test_header("dup"))
+  `EUF_TOP_TEST("hdr_gap", test_header("gap"))
+  `EUF_TOP_TEST("hdr_flip", test_header("flip"))
+  `EUF_TOP_TEST("hdr_short", test_header("short"))
+  `EUF_TOP_TEST("hdr_long", test_header("long"))
+  `EUF_TOP_TEST("commit_halve", test_commit_halve())
+  `EUF_TOP_TEST("xeng_stall_reads", test_xeng_stall_reads(8000, 3))
+  `EUF_TOP_TEST("xeng_stall_long", test_xeng_stall_reads(12000, 4))
+  `EUF_TOP_TEST("target4_skew", test_target4_skew())
+  `EUF_TOP_TEST("skew_past", test_skew_past())
+  `EUF_TOP_TEST("late_groups", test_late_groups())

@@ -348,3 +348,11 @@
     $display("recycle: %0d source groups delivered in part (cut short while recycling)", partial);
     check_monitors(1'b0);
   endtask
+
+  // TEST SELECTION
+  `EUF_TOP_TEST("commit_dead", test_commit_dead())
+  `EUF_TOP_TEST("silent", test_silent())
+  `EUF_TOP_TEST("bad_ts", test_bad_ts())
+  `EUF_TOP_TEST("commit_skew", test_commit_skew())
+  `EUF_TOP_TEST("commit_add", test_commit_add())
+  `EUF_TOP_TEST("recycle", test_recycle())

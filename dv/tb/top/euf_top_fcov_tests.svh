@@ -537,17 +537,11 @@
     check_monitors(1'b0);
   endtask
 
-  task automatic run_fcov_test(string name, output bit found);
-    int sources;
-    found = 1'b1;
-    if (!$value$plusargs("SOURCES=%d", sources)) sources = P;
-    case (name)
-      "drain_short": test_drain_short((sources == P) ? 0 : ((sources == P / 2) ? 1 : 2));
-      "apb_refusals": test_apb_refusals();
-      "dead_two": test_dead_two();
-      "commit_stall_small": test_commit_stall_small();
-      "mode_steps_small": test_mode_steps_small();
-      "stale_arrival": test_stale_arrival();
-      default: found = 1'b0;
-    endcase
-  endtask
+  // TEST SELECTION
+  `EUF_TOP_TEST("drain_short",
+                test_drain_short((arg_sources == P) ? 0 : ((arg_sources == P / 2) ? 1 : 2)))
+  `EUF_TOP_TEST("apb_refusals", test_apb_refusals())
+  `EUF_TOP_TEST("dead_two", test_dead_two())
+  `EUF_TOP_TEST("commit_stall_small", test_commit_stall_small())
+  `EUF_TOP_TEST("mode_steps_small", test_mode_steps_small())
+  `EUF_TOP_TEST("stale_arrival", test_stale_arrival())

@@ -914,22 +914,9 @@
   endtask
 
   // TEST SELECTION
-  task automatic run_mode_test(string name, output bit found);
-    int fmt_arg, sources, egress, channels, frames;
-    string walk;
-    found = 1'b1;
-    if (!$value$plusargs("FMT=%d", fmt_arg)) fmt_arg = 88;
-    if (!$value$plusargs("SOURCES=%d", sources)) sources = P;
-    if (!$value$plusargs("EGRESS=%d", egress)) egress = P;
-    if (!$value$plusargs("CHANNELS=%d", channels)) channels = Channels;
-    if (!$value$plusargs("FRAMES=%d", frames)) frames = 2;
-    if (!$value$plusargs("WALK=%s", walk)) walk = "mode_walk_a";
-    case (name)
-      "mode": test_mode_direct(fmt_arg == 44, sources, egress, channels, frames);
-      "mode_walk": test_mode_walk(walk, 8);
-      "mode_stall": test_mode_stall();
-      "sched_reload": test_sched_reload();
-      "sched_reset": test_sched_reset();
-      default: found = 1'b0;
-    endcase
-  endtask
+  `EUF_TOP_TEST("mode",
+                test_mode_direct(arg_fmt == 44, arg_sources, arg_egress, arg_channels, arg_frames))
+  `EUF_TOP_TEST("mode_walk", test_mode_walk(walk_name("mode_walk_a"), 8))
+  `EUF_TOP_TEST("mode_stall", test_mode_stall())
+  `EUF_TOP_TEST("sched_reload", test_sched_reload())
+  `EUF_TOP_TEST("sched_reset", test_sched_reset())

@@ -424,14 +424,6 @@
   endtask
 
   // TEST SELECTION
-  task automatic run_power_test(string name, output bit found);
-    int fmt_arg;
-    found = 1'b1;
-    if (!$value$plusargs("FMT=%d", fmt_arg)) fmt_arg = 88;
-    case (name)
-      "target3_bypass": test_target3_bypass(fmt_arg == 44);
-      "target3_idle": test_target3_idle();
-      "power_wake": test_power_wake();
-      default: found = 1'b0;
-    endcase
-  endtask
+  `EUF_TOP_TEST("target3_bypass", test_target3_bypass(arg_fmt == 44))
+  `EUF_TOP_TEST("target3_idle", test_target3_idle())
+  `EUF_TOP_TEST("power_wake", test_power_wake())

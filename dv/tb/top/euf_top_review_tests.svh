@@ -462,3 +462,8 @@
              euf_ref_model::masked_cells[DeadPort]);
 `endif
   endtask
+
+  // TEST SELECTION
+  `EUF_TOP_TEST("xeng_pause", test_xeng_pause())
+  `EUF_TOP_TEST("halt_resume", test_halt_resume())
+  `EUF_TOP_TEST("dead_full", test_dead_full())

@@ -512,17 +512,34 @@
     check_monitors(1'b0);
   endtask
 
-  `include "euf_top_corner_tests.svh"
-  `include "euf_top_review_tests.svh"
-  `include "euf_top_mode_tests.svh"
-  `include "euf_top_case_tests.svh"
-  `include "euf_top_power_tests.svh"
-  `include "euf_top_weak_tests.svh"
-  `include "euf_top_fcov_tests.svh"
-
   // TEST SELECTION
+  // Every test runs from an initial block of its own once the plusargs are read. Verilator
+  // inlines all tasks that an initial block calls into one coroutine, and a single block that
+  // called every test gave a function too large to compile.
+  bit    test_selected = 1'b0;
+  bit    test_claimed = 1'b0;
+  int    arg_fmt;
+  int    arg_sources;
+  int    arg_egress;
+  int    arg_channels;
+  int    arg_frames;
+  string arg_walk;
+
+  function automatic string walk_name(string fallback);
+    return (arg_walk == "") ? fallback : arg_walk;
+  endfunction
+
+`define EUF_TOP_TEST(NAME, BODY) \
+  initial begin \
+    wait (test_selected); \
+    if (test_name == NAME) begin \
+      test_claimed = 1'b1; \
+      BODY; \
+      finish_test(); \
+    end \
+  end
+
   initial begin
-    int fmt_arg;
     n_pass = 0;
     n_fail = 0;
     n_fail_printed = 0;
@@ -541,37 +558,35 @@
       end
     end
     if (!$value$plusargs("CASES=%s", cases_dir)) cases_dir = "dv/tests/cases";
-    if (!$value$plusargs("FMT=%d", fmt_arg)) fmt_arg = 88;
+    if (!$value$plusargs("FMT=%d", arg_fmt)) arg_fmt = 88;
+    if (!$value$plusargs("SOURCES=%d", arg_sources)) arg_sources = P;
+    if (!$value$plusargs("EGRESS=%d", arg_egress)) arg_egress = P;
+    if (!$value$plusargs("CHANNELS=%d", arg_channels)) arg_channels = Channels;
+    if (!$value$plusargs("FRAMES=%d", arg_frames)) arg_frames = 2;
+    if (!$value$plusargs("WALK=%s", arg_walk)) arg_walk = "";
     $display("TEST %s on a %0dx%0d mesh", test_name, MeshX, MeshY);
-    case (test_name)
-      "model": test_model();
-      "e2e": test_e2e(3, 32);
-      "numpy": test_numpy();
-      "target1": test_target1(fmt_arg == 44);
-      "target2": test_target2();
-      "reset": test_reset();
-      "errors": test_errors();
-      "skew": test_skew(3000);
-      "dead": test_dead();
-      "backpressure": test_backpressure();
-      "commit_dead": test_commit_dead();
-      "silent": test_silent();
-      "bad_ts": test_bad_ts();
-      "commit_skew": test_commit_skew();
-      "commit_add": test_commit_add();
-      "recycle": test_recycle();
-      "xeng_pause": test_xeng_pause();
-      "halt_resume": test_halt_resume();
-      "dead_full": test_dead_full();
-      default: begin
-        bit found;
-        run_mode_test(test_name, found);
-        if (!found) run_case_test(test_name, found);
-        if (!found) run_power_test(test_name, found);
-        if (!found) run_weak_test(test_name, found);
-        if (!found) run_fcov_test(test_name, found);
-        if (!found) $fatal(1, "unknown test %s", test_name);
-      end
-    endcase
-    finish_test();
+    test_selected = 1'b1;
+    #1;
+    if (!test_claimed) $fatal(1, "unknown test %s", test_name);
   end
+
+  `EUF_TOP_TEST("model", test_model())
+  `EUF_TOP_TEST("e2e", test_e2e(3, 32))
+  `EUF_TOP_TEST("numpy", test_numpy())
+  `EUF_TOP_TEST("target1", test_target1(arg_fmt == 44))
+  `EUF_TOP_TEST("target2", test_target2())
+  `EUF_TOP_TEST("reset", test_reset())
+  `EUF_TOP_TEST("errors", test_errors())
+  `EUF_TOP_TEST("skew", test_skew(3000))
+  `EUF_TOP_TEST("dead", test_dead())
+  `EUF_TOP_TEST("backpressure", test_backpressure())
+
+  `include "euf_top_corner_tests.svh"
+  `include "euf_top_review_tests.svh"
+  `include "euf_top_mode_tests.svh"
+  `include "euf_top_case_tests.svh"
+  `include "euf_top_power_tests.svh"
+  `include "euf_top_weak_tests.svh"
+  `include "euf_top_fcov_tests.svh"
+
+`undef EUF_TOP_TEST

@@ -393,16 +393,6 @@
   endtask
 
   // TEST SELECTION
-  task automatic run_weak_test(string name, output bit found);
-    int fmt_arg;
-    string walk;
-    found = 1'b1;
-    if (!$value$plusargs("FMT=%d", fmt_arg)) fmt_arg = 88;
-    if (!$value$plusargs("WALK=%s", walk)) walk = "mode_walk_wide_a";
-    case (name)
-      "window_reads": test_window_reads(fmt_arg == 44);
-      "staging_wake": test_staging_wake();
-      "mode_walk_wide": test_mode_walk_wide(walk, 8);
-      default: found = 1'b0;
-    endcase
-  endtask
+  `EUF_TOP_TEST("window_reads", test_window_reads(arg_fmt == 44))
+  `EUF_TOP_TEST("staging_wake", test_staging_wake())
+  `EUF_TOP_TEST("mode_walk_wide", test_mode_walk_wide(walk_name("mode_walk_wide_a"), 8))

@@ -18,6 +18,7 @@ module tb_top;
   localparam int NV = P + `EUF_NV_EXTRA;
   localparam int CfgW = `EUF_CFG_W;
   localparam int ResetPipe = 3;
+  localparam int WideMax = 8192;
 
   // CLOCK, 425 MHz
   logic clk = 1'b0;
@@ -194,6 +195,10 @@ module tb_top;
   logic [           P-1:0] obs_en_inj;
   logic [           P-1:0] obs_en_ejc;
   logic [           P-1:0] obs_en_seq;
+  wire  [     WideMax-1:0] obs_wide_stg [P];  // zero-extended to the monitor's width
+  wire  [     WideMax-1:0] obs_wide_ejc [P];
+  wire  [     WideMax-1:0] obs_wide_seq [P];
+  wire  [     WideMax-1:0] obs_wide_ing [P];
 
 `ifdef EUF_TB_IDEAL
   assign obs_hop = '0;
@@ -225,20 +230,31 @@ module tb_top;
         $fatal(1, "a wide observation bus of tile %0d exceeds %0d bits", t, u_pmon.WIDE_MAX);
     end
 
-    always @(posedge clk) begin
+    assign obs_wide_stg[t] = u_dut.gen_tile[t].u_tile.u_stg.obs_ram_in;
+    assign obs_wide_ejc[t] = u_dut.gen_tile[t].u_tile.u_ejc.obs_ram_in;
+    assign obs_wide_seq[t] = u_dut.gen_tile[t].u_tile.u_seq.obs_wide;
+    assign obs_wide_ing[t] = u_dut.gen_tile[t].u_tile.u_ing.obs_wide;
+  end
+
+  // One loop over the tiles compares the buses, so that Verilator inlines the comparison once
+  // for each bus rather than for each bus of every tile, which gave functions too large to
+  // compile.
+  always @(posedge clk) begin
+    for (int t = 0; t < P; t++) begin
       if (u_pmon.watch_wide[t]) begin
-        u_pmon.compare_wide(u_pmon.WideStg, t, u_dut.gen_tile[t].u_tile.u_stg.obs_ram_in);
-        u_pmon.compare_wide(u_pmon.WideEjc, t, u_dut.gen_tile[t].u_tile.u_ejc.obs_ram_in);
-        u_pmon.compare_wide(u_pmon.WideSeq, t, u_dut.gen_tile[t].u_tile.u_seq.obs_wide);
-        u_pmon.compare_wide(u_pmon.WideIng, t, u_dut.gen_tile[t].u_tile.u_ing.obs_wide);
+        u_pmon.compare_wide(u_pmon.WideStg, t, obs_wide_stg[t]);
+        u_pmon.compare_wide(u_pmon.WideEjc, t, obs_wide_ejc[t]);
+        u_pmon.compare_wide(u_pmon.WideSeq, t, obs_wide_seq[t]);
+        u_pmon.compare_wide(u_pmon.WideIng, t, obs_wide_ing[t]);
       end
     end
   end
 `endif
 
   euf_power_mon #(
-      .P    (P),
-      .NPORT(`EUF_NPORT)
+      .P       (P),
+      .NPORT   (`EUF_NPORT),
+      .WIDE_MAX(WideMax)
   ) u_pmon (
       .clk   (clk),
       .rst_n (rst_n),
