@@ -7,7 +7,7 @@ import os
 import re
 import subprocess
 import sys
-import threading
+import time
 from collections import defaultdict
 
 TARGET = 90.0
@@ -18,19 +18,20 @@ UNITS = [
     "euf_pwr", "euf_csr", "euf_tgt", "euf_tile", "euf_top", "common"
 ]
 
-# The loop limits keep the test tasks of the top bench from being unrolled into one function of
-# several million lines.
+# The loop limits keep the test tasks of the top bench from being unrolled, and the split
+# options keep the array's evaluation in functions of a size the compiler handles at -O1.
 VERILATOR_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--x-initial",
     "unique", "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "-Wno-MULTIDRIVEN", "--unroll-count", "1", "--unroll-stmts", "1"
+    "-Wno-MULTIDRIVEN", "--unroll-count", "1", "--unroll-stmts", "1", "--output-split", "20000",
+    "--output-split-cfuncs", "5000", "--skip-identical"
 ]
 OPT = "-O1"
 
-# Verilator inlines every task, so the top bench's test sequence becomes one coroutine of some
-# hundred thousand lines. A file whose longest function is such a coroutine is compiled without
-# optimization, which takes a third of the time, while the model's evaluation stays at OPT.
-LARGE_SOURCE = 8 << 20
+# A coroutine cannot be split. A file whose longest function is a coroutine past this many lines
+# (a test with all its tasks inlined) is compiled without optimization, which takes a fraction of
+# the time, while the model's evaluation stays at OPT.
+LARGE_COROUTINE = 2000
 
 
 def unit_of(path):
@@ -76,24 +77,36 @@ def build_key(test):
 
 
 # BUILD AND RUN
-# A build holds as many job slots as it has compile threads, and a run holds one.
-SLOTS = threading.Semaphore(1)
-TAKE = threading.Lock()
+class JobServer:
+    """A pool of job tokens in a named pipe, shared by the compiles of every build (through
+    make's jobserver) and by the runs, so that no more than the given number of jobs run."""
+
+    def __init__(self, path, jobs):
+        if os.path.exists(path):
+            os.remove(path)
+        os.mkfifo(path)
+        self.path = os.path.abspath(path)
+        self.fd = os.open(path, os.O_RDWR)
+        os.write(self.fd, b"+" * jobs)
+
+    def take(self):
+        return os.read(self.fd, 1)
+
+    def give(self, token):
+        os.write(self.fd, token)
+
+    def make_env(self):
+        # A make started here holds one job of its own, which is the token its caller took.
+        env = dict(os.environ)
+        env["MAKEFLAGS"] = f"-j --jobserver-auth=fifo:{self.path}"
+        return env
 
 
-def hold(count):
-    with TAKE:
-        for _ in range(count):
-            SLOTS.acquire()
-
-
-def release(count):
-    for _ in range(count):
-        SLOTS.release()
+JOBS = None
 
 
 def longest_function(path):
-    """Signature of the longest function of a generated C++ file."""
+    """Length in lines and signature of the longest function of a generated C++ file."""
     longest = (0, "")
     start = 0
     signature = ""
@@ -103,18 +116,18 @@ def longest_function(path):
                 start, signature = number, row
             elif row.startswith("}"):
                 longest = max(longest, (number - start, signature))
-    return longest[1]
+    return longest
 
 
-def build(out, key, test, threads):
-    hold(threads)
+def build(out, key, test):
+    token = JOBS.take()
     try:
-        return build_now(out, key, test, threads)
+        return build_now(out, key, test)
     finally:
-        release(threads)
+        JOBS.give(token)
 
 
-def build_now(out, key, test, threads):
+def build_now(out, key, test):
     obj = os.path.join(out, "obj", key)
     log = os.path.join(out, "obj", key + ".log")
     os.makedirs(obj, exist_ok=True)
@@ -130,29 +143,36 @@ def build_now(out, key, test, threads):
         if result.returncode != 0:
             return key, False, log
         large = os.path.join(obj, "large.mk")
-        with open(large, "w") as rules:
-            rules.write(f"OPT_FAST = {OPT}\nOPT_SLOW = -O0\n")
-            for name in sorted(os.listdir(obj)):
-                path = os.path.join(obj, name)
-                if name.endswith(".cpp") and os.path.getsize(path) > LARGE_SOURCE \
-                        and longest_function(path).startswith("VlCoroutine"):
-                    rules.write(f"{name[:-4]}.o: OPT_FAST = -O0\n")
-                    rules.write(f"{name[:-4]}.o: VK_PCH_I_FAST = -include {model}__pch.h\n")
-        cmd = ["make", "-C", obj, "-f", model + ".mk", "-f", "large.mk", "-j", str(threads),
-               model]
+        rules = f"OPT_FAST = {OPT}\nOPT_SLOW = -O0\n"
+        for name in sorted(os.listdir(obj)):
+            if not name.endswith(".cpp"):
+                continue
+            lines, signature = longest_function(os.path.join(obj, name))
+            if lines > LARGE_COROUTINE and signature.startswith("VlCoroutine"):
+                rules += f"{name[:-4]}.o: OPT_FAST = -O0\n"
+                rules += f"{name[:-4]}.o: VK_PCH_I_FAST = -include {model}__pch.h\n"
+        # An unchanged rule file keeps its date, so that make rebuilds nothing of an unchanged
+        # model.
+        old = open(large).read() if os.path.exists(large) else None
+        if old != rules:
+            with open(large, "w") as handle_rules:
+                handle_rules.write(rules)
+        cmd = ["make", "-C", obj, "-f", model + ".mk", "-f", "large.mk", model]
         handle.write(" ".join(cmd) + "\n")
         handle.flush()
-        result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT)
+        result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT,
+                                env=JOBS.make_env())
     binary = os.path.join(obj, model)
     return key, result.returncode == 0 and os.path.exists(binary), log
 
 
 def run(out, key, test, timeout):
-    hold(1)
+    token = JOBS.take()
+    begin = time.time()
     try:
-        return run_now(out, key, test, timeout)
+        return run_now(out, key, test, timeout) + (time.time() - begin, )
     finally:
-        release(1)
+        JOBS.give(token)
 
 
 def run_now(out, key, test, timeout):
@@ -369,25 +389,23 @@ def main():
 
 
 def build_and_run(opts, tests):
-    # Three builds at a time, each on one job, and a bench's runs start once it is built
+    # Every build starts at once and waits for a job token, the benches with the most tests
+    # first, and a bench's runs start once it is built.
     builds = {}
-    for test in tests:
-        builds.setdefault(build_key(test), test)
     share = defaultdict(int)
     for test in tests:
+        builds.setdefault(build_key(test), test)
         share[build_key(test)] += 1
-    # The bench with the most tests starts at once beside the others, smallest first.
-    order = sorted(builds, key=lambda key: share[key])
-    order = order[-1:] + order[:-1]
-    builds = {key: builds[key] for key in order}
-    threads = 1
-    global SLOTS
-    SLOTS = threading.Semaphore(opts.jobs)
+    order = sorted(builds, key=lambda key: -share[key])
+    global JOBS
+    JOBS = JobServer(os.path.join(opts.out, "jobs.fifo"), opts.jobs)
     outcome = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=3) as build_pool, \
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(order)) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as run_pool:
-        pending = {build_pool.submit(build, opts.out, key, test, threads)
-                   for key, test in builds.items()}
+        pending = set()
+        for key in order:
+            pending.add(build_pool.submit(build, opts.out, key, builds[key]))
+            time.sleep(0.2)
         runs = set()
         while pending or runs:
             done, _ = concurrent.futures.wait(pending | runs,
@@ -396,7 +414,8 @@ def build_and_run(opts, tests):
                 if job in pending:
                     pending.discard(job)
                     key, ok, log = job.result()
-                    print(f"build {key}: {'ok' if ok else 'FAILED, log ' + log}", flush=True)
+                    print(f"{stamp()} build {key}: {'ok' if ok else 'FAILED, log ' + log}",
+                          flush=True)
                     for test in tests:
                         if build_key(test) != key:
                             continue
@@ -406,12 +425,17 @@ def build_and_run(opts, tests):
                             outcome[test["name"]] = (False, "no build", log)
                 else:
                     runs.discard(job)
-                    name, passed, rc, log = job.result()
+                    name, passed, rc, log, seconds = job.result()
                     outcome[name] = (passed, rc, log)
-                    print(f"run {name}: {'pass' if passed else f'FAIL (rc={rc}, log {log})'}",
-                          flush=True)
+                    print(f"{stamp()} run {name}: "
+                          f"{'pass' if passed else f'FAIL (rc={rc}, log {log})'}, "
+                          f"{seconds:.0f} s", flush=True)
 
     return outcome
+
+
+def stamp():
+    return time.strftime("%H:%M:%S")
 
 
 def report(opts, tests, outcome, known, root):
