@@ -753,6 +753,28 @@ binary. The simulator's random start state becomes Verilator's random reset
 variables. A test that fails or cannot run in Verilator fails ``make coverage``, and only passing
 runs are merged.
 
+Builds and runs share ``COV_JOBS`` job slots (4 by default) through make's jobserver, so the
+compiles of a build take the slots that no run holds, and the benches with the most tests are
+built first. A build whose sources and options have not changed since the last run is reused.
+``COV_ONLY`` names a subset of tests for a quick look.
+
+Verilator inlines every task that a process calls, and the top-level bench is written so that
+the result stays within what the C++ compiler can handle:
+
+* Under Verilator every test starts from an initial block of its own (the ``EUF_TOP_TEST``
+  lines of ``dv/tb/top``), which waits for the plusargs to be read. With one initial block that
+  called every test, the 4x4 bench gave one coroutine of 505,000 lines of C++.
+* Under Verilator the wide buses of the power monitor are compared in one loop over the tiles.
+  One comparison per bus and tile gave two evaluation functions of 127,000 and 99,000 lines at
+  4x4.
+* The simulator keeps one initial block for all tests and one comparison block per tile, since
+  the changed process structure moved its ``$urandom`` draws (the skew of ``top_dead_midcell``
+  changed).
+* Verilator splits the model into files of about 20,000 statements and functions of about 5,000
+  (``--output-split``, ``--output-split-cfuncs``). A coroutine cannot be split, so a file whose
+  longest function is a test coroutine of more than 20,000 lines is compiled at ``-O0`` and the
+  rest at ``-O1``.
+
 We count as Verilator reports:
 
 * A line is a source line inside a coverage point of Verilator (the statements of procedural
@@ -781,11 +803,28 @@ when an excluded line or branch was reached, since its reason would then be wron
 
 No line or branch is excluded yet, so the table is empty and both pairs of figures are equal.
 
-The figures in the README come from a run on the RTL before the staging and ingress rework,
-which had finished the unit benches and the 2x2 top-level tests (42 of 81, every one passing in Verilator) but none of the 39 tests on the 4x4
-array. Its 11 lines and branches not reached are in ``euf_ing.v`` and ``euf_stg.v`` (the
-staging's first write to an unmapped slot and the end of a lost refill, the ingress idle timer
-held at its top value and a return to the hunt state). They have been neither shown reachable by a test nor shown unreachable.
+The figures in the README come from a run of ``make coverage`` on the RTL of commit 176b4f0
+that did not finish in the time we had. 74 of the 96 tests of the suite had run in Verilator:
+every unit bench, both smoke tests, every 2x2 top-level test and 21 of the 43 tests on the 4x4
+array. The other 22 tests on the 4x4 array had not run. 71 runs passed and were merged, and 3
+failed:
+
+* ``top_commit_add`` (2x2) stops on the staging checker's ``a_select`` assertion at 7,255,475 ps
+  in tile 3, the assertion of the known issue of ``top_mode_walk_b``. It passes in the
+  simulator.
+* ``top_dead_midcell`` (4x4) fails its check that port 10 dies inside a running round. Its start
+  skew is drawn with ``$urandom``, and with Verilator's draw the last beat falls on the first
+  cycle of a round (0 cycles in). It passes in the simulator, where the draw differs.
+* ``top_mode_walk_wide`` (2x2, a known issue) stops on the same ``a_select`` assertion.
+
+Its 21 lines and branches not reached are in ``euf_ing.v`` (2 branches) and ``euf_stg.v`` (9
+lines, 10 branches). They have been neither shown reachable by a test nor shown unreachable.
+
+The machine was shared with other jobs (load average 12 to 65 on 8 cores) and the run used 5
+job slots in two parts, so its time is no measure of a ``make coverage`` run. Verilating the 4x4
+bench took 225 s of CPU, and its 230 C++ files compiled in about 30 minutes on 3 slots of the
+loaded machine. A test on the 4x4 array ran for 1 to 8 minutes (``top_e2e``, 31,000 cycles, took
+70 s of CPU). A whole run within 60 minutes on 8 free cores was not shown.
 
 Formal proofs
 -------------

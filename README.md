@@ -157,22 +157,24 @@ paths and the full tables.
 | tests | 98 unit and top-level tests: 96 pass and 2 are known failures (see Known issues) | `make test` |
 | mutants | 40 deliberate test bugs: 39 killed by their tests, 1 (M02) waived as proved equivalent | `make mutants` |
 | functional coverage | 88 of 88 bins hit over one run of the suite (`doc/verification.rst`, section Functional coverage) | `make fcov` |
-| line and branch coverage | at least 90% of lines and branches in every unit with points, over the unit benches and the 2x2 top-level tests only (table below) | `make coverage` |
+| line and branch coverage | at least 95% of lines and branches in every unit with points, over 71 passing runs of 74 (22 of the 43 tests on the 4x4 array not run; table below) | `make coverage` |
 | formal, order | proved unbounded by k-induction (same notification vector at every tile in every decision phase, same active configuration and round) | `make formal` |
 | formal, credits | not decided: the induction fails on an unreachable start state | `make formal` |
 | formal, sample once and drain bound | not decided: the bounded checks do not reach their depth; their SVA twins run in every top-level test | `make formal` |
 | protocol models | the router model passes with the hold of buffered heads, and its weakened rules show their counterexamples; the barrier model was not run again after the staging rework | `make model` |
 
-The line and branch figures below come from a `make coverage` run that finished the unit
-benches and every 2x2 top-level test (42 of 81 tests then in the suite, all passing in
-Verilator), on the RTL before the staging and ingress rework. The 4x4 tests had not run.
+The line and branch figures below come from a `make coverage` run on the RTL of commit 176b4f0
+that did not finish: 74 of the 96 tests ran in Verilator (every unit bench, both smoke tests,
+every 2x2 top-level test and 21 of the 43 tests on the 4x4 array), and the 71 that passed were
+merged. `doc/verification.rst` (section Coverage) names the tests that failed in Verilator and
+the lines not reached.
 
 | Unit | Lines | Branches | Lines, with exclusions | Branches, with exclusions |
 |---|---|---|---|---|
-| euf_ing | 100.0% (217/217) | 97.1% (66/68) | 100.0% (217/217) | 97.1% (66/68) |
-| euf_stg | 97.2% (210/216) | 96.9% (95/98) | 97.2% (210/216) | 96.9% (95/98) |
+| euf_ing | 100.0% (233/233) | 97.4% (74/76) | 100.0% (233/233) | 97.4% (74/76) |
+| euf_stg | 97.7% (386/395) | 95.4% (185/194) | 97.7% (386/395) | 95.4% (185/194) |
 | euf_inj | 100.0% (239/239) | 100.0% (102/102) | 100.0% (239/239) | 100.0% (102/102) |
-| euf_rtr | 100.0% (204/204) | 100.0% (80/80) | 100.0% (204/204) | 100.0% (80/80) |
+| euf_rtr | 100.0% (210/210) | 100.0% (80/80) | 100.0% (210/210) | 100.0% (80/80) |
 | euf_ntf | 100.0% (12/12) | 100.0% (2/2) | 100.0% (12/12) | 100.0% (2/2) |
 | euf_ejc | 100.0% (182/182) | 100.0% (74/74) | 100.0% (182/182) | 100.0% (74/74) |
 | euf_seq | 100.0% (113/113) | 100.0% (40/40) | 100.0% (113/113) | 100.0% (40/40) |
@@ -182,7 +184,7 @@ Verilator), on the RTL before the staging and ingress rework. The 4x4 tests had 
 | euf_tgt | 100.0% (88/88) | 100.0% (16/16) | 100.0% (88/88) | 100.0% (16/16) |
 | euf_tile | 100.0% (5/5) | 100.0% (2/2) | 100.0% (5/5) | 100.0% (2/2) |
 | euf_top | no points | no points | no points | no points |
-| common | 100.0% (58/58) | 100.0% (30/30) | 100.0% (58/58) | 100.0% (30/30) |
+| common | 100.0% (62/62) | 100.0% (28/28) | 100.0% (62/62) | 100.0% (28/28) |
 
 ## Known issues
 
@@ -208,10 +210,12 @@ Verilator), on the RTL before the staging and ingress rework. The 4x4 tests had 
   only by the SVA twins in simulation. The formal environment is reduced (one configuration,
   no halt or second commit, zero data besides the tracked sample), as `doc/verification.rst`
   lists. `make formal` is not part of CI.
-- `make coverage` has not finished a full run. The 4x4 tests have not run in Verilator, the
-  figures predate the staging and ingress rework, and 11 lines and branches of the ingress and
-  staging not reached have neither a test nor an exclusion. Verilator puts no point on a
-  continuous assignment, so logic written that way is not measured.
+- `make coverage` has not finished a full run. 22 of the 43 tests on the 4x4 array have not run
+  in Verilator, `top_commit_add` stops there on the staging `a_select` assertion and
+  `top_dead_midcell` fails its round check with Verilator's random skew, and 21 lines and
+  branches of the ingress and staging not reached have neither a test nor an exclusion.
+  Verilator puts no point on a continuous assignment, so logic written that way is not
+  measured.
 - Layout, equivalence checking and the gate-level test cover one tile, not the whole array.
   The equivalence proofs let an unknown of the RTL stand for any value, so they say nothing
   about a read past the three entries of the injector's tables.
