@@ -767,9 +767,10 @@ the result stays within what the C++ compiler can handle:
 * Under Verilator the wide buses of the power monitor are compared in one loop over the tiles.
   One comparison per bus and tile gave two evaluation functions of 127,000 and 99,000 lines at
   4x4.
-* The simulator keeps one initial block for all tests and one comparison block per tile, since
-  the changed process structure moved its ``$urandom`` draws (the skew of ``top_dead_midcell``
-  changed).
+* The simulator runs the same bench. The new process structure moved its ``$urandom`` draws
+  (the skew of ``top_dead_midcell`` changed), and of the top-level tests only ``top_model``,
+  ``top_e2e_2x2``, ``top_drain_short_s1``, ``top_commit_dead``, ``top_halt_resume`` and
+  ``top_target3_idle`` were run again in the simulator with it, all passing.
 * Verilator splits the model into files of about 20,000 statements and functions of about 5,000
   (``--output-split``, ``--output-split-cfuncs``). A coroutine cannot be split, so a file whose
   longest function is a test coroutine of more than 20,000 lines is compiled at ``-O0`` and the
