@@ -805,10 +805,11 @@ when an excluded line or branch was reached, since its reason would then be wron
 No line or branch is excluded yet, so the table is empty and both pairs of figures are equal.
 
 The figures in the README come from a run of ``make coverage`` on the RTL of commit 176b4f0
-that did not finish in the time we had. 74 of the 96 tests of the suite had run in Verilator:
-every unit bench, both smoke tests, every 2x2 top-level test and 21 of the 43 tests on the 4x4
-array. The other 22 tests on the 4x4 array had not run. 71 runs passed and were merged, and 3
-failed:
+that did not finish in the time we had. 88 of the 96 tests of the suite had run in Verilator:
+every unit bench, both smoke tests, every 2x2 top-level test and 35 of the 43 tests on the 4x4
+array. The other 8 (``top_power_wake``, ``top_random_state_full``, ``top_staging_wake``,
+``top_target3_bypass_44``, ``top_target3_idle``, ``top_test_en``, ``top_window_reads`` and
+``top_window_reads_44``) had not run. 85 runs passed and were merged, and 3 failed:
 
 * ``top_commit_add`` (2x2) stops on the staging checker's ``a_select`` assertion at 7,255,475 ps
   in tile 3, the assertion of the known issue of ``top_mode_walk_b``. It passes in the
