@@ -804,12 +804,9 @@ when an excluded line or branch was reached, since its reason would then be wron
 
 No line or branch is excluded yet, so the table is empty and both pairs of figures are equal.
 
-The figures in the README come from a run of ``make coverage`` on the RTL of commit 176b4f0
-that did not finish in the time we had. 88 of the 96 tests of the suite had run in Verilator:
-every unit bench, both smoke tests, every 2x2 top-level test and 35 of the 43 tests on the 4x4
-array. The other 8 (``top_power_wake``, ``top_random_state_full``, ``top_staging_wake``,
-``top_target3_bypass_44``, ``top_target3_idle``, ``top_test_en``, ``top_window_reads`` and
-``top_window_reads_44``) had not run. 85 runs passed and were merged, and 3 failed:
+The figures in the README come from a run of ``make coverage`` on the RTL of commit 176b4f0,
+in which all 96 tests of the suite ran in Verilator (unit benches, smoke tests, 2x2 and 4x4
+top-level tests). 93 runs passed and were merged, and 3 failed:
 
 * ``top_commit_add`` (2x2) stops on the staging checker's ``a_select`` assertion at 7,255,475 ps
   in tile 3, the assertion of the known issue of ``top_mode_walk_b``. It passes in the
@@ -819,8 +816,8 @@ array. The other 8 (``top_power_wake``, ``top_random_state_full``, ``top_staging
   cycle of a round (0 cycles in). It passes in the simulator, where the draw differs.
 * ``top_mode_walk_wide`` (2x2, a known issue) stops on the same ``a_select`` assertion.
 
-Its 21 lines and branches not reached are in ``euf_ing.v`` (2 branches) and ``euf_stg.v`` (9
-lines, 10 branches). They have been neither shown reachable by a test nor shown unreachable.
+Its 19 lines and branches not reached are in ``euf_ing.v`` (1 branch) and ``euf_stg.v`` (9
+lines, 9 branches). They have been neither shown reachable by a test nor shown unreachable.
 
 The machine was shared with other jobs (load average 12 to 65 on 8 cores) and the run used 5
 job slots in two parts, so its time is no measure of a ``make coverage`` run. Verilating the 4x4

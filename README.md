@@ -157,21 +157,20 @@ paths and the full tables.
 | tests | 98 unit and top-level tests: 96 pass and 2 are known failures (see Known issues) | `make test` |
 | mutants | 40 deliberate test bugs: 39 killed by their tests, 1 (M02) waived as proved equivalent | `make mutants` |
 | functional coverage | 88 of 88 bins hit over one run of the suite (`doc/verification.rst`, section Functional coverage) | `make fcov` |
-| line and branch coverage | at least 95% of lines and branches in every unit with points, over 85 passing runs of 88 (8 of the 43 tests on the 4x4 array not run; table below) | `make coverage` |
+| line and branch coverage | at least 95% of lines and branches in every unit with points, over the 93 runs of 96 that passed in Verilator (table below) | `make coverage` |
 | formal, order | proved unbounded by k-induction (same notification vector at every tile in every decision phase, same active configuration and round) | `make formal` |
 | formal, credits | not decided: the induction fails on an unreachable start state | `make formal` |
 | formal, sample once and drain bound | not decided: the bounded checks do not reach their depth; their SVA twins run in every top-level test | `make formal` |
 | protocol models | the router model passes with the hold of buffered heads, and its weakened rules show their counterexamples; the barrier model was not run again after the staging rework | `make model` |
 
 The line and branch figures below come from a `make coverage` run on the RTL of commit 176b4f0
-that did not finish: 88 of the 96 tests ran in Verilator (every unit bench, both smoke tests,
-every 2x2 top-level test and 35 of the 43 tests on the 4x4 array), and the 85 that passed were
-merged. `doc/verification.rst` (section Coverage) names the tests that failed in Verilator and
+that ran every one of the 96 tests of the suite in Verilator (unit benches, smoke tests, 2x2
+and 4x4 top-level tests), and the 93 that passed were merged. `doc/verification.rst` (section Coverage) names the tests that failed in Verilator and
 the lines not reached.
 
 | Unit | Lines | Branches | Lines, with exclusions | Branches, with exclusions |
 |---|---|---|---|---|
-| euf_ing | 100.0% (233/233) | 97.4% (74/76) | 100.0% (233/233) | 97.4% (74/76) |
+| euf_ing | 100.0% (233/233) | 98.7% (75/76) | 100.0% (233/233) | 98.7% (75/76) |
 | euf_stg | 97.7% (386/395) | 95.4% (185/194) | 97.7% (386/395) | 95.4% (185/194) |
 | euf_inj | 100.0% (239/239) | 100.0% (102/102) | 100.0% (239/239) | 100.0% (102/102) |
 | euf_rtr | 100.0% (210/210) | 100.0% (80/80) | 100.0% (210/210) | 100.0% (80/80) |
@@ -210,9 +209,8 @@ the lines not reached.
   only by the SVA twins in simulation. The formal environment is reduced (one configuration,
   no halt or second commit, zero data besides the tracked sample), as `doc/verification.rst`
   lists. `make formal` is not part of CI.
-- `make coverage` has not finished a full run. 8 of the 43 tests on the 4x4 array have not run
-  in Verilator, `top_commit_add` stops there on the staging `a_select` assertion and
-  `top_dead_midcell` fails its round check with Verilator's random skew, and 21 lines and
+- In `make coverage` `top_commit_add` stops there on the staging `a_select` assertion and
+  `top_dead_midcell` fails its round check with Verilator's random skew, and 19 lines and
   branches of the ingress and staging not reached have neither a test nor an exclusion.
   Verilator puts no point on a continuous assignment, so logic written that way is not
   measured.
