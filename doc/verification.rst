@@ -1309,18 +1309,20 @@ drain_bound     ``a_release_after_drain``,                table, tracking, timer
 ==============  ========================================  ===================================
 
 The five jobs were run together with ``dv/formal/run.sh build/formal dv/formal/drain_*.sby`` (the
-runner of ``make formal``), on this machine while other jobs kept the load at 50 to 65. The times
-include reading and preparing the model. ``make formal`` as a whole was not run.
+runner of ``make formal``), on this machine while other jobs kept the load at 35 to 65, first on
+the RTL before the ejector's close fix (review row P-3) and again on the RTL as released. The
+times include reading and preparing the model. ``make formal`` as a whole was not run.
 
-==============  ======  ======  ===========================================
-Job             Depth   Time    Result
-==============  ======  ======  ===========================================
-drain_table     1       78 s    PASS, proved unbounded by k-induction
-drain_track     1       40 s    PASS, proved unbounded by k-induction
-drain_timers    1       44 s    PASS, proved unbounded by k-induction
-drain_order     1       28 s    PASS, proved unbounded by k-induction
-drain_bound     2       31 s    PASS, proved unbounded by k-induction
-==============  ======  ======  ===========================================
+==============  ======  ===========  ===========  ===========================================
+Job             Depth   Time, first  Time, as     Result (both runs)
+                                     released
+==============  ======  ===========  ===========  ===========================================
+drain_table     1       78 s         324 s        PASS, proved unbounded by k-induction
+drain_track     1       40 s         79 s         PASS, proved unbounded by k-induction
+drain_timers    1       44 s         630 s        PASS, proved unbounded by k-induction
+drain_order     1       28 s         39 s         PASS, proved unbounded by k-induction
+drain_bound     2       31 s         40 s         PASS, proved unbounded by k-induction
+==============  ======  ===========  ===========  ===========================================
 
 The bound job needs depth 2 because the checker's assertions are clocked, so the model sees
 each of them one cycle late. So ``a_release_after_drain`` and ``a_blocks_once`` hold in every reachable state of one
@@ -1343,13 +1345,12 @@ What the unit proof does not cover:
   ``euf_pwr_chk``).
 * Tiles outside the egress set at E = P/2 (tiles P/2 to P - 1). The job runs tile 0, which
   takes cells in every mode. At a tile that holds no cells for a round, a round started 256
-  rounds after one that the tile still holds carries the same 8-bit number, and its close
-  matches the held round's table entry and loads its drain timer again, so that round's
-  remaining blocks wait a second drain bound. A bounded run of the harness at tile 3 with free
-  round numbers (standing for the 256 rounds in between) failed ``a_release_after_drain`` at
-  cycle 10 this way. In the array it needs the tile's X-engine to hold a closed round for 256
-  rounds after a commit that takes the tile out of the egress set, which no test does. It is
-  listed in the known issues.
+  rounds after one that the tile still holds carries the same 8-bit number. A bounded run of
+  the harness at tile 3 with free round numbers (standing for the 256 rounds in between) showed
+  that its close reloaded the held round's drain timer (``a_release_after_drain`` failed at
+  cycle 10). The ejector now takes a close only at an entry that is still open (review row P-3),
+  and the alias-close case of the ejector bench covers it. The tile 3 run was not repeated
+  after the fix.
 * A DRAIN setting lowered while the ejector holds a round, which the checker cannot judge (see
   SVA twins).
 * P = 4 only, and FLIT_W = 64.

@@ -138,12 +138,14 @@ of every schedule table at 4x4. The rotation schedule also meets targets 1 and 2
 The full 4x4 array is synthesized whole. It is too large for the layout flow in one piece, so
 `make pnr` lays out one tile, the unit that the array repeats: tile 5 (X=1, Y=1) with 64 KB of
 staging, from the same config and the tile's own SDC. `syn/README.rst` gives the budgets, the
-paths and the full tables.
+paths and the full tables. The synthesis figures are of the RTL as released. The tile layout,
+the equivalence proofs and the gate-level test are of the previous release's RTL and were not
+run again after the last changes to the staging, the power control, the ejector and the top.
 
 | item | result | target |
 | --- | --- | --- |
-| array cells | 2,183,976 (562,892 registers), 778,327 um2 with 192 SRAM macros | `make synth` |
-| array worst setup slack, slow corner, ideal clocks | -251.2 ps at 5 staging endpoints, -564.3 ps in all | `make synth` |
+| array cells | 2,144,076 (560,233 registers), 774,231 um2 with 192 SRAM macros | `make synth` |
+| array worst setup slack, slow corner, ideal clocks | +114.9 ps, no failing endpoint | `make synth` |
 | tile die | 361.65 x 361.65 um, 41.9% utilization, 185,872 cells, 12 macros | `make pnr` |
 | tile setup slack at WC, hold slack at BC | +249.6 ps, +14.3 ps | `make pnr` |
 | tile router DRC and antenna violations | 0 and 0 | `make pnr` |
@@ -159,8 +161,9 @@ paths and the full tables.
 | functional coverage | 88 of 88 bins hit over one run of the suite (`doc/verification.rst`, section Functional coverage) | `make fcov` |
 | line and branch coverage | at least 95% of lines and branches in every unit with points, over the 93 runs of 96 that passed in Verilator (table below) | `make coverage` |
 | formal, order | proved unbounded by k-induction (same notification vector at every tile in every decision phase, same active configuration and round) | `make formal` |
-| formal, credits | not decided: the induction fails on an unreachable start state | `make formal` |
-| formal, sample once and drain bound | not decided: the bounded checks do not reach their depth; their SVA twins run in every top-level test | `make formal` |
+| formal, credits | not decided: the base case holds to 8 steps, and the induction fails on a helper invariant of the injector's queue pointers | `make formal` |
+| formal, drain bound | proved unbounded by k-induction on the egress side of one tile (ejector and sequencer) under listed assumptions, each asserted in every top-level test; the sequencer's own bound and the whole-array check are open | `make formal` |
+| formal, sample once | not decided: the bit-level bounded check of 280 cycles on the 2x2 array reaches cycle 58 within the 1,800 s limit, short of the first block at about cycle 250; its SVA twin runs in every top-level test | `make formal` |
 | protocol models | the router model passes with the hold of buffered heads, and its weakened rules show their counterexamples; the barrier model was not run again after the staging rework | `make model` |
 
 The line and branch figures below come from a `make coverage` run on the RTL of commit 176b4f0
@@ -187,20 +190,19 @@ the lines not reached.
 
 ## Known issues
 
-- `make synth` misses 425 MHz on the array netlist timed with ideal clocks and unbuffered
-  wires, in the staging only, after two attempts at the clock since its rework. The best run
-  missed by 75.9 ps at 52 endpoints, and the run of the RTL as released by 251.2 ps at 5
-  endpoints, all at the staging's round-start register (`u_stg.start_ready_reg`). The same
-  RTL synthesized as one tile meets the clock with 268.7 ps to spare, and its layout meets it
-  at both corners. The figures move by more than 150 ps between runs, and `syn/README.rst`
-  lists the paths and the fixes not yet made.
-- `make formal` fails. The order job is proved, but the credits job is not decided (its
-  induction fails on a start state that no run reaches), and the sample-once and drain-bound
-  jobs, bounded model checks of 280 and 400 cycles on the full 2x2 array, do not reach their
-  depth. The deliberate test bugs F1 and F2 are therefore not shown caught by their proofs,
-  only by the SVA twins in simulation. The formal environment is reduced (one configuration,
+- `make synth` meets 425 MHz with ideal clocks and wires estimated by fan-out, with +114.9 ps
+  of slack. The figures of this flow have moved by more than 150 ps between runs of similar
+  RTL, and the whole array is not laid out, so the margin after layout is not known.
+- `make pnr` and `make gates` were not run again on the RTL as released (see Implementation).
+- `make formal` fails, and it is not part of CI. The order job and the five drain-bound jobs
+  pass. The credits job is not decided (the induction fails on a helper, `queue_pointers`, and
+  one run takes about 43 minutes here), and the sample-once job, a bit-level bounded check of
+  280 cycles on the full 2x2 array, reaches cycle 58 within its 1,800 s limit. Its deliberate
+  test bug F2 is therefore shown caught only by the SVA twin in simulation. The drain bound is
+  proved on one tile's egress side, not on the whole array, and the sequencer's part of it
+  (`a_sequencer_frees`) is not proved. The formal environments are reduced (one configuration,
   no halt or second commit, zero data besides the tracked sample), as `doc/verification.rst`
-  lists. `make formal` is not part of CI.
+  lists. This is the second attempt at these proofs, and the misses stand at these figures.
 - In `make coverage` `top_commit_add` stops there on the staging `a_select` assertion and
   `top_dead_midcell` fails its round check with Verilator's random skew, and 19 lines and
   branches of the ingress and staging not reached have neither a test nor an exclusion.
