@@ -853,34 +853,42 @@ that the register holds before its first load, so Verilator counts them as reach
 would fail the run. The same start state can mark other arms of registers without reset as
 reached before the first reset edge.
 
-The figures in the README come from a run of ``make coverage`` on the RTL of commit 176b4f0,
-in which all 96 tests of the suite ran in Verilator (unit benches, smoke tests, 2x2 and 4x4
-top-level tests). 93 runs passed and were merged, and 3 failed:
+The figures in the README come from a run of ``make coverage`` on the RTL of the previous
+release (commit 176b4f0, before the staging was split), in which all 96 tests then in the suite
+ran in Verilator (unit benches, smoke tests, 2x2 and 4x4 top-level tests). 93 runs passed and
+were merged, and 3 failed:
 
 * ``top_commit_add`` (2x2) stops on the staging checker's ``a_select`` assertion at 7,255,475 ps
-  in tile 3, the assertion of the known issue of ``top_mode_walk_b``. It passes in the
-  simulator.
+  in tile 3. It passes in the simulator. The assertion has since been refined to the cycles in
+  which a start uses the select, which removed the same failure of ``top_mode_walk_b`` and
+  ``top_mode_walk_wide`` in the simulator. The test was not run again in Verilator.
 * ``top_dead_midcell`` (4x4) fails its check that port 10 dies inside a running round. Its start
   skew is drawn with ``$urandom``, and with Verilator's draw the last beat falls on the first
   cycle of a round (0 cycles in). It passes in the simulator, where the draw differs.
-* ``top_mode_walk_wide`` (2x2, a known issue) stops on the same ``a_select`` assertion.
+* ``top_mode_walk_wide`` (2x2) stops on the same ``a_select`` assertion.
 
-Its 19 lines and branches not reached are in ``euf_ing.v`` (1 branch) and ``euf_stg.v`` (9
-lines, 9 branches). They have been neither shown reachable by a test nor shown unreachable.
+Its 19 lines and branches not reached were in ``euf_ing.v`` (1 branch) and ``euf_stg.v`` (9
+lines, 9 branches). Each has since got a test or a row of the table above:
+
+* the ingress idle timer held at its top value is reached by ``stg_timer_off``;
+* the end of a lost refill is reached by ``stg_refill_lost``. It needs a round start with reads
+  of the old group missing, which the injector's done bit rules out at the top level, so the
+  case tests the staging's fallback in the unit bench, as the partial map case of ``stg_a``
+  does;
+* the round start and the release end on the slot at the pointer were restructured with the
+  round-start readiness after that run, and their remaining arm is excluded above.
+
+On the RTL as released only the staging bench (the 13 tests ``stg_*``) was run again in
+Verilator. It reaches 100% of the ingress lines and 98.7% of its branches (the 4+4 arm of the
+header's T is left to the 4+4 top-level tests), and with the exclusions 100% of the staging
+lines (394) and 98.3% of its branches (177 of 180, the three ``look_take_reg`` arms above).
+The whole run was not repeated on the RTL as released.
 
 The machine was shared with other jobs (load average 12 to 65 on 8 cores) and the run used 5
 job slots in two parts, so its time is no measure of a ``make coverage`` run. Verilating the 4x4
 bench took 225 s of CPU, and its 230 C++ files compiled in about 30 minutes on 3 slots of the
 loaded machine. A test on the 4x4 array ran for 1 to 8 minutes (``top_e2e``, 31,000 cycles, took
 70 s of CPU). A whole run within 60 minutes on 8 free cores was not shown.
-
-The staging bench
-reaches all four, the first in its partial map case (``stg_a``) and the others in the cases of
-``dv/tests/suite_cov.mk``, and the table above lists the lines and branches of the ingress and
-staging files that no test reaches. The end of a lost refill needs a round start with reads of
-the old group missing, which the injector's done bit rules out at the top level, so its case
-(``stg_refill_lost``) tests the staging's fallback for it in the unit bench, as the partial map
-case does.
 
 Formal proofs
 -------------

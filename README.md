@@ -159,17 +159,22 @@ run again after the last changes to the staging, the power control, the ejector 
 | tests | 98 unit and top-level tests: 96 passed in the release run, and the 2 that failed on a staging checker assertion pass since its refinement (run on their own) | `make test` |
 | mutants | 40 deliberate test bugs: 39 killed by their tests, 1 (M02) waived as proved equivalent | `make mutants` |
 | functional coverage | 88 of 88 bins hit over one run of the suite (`doc/verification.rst`, section Functional coverage) | `make fcov` |
-| line and branch coverage | at least 95% of lines and branches in every unit with points, over the 93 runs of 96 that passed in Verilator (table below) | `make coverage` |
+| line and branch coverage | at least 95% of lines and branches in every unit with points, over the 93 runs of 96 that passed in Verilator on the previous release's RTL; every point not reached there now has a test or an exclusion (table below) | `make coverage` |
 | formal, order | proved unbounded by k-induction (same notification vector at every tile in every decision phase, same active configuration and round) | `make formal` |
 | formal, credits | not decided: the base case holds to 8 steps, and the induction fails on a helper invariant of the injector's queue pointers | `make formal` |
 | formal, drain bound | proved unbounded by k-induction on the egress side of one tile (ejector and sequencer) under listed assumptions, each asserted in every top-level test; the sequencer's own bound and the whole-array check are open | `make formal` |
 | formal, sample once | not decided: the bit-level bounded check of 280 cycles on the 2x2 array reaches cycle 58 within the 1,800 s limit, short of the first block at about cycle 250; its SVA twin runs in every top-level test | `make formal` |
 | protocol models | the router model passes with the hold of buffered heads, and its weakened rules show their counterexamples; the barrier model was not run again after the staging rework | `make model` |
 
-The line and branch figures below come from a `make coverage` run on the RTL of commit 176b4f0
-that ran every one of the 96 tests of the suite in Verilator (unit benches, smoke tests, 2x2
-and 4x4 top-level tests), and the 93 that passed were merged. `doc/verification.rst` (section Coverage) names the tests that failed in Verilator and
-the lines not reached.
+The line and branch figures below come from a `make coverage` run on the RTL of the previous
+release with the staging unsplit, which ran all 96 tests then in the suite in Verilator (unit
+benches, smoke tests, 2x2 and 4x4 top-level tests) and merged the 93 that passed. Its 19 lines
+and branches not reached, all in the ingress and staging, have since got tests
+(`dv/tests/suite_cov.mk`) or rows in the exclusion table of `doc/verification.rst` (section
+Coverage). On the RTL as released only the 13 staging-bench tests were run again in Verilator:
+they reach 100% of the ingress lines and 98.7% of its branches, and with the exclusions 100% of
+the staging lines (394) and 98.3% of its branches (177 of 180). The full run was not repeated on
+the RTL as released.
 
 | Unit | Lines | Branches | Lines, with exclusions | Branches, with exclusions |
 |---|---|---|---|---|
@@ -203,11 +208,13 @@ the lines not reached.
   (`a_sequencer_frees`) is not proved. The formal environments are reduced (one configuration,
   no halt or second commit, zero data besides the tracked sample), as `doc/verification.rst`
   lists. This is the second attempt at these proofs, and the misses stand at these figures.
-- In `make coverage` `top_commit_add` stops there on the staging `a_select` assertion and
-  `top_dead_midcell` fails its round check with Verilator's random skew, and 19 lines and
-  branches of the ingress and staging not reached have neither a test nor an exclusion.
-  Verilator puts no point on a continuous assignment, so logic written that way is not
-  measured.
+- `make coverage` was run in full only on the previous release's RTL, where `top_commit_add`
+  stopped on the staging `a_select` assertion (refined since, as in the simulator, but not run
+  again in Verilator) and `top_dead_midcell` failed its round check with Verilator's random
+  skew. A whole run within 60 minutes on eight free cores was not shown. Three staging arms that
+  no run from reset reaches are counted as reached by the random-start tests and are not
+  excluded, and Verilator puts no point on a continuous assignment, so logic written that way is
+  not measured.
 - Layout, equivalence checking and the gate-level test cover one tile, not the whole array.
   The equivalence proofs let an unknown of the RTL stand for any value, so they say nothing
   about a read past the three entries of the injector's tables.
