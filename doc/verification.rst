@@ -1022,16 +1022,17 @@ credits  not decided: the base case passed to 8      2,587 s      ``a_credit_con
          8 steps failed on the helper                             ``a_la_then_flit``,
          ``queue_pointers`` in a start state that                 ``a_flit_after_la``,
          no run reaches (see below)                               ``a_inj_cell_credits``
-order    proved unbounded by k-induction at 6 steps  575 s        ``a_same_vector``,
-         (3 cycles)                                               ``a_vector_is_or``,
+order    proved unbounded by k-induction at 6 steps  575 s,       ``a_same_vector``,
+         (3 cycles)                                  1,204 s      ``a_vector_is_or``,
                                                                   ``a_same_cfg``,
                                                                   ``a_same_round``,
                                                                   ``a_same_phase``
 =======  ==========================================  ===========  ====================
 
-Both jobs use the Yices engine of smtbmc. The order time is one run of the job alone through
-``dv/formal/run.sh``, the credits time one run of ``sby -f`` on the job file as that script
-calls it. Both ran on this machine while other jobs kept all eight cores busy (a load of 40
+Both jobs use the Yices engine of smtbmc. The order times are runs of the job alone through
+``dv/formal/run.sh``, on the previous release's RTL (575 s) and on the RTL as released
+(1,204 s), and the credits time one run of ``sby -f`` on the job file as that script calls it,
+on the RTL before the reset and ready fixes (review rows P-1 and P-2). Both ran on this machine while other jobs kept all eight cores busy (a load of 40
 to 70), and reading and preparing the design took five to fifteen minutes of each. The credits
 run took 1,105 s of processor time.
 ``make formal`` as a whole was not timed. With two jobs of these times it is past the

@@ -160,7 +160,7 @@ run again after the last changes to the staging, the power control, the ejector 
 | mutants | 40 deliberate test bugs: 39 killed by their tests, 1 (M02) waived as proved equivalent | `make mutants` |
 | functional coverage | 88 of 88 bins hit over one run of the suite (`doc/verification.rst`, section Functional coverage) | `make fcov` |
 | line and branch coverage | at least 95% of lines and branches in every unit with points, over the 93 runs of 96 that passed in Verilator on the previous release's RTL; every point not reached there now has a test or an exclusion (table below) | `make coverage` |
-| formal, order | proved unbounded by k-induction (same notification vector at every tile in every decision phase, same active configuration and round) | `make formal` |
+| formal, order | proved unbounded by k-induction on the RTL as released (same notification vector at every tile in every decision phase, same active configuration and round) | `make formal` |
 | formal, credits | not decided: the base case holds to 8 steps, and the induction fails on a helper invariant of the injector's queue pointers | `make formal` |
 | formal, drain bound | proved unbounded by k-induction on the egress side of one tile (ejector and sequencer) under listed assumptions, each asserted in every top-level test; the sequencer's own bound and the whole-array check are open | `make formal` |
 | formal, sample once | not decided: the bit-level bounded check of 280 cycles on the 2x2 array reaches cycle 58 within the 1,800 s limit, short of the first block at about cycle 250; its SVA twin runs in every top-level test | `make formal` |
