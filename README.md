@@ -138,16 +138,16 @@ of every schedule table at 4x4. The rotation schedule also meets targets 1 and 2
 The full 4x4 array is synthesized whole. It is too large for the layout flow in one piece, so
 `make pnr` lays out one tile, the unit that the array repeats: tile 5 (X=1, Y=1) with 64 KB of
 staging, from the same config and the tile's own SDC. `syn/README.rst` gives the budgets, the
-paths and the full tables. The synthesis figures are of the RTL as released. The tile layout,
-the equivalence proofs and the gate-level test are of the previous release's RTL and were not
-run again after the last changes to the staging, the power control, the ejector and the top.
+paths and the full tables. The synthesis and layout figures are of the RTL as released. The
+equivalence proofs and the gate-level test are of the previous release's RTL and were not run
+again after the last changes to the staging, the power control, the ejector and the top.
 
 | item | result | target |
 | --- | --- | --- |
 | array cells | 2,144,076 (560,233 registers), 774,231 um2 with 192 SRAM macros | `make synth` |
 | array worst setup slack, slow corner, ideal clocks | +114.9 ps, no failing endpoint | `make synth` |
-| tile die | 361.65 x 361.65 um, 41.9% utilization, 185,872 cells, 12 macros | `make pnr` |
-| tile setup slack at WC, hold slack at BC | +249.6 ps, +14.3 ps | `make pnr` |
+| tile die | 361.51 x 361.51 um, 41.8% utilization, 185,185 cells, 12 macros | `make pnr` |
+| tile setup slack at WC, hold slack at BC | +122.5 ps, +11.5 ps | `make pnr` |
 | tile router DRC and antenna violations | 0 and 0 | `make pnr` |
 | tile netlists against the RTL | synthesized and routed netlists proved equivalent | `make gates` |
 | gate-level test | routed tile 5 in the 4x4 array, started from unknown values: 3,072 blocks matched, 355 checks passed, no unknown control output and no difference to the RTL tile in 31,190 cycles | `make gates` |
@@ -198,7 +198,7 @@ the RTL as released.
 - `make synth` meets 425 MHz with ideal clocks and wires estimated by fan-out, with +114.9 ps
   of slack. The figures of this flow have moved by more than 150 ps between runs of similar
   RTL, and the whole array is not laid out, so the margin after layout is not known.
-- `make pnr` and `make gates` were not run again on the RTL as released (see Implementation).
+- `make gates` was not run again on the RTL as released (see Implementation).
 - `make formal` fails, and it is not part of CI. The order job and the five drain-bound jobs
   pass. The credits job is not decided (the induction fails on a helper, `queue_pointers`, and
   one run takes about 43 minutes here), and the sample-once job, a bit-level bounded check of
