@@ -156,7 +156,7 @@ again after the last changes to the staging, the power control, the ejector and 
 
 | check | result | target |
 | --- | --- | --- |
-| tests | 98 unit and top-level tests: 96 passed in the release run, and the 2 that failed on a staging checker assertion pass since its refinement (run on their own) | `make test` |
+| tests | 108 unit and top-level tests, all passing in a CI run on a fresh clone | `make test` |
 | mutants | 40 deliberate test bugs: 39 killed by their tests, 1 (M02) waived as proved equivalent | `make mutants` |
 | functional coverage | 88 of 88 bins hit over one run of the suite (`doc/verification.rst`, section Functional coverage) | `make fcov` |
 | line and branch coverage | at least 95% of lines and branches in every unit with points, over the 93 runs of 96 that passed in Verilator on the previous release's RTL; every point not reached there now has a test or an exclusion (table below) | `make coverage` |
@@ -247,7 +247,7 @@ the RTL as released.
 - At 2x2 with half the egress ports and all sources the ejector holds rounds back (about 270
   cycles per round), as the specification expects for that combination.
 - `make model` takes about ten minutes in all, although each single run stays under five.
-- The CI command took 53 minutes for lint, test and elab and 9 minutes for the mutants on this
-  8-core machine, while a layout and a synthesis ran beside it, against an aim of ten minutes
-  for the first three and of 60 minutes in all. The full-size tests dominate, and a 2-core
-  machine would need several times as long.
+- The CI command took 53 minutes on a fresh clone on this 8-core machine (45 for lint, test
+  and elab, 8 for the mutants), while a layout ran beside it, against an aim of ten minutes for
+  the first three and of 60 minutes in all. The full-size tests dominate, and a 2-core machine
+  would need several times as long.
