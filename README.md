@@ -164,7 +164,7 @@ again after the last changes to the staging, the power control, the ejector and 
 | formal, credits | not decided: the base case holds to 8 steps, and the induction fails on a helper invariant of the injector's queue pointers | `make formal` |
 | formal, drain bound | proved unbounded by k-induction on the egress side of one tile (ejector and sequencer) under listed assumptions, each asserted in every top-level test; the sequencer's own bound and the whole-array check are open | `make formal` |
 | formal, sample once | not decided: the bit-level bounded check of 280 cycles on the 2x2 array reaches cycle 58 within the 1,800 s limit, short of the first block at about cycle 250; its SVA twin runs in every top-level test | `make formal` |
-| protocol models | the router model passes with the hold of buffered heads, and its weakened rules show their counterexamples; the barrier model was not run again after the staging rework | `make model` |
+| protocol models | the barrier model passes its six scenarios and the router model passes with the hold of buffered heads, and the rejected rules of both show their counterexamples | `make model` |
 
 The line and branch figures below come from a `make coverage` run on the RTL of the previous
 release with the staging unsplit, which ran all 96 tests then in the suite in Verilator (unit
