@@ -113,7 +113,10 @@ Each barrier row is from one run of ``make model`` on this machine (8 threads), 
 minutes in all. The barrier runs differ only in their scenario constants. The three router rows
 are from a later run of ``MODEL_ONLY=router MODEL_THREADS=2 make model`` (rumur 2025.02.02),
 after the router model gained the second downstream VC and the hold, on a machine shared with
-other jobs. The barrier model was not changed and was not run again then.
+other jobs. The barrier model was not changed. For this release its eight runs were repeated
+with ``MODEL_ONLY=barrier MODEL_THREADS=4`` on a shared machine, and each gave the result of
+its row again (every scenario passes, the two rejected rules show their counterexamples), in
+38 to 192 s a run.
 
 .. list-table::
    :header-rows: 1
