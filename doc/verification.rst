@@ -475,6 +475,97 @@ are 2 and 3, and the sources and egress tiles of those modes all sit in row 0.
 The commit_dead, silent, bad_ts and commit_add cases were also run at 4x4 by hand and passed
 (bad_ts with ``+SCHED=ref``); the suite keeps the 2x2 runs to stay near ten minutes.
 
+The tests below (``dv/tests/suite_gap.mk``) put arrivals right at a pointer change, wake an idle
+staging after a pointer jump and lower the drain bound under traffic. None of them needs 16
+ports, so all run at 2x2.
+
+A pointer change is decided at the end of phase 7 and is in force from phase 0. Lateness is
+judged at the first beat of a group and the state of its slot at its first cell, which the
+eighth beat completes, and each against the pointer in force in that cycle. An on-time group is
+therefore never dropped, and every drop is counted once under its own cause. The bench places a
+beat at an exact cycle because every F-engine restarts its rate pattern after its start delay.
+It records the cycle of every group's first and eighth beat at the ports, takes the rounds from
+``rnd_start`` and the skips and frame jumps from the barrier rule applied to the vector that
+tile 0 takes (``u_mode.obs_vec_taken``). Each test checks that its beats landed where it put
+them and fails if one did not.
+
+======================  =====  ====================================================  =========
+make test name          Mesh   What it checks                                        Status
+======================  =====  ====================================================  =========
+top_gap_load_back       2x2    the fabric halts with the pointer at (frame 0, 40)    fails,
+                               while the ports fill the staging up to group 59 and   known
+                               go down. They send frame 0 again, and a commit with   issue
+                               START_TS at frame 0 loads the pointer backward to
+                               (frame 0, 0), which empties the staging. Port p
+                               begins group 25 p cycles after the load: groups 0
+                               to 24 are late (LATE 25 at each port), group 25 on
+                               is kept, the pointer skips 25 groups, every sample
+                               and counter, LINK_DOWN twice per port
+top_gap_step            2x2    two sources, every X-engine stopped until the         fails,
+                               staging is full and one group has overflowed, then    known
+                               rounds every 128 cycles against groups every 136.     issue
+                               The first cell of the first group into a slot whose
+                               group's round has started is complete in the first
+                               cycle of that step (source 0) and the cycle after
+                               (source 1), and the next group of source 0 begins in
+                               the cycle after its step. The groups kept and lost
+                               follow from the staging rules and the pointer
+                               changes seen: every mask, OVERFLOW, LATE, ROUNDS,
+                               SKIPS, CELLS_SENT, CELLS_RECV and MASKED exactly
+top_gap_jump            2x2    frames 0 and 1 end with tlast on the first beat of    passes
+                               group 40 (LEN_ERR twice per port), so the pointer
+                               jumps to the next frame once its header arrives.
+                               The jump into frame 1 sets the distance from the
+                               header, and in frame 2 the first cell of group 0 is
+                               complete in the last cycle before the jump, its
+                               first cycle and the cycle after, and port 3 begins
+                               the group in the cycle after: every sample, SKIPS
+                               48, every counter
+top_gap_wake            2x2    two sources and two egress ports, so tiles 2 and 3    passes
+                               are idle and ports 2 and 3 silent. A halt and a
+                               commit load the pointer 16,384 spectra ahead with
+                               their staging gated, the pointer moves 126 groups
+                               under traffic (staging enable high in 1 of 39,568
+                               cycles, the commit window), and a commit back to all
+                               ports is written 60 cycles before the first beat
+                               ports 2 and 3 ever send: every sample, no LATE,
+                               OVERFLOW or masked cell, every activation
+top_gap_drain_lower     2x2    port 3 stops for good in group 20 and goes down, so   fails,
+                               every later block waits for the drain bound with it   known
+                               masked. A commit under traffic lowers the bound from  issue
+                               240 to 96 cycles while rounds closed under 240 are
+                               held, and 300 cycles later every X-engine stops for
+                               1,500 cycles. Every sample, every counter (LINK_DOWN
+                               twice at port 3, which the activation presumes up
+                               again), and every release against the drain rule
+                               below
+======================  =====  ====================================================  =========
+
+The bench's drain rule in top_gap_drain_lower follows the interface specification, section
+Ejection and the drain bound. Blocks leave in round order, and an incomplete block leaves no
+earlier than its round's bound + 1 cycles after the close. Only the round at the head of the
+order is due. Once its bound has passed, its next block must leave within 4 cycles with room in
+the sequencer, counted from the expiry or the last release, whichever is later, and a full
+sequencer must have room again within 1 + 8P + 8 cycles with the X-engine ready. A round that
+closes in the window of the commit takes the lower of the two bounds for its earliest release
+and the higher for its latest, because the specification does not say which of them holds
+there. In the run all 3,072 blocks were released (2,752 incomplete), none before its bound + 1
+cycles, one round at each tile passed its bound while an older round under 240 held it back,
+and each was released within the rule.
+
+The three failures on the RTL of this release are these.
+
+* top_gap_load_back: groups 25 to 27 of frame 0 never leave the fabric after the load, at any
+  port. LATE reads 27 and OVERFLOW 21 at every tile, against 25 and 0, and ROUNDS and SKIPS
+  read 140 and 28, against 143 and 25.
+* top_gap_step: group 50 of both sources, whose first cell is complete in the first cycle of
+  the step and the cycle after, is dropped and counted as OVERFLOW (11 per source against 10).
+  Every other group and counter is as predicted, and the group of source 0 that begins in the
+  cycle after its step is kept.
+* top_gap_drain_lower: the drain checker's ``a_env_drain_kept`` fails at every tile when the
+  bound is lowered, because the checker assumes the bound is not lowered while an ejector
+  holds blocks. Every check of the bench passes (2,700), and no other assertion fails.
+
 Functional coverage
 -------------------
 
@@ -1492,9 +1583,9 @@ after the previous one is done.
 
 The drain checker times each round from its own close with its own bound. Blocks release in
 round order, so after a commit that lowers DRAIN an older round can still hold back a newer one,
-and the checker would then report a correct design. No test run here lowers DRAIN, the unit proof
-assumes that it is not lowered while the ejector is busy, and ``a_env_drain_kept`` flags a test
-that does so.
+and the checker would then report a correct design. The unit proof assumes that DRAIN is not
+lowered while the ejector is busy, and ``a_env_drain_kept`` flags a test that does so. Only
+top_gap_drain_lower lowers it, and that assertion fails there (section Test plan).
 
 The checker also asserts, in simulation only, the environment that the unit proof of the drain
 bound assumes (section Drain bound): ``a_env_round_number``, ``a_env_close_open_round``,
@@ -1546,6 +1637,13 @@ Known issues
 ------------
 
 * The credits formal job is not yet decided (see Formal proofs), so ``make formal`` fails.
+* top_gap_load_back and top_gap_step fail on the staging of this release, which drops on-time
+  groups after a backward pointer load and after a step into a full staging (section Test
+  plan). top_gap_drain_lower fails on the drain checker's ``a_env_drain_kept``. All three are in
+  ``KNOWN_FAIL``.
+* top_gap_jump passes on this release. A frame jump leaves no slot whose judgement differs
+  between the old and the new pointer in any state we could build, so the test shows arrivals
+  at a jump kept but cannot show the staging fault there.
 * At 2x2 with E = P/2 and all sources a round takes about 270 cycles and BUSY is set in nearly
   every window, so commit_skew runs the F-engines at about 40% of the beat rate from START_TS.
   The specification runs that combination at full rate only with at most P/2 sources.
