@@ -245,6 +245,9 @@
             if (gap_rel_ts[t] != r.ts || int'(gap_rel_chan[t] / 16) != r.group)
               gap_drain_fail($sformatf("tile %0d released (%0h, %0d) ahead of round (%0h, %0d)", t,
                                        gap_rel_ts[t], gap_rel_chan[t], r.ts, r.group));
+            if (r.drain_low != r.drain_high && r.released == 0)
+              $display("%0t tile %0d: round (%0h, %0d) closed with the bound change, first block out %0d cycles after the close",
+                       $time, t, r.ts, r.group, cycle - r.close_at);
             if (!r.complete) begin
               gap_incomplete_releases++;
               if (!r.closed || cycle < r.close_at + r.drain_low + 1)
@@ -265,8 +268,8 @@
           if (gap_wait[t] > GapReleaseCycles)
             gap_drain_fail($sformatf("tile %0d: round (%0h, %0d) past its bound and %0d cycles with room without a release",
                                      t, r.ts, r.group, gap_wait[t]));
-          // Newer rounds past their bound behind one that is not
-          if (!expired) begin
+          // Newer rounds past their bound behind one that is not, under either bound
+          if (!r.closed || cycle < r.close_at + r.drain_low + 2) begin
             for (int i = 1; i < gap_tile_rounds[t].size(); i++) begin
               if (gap_tile_rounds[t][i].closed && !gap_tile_rounds[t][i].held_back &&
                   cycle >= gap_tile_rounds[t][i].close_at + gap_tile_rounds[t][i].drain_high + 2) begin
@@ -966,38 +969,43 @@
     check_activations(expected_cfgs);
   endtask
 
-  // Lower drain bound under traffic. Port 3 stops for good three beats into group 20 of frame 0
-  // and goes down after the link timeout, so every later block waits for the drain bound with
-  // port 3 masked. The bound is 240 cycles, and a commit under traffic lowers it to 96 from
-  // frame 1. Rounds closed under the old bound are still held when the new one takes effect, so
-  // the first rounds under the new bound pass it while an older round is held. 300 cycles later
-  // every X-engine stops for 1,500 cycles. Every sample is checked against the model and every
-  // release against the drain rule above.
+  // Lower drain bound under traffic. Sources 0 and 1 send, and source 1 stops for good three
+  // beats into group 20 of frame 0 and goes down after the link timeout, so every later block
+  // waits for the drain bound with source 1 masked. The bound is 400 cycles, and a commit under
+  // traffic lowers it to 96 from frame 1. Rounds closed under the old bound are still held when
+  // the new one takes effect, and the difference exceeds two round times, so the first round
+  // closed after the change passes its bound while the round closed before the change is still
+  // held. With two sources a round takes eight cells of an egress ring, so the ring keeps the
+  // rounds back to back at the old bound. 1,000 cycles after the change every X-engine stops
+  // for 1,500 cycles. Every sample is checked against the model and every release against the
+  // drain rule above.
   task automatic test_gap_drain_lower();
     localparam int Frames = 3;
     localparam int LinkTimeout = 512;
-    localparam int DeadPort = 3;
-    localparam int DrainHigh = 240;
+    localparam int Sources = P / 2;
+    localparam int DeadPort = 1;
+    localparam int DrainHigh = 400;
     localparam int DrainLow = 96;
     euf_ref_model::cfg_t next;
     longint go_cycle;
     longint change_cycle;
     bit [31:0] value;
     if (P != 4) $fatal(1, "test %s runs on the 2x2 array", test_name);
-    cfg = make_cfg(1'b0, 0, 0, Channels, StartTs);
-    next = make_cfg(1'b0, 0, 0, Channels, frame_ts(1));
+    cfg = make_cfg(1'b0, 1, 0, Channels, StartTs);
+    next = make_cfg(1'b0, 1, 0, Channels, frame_ts(1));
     watchdog_limit = longint'(Frames + 3) * FrameCycles + 40000;
     reset_dut();
     start_run(cfg, DrainHigh, LinkTimeout);
     clear_plan();
-    plan_streams(P, StartTs, Frames, cfg.fmt, Channels);
+    plan_streams(Sources, StartTs, Frames, cfg.fmt, Channels);
     plan[DeadPort][0].action = FRAME_DIE;
     plan[DeadPort][0].die_beat = 1 + GapGroupBeats * 20 + 3;
     random_skew(32);
     predict_from_plan(cfg);
-    // Every live port goes down once after its last frame. The dead port goes down once after it
+    // The live source goes down once after its last frame. The dead one goes down once after it
     // stops and once more after the commit, which presumes every active source up again.
-    for (int p = 0; p < P; p++) exp_error[error_key(p, `EUF_TA_LINK_DOWN)] = (p == DeadPort) ? 2 : 1;
+    for (int p = 0; p < Sources; p++)
+      exp_error[error_key(p, `EUF_TA_LINK_DOWN)] = (p == DeadPort) ? 2 : 1;
     gap_drain_watch = 1'b1;
     u_mon.count_ready = 1'b1;
     feng_go = 1'b1;
@@ -1011,7 +1019,7 @@
 `endif
     commit_change(next, DrainLow, LinkTimeout);
     change_cycle = cycle;
-    gap_xeng_from = change_cycle + 300;
+    gap_xeng_from = change_cycle + 1000;
     gap_xeng_len = 1500;
     gap_xeng_ctl = 1'b1;
     $display("%0t bound lowered to %0d, X-engines stop from cycle %0d for %0d cycles", $time,
@@ -1038,8 +1046,104 @@
                     euf_ref_model::predicted_blocks));
   endtask
 
+  // Staging woken after a walk of the pointer. As in test_gap_wake tiles 2 and 3 are idle and
+  // ports 2 and 3 silent, but the pointer now moves 1,030 frames (4,120 spectra) under traffic
+  // rather than by a load. After two frames ports 0 and 1 restart 1,030 frames ahead. Their
+  // first frame there is a header error, the next one in sequence is one too but moves their
+  // streams on, so the pointer jumps frame by frame, one per window, and the third is taken.
+  // The commit back to all ports is written while the pointer still waits at frame 2, so it is
+  // armed more than 4,096 spectra before its START_TS, and ports 2 and 3 begin at START_TS.
+  // Every group they send must be kept.
+  task automatic test_gap_wake_walk();
+    localparam int Ahead = 1030;  // frames
+    localparam int FramesFar = 5;  // frames of ports 0 and 1 from Ahead on
+    euf_ref_model::cfg_t first;
+    euf_ref_model::cfg_t full;
+    euf_ref_model::cfg_t segment[$];
+    logic [CfgW-1:0] expected_cfgs[$];
+    longint go_cycle;
+    longint header_cycle;
+    longint commit_cycle;
+    longint unsigned ts;
+    int group;
+    bit [31:0] status;
+    frame_t f;
+    if (P != 4) $fatal(1, "test %s runs on the 2x2 array", test_name);
+    first = make_cfg(1'b0, 1, 1, Channels, StartTs);
+    full = make_cfg(1'b0, 0, 0, Channels, frame_ts(Ahead + 3));
+    segment = '{first, full};
+    watchdog_limit = longint'(2 + FramesFar + 4) * FrameCycles;
+    mode_watch = 1'b1;
+    reset_dut();
+    start_run(first, 96, 65535);
+    expected_cfgs.push_back(cfg_word(first, 96, 65535));
+
+    clear_plan();
+    plan_streams(P / 2, StartTs, 2, 1'b0, Channels);
+    for (int p = 0; p < P; p++) begin
+      port_rate_restart[p] = 1'b1;
+      for (int k = (p < P / 2) ? 0 : 3; k < FramesFar; k++) begin
+        f = normal_frame(frame_ts(Ahead + k), 1'b0, Channels);
+        if (p < P / 2 && k < 2) f.action = FRAME_REFUSED;
+        plan[p].push_back(f);
+      end
+      if (p < P / 2) exp_error[error_key(p, `EUF_TA_HDR_ERR)] = 2;
+    end
+    euf_ref_model::clear();
+    euf_ref_model::hold_from_plan(P);
+    euf_ref_model::predict_sequence(segment);
+    $display("model: %0d blocks predicted, %0d groups skipped", euf_ref_model::predicted_blocks,
+             euf_ref_model::skipped_groups);
+
+    // Ports 2 and 3 send their first header with port 0's header at START_TS
+    @(posedge clk);
+    go_cycle = cycle;
+    header_cycle = go_cycle + 1 + longint'(5) * FrameCycles;
+    for (int p = P / 2; p < P; p++) port_start_delay[p] = int'(header_cycle - go_cycle - 1);
+    u_mon.count_ready = 1'b1;
+    u_pmon.clear_window();
+    u_pmon.measure = 1'b1;
+    feng_go = 1'b1;
+
+    // Commit written while the pointer waits at frame 2
+    wait_until(go_cycle + 2 * FrameCycles + 2000);
+    read_pointer(ts, group);
+    check(ts == frame_ts(2) && group == 0,
+          $sformatf("pointer (%0h, %0d) at the commit, expected (%0h, 0)", ts, group,
+                    frame_ts(2)));
+    u_pmon.measure = 1'b0;
+    for (int t = P / 2; t < P; t++) begin
+      $display("  tile %0d: staging enable high in %0d of %0d cycles before the commit", t,
+               u_pmon.enable_high[EnStg][t], u_pmon.window_cycles);
+      check(u_pmon.enable_high[EnStg][t] * 100 <= u_pmon.window_cycles * IdlePercent,
+            $sformatf("tile %0d staging enable high in %0d of %0d cycles", t,
+                      u_pmon.enable_high[EnStg][t], u_pmon.window_cycles));
+    end
+    u_apb.configure(1'b1, full.fmt, 0, 0, full.channels, full.start_ts, 96, 65535);
+    commit_cycle = cycle;
+    u_apb.request_commit();
+    await_commit(1'b1, 5 * FrameCycles, status);
+    u_apb.read_expect(`EUF_RA_ACTIVE, u_apb.ctrl_word(1'b1, full.fmt, 0, 0, full.channels),
+                      "ACTIVE after the commit");
+    expected_cfgs.push_back(cfg_word(full, 96, 65535));
+    $display("%0t commit written in cycle %0d, applied, first header of ports 2 and 3 in cycle %0d",
+             $time, commit_cycle, header_cycle);
+    for (int p = P / 2; p < P; p++)
+      check(feng_header_cycle[p].size() > 0 && feng_header_cycle[p][0] == header_cycle,
+            $sformatf("port %0d first header not in cycle %0d", p, header_cycle));
+
+    wait_traffic();
+    check(u_mon.ready_low_cycles == 0,
+          $sformatf("ingress tready low in %0d cycles", u_mon.ready_low_cycles));
+    check_counters(1'b1, 1'b0);
+    gap_check_errors();
+    check_monitors(1'b0);
+    check_activations(expected_cfgs);
+  endtask
+
   `EUF_TOP_TEST("gap_load_back", test_gap_load_back())
   `EUF_TOP_TEST("gap_step", test_gap_step())
   `EUF_TOP_TEST("gap_jump", test_gap_jump())
   `EUF_TOP_TEST("gap_wake", test_gap_wake())
+  `EUF_TOP_TEST("gap_wake_walk", test_gap_wake_walk())
   `EUF_TOP_TEST("gap_drain_lower", test_gap_drain_lower())
