@@ -476,7 +476,7 @@ The commit_dead, silent, bad_ts and commit_add cases were also run at 4x4 by han
 (bad_ts with ``+SCHED=ref``); the suite keeps the 2x2 runs to stay near ten minutes.
 
 The tests below (``dv/tests/suite_gap.mk``) put arrivals right at a pointer change, wake an idle
-staging after a pointer jump and lower the drain bound under traffic. None of them needs 16
+staging after the pointer has jumped without it and lower the drain bound under traffic. None of them needs 16
 ports, so all run at 2x2.
 
 A pointer change is decided at the end of phase 7 and is in force from phase 0. Lateness is
@@ -530,15 +530,28 @@ top_gap_wake            2x2    two sources and two egress ports, so tiles 2 and 
                                ports is written 60 cycles before the first beat
                                ports 2 and 3 ever send: every sample, no LATE,
                                OVERFLOW or masked cell, every activation
-top_gap_drain_lower     2x2    port 3 stops for good in group 20 and goes down, so   fails,
-                               every later block waits for the drain bound with it   known
-                               masked. A commit under traffic lowers the bound from  issue
-                               240 to 96 cycles while rounds closed under 240 are
-                               held, and 300 cycles later every X-engine stops for
-                               1,500 cycles. Every sample, every counter (LINK_DOWN
-                               twice at port 3, which the activation presumes up
-                               again), and every release against the drain rule
-                               below
+top_gap_wake_walk       2x2    as top_gap_wake, but the pointer moves 1,030 frames   passes
+                               (4,120 spectra) under traffic. Ports 0 and 1 restart
+                               that far ahead, so their first frame there is a
+                               header error and the next one, in sequence, is one
+                               too but moves their streams on (HDR_ERR twice), and
+                               the pointer jumps frame by frame (SKIPS 65,920). The
+                               commit back to all ports is armed while the pointer
+                               waits at frame 2, more than 4,096 spectra before its
+                               START_TS, with the staging of tiles 2 and 3 gated
+                               (enable high in 0 of 19,417 cycles): every sample,
+                               every counter, every activation
+top_gap_drain_lower     2x2    sources 0 and 1, and source 1 stops for good in       fails,
+                               group 20 and goes down, so every later block waits    known
+                               for the drain bound with it masked. A commit under    issue
+                               traffic lowers the bound from 400 to 96 cycles while
+                               rounds closed under 400 are held, and the first
+                               round closed after the change passes its bound while
+                               the last one closed before it is still held. 1,000
+                               cycles later every X-engine stops for 1,500 cycles.
+                               Every sample, every counter (LINK_DOWN twice at
+                               source 1, which the activation presumes up again),
+                               and every release against the drain rule below
 ======================  =====  ====================================================  =========
 
 The bench's drain rule in top_gap_drain_lower follows the interface specification, section
@@ -546,12 +559,16 @@ Ejection and the drain bound. Blocks leave in round order, and an incomplete blo
 earlier than its round's bound + 1 cycles after the close. Only the round at the head of the
 order is due. Once its bound has passed, its next block must leave within 4 cycles with room in
 the sequencer, counted from the expiry or the last release, whichever is later, and a full
-sequencer must have room again within 1 + 8P + 8 cycles with the X-engine ready. A round that
-closes in the window of the commit takes the lower of the two bounds for its earliest release
-and the higher for its latest, because the specification does not say which of them holds
-there. In the run all 3,072 blocks were released (2,752 incomplete), none before its bound + 1
-cycles, one round at each tile passed its bound while an older round under 240 held it back,
-and each was released within the rule.
+sequencer must have room again within 1 + 8P + 8 cycles with the X-engine ready. The
+specification does not say which bound a round takes when it closes in the window in which the
+commit activates, so for that round the bench takes the lower bound for its earliest release
+and the higher one for its latest. In the run that round took the new bound (its first block
+left 293 cycles after its close, against 401 for the old one). All 3,072 blocks were released
+(2,752 incomplete), none before its bound + 1 cycles, and at every tile the first round closed
+after the change passed its bound while an older round under 400 held it back, and was released
+within the rule. The old bound is above the range that keeps full rate with a dead source. With
+two sources a round takes eight cells of an egress ring, so the rounds still run back to back,
+which the case needs.
 
 The three failures on the RTL of this release are these.
 
@@ -564,7 +581,7 @@ The three failures on the RTL of this release are these.
   cycle after its step is kept.
 * top_gap_drain_lower: the drain checker's ``a_env_drain_kept`` fails at every tile when the
   bound is lowered, because the checker assumes the bound is not lowered while an ejector
-  holds blocks. Every check of the bench passes (2,700), and no other assertion fails.
+  holds blocks. Every check of the bench passes (2,609), and no other assertion fails.
 
 Functional coverage
 -------------------
