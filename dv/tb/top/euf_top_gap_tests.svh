@@ -479,10 +479,12 @@
       u_apb.read_tile(t, `EUF_TA_LINK_DOWN, value);
       check(value == 1, $sformatf("tile %0d LINK_DOWN %0d after the first run", t, value));
     end
+    // DRAIN goes from 96 to 97 only so that the load shows in the active configuration.
     u_apb.configure(1'b1, first.fmt, 0, 0, Channels, StartTs, 97, LinkTimeout);
 
     // Second run. The commit goes out in the phase 0 that puts the load 3,400 cycles or more
-    // ahead, and each port's start delay puts its group 25 right after it.
+    // ahead, and each port's start delay puts its group 25 at the load, one port a cycle later
+    // than the one before.
     clear_plan();
     plan_streams(P, StartTs, 2, 1'b0, Channels);
     @(posedge clk);
