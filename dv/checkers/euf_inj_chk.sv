@@ -21,7 +21,12 @@ module euf_inj_chk #(
     input logic                                        stg_rsp_last,
     input logic                                        cfg_activate,
     input logic [`EUF_ROUND_SLOTS*`EUF_CELL_IDX_W-1:0] sched_pending,
-    input logic [`EUF_ROUND_SLOTS*`EUF_CELL_IDX_W-1:0] sched_active
+    input logic [`EUF_ROUND_SLOTS*`EUF_CELL_IDX_W-1:0] sched_active,
+    input logic [                                 1:0] alloc_ptr,
+    input logic [                                 1:0] rsp_ptr,
+    input logic [                                 1:0] launch_ptr,
+    input logic [                                 1:0] cell_entry,
+    input logic [                                 1:0] stage_entry
 );
 
   // CHECKS LIVE
@@ -35,6 +40,7 @@ module euf_inj_chk #(
   localparam int TILE_X = TILE % MESH_X;
   localparam int TILE_Y = TILE / MESH_X;
   localparam int D = `EUF_LF_DATA;
+  localparam logic [1:0] ENTRY_LAST = 2'd2;  // the cell queue holds three entries
 
   // LINK FIELDS
   wire f_valid = loc_flit[`EUF_LF_VALID];
@@ -204,6 +210,13 @@ module euf_inj_chk #(
   a_response_expected :
   assert property (@(posedge clk) disable iff (chk_off) stg_rsp_valid |-> reads_open > 0);
 
+  // CELL QUEUE INDICES
+  // Every pointer into the three-entry queue stays in range, so the read clamp never acts.
+  a_queue_index_range :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (alloc_ptr <= ENTRY_LAST) && (rsp_ptr <= ENTRY_LAST) && (launch_ptr <= ENTRY_LAST) &&
+      (cell_entry <= ENTRY_LAST) && (stage_entry <= ENTRY_LAST));
+
   // SCHEDULE TABLES
   a_active_is_permutation :
   assert property (@(posedge clk) disable iff (chk_off) !bad_activation |-> is_perm(sched_active));
@@ -230,5 +243,10 @@ bind euf_inj euf_inj_chk #(
     .stg_rsp_last(stg_rsp_last),
     .cfg_activate(cfg_activate),
     .sched_pending(sched_pending),
-    .sched_active(sched_active)
+    .sched_active(sched_active),
+    .alloc_ptr(alloc_ptr_reg),
+    .rsp_ptr(rsp_ptr_reg),
+    .launch_ptr(launch_ptr_reg),
+    .cell_entry(cell_entry_reg),
+    .stage_entry(stage_entry_reg)
 );

@@ -161,6 +161,15 @@ module euf_inj #(
     end
   endfunction
 
+  // A two-bit pointer can hold 3, which no run from reset reaches. Table reads clamp it to the
+  // last entry, so no read selects a missing entry.
+  function automatic [E_W-1:0] entry_index;
+    input [E_W-1:0] pointer;
+    begin
+      entry_index = (pointer > ENTRY_LAST) ? ENTRY_LAST : pointer;
+    end
+  endfunction
+
   // READ SEQUENCER STATE
   reg read_active_reg;
   reg [J_W-1:0] read_slot_reg;  // slot of the next read
@@ -264,7 +273,8 @@ module euf_inj #(
   wire read_pending = read_first | read_active_reg;
   wire [J_W-1:0] read_k = read_first ? {J_W{1'b0}} : read_slot_reg;
   wire read_due = read_first | ~rnd_run | ({1'b0, read_k} <= ({1'b0, rnd_slot} + 1'b1));
-  wire read_room = ~entry_busy_reg[alloc_ptr_reg];
+  wire [E_W-1:0] alloc_entry = entry_index(alloc_ptr_reg);
+  wire read_room = ~entry_busy_reg[alloc_entry];
   wire read_go = read_pending & read_due & read_room & (read_gap_reg == 2'd0);
   wire [TBL_W-1:0] tbl_now = cfg_activate ? sched_pending : sched_active;
   wire [J_W-1:0] read_j = tbl_now[read_k*J_W+:J_W];
@@ -373,7 +383,7 @@ module euf_inj #(
   // A cell launches no earlier than its own slot, so cells of one slot leave every tile in the
   // same cycle. The first cell of a round launches with its first word, which arrives two
   // cycles ahead of the payload flit that needs it. Entries of an earlier round are overdue.
-  wire [E_W-1:0] launch_entry = launch_ptr_reg;
+  wire [E_W-1:0] launch_entry = entry_index(launch_ptr_reg);
   wire launch_old = entry_epoch_reg[launch_entry] != epoch_reg;
   wire launch_due = ~rnd_run | launch_old | (entry_slot_reg[launch_entry] <= rnd_slot);
   wire launch_wait = entry_busy_reg[launch_entry] & ~entry_sent_reg[launch_entry] & launch_due;
@@ -402,7 +412,8 @@ module euf_inj #(
   wire pick_vc = start_cell ? start_vc : (cell_act_reg ? cell_vc_reg : grant_rsp);
   wire pick_head = start_cell | grant_v1;
   wire pick_tail = (cell_act_reg & cell_last) | grant_v1;
-  wire [E_W-1:0] pick_entry = start_cell ? launch_entry : cell_entry_reg;
+  wire [E_W-1:0] cell_entry = entry_index(cell_entry_reg);
+  wire [E_W-1:0] pick_entry = start_cell ? launch_entry : cell_entry;
   wire [1:0] pick_pay = cell_flit_reg[1:0] - 2'd1;  // payload flits 1 to 4
 
   // VN1 flits leave with this tile as their source.
@@ -534,12 +545,14 @@ module euf_inj #(
   end
 
   // FLIT ASSEMBLY
+  wire [E_W-1:0] stage_entry = entry_index(stage_entry_reg);
+
   // The timestamp rides in the head only where the flit is wide enough for it.
   wire [FLIT_W-1:0] head_ts;
 
   generate
     if (FLIT_W >= `EUF_HF_TS_LSB + `EUF_TS_W) begin : gen_head_ts
-      assign head_ts = {{(FLIT_W - `EUF_TS_W) {1'b0}}, entry_ts_reg[stage_entry_reg]} << `EUF_HF_TS_LSB;
+      assign head_ts = {{(FLIT_W - `EUF_TS_W) {1'b0}}, entry_ts_reg[stage_entry]} << `EUF_HF_TS_LSB;
     end else begin : gen_no_head_ts
       assign head_ts = {FLIT_W{1'b0}};
     end
@@ -548,20 +561,20 @@ module euf_inj #(
   reg [FLIT_W-1:0] head_data;
   always @(*) begin
     head_data = {FLIT_W{1'b0}};
-    head_data[`EUF_HF_DX_LSB+:XY_W] = entry_dx_reg[stage_entry_reg];
-    head_data[`EUF_HF_DY_LSB+:XY_W] = entry_dy_reg[stage_entry_reg];
+    head_data[`EUF_HF_DX_LSB+:XY_W] = entry_dx_reg[stage_entry];
+    head_data[`EUF_HF_DY_LSB+:XY_W] = entry_dy_reg[stage_entry];
     head_data[`EUF_HF_SX_LSB+:XY_W] = TILE_X;
     head_data[`EUF_HF_SY_LSB+:XY_W] = TILE_Y;
-    head_data[`EUF_HF_RND_LSB+:`EUF_RND_W] = entry_num_reg[stage_entry_reg];
-    head_data[`EUF_HF_GRP_LSB+:`EUF_GROUP_W] = entry_group_reg[stage_entry_reg];
-    head_data[`EUF_HF_J_LSB+:J_W] = entry_j_reg[stage_entry_reg];
-    head_data[`EUF_HF_FMT_BIT] = entry_fmt_reg[stage_entry_reg];
-    head_data[`EUF_HF_SRC_LSB+:2] = entry_src_reg[stage_entry_reg];
-    head_data[`EUF_HF_EGR_BIT] = entry_egr_reg[stage_entry_reg];
+    head_data[`EUF_HF_RND_LSB+:`EUF_RND_W] = entry_num_reg[stage_entry];
+    head_data[`EUF_HF_GRP_LSB+:`EUF_GROUP_W] = entry_group_reg[stage_entry];
+    head_data[`EUF_HF_J_LSB+:J_W] = entry_j_reg[stage_entry];
+    head_data[`EUF_HF_FMT_BIT] = entry_fmt_reg[stage_entry];
+    head_data[`EUF_HF_SRC_LSB+:2] = entry_src_reg[stage_entry];
+    head_data[`EUF_HF_EGR_BIT] = entry_egr_reg[stage_entry];
     head_data = head_data | head_ts;
   end
 
-  wire [ PAY_W-1:0] pay_data = entry_pay_reg[{stage_entry_reg, stage_pay_reg}];
+  wire [ PAY_W-1:0] pay_data = entry_pay_reg[{stage_entry, stage_pay_reg}];
 
   reg  [FLIT_W-1:0] flit_data;
   always @(*) begin
@@ -598,7 +611,7 @@ module euf_inj #(
       out_data_reg <= flit_data;
     end
     if (stage_valid_reg & ~stage_vn_reg & stage_head_reg) begin
-      obs_tag_reg <= {entry_num_reg[stage_entry_reg], TILE_ID, entry_j_reg[stage_entry_reg]};
+      obs_tag_reg <= {entry_num_reg[stage_entry], TILE_ID, entry_j_reg[stage_entry]};
     end
   end
 
