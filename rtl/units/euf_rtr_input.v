@@ -279,8 +279,8 @@ module euf_rtr_input #(
       assign sai_req[vc_i] = deq[vc_i] ? req_deq : req_keep;
       assign vc_out_keep[vc_i*`EUF_NPORT+:`EUF_NPORT] = {{(`EUF_NPORT - 1) {1'b0}}, 1'b1}
           << port_next;
-      assign vc_out_deq[vc_i*`EUF_NPORT+:`EUF_NPORT] = {{(`EUF_NPORT - 1) {1'b0}}, 1'b1}
-          << port_next;
+      // A VC holds one packet, so the grant does not change its output.
+      assign vc_out_deq[vc_i*`EUF_NPORT+:`EUF_NPORT] = vc_out_keep[vc_i*`EUF_NPORT+:`EUF_NPORT];
       assign vc_need_va_next[vc_i] = deq[vc_i] ? sa_tail : ~alloc_reg;
 
       assign vn0_entry[vc_i*VN0_W+:VN0_W] = entry;
