@@ -27,6 +27,8 @@ module euf_drain_chk #(
 
   localparam AGE_W = 18;
   localparam CNT_W = 10;
+  localparam HOLD_W = 17;
+  localparam TOTAL_W = 16;
   localparam [CNT_W-1:0] REL_BOUND = REL_LAT;
   localparam [CNT_W-1:0] SEQ_BOUND = 1 + 8 * P + SEQ_LAT;
   localparam [4:0] BLOCKS_FULL = 16 / P;  // blocks per round at each of P egress ports
@@ -75,6 +77,63 @@ module euf_drain_chk #(
   wire trk_expired = trk_on_reg && trk_closed_reg && trk_left
       && (trk_age_reg > {2'b00, trk_drain_reg});
 
+  // OLDER ROUNDS
+  // Blocks release in round order, so an older round that has blocks left and has not passed
+  // its own bound can hold the tracked round back after DRAIN was lowered. hold_reg counts down
+  // to the cycle in which every round closed so far with blocks at this tile has passed its
+  // bound. older_wait_reg is that count taken at the tracked round's close, and older_left_reg
+  // the blocks of older rounds still to be released.
+  logic [ HOLD_W-1:0] hold_reg;
+  logic [ HOLD_W-1:0] older_wait_reg;
+  logic [TOTAL_W-1:0] older_left_reg;
+  logic [TOTAL_W-1:0] alloc_total_reg;
+  logic [TOTAL_W-1:0] rel_total_reg;
+  logic [        4:0] open_blocks_reg;
+
+  wire [4:0] start_blocks = egress_blocks(rnd_cfg);
+  wire [HOLD_W-1:0] hold_dec = (hold_reg == {HOLD_W{1'b0}}) ? hold_reg : hold_reg - 1'b1;
+  wire [HOLD_W-1:0] close_hold = {1'b0, act_cfg[`EUF_CFG_DRAIN_LSB+:16]} + 1'b1;
+  wire close_counts = rnd_close && (open_blocks_reg != 5'd0);
+  wire trk_close = trk_on_reg && !trk_closed_reg && rnd_close && (rnd_close_num == trk_num_reg);
+  wire trk_pick = !trk_on_reg && rnd_start && pick;
+  wire older_passed = (older_left_reg == {TOTAL_W{1'b0}})
+      || (older_wait_reg == {HOLD_W{1'b0}});
+  wire trk_due = trk_expired && older_passed;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_reg <= {HOLD_W{1'b0}};
+      older_wait_reg <= {HOLD_W{1'b0}};
+      older_left_reg <= {TOTAL_W{1'b0}};
+      alloc_total_reg <= {TOTAL_W{1'b0}};
+      rel_total_reg <= {TOTAL_W{1'b0}};
+      open_blocks_reg <= 5'd0;
+    end else begin
+      if (close_counts && (close_hold > hold_dec)) begin
+        hold_reg <= close_hold;
+      end else begin
+        hold_reg <= hold_dec;
+      end
+      if (trk_close) begin
+        older_wait_reg <= hold_dec;
+      end else if (older_wait_reg != {HOLD_W{1'b0}}) begin
+        older_wait_reg <= older_wait_reg - 1'b1;
+      end
+      if (trk_pick) begin
+        older_left_reg <= alloc_total_reg - rel_total_reg - {{(TOTAL_W - 1) {1'b0}}, release_fire};
+      end else if (release_fire && !trk_hit && (older_left_reg != {TOTAL_W{1'b0}})) begin
+        older_left_reg <= older_left_reg - 1'b1;
+      end
+      if (rnd_start) begin
+        alloc_total_reg <= alloc_total_reg + {{(TOTAL_W - 5) {1'b0}}, start_blocks};
+        open_blocks_reg <= start_blocks;
+      end
+      if (release_fire) begin
+        rel_total_reg <= rel_total_reg + 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       trk_on_reg <= 1'b0;
@@ -87,13 +146,13 @@ module euf_drain_chk #(
       trk_drain_reg <= 16'd0;
       trk_age_reg <= {AGE_W{1'b0}};
     end else if (!trk_on_reg) begin
-      if (rnd_start && pick) begin
+      if (trk_pick) begin
         trk_on_reg <= 1'b1;
         trk_closed_reg <= 1'b0;
         trk_num_reg <= rnd_num;
         trk_ts_reg <= rnd_ts;
         trk_group_reg <= rnd_group;
-        trk_blocks_reg <= egress_blocks(rnd_cfg);
+        trk_blocks_reg <= start_blocks;
         trk_released_reg <= 5'd0;
         trk_age_reg <= {AGE_W{1'b0}};
       end
@@ -101,7 +160,7 @@ module euf_drain_chk #(
       if (trk_hit) begin
         trk_released_reg <= trk_released_reg + 1'b1;
       end
-      if (rnd_close && (rnd_close_num == trk_num_reg) && !trk_closed_reg) begin
+      if (trk_close) begin
         trk_closed_reg <= 1'b1;
         trk_drain_reg  <= act_cfg[`EUF_CFG_DRAIN_LSB+:16];
       end
@@ -115,14 +174,16 @@ module euf_drain_chk #(
   end
 
   // WAIT COUNTS
-  // Only cycles in which the sequencer has room count against the ejector, and only cycles in
-  // which the X-engine is ready count against a full sequencer.
+  // The wait runs once the tracked round is due: its own bound has passed, and every older
+  // round has passed its bound or has no blocks left. Only cycles in which the sequencer has
+  // room count against the ejector, and only cycles in which the X-engine is ready count
+  // against a full sequencer.
   always @(posedge clk) begin
     if (!rst_n) begin
       wait_reg <= {CNT_W{1'b0}};
       full_reg <= {CNT_W{1'b0}};
     end else begin
-      if (!trk_expired || release_fire) begin
+      if (!trk_due || release_fire) begin
         wait_reg <= {CNT_W{1'b0}};
       end else if (rel_ready && (wait_reg != {CNT_W{1'b1}})) begin
         wait_reg <= wait_reg + 1'b1;
