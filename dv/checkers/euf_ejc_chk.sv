@@ -34,6 +34,7 @@ module euf_ejc_chk #(
     input logic                  w1_live,
     input logic                  w1_kept,
     input logic [    CELL_W-1:0] w1_cell,
+    input logic [           1:0] w1_bank,
     input logic                  busy
 );
 
@@ -235,6 +236,14 @@ module euf_ejc_chk #(
       w1_cell
   )] || release_fire));
 
+  // BANK WRITE ORDER
+  // Three bank writes in a row never share a bank. The unit proof of the sequencer's bound
+  // assumes this of the ejector.
+  a_bank_write_spread :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (w1_live && $past(w1_live) && $past(w1_live, 2)) |->
+      !((w1_bank == $past(w1_bank)) && (w1_bank == $past(w1_bank, 2))));
+
   // CLOCK ENABLE COVERS A CELL IN PROGRESS
   // The ejector's clock may be gated whenever busy is low, so a cell whose head has arrived and
   // whose tail has not must keep busy high, even when it will be dropped.
@@ -288,5 +297,6 @@ bind euf_ejc euf_ejc_chk #(
     .w1_live(w1_live),
     .w1_kept(w1_kept),
     .w1_cell(w1_cell_reg),
+    .w1_bank(w1_bank_reg),
     .busy(busy)
 );

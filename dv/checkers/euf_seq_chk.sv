@@ -18,7 +18,18 @@ module euf_seq_chk #(
     input logic                   r1_valid_reg,
     input logic [            3:0] data_count,
     input logic                   free_valid,
-    input logic [            4:0] free_cells
+    input logic [            4:0] free_cells,
+    input logic [            2:0] wr_ptr,
+    input logic [            2:0] rdr_ptr,
+    input logic [            2:0] emt_ptr,
+    input logic [            1:0] desc_src      [4],
+    input logic [            3:0] desc_fmt,
+    input logic [            3:0] rdr_src,
+    input logic [            1:0] rdr_flit,
+    input logic                   emt_hdr,
+    input logic [            2:0] emt_time,
+    input logic [            3:0] emt_src,
+    input logic                   emt_half
 );
 
   // CHECKS LIVE
@@ -54,6 +65,66 @@ module euf_seq_chk #(
 
   a_flit_fifo_room :
   assert property (@(posedge clk) disable iff (chk_off) r1_valid_reg |-> (int'(data_count) < DataDepth));
+
+  // FLIT BOOKKEEPING
+  // The block queue, the reader and the emitter agree on the flits in flight: the flit FIFO and
+  // the read in progress hold exactly the flits read and not yet sent. The unit proof of the
+  // sequencer's bound takes these as proved.
+  function automatic int code_srcs(logic [1:0] code);
+    return code[1] ? P / 4 : (code[0] ? P / 2 : P);
+  endfunction
+
+  int queued;
+  int ahead;
+  int emt_srcs;
+  int rdr_srcs;
+  int sent;
+  int read_here;
+  int between;
+  int in_flight;
+  int held;
+  logic emt_fmt4;
+
+  always_comb begin
+    queued = int'(3'(wr_ptr - emt_ptr));
+    ahead = int'(3'(rdr_ptr - emt_ptr));
+    emt_srcs = code_srcs(desc_src[emt_ptr[1:0]]);
+    rdr_srcs = code_srcs(desc_src[rdr_ptr[1:0]]);
+    emt_fmt4 = (desc_fmt[emt_ptr[1:0]] == `EUF_FMT_4B);
+    if (emt_hdr) sent = 0;
+    else if (!emt_fmt4) sent = int'(emt_time) * emt_srcs + int'(emt_src);
+    else sent = int'(emt_time[2:1]) * emt_srcs + (emt_time[0] ? emt_srcs : int'(emt_src));
+    read_here = int'(rdr_flit) * rdr_srcs + int'(rdr_src);
+    between = 0;
+    for (int k = 1; k < 4; k++) begin
+      if (k < ahead) between += 4 * code_srcs(desc_src[2'(emt_ptr[1:0] + 2'(k))]);
+    end
+    in_flight = (ahead == 0) ? read_here - sent : 4 * emt_srcs - sent + between + read_here;
+    held = int'(data_count) + int'(r1_valid_reg);
+  end
+
+  a_queue_pointers :
+  assert property (@(posedge clk) disable iff (chk_off) (queued <= 4) && (ahead <= queued));
+
+  a_reader_idle :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (ahead == queued) |-> ((rdr_src == 4'd0) && (rdr_flit == 2'd0)));
+
+  a_reader_source :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (ahead != queued) |-> (int'(rdr_src) < rdr_srcs));
+
+  a_emitter_position :
+  assert property (@(posedge clk) disable iff (chk_off)
+      !emt_hdr |-> ((queued != 0) && (int'(emt_src) < emt_srcs) &&
+                    (emt_time <= (emt_fmt4 ? 3'd7 : 3'd3))));
+
+  a_emitter_half :
+  assert property (@(posedge clk) disable iff (chk_off) emt_half |-> (!emt_hdr && !emt_fmt4));
+
+  a_flits_in_flight :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (held == in_flight) && (held <= DataDepth));
 
   // BLOCK LENGTH
   // A block is one header beat and 8 * S data beats, S read from the header.
@@ -108,5 +179,16 @@ bind euf_seq euf_seq_chk #(
     .r1_valid_reg(r1_valid_reg),
     .data_count(data_count),
     .free_valid(free_valid),
-    .free_cells(free_cells)
+    .free_cells(free_cells),
+    .wr_ptr(wr_ptr_reg),
+    .rdr_ptr(rdr_ptr_reg),
+    .emt_ptr(emt_ptr_reg),
+    .desc_src(desc_src_reg),
+    .desc_fmt(desc_fmt_reg),
+    .rdr_src(rdr_src_reg),
+    .rdr_flit(rdr_flit_reg),
+    .emt_hdr(emt_hdr_reg),
+    .emt_time(emt_time_reg),
+    .emt_src(emt_src_reg),
+    .emt_half(emt_half_reg)
 );
