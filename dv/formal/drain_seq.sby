@@ -1,0 +1,32 @@
+[options]
+mode prove
+# PDR takes no depth. This one serves the bounded run of a deliberate test bug.
+depth 60
+
+[engines prove]
+abc pdr
+
+# A deliberate test bug runs as a bounded check, which PDR does not do.
+[engines bmc]
+smtbmc yices
+
+[script]
+read_slang -D EUF_FORMAL -I . euf_fifo.v euf_ram_sp.v euf_ejc_bank.v euf_seq.v euf_drain_chk.sv euf_fml_drain_seq.sv --top euf_fml_drain_seq
+prep -top euf_fml_drain_seq
+setundef -undriven -anyseq w:*pick
+# Proves the sequencer's own bound alone. The round inputs are idle, so the other checks of the
+# drain checker have nothing to track. The flit bookkeeping is taken from drain_seq_flits.
+chformal -remove t:$check n:*a_release_after_drain n:*a_blocks_once %u %i
+chformal -assert2assume t:$check n:*h_seq_* %i
+flatten
+memory_map
+opt -fast
+
+[files]
+../../rtl/include/euf_defs.vh
+../../rtl/common/euf_fifo.v
+../../rtl/common/euf_ram_sp.v
+../../rtl/units/euf_ejc_bank.v
+../../rtl/units/euf_seq.v
+../checkers/euf_drain_chk.sv
+euf_fml_drain_seq.sv
