@@ -211,7 +211,8 @@ module euf_inj_chk #(
   assert property (@(posedge clk) disable iff (chk_off) stg_rsp_valid |-> reads_open > 0);
 
   // CELL QUEUE INDICES
-  // Every pointer into the three-entry queue stays in range, so the read clamp never acts.
+  // Every pointer into the three-entry queue stays in range, so no read takes the repeated
+  // entry of the read views.
   a_queue_index_range :
   assert property (@(posedge clk) disable iff (chk_off)
       (alloc_ptr <= ENTRY_LAST) && (rsp_ptr <= ENTRY_LAST) && (launch_ptr <= ENTRY_LAST) &&

@@ -161,15 +161,6 @@ module euf_inj #(
     end
   endfunction
 
-  // A two-bit pointer can hold 3, which no run from reset reaches. Table reads clamp it to the
-  // last entry, so no read selects a missing entry.
-  function automatic [E_W-1:0] entry_index;
-    input [E_W-1:0] pointer;
-    begin
-      entry_index = (pointer > ENTRY_LAST) ? ENTRY_LAST : pointer;
-    end
-  endfunction
-
   // READ SEQUENCER STATE
   reg read_active_reg;
   reg [J_W-1:0] read_slot_reg;  // slot of the next read
@@ -214,6 +205,57 @@ module euf_inj #(
   reg [XY_W-1:0] entry_dy_reg[0:ENTRIES-1];
   reg [`EUF_PORT_W-1:0] entry_port_reg[0:ENTRIES-1];
   reg [PAY_W-1:0] entry_pay_reg[0:4*ENTRIES-1];  // entry * 4 + flit
+
+  // QUEUE READ VIEWS
+  // A two-bit pointer can hold 3, which no run from reset reaches. Every table is read through a
+  // four-entry view whose last entry repeats entry 2, so no read selects a missing entry.
+  wire [3:0] busy_view = {entry_busy_reg[ENTRY_LAST], entry_busy_reg};
+  wire [3:0] ready_view = {entry_ready_reg[ENTRY_LAST], entry_ready_reg};
+  wire [3:0] miss_view = {entry_miss_reg[ENTRY_LAST], entry_miss_reg};
+  wire [3:0] sent_view = {entry_sent_reg[ENTRY_LAST], entry_sent_reg};
+  wire [3:0] epoch_view = {entry_epoch_reg[ENTRY_LAST], entry_epoch_reg};
+  wire [4*J_W-1:0] slot_view = {
+    entry_slot_reg[ENTRY_LAST], entry_slot_reg[2], entry_slot_reg[1], entry_slot_reg[0]
+  };
+  wire [4*`EUF_RND_W-1:0] num_view = {
+    entry_num_reg[ENTRY_LAST], entry_num_reg[2], entry_num_reg[1], entry_num_reg[0]
+  };
+  wire [4*`EUF_TS_W-1:0] ts_view = {
+    entry_ts_reg[ENTRY_LAST], entry_ts_reg[2], entry_ts_reg[1], entry_ts_reg[0]
+  };
+  wire [4*`EUF_GROUP_W-1:0] group_view = {
+    entry_group_reg[ENTRY_LAST], entry_group_reg[2], entry_group_reg[1], entry_group_reg[0]
+  };
+  wire [4*J_W-1:0] j_view = {
+    entry_j_reg[ENTRY_LAST], entry_j_reg[2], entry_j_reg[1], entry_j_reg[0]
+  };
+  wire [3:0] fmt_view = {
+    entry_fmt_reg[ENTRY_LAST], entry_fmt_reg[2], entry_fmt_reg[1], entry_fmt_reg[0]
+  };
+  wire [7:0] src_view = {
+    entry_src_reg[ENTRY_LAST], entry_src_reg[2], entry_src_reg[1], entry_src_reg[0]
+  };
+  wire [3:0] egr_view = {
+    entry_egr_reg[ENTRY_LAST], entry_egr_reg[2], entry_egr_reg[1], entry_egr_reg[0]
+  };
+  wire [4*XY_W-1:0] dx_view = {
+    entry_dx_reg[ENTRY_LAST], entry_dx_reg[2], entry_dx_reg[1], entry_dx_reg[0]
+  };
+  wire [4*XY_W-1:0] dy_view = {
+    entry_dy_reg[ENTRY_LAST], entry_dy_reg[2], entry_dy_reg[1], entry_dy_reg[0]
+  };
+  wire [4*`EUF_PORT_W-1:0] port_view = {
+    entry_port_reg[ENTRY_LAST], entry_port_reg[2], entry_port_reg[1], entry_port_reg[0]
+  };
+  wire [16*PAY_W-1:0] pay_view;
+
+  genvar v;
+  generate
+    for (v = 0; v < 16; v = v + 1) begin : gen_pay_view
+      localparam integer FLIT_I = (v < 4 * ENTRIES) ? v : v - 4;
+      assign pay_view[v*PAY_W+:PAY_W] = entry_pay_reg[FLIT_I];
+    end
+  endgenerate
 
   // INJECTION STATE
   reg cell_act_reg;
@@ -273,8 +315,7 @@ module euf_inj #(
   wire read_pending = read_first | read_active_reg;
   wire [J_W-1:0] read_k = read_first ? {J_W{1'b0}} : read_slot_reg;
   wire read_due = read_first | ~rnd_run | ({1'b0, read_k} <= ({1'b0, rnd_slot} + 1'b1));
-  wire [E_W-1:0] alloc_entry = entry_index(alloc_ptr_reg);
-  wire read_room = ~entry_busy_reg[alloc_entry];
+  wire read_room = ~busy_view[alloc_ptr_reg];
   wire read_go = read_pending & read_due & read_room & (read_gap_reg == 2'd0);
   wire [TBL_W-1:0] tbl_now = cfg_activate ? sched_pending : sched_active;
   wire [J_W-1:0] read_j = tbl_now[read_k*J_W+:J_W];
@@ -383,13 +424,13 @@ module euf_inj #(
   // A cell launches no earlier than its own slot, so cells of one slot leave every tile in the
   // same cycle. The first cell of a round launches with its first word, which arrives two
   // cycles ahead of the payload flit that needs it. Entries of an earlier round are overdue.
-  wire [E_W-1:0] launch_entry = entry_index(launch_ptr_reg);
-  wire launch_old = entry_epoch_reg[launch_entry] != epoch_reg;
-  wire launch_due = ~rnd_run | launch_old | (entry_slot_reg[launch_entry] <= rnd_slot);
-  wire launch_wait = entry_busy_reg[launch_entry] & ~entry_sent_reg[launch_entry] & launch_due;
-  wire launch_word = (entry_ready_reg[launch_entry] & ~entry_miss_reg[launch_entry]) |
+  wire [E_W-1:0] launch_entry = launch_ptr_reg;
+  wire launch_old = epoch_view[launch_entry] != epoch_reg;
+  wire launch_due = ~rnd_run | launch_old | (slot_view[launch_entry*J_W+:J_W] <= rnd_slot);
+  wire launch_wait = busy_view[launch_entry] & ~sent_view[launch_entry] & launch_due;
+  wire launch_word = (ready_view[launch_entry] & ~miss_view[launch_entry]) |
       (rsp_word0 & (rsp_ptr_reg == launch_entry));
-  wire skip_miss = launch_wait & entry_ready_reg[launch_entry] & entry_miss_reg[launch_entry];
+  wire skip_miss = launch_wait & ready_view[launch_entry] & miss_view[launch_entry];
 
   // INJECTION DECISION
   // VN0 cells go first. VN1 flits take the cycles between cells and any cycle in which no
@@ -412,8 +453,7 @@ module euf_inj #(
   wire pick_vc = start_cell ? start_vc : (cell_act_reg ? cell_vc_reg : grant_rsp);
   wire pick_head = start_cell | grant_v1;
   wire pick_tail = (cell_act_reg & cell_last) | grant_v1;
-  wire [E_W-1:0] cell_entry = entry_index(cell_entry_reg);
-  wire [E_W-1:0] pick_entry = start_cell ? launch_entry : cell_entry;
+  wire [E_W-1:0] pick_entry = start_cell ? launch_entry : cell_entry_reg;
   wire [1:0] pick_pay = cell_flit_reg[1:0] - 2'd1;  // payload flits 1 to 4
 
   // VN1 flits leave with this tile as their source.
@@ -426,7 +466,7 @@ module euf_inj #(
 
   wire [`EUF_PORT_W-1:0] pick_port = grant_v1 ? route(
       pick_v1[`EUF_HF_DX_LSB+:XY_W], pick_v1[`EUF_HF_DY_LSB+:XY_W]
-  ) : entry_port_reg[pick_entry];
+  ) : port_view[pick_entry*`EUF_PORT_W+:`EUF_PORT_W];
 
   assign credit_take[CR_VN0_VC0] = (start_cell | cell_act_reg) & ~pick_vc;
   assign credit_take[CR_VN0_VC1] = (start_cell | cell_act_reg) & pick_vc;
@@ -487,9 +527,9 @@ module euf_inj #(
         la_reg[`EUF_LA_HEAD] <= pick_head;
         la_reg[`EUF_LA_PORT_LSB+:`EUF_PORT_W] <= pick_port;
         la_reg[`EUF_LA_DX_LSB+:XY_W] <= grant_v1 ? pick_v1[`EUF_HF_DX_LSB+:XY_W]
-            : entry_dx_reg[pick_entry];
+            : dx_view[pick_entry*XY_W+:XY_W];
         la_reg[`EUF_LA_DY_LSB+:XY_W] <= grant_v1 ? pick_v1[`EUF_HF_DY_LSB+:XY_W]
-            : entry_dy_reg[pick_entry];
+            : dy_view[pick_entry*XY_W+:XY_W];
       end
     end
   end
@@ -545,14 +585,17 @@ module euf_inj #(
   end
 
   // FLIT ASSEMBLY
-  wire [E_W-1:0] stage_entry = entry_index(stage_entry_reg);
+  wire [`EUF_TS_W-1:0] stage_ts = ts_view[stage_entry_reg*`EUF_TS_W+:`EUF_TS_W];
+  wire [`EUF_RND_W-1:0] stage_num = num_view[stage_entry_reg*`EUF_RND_W+:`EUF_RND_W];
+  wire [`EUF_GROUP_W-1:0] stage_group = group_view[stage_entry_reg*`EUF_GROUP_W+:`EUF_GROUP_W];
+  wire [J_W-1:0] stage_j = j_view[stage_entry_reg*J_W+:J_W];
 
   // The timestamp rides in the head only where the flit is wide enough for it.
   wire [FLIT_W-1:0] head_ts;
 
   generate
     if (FLIT_W >= `EUF_HF_TS_LSB + `EUF_TS_W) begin : gen_head_ts
-      assign head_ts = {{(FLIT_W - `EUF_TS_W) {1'b0}}, entry_ts_reg[stage_entry]} << `EUF_HF_TS_LSB;
+      assign head_ts = {{(FLIT_W - `EUF_TS_W) {1'b0}}, stage_ts} << `EUF_HF_TS_LSB;
     end else begin : gen_no_head_ts
       assign head_ts = {FLIT_W{1'b0}};
     end
@@ -561,20 +604,20 @@ module euf_inj #(
   reg [FLIT_W-1:0] head_data;
   always @(*) begin
     head_data = {FLIT_W{1'b0}};
-    head_data[`EUF_HF_DX_LSB+:XY_W] = entry_dx_reg[stage_entry];
-    head_data[`EUF_HF_DY_LSB+:XY_W] = entry_dy_reg[stage_entry];
+    head_data[`EUF_HF_DX_LSB+:XY_W] = dx_view[stage_entry_reg*XY_W+:XY_W];
+    head_data[`EUF_HF_DY_LSB+:XY_W] = dy_view[stage_entry_reg*XY_W+:XY_W];
     head_data[`EUF_HF_SX_LSB+:XY_W] = TILE_X;
     head_data[`EUF_HF_SY_LSB+:XY_W] = TILE_Y;
-    head_data[`EUF_HF_RND_LSB+:`EUF_RND_W] = entry_num_reg[stage_entry];
-    head_data[`EUF_HF_GRP_LSB+:`EUF_GROUP_W] = entry_group_reg[stage_entry];
-    head_data[`EUF_HF_J_LSB+:J_W] = entry_j_reg[stage_entry];
-    head_data[`EUF_HF_FMT_BIT] = entry_fmt_reg[stage_entry];
-    head_data[`EUF_HF_SRC_LSB+:2] = entry_src_reg[stage_entry];
-    head_data[`EUF_HF_EGR_BIT] = entry_egr_reg[stage_entry];
+    head_data[`EUF_HF_RND_LSB+:`EUF_RND_W] = stage_num;
+    head_data[`EUF_HF_GRP_LSB+:`EUF_GROUP_W] = stage_group;
+    head_data[`EUF_HF_J_LSB+:J_W] = stage_j;
+    head_data[`EUF_HF_FMT_BIT] = fmt_view[stage_entry_reg];
+    head_data[`EUF_HF_SRC_LSB+:2] = src_view[stage_entry_reg*2+:2];
+    head_data[`EUF_HF_EGR_BIT] = egr_view[stage_entry_reg];
     head_data = head_data | head_ts;
   end
 
-  wire [ PAY_W-1:0] pay_data = entry_pay_reg[{stage_entry, stage_pay_reg}];
+  wire [ PAY_W-1:0] pay_data = pay_view[{stage_entry_reg, stage_pay_reg}*PAY_W+:PAY_W];
 
   reg  [FLIT_W-1:0] flit_data;
   always @(*) begin
@@ -611,7 +654,7 @@ module euf_inj #(
       out_data_reg <= flit_data;
     end
     if (stage_valid_reg & ~stage_vn_reg & stage_head_reg) begin
-      obs_tag_reg <= {entry_num_reg[stage_entry], TILE_ID, entry_j_reg[stage_entry]};
+      obs_tag_reg <= {stage_num, TILE_ID, stage_j};
     end
   end
 
