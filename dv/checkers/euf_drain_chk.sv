@@ -174,10 +174,10 @@ module euf_drain_chk #(
   end
 
   // WAIT COUNTS
-  // The wait runs once the tracked round is due: its own bound has passed, and every older
-  // round has passed its bound or has no blocks left. Only cycles in which the sequencer has
-  // room count against the ejector, and only cycles in which the X-engine is ready count
-  // against a full sequencer.
+  // The wait runs once the tracked round is due: its own bound has passed, and either no older
+  // round has blocks left or every older round with blocks at this tile has passed its bound.
+  // Only cycles in which the sequencer has room count against the ejector, and only cycles in
+  // which the X-engine is ready count against a full sequencer.
   always @(posedge clk) begin
     if (!rst_n) begin
       wait_reg <= {CNT_W{1'b0}};
