@@ -309,7 +309,10 @@ link there. A permutation check of the shadow feeds NACK.
 
 Reads run one slot ahead. The cell of slot k + 1 is read from the start of slot k, and a round
 start reads the cells of slots 0 and 1 back to back. A read waits for a free entry in the
-three-entry cell queue, so the staging never releases a cell that has nowhere to land. A cell
+three-entry cell queue, so the staging never releases a cell that has nowhere to land. The
+queue pointers have two bits, and every table is read through a four-entry view whose last entry
+repeats entry 2, so a pointer value of 3, which no run from reset reaches, still reads a defined
+entry. A cell
 launches no earlier than its own slot, so the cells of one slot leave all tiles together and
 enter the router at the start of the slot. The first cell of a round launches with its first
 word, a few cycles into slot 0. A miss is skipped and leaves the slot empty at that tile.

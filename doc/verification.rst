@@ -1118,9 +1118,11 @@ The proofs leave these open.
 * The properties say nothing about payload data, sample placement or masks, which the
   reference model checks in simulation.
 * ``test_en`` is held low, so the proofs do not cover the forced-open clock gates.
-* Once mapped, the arrays of three and six entries (the injector's cell queue, the VC
-  buffers) have read multiplexers that can address a missing entry. The proof takes any
-  value there, which only adds behaviour.
+* Once mapped, the six-entry VC buffers have read multiplexers that can address a missing
+  entry. The proof takes any value there, which only adds behaviour. The injector's cell queue
+  no longer can, because its tables are read through four-entry views whose last entry repeats
+  entry 2, and ``a_queue_index_range`` of ``euf_inj_chk`` asserts in every test that no queue
+  pointer reaches 3.
 
 
 Deliberate test bugs
@@ -1233,9 +1235,14 @@ its blocks at the ejector (``rel_valid`` and ``rel_ready`` with the block's ts a
 times the round from its close (``rnd_close``). It asserts the bound of the interface
 specification (section Ejection and the drain bound):
 
-* ``a_release_after_drain``: once the drain bound D in force at the close has passed, every
-  further block of the round is released within 4 cycles of the expiry or of the previous
-  release, counting only cycles in which the sequencer has room;
+* ``a_release_after_drain``: once the round is due, every further block of the round is
+  released within 4 cycles of the cycle in which it became due or of the previous release at the
+  tile, counting only cycles in which the sequencer has room. The round is due from the cycle
+  D + 2 cycles after its close, D being the drain bound in force at the close, provided that
+  either every older round has released all its blocks or every older round that took blocks
+  at the tile is D' + 2 cycles past its own close, D' being its own bound. Blocks release in
+  round order, so an older round can hold the tracked one back after a commit that lowers
+  DRAIN;
 * ``a_sequencer_frees``: a full sequencer has room again within 1 + 8P + 8 cycles in which the
   X-engine is ready;
 * ``a_blocks_once``: the round releases no more blocks than it allocated at the tile (16 / E, or
@@ -1317,21 +1324,32 @@ drain_bound     ``a_release_after_drain``,                table, tracking, timer
                 ``a_blocks_once``, wait
 ==============  ========================================  ===================================
 
-The five jobs were run together with ``dv/formal/run.sh build/formal dv/formal/drain_*.sby`` (the
-runner of ``make formal``), on this machine while other jobs kept the load at 35 to 65, first on
-the RTL before the ejector's close fix (review row P-3) and again on the RTL as released. The
-times include reading and preparing the model. ``make formal`` as a whole was not run.
+The five jobs were run together with ``dv/formal/run.sh build/formal`` and the five job files
+(the runner of ``make formal``), on this machine while other jobs kept the load at 35 to 65,
+first on the RTL before the ejector's close fix (review row P-3) and again on the RTL as
+released. They ran a third time, one after the other (``FORMAL_JOBS`` = 1), after the checker
+took the round-order rule. The times include reading and preparing the model. ``make formal``
+as a whole was not run.
 
-==============  ======  ===========  ===========  ===========================================
-Job             Depth   Time, first  Time, as     Result (both runs)
-                                     released
-==============  ======  ===========  ===========  ===========================================
-drain_table     1       78 s         324 s        PASS, proved unbounded by k-induction
-drain_track     1       40 s         79 s         PASS, proved unbounded by k-induction
-drain_timers    1       44 s         630 s        PASS, proved unbounded by k-induction
-drain_order     1       28 s         39 s         PASS, proved unbounded by k-induction
-drain_bound     2       31 s         40 s         PASS, proved unbounded by k-induction
-==============  ======  ===========  ===========  ===========================================
+==============  ======  ===========  ===========  ===========  ===================================
+Job             Depth   Time, first  Time, as     Time,        Result (all three runs)
+                                     released     round order
+==============  ======  ===========  ===========  ===========  ===================================
+drain_table     1       78 s         324 s        96 s         PASS, proved unbounded by
+                                                               k-induction
+drain_track     1       40 s         79 s         17 s         PASS, proved unbounded by
+                                                               k-induction
+drain_timers    1       44 s         630 s        138 s        PASS, proved unbounded by
+                                                               k-induction
+drain_order     1       28 s         39 s         11 s         PASS, proved unbounded by
+                                                               k-induction
+drain_bound     2       31 s         40 s         10 s         PASS, proved unbounded by
+                                                               k-induction
+==============  ======  ===========  ===========  ===========  ===================================
+
+In the bound job the round-order rule can only hold the wait back, and the checker's new
+registers start free in the induction, where they can only delay the wait further, so the job
+needed no new helper.
 
 The bound job needs depth 2 because the checker's assertions are clocked, so the model sees
 each of them one cycle late. So ``a_release_after_drain`` and ``a_blocks_once`` hold in every reachable state of one
@@ -1339,12 +1357,6 @@ tile's ejector, at P = 4 and tile 0, under the assumptions above. This is a unit
 assumptions, not a proof on the whole array. Deliberate test bug F4 (release on expiry dropped)
 fails ``a_release_after_drain`` at cycle 10, which shows that expired rounds with blocks left
 are reached under these assumptions.
-
-``a_sequencer_frees`` is not proved. A PDR run (abc pdr) of the unit with only that property
-ran for 30 minutes without converging, and an induction needs invariants over the sequencer's
-reader, flit FIFO and emitter that were not written. It stays checked by its concurrent twin in
-simulation, so the part of the specification's bound that covers a full sequencer rests on
-simulation.
 
 What the unit proof does not cover:
 
@@ -1360,9 +1372,121 @@ What the unit proof does not cover:
   cycle 10). The ejector now takes a close only at an entry that is still open (review row P-3),
   and the alias-close case of the ejector bench covers it. The tile 3 run was not repeated
   after the fix.
-* A DRAIN setting lowered while the ejector holds a round, which the checker cannot judge (see
-  SVA twins).
+* A DRAIN setting lowered while the ejector holds a round. The checker judges that case by the
+  round-order rule above, but the five jobs assume it away, so only simulation can show it.
 * P = 4 only, and FLIT_W = 64.
+
+Sequencer bound (``dv/formal/drain_seq.sby``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The five jobs cut ``rel_ready`` to a free input, so ``a_sequencer_frees`` is proved in a job of
+its own. The harness (``dv/formal/euf_fml_drain_seq.sv``) holds ``euf_seq`` and the ejector's
+cell banks (``euf_ejc_bank``), whose write port collides with the sequencer's reads, with the
+drain checker for ``full_reg``. It runs at P = 4 and FLIT_W = 64, the smallest build, on the
+plain clock. Every input is free in every cycle: reset after the first cycle, ``rel_valid`` with
+every field of the released block (format, source code, mask, cell base), the bank writes
+(valid, kept, bank, cell) and X-engine ready. The round inputs of the checker are tied off, and
+its other two assertions are removed from the job. One assumption constrains the environment.
+
+======================  ==============================================  =========================
+Assumption              Meaning                                         Kept by the array,
+                                                                        checked by
+======================  ==============================================  =========================
+bank write order        no three bank writes in consecutive cycles go   ``a_bank_write_spread``
+                        to one bank                                     (``euf_ejc_chk``)
+======================  ==============================================  =========================
+
+The ejector writes payload flit f of the cell at ring position c to bank (c + f) mod 4, and each
+VC carries its cells' payload flits in order, one flit per cycle on the link. Of three writes in
+a row two come from one VC and are consecutive flits of one cell, so they differ in bank. A
+write stream that broke this could keep the bank's hold register on the reader's bank for any
+number of cycles and stall the reader without limit, which is why the assumption is needed.
+
+PDR alone on this harness did not converge (see below), so the proof is split as the
+ejector's jobs are. ``drain_seq_flits`` proves by k-induction that the block queue, the reader
+and the emitter agree (helpers ``h_seq_*``): the queue holds at most four blocks with the reader between the
+emitter and the writer, the reader and emitter positions lie inside their blocks, and the flit
+FIFO together with the read in flight holds exactly the flits read and not yet sent, never more
+than 8. ``drain_seq`` takes those helpers as proved and runs PDR on ``a_sequencer_frees``.
+
+Both jobs ran through ``dv/formal/run.sh`` on this machine with other jobs running.
+
+================  ======  =========  ===========================================================
+Job               Depth   Time       Result
+================  ======  =========  ===========================================================
+drain_seq_flits   2       3 s        PASS, proved unbounded by k-induction
+drain_seq         none    1,800 s    FAIL, not decided: PDR reached frame 44 without a
+                                     counterexample and without converging, and
+                                     ``FORMAL_TIMEOUT`` stopped it
+================  ======  =========  ===========================================================
+
+The first attempt, PDR without the helpers, reached frame 38 in 763 s and was stopped by hand
+when the second was ready. After these two attempts we stopped, so ``a_sequencer_frees`` is not
+proved and ``make formal`` fails on drain_seq as well. A PDR frame is not a cycle count of a
+bounded check, so neither run gives the property a proved depth. The bound stays checked by its
+concurrent twin in every top-level test.
+
+Each helper also runs in every top-level test as a concurrent assertion of ``euf_seq_chk``
+(``a_queue_pointers``, ``a_reader_idle``, ``a_reader_source``, ``a_emitter_position``,
+``a_emitter_half`` and ``a_flits_in_flight``), at the size of the test.
+
+Whole-array drain bound
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The bound of the interface specification (section Ejection and the drain bound) is built from
+three contracts. The ejector's and the order are proved, and the sequencer's is not decided.
+
+=========================  ===================================  ===================  ======================
+Contract                   Statement                            Proved by            Assumed by
+=========================  ===================================  ===================  ======================
+ejector release            once a round is due, a block         drain_table,         none
+                           leaves within 4 cycles in which      drain_track,
+                           ``rel_ready`` is high                drain_timers,
+                                                                drain_order,
+                                                                drain_bound
+sequencer room             a full sequencer has room again      drain_seq (not       none
+                           within 1 + 8P + 8 cycles in which    decided), with
+                           the X-engine is ready                drain_seq_flits
+one order                  every tile has the same active       order                none
+                           configuration and round count in
+                           every cycle, and takes the same
+                           notification vector
+=========================  ===================================  ===================  ======================
+
+No job assumes another job's contract, so there is no circular argument to break. The two unit
+contracts meet at ``rel_valid`` and ``rel_ready`` and are proved each with the other side free:
+the ejector jobs cut ``rel_ready`` to a free input and count only cycles in which it is high, and
+the sequencer job drives ``rel_valid`` and every block field freely. Each therefore holds
+whatever the other side does, and at a tile both hold at once. The ejector waits at most 4
+cycles with room per block, and every stretch without room ends within 1 + 8P + 8 cycles in
+which the X-engine is ready, so a due round's blocks at a tile leave within (16 / E) x 4 cycles
+with room, plus those stretches. This is the specification's figure. The order job makes the
+close of a round, its number and the DRAIN in force at it the same at every tile, so every
+egress tile starts the bound of a round in the same cycle with the same D, and the array bound
+is the per-tile bound at every egress tile.
+
+The composition rests on what the unit jobs assume of the rest of the array, and these are not
+proved by any job:
+
+* the round numbering, the close of the open round and the single open round, which
+  ``euf_mode`` drives (``a_env_round_number``, ``a_env_close_open_round`` and
+  ``a_env_one_open_round`` in every top-level test);
+* room for a round that starts (``a_round_fits``) and the flit order on the ejection link
+  (``a_head_on_closed_vc``, ``a_payload_on_open_vc``, ``a_tail_is_fourth_payload``), which
+  ``euf_ejc_chk`` asserts in every top-level test. The credits job, which covers the links, is
+  undecided and does not state flit order;
+* the bank write order (``a_bank_write_spread``), which follows from the flit order;
+* the round stamps of the ejector jobs, which only make block identities unique (section Drain
+  bound, ``a_env_round_ids``);
+* DRAIN not lowered while the ejector is busy. The array does not keep this, because software
+  may lower DRAIN in a commit. ``a_env_drain_kept`` fails in a test that does, and the bound
+  after such a commit is checked only by the checker in simulation.
+
+Until drain_seq is decided, the part of the bound spent with a full sequencer rests on
+``a_sequencer_frees`` in simulation. The unit jobs run at P = 4 on one tile's egress side with
+the plain clock (the order job at 2x2 with the gates), so at P = 16 and with clock gating the
+composed bound is shown only by the concurrent assertions in simulation.
+
 
 Whole-array run (``dv/formal/long/drain_bound_top.sby``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1490,11 +1614,16 @@ check that no other lane holds the sample needs the zero background, so it runs 
 proofs. ``euf_drain_chk`` tracks one round at a time at every tile, the next round that starts
 after the previous one is done.
 
-The drain checker times each round from its own close with its own bound. Blocks release in
-round order, so after a commit that lowers DRAIN an older round can still hold back a newer one,
-and the checker would then report a correct design. No test run here lowers DRAIN, the unit proof
-assumes that it is not lowered while the ejector is busy, and ``a_env_drain_kept`` flags a test
-that does so.
+The drain checker times each round from its own close with the bound loaded then, and starts
+the wait only once the round is due (section Drain bound). Blocks release in round order, so
+after a commit that lowers DRAIN an older round can hold back a newer one. For that the checker
+keeps a count down to the cycle in which every round closed so far with blocks at the tile has
+passed its own bound, takes it at the tracked round's close, and counts the blocks that older
+rounds still have to release. The count over older rounds includes rounds that have already
+released everything while others have not, so in that case the checker waits for the latest
+older bound and can miss a design that also waits for it. The unit proofs still assume that
+DRAIN is not lowered while the ejector is busy, and ``a_env_drain_kept`` flags a test that does
+so.
 
 The checker also asserts, in simulation only, the environment that the unit proof of the drain
 bound assumes (section Drain bound): ``a_env_round_number``, ``a_env_close_open_round``,
@@ -1506,7 +1635,10 @@ With the checkers on, these tests passed: smoke_2x2, smoke_4x4, top_e2e, top_e2e
 top_backpressure, top_dead_midcell, top_dead_full, top_reset, top_errors, top_hdr_long,
 top_hdr_dup, top_commit_halve, top_mode_walk_a (eight mode changes at 4x4), and the X-engine
 stall tests top_xeng_stall_reads,
-top_xeng_stall_long and top_xeng_pause. The rest of ``make test`` was not run with them. In top_dead the
+top_xeng_stall_long and top_xeng_pause. The rest of ``make test`` was not run with them. After
+the checker took the round-order rule and the sequencer and bank assertions were added,
+top_dead, top_e2e_2x2, top_backpressure, top_reset, top_random_state_a and top_xeng_pause
+passed again. The other tests of that list were not run again. In top_dead the
 drain checker is exercised (with its bound set to 0 cycles it fails there), and two tracked
 samples of seed 1 were checked present.
 
@@ -1524,6 +1656,8 @@ F2    sample_once   the ejector releases blocks with channel offset j xor 4     
 F3    drain_timers  the ejector loads the drain timer from the pending            caught
                     configuration instead of the active one
 F4    drain_bound   the ejector releases only complete blocks, never on expiry     caught
+F5    drain_seq     the sequencer's output register loads a beat only when        caught
+                    empty, so a ready X-engine gets a beat every second cycle
 ====  ============  ===========================================================  ==============
 
 F1, F3 and F4 were run by ``dv/formal/mutants.sh`` as bounded checks of 16 steps (16 cycles, as
@@ -1534,11 +1668,18 @@ job assumes the timer invariants that the timer job proves. F2 runs to 280 cycle
 job's depth, and was not run, because the sample job does not reach its depth (see above) and F2
 can show only in a frame past the first egress block. So the sample job has not yet been shown
 to catch its bug. The script copies ``dv/checkers`` into each copy as well, which both kinds of
-job read. The same two faults F1 and F2 were applied to copies of
+job read. After the checker took the round-order rule, F4 was run again in the same way and
+failed ``a_release_after_drain`` at step 10 (12 s). F5 runs as a bounded check of 60 cycles,
+because a full sequencer needs more than 1 + 8P + 8 = 41 cycles to show the fault. Run by
+``dv/formal/mutants.sh`` on a copy holding that row only, it failed ``a_sequencer_frees`` at
+step 48 (39 s). The bounded run uses the job's smtbmc engine for bounded checks, and the flit
+helpers stay assumptions there. The same two faults F1 and F2 were applied to copies of
 the tree and run in simulation with the SVA twins (seed 1):
 
 * F1 in top_dead: ``a_release_after_drain`` fails at every tile, 30,696 times, while the
-  scoreboard passes all 61 checks, so only the drain checker catches it;
+  scoreboard passes all 61 checks, so only the drain checker catches it. With the checker's
+  round-order rule it fails in the same way (7,674 times at each of the four tiles, 61 checks
+  passed);
 * F2 in top_e2e_2x2: ``a_sample_value`` fails for four tracked samples, and the scoreboard
   reports two failures.
 
@@ -1553,8 +1694,14 @@ Known issues
   the 16 slots. After an X-engine stall the rounds therefore run at a mean of 129.0 cycles
   (top_xeng_pause), not back to back at 128 cycles as the interface specification states in
   its barrier rule, and a backlog drains at 7 cycles per round rather than 8.
-* ``a_sequencer_frees``, the sequencer part of the drain bound, is not proved, and the drain
-  bound on the whole array is left open (section Proofs of samples and of the drain bound).
+* ``a_sequencer_frees``, the sequencer part of the drain bound, is not proved: its job
+  drain_seq is not decided within ``FORMAL_TIMEOUT`` (PDR reached frame 44 in 1,800 s), so
+  ``make formal`` fails on it. The whole-array drain bound is composed from the unit contracts
+  and the order job, with the assumptions of the unit jobs checked only in simulation (section
+  Whole-array drain bound).
+* A test that lowers DRAIN while the ejector is busy fails ``a_env_drain_kept``, because the
+  five ejector jobs assume that DRAIN is not lowered. The drain checker itself follows the
+  round-order rule in that case.
 * ``make formal`` fails on sample_once: its bounded check does not finish its depth (280 cycles)
   within ``FORMAL_TIMEOUT`` on the full 2x2 array. Its best depth is frame 58, far short of the
   first egress block at about cycle 250, so the sample property is checked only by its SVA twin
