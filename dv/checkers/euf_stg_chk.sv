@@ -214,16 +214,30 @@ module euf_stg_chk #(
     $error("a_view_first");
   end
 
-  // In the cycle after a pointer load the age is taken against the loaded pointer.
-  a_load_age :
+  // A first cell is judged against the pointer in force in its own cycle, also in the cycle
+  // after a pointer load, step, start or frame move. The unit tells those moves apart, so the
+  // check holds after each of them and when the pointer stayed. (The unit bench also moves the
+  // pointer by other amounts, which the mode unit never does.)
+  wire [15:0] ptr_tag_now = ptr_ts[15:0];
+  wire ptr_stayed = (ptr_tag_now == ptr_tag_prev) && (ptr_group == ptr_group_prev);
+  wire ptr_stepped = (ptr_tag_now == ptr_tag_prev) && (ptr_group == ptr_group_prev + 1'b1);
+  wire ptr_framed = (ptr_group == '0)
+      && ((ptr_tag_now == ptr_tag_prev + 16'd4) || (ptr_tag_now == ptr_tag_prev + 16'd8));
+  wire ptr_move_known = ptr_load || ptr_stayed || ptr_stepped || ptr_framed;
+
+  a_first_age :
   assert property (@(posedge clk) disable iff (chk_off)
-      w_first && ptr_load && w_held |-> w_stale == behind(
-      slot_tag[w_slot], slot_ghi[w_slot], w_slot, ptr_ts[15:0], ptr_group
+      w_first && w_held && ptr_move_known |-> w_stale == behind(
+      slot_tag[w_slot], slot_ghi[w_slot], w_slot, ptr_tag_now, ptr_group
   ))
   else begin
     errors++;
-    $error("a_load_age");
+    $error("a_first_age");
   end
+
+  c_first_age_moved :
+  cover property (@(posedge clk) disable iff (chk_off)
+      w_first && w_held && !ptr_stayed && ptr_move_known);
 
   a_view_group :
   assert property (@(posedge clk) disable iff (chk_off)

@@ -362,13 +362,16 @@ module euf_ing #(
   wire frame_same = pos_ts_reg == ptr_ts;
 
   // LATE CHECK
-  // A first beat is judged against the pointer of the cycle before, from registered
-  // relations, so that the wide packing enables do not wait for a 64-bit order. The stream
-  // position may have moved at that edge, so the relation of the header in hand is registered
-  // as well and split_held_reg picks between them. The pointer moves only forward between
-  // flushes, so the check finds a group late at worst one cycle after the pointer passed it,
-  // and a group it misses that way is written and then freed by the staging as late.
+  // A first beat is judged against the pointer in force in its own cycle. The relations of the
+  // stream position to the pointer are registered at the end of that cycle, so the judgement
+  // falls in the next cycle and the wide packing enables never wait for a 64-bit order. The
+  // first beat is kept and announced meanwhile. A group found late there is dropped from its
+  // second beat on, before any of its words is packed, and its LATE event also ends the
+  // staging's wait for its first cell. The stream position may have moved at the edge before
+  // a judgement, so the relation of the header in hand is registered as well and
+  // split_held_reg picks between them.
   reg split_held_reg;  // the stream position moved at the last edge
+  reg judge_reg;  // a first beat was kept at the last edge and is judged in this cycle
   reg held_behind_reg;
   reg held_same_reg;
   reg pos_behind_reg;
@@ -436,10 +439,11 @@ module euf_ing #(
   wire [CELL_W-1:0] cell_index = chan_reg[CELL_W-1:0];
   wire [GROUP_W-1:0] group = chan_reg[CHAN_W-1:CELL_W];
   wire group_first = data_beat && (beat_reg == 3'd0) && (cell_index == {CELL_W{1'b0}});
-  wire group_late = late_behind || (late_same && (group < ptr_group_prev_reg));
+  wire group_late = judge_reg && (late_behind
+      || (late_same && (pos_group_reg < ptr_group_prev_reg)));
   wire short_frame = data_beat && h_last_reg && !last_expected;
   wire long_frame = data_beat && !h_last_reg && last_expected;
-  wire keep_beat = data_beat && !short_frame && !(group_first ? group_late : drop_group_reg);
+  wire keep_beat = data_beat && !short_frame && (group_first || !drop_group_reg);
 
   // FRAME CONTROL
   always @(posedge clk) begin
@@ -459,7 +463,9 @@ module euf_ing #(
       beat_reg <= 3'd0;
       cblk_reg <= {CBLK_W{1'b0}};
       drop_group_reg <= 1'b0;
+      judge_reg <= 1'b0;
     end else begin
+      judge_reg <= group_first && keep_beat;
       if (head_beat) begin
         if (h_accept) begin
           frame_state_reg <= h_last_reg ? ST_HEAD : ST_DATA;
@@ -489,7 +495,7 @@ module euf_ing #(
       end else if (data_beat) begin
         if (group_first) begin
           pos_group_reg  <= group;
-          drop_group_reg <= group_late;
+          drop_group_reg <= 1'b0;
         end
         beat_reg <= beat_reg + 1'b1;
         if (beat_reg == 3'd7) begin
@@ -502,6 +508,9 @@ module euf_ing #(
         end
       end else if (skip_beat && h_last_reg) begin
         frame_state_reg <= stream_reg ? ST_HEAD : ST_HUNT;
+      end
+      if (group_late) begin
+        drop_group_reg <= 1'b1;
       end
 
       // An activation presumes the port up and restarts the sequence, so that the first header
@@ -556,7 +565,8 @@ module euf_ing #(
 
   // NEXT GROUP
   // The group of a kept first beat is announced to the staging, which looks its slot up
-  // before the first word is packed three beats later.
+  // before the first word is packed three beats later. The announcement comes before the
+  // judgement, and the LATE event of a group found late withdraws it.
   reg nx_valid_reg;
   reg [GROUP_W-1:0] nx_group_reg;
 
@@ -596,7 +606,7 @@ module euf_ing #(
       link_down_reg <= 1'b0;
     end else begin
       abort_reg <= short_frame || (timeout && in_group);
-      late_reg <= group_first && group_late;
+      late_reg <= group_late;
       gap_reg <= h_gap;
       dup_reg <= h_dup;
       hdr_err_reg <= h_err;
@@ -657,8 +667,8 @@ module euf_ing #(
       || (start_far_reg != start_far_next);
 
   assign busy = in_valid_reg || a_valid_reg || h_valid_reg || wr_valid_reg || nx_valid_reg
-      || abort_reg || late_reg || gap_reg || dup_reg || hdr_err_reg || len_err_reg || link_down_reg
-      || (idle_reg != {LTO_W{1'b0}}) || start_moving;
+      || judge_reg || abort_reg || late_reg || gap_reg || dup_reg || hdr_err_reg || len_err_reg
+      || link_down_reg || (idle_reg != {LTO_W{1'b0}}) || start_moving;
 
   // OBSERVATION
   // verilator lint_off UNUSEDSIGNAL

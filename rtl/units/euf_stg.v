@@ -171,11 +171,17 @@ module euf_stg #(
   // next cycle. Every other move is one group or one frame forward. Both the move from the
   // pointer to the pending START_TS and the idle condition are therefore registered one cycle
   // ahead, and the jump needs no comparison with the pointer that has just moved.
+  // The pointer, START_TS and the idle condition move while the staging clock may be off, so
+  // the unit asks for its clock (busy) in every cycle in which either register differs from
+  // its next value. Each register therefore holds the value of the cycle before, as on the
+  // free clock, whenever it is used, however long the clock was off.
   wire [TAG_W-1:0] ptr_tag = ptr_ts[TAG_W-1:0];
   wire [TS_W-1:0] pend_sts = pend_cfg[`EUF_CFG_STS_LSB+:TS_W];
   wire sts_borrow = pend_sts[JUMP_W-1:0] < ptr_ts[JUMP_W-1:0];
   wire sts_hi_same = pend_sts[TS_W-1:JUMP_W] == ptr_ts[TS_W-1:JUMP_W];
   wire sts_hi_next = successor(pend_sts[TS_W-1:JUMP_W], ptr_ts[TS_W-1:JUMP_W]);
+  wire jump_ahead_next = sts_borrow ? !sts_hi_next : !sts_hi_same;
+  wire idle_ahead_next = !act_cfg[`EUF_CFG_RUN_BIT] || halted || vec_halt;
   reg jump_ahead_reg;
   reg idle_ahead_reg;
 
@@ -184,10 +190,12 @@ module euf_stg #(
       jump_ahead_reg <= 1'b0;
       idle_ahead_reg <= 1'b0;
     end else begin
-      jump_ahead_reg <= sts_borrow ? !sts_hi_next : !sts_hi_same;
-      idle_ahead_reg <= !act_cfg[`EUF_CFG_RUN_BIT] || halted || vec_halt;
+      jump_ahead_reg <= jump_ahead_next;
+      idle_ahead_reg <= idle_ahead_next;
     end
   end
+
+  wire ahead_moving = (jump_ahead_reg != jump_ahead_next) || (idle_ahead_reg != idle_ahead_next);
 
   wire ptr_jump = cfg_activate && idle_ahead_reg && jump_ahead_reg;
   wire ptr_load = cfg_activate && idle_ahead_reg;
@@ -212,19 +220,24 @@ module euf_stg #(
   wire [1:0] v_state;
   wire [MAP_W-1:0] v_map;
   wire v_map_ok;
-  wire v_older;
-  wire v_older_load;
+  // verilator lint_off UNUSEDSIGNAL
+  wire v_older;  // against the pointer of the cycle before, for the checker
+  // verilator lint_on UNUSEDSIGNAL
+  wire v_older_now;
   reg v_live_reg;  // announced, first cell not yet taken
   reg v_void_reg;  // the announced group was judged before a flush
-  reg flush_last_reg;
 
   // WRITER
   wire [SLOT_W-1:0] w_slot = ing_wr_group[SLOT_W-1:0];
   wire [GHI_W-1:0] w_ghi = ing_wr_group[GROUP_W-1:SLOT_W];
-  // The ingress judges a first beat against the pointer of the cycle before, so a group
-  // announced up to the cycle after a flush may belong to the stream position the flush has
-  // left. Its first cell is ignored without an event, and so is the rest of the group, since
-  // the writer is then idle. Otherwise its tag could alias a group of the new position.
+  // The ingress judges a first beat against the pointer in force in its own cycle, so a group
+  // announced up to the flush cycle had its first beat before the pointer load and belongs to
+  // the stream position the flush has left. Its first cell is ignored without an event, and so
+  // is the rest of the group, since the writer is then idle. Otherwise its tag could alias a
+  // group of the new position. A first cell that lands in the flush cycle itself is undone by
+  // the flush, and the event registers below drop its event. A group whose first beat falls in
+  // the cycle after the load or later is judged against the loaded pointer and is announced
+  // after the flush, so it is kept when it is on time.
   wire w_head = ing_wr_valid && !ing_wr_word && (ing_wr_cell == {CELL_W{1'b0}});
   wire w_first = w_head && !v_void_reg;
   wire w_next = ing_wr_valid && !w_head && wr_act_reg;
@@ -234,9 +247,10 @@ module euf_stg #(
   wire w_start = start_hit && (start_slot == v_slot);
   wire [1:0] w_state = w_start ? SL_RELEASE : v_state;
   wire w_held = (w_state == SL_FILL) || (w_state == SL_CLOSED);
-  // The age is registered against the pointer of the cycle before. In the cycle after a load
-  // that pointer is the old one, so the age against the loaded (START_TS, 0) is used instead.
-  wire w_stale = w_held && (ptr_load ? v_older_load : v_older);
+  // The age is taken against the pointer in force in this cycle. The slot table registers it
+  // against the pointer of the cycle before and against each pointer that a move can bring,
+  // and picks by the move that the pointer made at the last edge (see v_older_now).
+  wire w_stale = w_held && v_older_now;
   wire w_take = w_first && ((w_state == SL_EMPTY) || w_stale);
   wire w_refill_ok = rel_act_reg && (rel_slot_reg == w_slot) && !rf_act_reg && v_map_ok
       && (rd_count_reg != {(CELL_W + 1) {1'b0}}) && !w_start;
@@ -370,13 +384,14 @@ module euf_stg #(
       .ptr_tag       (ptr_tag),
       .ptr_group     (ptr_group),
       .pend_tag      (pend_sts[TAG_W-1:0]),
+      .ptr_load      (ptr_load),
       .start_ready   (start_ready),
       .v_slot        (v_slot),
       .v_state       (v_state),
       .v_map         (v_map),
       .v_map_ok      (v_map_ok),
       .v_older       (v_older),
-      .v_older_load  (v_older_load),
+      .v_older_now   (v_older_now),
       .scrub_free    (scrub_free),
       .rq_release    (rq_release),
       .rq_hit        (rq_hit),
@@ -391,22 +406,21 @@ module euf_stg #(
     if (!rst_n) begin
       v_live_reg <= 1'b0;
       v_void_reg <= 1'b0;
-      flush_last_reg <= 1'b0;
     end else begin
-      flush_last_reg <= flush;
-
       // Void announcements
-      if (flush || (flush_last_reg && ing_nx_valid)) begin
+      if (flush) begin
         v_void_reg <= 1'b1;
       end else if (ing_nx_valid) begin
         v_void_reg <= 1'b0;
       end
 
       // The wait also ends at a flush, because a port that the activation removes never
-      // delivers the first cell or an abort, and the wait holds the staging clock on.
-      if (ing_nx_valid && !flush && !flush_last_reg) begin
+      // delivers the first cell or an abort, and the wait holds the staging clock on. The
+      // ingress announces a group before it judges it, and the LATE event of a group judged
+      // late, in the cycle after the announcement, ends the wait as well.
+      if (ing_nx_valid && !flush) begin
         v_live_reg <= 1'b1;
-      end else if (w_head || ing_wr_abort || flush) begin
+      end else if (w_head || ing_wr_abort || ing_wr_late || flush) begin
         v_live_reg <= 1'b0;
       end
     end
@@ -595,14 +609,16 @@ module euf_stg #(
       late_reg <= 1'b0;
       overflow_reg <= 1'b0;
     end else begin
-      late_reg <= ing_wr_late || (w_take && w_stale) || scrub_free;
-      overflow_reg <= w_drop_first || w_unsafe || end_lost;
+      // A flush empties the staging without an event, so whatever the writer or a release
+      // meets in the flush cycle counts nothing.
+      late_reg <= ing_wr_late || (w_take && w_stale && !flush) || scrub_free;
+      overflow_reg <= (w_drop_first || w_unsafe || end_lost) && !flush;
     end
   end
 
   assign ev_late = late_reg;
   assign ev_overflow = overflow_reg;
   assign busy = (|occupied) || buf_valid || wr_act_reg || rq_valid_reg || rd1_valid
-      || stg_rsp_valid || rel_act_reg || v_live_reg;
+      || stg_rsp_valid || rel_act_reg || v_live_reg || ahead_moving;
 
 endmodule

@@ -59,6 +59,7 @@ module euf_stg_slots #(
     input wire [ `EUF_STG_TAG_W-1:0] ptr_tag,
     input wire [   `EUF_GROUP_W-1:0] ptr_group,
     input wire [ `EUF_STG_TAG_W-1:0] pend_tag,
+    input wire                       ptr_load,
 
     // RESULTS
     output wire                                        start_ready,
@@ -67,7 +68,7 @@ module euf_stg_slots #(
     output wire [`EUF_GROUP_CELLS*`EUF_CELL_IDX_W-1:0] v_map,
     output wire                                        v_map_ok,
     output wire                                        v_older,
-    output wire                                        v_older_load,
+    output wire                                        v_older_now,
     output wire                                        scrub_free,
     output wire                                        rq_release,
     output wire                                        rq_hit,
@@ -124,6 +125,8 @@ module euf_stg_slots #(
   // slot is looked up then, and its copy follows every later update of that slot, so the first
   // cell decides from flops. The copy is complete two cycles after the announcement and its
   // age one cycle later, taken against the pointer of the cycle before.
+  wire [TAG_W-1:0] ptr_tag_t4 = ptr_tag + 16'd4;
+  wire [TAG_W-1:0] ptr_tag_t8 = ptr_tag + 16'd8;
   reg [SLOT_W-1:0] v_slot_reg;
   reg [1:0] v_state_reg;
   reg [TAG_W-1:0] v_tag_reg;
@@ -132,6 +135,11 @@ module euf_stg_slots #(
   reg v_map_ok_reg;
   reg v_older_reg;
   reg v_older_load_reg;  // age against the pending START_TS, used after a load
+  reg v_at_ptr_reg;  // the view's group is the pointer's, so a step passes it
+  reg v_older_t4_reg;  // age against the next frame at T = 4, group 0
+  reg v_older_t8_reg;  // age against the next frame at T = 8, group 0
+  reg [1:0] ptr_t32_reg;  // pointer tag bits 3:2 at the last edge
+  reg ptr_g0_reg;  // pointer group bit 0 at the last edge
 
   // READ LOOKUP
   // The request is looked up in its own cycle and the outcome registered, so the RAM address
@@ -243,15 +251,19 @@ module euf_stg_slots #(
   // cycle. Every slot's tag and the tag that a release end writes are compared with the
   // pointer in parallel, and the last update of the edge to that slot selects the outcome, in
   // the order of the slot update (flush, release end, scrub, start, take, abort, close).
+  // The tag of every slot is compared with the pointer's once (ptr_tag_eq), for the slot at
+  // the pointer here and for the barrier bits below.
   wire [SLOT_W-1:0] q_slot = ptr_group[SLOT_W-1:0];
   wire [GHI_W-1:0] q_ghi = ptr_group[GROUP_W-1:SLOT_W];
+  reg [SLOTS-1:0] ptr_tag_eq;
   reg [SLOTS-1:0] ptr_tag_match;
   reg [SLOTS-1:0] slot_closed;
   integer match_index;
 
   always @(*) begin
     for (match_index = 0; match_index < SLOTS; match_index = match_index + 1) begin
-      ptr_tag_match[match_index] = (slot_tag_reg[match_index] == ptr_tag)
+      ptr_tag_eq[match_index] = slot_tag_reg[match_index] == ptr_tag;
+      ptr_tag_match[match_index] = ptr_tag_eq[match_index]
           && (slot_ghi_reg[match_index] == q_ghi);
       slot_closed[match_index] = slot_state_reg[match_index] == SL_CLOSED;
     end
@@ -537,6 +549,11 @@ module euf_stg_slots #(
       v_map_ok_reg <= 1'b1;
       v_older_reg <= 1'b0;
       v_older_load_reg <= 1'b0;
+      v_at_ptr_reg <= 1'b0;
+      v_older_t4_reg <= 1'b0;
+      v_older_t8_reg <= 1'b0;
+      ptr_t32_reg <= 2'b00;
+      ptr_g0_reg <= 1'b0;
     end else begin
       v_slot_reg <= view_slot;
       v_state_reg <= view_state;
@@ -546,8 +563,31 @@ module euf_stg_slots #(
       v_map_ok_reg <= view_map_ok;
       v_older_reg <= older(v_tag_reg, v_ghi_reg, v_slot_reg, ptr_tag, ptr_group);
       v_older_load_reg <= older(v_tag_reg, v_ghi_reg, v_slot_reg, pend_tag, {GROUP_W{1'b0}});
+      v_at_ptr_reg <= (v_tag_reg == ptr_tag) && ({v_ghi_reg, v_slot_reg} == ptr_group);
+      v_older_t4_reg <= older(v_tag_reg, v_ghi_reg, v_slot_reg, ptr_tag_t4, {GROUP_W{1'b0}});
+      v_older_t8_reg <= older(v_tag_reg, v_ghi_reg, v_slot_reg, ptr_tag_t8, {GROUP_W{1'b0}});
+      ptr_t32_reg <= ptr_tag[3:2];
+      ptr_g0_reg <= ptr_group[0];
     end
   end
+
+  // AGE AGAINST THE POINTER IN FORCE
+  // A first cell is judged against the pointer of its own cycle. The registered ages lag one
+  // cycle, which matters only in the cycle after the pointer moved, so the age against each
+  // pointer that the move can bring is registered as well, and the move is told from the bits
+  // that it changes. A load (cfg_activate on an idle fabric) brings (START_TS, 0). A step or a
+  // start moves one group on, which flips group bit 0, and the pointer passes the group it
+  // held. A frame jump, or a step or start at the last group, brings (ts + T, 0) with T of 4
+  // or 8 spectra, which flips tag bit 2 (T = 4) or bit 3 alone (T = 8). No other move happens
+  // between loads, and the staging is clocked in every cycle from an announcement to its first
+  // cell, so the copies of the pointer bits are those of the cycle before.
+  wire move_t4 = ptr_tag[2] ^ ptr_t32_reg[0];
+  wire move_t8 = !move_t4 && (ptr_tag[3] ^ ptr_t32_reg[1]);
+  wire move_g = ptr_group[0] ^ ptr_g0_reg;
+  assign v_older_now = ptr_load ? v_older_load_reg
+      : (move_t4 ? v_older_t4_reg
+      : (move_t8 ? v_older_t8_reg
+      : (v_older_reg || (move_g && v_at_ptr_reg))));
 
   // SELECT UPDATE
   always @(posedge clk) begin
@@ -580,7 +620,7 @@ module euf_stg_slots #(
     for (near_index = 0; near_index < SLOTS; near_index = near_index + 1) begin
       occupied[near_index] = slot_state_reg[near_index] != SL_EMPTY;
       if (((slot_state_reg[near_index] == SL_FILL) || (slot_state_reg[near_index] == SL_CLOSED))
-          && (slot_tag_reg[near_index] == ptr_tag)
+          && ptr_tag_eq[near_index]
           && ({slot_ghi_reg[near_index], near_index[SLOT_W-1:0]} >= ptr_group)) begin
         hold_near = 1'b1;
       end
@@ -594,6 +634,5 @@ module euf_stg_slots #(
   assign v_map = v_map_reg;
   assign v_map_ok = v_map_ok_reg;
   assign v_older = v_older_reg;
-  assign v_older_load = v_older_load_reg;
 
 endmodule

@@ -392,10 +392,13 @@ module tb_stg #(
     HOOK_END,         // round end of the open release
     HOOK_FLUSH,       // activation that loads the pointer 2**16 timestamps ahead
     HOOK_BEAT_FLUSH,  // the same load, timed to a data beat
-    HOOK_BEAT_LOAD    // activation that loads the pending START_TS, timed to a data beat
+    HOOK_BEAT_LOAD,   // activation that loads the pending START_TS, timed to a data beat
+    HOOK_BEAT_STEP,   // pointer step to the next group, timed to a data beat
+    HOOK_BEAT_JUMP    // pointer jump to group 0 of the next frame, timed to a data beat
   } hook_t;
   hook_t hook_kind = HOOK_NONE;
   int hook_group = 0;
+  longint hook_cycle = -1;  // cycle whose closing edge a beat hook acted on
   bit hold_end = 1'b0;  // the round end waits for a hook
   bit activate_pulse = 1'b0;  // the hook raised cfg_activate for one cycle
   wire announce_next = u_ing.group_first && u_ing.keep_beat && (int'(u_ing.group) == hook_group);
@@ -508,6 +511,20 @@ module tb_stg #(
         cfg_activate <= 1'b1;
         activate_pulse = 1'b1;
         hook_kind = HOOK_NONE;
+        hook_cycle = cycle;
+      end
+
+      if ((hook_kind == HOOK_BEAT_STEP) && beat_hook) begin
+        ptr_group <= ptr_group + 1'b1;
+        hook_kind = HOOK_NONE;
+        hook_cycle = cycle;
+      end
+
+      if ((hook_kind == HOOK_BEAT_JUMP) && beat_hook) begin
+        ptr_ts <= ptr_ts + T;
+        ptr_group <= '0;
+        hook_kind = HOOK_NONE;
+        hook_cycle = cycle;
       end
 
       if (phase == 3'd7) begin
@@ -2169,6 +2186,249 @@ module tb_stg #(
           "view end refill: overflow %0d late %0d at the end", n_overflow, n_late));
   endtask
 
+  // POINTER MOVES AND ARRIVALS IN THE CYCLE AFTER
+  // An arrival is judged against the pointer in force in its own cycle. These cases land a
+  // first beat (at the ingress) or a first cell (at the staging) in the cycle right after a
+  // pointer load, step or frame jump, and count what happened in that cycle from signals of
+  // the bench and the unit ports, so that they run the same on any version of the unit.
+  logic [63:0] gap_ptr_ts_prev;
+  logic [8:0] gap_ptr_group_prev;
+  int n_gap_beat = 0;  // first beats checked in the cycle after a pointer move
+  int n_gap_first = 0;  // first cells on a held slot in the cycle after a pointer move
+  int n_gap_flush = 0;  // flush cycles
+  int n_gap_jump_seen = 0;  // cycles with cfg_activate, and of them those judged as a jump
+  int n_gap_jump = 0;
+  wire gap_moved = (ptr_ts != gap_ptr_ts_prev) || (ptr_group != gap_ptr_group_prev);
+
+  always @(posedge clk) begin
+    gap_ptr_ts_prev <= ptr_ts;
+    gap_ptr_group_prev <= ptr_group;
+    if (rst_n) begin
+      n_gap_beat += u_ing.group_first && gap_moved;
+      n_gap_first += u_stg.w_first && u_stg.w_held && gap_moved;
+      n_gap_flush += u_stg.flush;
+      n_gap_jump_seen += cfg_activate;
+      n_gap_jump += cfg_activate && u_stg.ptr_jump;
+    end
+  end
+
+  task automatic clear_gap_counts();
+    n_gap_beat = 0;
+    n_gap_first = 0;
+    n_gap_flush = 0;
+    n_gap_jump_seen = 0;
+    n_gap_jump = 0;
+    hook_cycle = -1;
+  endtask
+
+  // Backward loads with the first beat of group g_first in the cycle after the load (the beat
+  // sits in the first precheck stage at the load edge). The pointer stands at (from_ts,
+  // from_group) and the stream runs in frame ts0 with the pending START_TS at to_ts, group 0.
+  // The group is on time for the loaded pointer, so it must be kept and released whole,
+  // whether or not the load empties the staging.
+  task automatic gap_load_case(input logic [63:0] from_ts, input int from_group,
+                               input logic [63:0] to_ts, input int g_first, input bit flushes,
+                               input int late_before, input string what);
+    $display("test_gap_load: %s", what);
+    restart();
+    clear_gap_counts();
+    ptr_ts = from_ts;
+    ptr_group = 9'(from_group);
+    pend_cfg[`EUF_CFG_STS_LSB+:64] = to_ts;
+    halted = 1'b1;
+    hook_ts = START_TS;
+    hook_chan = g_first * 16;
+    hook_beat = 0;
+    hook_stage = 0;
+    hook_group = g_first;
+    hook_kind = HOOK_BEAT_LOAD;
+    fork
+      send_frame(START_TS);
+      begin
+        while (hook_kind != HOOK_NONE) @(negedge clk);
+        @(negedge clk);
+        halted = 1'b0;
+        check(n_gap_beat == 1, $sformatf(
+              "%s: %0d first beats in the cycle after the load", what, n_gap_beat));
+        check(n_gap_flush == (flushes ? 1 : 0), $sformatf(
+              "%s: %0d flush cycles", what, n_gap_flush));
+        check(n_late == late_before, $sformatf(
+              "%s: %0d late before and at the load, %0d expected", what, n_late, late_before));
+        auto_mode = 1'b1;
+      end
+    join
+    wait_rounds_idle(SLOTS * 140 + 600);
+    check(hook_taken, $sformatf("%s: group %0d taken by the staging", what, g_first));
+    expect_full(START_TS, g_first, GROUPS - 1, what);
+    check((n_late == late_before) && (n_overflow == 0), $sformatf(
+          "%s: late %0d (expected %0d) overflow %0d at the end", what, n_late, late_before,
+          n_overflow));
+  endtask
+
+  task automatic test_gap_backward();
+    // From group 40 back to group 0 of the same frame: no flush. Groups 0 to 24 arrive while
+    // the pointer stands at group 40 and are late. Group 25 is on time for (ts0, 0).
+    gap_load_case(START_TS, 40, START_TS, 25, 1'b0, 25, "backward load from group 40 to 0");
+  endtask
+
+  task automatic test_gap_backward_flush();
+    // From (ts0, 0) back one frame: the staging is emptied, groups 0 to 2 with it and without
+    // events. Group 3 is on time for (ts0 - T, 0) as for the old pointer.
+    gap_load_case(START_TS, 0, START_TS - T, 3, 1'b1, 0, "backward load by a frame");
+  endtask
+
+  // Every slot holds groups 0 to SLOTS - 1, closed, and the pointer stands at group 0. The
+  // pointer steps to group 1 at the edge before the first cell of group SLOTS reaches slot 0.
+  // Group 0 is then older than the pointer, so group SLOTS takes the slot (LATE for group 0)
+  // and is released whole.
+  task automatic test_gap_step();
+    $display("test_gap_step");
+    fill_slots();
+    clear_gap_counts();
+    hook_ts = START_TS;
+    hook_chan = SLOTS * 16;
+    hook_beat = 3;
+    hook_stage = 1;
+    hook_kind = HOOK_BEAT_STEP;
+    send_part(START_TS, SLOTS * 128, 128);
+    idle_cycles(40);
+    check(hook_kind == HOOK_NONE, "gap step: step made");
+    check(n_gap_first == 1, $sformatf(
+          "gap step: %0d first cells on a held slot in the cycle after the step", n_gap_first));
+    check(hook_taken && (n_overflow == 0) && (n_late == 1), $sformatf(
+          "gap step: group SLOTS taken %0d, overflow %0d, late %0d", hook_taken, n_overflow,
+          n_late));
+    auto_mode = 1'b1;
+    wait_rounds_idle(SLOTS * 140 + 400);
+    expect_full(START_TS, 1, SLOTS, "gap step groups");
+    check(round_of(START_TS, 0) < 0, "gap step: group 0 never released");
+    check((n_late == 1) && (n_overflow == 0), $sformatf(
+          "gap step: late %0d overflow %0d at the end", n_late, n_overflow));
+  endtask
+
+  // The pointer stands at group GROUPS - SLOTS of frame ts0, so the earlier groups of that frame
+  // are late and the later ones fill every slot. The next frame follows, and the pointer jumps
+  // to (ts0 + T, 0) at the edge before the first cell of its group 0 reaches slot 0. The old
+  // group there is then older than the pointer, so the new group takes the slot and the frame
+  // is released whole. Every old group is counted late once.
+  task automatic test_gap_jump();
+    int g0;
+    $display("test_gap_jump");
+    restart();
+    clear_gap_counts();
+    g0 = GROUPS - SLOTS;
+    ptr_group = 9'(g0);
+    send_frame(START_TS);
+    idle_cycles(40);
+    check((n_late == g0) && (n_overflow == 0) && (u_stg.occupied == '1), $sformatf(
+          "gap jump: late %0d overflow %0d occupied %h before the jump", n_late, n_overflow,
+          u_stg.occupied));
+    hook_ts = START_TS + T;
+    hook_chan = 0;
+    hook_beat = 3;
+    hook_stage = 1;
+    hook_group = 0;
+    hook_taken = 1'b0;
+    hook_kind = HOOK_BEAT_JUMP;
+    fork
+      send_frame(START_TS + T);
+      begin
+        while (hook_kind != HOOK_NONE) @(negedge clk);
+        idle_cycles(8);
+        check(n_gap_first == 1, $sformatf(
+              "gap jump: %0d first cells on a held slot in the cycle after the jump",
+              n_gap_first));
+        check(hook_taken && (n_overflow == 0), $sformatf(
+              "gap jump: group 0 of the next frame taken %0d, overflow %0d", hook_taken,
+              n_overflow));
+        auto_mode = 1'b1;
+      end
+    join
+    wait_rounds_idle(SLOTS * 140 + 400);
+    expect_full(START_TS + T, 0, GROUPS - 1, "gap jump next frame");
+    check((n_late == GROUPS) && (n_overflow == 0), $sformatf(
+          "gap jump: late %0d (expected %0d) overflow %0d at the end", n_late, GROUPS,
+          n_overflow));
+  endtask
+
+  // The jump judgement with the staging clock off. The fabric is halted with START_TS 2**17
+  // timestamps ahead, so the load would be a jump, and the staging clock stops. The pointer
+  // then runs on to one frame short of START_TS while the clock is off, so the load becomes a
+  // step of one frame. The first beat of group 0 of the START_TS frame falls in the load cycle
+  // and is announced in the cycle after, the first cycle with the staging clocked. A stale
+  // judgement would flush there and lose the group without an event.
+  task automatic test_gap_gated_load();
+    logic [63:0] sts;
+    int edges;
+    $display("test_gap_gated_load");
+    restart();
+    sts = START_TS + 64'h2_0000;
+    pend_cfg[`EUF_CFG_STS_LSB+:64] = sts;
+    halted = 1'b1;
+    idle_cycles(8);
+    gate_free = 1'b0;
+    idle_cycles(8);
+    check(!busy && !u_cg_stg.en_latch, "gated load: staging empty and its clock off");
+    edges = n_stg_edges;
+    ptr_ts = sts - T;
+    ptr_group = '0;
+    idle_cycles(8);
+    clear_gap_counts();
+    $display("  %0d staging edges while the pointer moved with the clock off",
+             n_stg_edges - edges);
+    hook_ts = sts;
+    hook_chan = 0;
+    hook_beat = 0;
+    hook_stage = 1;
+    hook_group = 0;
+    hook_taken = 1'b0;
+    hook_kind = HOOK_BEAT_LOAD;
+    fork
+      send_frame(sts);
+      begin
+        while (hook_kind != HOOK_NONE) @(negedge clk);
+        @(negedge clk);
+        halted = 1'b0;
+        check((n_gap_jump_seen == 1) && (n_gap_jump == 0) && (n_gap_flush == 0), $sformatf(
+              "gated load: %0d activations, %0d judged a jump, %0d flushes", n_gap_jump_seen,
+              n_gap_jump, n_gap_flush));
+        idle_cycles(8);
+        check(hook_taken, "gated load: group 0 taken");
+        auto_mode = 1'b1;
+      end
+    join
+    wait_rounds_idle(SLOTS * 140 + 400);
+    expect_full(sts, 0, GROUPS - 1, "gated load frame");
+    check((n_late == 0) && (n_overflow == 0), $sformatf(
+          "gated load: late %0d overflow %0d", n_late, n_overflow));
+  endtask
+
+  // A load 2**16 timestamps ahead flushes the staging in the cycle in which the first cell of
+  // group SLOTS reaches slot 0, which holds group 0 of the same tag. The flush drops the arriving
+  // group and the held one without an event, so neither counts OVERFLOW or LATE.
+  task automatic test_gap_flush_first();
+    $display("test_gap_flush_first");
+    fill_slots();
+    clear_gap_counts();
+    pend_cfg[`EUF_CFG_STS_LSB+:64] = START_TS + 64'h1_0000;
+    halted = 1'b1;
+    hook_ts = START_TS;
+    hook_chan = SLOTS * 16;
+    hook_beat = 3;
+    hook_stage = 1;
+    hook_kind = HOOK_BEAT_FLUSH;
+    send_part(START_TS, SLOTS * 128, 128);
+    idle_cycles(40);
+    halted = 1'b0;
+    check(hook_kind == HOOK_NONE, "flush first: load made");
+    check((n_gap_flush == 1) && (n_gap_first == 1), $sformatf(
+          "flush first: %0d flushes, %0d first cells on a held slot in the flush cycle",
+          n_gap_flush, n_gap_first));
+    check((n_overflow == 0) && (n_late == 0) && (u_stg.occupied == '0) && !busy, $sformatf(
+          "flush first: overflow %0d late %0d occupied %h busy %0d", n_overflow, n_late,
+          u_stg.occupied, busy));
+  endtask
+
   task automatic run_case(input string name);
     case (name)
       "timer_off": test_timer_off();
@@ -2176,6 +2436,12 @@ module tb_stg #(
       "refill_lost": test_refill_lost();
       "refill_abort": test_refill_abort();
       "view_end_refill": test_view_end_refill();
+      "gap_backward": test_gap_backward();
+      "gap_backward_flush": test_gap_backward_flush();
+      "gap_step": test_gap_step();
+      "gap_jump": test_gap_jump();
+      "gap_gated_load": test_gap_gated_load();
+      "gap_flush_first": test_gap_flush_first();
       default: check(1'b0, $sformatf("no case named %s", name));
     endcase
     show_counts();
