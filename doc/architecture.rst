@@ -157,9 +157,11 @@ slots of skew.
 The other arrival cases follow the interface specification.
 
 * A group older than the pointer at its first beat is late, dropped and counted LATE. The
-  ingress takes the pointer of the cycle before (see Pointer relations).
+  ingress judges it against the pointer in force in the cycle of that beat, in the next cycle
+  (see Pointer relations).
 * A group arriving into a slot held by an unreleased group at or after the pointer is dropped
-  whole (OVERFLOW).
+  whole (OVERFLOW). The first cell judges the held group against the pointer in force in its
+  own cycle, also right after a pointer move (see Pointer relations).
 * A held group older than the pointer is stale. A scrubber visits one slot per cycle and frees
   such a group, counting it LATE, and an arrival frees a stale slot itself if the scrubber has
   not reached it. The group of the running round is not stale before its last read.
@@ -172,16 +174,20 @@ The other arrival cases follow the interface specification.
 * A pointer move backward or by 4,096 timestamps or more empties all slots, because the 16-bit
   tags would otherwise alias. An activation that removes the port from the sources does the
   same. The flush also drops, without an event, the rest of the group being written and every
-  group announced before the flush or in the cycle after it, whose first beat the ingress
-  judged against the pointer before the load. Their first cells are ignored, so no group of
-  the stream position that the fabric has left is held after the flush.
+  group announced up to the flush cycle, whose first beat came before the load and was judged
+  against the pointer before it. Their first cells are ignored, also one that lands in the
+  flush cycle itself, so no group of the stream position that the fabric has left is held after
+  the flush. A group whose first beat falls in the cycle after the load or later is announced
+  after the flush and judged against the loaded pointer, so it is kept when it is on time.
 
 Writer slot view
 ~~~~~~~~~~~~~~~~
 
 A first cell decides between take, refill and drop from registers. The ingress announces the
 group of every kept first beat (ing_nx_valid, ing_nx_group) three or more cycles before that
-beat's word reaches the staging, since the word needs three more beats. In the cycle of the
+beat's word reaches the staging, since the word needs three more beats. It announces the group
+before it judges it, and a group that it judges late in the cycle after the announcement is
+withdrawn by its LATE event, which ends the staging's wait for the first cell. In the cycle of the
 announcement the staging reads the slot's state, tag, map and map flag, and settles the state
 against the updates of that edge. In the next cycle it completes the tag and map from the
 registers that then hold the updated values, and from then on the copy (the view) follows every
@@ -216,42 +222,60 @@ frame cut short in group 32 and group 0 of the next frame). The abort reaches th
 the cycle after the short beat, directly and not through the write buffer, and the next first
 beat follows a header, so the abort lands at least two edges before the lookup edge. The view
 handles every update at that edge all the same. The staging checker asserts that the view
-equals its slot after every edge and that the age used by a first cell is that of the slot
-against the pointer of the cycle before, or against the loaded pointer in the cycle after a
-load. The unit bench lands a start, a release end, a scrub and a flush on the lookup edge, and
-an abort just ahead of it.
+equals its slot after every edge, that the registered age is that of the slot against the
+pointer of the cycle before, and that the age a first cell uses is that of the slot against
+the pointer in force in its own cycle, after every pointer move that the mode unit makes. The
+unit bench lands a start, a release end, a scrub and a flush on the lookup edge, and an abort
+just ahead of it.
 
 Pointer relations
 ~~~~~~~~~~~~~~~~~
 
-The age of the view and the scrubber's age are registered, so the writer and the scrubber
-judge a held group against the pointer of the cycle before. The pointer moves only forward
-between flushes, and only at a decision edge or an activation, so a group that was older than
-that pointer is still older. The lag therefore only postpones a group becoming stale, by one
-cycle after the pointer passes it.
+An arrival is judged against the pointer in force in its own cycle, also in the cycle right
+after a pointer load, step, round start or frame jump. Both the ingress and the staging judge
+from registered relations, and each takes care of that one cycle in its own way.
 
-That case needs a pointer move past a held group without a round for it. A closed group at q
-gives HAVE and is released, so the group passed is one still filling (whose slot the writer owns
-until it closes), one passed by a jump to the next frame, or one older than START_TS at an
-activation. After a halt every slot can hold such a group, so a load is handled exactly. The
-age of the view against the pending START_TS (group 0) is registered as well, and in the cycle
-after a load (cfg_activate on an idle fabric) a first cell uses it. After the other two moves a
-first cell that arrives for the same slot in the first cycle finds the group at or after the old
-pointer and is dropped with OVERFLOW, and the old group is then freed by the scrubber and
-counted LATE. We accept this, because it needs a port 32 groups ahead of a group it never
-completed or of a frame jump, and it changes neither the barrier nor any round.
+The ingress judges a first beat in the cycle after the beat, from the relations of the stream
+position to the pointer registered at the end of the beat's cycle, so against the pointer in
+force at the beat. The first beat is kept and announced meanwhile. A group found late is
+dropped from its second beat on, before any of its words is packed, and its LATE event, which
+reaches the staging in the cycle after the announcement, withdraws the announcement. Neither
+the keep enables of the packing registers nor the announcement wait for a pointer order.
 
-The ingress judges the lateness of a first beat in the same way, against the pointer of the
-cycle before. A group that the pointer passes in that one cycle is written, and the staging then
-frees it and counts it LATE, as for a group that becomes late while it arrives. The count is the
-same as for a group dropped at its first beat. At a load the cycle after it still sees the old
-pointer, which has two effects.
+The age of the view and the scrubber's age are registered against the pointer of the cycle
+before. The pointer moves only forward between flushes, and only at a decision edge or an
+activation, so a group that was older than that pointer is still older, and the lag only
+postpones a group becoming stale by one cycle. For the scrubber that is all. A first cell in
+the cycle after a move must see the groups that the move has passed, or it would drop an on-time
+group as OVERFLOW against the old group that the scrubber then frees as LATE. The view's age is
+therefore also registered against every pointer that a move can bring, and the first cell
+picks the one of the move that the pointer made at the last edge:
 
-* Without a flush, a group between the old pointer and START_TS is written and then freed as
-  LATE.
-* With a flush, a group whose first beat is judged up to the cycle after the load is dropped
-  without an event, even when it is on time by the loaded pointer. For example, a backward load
-  from (ts0, 40) to (ts0, 0) loses group (ts0, 25) if its first beat falls in that cycle.
+==========================  ===================================  ============================
+Move at the last edge       Told by                              Age used
+==========================  ===================================  ============================
+load (idle activation)      cfg_activate on an idle fabric       against (pending START_TS, 0)
+next frame, T = 4           pointer tag bit 2 changed            against (ts + 4, 0)
+next frame, T = 8           tag bit 3 changed, bit 2 did not     against (ts + 8, 0)
+step or round start         group bit 0 changed                  older, or equal to the old
+                                                                 pointer
+none                        none of these                        against the pointer
+==========================  ===================================  ============================
+
+A frame jump, and a step or start at the last group of a frame, bring (ts + T, 0), and no other
+move happens between loads. The copies of the pointer bits are those of the cycle before,
+because the staging is clocked in every cycle from an announcement to its first cell. The
+selection is a multiplexer of flops behind three exclusive-or gates, so the first cell still
+decides from registers. Without a flush a load finds the slots holding groups at or after the
+old pointer (after a halt, every slot can hold one), and the age against (START_TS, 0) frees
+those that the load has passed. With a flush the slots are empty.
+
+At a load the ingress therefore judges a group whose first beat falls in the cycle after the
+load against the loaded pointer. For example, after a backward load from (ts0, 40) to (ts0, 0)
+group (ts0, 25) is kept if its first beat falls in that cycle, and groups of frame ts0 whose
+first beats came before the load are late. Without a flush, a group between the old pointer and
+START_TS whose first beat came before the load is written and then freed as LATE, as for a group
+that becomes late while it arrives.
 
 The barrier bits are not delayed. They are loaded in phase 0, the cycle after the pointer moves,
 so they take the slot at q and the pointer combinationally. Two other decisions are judged a
@@ -264,6 +288,13 @@ cycle ahead without a change of timing.
   The move from the pointer to the pending START_TS and the idle condition are registered
   every cycle, so the flush under cfg_activate needs no comparison with the pointer that has
   just moved. An activation between rounds on a running fabric never loads the pointer.
+  The pointer, START_TS and the idle condition change while the staging clock may be off, so
+  the staging raises busy in every cycle in which either register differs from its next value.
+  That clocks it for exactly the edge that updates the register, and each register therefore
+  holds the value of the cycle before, as if it ran on the free clock, however long the clock
+  was off. The judgement changes rarely (at a commit, a halt, and the first frame move after an
+  activation), so an idle staging is clocked for a few edges in a run. The commit window's wake
+  of the staging is no longer needed for this judgement.
 
 The slot updates take one-hot copies of their slot indices (writer, release, view, pointer,
 scrubber) rather than decoding them, and the checker holds each copy equal to its index. The
@@ -277,7 +308,9 @@ Barrier bits
 The barrier bits come from the slot at q, the ingress stream position and a registered fill
 level. The level counts a held slot as 16 cells, the releasing slot as its unread cells plus its
 refill, and the filling slot as the cells written so far. FORCE needs 508 cells, which is 31
-slots and 12 cells of the next.
+slots and 12 cells of the next. Every slot's tag is compared with the pointer's tag once, and
+that one vector serves both the readiness of the slot at the pointer for a start and the held
+groups at or after q that NEAR reports.
 
 Skew arithmetic
 ~~~~~~~~~~~~~~~
@@ -574,10 +607,13 @@ unit keep its clock for one more edge, so that a pulse is seen once.
 
 Two pieces of state follow free-running inputs and would go stale behind a gate. The ingress
 start bits follow the shadow START_TS, so the ingress keeps its clock while their next value
-differs from the registered one. The staging compares the pointer with its previous value to find a jump, and that
-value is only current while the staging is clocked. The commit window clocks the staging once,
-so the comparison is current before any configuration can make the port a source. A stale value
-can otherwise only flush a staging that is already empty.
+differs from the registered one. The staging's pointer-jump judgement (the move from the
+pointer to the pending START_TS, and the idle condition) is handled the same way: the staging
+raises busy while either register differs from its next value, so both hold the value of the
+cycle before whenever a load uses them, however long the clock was off. An idle staging is
+clocked for one edge each time the judgement changes, which happens at a commit, a halt and
+the first frame move after an activation. The commit window still clocks the staging once
+(euf_tile), which this judgement no longer needs.
 
 Operand isolation keeps an idle datapath still. A data register loads only with valid data,
 and a RAM is enabled only for a real access, with its other inputs held at zero.

@@ -301,6 +301,7 @@ A review of the staging and ingress rework found the faults below.
      - low
      - Stated as accepted. With S-3 the group is now dropped without an event, and judging
        it against the loaded pointer would need a full timestamp order in that cycle.
+       Superseded by S-10, which judges it against the loaded pointer from registers.
      - stg_a (first beat at the load cycle), the backward case itself is not run
    * - S-9
      - The scrubber's steps had no edge rules, so a start at the end of its read cycle
@@ -347,3 +348,68 @@ below after the release review.
      - low
      - A close is taken only by a table entry that is still open.
      - ejc_a and ejc_b (alias close case)
+
+A review of the known data losses before release 1.0 found the faults below. Each row's test
+is a staging-bench case of ``dv/tests/suite_stg_gap.mk`` (``stg_<case>`` at 64 KB and
+``stg_<case>_small`` at 8 KB), and each of them failed on the RTL before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - S-10
+     - The ingress judged a first beat against the pointer of the cycle before, so a first
+       beat in the cycle after a pointer load met the old pointer. A backward load from
+       (ts0, 40) to (ts0, 0) dropped group (ts0, 25) as LATE though it was on time (S-8),
+       and after a load that flushes, a group on time for both pointers was voided by the
+       flush of the next announcement and lost without an event.
+     - high
+     - The ingress judges a first beat in the next cycle, from the relations registered at
+       the end of the beat's cycle, so against the pointer in force at the beat. The first
+       beat is kept and announced meanwhile. A late group is dropped from its second beat,
+       before any word is packed, and its LATE event withdraws the announcement. The flush
+       voids only announcements up to its own cycle. Supersedes S-8.
+     - gap_backward (load from group 40 to 0 of one frame, first beat of group 25 in the
+       cycle after: kept, 25 LATE for groups 0 to 24 only), gap_backward_flush (load back
+       by a frame, flushing: group 3 kept, no event)
+   * - S-11
+     - A first cell in the cycle after a step, round start or frame jump took the age of the
+       held group against the old pointer. A group that the move had passed looked current,
+       so the on-time arriving group was dropped as OVERFLOW and the scrubber counted the old
+       group LATE later.
+     - high
+     - The view's age is registered also against the next group and against group 0 of the
+       next frame at T = 4 and T = 8, beside the loaded START_TS. The first cell takes the age
+       of the move that the pointer made at the last edge, told by the pointer bits that the
+       move flips, so it judges against the pointer in force. The checker's
+       ``a_first_age`` asserts it at every first cell after every move of the mode unit.
+     - gap_step (first cell of group SLOTS on slot 0 in the cycle after a step past group 0:
+       taken, one LATE), gap_jump (first cell of group 0 of the next frame in the cycle after
+       a frame jump: taken, frame released whole, every old group LATE once)
+   * - S-12
+     - The pointer-jump judgement (jump and idle registers) ran on the gated staging clock and
+       kept the value of the last clocked edge while the clock was off. The commit window
+       clocked it once, but a pointer moved after the last clocked edge, or a halt that came
+       later, left it stale, so a load flushed, or did not, against an old pointer. A spurious
+       flush voided an on-time group announced in the flush cycle without an event.
+     - medium
+     - The staging raises busy in every cycle in which either register differs from its next
+       value, so it is clocked for exactly that edge and each register holds the value of the
+       cycle before, as on the free clock. No wake term outside the unit changed.
+     - gap_gated_load (clock off, pointer moved from a jump to a one-frame step of START_TS,
+       first beat of group 0 in the load cycle: no flush, group kept); the top-level test is
+       written by verification
+   * - S-13
+     - A first cell that reached the staging in the flush cycle itself was still decided
+       before the flush undid it, and counted OVERFLOW (or LATE for the held group) although
+       a flush drops both without an event.
+     - low
+     - The LATE and OVERFLOW registers take nothing from the writer or the release in the
+       flush cycle.
+     - gap_flush_first (load 2**16 ahead in the cycle of the first cell of group SLOTS on a
+       held slot of the same tag: no event, staging empty)

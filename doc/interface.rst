@@ -193,9 +193,11 @@ for the link timeout (LINK_DOWN, one event, exactly link timeout + 2 cycles afte
 PAST, and it still reports HAVE, NEAR and FORCE for the groups it holds, so they are sent. It is
 up again when a header is accepted. Sources report nothing while run is clear.
 
-A group is checked for lateness at its first beat, against the pointer of the cycle before. A
-group older than that pointer is dropped with one LATE. A group that becomes late after that
-check, while it is arriving, is written, then freed and counted late.
+A group is checked for lateness at its first beat, against the pointer in force in the cycle in
+which the ingress checks that beat, also in the cycle right after a pointer load, step, round
+start or frame jump (section Staging and lateness). A group older than that pointer is dropped
+with one LATE. A group that becomes late after that check, while it is arriving, is written,
+then freed and counted late.
 
 Egress block
 ------------
@@ -408,22 +410,42 @@ between F-engines: a port that runs ahead fills its slots while the pointer wait
 port, and only when its staging is within 4 cells of full and it holds q does it force the round
 without the slow port.
 
+Every arrival is judged against the pointer in force in its own cycle: a group at its first
+beat, in the cycle in which the ingress checks that beat, and the group held in the slot at the
+group's first cell, in the cycle in which that cell reaches the staging. This holds in every
+cycle, also the cycle right after the pointer is loaded, steps, starts a round or jumps to the
+next frame: a group on time for the pointer in force is kept, whatever the pointer was a cycle
+earlier. For example, after a backward load from (ts0, 40) to (ts0, 0), a group (ts0, 25) whose
+first beat the ingress checks in the cycle after the load is kept, while groups of frame ts0
+whose first beats it checked before the load, under (ts0, 40), were late.
+
 * A group older than the pointer when it arrives is late, dropped and counted (LATE).
 * A slot whose group is older than the pointer, and is not under release, is stale. A
   background scrub frees it and counts the old group late, or the next arrival into the slot
   does so if it comes first.
 * When the pointer is loaded (a commit from an idle or halted fabric) and moves backward or by
   4,096 timestamps or more, every staging slot is emptied without an event, because the groups
-  held belong to a stream position the fabric has left. The rest of the group being written,
-  and every group whose first beat the ingress checks no later than the cycle after the load,
-  are dropped in the same way.
+  held belong to a stream position the fabric has left. The cycle after the load is the first
+  cycle in which the loaded pointer is in force. The rest of the group being written, and every
+  group whose first beat the ingress checked before that cycle, under the old pointer, are
+  dropped in the same way. A group whose first beat the ingress checks in the cycle after the
+  load or later is judged against the loaded (START_TS, 0) like any other: kept if it is at or
+  after it, LATE otherwise. A load that moves the timestamp back by a frame thus empties the
+  staging, and a group of the old pointer's frame whose first beat falls in the cycle after the
+  load is kept.
 * A group arriving into a slot whose unreleased group is at or after the pointer and has not
   begun release is dropped whole (OVERFLOW). This and the stale case are judged at the first
-  cell against the pointer of the cycle before, and in the cycle after a pointer load against
-  the loaded (START_TS, 0).
+  cell against the pointer in force in its cycle. A first cell in the cycle after a step, round
+  start or frame jump therefore finds a group that the move has passed stale: the arriving group
+  takes the slot, and the old group is counted LATE once.
 * A group arriving into a slot whose group is being released takes, for its cell j, the position
   freed by the j-th read of the old group. If that read has not happened yet, the rest of the
   arriving group is dropped, its cells stay invalid and one OVERFLOW is counted.
+
+Apart from the frame, header and link errors above, which count under their own events, a
+group on time for the pointer in force is never dropped but for lack of room (OVERFLOW, the two
+cases above) or by a flush. Every other group that a port drops is counted exactly once, as
+LATE, at its first beat or when the scrub or an arrival frees its slot. A flush counts nothing.
 
 Ejection and the drain bound
 ----------------------------

@@ -195,6 +195,21 @@ stg_random_state     an independent pattern, skew and FORCE, the 4,096-cycle win
                      dead port before a commit, a start or take on each
                      scrubber step, and a round start on the one edge of a
                      gated staging after the pointer has moved
+stg_gap_* (12)       an arrival in the cycle right after a pointer move, judged         passes
+                     against the pointer in force: the six cases of
+                     ``suite_stg_gap.mk``, each at 64 KB (``stg_<case>``) and at
+                     8 KB (``stg_<case>_small``). gap_backward: a backward load from
+                     group 40 to 0 with group 25's first beat in the cycle after
+                     (kept, LATE only for groups 0 to 24). gap_backward_flush: a
+                     flushing load back by a frame with a first beat in the cycle
+                     after (kept, no event). gap_step and gap_jump: a first cell
+                     in the cycle after a step and after a frame jump (taken over
+                     the passed group, which counts LATE once, no OVERFLOW,
+                     released whole). gap_gated_load: the jump judgement after the
+                     pointer moved with the staging clock off (no flush, group
+                     kept).
+                     gap_flush_first: a first cell in the flush cycle (no event).
+                     Every case failed on the RTL before the fix
 smoke_2x2,           top level at 2x2 and 4x4: ports in reset, registers, tile          passes
 smoke_4x4            windows over VN1, refusals while pending, commit applied and
                      refused, halt, clock enables of an idle tile
@@ -387,8 +402,11 @@ top_target3_idle        4x4    target 3, idle tiles: 8 sources and 8 egress port
                                50,000 cycles after warm-up, F-engines 8 to 15
                                silent. In tiles 8 to 15 the staging, ejector and
                                sequencer enables are high in at most 1% of cycles
-                               (0 cycles measured), their RAM inputs, sequencer and
-                               ingress wide registers never change, and their
+                               (measured: staging 1 cycle, the edge that updates
+                               its jump judgement as the pointer leaves the loaded
+                               frame; ejector and sequencer 0), their RAM inputs,
+                               sequencer and ingress wide registers never change,
+                               and their
                                routers carry no VN0 flit (XY routing keeps every
                                cell in rows 0 and 1). Tile 0 is watched as a
                                control and must show activity at the same points
@@ -437,9 +455,13 @@ top_staging_wake        4x4    8 sources and 8 egress ports for 2 frames, then a
                                halt and a commit that loads the pointer 16,384
                                spectra ahead while the staging of tiles 8 to 15 is
                                gated. The pointer moves on 111 groups under
-                               traffic, their staging enables high in 0 of 18,715
-                               cycles. Ports 8 to 15 run 2,000 cycles ahead and
-                               are dropped until a commit back to 16 sources is
+                               traffic, their staging enables high in 1 of 18,715
+                               cycles (the edge that brings the staging's jump
+                               judgement up to date as the pointer leaves the
+                               loaded frame; 0 before the staging fixes of
+                               release 1.0). Ports 8 to 15 run 2,000 cycles
+                               ahead and are dropped until a commit back to 16
+                               sources is
                                written 57 cycles before their header at its
                                START_TS, so their staging takes groups within a
                                few slots of waking: every sample, every counter,
@@ -716,7 +738,9 @@ of their own add rows. Every row must be killed or be one of at most two waivers
 and its equivalence job in ``dv/mutants/proof/`` passes, which ``make mutants`` runs after the
 rows.
 
-The table holds 40 rows, 20 of them in control logic. After the staging and ingress rework,
+The table holds 39 rows. M15 (the ingress LATE event) left it with the staging fixes of
+release 1.0, because the first-beat judgement moved a cycle later and its line is gone; the
+LATE event of that line is now checked by the stg_gap cases. After the staging and ingress rework,
 M20 and M25 left the table because their scrubber lines are gone, and M14 left because its
 drawn line and that of M09 became one line, so the two planted one fault. A later draw with the
 seed ``eufaula-mutants-fifth-draw`` took only lines changed since the third draw (the router
@@ -726,12 +750,15 @@ pointer-jump judgement. Four of those (M41, M47, M48 and M51) survived ``stg_a``
 are killed by the staging bench cases test_reset_short, test_jump_borrow and test_partial_map.
 M48 is caught only by the checker's assertion that the writer's view equals the slot, because
 the wrong flag is reloaded before any first cell reads it, and M41 only with a reset of one
-cycle. The results below are from ``make mutants``.
+cycle. The results below are from ``make mutants`` on the RTL before the staging fixes of
+release 1.0. On the fixed RTL the 15 rows on the ingress and staging files (M01, M09, M11, M31,
+M39 to M48 and M51, M39 next to the changed NEAR comparison) were run again, and all were
+killed by ``stg_a``.
 
 ===========  =====  =============================================================
 Result       Rows   Notes
 ===========  =====  =============================================================
-Killed       39     by the row's own test
+Killed       38     by the row's own test
 Waived       1      M02, lookahead head bit reset value, proved equivalent
 Open         0
 ===========  =====  =============================================================

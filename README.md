@@ -126,7 +126,7 @@ time. The figures were measured again after the staging and ingress rework.
 | 2, cell latency | at most 64 cycles at full load | 15 cycles worst, 7.8 mean over 43,857 cells (rotation schedule: 55 worst, 15.3 mean) | top_target2_ref, top_target2 |
 | 2, notification | at most 8 cycles | 8 cycles by construction; every tile took the OR of every tile's own bits in all 4,986 windows checked | top_target2_ref |
 | 3, bypass | at least 70% of VN0 flit-hops at full load | 98.1% (1,637,267 of 1,668,434 VN0 flit-hops over 50,000 cycles), in 8+8 and 4+4 | top_target3_bypass, top_target3_bypass_44 |
-| 3, idle tiles | staging, ejector and sequencer enables of idle tiles low in at least 99% of cycles in 8-source mode | enables of tiles 8 to 15 high in 0 of 50,000 cycles, no RAM input or wide register of theirs moved | top_target3_idle |
+| 3, idle tiles | staging, ejector and sequencer enables of idle tiles low in at least 99% of cycles in 8-source mode | enables of tiles 8 to 15 high in 0 of 50,000 cycles (ejector, sequencer) and 1 of 50,000 (staging: the one edge that brings its pointer-jump judgement up to date as the pointer leaves the loaded frame), no RAM input or wide register of theirs moved | top_target3_idle |
 | 4, skew | 4,096 cycles absorbed without loss | 4,096 cycles between ports 0 to 7 and 8 to 15 at full rate, 0 of 3,072 groups lost; one group past the window loses exactly group 0 of each late port, counted once as LATE | top_target4_skew, top_skew_past |
 
 The reference schedule (`sw/euf_ref_sched.h`, made by `sw/gen_ref_sched.py`) is the reset value
@@ -138,7 +138,11 @@ of every schedule table at 4x4. The rotation schedule also meets targets 1 and 2
 The full 4x4 array is synthesized whole. It is too large for the layout flow in one piece, so
 `make pnr` lays out one tile, the unit that the array repeats: tile 5 (X=1, Y=1) with 64 KB of
 staging, from the same config and the tile's own SDC. `syn/README.rst` gives the budgets, the
-paths and the full tables. All figures below are of the RTL as released.
+paths and the full tables. The figures below are of the RTL before the staging fixes of release
+1.0 (arrivals after a pointer move, the jump judgement with the clock off). On the fixed RTL
+only `make tile-synth` was run again: worst setup slack +195.9 ps at the slow corner with ideal
+clocks (the router, as before), no failing endpoint and no staging or ingress endpoint within
+235 ps. `make synth`, `make pnr` and `make gates` were not run again.
 
 | item | result | target |
 | --- | --- | --- |
@@ -154,8 +158,8 @@ paths and the full tables. All figures below are of the RTL as released.
 
 | check | result | target |
 | --- | --- | --- |
-| tests | 108 unit and top-level tests, all passing in a CI run on a fresh clone | `make test` |
-| mutants | 40 deliberate test bugs: 39 killed by their tests, 1 (M02) waived as proved equivalent | `make mutants` |
+| tests | 120 unit and top-level tests; the 108 of the previous run all passed in a CI run on a fresh clone, and the 12 staging cases of `dv/tests/suite_stg_gap.mk` were added with the staging fixes of release 1.0 | `make test` |
+| mutants | 39 deliberate test bugs: 38 killed by their tests, 1 (M02) waived as proved equivalent (M15 left the table with the staging fixes, its line gone; of the others, the 15 rows on the ingress and staging were run again on the fixed RTL, all killed) | `make mutants` |
 | functional coverage | 88 of 88 bins hit over one run of the suite (`doc/verification.rst`, section Functional coverage) | `make fcov` |
 | line and branch coverage | at least 95% of lines and branches in every unit with points, over the 93 runs of 96 that passed in Verilator on the previous release's RTL; every point not reached there now has a test or an exclusion (table below) | `make coverage` |
 | formal, order | proved unbounded by k-induction on the RTL as released (same notification vector at every tile in every decision phase, same active configuration and round) | `make formal` |
@@ -215,17 +219,6 @@ the RTL as released.
 - Layout, equivalence checking and the gate-level test cover one tile, not the whole array.
   The equivalence proofs let an unknown of the RTL stand for any value, so they say nothing
   about a read past the three entries of the injector's tables.
-- After a pointer load that flushes the staging, a group whose first beat falls in the cycle
-  after the load is dropped without an event even when it is on time for the new pointer (a
-  backward load from group 40 to group 0 can lose group 25 this way). After a step or a frame
-  jump of the pointer, a first cell in the next cycle can be dropped as OVERFLOW and the old
-  group counted LATE later. Both follow from judging arrivals against the pointer of the
-  cycle before, and the backward case is not run.
-- The staging judges a pointer jump one cycle ahead, from the pointer and the pending
-  START_TS, and that judgement goes stale while its clock is off. The commit window clocks it
-  once. top_staging_wake wakes idle stagings after a pointer jump of 16,384 spectra, but a
-  flush of an empty staging shows at no port, so the test sees a stale judgement only where
-  groups are dropped.
 - The tile-window bound of 256 cycles is shown by construction only for a stalled fabric. At
   full load it rests on round-robin arbitration and on measurement. The top checker asserts it
   on every tile-window access, and top_window_reads measured 37 cycles worst over 1,317 reads
