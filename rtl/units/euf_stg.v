@@ -167,8 +167,8 @@ module euf_stg #(
   endfunction
 
   // Only an activation on a fabric that is idle (stopped or halted, or halted by this window)
-  // can move the pointer backward or far: it loads START_TS, and cfg_activate is high in the
-  // next cycle. Every other move is one group or one frame forward. Both the move from the
+  // can move the pointer backward or far: it loads (START_TS, 0), and cfg_activate is high in
+  // the next cycle. Every other move is one group or one frame forward. Both the move from the
   // pointer to the pending START_TS and the idle condition are therefore registered one cycle
   // ahead, and the jump needs no comparison with the pointer that has just moved.
   // The pointer, START_TS and the idle condition move while the staging clock may be off, so
@@ -180,24 +180,33 @@ module euf_stg #(
   wire sts_borrow = pend_sts[JUMP_W-1:0] < ptr_ts[JUMP_W-1:0];
   wire sts_hi_same = pend_sts[TS_W-1:JUMP_W] == ptr_ts[TS_W-1:JUMP_W];
   wire sts_hi_next = successor(pend_sts[TS_W-1:JUMP_W], ptr_ts[TS_W-1:JUMP_W]);
+  wire sts_lo_same = pend_sts[JUMP_W-1:0] == ptr_ts[JUMP_W-1:0];
   wire jump_ahead_next = sts_borrow ? !sts_hi_next : !sts_hi_same;
+  wire back_ahead_next = sts_lo_same && sts_hi_same && (ptr_group != {GROUP_W{1'b0}});
   wire idle_ahead_next = !act_cfg[`EUF_CFG_RUN_BIT] || halted || vec_halt;
   reg jump_ahead_reg;
+  reg back_ahead_reg;  // a load would move back within the pointer's own frame
   reg idle_ahead_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       jump_ahead_reg <= 1'b0;
+      back_ahead_reg <= 1'b0;
       idle_ahead_reg <= 1'b0;
     end else begin
       jump_ahead_reg <= jump_ahead_next;
+      back_ahead_reg <= back_ahead_next;
       idle_ahead_reg <= idle_ahead_next;
     end
   end
 
-  wire ahead_moving = (jump_ahead_reg != jump_ahead_next) || (idle_ahead_reg != idle_ahead_next);
+  // The backward judgement changes with every group of the START_TS frame, so it asks for the
+  // clock only on an idle fabric, where it is used. The pointer stands still there, and the
+  // edge on which the fabric turns idle updates it with the rest.
+  wire ahead_moving = (jump_ahead_reg != jump_ahead_next) || (idle_ahead_reg != idle_ahead_next)
+      || (idle_ahead_next && (back_ahead_reg != back_ahead_next));
 
-  wire ptr_jump = cfg_activate && idle_ahead_reg && jump_ahead_reg;
+  wire ptr_jump = cfg_activate && idle_ahead_reg && (jump_ahead_reg || back_ahead_reg);
   wire ptr_load = cfg_activate && idle_ahead_reg;
 
   wire act_source = cfg_source(act_cfg[`EUF_CFG_RUN_BIT], act_cfg[`EUF_CFG_SRC_LSB+:2]);
@@ -594,9 +603,14 @@ module euf_stg #(
   wire q_src = act_cfg[`EUF_CFG_RUN_BIT] && q_source;
   wire q_live = q_src && ing_up;
 
+  // In the flush cycle of a jump the held groups leave NEAR, and so does a stream behind the
+  // loaded frame, which sets WAIT there anyway. A stream inside the loaded frame keeps it, or a
+  // backward load within a frame would see PAST alone and move on to the next frame.
+  wire near_stream = ing_up && (ptr_jump ? ing_same : q_expect);
+
   assign stg_have  = q_src && q_held;
   assign stg_wait  = q_live && !q_past && !q_held;
-  assign stg_near  = q_src && !ptr_jump && (hold_near || (ing_up && q_expect));
+  assign stg_near  = q_src && ((hold_near && !ptr_jump) || near_stream);
   assign stg_past  = q_live && q_past;
   assign stg_force = q_src && q_held && full_reg;
 

@@ -394,7 +394,8 @@ module tb_stg #(
     HOOK_BEAT_FLUSH,  // the same load, timed to a data beat
     HOOK_BEAT_LOAD,   // activation that loads the pending START_TS, timed to a data beat
     HOOK_BEAT_STEP,   // pointer step to the next group, timed to a data beat
-    HOOK_BEAT_JUMP    // pointer jump to group 0 of the next frame, timed to a data beat
+    HOOK_BEAT_JUMP,   // pointer jump to group 0 of the next frame, timed to a data beat
+    HOOK_PHASE_LOAD   // activation that loads the pending START_TS, in a phase 0 cycle
   } hook_t;
   hook_t hook_kind = HOOK_NONE;
   int hook_group = 0;
@@ -506,6 +507,17 @@ module tb_stg #(
       end
 
       if (((hook_kind == HOOK_BEAT_FLUSH) || (hook_kind == HOOK_BEAT_LOAD)) && beat_hook) begin
+        ptr_ts <= pend_cfg[`EUF_CFG_STS_LSB+:64];
+        ptr_group <= '0;
+        cfg_activate <= 1'b1;
+        activate_pulse = 1'b1;
+        hook_kind = HOOK_NONE;
+        hook_cycle = cycle;
+      end
+
+      // The mode unit moves the pointer at the edge into phase 0, so the barrier bits of a
+      // load's own cycle are the ones the window decides on.
+      if ((hook_kind == HOOK_PHASE_LOAD) && (phase == 3'd7)) begin
         ptr_ts <= pend_cfg[`EUF_CFG_STS_LSB+:64];
         ptr_group <= '0;
         cfg_activate <= 1'b1;
@@ -2266,9 +2278,69 @@ module tb_stg #(
   endtask
 
   task automatic test_gap_backward();
-    // From group 40 back to group 0 of the same frame: no flush. Groups 0 to 24 arrive while
-    // the pointer stands at group 40 and are late. Group 25 is on time for (ts0, 0).
-    gap_load_case(START_TS, 40, START_TS, 25, 1'b0, 25, "backward load from group 40 to 0");
+    // From group 40 back to group 0 of the same frame, which is a backward move and empties the
+    // staging. Groups 0 to 24 arrive while the pointer stands at group 40 and are late. Group 25
+    // is on time for (ts0, 0).
+    gap_load_case(START_TS, 40, START_TS, 25, 1'b1, 25, "backward load from group 40 to 0");
+  endtask
+
+  // A backward load within one frame onto a full staging. The pointer is halted at group g0 of
+  // frame ts0, so the groups before it are late and groups g0 to g0 + SLOTS - 1 fill every slot.
+  // The load to (ts0, 0) moves the pointer backward, so it empties the staging without an
+  // event, and it falls in a phase 0 cycle, so the window decides on the barrier bits of the
+  // load's own cycle. The stream is in the loaded frame past group 0, so the port reports NEAR
+  // and PAST and the pointer steps through the frame. The last four groups of the frame,
+  // which follow the load, and the next frame are on time and are released whole. The groups
+  // held at the load are never released.
+  task automatic test_gap_backward_full();
+    int g0;
+    int g_next;
+    $display("test_gap_backward_full");
+    restart();
+    clear_gap_counts();
+    g_next = GROUPS - 4;
+    g0 = g_next - SLOTS;
+    ptr_group = 9'(g0);
+    pend_cfg[`EUF_CFG_STS_LSB+:64] = START_TS;
+    halted = 1'b1;
+    put_beat(header_value(START_TS, TILE, CBLK), 1'b0);
+    send_part(START_TS, 0, g_next * 128);
+    idle_cycles(40);
+    check((n_late == g0) && (n_overflow == 0) && (u_stg.occupied == '1), $sformatf(
+          "backward full: late %0d overflow %0d occupied %h before the load", n_late,
+          n_overflow, u_stg.occupied));
+    hook_kind = HOOK_PHASE_LOAD;
+    while (hook_kind != HOOK_NONE) @(negedge clk);
+    halted = 1'b0;
+    auto_mode = 1'b1;
+    @(negedge clk);
+    check((n_gap_jump_seen == 1) && (n_gap_jump == 1) && (n_gap_flush == 1), $sformatf(
+          "backward full: %0d activations, %0d judged a jump, %0d flushes", n_gap_jump_seen,
+          n_gap_jump, n_gap_flush));
+    fork
+      begin
+        send_part(START_TS, g_next * 128, 4 * 128 - 1);
+        put_beat(beat_value(START_TS, CHANNELS - 1, 7), 1'b1);
+        data_beats_sent++;
+        send_frame(START_TS + T);
+      end
+      begin
+        @(negedge clk);
+        check(u_stg.occupied == '0, $sformatf(
+              "backward full: occupied %h after the load", u_stg.occupied));
+      end
+    join
+    wait_rounds_idle(SLOTS * 140 + 600);
+    expect_full(START_TS, g_next, GROUPS - 1, "backward full, end of the frame");
+    expect_full(START_TS + T, 0, GROUPS - 1, "backward full, next frame");
+    for (int g = g0; g < g_next; g++) begin
+      check(round_of(START_TS, g) < 0, $sformatf(
+            "backward full: group %0d, held at the load, released in round %0d", g,
+            round_of(START_TS, g)));
+    end
+    check((n_late == g0) && (n_overflow == 0), $sformatf(
+          "backward full: late %0d (expected %0d) overflow %0d at the end", n_late, g0,
+          n_overflow));
   endtask
 
   task automatic test_gap_backward_flush();
@@ -2438,6 +2510,7 @@ module tb_stg #(
       "view_end_refill": test_view_end_refill();
       "gap_backward": test_gap_backward();
       "gap_backward_flush": test_gap_backward_flush();
+      "gap_backward_full": test_gap_backward_full();
       "gap_step": test_gap_step();
       "gap_jump": test_gap_jump();
       "gap_gated_load": test_gap_gated_load();
