@@ -6,9 +6,10 @@ TESTS += $(GAP_TESTS)
 $(foreach t,$(GAP_TESTS),$(eval BENCH_$(t) := dv/tb/top/top.f)$(eval TOP_$(t) := tb_top))
 $(foreach t,$(GAP_TESTS),$(eval ARGS_$(t) := $(MESH_2X2) +TEST=$(patsubst top_%,%,$(t))))
 
-# The staging judges arrivals against the pointer of the cycle before a pointer change, so it
-# drops on-time groups after a backward load and after a step into a full staging.
-KNOWN_FAIL += top_gap_load_back top_gap_step
+# The test expects group 50 kept, but its first cell meets the release of its slot before
+# read 0 of the old group is made, which the interface specification counts as OVERFLOW
+# (section Staging and lateness).
+KNOWN_FAIL += top_gap_step
 # The drain checker's environment assertion a_env_drain_kept fails when DRAIN is lowered while
 # an ejector holds blocks, which this test does on purpose.
 KNOWN_FAIL += top_gap_drain_lower
