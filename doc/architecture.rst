@@ -172,7 +172,9 @@ The other arrival cases follow the interface specification.
   the free: a take into the slot frees the old group itself and counts it once, a start or a
   flush cancels the free, and a slot that the writer owns or that is releasing is never freed.
 * A pointer move backward or by 4,096 timestamps or more empties all slots, because the 16-bit
-  tags would otherwise alias. An activation that removes the port from the sources does the
+  tags would otherwise alias, and after a backward move the slots would hold groups of a stream
+  position that the fabric has left. A load into the pointer's own frame is backward unless the
+  pointer stands at group 0. An activation that removes the port from the sources does the
   same. The flush also drops, without an event, the rest of the group being written and every
   group announced up to the flush cycle, whose first beat came before the load and was judged
   against the pointer before it. Their first cells are ignored, also one that lands in the
@@ -278,8 +280,14 @@ START_TS whose first beat came before the load is written and then freed as LATE
 that becomes late while it arrives.
 
 The barrier bits are not delayed. They are loaded in phase 0, the cycle after the pointer moves,
-so they take the slot at q and the pointer combinationally. Two other decisions are judged a
-cycle ahead without a change of timing.
+so they take the slot at q and the pointer combinationally. In the cycle of a load that
+flushes, the held groups do not count for HAVE, NEAR or FORCE, since the flush empties their
+slots at the end of that cycle. The stream position then counts for NEAR only when it is inside
+the loaded frame, because a stream behind that frame sets WAIT in the same cycle. Without that
+term a backward load within a frame, with the stream past group 0, would leave PAST alone and
+move the pointer on to the next frame.
+
+Two other decisions are judged a cycle ahead without a change of timing.
 
 * A round starts for the group that the pointer held in the cycle before, so the slot at the
   pointer, with the updates of each edge applied, is registered as ready to start.
@@ -295,6 +303,11 @@ cycle ahead without a change of timing.
   was off. The judgement changes rarely (at a commit, a halt, and the first frame move after an
   activation), so an idle staging is clocked for a few edges in a run. The commit window's wake
   of the staging is no longer needed for this judgement.
+  A third register holds whether START_TS equals the pointer's timestamp while the pointer
+  stands past group 0, which makes the load a backward move within the frame. It changes with
+  the groups of the START_TS frame, so it raises busy only while the fabric is idle, where the
+  pointer stands still and the register is used. The edge at which the fabric turns idle
+  updates it together with the idle register.
 
 The slot updates take one-hot copies of their slot indices (writer, release, view, pointer,
 scrubber) rather than decoding them, and the checker holds each copy equal to its index. The

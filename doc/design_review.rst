@@ -351,7 +351,9 @@ below after the release review.
 
 A review of the known data losses before release 1.0 found the faults below. Each row's test
 is a staging-bench case of ``dv/tests/suite_stg_gap.mk`` (``stg_<case>`` at 64 KB and
-``stg_<case>_small`` at 8 KB), and each of them failed on the RTL before the fix.
+``stg_<case>_small`` at 8 KB), and each of them failed on the RTL before the fix. S-14 and
+S-15 were found later by top_gap_load_back, a top-level test written from the interface
+specification, and the case gap_backward_full was added for them.
 
 .. list-table::
    :header-rows: 1
@@ -375,8 +377,8 @@ is a staging-bench case of ``dv/tests/suite_stg_gap.mk`` (``stg_<case>`` at 64 K
        before any word is packed, and its LATE event withdraws the announcement. The flush
        voids only announcements up to its own cycle. Supersedes S-8.
      - gap_backward (load from group 40 to 0 of one frame, first beat of group 25 in the
-       cycle after: kept, 25 LATE for groups 0 to 24 only), gap_backward_flush (load back
-       by a frame, flushing: group 3 kept, no event)
+       cycle after: kept, 25 LATE for groups 0 to 24 only, one flush since S-14),
+       gap_backward_flush (load back by a frame, flushing: group 3 kept, no event)
    * - S-11
      - A first cell in the cycle after a step, round start or frame jump took the age of the
        held group against the old pointer. A group that the move had passed looked current,
@@ -413,3 +415,26 @@ is a staging-bench case of ``dv/tests/suite_stg_gap.mk`` (``stg_<case>`` at 64 K
        flush cycle.
      - gap_flush_first (load 2**16 ahead in the cycle of the first cell of group SLOTS on a
        held slot of the same tag: no event, staging empty)
+   * - S-14
+     - The pointer-jump judgement compared START_TS with the pointer's timestamp only, so a
+       load from (ts0, 40) back to (ts0, 0) did not flush. After a halt with groups 40 to 59
+       held, the arriving groups 25 to 27 met slots held by groups 57 to 59 at or after the
+       loaded pointer and were dropped as OVERFLOW, and the held groups were released again.
+     - high
+     - A third registered judgement, START_TS equal to the pointer's timestamp with the
+       pointer past group 0, also makes the load a jump. It raises busy on a change only
+       while the fabric is idle, where the pointer stands still.
+     - gap_backward_full (pointer halted at group g0 with every slot held, load back to
+       group 0 in a phase 0 cycle: one flush, no OVERFLOW, the held groups never released,
+       the rest of the frame and the next frame released whole), top_gap_load_back
+   * - S-15
+     - In the flush cycle of a load the staging cleared NEAR whole, the stream's term with
+       the held groups. After the S-14 flush of a backward load within a frame, a stream past
+       group 0 then set PAST alone, and the window moved the pointer to the next frame, so
+       the rest of the frame was lost as LATE. A flushing load back by a frame with the
+       stream already inside the loaded frame met the same.
+     - high
+     - In the flush cycle only the held groups leave NEAR. A stream inside the loaded frame
+       keeps it, and a stream behind that frame, which sets WAIT in the same cycle, does not.
+     - gap_backward_full (the load falls in phase 0, so the window decides on the bits of
+       the flush cycle), top_gap_load_back
