@@ -1,0 +1,16 @@
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -f rtl/euf_inj.f -I dv/formal -G TILE=0 --top euf_fml_tgt dv/formal/euf_fml_link_contract.sv dv/formal/euf_fml_tgt.sv
+prep -top euf_fml_tgt
+memory_map
+opt_clean
+
+[files]
+rtl ../../rtl
+dv/formal ../../dv/formal
