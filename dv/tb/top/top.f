@@ -18,6 +18,7 @@ dv/checkers/euf_seq_chk.sv
 dv/checkers/euf_stg_chk.sv
 dv/checkers/euf_tgt_chk.sv
 dv/checkers/euf_top_chk.sv
+dv/checkers/euf_link_contract_chk.sv
 dv/checkers/euf_drain_chk.sv
 dv/checkers/euf_sample_chk.sv
 dv/tb/top/euf_tb_pkg.sv

@@ -15,6 +15,7 @@ dv/checkers/euf_flit_count_chk.sv
 dv/checkers/euf_ing_chk.sv
 dv/checkers/euf_stg_chk.sv
 dv/checkers/euf_top_chk.sv
+dv/checkers/euf_link_contract_chk.sv
 dv/checkers/euf_drain_chk.sv
 dv/checkers/euf_sample_chk.sv
 dv/tb/top_smoke/tb_smoke.sv
