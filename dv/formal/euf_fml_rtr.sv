@@ -1,0 +1,283 @@
+// Proof harness of one router of the 2x2 array, between the link contracts of its neighbours.
+`include "euf_defs.vh"
+module euf_fml_rtr #(
+    parameter int X = 0,
+    parameter int Y = 0
+) (
+    input logic                                            clk,
+    input logic                                            rst_n_free,
+    input logic [`EUF_NPORT*(`EUF_LF_CTRL_W+64)-1:0]       in_flit_free,
+    input logic [              `EUF_NPORT*`EUF_LA_W-1:0]   in_la_free,
+    input logic [              `EUF_NPORT*`EUF_CR_W-1:0]   out_credit_free
+);
+
+  localparam int MESH_X = 2;
+  localparam int MESH_Y = 2;
+  localparam int FLIT_W = 64;  // narrowest flit of the specification
+  localparam int NPORT = `EUF_NPORT;
+  localparam int CR_W = `EUF_CR_W;
+  localparam int LA_W = `EUF_LA_W;
+  localparam int CTRL_W = `EUF_LF_CTRL_W;
+  localparam int LNK_W = CTRL_W + FLIT_W;
+  localparam int CNT_W = 3;
+  localparam int OCC_W = 4;
+  localparam int PORT_L = 4;
+
+  // PORTS
+  // The free inputs stand for the neighbours' output registers. Edge ports are tied off as in
+  // the array. The input buffers' clock gate is open in this job (test_en high), which
+  // changes nothing because a buffer changes only in a cycle whose enable is high, as
+  // gate_transparent shows below.
+  localparam bit [NPORT-1:0] PORTS_PRESENT = {1'b1, X > 0, Y < MESH_Y - 1, X < MESH_X - 1, Y > 0};
+  logic rst_n_reg = 1'b0;
+  wire [NPORT*LNK_W-1:0] in_flit_link;
+  wire [NPORT*LA_W-1:0] in_la_link;
+  wire [NPORT*CR_W-1:0] out_credit_link;
+
+  for (genvar d = 0; d < NPORT; d++) begin : gen_tie
+    if (PORTS_PRESENT[d]) begin : gen_link
+      assign in_flit_link[d*LNK_W+:LNK_W] = in_flit_free[d*LNK_W+:LNK_W];
+      assign in_la_link[d*LA_W+:LA_W] = in_la_free[d*LA_W+:LA_W];
+      assign out_credit_link[d*CR_W+:CR_W] = out_credit_free[d*CR_W+:CR_W];
+    end else begin : gen_edge
+      assign in_flit_link[d*LNK_W+:LNK_W] = '0;
+      assign in_la_link[d*LA_W+:LA_W] = '0;
+      assign out_credit_link[d*CR_W+:CR_W] = '0;
+    end
+  end
+
+  always @(posedge clk) rst_n_reg <= rst_n_free;
+
+  // DESIGN
+  wire [NPORT*LNK_W-1:0] out_flit;
+  wire [NPORT*LA_W-1:0] out_la;
+  wire [NPORT*CR_W-1:0] in_credit;
+  wire [2:0] stat_hops;
+  wire [2:0] stat_bypass;
+
+  euf_rtr #(
+      .FLIT_W(FLIT_W),
+      .X(X),
+      .Y(Y)
+  ) u_rtr (
+      .clk(clk),
+      .rst_n(rst_n_reg),
+      .test_en(1'b1),
+      .in_flit(in_flit_link),
+      .in_la(in_la_link),
+      .in_credit(in_credit),
+      .out_flit(out_flit),
+      .out_la(out_la),
+      .out_credit(out_credit_link),
+      .stat_hops(stat_hops),
+      .stat_bypass(stat_bypass)
+  );
+
+  // CHECKS LIVE
+  // Checks start at the first reset edge, which clears the router and the contract monitors.
+  logic reset_seen_reg = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n_reg) reset_seen_reg <= 1'b1;
+  end
+
+  wire live = reset_seen_reg;
+
+  // Helper for the induction: no step starts from before the first reset.
+  always @(posedge clk) begin
+    if (!reset_seen_reg) begin
+      boot_in_reset : assert (!rst_n_reg);
+    end
+  end
+
+  // BUFFER CLOCK
+  // Every buffer write, read and reset falls in a cycle whose gate enable is high, so the
+  // gated clock would reach the buffers in each cycle in which they change.
+  for (genvar p = 0; p < NPORT; p++) begin : gen_gate
+    wire [CR_W-1:0] wr = u_rtr.gen_in[p].u_in.wr;
+    wire [CR_W-1:0] deq = u_rtr.gen_in[p].u_in.deq;
+
+    always @(posedge clk) begin
+      if (live && (wr != '0 || deq != '0 || !rst_n_reg)) begin
+        gate_transparent : assert (u_rtr.gen_in[p].u_in.buf_en);
+      end
+    end
+  end
+
+  // LINK CONTRACTS
+  // Inputs take their sender side as assumptions and prove the receiver side, outputs the
+  // other way round. The local input comes from the injector and the local output goes to the
+  // tile sinks.
+  wire [NPORT*CR_W*3-1:0] in_owed;
+  wire [NPORT*CR_W*3-1:0] out_owed;
+  wire [NPORT*2-1:0] in_open;
+  wire [NPORT*8-1:0] in_pkt_dest;
+  wire [NPORT*2-1:0] out_open;
+  wire [NPORT*8-1:0] out_pkt_dest;
+
+  for (genvar d = 0; d < NPORT; d++) begin : gen_port
+    localparam int BX = (d == 1) ? X + 1 : ((d == 3) ? X - 1 : X);
+    localparam int BY = (d == 2) ? Y + 1 : ((d == 0) ? Y - 1 : Y);
+    localparam bit EXISTS = (BX >= 0 && BX < MESH_X && BY >= 0 && BY < MESH_Y);
+    wire [LA_W-1:0] o_la = out_la[d*LA_W+:LA_W];
+    wire [CTRL_W-1:0] o_ctrl = out_flit[d*LNK_W+:CTRL_W];
+
+    if (EXISTS) begin : gen_link
+      euf_fml_link_contract #(
+          .SEND_ASSERT(1'b0),
+          .RECV_ASSERT(1'b1),
+          .RX(X),
+          .RY(Y)
+      ) u_in_contract (
+          .clk(clk),
+          .rst_n(rst_n_reg),
+          .live(live),
+          .la(in_la_link[d*LA_W+:LA_W]),
+          .flit(in_flit_link[d*LNK_W+:CTRL_W]),
+          .flit_dest(in_flit_link[d*LNK_W+CTRL_W+:4]),
+          .credit(in_credit[d*CR_W+:CR_W]),
+          .owed(in_owed[d*CR_W*3+:CR_W*3]),
+          .open(in_open[d*2+:2]),
+          .pkt_dest(in_pkt_dest[d*8+:8])
+      );
+
+      euf_fml_link_contract #(
+          .SEND_ASSERT(1'b1),
+          .RECV_ASSERT(1'b0),
+          .RX((d == PORT_L) ? -1 : BX),
+          .RY((d == PORT_L) ? -1 : BY)
+      ) u_out_contract (
+          .clk(clk),
+          .rst_n(rst_n_reg),
+          .live(live),
+          .la(o_la),
+          .flit(o_ctrl),
+          .flit_dest(out_flit[d*LNK_W+CTRL_W+:4]),
+          .credit(out_credit_link[d*CR_W+:CR_W]),
+          .owed(out_owed[d*CR_W*3+:CR_W*3]),
+          .open(out_open[d*2+:2]),
+          .pkt_dest(out_pkt_dest[d*8+:8])
+      );
+
+      // Output credit counters and input occupancy against the link monitors
+      for (genvar k = 0; k < CR_W; k++) begin : gen_vc
+        localparam int DEPTH = (k < 2) ? `EUF_VN0_DEPTH : `EUF_VN1_DEPTH;
+        wire [CNT_W-1:0] count = u_rtr.out_credit_count[(d*CR_W+k)*CNT_W+:CNT_W];
+        wire [OCC_W-1:0] occupancy = u_rtr.in_occupancy[(d*CR_W+k)*OCC_W+:OCC_W];
+        wire [2:0] owed_out = out_owed[(d*CR_W+k)*3+:3];
+        wire [2:0] owed_in = in_owed[(d*CR_W+k)*3+:3];
+        wire la_on = o_la[`EUF_LA_VALID] && {o_la[`EUF_LA_VN], o_la[`EUF_LA_VC]} == 2'(k);
+        wire flit_on = o_ctrl[`EUF_LF_VALID] && {o_ctrl[`EUF_LF_VN], o_ctrl[`EUF_LF_VC]} == 2'(k);
+
+        always @(posedge clk) begin
+          if (live) begin
+            sender_count : assert (5'(count) + 5'(owed_out) + 5'(la_on) + 5'(flit_on) == 5'(DEPTH));
+            receiver_occupancy : assert (5'(occupancy) + 5'(in_credit[d*CR_W+k]) == 5'(owed_in));
+          end
+        end
+      end
+    end else begin : gen_edge
+      assign in_owed[d*CR_W*3+:CR_W*3] = '0;
+      assign out_owed[d*CR_W*3+:CR_W*3] = '0;
+      assign in_open[d*2+:2] = '0;
+      assign in_pkt_dest[d*8+:8] = '0;
+      assign out_open[d*2+:2] = '0;
+      assign out_pkt_dest[d*8+:8] = '0;
+
+      // Nothing leaves towards the mesh edge, where it would be lost.
+      always @(posedge clk) begin
+        if (live) begin
+          edge_silent : assert (!o_la[`EUF_LA_VALID] && !o_ctrl[`EUF_LF_VALID]);
+        end
+      end
+    end
+  end
+
+  // FLIT CONSERVATION
+  // Per VN, the flits held (buffered, in a buffer read register, or in an output register on
+  // the link) change in every cycle by the flits that arrived less the flits that left, and
+  // are none after a reset edge. By induction over the cycles from reset, the flits held are
+  // then always the flits that arrived less the flits that left.
+  logic [7:0] expected_reg[2];
+  logic reset_last_reg;
+  logic [7:0] arrived[2];
+  logic [7:0] left[2];
+  logic [7:0] held[2];
+  wire [NPORT-1:0] br_valid;
+  wire [NPORT-1:0] br_vn;
+
+  for (genvar p = 0; p < NPORT; p++) begin : gen_read
+    assign br_valid[p] = u_rtr.gen_in[p].u_in.br_valid_reg;
+    assign br_vn[p] = u_rtr.gen_in[p].u_in.br_vn_reg;
+  end
+
+  always_comb begin
+    for (int n = 0; n < 2; n++) begin
+      arrived[n] = '0;
+      left[n] = '0;
+      held[n] = '0;
+      for (int p = 0; p < NPORT; p++) begin
+        arrived[n] += 8'(in_flit_link[p*LNK_W+`EUF_LF_VALID] && in_flit_link[p*LNK_W+`EUF_LF_VN] == n[0]);
+        left[n] += 8'(out_flit[p*LNK_W+`EUF_LF_VALID] && out_flit[p*LNK_W+`EUF_LF_VN] == n[0]);
+        held[n] += 8'(out_flit[p*LNK_W+`EUF_LF_VALID] && out_flit[p*LNK_W+`EUF_LF_VN] == n[0]);
+        held[n] += 8'(br_valid[p] && br_vn[p] == n[0]);
+        held[n] += 8'(u_rtr.in_occupancy[(p*CR_W+2*n)*OCC_W+:OCC_W]);
+        held[n] += 8'(u_rtr.in_occupancy[(p*CR_W+2*n+1)*OCC_W+:OCC_W]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    reset_last_reg <= !rst_n_reg;
+    for (int n = 0; n < 2; n++) begin
+      expected_reg[n] <= held[n] + arrived[n] - left[n];
+    end
+  end
+
+  // Helper for the induction: per VN, the flits in the switch stages of the outputs are the
+  // buffer reads and the flits arriving on the bypass.
+  logic [3:0] entering[2];
+  logic [3:0] switching[2];
+  wire [NPORT-1:0] st_valid;
+  wire [NPORT-1:0] st_vn;
+  wire [NPORT-1:0] bypassing;
+
+  for (genvar p = 0; p < NPORT; p++) begin : gen_switch_count
+    assign st_valid[p] = u_rtr.gen_out[p].u_out.st_valid;
+    assign st_vn[p] = u_rtr.gen_out[p].u_out.st_ctrl[`EUF_LF_VN];
+    assign bypassing[p] = u_rtr.gen_in[p].u_in.bypass_reg && in_flit_link[p*LNK_W+`EUF_LF_VALID];
+  end
+
+  always_comb begin
+    for (int n = 0; n < 2; n++) begin
+      entering[n] = '0;
+      switching[n] = '0;
+      for (int p = 0; p < NPORT; p++) begin
+        entering[n] += 4'(br_valid[p] && br_vn[p] == n[0]);
+        entering[n] += 4'(bypassing[p] && in_flit_link[p*LNK_W+`EUF_LF_VN] == n[0]);
+        switching[n] += 4'(st_valid[p] && st_vn[p] == n[0]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (live) begin
+      flits_switched_vn0 : assert (entering[0] == switching[0]);
+      flits_switched_vn1 : assert (entering[1] == switching[1]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (live) begin
+      if (reset_last_reg) begin
+        flits_none_after_reset : assert (held[0] == '0 && held[1] == '0);
+      end else begin
+        flits_conserved_vn0 : assert (held[0] == expected_reg[0]);
+        flits_conserved_vn1 : assert (held[1] == expected_reg[1]);
+      end
+    end
+  end
+
+`include "euf_fml_rtr_helpers.svh"
+
+endmodule
