@@ -945,64 +945,10 @@ APB4                    PSEL is low in reset and PENABLE comes only with PSEL. A
 The jobs and their results are below. Every property named here is an assertion of the job,
 and the helpers are assertions too, proved together with the properties.
 
-credits (``dv/formal/credits.sby``)
-  Credits and flits on every link of the array: the eight mesh links, the injector into the
-  local router input at each tile and the local router output into the tile sinks, each for
-  the four VCs of VN0 and VN1. ``credits_balanced``: the sender's credit count, the
-  lookahead and the flit on the link, the credit on the return wire and the receiver's
-  occupancy add up to the VC depth (6 on VN0, 2 on VN1). The sender is a router output or
-  the injector, the receiver a router input VC, the ejector (no buffer, a credit register),
-  the target's request buffer or the control block. At tiles 1 to 3 a stray VN1 response
-  returns its credit in its arrival cycle, so there the flit stands for that credit.
-  ``flits_counted``: the flits sent, counted at the sender's credit takes, less the flits
-  received, counted at the receiver's input, equal the lookaheads and flits on the link, so no
-  flit is created, lost or duplicated. ``flit_after_la`` and ``flit_vc_of_la``: each flit
-  follows its lookahead by one cycle on its VC. Helpers: a cell that has started in the
-  injector holds the credits of its remaining flits, a credit is taken only from a counter
-  that holds one, SA-I never picks an empty VC, the start-up reset holds ``rst_n`` low, and
-  the reset pipelines agree. A second set of helpers, listed below, ties the router's
-  pipeline registers to its credit counters.
-
-  =============================  ========================================================
-  Helper group                   Assertions
-  =============================  ========================================================
-  requests against credits       ``request_has_credit``: a registered SA-I request of a
-                                 packet that keeps its downstream VC names an output
-                                 whose counter for that VC is not empty.
-                                 ``request_has_free_vc``: a head that needs VC
-                                 allocation requests an output with a free VN0 VC,
-                                 unless a lookahead head took one in the last cycle.
-  switch pipeline                ``switch_one_source``, ``switch_la_valid``,
-                                 ``switch_read_granted``, ``switch_bypass_granted``,
-                                 ``request_one_output``, ``la_took_is_bypass_head``:
-                                 the crossbar and bypass selects have one source each,
-                                 with the input's buffer read or bypass flag behind it
-                                 and the lookahead on the link beside it.
-  edge inputs                    ``edge_input_idle``: a router input on the mesh edge
-                                 stays empty.
-  routes                         ``vc_route_of_dest``, ``request_on_route``,
-                                 ``la_route_of_dest``, ``entry_route_of_dest``,
-                                 ``inj_la_route_of_dest``: the stored routes of a VN0
-                                 VC, of a lookahead and of an injector queue entry are
-                                 the XY routes of their destination.
-  held VCs                       ``held_route_known``, ``held_at_output``,
-                                 ``held_by_bypass``: an input VC whose packet holds a
-                                 downstream VC has its route, and that output holds the
-                                 VC as allocated. ``payload_la_dest``: a payload
-                                 lookahead of a held VC carries its head's destination.
-  head destinations              ``flit_head_of_la``, ``flit_dest_of_la``,
-                                 ``inj_flit_dest_of_la``, ``read_dest_of_la``,
-                                 ``front_head_unheld``, ``front_dest``,
-                                 ``downstream_dest``, ``cell_local_dest``: the head
-                                 flag and destination travel with the head from the
-                                 injector's queue entry through the VC fronts, buffer
-                                 reads and links, and the VC a packet took downstream
-                                 holds the packet's destination.
-  injector queue                 ``queue_pointers``, ``cell_entry_busy``,
-                                 ``stage_entry_busy``: the queue pointers stay inside
-                                 the three entries, and the entries of the cell in
-                                 progress and of the staged flit stay busy.
-  =============================  ========================================================
+credits (``dv/formal/credits_*.sby``)
+  Credits and flits on every link of the 2x2 array, proved unit by unit with link contracts
+  at FLIT_W = 64 (section Credits and flits by unit). The property of the whole array
+  stands, and these jobs replace the earlier whole-array job, which did not decide.
 
 order (``dv/formal/order.sby``)
   One order at every tile. ``same_vector``: in phase 7, the decision phase of every window,
@@ -1017,11 +963,6 @@ order (``dv/formal/order.sby``)
 =======  ==========================================  ===========  ====================
 Job      Result                                      Time         Concurrent twins
 =======  ==========================================  ===========  ====================
-credits  not decided: the base case passed to 8      2,587 s      ``a_credit_conserved``,
-         steps (4 cycles), and the induction at                   ``a_flits_counted``,
-         8 steps failed on the helper                             ``a_la_then_flit``,
-         ``queue_pointers`` in a start state that                 ``a_flit_after_la``,
-         no run reaches (see below)                               ``a_inj_cell_credits``
 order    proved unbounded by k-induction at 6 steps  575 s,       ``a_same_vector``,
          (3 cycles)                                  1,204 s      ``a_vector_is_or``,
                                                                   ``a_same_cfg``,
@@ -1029,75 +970,10 @@ order    proved unbounded by k-induction at 6 steps  575 s,       ``a_same_vecto
                                                                   ``a_same_phase``
 =======  ==========================================  ===========  ====================
 
-Both jobs use the Yices engine of smtbmc. The order times are runs of the job alone through
+The order job uses the Yices engine of smtbmc. Its times are runs of the job alone through
 ``dv/formal/run.sh``, on the previous release's RTL (575 s) and on the RTL as released
-(1,204 s), and the credits time one run of ``sby -f`` on the job file as that script calls it,
-on the RTL before the reset and ready fixes (review rows P-1 and P-2). Both ran on this machine while other jobs kept all eight cores busy (a load of 40
-to 70), and reading and preparing the design took five to fifteen minutes of each. The credits
-run took 1,105 s of processor time.
-``make formal`` as a whole was not timed. With two jobs of these times it is past the
-15 minutes allowed for CI on this machine, so it does not run in CI.
-
-The credits induction needed changes that its runs showed. The first runs found a harness
-clock that could stand still and a start in which one tile missed the reset of the others,
-both fixed in the harness. The later ones ended on start states that no run from reset
-reaches: a credit taken from an empty counter while another came back, and then a loop of
-dequeues from an empty VC, each returning a credit. The helpers ``credit_taken_from_count``
-and ``pick_not_empty`` rule these out. With them the balance and lookahead assertions of
-every link hold in the induction, and the last run (891 s) failed only on ``flits_counted``
-of the injector link at tile 3, VN0 VC0. There the harness counted a credit take of the
-injector in a cycle whose edge the injector's clock gate kept from it, so the injector neither
-took the credit nor sent the flit. The harness now counts an injector take only at an edge
-that reaches the injector. A run with that change (about 760 s) failed the induction on the
-helper ``credit_taken_from_count`` of the mesh link from tile 3 west, VN0 VC0.
-
-We worked that failure from the design, since its trace was not kept. A router output takes
-a credit in three ways. A buffered grant takes the credit of the VC that SA-I saw as
-available one cycle earlier. A head that needs VC allocation takes the VC that VA picks,
-which is VC0 when no VC is free. A lookahead takes only from a counter with two credits or
-from a free VC. In a start state in which a payload lookahead bypasses to an output VC that
-the output does not hold as allocated, that VC is no longer free in the next cycle, a
-buffered head then gets VC0, and VC0 can be empty. No run from reset gets there, because a
-payload lookahead carries the route and VC of its head. The second set of helpers says so,
-from the request registers through the routes and destinations of every VC, lookahead, flit
-and injector queue entry. Each was first run in simulation (see below).
-
-With all of them, the base case passed to 8 steps and the induction at 8 steps failed on
-``queue_pointers`` of the injector at tile 1, with every other assertion holding in that
-step. The start state has the injector's response pointer at 3, outside the queue, while the
-tiles are in reset for one cycle. The injector's clock gate is closed at the one edge at
-which that reset is seen, so the injector keeps the pointer and the assertion fails once the
-checks are live. Two more helpers are needed next: the queue pointers checked from the first
-reset on rather than only while the checks are live, and the read and write pointers of the
-six-entry VC buffers kept below 6, since a pointer of 6 or 7 reads an unconstrained front
-entry once memories are mapped. Neither has been written or run. The job is undecided,
-``make formal`` fails, and the job is in the known issues.
-
-The same trace shows a behaviour of the design itself. The power unit forces the unit
-enables on in reset through a register, so a tile whose injector is idle and not a source
-sees a reset of one cycle at an edge that the injector does not get. The injector then keeps
-its state, its schedule tables included, where the interface specification (section Reset)
-says that reset returns every unit to its idle state. The staging, ejector and sequencer
-enables are built the same way. This was found by reading the trace and the power unit, and
-has not been reproduced in simulation.
-
-The helpers can also run in simulation. ``dv/formal/euf_formal_sim.sv`` binds them into
-``tb_top`` at the mesh size of the test, and a top-level test runs them when that file and
-``dv/formal/euf_formal_link.sv`` are added to its file list, with ``dv/formal`` on the include
-path. Before the proof run we ran them this way, and none failed.
-
-==========================================  ======  =========================================
-Test                                        Mesh    Helpers in the run
-==========================================  ======  =========================================
-e2e                                         2x2     all
-backpressure, reset, apb_refusals           2x2     all but head destinations and injector
-                                                    queue
-e2e                                         4x4     all but injector queue
-==========================================  ======  =========================================
-
-Inverted copies of the helpers of buffered flits (``front_head_unheld``, ``front_dest``,
-``read_dest_of_la``, ``request_has_credit``) never fired in the 2x2 e2e and backpressure runs,
-where every flit took the bypass, and fired in the 4x4 run. Only that run checks them.
+(1,204 s), on this machine while other jobs kept all eight cores busy (a load of 40 to 70).
+Reading and preparing the design took five to fifteen minutes of each.
 
 The twins are in the bound top checker (``dv/checkers/euf_top_chk.sv``), which every
 ``tb_top`` test loads at 2x2 and at 4x4: ``a_credit_conserved`` of ``euf_link_chk`` on every
@@ -1106,18 +982,19 @@ mesh link and, in ``gen_local``, on the injector and local output links; ``a_fli
 ``euf_link_chk``; ``a_inj_cell_credits``; ``a_same_vector`` (the vector each tile takes at the
 decision edge) with ``a_vector_is_or``; ``a_same_cfg``; ``a_same_round``; ``a_same_phase``.
 The top checker also asserts ``a_edge_silent``, that no flit or lookahead leaves the mesh
-edge, which no formal job proves (see below).
+edge, which the router jobs prove for the 2x2 build as ``edge_silent``. The link contracts of
+the credit jobs run as ``euf_link_contract_chk`` in the same tests (section Credits and flits
+by unit).
 
 The proofs leave these open.
 
-* Only the 2x2 array with 8 KB staging and 256-bit flits is proved. The 4x4 array runs the
-  twins in simulation only.
-* No job proves that nothing is routed off the mesh edge, where a flit would be lost. An
-  induction over the stored routes of every VC needs helpers that were not written, so the
-  edge is left to ``a_edge_silent`` in simulation.
+* Only the 2x2 array with 8 KB staging and 256-bit flits is proved by the order job, and the
+  credit jobs prove the units of that array at FLIT_W = 64. The 4x4 array runs the twins in
+  simulation only.
 * The properties say nothing about payload data, sample placement or masks, which the
   reference model checks in simulation.
-* ``test_en`` is held low, so the proofs do not cover the forced-open clock gates.
+* ``test_en`` is held low in the order job, so it does not cover the forced-open clock
+  gates. The router jobs hold it high instead (section Credits and flits by unit).
 * Once mapped, the arrays of three and six entries (the injector's cell queue, the VC
   buffers) have read multiplexers that can address a missing entry. The proof takes any
   value there, which only adds behaviour.
@@ -1134,56 +1011,262 @@ never part of the product.
 =====  =======  ======================  ============================================  =====================
 Bug    Job      File                    Fault                                         Caught by
 =====  =======  ======================  ============================================  =====================
-FM1    credits  ``euf_tgt.v``           the target returns a request's credit both    ``credits_balanced``
-                                        when the request arrives and when it is       at the tile 0 local
-                                        popped                                        output, VN1 VC0,
-                                                                                      step 23 (cycle 11)
-FM3    credits  ``euf_rtr_output.v``    an output keeps its flit valid after the      ``flit_after_la``,
-                                        flit has crossed, so the last flit is sent    ``credits_balanced``
-                                        again in every idle cycle                     and ``flits_counted``
-                                                                                      at the tile 0 local
-                                                                                      output, VN1 VC0,
-                                                                                      step 23 (cycle 11)
-FM4    credits  ``euf_inj.v``           the injector takes a credit and sends its     ``credits_balanced``
-                                        flit without a lookahead                      and ``flits_counted``
-                                                                                      at the tile 0
-                                                                                      injector, VN1 VC0,
-                                                                                      step 17 (cycle 8)
-FM5    credits  ``euf_inj.v``           the injector's lookahead names the other VC   ``credits_balanced``
-                                        of the flit's network                         and ``flits_counted``
-                                                                                      at the tile 0
-                                                                                      injector, VN1 VC0
-                                                                                      and VC1, step 17
-                                                                                      (cycle 8)
-FM6    credits  ``euf_inj.v``           the injector sends its flit on the other VC   ``flit_vc_of_la``,
-                                        of its lookahead's network                    ``credits_balanced``
-                                                                                      and ``flits_counted``
-                                                                                      at the tile 0
-                                                                                      injector, VN1 VC0
-                                                                                      and VC1, step 19
-                                                                                      (cycle 9)
 FM2    order    ``euf_ntf.v``           the notification node drops its south         ``node_near`` at
                                         neighbour from the merge                      tiles 0 and 1, step
                                                                                       17 (cycle 8)
 =====  =======  ======================  ============================================  =====================
 
-FM1 and FM2 ran as bounded checks of 40 steps (20 cycles) in ``make formal-mutants``, which
-took 25 minutes on this machine with other jobs running (FM1 1,521 s and FM2 1,241 s, in
-parallel). FM2 is caught first by a helper, since the nodes of tiles 0 and 1 miss the bits of
-tiles 2 and 3 in phase 2, before the decision phase of that window.
+FM2 ran as a bounded check of 40 steps (20 cycles) in ``make formal-mutants``, which took
+1,241 s on this machine with other jobs running. It is caught first by a helper, since the
+nodes of tiles 0 and 1 miss the bits of tiles 2 and 3 in phase 2, before the decision phase
+of that window. The deliberate test bugs of the credit jobs are listed with those jobs
+(section Credits and flits by unit).
 
-FM3 to FM6 aim at ``flits_counted``, ``flit_after_la`` and ``flit_vc_of_la``, which FM1 does not
-reach. They run as bounded checks of 30 steps (15 cycles), since the first VN1 request from the
-control block reaches the injector of tile 0 at about step 17. We ran them through
-``dv/formal/mutants.sh`` on copies of the table that held only these rows, while other jobs
-kept the machine loaded (a load of 25 to 70). FM3 took 2,653 s and FM4 2,263 s, run together,
-and FM5 863 s and FM6 697 s in runs of their own. FM3 and FM4 ran before the injector queue
-helpers were added to the job, which can only make a bounded check fail earlier. A lookahead and its flit are counted together in the balance, so every fault of
-the link also breaks ``credits_balanced``, and the check stops at the first step with a
-failure. FM4 and FM5 are therefore caught by the balance and the flit count in the cycle of
-the wrong lookahead, one cycle before ``flit_after_la`` or ``flit_vc_of_la`` would see the
-flit. FM6 changes the flit and leaves its lookahead, so that ``flit_vc_of_la`` fails in the
-same step as the balance.
+Credits and flits by unit
+-------------------------
+
+The credit property of the array is that on every link, for every VC of both networks, the
+sender's credit count, the lookahead and the flit on the link, the credit on the return wire
+and the receiver's occupancy add up to the VC depth (6 on VN0, 2 on VN1), and that no flit is
+created, lost or duplicated. We prove it by units. Each unit of the 2x2 build runs alone, its
+inputs take the contract of the unit that drives them as assumptions, and its outputs prove
+the contract that its neighbours assume. The jobs use FLIT_W = 64, the narrowest flit the
+specification allows, since the credit logic reads only the control bits and the destination.
+
+Link contract
+~~~~~~~~~~~~~
+
+``dv/formal/euf_fml_link_contract.sv`` watches one link. Its monitor counts, per VC, the flits
+received less the credits returned (``owed``), and it keeps the open packet and its
+destination per VN0 VC and the last lookahead. The contract is stated on the link signals and
+this monitor only, so both ends of a link check the same thing.
+
+Sender side, asserted by the sender and assumed by the receiver:
+
+* ``link_in_budget``: owed plus the flit and lookahead on the link never exceed the depth, and
+  a VC that the link does not carry stays idle.
+* ``link_flit_after_la``: a flit follows every lookahead one cycle later, on its VN and VC and
+  with its head flag, and no flit comes without one.
+* ``link_head_on_free_vc``: a VN0 head lookahead comes only when its VC owes nothing and has no
+  flit on the link.
+* ``link_framed``: on a VN0 VC a head opens a packet and a tail closes it, and a VN1 flit is a
+  head and a tail.
+* ``link_payload_la_kept``: a VN0 payload lookahead carries its packet's destination.
+* ``link_head_dest_of_la``: a head flit carries its lookahead's destination.
+* ``link_la_on_route``: a lookahead's port is the XY route of its destination at the receiving
+  router (the local port for the tile sinks), and the destination is a tile of the array.
+* ``link_send_quiet_after_reset``: no lookahead or flit in the cycle after a reset edge.
+
+Receiver side, asserted by the receiver and assumed by the sender:
+
+* ``link_credit_for_flit``: a credit is returned only for a flit received earlier or arriving
+  in the same cycle, since a tile sink may return a VN1 response's credit at once.
+* ``link_recv_quiet_after_reset``: no credit in the cycle after a reset edge.
+
+Each unit also ties its own state to the monitor. At a sender, ``sender_count``: the credit
+count equals the depth less owed, less the lookahead and the flit on the link. At a receiver,
+``receiver_occupancy``: the occupancy plus the credit on the wire equals owed (the ejector has
+no buffer, so there its credit equals owed).
+
+Jobs
+~~~~
+
+=====================  ==========================  ====================================  ==================================
+Job                    Unit                        Proves                                Assumes
+=====================  ==========================  ====================================  ==================================
+``credits_inj<t>``     ``euf_inj``, tile t         sender side and ``sender_count`` on   receiver side of the local input;
+                                                   the local input link                  staging read protocol; VN1
+                                                                                         destinations inside the array
+``credits_ejc<t>``     ``euf_ejc``, tile t         receiver side and                     sender side of the local output,
+                                                   ``receiver_occupancy`` on the VN0     VN0 only
+                                                   VCs of the local output
+``credits_tgt<t>``     ``euf_tgt``, tile t         receiver side and                     sender side of the local output,
+                                                   ``receiver_occupancy`` on VN1 VC0     VN1 VC0 only
+                                                   of the local output
+``credits_rtr<xy>``    ``euf_rtr`` at (x, y)       receiver side and                     sender side at every input link,
+``_links``                                         ``receiver_occupancy`` at every       receiver side at every output link
+                                                   input link, sender side and
+                                                   ``sender_count`` at every output
+                                                   link, ``edge_silent``, helpers
+``credits_rtr<xy>``    ``euf_rtr`` at (x, y)       ``flits_conserved_vn0`` and           as the links job, and every
+``_flits``                                         ``flits_conserved_vn1``: per VN, the  assertion of the links job but the
+                                                   flits held (in the buffers, the       output sender side and
+                                                   buffer read registers and the         ``sender_count``
+                                                   output registers) change in every
+                                                   cycle by the flits that arrived
+                                                   less the flits that left, and
+                                                   ``flits_none_after_reset``
+=====================  ==========================  ====================================  ==================================
+
+There are 20 jobs: t is 0 to 3 and (x, y) each corner of the 2x2 mesh. An edge port of a
+router is tied off as in the array, and ``edge_silent`` proves that no lookahead or flit
+leaves towards the edge. The router jobs open the input buffers' clock gate (``test_en``
+high, ``dv/formal/euf_cg_open.v``) so that they run on one clock, and ``gate_transparent``
+proves that every buffer write, read and reset falls in a cycle whose gate enable is high,
+so the gated clock would have reached the buffers whenever they change. The injector,
+ejector and target jobs see every clock edge.
+
+The chain of contracts
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every assumption of a link contract is proved by the unit at the other end of that link:
+
+* A mesh link from router A to router B: A's links job proves the sender side, B's links job
+  the receiver side.
+* The local input: the injector job of the tile proves the sender side, the router's links
+  job the receiver side.
+* The local output: the router's links job proves the sender side. The ejector job proves the
+  receiver side for VN0 and the target job for VN1 VC0. VN1 VC1 ends at the control block
+  (tile 0) or at the tile's own return of stray responses (tiles 1 to 3), and no job proves
+  its receiver side.
+
+The contracts compose into the array property. On a link, the sender proves that its count
+equals the depth less owed, the lookahead and the flit, and the receiver proves that its
+occupancy and credit equal owed. Both read the same monitor, which is a function of the link
+alone, so the sum of count, lookahead, flit, credit and occupancy is the depth. No flit is
+created, lost or duplicated on a link, because the sender's count drops by one for each
+lookahead and each lookahead has exactly one flit behind it. In a router, the flits held are
+none after reset and change in every cycle by the flits in less the flits out, so by
+induction over the cycles they are always the flits that arrived less the flits that left.
+This counts flits per VN and does not follow a single flit, so a fault that lost one flit
+and created another of the same VN in the same cycle would pass it. The composition is sound over time
+because every contract is a safety property of the present cycle, and both sides of every
+link are registers, so no contract depends on another in the same cycle. A unit that has
+kept its guarantees up to a cycle keeps them in that cycle as long as its neighbours kept
+theirs up to the cycle before, which is what the induction of each job shows.
+
+The unit jobs take a few things from the tile, and ``euf_tile_contract_chk`` asserts each of
+them in every top-level test:
+
+* ``a_inj_clocked`` and ``a_ejc_clocked``: the injector and ejector, behind clock gates, get
+  every edge that carries link traffic, a staging response, a VN1 offer or reset, so every
+  unit of a link sees the same edges and the same reset.
+* ``a_staging_answers_read`` and ``a_staging_second_word``: the staging answers each read
+  once and in order, a hit as a first word and a last word in the next cycle, a miss as one
+  beat marked last.
+* ``a_v1_req_in_array`` and ``a_v1_rsp_in_array``: VN1 requests and responses offered to the
+  injector address tiles of the array.
+
+Every contract assertion also runs in simulation as concurrent SVA in
+``dv/checkers/euf_link_contract_chk.sv``: ``euf_mesh_contract_chk`` on every mesh link and
+``euf_tile_contract_chk`` on both local links of every tile, bound into ``euf_top`` and
+``euf_tile``. The checks start in the second cycle of the first reset, because the units
+behind clock gates start unknown until then. The smoke and ``tb_top`` benches load the file
+at 2x2 and at 4x4.
+
+Helpers
+~~~~~~~
+
+The router links job needs helpers, each an assertion of that job. The ones taken over from
+the earlier whole-array job are the switch pipeline, the requests against credits, the
+routes of VN0 VCs, the held VCs and the VC fronts. New ones: both pointers of the six-entry
+buffers inside the buffer with the count between them (``fifo_pointers``) and the same for the
+VN1 buffers, only the front entry a head and only the last a tail, which it is once the
+packet has closed upstream (``entry_not_head``, ``entry_not_tail``, ``entry_last_tail``), an
+open upstream packet held or buffered with its destination (``open_held``, ``open_dest``), an
+output VN0 VC allocated exactly when one input VC holds it (``owner_unique``,
+``owner_of_alloc``), the output VCs held while the downstream packet is open
+(``out_held_open``), a bypass flit finding its VC empty and its packet holding the bypass VC
+(``bypass_into_empty``, ``bypass_vc_held``, ``bypass_dest_of_la``), and the routes of VN1
+entries and requests. The injector job has the queue helpers of the earlier job and, new,
+the reads in flight in queue order (``awaiting_in_order``, ``reads_counted``), launched
+entries only in progress or staged (``sent_in_flight``), and the decision stage matching the
+lookahead (``stage_matches_la``, ``cell_open``). The contract module asserts four monitor
+helpers on either side (``monitor_owed_bound``, ``monitor_head_after_free``,
+``monitor_la_last_on_route``, ``monitor_la_last_kept``).
+
+Results
+~~~~~~~
+
+We ran the jobs through ``dv/formal/run.sh``, the script of ``make formal``, one job at a
+time (``FORMAL_JOBS=1``), on this machine while other work kept it loaded (a load of 40 to
+50). Reading and preparing a router takes about two minutes of its time. Every job uses the
+Yices engine of smtbmc and, in ``make formal``, fails if undecided or past
+``FORMAL_TIMEOUT``.
+
+==========================  ====================================================  ==========
+Job                         Result                                                Time
+==========================  ====================================================  ==========
+``credits_rtr00_links``     proved unbounded by k-induction at depth 2 (cycles)   197 s
+``credits_rtr10_links``     proved unbounded by k-induction at depth 2            202 s
+``credits_rtr01_links``     proved unbounded by k-induction at depth 2            166 s
+``credits_rtr11_links``     proved unbounded by k-induction at depth 2            188 s
+``credits_inj0`` to ``3``   proved unbounded by k-induction at depth 8            6 to 8 s
+``credits_ejc0`` to ``3``   proved unbounded by k-induction at depth 4            3 to 4 s
+``credits_tgt0`` to ``3``   proved unbounded by k-induction at depth 4            3 s
+``credits_rtr<xy>_flits``   not decided: the base case passes, and the            none
+                            induction step at depth 2 ran past 5 minutes in
+                            three formulations without an answer
+==========================  ====================================================  ==========
+
+The flits jobs were tried three times on the router at (0, 0). A count of flits in less flits
+out against the flits held did not decide in 5 minutes, nor with the switch-stage count
+(``flits_switched_vn0`` and ``vn1``) added as a helper, nor with the present form, which
+checks the change of the flits held in each cycle (over 6 minutes). A bounded check of the
+present form reached 8 cycles in 140 s and did not finish the 9th in the next four minutes.
+The four flits jobs therefore fail ``make formal``. The links jobs prove the steps the count
+is built from (each buffer read and each bypassing flit has exactly one crossbar select, and
+each select its lookahead), but not their sum, so flit conservation inside a router is not
+proved. In simulation the reference model checks that every sample arrives exactly once.
+Before the split, one job with both parts did not decide in 9 minutes at depth 2. The flits
+jobs take the helpers of the links jobs as assumptions; those are proved there but, unlike
+the contracts, not asserted in simulation.
+
+Deliberate test bugs of the credit jobs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each job has a row in ``dv/formal/mutants.tsv`` (deliberate test bugs, never part of the
+product). ``make formal-mutants`` runs every row, and we ran these rows one at a time through
+``dv/formal/mutants.sh`` on copies of the table that held only the row.
+
+=====  =======================  ======================  =========================================  ============================
+Bug    Job                      File                    Fault                                      Caught by
+=====  =======================  ======================  =========================================  ============================
+FM1    ``credits_tgt0``         ``euf_tgt.v``           the target returns a request's credit      ``receiver_occupancy``,
+                                                        both when the request arrives and when     step 5
+                                                        it is popped
+FM3    ``credits_rtr00_links``  ``euf_rtr_output.v``    an output keeps its flit valid after the   ``sender_count``, south,
+                                                        flit has crossed, so the last flit is      VN1 VC1, step 6
+                                                        sent again in every idle cycle
+FC11   ``credits_rtr00_flits``  ``euf_rtr_output.v``    as FM3                                     ``flits_conserved_vn0``,
+                                                                                                   step 6
+FC12   ``credits_rtr10_links``  ``euf_rtr_input.v``     an input returns no credit for a flit      ``receiver_occupancy``,
+                                                        that takes the bypass                      south input, step 5
+FC13   ``credits_rtr10_flits``  ``euf_rtr_output.v``    as FM3                                     ``flits_conserved_vn1``,
+                                                                                                   step 6
+FC14   ``credits_rtr01_links``  ``euf_rtr_input.v``     as FC12                                    ``receiver_occupancy``,
+                                                                                                   east input, step 5
+FC15   ``credits_rtr01_flits``  ``euf_rtr_output.v``    as FM3                                     ``flits_conserved_vn0``,
+                                                                                                   step 6
+FC16   ``credits_rtr11_links``  ``euf_rtr_input.v``     as FC12                                    ``receiver_occupancy``,
+                                                                                                   north input, step 5
+FC17   ``credits_rtr11_flits``  ``euf_rtr_output.v``    as FM3                                     ``flits_conserved_vn1``,
+                                                                                                   step 6
+FM4    ``credits_inj0``         ``euf_inj.v``           the injector takes a credit and sends its  ``sender_count``, VN1 VC1,
+                                                        flit without a lookahead                   step 3
+FC1    ``credits_inj1``         ``euf_inj.v``           as FM4                                     ``sender_count``, VN1 VC1,
+                                                                                                   step 3
+FM5    ``credits_inj0``         ``euf_inj.v``           the injector's lookahead names the other   ``sender_count``, VN1 VC0,
+                                                        VC of the flit's network                   step 3
+FC2    ``credits_inj2``         ``euf_inj.v``           as FM5                                     ``sender_count``, VN1 VC0,
+                                                                                                   step 3
+FM6    ``credits_inj0``         ``euf_inj.v``           the injector sends its flit on the other   ``sender_count``, VN1 VC0,
+                                                        VC of its lookahead's network              step 4
+FC3    ``credits_inj3``         ``euf_inj.v``           as FM6                                     ``sender_count``, VN1 VC0,
+                                                                                                   step 4
+FC4    ``credits_ejc0``         ``euf_ejc.v``           the ejector returns a VN0 VC0 credit for   ``receiver_occupancy``,
+                                                        a flit of either VC                        VC0, step 5
+FC5    ``credits_ejc1``         ``euf_ejc.v``           as FC4                                     as FC4
+FC6    ``credits_ejc2``         ``euf_ejc.v``           as FC4                                     as FC4
+FC7    ``credits_ejc3``         ``euf_ejc.v``           as FC4                                     as FC4
+FC8    ``credits_tgt1``         ``euf_tgt.v``           as FM1                                     as FM1
+FC9    ``credits_tgt2``         ``euf_tgt.v``           as FM1                                     as FM1
+FC10   ``credits_tgt3``         ``euf_tgt.v``           as FM1                                     as FM1
+=====  =======================  ======================  =========================================  ============================
+
+A step is a clock cycle in these jobs. The unit rows run as bounded checks of 12 cycles (8 for
+the ejector) and took 3 to 9 s each. The router rows run 8 cycles and took 70 to 90 s each,
+most of it reading and preparing the design. Every row was caught.
 
 Proofs of samples and of the drain bound
 ----------------------------------------
@@ -1545,7 +1628,10 @@ the tree and run in simulation with the SVA twins (seed 1):
 Known issues
 ------------
 
-* The credits formal job is not yet decided (see Formal proofs), so ``make formal`` fails.
+* The credit property is proved by units (section Credits and flits by unit), but the four
+  router flits jobs are not decided, so flit conservation inside a router is not proved and
+  ``make formal`` fails on them. No job proves the receiver side of VN1 VC1 at the local
+  output (control block and the tiles' own return).
 * At 2x2 with E = P/2 and all sources a round takes about 270 cycles and BUSY is set in nearly
   every window, so commit_skew runs the F-engines at about 40% of the beat rate from START_TS.
   The specification runs that combination at full rate only with at most P/2 sources.
