@@ -232,7 +232,8 @@ module euf_seq_track_chk #(
   wire env_word_bad = rd_hit_reg && got_reg && (rd_data[trk_bit] != value_reg);
 
 `ifdef EUF_FORMAL
-  always @(posedge clk) begin
+  // Immediate in the proofs, so that an induction of depth 1 sees them in their own cycle.
+  always @(*) begin
     if (rst_n) begin
       a_env_rel_contiguous : assert (!env_base_bad);
       a_env_ring_word_kept : assert (!env_word_bad);

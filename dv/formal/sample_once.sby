@@ -1,28 +1,34 @@
-# bounded: a model check of 280 cycles from reset (the first blocks leave the array from about cycle 250), not an unbounded proof.
-
 [options]
-mode bmc
-depth 280
-vcd off
-skip_prep on
+mode prove
+depth 2
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
-read_verilog -sv -formal -D EUF_FORMAL -I rtl/include rtl/common/*.v rtl/units/*.v rtl/top/*.v
-read_verilog -sv -formal -D EUF_FORMAL -I rtl/include -overwrite euf_cg_open.v euf_fml_sample_ram.v
-read_verilog -sv -formal -D EUF_FORMAL -I rtl/include euf_sample_chk.sv euf_fml_env.sv euf_fml_sample.sv
-script euf_fml_sample_map.ys
-async2sync
-chformal -lower
-chformal -cover -remove
+read_slang -D EUF_FORMAL -I . euf_fifo.v euf_fml_track_ram.v euf_ejc_bank.v euf_ejc.v euf_ejc_track_chk.sv euf_fml_sample_ejc.sv --top euf_fml_sample_ejc
+prep -top euf_fml_sample_ejc
+flatten
+# The tracked cell and the word the bank models keep are free constants, and the banks return
+# any value at other addresses.
+setundef -undriven -anyconst w:trk_src w:trk_j w:trk_flit w:trk_bit w:ram_addr
+connect -set u_ejc.u_bank.g_bank[0].u_ram.track_addr ram_addr
+connect -set u_ejc.u_bank.g_bank[1].u_ram.track_addr ram_addr
+connect -set u_ejc.u_bank.g_bank[2].u_ram.track_addr ram_addr
+connect -set u_ejc.u_bank.g_bank[3].u_ram.track_addr ram_addr
+setundef -undriven -anyseq w:*other_data
+# The drain timers decide only when a block leaves, so expiry is a free input here.
+cutpoint w:u_ejc.block_expired
+# The sequencer's guarantees at the ejector's outputs, proved in sample_seq.
+chformal -assert2assume t:$check n:*a_env_* %i
+memory_map
+opt -fast
 
 [files]
-rtl ../../rtl
-euf_cg_open.v
-euf_fml_sample_ram.v
-euf_fml_sample_map.ys
-../checkers/euf_sample_chk.sv
-euf_fml_env.sv
-euf_fml_sample.sv
+../../rtl/include/euf_defs.vh
+../../rtl/common/euf_fifo.v
+euf_fml_track_ram.v
+../../rtl/units/euf_ejc_bank.v
+../../rtl/units/euf_ejc.v
+../checkers/euf_ejc_track_chk.sv
+euf_fml_sample_ejc.sv
