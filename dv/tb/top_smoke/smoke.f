@@ -17,4 +17,6 @@ dv/checkers/euf_stg_chk.sv
 dv/checkers/euf_top_chk.sv
 dv/checkers/euf_drain_chk.sv
 dv/checkers/euf_sample_chk.sv
+dv/checkers/euf_seq_track_chk.sv
+dv/checkers/euf_ejc_track_chk.sv
 dv/tb/top_smoke/tb_smoke.sv
