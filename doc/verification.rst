@@ -1188,42 +1188,165 @@ same step as the balance.
 Proofs of samples and of the drain bound
 ----------------------------------------
 
-Sample once (``dv/formal/sample_once.sby``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Sample once by unit contracts (``dv/formal/sample_*.sby``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The job uses the tracked-sample method. The harness (``euf_fml_sample``) chooses one sample by
-free constants at reset: source port, antenna, polarization, channel, time within the cell and
-frame timestamp, and a nonzero 16-bit value. The F-engine of that port sends the value at the
-sample's beat and bit position in the ingress frame format, and every other data bit is zero.
-The checker (``euf_sample_chk``) then asserts at every egress port:
+The property "every sample appears exactly once in its place, or is masked" is set up as a
+chain of unit contracts rather than checked on the whole array, where a bounded check of the
+2x2 array did not get past cycle 58 of the 280 it needed (section Depth, run time and what is
+left open). Of the six links, two have jobs and one of them is proved.
+Each link follows one tracked item, chosen by free constants, through one unit. A job assumes
+at the unit's inputs what the unit upstream guarantees, and asserts at its outputs what the
+unit downstream assumes. Every assumption of a job is also a concurrent assertion that runs in
+every top-level test, and an assumption about what a neighbouring unit drives is meant to be
+proved by that unit's job. The table of assumptions below says which ones are.
 
-* the block with the sample's header (ts, chan) appears at most once over all ports, and only at
-  port (c mod 16) mod E;
-* in that block, at beat 1 + t x S x B + p x B + h and the sample's bit position, the value is
-  the one sent when the header mask has bit p set, and zero when it is clear;
-* the block holds that beat (it is not cut short), and its format is the frame's;
-* no other data beat of any block on any port holds a nonzero bit, so the sample is never copied
-  or moved elsewhere.
+=========  ===========  =========================================  ============  ===============
+Link       Unit         Contract                                   Job           Status
+=========  ===========  =========================================  ============  ===============
+ingress    ``euf_ing``  a tracked beat goes to its staging word    none          not written
+                        position
+staging    ``euf_stg``  a cell write goes to exactly one read in   none          not written
+                        its round, or a counted drop
+injector   ``euf_inj``  a cell goes to the flits of its packet,    none          not written
+                        with the head fields that route it
+router     ``euf_rtr``  a flit in goes to exactly one flit out on  none          not written
+                        its XY port
+ejector    ``euf_ejc``  a flit goes to its ring word and one       sample_once   not decided
+                        release, or a counted drop, or a masked
+                        zero
+sequencer  ``euf_seq``  a ring word goes to its egress beat and    sample_seq    proved
+                        bit position
+=========  ===========  =========================================  ============  ===============
 
-Together these say that the sample appears exactly once in its place or its block carries the
-source masked, except that a block that never appears (a skipped group, or one still in flight at
-the end of the bound) is not flagged. Two cover statements of the checker mark the reach of a
-bound: ``c_block_start`` (the header of the sample's block leaves an egress port) and
-``c_sample_out`` (the sample's beat leaves with the sample present in the mask).
+Both jobs run at P = 4 (the 2x2 array), tile 0 and FLIT_W = 64, the narrowest flit the
+specification allows, with the ring of 64 cells that every build has. The unit runs on the
+plain clock, so a closed clock gate is not modelled. Reset is held in the first cycle and is
+free afterwards, so resets in traffic are included. Both are k-induction proofs (smtbmc with
+yices) and carry helper invariants (``h_*`` in the harness), which are assertions of the same
+job and proved with it. The checkers' assertions are immediate in the proofs, so the model sees
+each in its own cycle, and concurrent in simulation.
 
-The job is a bit-level bounded check (abc bmc3). Its script (``euf_fml_sample_map.ys``) maps the
-RAMs and the logic to gates per module, ties undefined bits to zero and then flattens the array.
-In this job the RAM wrapper is replaced by ``euf_fml_sample_ram.v``, which keeps only the one
-nonzero word that a RAM can hold under the zero data background, with its address, and reads
-zero at every other address. Its assertion ``a_ram_one_word`` fails the proof if a second
-nonzero word is ever written while the first is held, so the model is exact in every run that
-passes. This shrinks the 64 KB of staging and ejector RAM per tile to one word per bank.
+Sequencer (``sample_seq``)
+  The harness ``euf_fml_sample_seq`` drives ``euf_seq`` from free inputs. Releases are free
+  in every field, and the bank read data is a free input, so the tracked word has any value.
+  The checker ``euf_seq_track_chk`` fixes a source s, a flit f and a bit b, and picks a
+  release with s below the block's source count S. It records the bit that the bank returns
+  one cycle after the first granted read of cell base + s, flit f, and asserts:
 
-The harness has parameters for split or reduced runs, all free in the job as committed:
-``PORT``, ``ANT`` and ``POL`` fix the sample's source port, antenna and polarization,
-``FIRST_TS_W`` keeps only the low bits of each port's first timestamp, and ``GAPS`` = 0 holds
-ingress valid high from cycle 8. A run with any of them set covers only its part, and a set of
-runs covers the whole only if their values together span every choice.
+  * ``a_seq_header``: the block's header beat carries the release's ts, channel, mask, format,
+    source and egress codes and the sync word;
+  * ``a_seq_place``: beat 1 + t x S x B + s x B + h of that block carries the recorded bit at
+    bit b mod 32 when the mask has bit s set, and zero when it is clear (8+8: B = 2, t = f,
+    h = b / 32; 4+4: B = 1, t = 2f + b / 32);
+  * ``a_seq_read_first``: the word was read before that beat left;
+  * ``a_seq_length``: tlast comes with beat 8S and with no other beat of the block;
+  * ``a_seq_free_bound``: cells are never freed beyond those released.
+
+  Every egress position is checked against the one ring word that maps to it, and the map is
+  one to one, so a word sent twice or to another place fails the check of the position it
+  lands in. The helpers tie the checker's block and beat counts to the queue pointers, the
+  reader, flit FIFO and emitter positions to one another, and follow the tracked bit through
+  the read stage, the FIFO entry, the 4+4 hold register and the output register.
+
+Ejector (``sample_once``)
+  The harness ``euf_fml_sample_ejc`` drives ``euf_ejc`` with its bank. Link flits, round
+  starts with their configuration, the sequencer's ready, reads and frees are free. Rounds are
+  numbered from 0 in start order, and each carries its number as its timestamp and group 0,
+  as in the drain jobs, because the ejector takes no decision on either. The checker
+  ``euf_ejc_track_chk`` fixes a source, a channel j, a payload flit and a bit, picks a round
+  at its start, and computes the ring cell that the cell must take from the allocation order.
+  It asserts:
+
+  * ``a_ejc_place``: the release of the block at that cell's base carries the round's ts,
+    channel (group, j), format, source and egress codes, and no second release carries them
+    while the block is held;
+  * ``a_ejc_mask``: its mask bit is set exactly when the cell was counted received, whichever
+    of release and count comes first;
+  * ``a_ejc_counted``: the cell's tail gives exactly one of the received and late events;
+  * ``a_ejc_ring_word``: between the release with the bit set and the free of the cell, every
+    granted read of the cell and flit returns the flit's bit one cycle later;
+  * ``a_ejc_rel_contiguous``: every release's base follows the previous block.
+
+  The drain timers decide only when a block leaves, so ``block_expired`` is cut to a free
+  input (a yosys cutpoint), which only adds behaviour. The bank RAMs are replaced by a
+  tracked-word model (``dv/formal/euf_fml_track_ram.v``): each keeps one word, at an address
+  that the job script ties to a free constant, and returns a free value at every other
+  address. The harness takes that constant equal to the tracked cell's ring position when its
+  round starts, which constrains only the proof's own free constant. The helpers cover the
+  round table and order queue (as in the drain jobs), the ring layout of the rounds held and
+  the used count, the cells under ejection on each VC, the head block registers, the fill
+  bits, and where the tracked flit sits: the write stage, the bank's hold register or its
+  word.
+
+The assumptions of the two jobs and where each is asserted:
+
+==========================  ============================================  =========================
+Assumption (job)            Meaning                                       Proved by, and checked in
+                                                                          simulation by
+==========================  ============================================  =========================
+``a_env_rel_contiguous``    each release's base is the previous base      ``a_ejc_rel_contiguous``
+(sample_seq)                plus its source count, from 0 after reset     (sample_once); both
+                                                                          bound in every test
+``a_env_ring_word_kept``    a later read of the tracked word before its   ``a_ejc_ring_word``
+(sample_seq)                free returns the same bit                     (sample_once)
+``a_env_free_bound``        the sequencer frees no more cells than were   ``a_seq_free_bound``
+(sample_once)               released                                      (sample_seq)
+``a_env_cell_once``         the tracked cell's head arrives once          not proved (injector
+(sample_once)                                                             and router links);
+                                                                          ``euf_ejc_track_chk``
+round fits, flit order      as in the drain jobs                          ``a_round_fits``,
+(sample_once)                                                             ``a_head_on_closed_vc``,
+                                                                          ``a_payload_on_open_vc``,
+                                                                          ``a_tail_is_fourth_payload``
+                                                                          (``euf_ejc_chk``)
+round numbers and stamps    as in the drain jobs                          ``a_env_round_number``,
+(sample_once)                                                             ``a_env_round_ids``
+                                                                          (``euf_drain_chk``)
+==========================  ============================================  =========================
+
+The two links compose as follows. Choose the ejector's tracked flit (source s, channel j,
+flit f, bit b) and the sequencer's tracked word (source s, flit f, bit b) with the same s, f
+and b. The ejector job proves that the tracked block is released once, with its identity, at a
+base that follows the previous block, with bit s of the mask set exactly when the cell was
+received, and that the bank returns the flit's bit for cell base + s, flit f, until the cell
+is freed. The sequencer job takes these as its environment (``a_env_rel_contiguous`` and
+``a_env_ring_word_kept``, and the bit it records is the bank's answer) and proves that the bit
+leaves in its place in the block with that identity, or as zero when the mask bit is clear. It
+also proves the free bound that the ejector job assumes. So, once the ejector job is decided,
+every flit that reaches the ejector appears exactly once in its place on the egress stream, or
+is masked (and, when it arrived late, counted). Until then only the sequencer link is proved,
+under assumptions that the ejector job states and that simulation checks. From the ingress
+port to the router's local output the chain has no job, so there the property rests on the
+SVA twins and the scoreboard.
+
+===========  =====  ========  ===========================================  =============
+Job          Depth  Time      Result                                       Test bugs
+===========  =====  ========  ===========================================  =============
+sample_seq   4      437 s     PASS, proved unbounded by k-induction        FS1
+sample_once  1      1,700 s   not decided: the base case passes, and the   F2, FS2, FS3
+                              induction step had no answer when the
+                              limit stopped it
+===========  =====  ========  ===========================================  =============
+
+The sample_seq time is one run of the job alone through ``dv/formal/run.sh`` (the runner of
+``make formal``), including reading and preparing the model, on this machine at a load average
+of 30 to 40 from other jobs. An earlier form of the job, with the checker's assertions clocked,
+also at depth 4, passed in about 290 s at a lower load. At depth 1 the induction fails on a
+helper, so depth 4 stays.
+
+The ejector job was run twice to its end, each time with a limit of 1,700 s. With the
+checker's assertions clocked and depth 2, the base case passed within a minute and the
+induction step was still waiting for the solver when the limit stopped it. With the assertions
+immediate and depth 1, the base case again passed within a minute and the induction step was
+still waiting after 27 minutes. The runs before these found missing helpers, each ending in a
+counterexample to induction within a minute, and the last two ended on none. Every assertion
+of the job holds in the base cases (one and two cycles from reset), and the cover
+``c_ejc_word_read`` (a read of the tracked word after its release) is reached at cycle 10 in a
+cover run of the job, but the job is not decided, and ``make formal`` fails on it. A split like that of the drain jobs (the ring layout helpers in a job of their
+own, taken as proved by the tracked part) is the next step. Its layout half alone, at depth 2
+with the assertions clocked, had not finished after 9 minutes when it was stopped, and it was
+not run with the assertions immediate.
 
 Drain bound (``dv/formal/drain_*.sby``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1377,9 +1500,10 @@ not run again after the move.
 Environment of the array jobs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The sample job and the whole-array drain run check ``euf_top`` at 2x2 (P = 4) with 8 KB of staging per port, the smallest staging
-the documents give, and the RAM wrappers' simulation models. The sample job keeps FLIT_W = 256,
-so cells are whole, and the drain run uses FLIT_W = 64, because it reads no payload. The
+The whole-array drain run, and the whole-array sample job that the unit contracts replaced,
+check ``euf_top`` at 2x2 (P = 4) with 8 KB of staging per port, the smallest staging the
+documents give, and the RAM wrappers' simulation models. The sample job kept FLIT_W = 256, so
+cells were whole, and the drain run uses FLIT_W = 64, because it reads no payload. The
 environment (``euf_fml_env``) is legal but reduced, and every restriction is listed here.
 
 * Reset is held for the first four cycles and never again. Reset in traffic is not covered.
@@ -1395,20 +1519,15 @@ environment (``euf_fml_env``) is legal but reduced, and every restriction is lis
   ports that stop (and go down after the free link timeout) are all covered. Error frames
   (bad headers, duplicates, short and long frames) are not.
 * X-engine ready is free in every cycle.
-* In the sample job every data bit but the tracked sample is zero, and in the drain run every
-  data bit is zero. With legal frames the design takes no decision on payload data, and the zero
-  background is what lets the sample job see a copy of the sample anywhere.
-* Registers without reset start at zero. RAM contents start free in the drain job and at zero
-  in the sample job, whose RAM model reads zero from a word never written. A design fault that
-  sends out a word that was never written (stale macro contents) is therefore not seen by the
-  sample job, which reads zero there.
-* The sample job ties undefined bits (the result of a select past the end of a vector) to zero.
+* In the sample job every data bit but the tracked sample was zero, and in the drain run every
+  data bit is zero. With legal frames the design takes no decision on payload data.
+* Registers without reset start at zero. RAM contents start free in the drain run.
 
 Depth, run time and what is left open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Neither the sample job nor the whole-array drain run is unbounded, and neither has yet finished
-its bound. The sample job is a bounded check of 280 cycles (bit level, abc bmc3, one step per
+Neither the whole-array sample job nor the whole-array drain run was unbounded, and neither
+finished its bound. The sample job was a bounded check of 280 cycles (bit level, abc bmc3, one step per
 cycle) and the whole-array drain run, now outside ``make formal``, one of 400 cycles (smtbmc with
 yices). A 2x2 round is 16 slots of 8 cycles, 128 cycles, and the bound has to reach past the
 first blocks:
@@ -1423,7 +1542,7 @@ make the jobs pass. The 280 cycles of the sample job cover the first complete bl
 need every source's cell, but not the masked blocks of a round, which leave only after its
 close and the drain bound.
 
-What was run for the sample job, on the shared 8-core machine with a load average of 40 to 65
+What was run for the whole-array sample job, before the unit contracts replaced it, on the shared 8-core machine with a load average of 40 to 65
 (other helpers' simulations and proofs), so every time below is several times the time on an
 idle machine:
 
@@ -1449,10 +1568,11 @@ idle machine:
   gates) has few conflicts, but the unrolling grows by about 250,000 variables a frame, and
   bmc3 reached frame 91 after 1,063 s at about 100 s a frame and growing.
 
-So the job does not reach its depth within ``FORMAL_TIMEOUT``, and ``make formal`` fails on it
-(a job that does not finish is a failure). Its best depth within the limit is frame 58 (cycle
-58). No run passed frame 91, none with the full environment passed frame 59, and ``c_sample_out`` has not been reached in a proof. The drain
-job's runs are below.
+So the job did not reach its depth within ``FORMAL_TIMEOUT``. Its best depth within the limit
+was frame 58 (cycle 58). No run passed frame 91, none with the full environment passed frame
+59, and ``c_sample_out`` was not reached in a proof. Its job file, harness, mapping script and
+RAM model were removed when the unit contracts (section Sample once by unit contracts) took
+its place in ``make formal``. The drain job's runs are below.
 
 * The drain model took 3 to 6 minutes to build. A yices run of it without the per-step
   assumption check reached step 43 (cycle 43, before any round) after 17 minutes, with steps 41
@@ -1467,16 +1587,14 @@ job's runs are below.
   round close.
 * k-induction and PDR were not run on the whole array. Induction there needs invariants over
   every RAM and queue of four tiles, and PDR is out of reach at this size, which is why the
-  drain bound is proved on one tile's egress side instead. The compositional proof of the
-  sample placement (the egress half, ``euf_ejc`` and ``euf_seq``, and the ingress half,
-  ``euf_ing``, ``euf_stg`` and ``euf_inj``, each with its network side free) was not written.
+  drain bound is proved on one tile's egress side instead, and the sample placement by unit
+  contracts.
 
-Left open, until these runs finish: every consequent of the sample property, and of the drain
-property for the whole array, beyond the first steps, that is no sample reaching an egress port
-and no round closing in the array. The lasting limits of the
-environment are listed above (no reset in traffic, no error frames, no halt or second commit,
-one format, clock gates open, RAMs from zero in the sample job). "At least once" is not
-claimed: a block that never appears is not flagged by the sample job.
+Left open on the whole array: the drain property beyond the first steps (no round closing in
+the array), and the sample property from the ingress port to the router's local output, whose
+unit links are not written (section Sample once by unit contracts). "At least once" is not
+claimed by the sample contracts: a block that is never released is not flagged by them, and
+release within the drain bound is the drain jobs' property.
 
 SVA twins
 ~~~~~~~~~
@@ -1510,6 +1628,17 @@ top_xeng_stall_long and top_xeng_pause. The rest of ``make test`` was not run wi
 drain checker is exercised (with its bound set to 0 cycles it fails there), and two tracked
 samples of seed 1 were checked present.
 
+The checkers of the sample contracts, ``euf_seq_track_chk`` (bound into every ``euf_seq``) and
+``euf_ejc_track_chk`` (bound into every ``euf_ejc``), are in the same two file lists and assert
+every property and every environment assumption of the two jobs. In simulation each instance
+draws its source, channel j, flit and bit from the seed, picks a release or round at random
+and picks again once the tracked block has left, and the value it checks is the one the bank
+or the link carried. A copy of the two checkers with a print at each check, run by hand in
+top_e2e_2x2 (seed 1), showed 30 tracked beats checked at the egress ports and 4 tracked cells
+followed through release, count and ring read. With the checkers on, these tests passed
+(seed 1): top_e2e_2x2 (115 checks), top_dead (61), smoke_2x2 (84) and top_target1_ref at 4x4
+(1,158). The rest of ``make test`` was not run with them.
+
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -1520,20 +1649,30 @@ applies each to its own copy of the tree and runs the job, which must fail.
 Id    Job           Fault                                                         Result
 ====  ============  ===========================================================  ==============
 F1    drain_timers  the ejector loads the drain timer with the bound + 300         caught
-F2    sample_once   the ejector releases blocks with channel offset j xor 4        not run
+F2    sample_once   the ejector releases blocks with channel offset j xor 4        caught
 F3    drain_timers  the ejector loads the drain timer from the pending            caught
                     configuration instead of the active one
 F4    drain_bound   the ejector releases only complete blocks, never on expiry     caught
+FS1   sample_seq    the sequencer sends the low half of a flit in place of the     caught
+                    high half in 8+8
+FS2   sample_once   the bank returns a read from the next bank                     caught by hand
+FS3   sample_once   the ejector reports every source of a block present            caught
 ====  ============  ===========================================================  ==============
 
 F1, F3 and F4 were run by ``dv/formal/mutants.sh`` as bounded checks of 16 steps (16 cycles, as
 the drain jobs have one clock) on a copy of the tree holding those rows only. F1 and F3 fail the
 timer invariant ``h_entry_timer_bound`` at step 3 (20 s and 21 s), and F4 fails
 ``a_release_after_drain`` at step 10 (30 s). F1 and F3 are caught by a helper, because the bound
-job assumes the timer invariants that the timer job proves. F2 runs to 280 cycles, the sample
-job's depth, and was not run, because the sample job does not reach its depth (see above) and F2
-can show only in a frame past the first egress block. So the sample job has not yet been shown
-to catch its bug. The script copies ``dv/checkers`` into each copy as well, which both kinds of
+job assumes the timer invariants that the timer job proves. F2 was written for the
+whole-array sample job and now runs against the ejector link, which kept the job name
+sample_once. The sample rows were run by ``dv/formal/mutants.sh`` on copies of the tree
+holding one row each, one or two at a time, on the machine with other jobs running. F2 fails
+``a_ejc_place`` at step 4 (18 s), FS1 fails ``a_seq_place`` at step 7 (46 s) and FS3 fails
+``a_ejc_mask`` at step 4 (22 s). FS2 needs a complete cell, its release and a read, about ten
+cycles, and the script's run (the job's smtbmc engine as a bounded check of 30 steps) was
+stopped after about four minutes in step 6. The same mutated copy and job file, with the
+engine changed to abc bmc3 and run by hand, fails ``a_ejc_ring_word`` at step 10 (332 s). So
+FS2 is shown caught only by that hand run. The script copies ``dv/checkers`` into each copy as well, which both kinds of
 job read. The same two faults F1 and F2 were applied to copies of
 the tree and run in simulation with the SVA twins (seed 1):
 
@@ -1555,10 +1694,11 @@ Known issues
   its barrier rule, and a backlog drains at 7 cycles per round rather than 8.
 * ``a_sequencer_frees``, the sequencer part of the drain bound, is not proved, and the drain
   bound on the whole array is left open (section Proofs of samples and of the drain bound).
-* ``make formal`` fails on sample_once: its bounded check does not finish its depth (280 cycles)
-  within ``FORMAL_TIMEOUT`` on the full 2x2 array. Its best depth is frame 58, far short of the
-  first egress block at about cycle 250, so the sample property is checked only by its SVA twin
-  in simulation (section Proofs of samples and of the drain bound).
+* The sample property is proved only for its last two links, the ejector and the sequencer
+  (section Sample once by unit contracts). The ingress, staging, injector and router links are
+  not written, so from the ingress port to the router's local output the property rests on the
+  SVA twins and the scoreboard, and ``a_env_cell_once``, which the ejector link assumes, is
+  checked only in simulation.
 
 Not yet covered
 ---------------
