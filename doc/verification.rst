@@ -905,8 +905,9 @@ their simulation models. The harness ``dv/formal/euf_formal_top.sv`` wraps the a
 job adds its own properties to it with a define. The proof flow takes immediate assertions
 only, so each property is written over the design and over counters and registers of the
 harness. Its concurrent twin in ``dv/checkers`` is bound into every top-level test, at 2x2 and
-at 4x4. The sample and drain jobs have harnesses of their own, and the drain jobs prove their
-property on one tile's egress side (section Proofs of samples and of the drain bound).
+at 4x4. The sample and drain jobs have harnesses of their own: the drain jobs prove their
+property on one tile's egress side, and the sample jobs one unit each (section Proofs of
+samples and of the drain bound).
 
 We set the proofs up as follows.
 
@@ -1542,9 +1543,9 @@ make the jobs pass. The 280 cycles of the sample job cover the first complete bl
 need every source's cell, but not the masked blocks of a round, which leave only after its
 close and the drain bound.
 
-What was run for the whole-array sample job, before the unit contracts replaced it, on the shared 8-core machine with a load average of 40 to 65
-(other helpers' simulations and proofs), so every time below is several times the time on an
-idle machine:
+What was run for the whole-array sample job, before the unit contracts replaced it, on the
+shared 8-core machine with a load average of 40 to 65 (other simulations and proofs), so every
+time below is several times the time on an idle machine:
 
 * With the one-word RAM model and the mapping script, the job's own model step (reading,
   elaborating, mapping and flattening) took 867 s (361 s of processor time, 4.9 GB), and the
