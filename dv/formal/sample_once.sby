@@ -19,7 +19,8 @@ connect -set u_ejc.u_bank.g_bank[3].u_ram.track_addr ram_addr
 setundef -undriven -anyseq w:*other_data
 # The drain timers decide only when a block leaves, so expiry is a free input here.
 cutpoint w:u_ejc.block_expired
-# The sequencer's guarantees at the ejector's outputs, proved in sample_seq.
+# The checker's environment: the sequencer's free bound, proved in sample_seq, and the single
+# arrival of the tracked cell, checked in simulation only.
 chformal -assert2assume t:$check n:*a_env_* %i
 memory_map
 opt -fast
