@@ -21,8 +21,7 @@ module euf_drain_chk #(
     input logic                   rel_ready,
     input logic [  `EUF_TS_W-1:0] rel_ts,
     input logic [`EUF_CHAN_W-1:0] rel_chan,
-    input logic                   m_axis_tready,
-    input logic                   ejc_busy
+    input logic                   m_axis_tready
 );
 
   localparam AGE_W = 18;
@@ -251,10 +250,6 @@ module euf_drain_chk #(
   a_env_one_open_round :
   assert property (@(posedge clk) disable iff (chk_off) rnd_start |-> (!env_open_reg || rnd_close));
 
-  a_env_drain_kept :
-  assert property (@(posedge clk) disable iff (chk_off)
-      $past(ejc_busy) |-> (act_cfg[`EUF_CFG_DRAIN_LSB+:16] >= $past(act_cfg[`EUF_CFG_DRAIN_LSB+:16])));
-
   a_env_round_ids :
   assert property (@(posedge clk) disable iff (chk_off)
       (rnd_start && trk_on_reg) |-> ((rnd_ts != trk_ts_reg) || (rnd_group != trk_group_reg)));
@@ -281,7 +276,6 @@ bind euf_tile euf_drain_chk #(
     .rel_ready(rel_ready),
     .rel_ts(rel_ts),
     .rel_chan(rel_chan),
-    .m_axis_tready(m_axis_tready),
-    .ejc_busy(ejc_busy)
+    .m_axis_tready(m_axis_tready)
 );
 `endif

@@ -14,7 +14,7 @@ setundef -undriven -anyseq w:*pick
 cutpoint w:rel_ready w:rd_valid w:rd_cell w:rd_flit w:free_valid w:free_cells
 chformal -remove t:$check n:*a_sequencer_frees %i
 # Proves the drain bound, taking every helper invariant from the other drain jobs.
-chformal -assert2assume t:$check n:*h_order_* n:*h_last_idx n:*h_open_last n:*h_valid_in_order n:*h_entry_rnd n:*h_entry_stamp n:*h_entry_group n:*h_entry_closed n:*h_entry_open_timer %u %u %u %u %u %u %u %u n:*h_trk_valid n:*h_trk_stamp n:*h_trk_closed n:*h_trk_blocks n:*h_trk_released n:*h_trk_rel_blk n:*h_trk_done_* n:*h_age_open n:*h_hd_* n:*h_rel_blk* %u %u %u %u %u %u %u %u %u n:*h_entry_timer_bound n:*h_trk_timer %u n:*h_older_first %u %u %u %i
+chformal -assert2assume t:$check n:*h_order_* n:*h_last_idx n:*h_open_last n:*h_valid_in_order n:*h_entry_rnd n:*h_entry_stamp n:*h_entry_group n:*h_entry_closed n:*h_entry_open_timer n:*h_trk_valid n:*h_trk_stamp n:*h_trk_closed n:*h_trk_blocks n:*h_trk_released n:*h_trk_rel_blk n:*h_trk_done_* n:*h_age_open n:*h_hd_* n:*h_rel_blk* n:*h_entry_timer_hold n:*h_trk_timer n:*h_open_blocks n:*h_older_* n:*h_alloc_left %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %i
 flatten
 memory_map
 opt -fast

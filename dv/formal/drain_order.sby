@@ -13,10 +13,11 @@ setundef -undriven -anyseq w:*pick
 # to free inputs, and its own bound is left out of these jobs.
 cutpoint w:rel_ready w:rd_valid w:rd_cell w:rd_flit w:free_valid w:free_cells
 chformal -remove t:$check n:*a_sequencer_frees %i
-# Proves that older closed rounds never expire after newer ones, taking the table
-# invariants and the timer bound from drain_table and drain_timers.
-chformal -assert2assume t:$check n:*h_order_* n:*h_last_idx n:*h_open_last n:*h_valid_in_order n:*h_entry_rnd n:*h_entry_stamp n:*h_entry_group n:*h_entry_closed n:*h_entry_open_timer %u %u %u %u %u %u %u %u n:*h_entry_timer_bound %u %i
-chformal -remove t:$check n:*h_trk_valid n:*h_trk_stamp n:*h_trk_closed n:*h_trk_blocks n:*h_trk_released n:*h_trk_rel_blk n:*h_trk_done_* n:*h_age_open n:*h_hd_* n:*h_rel_blk* %u %u %u %u %u %u %u %u %u n:*a_release_after_drain n:*a_blocks_once n:*h_wait_* %u %u n:*h_trk_timer %u %u %i
+# Proves that the older rounds held expire within the checker's count of their bounds and
+# that the checker's block counts match the table, taking the table, tracking and timer
+# invariants from drain_table, drain_track and drain_timers.
+chformal -assert2assume t:$check n:*h_order_* n:*h_last_idx n:*h_open_last n:*h_valid_in_order n:*h_entry_rnd n:*h_entry_stamp n:*h_entry_group n:*h_entry_closed n:*h_entry_open_timer n:*h_trk_valid n:*h_trk_stamp n:*h_trk_closed n:*h_trk_blocks n:*h_trk_released n:*h_trk_rel_blk n:*h_trk_done_* n:*h_age_open n:*h_hd_* n:*h_rel_blk* n:*h_entry_timer_hold n:*h_trk_timer n:*h_open_blocks %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %i
+chformal -remove t:$check n:*a_release_after_drain n:*a_blocks_once n:*h_wait_* %u %u %i
 flatten
 memory_map
 opt -fast

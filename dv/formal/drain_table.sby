@@ -14,7 +14,7 @@ setundef -undriven -anyseq w:*pick
 cutpoint w:rel_ready w:rd_valid w:rd_cell w:rd_flit w:free_valid w:free_cells
 chformal -remove t:$check n:*a_sequencer_frees %i
 # Proves the round table and order queue invariants alone.
-chformal -remove t:$check n:*h_trk_valid n:*h_trk_stamp n:*h_trk_closed n:*h_trk_blocks n:*h_trk_released n:*h_trk_rel_blk n:*h_trk_done_* n:*h_age_open n:*h_hd_* n:*h_rel_blk* %u %u %u %u %u %u %u %u %u n:*h_entry_timer_bound n:*h_trk_timer %u n:*h_older_first n:*a_release_after_drain n:*a_blocks_once n:*h_wait_* %u %u %u %u %u %i
+chformal -remove t:$check n:*h_trk_valid n:*h_trk_stamp n:*h_trk_closed n:*h_trk_blocks n:*h_trk_released n:*h_trk_rel_blk n:*h_trk_done_* n:*h_age_open n:*h_hd_* n:*h_rel_blk* n:*h_entry_timer_hold n:*h_trk_timer n:*h_open_blocks n:*h_older_* n:*h_alloc_left n:*a_release_after_drain n:*a_blocks_once n:*h_wait_* %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %i
 flatten
 memory_map
 opt -fast

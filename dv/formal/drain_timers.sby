@@ -3,7 +3,7 @@ mode prove
 depth 1
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D EUF_FORMAL -I . euf_fifo.v euf_ram_sp.v euf_ejc_bank.v euf_ejc.v euf_seq.v euf_drain_chk.sv euf_fml_drain.sv --top euf_fml_drain
@@ -15,8 +15,8 @@ cutpoint w:rel_ready w:rd_valid w:rd_cell w:rd_flit w:free_valid w:free_cells
 chformal -remove t:$check n:*a_sequencer_frees %i
 # Proves the drain timer invariants. Table and tracking invariants are taken from
 # drain_table and drain_track.
-chformal -assert2assume t:$check n:*h_order_* n:*h_last_idx n:*h_open_last n:*h_valid_in_order n:*h_entry_rnd n:*h_entry_stamp n:*h_entry_group n:*h_entry_closed n:*h_entry_open_timer %u %u %u %u %u %u %u %u n:*h_trk_valid n:*h_trk_stamp n:*h_trk_closed n:*h_trk_blocks n:*h_trk_released n:*h_trk_rel_blk n:*h_trk_done_* n:*h_age_open n:*h_hd_* n:*h_rel_blk* %u %u %u %u %u %u %u %u %u %u %i
-chformal -remove t:$check n:*h_older_first n:*a_release_after_drain n:*a_blocks_once n:*h_wait_* %u %u %u %i
+chformal -assert2assume t:$check n:*h_order_* n:*h_last_idx n:*h_open_last n:*h_valid_in_order n:*h_entry_rnd n:*h_entry_stamp n:*h_entry_group n:*h_entry_closed n:*h_entry_open_timer n:*h_trk_valid n:*h_trk_stamp n:*h_trk_closed n:*h_trk_blocks n:*h_trk_released n:*h_trk_rel_blk n:*h_trk_done_* n:*h_age_open n:*h_hd_* n:*h_rel_blk* %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %i
+chformal -remove t:$check n:*h_older_* n:*h_alloc_left n:*a_release_after_drain n:*a_blocks_once n:*h_wait_* %u %u %u %u %i
 flatten
 memory_map
 opt -fast

@@ -70,10 +70,10 @@ module euf_fml_drain #(
   wire [     FLIT_W-1:0] rd_data;
   wire                   free_valid;
   wire [            4:0] free_cells;
-  wire                   ejc_busy;
   wire                   seq_busy;
 
   // verilator lint_off UNUSEDSIGNAL
+  wire                    ejc_busy;
   wire [             1:0] ej_credit;
   wire                    busy_ntf;
   wire                    ev_cell_recv;
@@ -180,8 +180,7 @@ module euf_fml_drain #(
       .rel_ready(rel_ready),
       .rel_ts(rel_ts),
       .rel_chan(rel_chan),
-      .m_axis_tready(m_axis_tready),
-      .ejc_busy(ejc_busy)
+      .m_axis_tready(m_axis_tready)
   );
 
   // LINK FLIT ORDER
@@ -211,15 +210,6 @@ module euf_fml_drain #(
     end
   end
 
-  // DRAIN SETTING
-  reg [15:0] drain_last_reg;
-  reg        busy_last_reg;
-
-  always @(posedge clk) begin
-    drain_last_reg <= act_cfg[`EUF_CFG_DRAIN_LSB+:16];
-    busy_last_reg  <= ejc_busy;
-  end
-
   // ENVIRONMENT
   always @(*) begin
     env_close_open_round : assume (!rnd_close || open_reg);
@@ -230,9 +220,6 @@ module euf_fml_drain #(
     env_head_on_closed_vc : assume (!(in_valid && in_head) || !vc_open_reg[in_vc]);
     env_payload_on_open_vc : assume (!(in_valid && !in_head) || vc_open_reg[in_vc]);
     env_tail_is_fourth : assume (!(in_valid && !in_head) || (in_tail == (vc_count_reg[in_vc] == 2'd3)));
-    if (started_reg && busy_last_reg) begin
-      env_drain_not_lowered : assume (act_cfg[`EUF_CFG_DRAIN_LSB+:16] >= drain_last_reg);
-    end
   end
 
   // PROOF HELPERS
@@ -240,6 +227,8 @@ module euf_fml_drain #(
   // is proved by one drain job, and the jobs that need it take it as an assumption.
   localparam LOG2P = $clog2(P);
   localparam [15:0] ZERO16 = 16'd0;
+  localparam [4:0] BLOCKS_FULL = 16 / P;
+  localparam [4:0] BLOCKS_HALF = 32 / P;
 
   wire [3:0] order_head = u_ejc.u_order.mem_reg[u_ejc.u_order.rd_ptr_reg];
   wire [4:0] order_count = u_ejc.u_order.count_reg;
@@ -247,6 +236,38 @@ module euf_fml_drain #(
   wire trk_live = u_chk.trk_on_reg && (u_chk.trk_blocks_reg != u_chk.trk_released_reg);
   wire [15:0] trk_timer = u_chk.trk_age_reg <= {2'b00, u_chk.trk_drain_reg} ?
       u_chk.trk_drain_reg - u_chk.trk_age_reg[15:0] : ZERO16;
+  wire [3:0] trk_pos = trk_idx - order_head;
+
+  // BLOCKS LEFT
+  // Blocks still to be released at this tile, over all rounds held and over the rounds older
+  // than the tracked one. Every round has blocks at tile 0.
+  reg [15:0] left_all;
+  reg [15:0] left_older;
+  integer i;
+  always @(*) begin
+    left_all = 16'd0;
+    left_older = 16'd0;
+    for (i = 0; i < 16; i = i + 1) begin
+      if (u_ejc.tbl_valid_reg[i]) begin
+        left_all = left_all + entry_left(i[3:0]);
+        if (i[3:0] - order_head < trk_pos) begin
+          left_older = left_older + entry_left(i[3:0]);
+        end
+      end
+    end
+  end
+
+  function [15:0] entry_left;
+    input [3:0] idx;
+    reg [4:0] blocks;
+    begin
+      blocks = u_ejc.tbl_egr_reg[idx] ? BLOCKS_HALF : BLOCKS_FULL;
+      if (idx == order_head) begin
+        blocks = blocks - {2'b00, u_ejc.rel_blk_reg};
+      end
+      entry_left = {11'd0, blocks};
+    end
+  endfunction
 
   always @(*) begin
     if (rst_n && started_reg) begin
@@ -264,6 +285,8 @@ module euf_fml_drain #(
       h_age_open : assert (u_chk.trk_closed_reg || (u_chk.trk_age_reg == 18'd0));
       h_wait_loaded : assert ((u_chk.wait_reg == 10'd0) || u_ejc.hd_valid_reg);
       h_wait_ready : assert ((u_chk.wait_reg <= 10'd1) || u_ejc.hd_ready_reg);
+      h_open_blocks : assert ((u_chk.open_blocks_reg != 5'd0) || (order_count == 5'd0));
+      h_alloc_left : assert (u_chk.alloc_total_reg - u_chk.rel_total_reg == left_all);
       if (trk_live) begin
         h_trk_valid : assert (u_ejc.tbl_valid_reg[trk_idx] && (u_ejc.tbl_rnd_reg[trk_idx] == u_chk.trk_num_reg));
         h_trk_stamp : assert ((u_chk.trk_ts_reg == {{(`EUF_TS_W - `EUF_RND_W) {1'b0}}, u_chk.trk_num_reg})
@@ -274,6 +297,7 @@ module euf_fml_drain #(
         h_trk_released : assert ((u_chk.trk_released_reg == 5'd0) || (u_ejc.order_valid && (u_ejc.order_idx == trk_idx)));
         h_trk_rel_blk : assert (!(u_ejc.order_valid && (u_ejc.order_idx == trk_idx))
             || ({2'b00, u_ejc.rel_blk_reg} == u_chk.trk_released_reg));
+        h_older_left : assert (u_chk.older_left_reg == left_older);
       end
       if (u_chk.trk_on_reg && !trk_live) begin
         h_trk_done_open : assert (u_chk.trk_closed_reg || (open_reg && (open_num_reg == u_chk.trk_num_reg)));
@@ -309,22 +333,22 @@ module euf_fml_drain #(
             h_entry_group : assert (u_ejc.tbl_group_reg[e] == {`EUF_GROUP_W{1'b0}});
             h_entry_closed : assert (closed == !(open_reg && (u_ejc.tbl_rnd_reg[e] == open_num_reg)));
             h_entry_open_timer : assert (closed || (timer == ZERO16));
-            h_entry_timer_bound : assert (!closed || (busy_last_reg && (timer <= drain_last_reg)));
+            h_entry_timer_hold : assert (!closed || (timer == ZERO16) || ({1'b0, timer} < u_chk.hold_reg));
           end
         end
       end
     end
 
-    // A closed round never expires after the next newer one, so by the chain no older round
-    // expires after a newer one.
+    // Once the tracked round is closed, every older round held expires no later than the
+    // checker's count of the older bounds.
     for (e = 0; e < 16; e = e + 1) begin : g_older
-      wire [3:0] next = e + 1;
-      wire pair = u_ejc.tbl_valid_reg[e] && u_ejc.tbl_valid_reg[next] && (next != order_head)
-          && u_ejc.tbl_closed_reg[next];
+      wire [3:0] pos = e - order_head;
+      wire older = u_ejc.tbl_valid_reg[e] && (pos < trk_pos);
+      wire [15:0] timer = u_ejc.tbl_drain_reg[e];
       always @(*) begin
-        if (rst_n && started_reg && pair) begin
-          h_older_first : assert (u_ejc.tbl_closed_reg[e]
-              && (u_ejc.tbl_drain_reg[e] <= u_ejc.tbl_drain_reg[next]));
+        if (rst_n && started_reg && trk_live && u_chk.trk_closed_reg && older) begin
+          h_older_timer : assert (u_ejc.tbl_closed_reg[e]
+              && ((timer == ZERO16) || ({1'b0, timer} < u_chk.older_wait_reg)));
         end
       end
     end

@@ -120,8 +120,7 @@ module euf_fml_drain_seq #(
       .rel_ready(rel_ready),
       .rel_ts(rel_ts),
       .rel_chan(rel_chan),
-      .m_axis_tready(m_axis_tready),
-      .ejc_busy(1'b0)
+      .m_axis_tready(m_axis_tready)
   );
 
   // BANK WRITE ORDER

@@ -88,8 +88,7 @@ module euf_fml_drain_top (
           .rel_ready(rel_ready),
           .rel_ts(rel_ts),
           .rel_chan(rel_chan),
-          .m_axis_tready(xe_ready[t]),
-          .ejc_busy(1'b0)
+          .m_axis_tready(xe_ready[t])
       );
     end
   endgenerate
