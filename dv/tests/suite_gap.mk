@@ -9,6 +9,3 @@ $(foreach t,$(GAP_TESTS),$(eval ARGS_$(t) := $(MESH_2X2) +TEST=$(patsubst top_%,
 # The staging judges arrivals against the pointer of the cycle before a pointer change, so it
 # drops on-time groups after a backward load and after a step into a full staging.
 KNOWN_FAIL += top_gap_load_back top_gap_step
-# The drain checker's environment assertion a_env_drain_kept fails when DRAIN is lowered while
-# an ejector holds blocks, which this test does on purpose.
-KNOWN_FAIL += top_gap_drain_lower
