@@ -541,9 +541,9 @@ top_gap_wake_walk       2x2    as top_gap_wake, but the pointer moves 1,030 fram
                                START_TS, with the staging of tiles 2 and 3 gated
                                (enable high in 0 of 19,417 cycles): every sample,
                                every counter, every activation
-top_gap_drain_lower     2x2    sources 0 and 1, and source 1 stops for good in       fails,
-                               group 20 and goes down, so every later block waits    known
-                               for the drain bound with it masked. A commit under    issue
+top_gap_drain_lower     2x2    sources 0 and 1, and source 1 stops for good in       passes
+                               group 20 and goes down, so every later block waits
+                               for the drain bound with it masked. A commit under
                                traffic lowers the bound from 400 to 96 cycles while
                                rounds closed under 400 are held, and the first
                                round closed after the change passes its bound while
@@ -568,9 +568,10 @@ left 293 cycles after its close, against 401 for the old one). All 3,072 blocks 
 after the change passed its bound while an older round under 400 held it back, and was released
 within the rule. The old bound is above the range that keeps full rate with a dead source. With
 two sources a round takes eight cells of an egress ring, so the rounds still run back to back,
-which the case needs.
+which the case needs. The run passes all 2,609 checks of the bench with every assertion on
+(``make build/test/top_gap_drain_lower.rc``).
 
-The three failures on the RTL of this release are these.
+The two failures on the RTL of this release are these.
 
 * top_gap_load_back: groups 25 to 27 of frame 0 never leave the fabric after the load, at any
   port. LATE reads 27 and OVERFLOW 21 at every tile, against 25 and 0, and ROUNDS and SKIPS
@@ -579,9 +580,6 @@ The three failures on the RTL of this release are these.
   the step and the cycle after, is dropped and counted as OVERFLOW (11 per source against 10).
   Every other group and counter is as predicted, and the group of source 0 that begins in the
   cycle after its step is kept.
-* top_gap_drain_lower: the drain checker's ``a_env_drain_kept`` fails at every tile when the
-  bound is lowered, because the checker assumes the bound is not lowered while an ejector
-  holds blocks. Every check of the bench passes (2,609), and no other assertion fails.
 
 Functional coverage
 -------------------
@@ -1364,7 +1362,8 @@ payload bit is read). The unit runs on the plain clock. Every input is free in e
 reset after the first cycle, the link flits with their head fields, ``rnd_start`` and
 ``rnd_close`` with their timing, the round configuration, the active and pending configurations
 and X-engine ready. The harness numbers the rounds, and the assumptions below are the only
-constraints.
+constraints. DRAIN is free in every cycle, so the jobs cover a commit that lowers or raises it at
+any time, and with it every sequence that the specification allows.
 
 ==========================  ============================================  ==========================
 Assumption                  Meaning                                       Kept by the array, checked by
@@ -1381,9 +1380,6 @@ flit order                  each VC carries a head, then four payload     ``a_he
                             flits with the tail last                      ``a_payload_on_open_vc``,
                                                                           ``a_tail_is_fourth_payload``
                                                                           (``euf_ejc_chk``)
-DRAIN not lowered           the DRAIN field of the active configuration   ``a_env_drain_kept``
-                            does not drop in a cycle after one in which   (``euf_drain_chk``)
-                            the ejector was busy
 round stamps                each round gets its number as its timestamp   see below
                             and group 0
 ==========================  ============================================  ==========================
@@ -1406,15 +1402,20 @@ the harness (``h_*``):
   checker's number, stamp, block count and closed state, the release block index equals the
   checker's count once it is the oldest round, and the head block registers describe the
   oldest round;
-* timers: every closed entry's timer is at most the DRAIN setting of the previous cycle, in
-  which the ejector was busy, and the tracked round's timer equals D minus the checker's age
+* timers: every closed entry's timer is zero or below the checker's count down to the latest
+  bound of the rounds closed so far (``hold_reg``), the checker counts that bound for every
+  close that the ejector takes, and the tracked round's timer equals D minus the checker's age
   (or zero once that is past D);
-* order: a closed round's timer is no greater than that of the next newer round, so by the
-  chain the older rounds expire first;
+* order: once the tracked round is closed, every older round held is closed with its timer zero
+  or below the count of the older bounds taken at the tracked close (``older_wait_reg``). The
+  checker's count of blocks allocated and not yet released equals the blocks left in the table,
+  and its count of older blocks (``older_left_reg``) equals the blocks left in the rounds older
+  than the tracked one, so when that count is zero the tracked round is the oldest;
 * wait: one or two counted cycles of the wait mean that the head block is loaded or ready.
 
 One induction over all of them (depth 3) had not finished after 23 minutes, so the proof is split
-into five jobs. Each proves one group by k-induction (smtbmc with yices, and with bitwuzla for drain_order) and takes as assumptions
+into five jobs. Each proves one group by k-induction (smtbmc with yices, and with bitwuzla for
+drain_timers and drain_order) and takes as assumptions
 only groups that other jobs prove without it, so no job relies on its own result. The release
 bound counts cycles by ``rel_ready`` whatever drives it, so the sequencer's outputs are cut to
 free inputs in all five jobs (yosys ``cutpoint`` on ``rel_ready``, the bank read request and the
@@ -1427,37 +1428,40 @@ Job             Proves                                    Takes as proved
 drain_table     table                                     none
 drain_track     tracking                                  table
 drain_timers    timers                                    table, tracking
-drain_order     order                                     table, the timer bound of timers
+drain_order     order                                     table, tracking, timers
 drain_bound     ``a_release_after_drain``,                table, tracking, timers, order
                 ``a_blocks_once``, wait
 ==============  ========================================  ===================================
 
-The five jobs were run together with ``dv/formal/run.sh build/formal`` and the five job files
-(the runner of ``make formal``), on this machine while other jobs kept the load at 35 to 65,
-first on the RTL before the ejector's close fix (review row P-3) and again on the RTL as
-released. They ran a third time, one after the other (``FORMAL_JOBS`` = 1), after the checker
-took the round-order rule. The times include reading and preparing the model. ``make formal``
-as a whole was not run.
+The jobs with the helpers above were run one at a time per runner (``dv/formal/run.sh`` with
+``FORMAL_JOBS`` = 1 and the job file), at most two runners at once, on this machine while other
+jobs kept the load at 35 to 50. The times include reading and preparing the model. ``make
+formal`` as a whole was not run. Under the earlier DRAIN assumption the same five jobs had
+passed in 10 s to 630 s each.
 
-==============  ======  ===========  ===========  ===========  ===================================
-Job             Depth   Time, first  Time, as     Time,        Result (all three runs)
-                                     released     round order
-==============  ======  ===========  ===========  ===========  ===================================
-drain_table     1       78 s         324 s        96 s         PASS, proved unbounded by
-                                                               k-induction
-drain_track     1       40 s         79 s         17 s         PASS, proved unbounded by
-                                                               k-induction
-drain_timers    1       44 s         630 s        138 s        PASS, proved unbounded by
-                                                               k-induction
-drain_order     1       28 s         39 s         11 s         PASS, proved unbounded by
-                                                               k-induction
-drain_bound     2       31 s         40 s         10 s         PASS, proved unbounded by
-                                                               k-induction
-==============  ======  ===========  ===========  ===========  ===================================
+==============  ======  =========  ==========  ==============================================
+Job             Depth   Solver     Time        Result
+==============  ======  =========  ==========  ==============================================
+drain_table     1       yices      49 s        PASS, proved unbounded by k-induction
+drain_track     1       yices      8 s         PASS, proved unbounded by k-induction
+drain_timers    1       yices      1,800 s     FAIL, not decided, stopped by
+                                               ``FORMAL_TIMEOUT`` in the induction step
+drain_timers    1       bitwuzla   17 s        PASS, proved unbounded by k-induction
+drain_order     1       bitwuzla   645 s       PASS, proved unbounded by k-induction
+drain_bound     2       yices      13 s        PASS, proved unbounded by k-induction
+==============  ======  =========  ==========  ==============================================
 
-In the bound job the round-order rule can only hold the wait back, and the checker's new
-registers start free in the induction, where they can only delay the wait further, so the job
-needed no new helper.
+drain_timers was first run with yices and did not decide, so the job now uses bitwuzla, which
+proved it on the second attempt. drain_bound ran twice, once beside drain_order and once after
+it, and passed in 13 s and 11 s.
+
+Once the tracked round is due, either the count of older bounds is zero, so every older round
+held has expired, or no older round has blocks left, so the tracked round is the oldest. Either
+way the round at the head of the order is expired, which is what the bound job needs from the
+order group. The earlier timer and order groups (every timer at most the DRAIN of the previous
+cycle, and each older timer at most the next newer one) held only under an assumption that
+DRAIN is not lowered while the ejector is busy. That assumption is gone, and the groups above
+replace them.
 
 The bound job needs depth 2 because the checker's assertions are clocked, so the model sees
 each of them one cycle late. So ``a_release_after_drain`` and ``a_blocks_once`` hold in every reachable state of one
@@ -1480,8 +1484,6 @@ What the unit proof does not cover:
   cycle 10). The ejector now takes a close only at an entry that is still open (review row P-3),
   and the alias-close case of the ejector bench covers it. The tile 3 run was not repeated
   after the fix.
-* A DRAIN setting lowered while the ejector holds a round. The checker judges that case by the
-  round-order rule above, but the five jobs assume it away, so only simulation can show it.
 * P = 4 only, and FLIT_W = 64.
 
 Sequencer bound (``dv/formal/drain_seq.sby``)
@@ -1531,8 +1533,10 @@ drain_seq         none    1,800 s    FAIL, not decided: PDR reached frame 44 wit
 The first attempt, PDR without the helpers, reached frame 38 in 763 s and was stopped by hand
 when the second was ready. After these two attempts we stopped, so ``a_sequencer_frees`` is not
 proved and ``make formal`` fails on drain_seq as well. A PDR frame is not a cycle count of a
-bounded check, so neither run gives the property a proved depth. The bound stays checked by its
-concurrent twin in every top-level test.
+bounded check, so neither run gives the property a proved depth. The job was run once more
+after the drain checker lost its DRAIN environment assertion and its busy input, which is the
+only change to its files. It again ran out its 1,800 s undecided, at frame 36 under a load of
+about 40. The bound stays checked by its concurrent twin in every top-level test.
 
 Each helper also runs in every top-level test as a concurrent assertion of ``euf_seq_chk``
 (``a_queue_pointers``, ``a_reader_idle``, ``a_reader_source``, ``a_emitter_position``,
@@ -1585,10 +1589,7 @@ proved by any job:
   undecided and does not state flit order;
 * the bank write order (``a_bank_write_spread``), which follows from the flit order;
 * the round stamps of the ejector jobs, which only make block identities unique (section Drain
-  bound, ``a_env_round_ids``);
-* DRAIN not lowered while the ejector is busy. The array does not keep this, because software
-  may lower DRAIN in a commit. ``a_env_drain_kept`` fails in a test that does, and the bound
-  after such a commit is checked only by the checker in simulation.
+  bound, ``a_env_round_ids``).
 
 Until drain_seq is decided, the part of the bound spent with a full sequencer rests on
 ``a_sequencer_frees`` in simulation. The unit jobs run at P = 4 on one tile's egress side with
@@ -1604,7 +1605,8 @@ one checker per egress tile (harness ``euf_fml_drain_top``), is kept in ``dv/for
 ``make formal`` does not run it. It is left open: it never reached its depth, and the figures
 below (section Depth, run time and what is left open) are its best. It runs alone with
 ``FORMAL="sby -f" dv/formal/run.sh build/formal_long dv/formal/long/drain_bound_top.sby``. It was
-not run again after the move.
+not run again after the move. Its harness has since lost the checker's busy input along with the
+DRAIN environment assertion, and it was not run after that either.
 
 Environment of the array jobs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1729,14 +1731,16 @@ keeps a count down to the cycle in which every round closed so far with blocks a
 passed its own bound, takes it at the tracked round's close, and counts the blocks that older
 rounds still have to release. The count over older rounds includes rounds that have already
 released everything while others have not, so in that case the checker waits for the latest
-older bound and can miss a design that also waits for it. The unit proofs still assume that
-DRAIN is not lowered while the ejector is busy, and ``a_env_drain_kept`` flags a test that does
-so.
+older bound and can miss a design that also waits for it. The unit proofs take DRAIN free in
+every cycle.
 
 The checker also asserts, in simulation only, the environment that the unit proof of the drain
 bound assumes (section Drain bound): ``a_env_round_number``, ``a_env_close_open_round``,
-``a_env_one_open_round``, ``a_env_drain_kept`` and ``a_env_round_ids``. With them, top_reset,
-top_dead, top_e2e_2x2, top_backpressure, top_commit_halve and top_xeng_pause passed. Their concurrent twins of the round-fits and
+``a_env_one_open_round`` and ``a_env_round_ids``. With them, top_reset, top_dead, top_e2e_2x2,
+top_backpressure, top_commit_halve and top_xeng_pause passed. An earlier ``a_env_drain_kept``
+(DRAIN not lowered while the ejector is busy) is removed, because the unit proofs no longer
+assume it. Without it, top_gap_drain_lower, top_dead, top_e2e_2x2, top_xeng_pause,
+top_commit_halve and top_reset passed (seed 1). Their concurrent twins of the round-fits and
 flit-order assumptions (``euf_ejc_chk``) were already on in every top-level test.
 
 With the checkers on, these tests passed: smoke_2x2, smoke_4x4, top_e2e, top_e2e_2x2, top_dead,
@@ -1781,7 +1785,21 @@ failed ``a_release_after_drain`` at step 10 (12 s). F5 runs as a bounded check o
 because a full sequencer needs more than 1 + 8P + 8 = 41 cycles to show the fault. Run by
 ``dv/formal/mutants.sh`` on a copy holding that row only, it failed ``a_sequencer_frees`` at
 step 48 (39 s). The bounded run uses the job's smtbmc engine for bounded checks, and the flit
-helpers stay assumptions there. The same two faults F1 and F2 were applied to copies of
+helpers stay assumptions there.
+
+After the DRAIN assumption was removed, F1, F3, F4 and F5 were run again, one row at a time, each
+by ``dv/formal/mutants.sh`` on a copy of the tree holding that row only. All four were caught:
+
+====  ============  ==================================================  ======  =====
+Id    Job           Failed assertion                                    Step    Time
+====  ============  ==================================================  ======  =====
+F1    drain_timers  ``h_trk_timer``                                     3       11 s
+F3    drain_timers  ``h_trk_timer``                                     3       10 s
+F4    drain_bound   ``a_release_after_drain``                           10      15 s
+F5    drain_seq     ``a_sequencer_frees``                               48      12 s
+====  ============  ==================================================  ======  =====
+
+The same two faults F1 and F2 were applied to copies of
 the tree and run in simulation with the SVA twins (seed 1):
 
 * F1 in top_dead: ``a_release_after_drain`` fails at every tile, 30,696 times, while the
@@ -1797,8 +1815,7 @@ Known issues
 * The credits formal job is not yet decided (see Formal proofs), so ``make formal`` fails.
 * top_gap_load_back and top_gap_step fail on the staging of this release, which drops on-time
   groups after a backward pointer load and after a step into a full staging (section Test
-  plan). top_gap_drain_lower fails on the drain checker's ``a_env_drain_kept``. All three are in
-  ``KNOWN_FAIL``.
+  plan). Both are in ``KNOWN_FAIL``.
 * top_gap_jump passes on this release. A frame jump leaves no slot whose judgement differs
   between the old and the new pointer in any state we could build, so the test shows arrivals
   at a jump kept but cannot show the staging fault there.
@@ -1814,9 +1831,6 @@ Known issues
   ``make formal`` fails on it. The whole-array drain bound is composed from the unit contracts
   and the order job, with the assumptions of the unit jobs checked only in simulation (section
   Whole-array drain bound).
-* A test that lowers DRAIN while the ejector is busy fails ``a_env_drain_kept``, because the
-  five ejector jobs assume that DRAIN is not lowered. The drain checker itself follows the
-  round-order rule in that case.
 * ``make formal`` fails on sample_once: its bounded check does not finish its depth (280 cycles)
   within ``FORMAL_TIMEOUT`` on the full 2x2 array. Its best depth is frame 58, far short of the
   first egress block at about cycle 250, so the sample property is checked only by its SVA twin
