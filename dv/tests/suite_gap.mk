@@ -10,6 +10,3 @@ $(foreach t,$(GAP_TESTS),$(eval ARGS_$(t) := $(MESH_2X2) +TEST=$(patsubst top_%,
 # read 0 of the old group is made, which the interface specification counts as OVERFLOW
 # (section Staging and lateness).
 KNOWN_FAIL += top_gap_step
-# The drain checker's environment assertion a_env_drain_kept fails when DRAIN is lowered while
-# an ejector holds blocks, which this test does on purpose.
-KNOWN_FAIL += top_gap_drain_lower
