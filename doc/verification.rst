@@ -809,7 +809,11 @@ piece of an earlier line that occurs once, then `` ... `` and the piece of the l
 the first line after the earlier one that holds it. Where another arm on the same line is
 reached, the Points cell names the excluded arm by Verilator's label after the kind (``both if``
 or ``branch cond_then``, for example). The run fails when a row's text is missing or occurs
-twice, and when an excluded line or branch was reached, since its reason would then be wrong.
+twice, and when a run that starts from reset reached an excluded line or branch, since its
+reason would then be wrong. A run from a random start state (``+verilator+rand+reset+2``)
+evaluates registers without reset at values that no run from reset gives them, so an excluded
+point that only such runs reached is listed as a note and does not fail the run.
+
 
 The rows below follow from the mode unit and the injector. While a release is open the pointer
 holds the group after the released one, or group 0 of the next frame after the last group of a

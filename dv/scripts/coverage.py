@@ -197,6 +197,11 @@ def run_now(out, key, test, timeout):
     return judge(out, name)
 
 
+def random_start(test):
+    """A run that starts from Verilator's random reset values rather than from zero."""
+    return any(re.fullmatch(r"\+verilator\+rand\+reset\+[12]", arg) for arg in test["run"])
+
+
 def judge(out, name):
     """A run passes on exit code 0, a closing pass line and a coverage file."""
     log = os.path.join(out, "tests", name + ".log")
@@ -283,11 +288,14 @@ def find_text(lines, text):
     return [n + 1 for n in range(found[0], len(lines)) if piece in lines[n]][:1]
 
 
-def apply_exclusions(points, exclusions, root):
-    """Marks excluded lines and branches; returns (excluded lines, excluded branches, problems)."""
+def apply_exclusions(points, exclusions, root, reset_points):
+    """Marks excluded lines and branches; returns (excluded lines, excluded branches, problems,
+    notes). An excluded point that only runs from a random start state reached is a note, since
+    such a run evaluates registers without reset at values that no run from reset gives them."""
     lines_out = set()
     branches_out = set()
     problems = []
+    notes = []
     sources = {}
     for source, text, points_cell, reason in exclusions:
         # A branch row may name one arm by Verilator's label (if, else, cond_then, cond_else)
@@ -323,9 +331,13 @@ def apply_exclusions(points, exclusions, root):
                     hit_points.append(key)
         if kind in ("line", "both") and (source, line) not in lines_out:
             problems.append(f"exclusion matches no line point: {source}:{line}")
-        if hit_points:
-            problems.append(f"excluded but reached: {source}:{line} ({text})")
-    return lines_out, branches_out, problems
+        from_reset = [key for key in hit_points if reset_points.get(key, (0, ))[0]]
+        if from_reset:
+            problems.append(f"excluded but reached from reset: {source}:{line} ({text})")
+        elif hit_points:
+            notes.append(f"excluded, reached only from a random start state: {source}:{line} "
+                         f"({text})")
+    return lines_out, branches_out, problems, notes
 
 
 def figures(points, lines_out, branches_out):
@@ -464,6 +476,17 @@ def report(opts, tests, outcome, known, root):
         print("no passing run to merge")
         return 1
     subprocess.run(["verilator_coverage", "--write", merged] + dats, check=True)
+    # The exclusions are checked against the runs from reset alone
+    reset_dats = [os.path.join(opts.out, "tests", t["name"] + ".dat") for t in tests
+                  if outcome[t["name"]][0] and not random_start(t)]
+    if reset_dats == dats:
+        merged_reset = merged
+    elif reset_dats:
+        merged_reset = os.path.join(opts.out, "merged_reset.dat")
+        subprocess.run(["verilator_coverage", "--write", merged_reset] + reset_dats, check=True)
+    else:
+        print("no passing run from reset to check the exclusions against")
+        return 1
     annotate = os.path.join(opts.out, "annotate")
     subprocess.run(["verilator_coverage", "--annotate", annotate, "--annotate-min", "1", merged],
                    check=True, stdout=subprocess.DEVNULL)
@@ -471,7 +494,9 @@ def report(opts, tests, outcome, known, root):
     # Figures
     points = read_points(merged)
     exclusions = read_exclusions(opts.doc)
-    lines_out, branches_out, problems = apply_exclusions(points, exclusions, root)
+    reset_points = points if merged_reset == merged else read_points(merged_reset)
+    lines_out, branches_out, problems, notes = apply_exclusions(points, exclusions, root,
+                                                                reset_points)
     result, lines = figures(points, lines_out, branches_out)
     write_uncovered(os.path.join(opts.out, "uncovered.txt"), points, lines, lines_out,
                     branches_out, root)
@@ -507,6 +532,8 @@ def report(opts, tests, outcome, known, root):
         else:
             print(f"failed run: {name} "
                   f"({'known issue' if name in known else 'rc=' + str(outcome[name][1])})")
+    for note in notes:
+        print(note)
     for problem in problems:
         print("exclusion problem: " + problem)
     for item in below:
