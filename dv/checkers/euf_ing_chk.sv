@@ -10,6 +10,7 @@ module euf_ing_chk (
     input logic [`EUF_CELL_IDX_W-1:0] ing_wr_cell,
     input logic                       ing_wr_word,
     input logic                       ing_wr_abort,
+    input logic                       ing_nx_valid,
     input logic                       ing_up,
     input logic                       cfg_activate,
     input logic                       ev_gap,
@@ -134,6 +135,16 @@ module euf_ing_chk (
     $error("a_word_spacing");
   end
 
+  // A first word never shares a cycle with an announcement, so the take path of the staging's
+  // slot view (look_take_reg) stays unused from reset.
+  a_announce_apart :
+  assert property (@(posedge clk) disable iff (chk_off)
+      ing_nx_valid |-> !(ing_wr_valid && !ing_wr_word && (ing_wr_cell == '0)))
+  else begin
+    errors++;
+    $error("a_announce_apart");
+  end
+
   a_abort_alone :
   assert property (@(posedge clk) disable iff (chk_off) ing_wr_abort |-> !ing_wr_valid)
   else begin
@@ -198,6 +209,7 @@ bind euf_ing euf_ing_chk u_ing_chk (
     .ing_wr_cell     (ing_wr_cell),
     .ing_wr_word     (ing_wr_word),
     .ing_wr_abort    (ing_wr_abort),
+    .ing_nx_valid    (ing_nx_valid),
     .ing_up          (ing_up),
     .cfg_activate    (cfg_activate),
     .ev_gap          (ev_gap),
