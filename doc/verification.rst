@@ -845,17 +845,35 @@ open. A frame holds a multiple of 32 groups and the slot count divides 32.
      - ``start_ready_next = q_end_ready;``
      - line
      - Body of the release end arm above.
+   * - rtl/units/euf_stg_slots.v
+     - ``(look_take_reg ? look_take_tag_reg : look_tag_reg)``
+     - branch cond_then
+     - ``look_take_reg`` is set only by a take of the announced slot in the cycle of the
+       announcement, and the ingress never announces a group in the cycle of a first word
+       (below). Reached only from a random start state.
+   * - rtl/units/euf_stg_slots.v
+     - ``(look_take_reg ? look_take_ghi_reg : look_ghi_reg)``
+     - branch cond_then
+     - As the row above, for the high group bits of the view.
+   * - rtl/units/euf_stg_slots.v
+     - ``((look_take_reg && !look_map_ok_reg) ? MAP_IDENTITY : look_map_reg)``
+     - branch cond_then
+     - As the row above, for the position map of the view.
 
-Three more arms of ``euf_stg_slots.v`` cannot be reached from reset but are not in the table:
-the ``look_take_reg`` terms of ``look_tag``, ``look_ghi`` and ``look_map``. The register holds a
-take in the cycle of an announcement, and none can fall there. The ingress announces a group at its
-first kept beat, at least three cycles before the first word of the group reaches the staging,
-and the next announcement comes at least three cycles after that word, since a short frame
-needs its tlast beat and a header beat in between. The tests that start from a random state
-(``top_random_state_a`` and ``top_random_state_b``) evaluate the three arms with the random value
-that the register holds before its first load, so Verilator counts them as reached and a row
-would fail the run. The same start state can mark other arms of registers without reset as
-reached before the first reset edge.
+The last three rows follow from the ingress. The view of the slot table loads the slot of an
+announced group (``ing_nx_valid``) and, in ``look_take_reg``, whether a first word took that
+slot in the same cycle. The ingress registers both from one decode stage that takes at most
+one beat a cycle. It announces a group at its first kept beat and writes the group's first word
+after its fourth. The next announcement needs the first beat of another group, which at the
+earliest follows a tlast beat that ends the frame short and a header beat, so it comes three
+cycles after the first word or later, and a take never meets an announcement. The ingress
+checker asserts this in every test (``a_announce_apart``), and ``stg_take_next`` drives the
+closest case from reset: group 0 of a frame ends short right after its first word, the next
+frame follows at once, and its group 0 is announced for the same slot three cycles after the
+take. The tests that start from a random state evaluate the three arms with the random value
+that ``look_take_reg`` holds before its first load, so Verilator counts them as reached there,
+and the run lists them as notes. The same start state can mark other arms of registers without
+reset as reached.
 
 The figures in the README come from a run of ``make coverage`` on the RTL of the previous
 release (commit 176b4f0, before the staging was split), in which all 96 tests then in the suite

@@ -2169,6 +2169,55 @@ module tb_stg #(
           "view end refill: overflow %0d late %0d at the end", n_overflow, n_late));
   endtask
 
+  // Group 0 of frame F ends short right after its first word, and frame F + T follows with no
+  // idle beat, so its group 0 is announced for the same slot as soon as the ingress allows:
+  // after the tlast beat and the header beat, three cycles after the take. The slot view must
+  // never hold a take from the cycle of an announcement, and frame F + T is kept whole.
+  longint take_cycle[$];
+  longint announce_cycle[$];
+  int n_look_take = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_stg.w_take) take_cycle.push_back(cycle);
+      if (ing_nx_valid) announce_cycle.push_back(cycle);
+      if (u_stg.u_slots.look_valid_reg && (u_stg.u_slots.look_take_reg !== 1'b0)) n_look_take++;
+    end
+  end
+
+  task automatic test_take_next();
+    longint distance;
+    int r;
+    $display("test_take_next");
+    restart();
+    take_cycle.delete();
+    announce_cycle.delete();
+    n_look_take = 0;
+    auto_mode = 1'b1;
+    send_frame(START_TS, 5);
+    send_frame(START_TS + T);
+    wait_rounds_idle(800);
+    check((take_cycle.size() >= 2) && (announce_cycle.size() >= 2), $sformatf(
+          "take next: %0d takes, %0d announcements", take_cycle.size(), announce_cycle.size()));
+    if ((take_cycle.size() >= 2) && (announce_cycle.size() >= 2)) begin
+      distance = announce_cycle[1] - take_cycle[0];
+      $display("  take of slot 0 at cycle %0d, next announcement at %0d (%0d cycles later)",
+               take_cycle[0], announce_cycle[1], distance);
+      check(distance == 3, $sformatf(
+            "take next: next announcement %0d cycles after the take, expected 3", distance));
+      check(take_cycle[1] > announce_cycle[1], "take next: group 0 of F + T taken after its announcement");
+    end
+    check(n_look_take == 0, $sformatf("take next: view held a take in %0d cycles", n_look_take));
+    check(u_ing.u_ing_chk.errors == 0, "take next: ingress checker clean");
+    r = round_of(START_TS, 0);
+    check((r < 0) || (round_hits[r] == 0), "take next: cut group not held");
+    expect_full(START_TS + T, 0, GROUPS - 1, "take next frame F + T");
+    check((n_len_err == 1) && (n_overflow == 0) && (n_late == 0) && (n_hdr_err == 0)
+          && (n_gap == 0) && (n_dup == 0), $sformatf(
+          "take next: len %0d overflow %0d late %0d hdr %0d gap %0d dup %0d",
+          n_len_err, n_overflow, n_late, n_hdr_err, n_gap, n_dup));
+  endtask
+
   task automatic run_case(input string name);
     case (name)
       "timer_off": test_timer_off();
@@ -2176,6 +2225,7 @@ module tb_stg #(
       "refill_lost": test_refill_lost();
       "refill_abort": test_refill_abort();
       "view_end_refill": test_view_end_refill();
+      "take_next": test_take_next();
       default: check(1'b0, $sformatf("no case named %s", name));
     endcase
     show_counts();
