@@ -784,7 +784,7 @@ the result stays within what the C++ compiler can handle:
 We count as Verilator reports:
 
 * A line is a source line inside a coverage point of Verilator (the statements of procedural
-  blocks and the arms of their branches). Continuous assignments carry no point.
+  blocks and the arms of their branches). Continuous assignments carry no line point.
 * A branch is a point of type branch, one arm of an ``if`` with its ``else`` or of a ``?:``
   operator. Verilator files ``case`` items and the arms of ``else if`` chains as line points, so
   they count as lines only.
@@ -800,6 +800,48 @@ already made, for example after an edit of the exclusions, and lists each test t
 ``euf_top`` holds only instances, generate blocks and continuous assignments, so Verilator gives
 it no point and the table says so.
 
+Logic written as continuous assignments is not measured. Verilator gives an ``assign``
+statement, or a net declared with a value (``wire x = ...``), no line point, so the Boolean
+terms, compares, adders and selects in it count neither as lines nor as branches. The one
+exception is the ``?:`` operator, whose two arms are branch points wherever it stands, so
+for such a statement we learn which arm was selected but not whether the terms around it took
+every value. The table below counts these statements per unit in the source with comments
+removed, and the lines they span. A statement holds logic when its right-hand side has an
+operator or a function call. The rest only connect a signal, a part of one or a constant
+(output ports driven from registers, for example), and lose nothing.
+
+=========  ==========  =====  ===============  ===========  ====================
+Unit       Statements  Lines  Holding logic    Logic lines  Holding ``?:``
+=========  ==========  =====  ===============  ===========  ====================
+euf_ing    92          113    57               68           9
+euf_stg    128         157    96               125          23
+euf_inj    82          88     56               62           14
+euf_rtr    150         166    86               102          19
+euf_ntf    1           1      0                0            0
+euf_ejc    91          96     61               64           8
+euf_seq    48          54     32               36           4
+euf_mode   62          66     24               28           2
+euf_pwr    16          16     10               10           0
+euf_csr    63          78     33               48           7
+euf_tgt    26          26     10               10           0
+euf_tile   36          37     8                9            0
+euf_top    27          27     3                3            0
+common     14          14     7                7            0
+total      836         939    483              572          86
+=========  ==========  =====  ===============  ===========  ====================
+
+The staging, the router, the ejector, the ingress and the injector hold most of it. In the
+staging these are the writer's decisions (``w_take``, ``w_refill``, ``w_unsafe``, ``w_close``),
+the refill and view terms and the release end. In the router they are the lookahead decode,
+the switch requests and grants, the bypass qualification and the credit returns, and in the
+ejector and the injector the block and cell selection. Every clock enable of ``euf_pwr`` and
+the wake terms of ``euf_tile`` are continuous assignments, so line coverage says nothing about
+them. The power checker asserts that each enable is high whenever its unit has work, and the
+power tests measure the enables at the observation points, but neither shows which terms were
+toggled. A line or branch figure of a unit therefore covers its procedural logic only, and a
+unit whose figure is 100% can still hold a term of a continuous assignment that no test has
+toggled.
+
 Lines and branches that cannot be reached are listed in a table titled "Coverage exclusions",
 with the columns File, Text on the line, Points (line, branch or both) and Reason.
 ``make coverage`` takes them out of the second pair of figures and keeps them in the first. A row
@@ -813,7 +855,6 @@ twice, and when a run that starts from reset reached an excluded line or branch,
 reason would then be wrong. A run from a random start state (``+verilator+rand+reset+2``)
 evaluates registers without reset at values that no run from reset gives them, so an excluded
 point that only such runs reached is listed as a note and does not fail the run.
-
 
 The rows below follow from the mode unit and the injector. While a release is open the pointer
 holds the group after the released one, or group 0 of the next frame after the last group of a
