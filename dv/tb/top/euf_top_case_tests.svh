@@ -103,6 +103,16 @@
     plan_streams(P, c.start_ts, frames, c.fmt, c.channels);
   endtask
 
+  // Round starts at tile 0, from rnd_start in phase 0 of the first slot of each round
+  longint case_round_begin[$];
+
+`ifndef EUF_TB_IDEAL
+  always @(posedge clk) begin
+    if (track_rounds && u_dut.gen_tile[0].u_tile.u_mode.rnd_start === 1'b1)
+      case_round_begin.push_back(cycle);
+  end
+`endif
+
   // TESTS OF THE CORNER CASES AT FULL SIZE
 
   // Port 10 stops for good in frame 1, three beats into cell 6 of group 20, while rounds run
@@ -137,12 +147,14 @@
           $sformatf("dead port sent %0d headers and %0d whole groups, expected 2 and %0d",
                     feng_header_cycle[DeadPort].size(), feng_group_cycle[DeadPort].size(),
                     CaseGroups + 20));
+    // A round runs for its 16 slots from phase 0 of its first slot, so a last beat taken in
+    // any of its 128 cycles, the first included, falls inside it.
     round_at = -1;
-    foreach (round_start[i]) if (round_start[i] <= last_beat) round_at = round_start[i];
+    foreach (case_round_begin[i])
+      if (case_round_begin[i] <= last_beat) round_at = case_round_begin[i];
     $display("%0t port %0d last beat at cycle %0d, %0d cycles into the round that started at %0d",
              $time, DeadPort, last_beat, last_beat - round_at, round_at);
-    check(round_at >= 0 && last_beat - round_at > 0 && last_beat - round_at < 128,
-          "the port dies inside a running round");
+    check(round_at >= 0 && last_beat - round_at < 16 * 8, "the port dies inside a running round");
 
     // Link timeout: nothing before it, the counter and the interrupt after it
     wait_until(last_beat + LinkTimeout - 200);
