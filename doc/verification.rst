@@ -784,7 +784,8 @@ the result stays within what the C++ compiler can handle:
 We count as Verilator reports:
 
 * A line is a source line inside a coverage point of Verilator (the statements of procedural
-  blocks and the arms of their branches). Continuous assignments carry no line point.
+  blocks and the arms of their branches, and the line of a ``?:`` operator wherever it stands).
+  A continuous assignment carries no point of its own.
 * A branch is a point of type branch, one arm of an ``if`` with its ``else`` or of a ``?:``
   operator. Verilator files ``case`` items and the arms of ``else if`` chains as line points, so
   they count as lines only.
@@ -803,12 +804,12 @@ it no point and the table says so.
 Logic written as continuous assignments is not measured. Verilator gives an ``assign``
 statement, or a net declared with a value (``wire x = ...``), no line point, so the Boolean
 terms, compares, adders and selects in it count neither as lines nor as branches. The one
-exception is the ``?:`` operator, whose two arms are branch points wherever it stands, so
-for such a statement we learn which arm was selected but not whether the terms around it took
-every value. The table below counts these statements per unit in the source with comments
-removed, and the lines they span. A statement holds logic when its right-hand side has an
-operator or a function call. The rest only connect a signal, a part of one or a constant
-(output ports driven from registers, for example), and lose nothing.
+exception is the ``?:`` operator, whose two arms are branch points wherever it stands and whose
+line then counts as a line, so for such a statement we learn which arm was selected but not
+whether the terms around it took every value. The table below counts these statements per unit
+in the source with comments removed, and the lines they span. A statement holds logic when its
+right-hand side has an operator or a function call. The rest only connect a signal, a part of
+one or a constant (output ports driven from registers, for example), and lose nothing.
 
 =========  ==========  =====  ===============  ===========  ====================
 Unit       Statements  Lines  Holding logic    Logic lines  Holding ``?:``
