@@ -926,9 +926,16 @@ were merged, and 3 failed:
   in tile 3. It passes in the simulator. The assertion has since been refined to the cycles in
   which a start uses the select, which removed the same failure of ``top_mode_walk_b`` and
   ``top_mode_walk_wide`` in the simulator. The test was not run again in Verilator.
-* ``top_dead_midcell`` (4x4) fails its check that port 10 dies inside a running round. Its start
-  skew is drawn with ``$urandom``, and with Verilator's draw the last beat falls on the first
-  cycle of a round (0 cycles in). It passes in the simulator, where the draw differs.
+* ``top_dead_midcell`` (4x4) failed its check that port 10 dies inside a running round. Its
+  start skew is drawn with ``$urandom``, and with Verilator's draw the last beat fell in the
+  cycle of tile 0's first head of a round. The check took that head as the start of the round,
+  but the interface specification starts a round in phase 0 of its first slot and runs it for
+  16 slots (sections Time base and Barrier rule, and ``rnd_start`` among the observation
+  points), and tile 0's first head leaves in phase 5 of that slot (seen in the simulator at 2x2
+  and at 4x4 on the reference schedule). The beat was therefore five cycles inside the round,
+  and the RTL was not at fault. The test now takes the start from ``rnd_start`` at tile 0 and
+  accepts a last beat in any of the round's 128 cycles. In the simulator it reports the last
+  beat 6 cycles into the round and passes.
 * ``top_mode_walk_wide`` (2x2) stops on the same ``a_select`` assertion.
 
 Its 19 lines and branches not reached were in ``euf_ing.v`` (1 branch) and ``euf_stg.v`` (9
@@ -945,7 +952,8 @@ lines, 9 branches). Each has since got a test or a row of the table above:
 On the RTL as released only the staging bench (the 13 tests ``stg_*``) was run again in
 Verilator. It reaches 100% of the ingress lines and 98.7% of its branches (the 4+4 arm of the
 header's T is left to the 4+4 top-level tests), and with the exclusions 100% of the staging
-lines (394) and 98.3% of its branches (177 of 180, the three ``look_take_reg`` arms above).
+lines (394) and 98.3% of its branches (177 of 180, the three ``look_take_reg`` arms, which
+have rows in the table now).
 The whole run was not repeated on the RTL as released.
 
 The machine was shared with other jobs (load average 12 to 65 on 8 cores) and the run used 5
