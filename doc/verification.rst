@@ -798,8 +798,8 @@ The results go to ``build/coverage``: ``merged.dat``, the table ``summary.md``, 
 branch not reached in ``uncovered.txt``, annotated sources in ``annotate/`` and one log per test
 in ``tests/``. The README has the table. ``make coverage-report`` redoes the figures from the runs
 already made, for example after an edit of the exclusions, and lists each test that has not run.
-``euf_top`` holds only instances, generate blocks and continuous assignments, so Verilator gives
-it no point and the table says so.
+Apart from the counter that opens the ports after a reset, ``euf_top`` holds only instances,
+generate blocks and continuous assignments, so Verilator gives it few points.
 
 Logic written as continuous assignments is not measured. Verilator gives an ``assign``
 statement, or a net declared with a value (``wire x = ...``), no line point, so the Boolean
