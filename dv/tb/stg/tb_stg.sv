@@ -2205,7 +2205,8 @@ module tb_stg #(
                take_cycle[0], announce_cycle[1], distance);
       check(distance == 3, $sformatf(
             "take next: next announcement %0d cycles after the take, expected 3", distance));
-      check(take_cycle[1] > announce_cycle[1], "take next: group 0 of F + T taken after its announcement");
+      check(take_cycle[1] > announce_cycle[1],
+            "take next: group 0 of F + T taken after its announcement");
     end
     check(n_look_take == 0, $sformatf("take next: view held a take in %0d cycles", n_look_take));
     check(u_ing.u_ing_chk.errors == 0, "take next: ingress checker clean");
