@@ -956,11 +956,27 @@ lines (394) and 98.3% of its branches (177 of 180, the three ``look_take_reg`` a
 have rows in the table now).
 The whole run was not repeated on the RTL as released.
 
-The machine was shared with other jobs (load average 12 to 65 on 8 cores) and the run used 5
-job slots in two parts, so its time is no measure of a ``make coverage`` run. Verilating the 4x4
+That run's machine was shared with other jobs (load average 12 to 65 on 8 cores) and the run used
+5 job slots in two parts, so its time is no measure of a ``make coverage`` run. Verilating the 4x4
 bench took 225 s of CPU, and its 230 C++ files compiled in about 30 minutes on 3 slots of the
 loaded machine. A test on the 4x4 array ran for 1 to 8 minutes (``top_e2e``, 31,000 cycles, took
 70 s of CPU). A whole run within 60 minutes on 8 free cores was not shown.
+
+A second ``make coverage`` with ``COV_JOBS=3`` ran on the RTL as released, with the 108 tests
+then in the suite and the 4x4 bench from before the change of ``top_dead_midcell``'s check. The
+machine was shared again (load average 30 to 48 on 8 cores). The builds of all benches took 97
+minutes of wall time, most of it in the 230 C++ files of the 4x4 bench, and the runs got job
+slots only as compiles left them, so the first top-level run began after 70 minutes. All 64
+tests outside the 4x4 bench passed, ``top_commit_add`` and ``top_mode_walk_wide`` among them.
+Of the 44 tests of the 4x4 bench, 23 had run when the run was stopped after 126 minutes, and 22
+of them passed. The 21 not run are the six top_mode tests, the walks and the mode stall, the
+schedule, power, window and staging-wake tests and ``top_random_state_full``, so the run gives
+no figures.
+``top_dead_midcell`` failed its old check alone (1,169 checks passed), with the last beat of port
+10 at cycle 20,248, the cycle of tile 0's first head of the round. In the simulator the same
+round has its ``rnd_start`` at cycle 20,243 and its first head at 20,248, so the beat was five
+cycles into the round. With the new check the test passes in the simulator, and it has not yet
+run in Verilator.
 
 Formal proofs
 -------------
