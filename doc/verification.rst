@@ -974,8 +974,7 @@ schedule, power, window and staging-wake tests and ``top_random_state_full``. Ov
 passing runs ``make coverage-report`` gives 100% of the lines and branches of every unit with
 the exclusions (the staging's 394 lines and 177 branches among them). The only points not
 reached are the two excluded lines, and the three excluded branches were reached only by runs
-from a random start state. The tests not run can only add to these figures, which are
-therefore not those of a whole run.
+from a random start state. These are the figures of 86 of the 110 tests, not of a whole run.
 ``top_dead_midcell`` failed its old check alone (1,169 checks passed), with the last beat of port
 10 at cycle 20,248, the cycle of tile 0's first head of the round. In the simulator the same
 round has its ``rnd_start`` at cycle 20,243 and its first head at 20,248, so the beat was five
