@@ -928,7 +928,8 @@ the result stays within what the C++ compiler can handle:
 We count as Verilator reports:
 
 * A line is a source line inside a coverage point of Verilator (the statements of procedural
-  blocks and the arms of their branches). Continuous assignments carry no point.
+  blocks and the arms of their branches, and the line of a ``?:`` operator wherever it stands).
+  A continuous assignment carries no point of its own.
 * A branch is a point of type branch, one arm of an ``if`` with its ``else`` or of a ``?:``
   operator. Verilator files ``case`` items and the arms of ``else if`` chains as line points, so
   they count as lines only.
@@ -941,8 +942,50 @@ The results go to ``build/coverage``: ``merged.dat``, the table ``summary.md``, 
 branch not reached in ``uncovered.txt``, annotated sources in ``annotate/`` and one log per test
 in ``tests/``. The README has the table. ``make coverage-report`` redoes the figures from the runs
 already made, for example after an edit of the exclusions, and lists each test that has not run.
-``euf_top`` holds only instances, generate blocks and continuous assignments, so Verilator gives
-it no point and the table says so.
+Apart from the counter that opens the ports after a reset, ``euf_top`` holds only instances,
+generate blocks and continuous assignments, so Verilator gives it few points.
+
+Logic written as continuous assignments is not measured. Verilator gives an ``assign``
+statement, or a net declared with a value (``wire x = ...``), no line point, so the Boolean
+terms, compares, adders and selects in it count neither as lines nor as branches. The one
+exception is the ``?:`` operator, whose two arms are branch points wherever it stands and whose
+line then counts as a line, so for such a statement we learn which arm was selected but not
+whether the terms around it took every value. The table below counts these statements per unit
+in the source with comments removed, and the lines they span. A statement holds logic when its
+right-hand side has an operator or a function call. The rest only connect a signal, a part of
+one or a constant (output ports driven from registers, for example), and lose nothing.
+
+=========  ==========  =====  ===============  ===========  ====================
+Unit       Statements  Lines  Holding logic    Logic lines  Holding ``?:``
+=========  ==========  =====  ===============  ===========  ====================
+euf_ing    92          113    57               68           9
+euf_stg    128         157    96               125          23
+euf_inj    82          88     56               62           14
+euf_rtr    150         166    86               102          19
+euf_ntf    1           1      0                0            0
+euf_ejc    91          96     61               64           8
+euf_seq    48          54     32               36           4
+euf_mode   62          66     24               28           2
+euf_pwr    16          16     10               10           0
+euf_csr    63          78     33               48           7
+euf_tgt    26          26     10               10           0
+euf_tile   36          37     8                9            0
+euf_top    27          27     3                3            0
+common     14          14     7                7            0
+total      836         939    483              572          86
+=========  ==========  =====  ===============  ===========  ====================
+
+The staging, the router, the ejector, the ingress and the injector hold most of it. In the
+staging these are the writer's decisions (``w_take``, ``w_refill``, ``w_unsafe``, ``w_close``),
+the refill and view terms and the release end. In the router they are the lookahead decode,
+the switch requests and grants, the bypass qualification and the credit returns, and in the
+ejector and the injector the block and cell selection. Every clock enable of ``euf_pwr`` and
+the wake terms of ``euf_tile`` are continuous assignments, so line coverage says nothing about
+them. The power checker asserts that each enable is high whenever its unit has work, and the
+power tests measure the enables at the observation points, but neither shows which terms were
+toggled. A line or branch figure of a unit therefore covers its procedural logic only, and a
+unit whose figure is 100% can still hold a term of a continuous assignment that no test has
+toggled.
 
 Lines and branches that cannot be reached are listed in a table titled "Coverage exclusions",
 with the columns File, Text on the line, Points (line, branch or both) and Reason.
@@ -953,7 +996,10 @@ piece of an earlier line that occurs once, then `` ... `` and the piece of the l
 the first line after the earlier one that holds it. Where another arm on the same line is
 reached, the Points cell names the excluded arm by Verilator's label after the kind (``both if``
 or ``branch cond_then``, for example). The run fails when a row's text is missing or occurs
-twice, and when an excluded line or branch was reached, since its reason would then be wrong.
+twice, and when a run that starts from reset reached an excluded line or branch, since its
+reason would then be wrong. A run from a random start state (``+verilator+rand+reset+2``)
+evaluates registers without reset at values that no run from reset gives them, so an excluded
+point that only such runs reached is listed as a note and does not fail the run.
 
 The rows below follow from the mode unit and the injector. While a release is open the pointer
 holds the group after the released one, or group 0 of the next frame after the last group of a
@@ -985,17 +1031,35 @@ open. A frame holds a multiple of 32 groups and the slot count divides 32.
      - ``start_ready_next = q_end_ready;``
      - line
      - Body of the release end arm above.
+   * - rtl/units/euf_stg_slots.v
+     - ``(look_take_reg ? look_take_tag_reg : look_tag_reg)``
+     - branch cond_then
+     - ``look_take_reg`` is set only by a take of the announced slot in the cycle of the
+       announcement, and the ingress never announces a group in the cycle of a first word
+       (below). Reached only from a random start state.
+   * - rtl/units/euf_stg_slots.v
+     - ``(look_take_reg ? look_take_ghi_reg : look_ghi_reg)``
+     - branch cond_then
+     - As the row above, for the high group bits of the view.
+   * - rtl/units/euf_stg_slots.v
+     - ``((look_take_reg && !look_map_ok_reg) ? MAP_IDENTITY : look_map_reg)``
+     - branch cond_then
+     - As the row above, for the position map of the view.
 
-Three more arms of ``euf_stg_slots.v`` cannot be reached from reset but are not in the table:
-the ``look_take_reg`` terms of ``look_tag``, ``look_ghi`` and ``look_map``. The register holds a
-take in the cycle of an announcement, and none can fall there. The ingress announces a group at its
-first kept beat, at least three cycles before the first word of the group reaches the staging,
-and the next announcement comes at least three cycles after that word, since a short frame
-needs its tlast beat and a header beat in between. The tests that start from a random state
-(``top_random_state_a`` and ``top_random_state_b``) evaluate the three arms with the random value
-that the register holds before its first load, so Verilator counts them as reached and a row
-would fail the run. The same start state can mark other arms of registers without reset as
-reached before the first reset edge.
+The last three rows follow from the ingress. The view of the slot table loads the slot of an
+announced group (``ing_nx_valid``) and, in ``look_take_reg``, whether a first word took that
+slot in the same cycle. The ingress registers both from one decode stage that takes at most
+one beat a cycle. It announces a group at its first kept beat and writes the group's first word
+after its fourth. The next announcement needs the first beat of another group, which at the
+earliest follows a tlast beat that ends the frame short and a header beat, so it comes three
+cycles after the first word or later, and a take never meets an announcement. The ingress
+checker asserts this in every test (``a_announce_apart``), and ``stg_take_next`` drives the
+closest case from reset: group 0 of a frame ends short right after its first word, the next
+frame follows at once, and its group 0 is announced for the same slot three cycles after the
+take. The tests that start from a random state evaluate the three arms with the random value
+that ``look_take_reg`` holds before its first load, so Verilator counts them as reached there,
+and the run lists them as notes. The same start state can mark other arms of registers without
+reset as reached.
 
 The figures in the README come from a run of ``make coverage`` on the RTL of the previous
 release (commit 176b4f0, before the staging was split), in which all 96 tests then in the suite
@@ -1006,9 +1070,16 @@ were merged, and 3 failed:
   in tile 3. It passes in the simulator. The assertion has since been refined to the cycles in
   which a start uses the select, which removed the same failure of ``top_mode_walk_b`` and
   ``top_mode_walk_wide`` in the simulator. The test was not run again in Verilator.
-* ``top_dead_midcell`` (4x4) fails its check that port 10 dies inside a running round. Its start
-  skew is drawn with ``$urandom``, and with Verilator's draw the last beat falls on the first
-  cycle of a round (0 cycles in). It passes in the simulator, where the draw differs.
+* ``top_dead_midcell`` (4x4) failed its check that port 10 dies inside a running round. Its
+  start skew is drawn with ``$urandom``, and with Verilator's draw the last beat fell in the
+  cycle of tile 0's first head of a round. The check took that head as the start of the round,
+  but the interface specification starts a round in phase 0 of its first slot and runs it for
+  16 slots (sections Time base and Barrier rule, and ``rnd_start`` among the observation
+  points), and tile 0's first head leaves in phase 5 of that slot (seen in the simulator at 2x2
+  and at 4x4 on the reference schedule). The beat was therefore five cycles inside the round,
+  and the RTL was not at fault. The test now takes the start from ``rnd_start`` at tile 0 and
+  accepts a last beat in any of the round's 128 cycles. In the simulator it reports the last
+  beat 6 cycles into the round and passes.
 * ``top_mode_walk_wide`` (2x2) stops on the same ``a_select`` assertion.
 
 Its 19 lines and branches not reached were in ``euf_ing.v`` (1 branch) and ``euf_stg.v`` (9
@@ -1025,14 +1096,34 @@ lines, 9 branches). Each has since got a test or a row of the table above:
 On the RTL as released only the staging bench (the 13 tests ``stg_*``) was run again in
 Verilator. It reaches 100% of the ingress lines and 98.7% of its branches (the 4+4 arm of the
 header's T is left to the 4+4 top-level tests), and with the exclusions 100% of the staging
-lines (394) and 98.3% of its branches (177 of 180, the three ``look_take_reg`` arms above).
+lines (394) and 98.3% of its branches (177 of 180, the three ``look_take_reg`` arms, which
+have rows in the table now).
 The whole run was not repeated on the RTL as released.
 
-The machine was shared with other jobs (load average 12 to 65 on 8 cores) and the run used 5
-job slots in two parts, so its time is no measure of a ``make coverage`` run. Verilating the 4x4
+That run's machine was shared with other jobs (load average 12 to 65 on 8 cores) and the run used
+5 job slots in two parts, so its time is no measure of a ``make coverage`` run. Verilating the 4x4
 bench took 225 s of CPU, and its 230 C++ files compiled in about 30 minutes on 3 slots of the
 loaded machine. A test on the 4x4 array ran for 1 to 8 minutes (``top_e2e``, 31,000 cycles, took
 70 s of CPU). A whole run within 60 minutes on 8 free cores was not shown.
+
+A second ``make coverage`` with ``COV_JOBS=3`` ran on the RTL as released, with the 108 tests
+then in the suite and the 4x4 bench from before the change of ``top_dead_midcell``'s check. The
+machine was shared again (load average 30 to 48 on 8 cores). The builds of all benches took 97
+minutes of wall time, most of it in the 230 C++ files of the 4x4 bench, and the runs got job
+slots only as compiles left them, so the first top-level run began after 70 minutes. All 64
+tests outside the 4x4 bench passed, ``top_commit_add`` and ``top_mode_walk_wide`` among them.
+Of the 44 tests of the 4x4 bench, 23 had run when the run was stopped after 126 minutes, and 22
+of them passed. The 21 not run are the six top_mode tests, the walks and the mode stall, the
+schedule, power, window and staging-wake tests and ``top_random_state_full``. Over the 86
+passing runs ``make coverage-report`` gives 100% of the lines and branches of every unit with
+the exclusions (the staging's 394 lines and 177 branches among them). The only points not
+reached are the two excluded lines, and the three excluded branches were reached only by runs
+from a random start state. These are the figures of 86 of the 110 tests, not of a whole run.
+``top_dead_midcell`` failed its old check alone (1,169 checks passed), with the last beat of port
+10 at cycle 20,248, the cycle of tile 0's first head of the round. In the simulator the same
+round has its ``rnd_start`` at cycle 20,243 and its first head at 20,248, so the beat was five
+cycles into the round. With the new check the test passes in the simulator, and it has not yet
+run in Verilator.
 
 Formal proofs
 -------------
