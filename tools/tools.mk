@@ -5,6 +5,26 @@ SIM := poppy sim
 SIM_FLAGS := --threads 1 -W no-all
 SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
 
+# BUILD ONCE, RUN MANY
+# The simulator keeps a build in its cache folder under a key made of the build options, so a
+# run with the same options starts from it whatever its plusargs, seed and file names. The key
+# holds whether a time limit and a status file are given, though not their values, so the build
+# and every run carry both. SIM_BUILD stops at time 0, SIM_BUILD_DONE reads from its status
+# file that it got there, and SIM_RUN_LIMIT lies far beyond any test, whose own cycle watchdog ends a hang.
+SIM_CACHE = --cache $(1)
+SIM_STATUS = --status $(1) --status-ended
+SIM_RUN_LIMIT := -timeout 1000000000000000000
+SIM_BUILD = $(SIM) $(SIM_FLAGS) $(call SIM_CACHE,$(1)) $(2) -timeout 0 $(call SIM_STATUS,$(3))
+SIM_BUILD_DONE = tail -n 1 $(1) 2>/dev/null | grep -q '^timeout 0$$'
+# Options that belong to the build, as patterns of words, and the options among them that take
+# their value as the next word. A run from a random start state is a trial that the cache does
+# not keep, so it is built by its own run as before.
+SIM_BUILD_OPTIONS := -G% -pvalue+% +define+% -D% -define% -U% +incdir+% -I% -incdir% -isystem% \
+  --two-state% -initreg% --x-initial% --timescale% -timescale% +timescale+%
+SIM_BUILD_PAIRED := -G -define -D -U -I -incdir -isystem -initreg --x-initial --two-state-module \
+  --two-state-scope --timescale -timescale
+SIM_UNCACHED := --two-state%
+
 # ELABORATION AND LINT BY SYNTHESIS
 ELAB := gatesyn lint --rules chip --no-latches --blackbox euf_cg
 
