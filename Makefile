@@ -7,7 +7,7 @@ RTL_F := rtl/euf_top.f
 INC := +incdir+rtl/include
 SEED ?= 1
 
-.PHONY: all lint test fcov elab formal formal-mutants model mutants synth pnr tile-synth gates gates-equiv gates-sim coverage coverage-report clean tools-check tool-versions
+.PHONY: all lint test sim-builds test-times test-order fcov elab formal formal-mutants model mutants synth pnr tile-synth gates gates-equiv gates-sim coverage coverage-report clean tools-check tool-versions
 all: lint test elab
 
 tool-versions:
@@ -36,18 +36,77 @@ elab:
 	$(ELAB) --top euf_top -f $(RTL_F)
 
 # TESTS
-# Each entry names a bench file list, its top and its plusargs. A test passes only when the
+# Each entry names a bench file list, its top and its options. A test passes only when the
 # simulator exits 0 and the bench printed its closing "N passed, 0 failed" line.
 include dv/tests/suite.mk
 
-test: $(TESTS:%=$(BUILD)/test/%.rc)
+# BENCH BUILDS
+# The build options of an entry (parameters, macros, random start state) are split from its
+# plusargs, and the bench file list, the top and those options name its build. Each build is made
+# once into the simulator's cache, and every test of that build starts from it with the full
+# options of its entry. A build made by its own run (SIM_UNCACHED) has no build step.
+SIM_CACHE_DIR := $(BUILD)/sim/cache
+empty :=
+space := $(empty) $(empty)
+sim_joined = $(strip $(subst @@$(space),@@,$(foreach w,$(1),$(w)$(if $(filter $(w),$(SIM_BUILD_PAIRED)),@@))))
+sim_build_options = $(subst @@, ,$(filter $(SIM_BUILD_OPTIONS),$(call sim_joined,$(1))))
+sim_build_name = $(subst /,_,$(subst =,_,$(subst +,_,$(subst :,_,$(subst @@,_,$(subst .f,,$(strip \
+  $(1) $(2) $(filter $(SIM_BUILD_OPTIONS),$(call sim_joined,$(3))))))))))
+define sim_build_of
+SIM_BUILD_OF_$(1) := $(subst $(space),-,$(call sim_build_name,$(BENCH_$(1)),$(TOP_$(1)),$(ARGS_$(1))))
+SIM_BUILD_ARGS_$$(SIM_BUILD_OF_$(1)) := $(addprefix -f ,$(BENCH_$(1))) --top $(TOP_$(1)) \
+  $(call sim_build_options,$(ARGS_$(1)))
+SIM_CACHED_$(1) := $(if $(filter $(SIM_UNCACHED),$(ARGS_$(1))),,yes)
+endef
+$(foreach t,$(TESTS),$(eval $(call sim_build_of,$(t))))
+SIM_BUILDS := $(sort $(foreach t,$(TESTS),$(if $(SIM_CACHED_$(t)),$(SIM_BUILD_OF_$(t)))))
+
+sim-builds: $(SIM_BUILDS:%=$(BUILD)/sim/%.built)
+
+$(BUILD)/sim/%.built: FORCE
+	@mkdir -p $(@D) $(SIM_CACHE_DIR)
+	@echo "build $*"
+	@$(TIMED) $(BUILD)/sim/$*.time $(call SIM_BUILD,$(SIM_CACHE_DIR),$(SIM_BUILD_ARGS_$*),$(BUILD)/sim/$*.status) \
+	  > $(BUILD)/sim/$*.log 2>&1; $(call SIM_BUILD_DONE,$(BUILD)/sim/$*.status) \
+	  || { tail -n 20 $(BUILD)/sim/$*.log; echo "build $* failed, log in $(BUILD)/sim/$*.log"; exit 1; }
+	@touch $@
+
+# TEST ORDER
+# Tests start longest first, by the times of dv/tests/times.tsv (see make test-times). A test
+# without a time there is taken as long and starts ahead of them.
+TEST_TIMES := dv/tests/times.tsv
+TIMED_ORDER := $(shell grep -v '^\#' $(TEST_TIMES) 2>/dev/null | tail -n +2 | sort -t '	' -k2,2 -g -r | cut -f1)
+TEST_ORDER := $(filter-out $(TIMED_ORDER),$(TESTS)) $(filter $(TESTS),$(TIMED_ORDER))
+TIMED := python3 dv/scripts/timed.py
+
+test: $(TEST_ORDER:%=$(BUILD)/test/%.rc)
 	@dv/scripts/summary.sh $(BUILD)/test "$(TESTS)" "$(KNOWN_FAIL)"
 
-$(BUILD)/test/%.rc: FORCE
+# The build is an order-only prerequisite, so that the tests of a build made earlier run again.
+.SECONDEXPANSION:
+$(BUILD)/test/%.rc: FORCE | $$(if $$(SIM_CACHED_$$*),$(BUILD)/sim/$$(SIM_BUILD_OF_$$*).built)
 	@mkdir -p $(BUILD)/test/$*
 	@echo "run $*"
-	@$(SIM) $(SIM_FLAGS) $(addprefix -f ,$(BENCH_$*)) --top $(TOP_$*) --seed $(or $(SEED_$*),$(SEED)) $(ARGS_$*) \
+	@$(TIMED) $(BUILD)/test/$*.time $(SIM) $(SIM_FLAGS) $(call SIM_CACHE,$(SIM_CACHE_DIR)) \
+	  $(addprefix -f ,$(BENCH_$*)) --top $(TOP_$*) --seed $(or $(SEED_$*),$(SEED)) $(ARGS_$*) \
+	  $(SIM_RUN_LIMIT) $(call SIM_STATUS,$(BUILD)/test/$*.status) \
 	  > $(BUILD)/test/$*.log 2>&1; echo $$? > $(BUILD)/test/$*.rc
+
+# TEST TIMES
+# Build and run times of the last make test, by test, as a table for the documents and as the
+# order file. The order file is written only by make test-order, from a complete run.
+test-times: $(BUILD)/test/builds.tsv
+	@python3 dv/scripts/test_times.py --build $(BUILD) --builds $< --rst $(BUILD)/test_times.rst
+	@cat $(BUILD)/test_times.rst
+
+test-order: $(BUILD)/test/builds.tsv
+	@python3 dv/scripts/test_times.py --build $(BUILD) --builds $< --order $(TEST_TIMES)
+
+$(BUILD)/test/builds.tsv: FORCE
+	@mkdir -p $(@D)
+	@: > $@
+	@$(foreach t,$(TESTS),printf '%s\t%s\t%s\n' '$(t)' '$(if $(SIM_CACHED_$(t)),$(SIM_BUILD_OF_$(t)))' \
+	  '$(BENCH_$(t)) $(TOP_$(t)) $(call sim_build_options,$(ARGS_$(t)))' >> $@;)
 
 # FUNCTIONAL COVERAGE
 # Merges the cover lines of the logs that make test left, so run that first. It fails on a
