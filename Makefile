@@ -7,7 +7,7 @@ RTL_F := rtl/euf_top.f
 INC := +incdir+rtl/include
 SEED ?= 1
 
-.PHONY: all lint test sim-builds test-times test-order fcov elab formal formal-mutants model mutants synth pnr tile-synth gates gates-equiv gates-sim coverage coverage-report clean tools-check tool-versions
+.PHONY: all lint test test-runs sim-builds test-times test-order fcov elab formal formal-mutants model mutants synth pnr tile-synth gates gates-equiv gates-sim coverage coverage-report clean tools-check tool-versions
 all: lint test elab
 
 tool-versions:
@@ -72,19 +72,28 @@ $(BUILD)/sim/%.built: FORCE
 	@touch $@
 
 # TEST ORDER
-# Tests start longest first, by the times of dv/tests/times.tsv (see make test-times). A test
-# without a time there is taken as long and starts ahead of them.
+# Tests start longest first, by the times of dv/tests/times.tsv (see make test-order). A test
+# without a time there takes the longest time of its build, and one whose build has none starts
+# ahead of the others.
 TEST_TIMES := dv/tests/times.tsv
-TIMED_ORDER := $(shell grep -v '^\#' $(TEST_TIMES) 2>/dev/null | tail -n +2 | sort -t '	' -k2,2 -g -r | cut -f1)
-TEST_ORDER := $(filter-out $(TIMED_ORDER),$(TESTS)) $(filter $(TESTS),$(TIMED_ORDER))
+TEST_ORDER := $(shell python3 dv/scripts/test_order.py $(TEST_TIMES) \
+  $(foreach t,$(TESTS),$(t)=$(SIM_BUILD_OF_$(t))))
 TIMED := python3 dv/scripts/timed.py
 
-test: $(TEST_ORDER:%=$(BUILD)/test/%.rc)
+# Every build is made before the first test starts, because make runs a test that waited for its
+# build out of the order given. The runs of a failed build still start, and fail in their own
+# build, and a failed build fails make test.
+test:
+	@$(MAKE) --no-print-directory sim-builds; built=$$?; \
+	  $(MAKE) --no-print-directory SIM_BUILT=1 test-runs && exit $$built
+
+test-runs: $(TEST_ORDER:%=$(BUILD)/test/%.rc)
 	@dv/scripts/summary.sh $(BUILD)/test "$(TESTS)" "$(KNOWN_FAIL)"
 
-# The build is an order-only prerequisite, so that the tests of a build made earlier run again.
+# A test run alone makes its build first. The build is an order-only prerequisite, so that the
+# tests of a build made earlier run again.
 .SECONDEXPANSION:
-$(BUILD)/test/%.rc: FORCE | $$(if $$(SIM_CACHED_$$*),$(BUILD)/sim/$$(SIM_BUILD_OF_$$*).built)
+$(BUILD)/test/%.rc: FORCE | $$(if $$(SIM_BUILT),,$$(if $$(SIM_CACHED_$$*),$(BUILD)/sim/$$(SIM_BUILD_OF_$$*).built))
 	@mkdir -p $(BUILD)/test/$*
 	@echo "run $*"
 	@$(TIMED) $(BUILD)/test/$*.time $(SIM) $(SIM_FLAGS) $(call SIM_CACHE,$(SIM_CACHE_DIR)) \
@@ -94,13 +103,15 @@ $(BUILD)/test/%.rc: FORCE | $$(if $$(SIM_CACHED_$$*),$(BUILD)/sim/$$(SIM_BUILD_O
 
 # TEST TIMES
 # Build and run times of the last make test, by test, as a table for the documents and as the
-# order file. The order file is written only by make test-order, from a complete run.
+# order file. Both fail on a test without a time, and TIMES_PARTIAL=1 lists such tests instead.
 test-times: $(BUILD)/test/builds.tsv
-	@python3 dv/scripts/test_times.py --build $(BUILD) --builds $< --rst $(BUILD)/test_times.rst
+	@python3 dv/scripts/test_times.py --build $(BUILD) --builds $< --rst $(BUILD)/test_times.rst \
+	  $(if $(TIMES_PARTIAL),--partial)
 	@cat $(BUILD)/test_times.rst
 
 test-order: $(BUILD)/test/builds.tsv
-	@python3 dv/scripts/test_times.py --build $(BUILD) --builds $< --order $(TEST_TIMES)
+	@python3 dv/scripts/test_times.py --build $(BUILD) --builds $< --order $(TEST_TIMES) \
+	  $(if $(TIMES_PARTIAL),--partial)
 
 $(BUILD)/test/builds.tsv: FORCE
 	@mkdir -p $(@D)

@@ -20,6 +20,7 @@ parser.add_argument("--build", required=True)
 parser.add_argument("--builds", help="table of test, build name and build options")
 parser.add_argument("--rst")
 parser.add_argument("--order")
+parser.add_argument("--partial", action="store_true", help="list tests without a time instead of failing")
 args = parser.parse_args()
 
 rows = []
@@ -37,13 +38,15 @@ for test, build, options in rows:
         continue
     table.append((test, options, compiled, run))
 
-if missing:
+if missing and not args.partial:
     print("no time for: " + " ".join(missing), file=sys.stderr)
     sys.exit(1)
 
 if args.order:
     with open(args.order, "w") as out:
-        out.write("# Written by make test-order from the times of a complete make test.\n")
+        out.write("# Written by make test-order from the CPU times of make test.\n")
+        if missing:
+            out.write(f"# {len(missing)} tests of the suite had no time and are not listed.\n")
         out.write("test\trun_cpu_s\n")
         for test, _, _, run in sorted(table, key=lambda row: -row[3][1]):
             out.write(f"{test}\t{run[1]:.1f}\n")
@@ -70,3 +73,5 @@ if args.rst:
         total_run = sum(row[3][1] for row in table)
         out.write(f"\n{len(table)} tests, {len(builds)} builds: {sum(builds.values()):.0f} s of CPU "
                   f"to build and {total_run:.0f} s to run.\n")
+        if missing:
+            out.write(f"\nNot measured ({len(missing)}): {', '.join(missing)}.\n")
