@@ -197,18 +197,24 @@ package euf_ref_model;
     int lanes;
     int width;
     int s, ant, pol, t, ibeat, ilsb, eport, eblock, ebeat, elsb;
+    int src_beat;  // ingress beat held in src
     if (d == 0) return block_header(b);
     v = '0;
     width = b.cfg.fmt ? 8 : 16;
     lanes = 128 / width;
     egress_lane(b.cfg, d, 0, s, ant, pol, t);
     if (!b.mask[s]) return v;
+    src_beat = -1;
     for (int lane = 0; lane < lanes; lane++) begin
       egress_lane(b.cfg, d, lane, s, ant, pol, t);
       ingress_place(b.cfg.fmt, ant, pol, b.chan, t, ibeat, ilsb);
-      src = data_beat(s, b.ts, b.cfg.fmt, ibeat);
+      if (ibeat != src_beat) begin
+        src = data_beat(s, b.ts, b.cfg.fmt, ibeat);
+        src_beat = ibeat;
+      end
       egress_place(b.cfg, s, ant, pol, b.chan, t, eport, eblock, ebeat, elsb);
-      for (int k = 0; k < width; k++) v[elsb+k] = src[ilsb+k];
+      if (width == 16) v[elsb+:16] = src[ilsb+:16];
+      else v[elsb+:8] = src[ilsb+:8];
     end
     return v;
   endfunction

@@ -195,10 +195,17 @@ module tb_top;
   logic [           P-1:0] obs_en_inj;
   logic [           P-1:0] obs_en_ejc;
   logic [           P-1:0] obs_en_seq;
-  wire  [     WideMax-1:0] obs_wide_stg [P];  // zero-extended to the monitor's width
-  wire  [     WideMax-1:0] obs_wide_ejc [P];
-  wire  [     WideMax-1:0] obs_wide_seq [P];
-  wire  [     WideMax-1:0] obs_wide_ing [P];
+  // Each wide bus is carried at a bound of its own and zero-extended to the monitor's width only
+  // where it is compared. Wires of the monitor's width, updated whenever a bus changed, took
+  // about an eighth of a full-size run.
+  localparam int StgWide = 1024;
+  localparam int EjcWide = 2048;
+  localparam int SeqWide = 4096;
+  localparam int IngWide = 2048;
+  wire  [     StgWide-1:0] obs_wide_stg [P];
+  wire  [     EjcWide-1:0] obs_wide_ejc [P];
+  wire  [     SeqWide-1:0] obs_wide_seq [P];
+  wire  [     IngWide-1:0] obs_wide_ing [P];
 
 `ifdef EUF_TB_IDEAL
   assign obs_hop = '0;
@@ -220,14 +227,16 @@ module tb_top;
     assign obs_en_ejc[t] = u_dut.gen_tile[t].u_tile.u_pwr.obs_en_ejc;
     assign obs_en_seq[t] = u_dut.gen_tile[t].u_tile.u_pwr.obs_en_seq;
 
-    // The wide buses are sampled only for the tiles a test watches, zero-extended to the
-    // monitor's width. A wider bus stops the run, so that no bit escapes the count.
+    // The wide buses are sampled only for the tiles a test watches. A bus wider than its bound
+    // stops the run, so that no bit escapes the count.
     initial begin
-      if ($bits(u_dut.gen_tile[t].u_tile.u_stg.obs_ram_in) > u_pmon.WIDE_MAX
-          || $bits(u_dut.gen_tile[t].u_tile.u_ejc.obs_ram_in) > u_pmon.WIDE_MAX
-          || $bits(u_dut.gen_tile[t].u_tile.u_seq.obs_wide) > u_pmon.WIDE_MAX
-          || $bits(u_dut.gen_tile[t].u_tile.u_ing.obs_wide) > u_pmon.WIDE_MAX)
-        $fatal(1, "a wide observation bus of tile %0d exceeds %0d bits", t, u_pmon.WIDE_MAX);
+      if ($bits(u_dut.gen_tile[t].u_tile.u_stg.obs_ram_in) > StgWide
+          || $bits(u_dut.gen_tile[t].u_tile.u_ejc.obs_ram_in) > EjcWide
+          || $bits(u_dut.gen_tile[t].u_tile.u_seq.obs_wide) > SeqWide
+          || $bits(u_dut.gen_tile[t].u_tile.u_ing.obs_wide) > IngWide
+          || StgWide > u_pmon.WIDE_MAX || EjcWide > u_pmon.WIDE_MAX || SeqWide > u_pmon.WIDE_MAX
+          || IngWide > u_pmon.WIDE_MAX)
+        $fatal(1, "a wide observation bus of tile %0d exceeds its bound", t);
     end
 
     assign obs_wide_stg[t] = u_dut.gen_tile[t].u_tile.u_stg.obs_ram_in;
@@ -242,10 +251,10 @@ module tb_top;
   always @(posedge clk) begin
     for (int t = 0; t < P; t++) begin
       if (u_pmon.watch_wide[t]) begin
-        u_pmon.compare_wide(u_pmon.WideStg, t, obs_wide_stg[t]);
-        u_pmon.compare_wide(u_pmon.WideEjc, t, obs_wide_ejc[t]);
-        u_pmon.compare_wide(u_pmon.WideSeq, t, obs_wide_seq[t]);
-        u_pmon.compare_wide(u_pmon.WideIng, t, obs_wide_ing[t]);
+        u_pmon.compare_wide(u_pmon.WideStg, t, WideMax'(obs_wide_stg[t]));
+        u_pmon.compare_wide(u_pmon.WideEjc, t, WideMax'(obs_wide_ejc[t]));
+        u_pmon.compare_wide(u_pmon.WideSeq, t, WideMax'(obs_wide_seq[t]));
+        u_pmon.compare_wide(u_pmon.WideIng, t, WideMax'(obs_wide_ing[t]));
       end
     end
   end
