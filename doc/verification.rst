@@ -1569,8 +1569,9 @@ Running
 -------
 
 Each test is one simulator run of ``dv/tb/top/top.f`` with top ``tb_top``, the plusarg
-``+TEST=name`` and, for 2x2, the defines ``EUF_TB_MESH_X=2`` and ``EUF_TB_MESH_Y=2``. The numpy
-test needs the vectors first::
+``+TEST=name`` and, for 2x2, the defines ``EUF_TB_MESH_X=2`` and ``EUF_TB_MESH_Y=2``, started
+from the build of those defines (section Build and run times). The numpy test needs the vectors
+first::
 
     python3 dv/scripts/gen_vectors.py --out dv/tests/cases
 
@@ -1579,3 +1580,140 @@ ports of ``euf_top``. It is used only to check the bench, the model and the scor
 one another, and no result of the design comes from it. The bench also builds and runs in
 Verilator 5 (``--binary --timing --assert``, with ``--unroll-count 1 --unroll-stmts 1`` to keep
 the test tasks from being unrolled into one very large function).
+
+Build and run times
+-------------------
+
+``make test`` builds each bench once for each set of build options and runs every test of that
+build from it. The build options of a test are the parameters, macros and random start state
+among the options of its entry in ``dv/tests/suite*.mk``, and its plusargs and seed go to the
+run alone. The Makefile splits the two by the option lists of ``tools/tools.mk``, so an entry
+written in the usual form (``BENCH_x``, ``TOP_x``, ``ARGS_x``, ``SEED_x``) gets its build with
+no change. The 108 tests share 11 builds. The six tests from a random start state are built in
+their own run, because the simulator does not keep that build. Every build is made before the
+first test starts, and a test run alone (``make build/test/NAME.rc``, as the mutant runner does)
+makes its own build first.
+
+Tests start longest first, by the CPU times of ``dv/tests/times.tsv``. ``make test-order``
+writes that file from the times of the last ``make test``, and ``make test-times`` prints the
+same times as the table below. A test without a time takes the longest time of a test of its
+build, and a test whose build has no time at all starts ahead of the others, so that a new full
+size test is not left to the end of the run.
+
+The time of a run includes the code that the simulator generates for the parts of the bench
+that the test reaches. The build step itself is short beside it, a few seconds of CPU for the
+top bench, so building once saves little of a test's time. Most of the time is simulation.
+
+Top bench
+~~~~~~~~~
+
+Two changes made the top bench cheaper per cycle, with every check, assertion and measurement
+window as before:
+
+* The four wide buses of each tile (staging and ejector RAM inputs, sequencer and ingress
+  registers) reached the power monitor through wires of the monitor's width of 8,192 bits, which
+  the simulator updated whenever a bus changed, whether or not a test watched that tile. They are
+  now carried at a bound of their own (1,024, 2,048, 4,096 and 2,048 bits against 524, 1,056,
+  3,060 and 896 bits at 4x4), and a bus past its bound still stops the run. The value handed to
+  the monitor is zero-extended to its width as before, so every count is unchanged.
+* The reference model built each egress beat sample by sample, and fetched the ingress beat of
+  every sample again, although the samples of one egress beat come from one ingress beat. It now
+  fetches it once per beat and copies each sample as a part-select instead of bit by bit.
+
+We ran each test below once before and once after the changes, each with an empty cache, on the
+shared machine (load average 33 to 46 on 8 cores). The logs are identical line by line.
+
+======================  ===========  ==========  ======
+Test                    Before (s)   After (s)   Change
+======================  ===========  ==========  ======
+``top_e2e``             326          247         -24%
+``top_target3_idle``    598          527         -12%
+======================  ===========  ==========  ======
+
+The figures are CPU seconds of the simulator. Timing on this machine varies by several percent
+from run to run, and each figure is a single run. The 4+4 path of the model was compared on
+``top_target1_44``, whose log after the changes is identical to that of the run below. Its two
+times were taken under different loads and are not compared.
+
+Times by test
+~~~~~~~~~~~~~
+
+The table gives the CPU seconds of each build step, which the tests of that build share, and of
+each run, from ``make test-times`` after the ``.ci/run`` measurement below, longest first. Those
+runs used the top bench before the two changes above. They shared two cores with the rest of a
+loaded machine, and a CPU second there buys less work than on an idle core, so the figures
+are high against a quiet machine and serve for the order more than as a budget.
+
+======================  =======================================================================================================================  ===========  =======
+Test                    Bench and build options                                                                                                  Compile (s)  Run (s)
+======================  =======================================================================================================================  ===========  =======
+``top_target1``         dv/tb/top/top.f tb_top                                                                                                   6.2          395.8
+``top_target1_44_ref``  dv/tb/top/top.f tb_top                                                                                                   6.2          386.9
+``top_target1_44``      dv/tb/top/top.f tb_top                                                                                                   6.2          382.5
+``top_xeng_pause``      dv/tb/top/top.f tb_top                                                                                                   6.2          381.7
+``top_target1_ref``     dv/tb/top/top.f tb_top                                                                                                   6.2          380.3
+``top_dead_full``       dv/tb/top/top.f tb_top                                                                                                   6.2          326.2
+``top_dead_midcell``    dv/tb/top/top.f tb_top                                                                                                   6.2          306.6
+``top_hdr_backward``    dv/tb/top/top.f tb_top                                                                                                   6.2          295.4
+``top_hdr_dup``         dv/tb/top/top.f tb_top                                                                                                   6.2          287.6
+``top_hdr_flip``        dv/tb/top/top.f tb_top                                                                                                   6.2          255.7
+``top_hdr_gap``         dv/tb/top/top.f tb_top                                                                                                   6.2          255.4
+``top_target2_ref``     dv/tb/top/top.f tb_top                                                                                                   6.2          241.4
+``top_target2``         dv/tb/top/top.f tb_top                                                                                                   6.2          241.3
+``top_recycle``         dv/tb/top/top.f tb_top                                                                                                   6.2          212.1
+``top_bad_ts``          dv/tb/top/top.f tb_top +define+EUF_TB_MESH_X=2 +define+EUF_TB_MESH_Y=2                                                   2.6          50.8
+``top_commit_skew``     dv/tb/top/top.f tb_top +define+EUF_TB_MESH_X=2 +define+EUF_TB_MESH_Y=2                                                   2.6          47.6
+``top_errors``          dv/tb/top/top.f tb_top +define+EUF_TB_MESH_X=2 +define+EUF_TB_MESH_Y=2                                                   2.6          42.5
+``top_halt_resume``     dv/tb/top/top.f tb_top +define+EUF_TB_MESH_X=2 +define+EUF_TB_MESH_Y=2                                                   2.6          40.0
+``top_commit_dead``     dv/tb/top/top.f tb_top +define+EUF_TB_MESH_X=2 +define+EUF_TB_MESH_Y=2                                                   2.6          39.0
+``top_reset``           dv/tb/top/top.f tb_top +define+EUF_TB_MESH_X=2 +define+EUF_TB_MESH_Y=2                                                   2.6          38.0
+``top_silent``          dv/tb/top/top.f tb_top +define+EUF_TB_MESH_X=2 +define+EUF_TB_MESH_Y=2                                                   2.6          37.9
+``top_commit_add``      dv/tb/top/top.f tb_top +define+EUF_TB_MESH_X=2 +define+EUF_TB_MESH_Y=2                                                   2.6          37.1
+``top_dead``            dv/tb/top/top.f tb_top +define+EUF_TB_MESH_X=2 +define+EUF_TB_MESH_Y=2                                                   2.6          35.8
+``top_skew``            dv/tb/top/top.f tb_top +define+EUF_TB_MESH_X=2 +define+EUF_TB_MESH_Y=2                                                   2.6          32.9
+``top_e2e_2x2``         dv/tb/top/top.f tb_top +define+EUF_TB_MESH_X=2 +define+EUF_TB_MESH_Y=2                                                   2.6          31.8
+``top_backpressure``    dv/tb/top/top.f tb_top +define+EUF_TB_MESH_X=2 +define+EUF_TB_MESH_Y=2                                                   2.6          31.3
+``top_random_state_a``  dv/tb/top/top.f tb_top +define+EUF_TB_MESH_X=2 +define+EUF_TB_MESH_Y=2 --two-state=random:7 --two-state-module euf_top   in run       22.7
+``top_random_state_b``  dv/tb/top/top.f tb_top +define+EUF_TB_MESH_X=2 +define+EUF_TB_MESH_Y=2 --two-state=random:11 --two-state-module euf_top  in run       22.1
+``stg_random_state``    dv/tb/stg/stg.f tb_stg --two-state=random:3 --two-state-module euf_stg                                                   in run       8.5
+``mode_random_state``   dv/tb/mode/mode.f tb_mode --two-state=random:7 --two-state-module euf_mode                                               in run       2.4
+======================  =======================================================================================================================  ===========  =======
+
+30 tests, 2 builds: 9 s of CPU to build and 4869 s to run.
+
+Not measured (78): rtr_all_a, rtr_all_b, rtr_all_c, inj_a, inj_b, ejc_a, ejc_b, mode_a, mode_b,
+smoke_2x2, smoke_4x4, stg_a, stg_small, top_model, top_e2e, top_numpy, top_hdr_short,
+top_hdr_long, top_commit_halve, top_xeng_stall_reads, top_xeng_stall_long, top_target4_skew,
+top_skew_past, top_late_groups, stg_timer_off, stg_hunt_header, stg_refill_lost,
+stg_refill_abort, stg_view_end_refill, stg_timer_off_small, stg_hunt_header_small,
+stg_refill_lost_small, stg_refill_abort_small, stg_view_end_refill_small, mode_shrink_behind,
+top_drain_short, top_drain_short_s1, top_dead_two, top_apb_refusals, top_commit_stall_small,
+top_mode_steps_small, top_halt_resume_b, top_halt_resume_c, top_stale_arrival,
+top_mode_88_16_16_1k, top_mode_44_16_8_4k, top_mode_88_8_8_8k, top_mode_44_8_16_1k,
+top_mode_88_4_16_4k, top_mode_44_4_8_8k, top_mode_walk_a, top_mode_walk_b, top_mode_stall,
+top_sched_reload, top_sched_reset, top_sched_reset_short, top_target3_bypass,
+top_target3_bypass_44, top_target3_idle, top_power_wake, top_test_en, rtr_la_free, rtr_la_two,
+rtr_la_vs_buf, rtr_la_nocredit, rtr_la_swap, rtr_la_local, rtr_la_reset, rtr_bypass_random,
+rtr_random_state, rtr_bypass_random_b, rtr_bypass_random_w64, top_window_reads,
+top_window_reads_44, top_staging_wake, top_mode_walk_wide, top_random_state_full, rtr_gate_wake.
+
+CI on two cores
+~~~~~~~~~~~~~~~
+
+We ran ``.ci/run`` on a fresh clone of the first commit of the build restructure, with an empty
+``HOME``, under ``taskset -c 0,1`` so that ``nproc`` gave 2. That commit came before the top
+bench changes and before the fix that makes every build ahead of the first test, so in that run
+a test that had waited for its build could start out of the given order. Other jobs shared the
+machine throughout (load average 10 to 46 on 8 cores), and the two cores did not run the flow
+alone. We stopped the run after 112 minutes. By then both lint builds had passed and 30 of the
+108 tests had finished, all of them passing, and the elaboration check and the mutants had not
+started. ``make elab`` passed in a run of its own on the same RTL.
+
+The aim is ``.ci/run`` within 90 minutes on two cores, and it was not shown. The full-size tests
+decide it. 43 of the 108 tests run on the 4x4 array, and the 14 of them measured took 212 to 396
+CPU seconds each (mean 311) on the shared cores. At that mean the 43 alone would take about 111
+minutes on two cores, before the top bench changes and on a loaded machine, which is past the
+aim. This is an estimate from part of the suite, not a measured CI time. The build step takes a
+few seconds of CPU for each of the 11 builds, so building once removes little of it. Each mutant
+row lints the 4x4 array in its own copy before its test (about 50 CPU seconds of Verilator
+each), and ``make mutants`` adds that after the tests.

@@ -52,11 +52,11 @@ if args.order:
             out.write(f"{test}\t{run[1]:.1f}\n")
 
 if args.rst:
-    header = ("Test", "Bench and build options", "Compile (s)", "Run (s)", "Run wall (s)")
+    header = ("Test", "Bench and build options", "Compile (s)", "Run (s)")
     lines = []
     for test, options, compiled, run in sorted(table, key=lambda row: -row[3][1]):
         build_cpu = f"{compiled[1]:.1f}" if compiled else "in run"
-        lines.append((f"``{test}``", options, build_cpu, f"{run[1]:.1f}", f"{run[0]:.1f}"))
+        lines.append((f"``{test}``", options, build_cpu, f"{run[1]:.1f}"))
     widths = [max(len(r[i]) for r in lines + [header]) for i in range(len(header))]
     rule = "  ".join("=" * w for w in widths)
     with open(args.rst, "w") as out:
