@@ -3,7 +3,7 @@
 
 # ONE CASE EACH, BOTH STAGING SIZES
 STG_GAP_CASES := gap_backward gap_backward_flush gap_step gap_jump gap_gated_load gap_flush_first \
-  gap_backward_full
+  gap_backward_full gap_read0
 STG_GAP_TESTS := $(STG_GAP_CASES:%=stg_%) $(STG_GAP_CASES:%=stg_%_small)
 TESTS += $(STG_GAP_TESTS)
 $(foreach t,$(STG_GAP_TESTS),$(eval BENCH_$(t) := dv/tb/stg/stg.f)$(eval TOP_$(t) := tb_stg))

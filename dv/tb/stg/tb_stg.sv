@@ -395,9 +395,14 @@ module tb_stg #(
     HOOK_BEAT_LOAD,   // activation that loads the pending START_TS, timed to a data beat
     HOOK_BEAT_STEP,   // pointer step to the next group, timed to a data beat
     HOOK_BEAT_JUMP,   // pointer jump to group 0 of the next frame, timed to a data beat
-    HOOK_PHASE_LOAD   // activation that loads the pending START_TS, in a phase 0 cycle
+    HOOK_PHASE_LOAD,  // activation that loads the pending START_TS, in a phase 0 cycle
+    HOOK_BEAT_ROUND   // round start round_lead edges after a data beat, with the read train
   } hook_t;
   hook_t hook_kind = HOOK_NONE;
+  int round_lead = 0;  // edges from a round hook to the edge that raises rnd_start
+  longint round_at = -1;
+  longint train_at = -1;
+  int train_next = -1;  // next read of the train, or -1 when none runs
   int hook_group = 0;
   longint hook_cycle = -1;  // cycle whose closing edge a beat hook acted on
   bit hold_end = 1'b0;  // the round end waits for a hook
@@ -461,7 +466,7 @@ module tb_stg #(
       // Reads go out in phase 1 of each slot of a round. Skipped slots push reads past the end
       // of the round, and no new round starts until all 16 are made.
       if ((rounds > 0) && (phase == 3'd1) && !((read_slot < 16) && round_skip[read_slot])
-          && (next_read < 16)) begin
+          && (next_read < 16) && (train_next < 0)) begin
         rd_req <= 1'b1;
         rd_group <= rnd_group;
         rd_ts <= rnd_ts;
@@ -537,6 +542,31 @@ module tb_stg #(
         ptr_group <= '0;
         hook_kind = HOOK_NONE;
         hook_cycle = cycle;
+      end
+
+      // The injector's earliest read train: read 0 in the cycle after the round start, read 1
+      // four cycles later, and read k from the start of slot k - 1.
+      if ((hook_kind == HOOK_BEAT_ROUND) && beat_hook) begin
+        round_at = cycle + longint'(round_lead);
+        hook_kind = HOOK_NONE;
+        hook_cycle = cycle;
+      end
+      if (cycle == round_at) begin
+        begin_round();
+        round_at = -1;
+        train_at = cycle + 1;
+        train_next = 0;
+      end
+      if ((train_next >= 0) && (cycle == train_at)) begin
+        rd_req <= 1'b1;
+        rd_group <= rnd_group;
+        rd_ts <= rnd_ts;
+        rd_cell <= 4'((TILE + train_next) % 16);
+        round_reads[rounds-1][(TILE+train_next)%16] = 1'b1;
+        train_next++;
+        next_read <= train_next;
+        train_at = cycle + ((train_next <= 2) ? 4 : 8);
+        if (train_next == 16) train_next = -1;
       end
 
       if (phase == 3'd7) begin
@@ -819,6 +849,9 @@ module tb_stg #(
     ptr_ts = START_TS;
     ptr_group = '0;
     hook_kind = HOOK_NONE;
+    round_at = -1;
+    train_at = -1;
+    train_next = -1;
     hold_end = 1'b0;
     halted = 1'b0;
     repeat (5) @(negedge clk);
@@ -2551,6 +2584,101 @@ module tb_stg #(
           n_len_err, n_overflow, n_late, n_hdr_err, n_gap, n_dup));
   endtask
 
+  // Read 0 of a released group against the first cell of the group arriving into its slot. The
+  // round of group 0 starts d cycles before the first word of group SLOTS reaches the staging,
+  // with read 0 requested in the cycle after the start as the injector does. Read 0 is made two
+  // cycles after the start, so the first cell is refilled from d = 3 and dropped (OVERFLOW)
+  // below it. The first word reaches the staging 4 cycles after the cell's fourth beat is
+  // accepted at s_axis, which with back-to-back beats is the cycle of its last beat.
+  localparam int READ0_MADE = 2;
+  localparam int PORT_TO_STAGING = 4;
+  localparam int READ0_LEAD = 3;  // beats from the hook beat to the cell's fourth beat
+  bit r0_watch = 1'b0;
+  longint r0_start, r0_req, r0_made, r0_word, r0_beat, r0_fourth;
+  bit r0_refill, r0_drop;
+
+  always @(posedge clk) begin
+    if (rst_n && r0_watch) begin
+      if (rnd_start && (r0_start < 0)) r0_start = cycle;
+      if (rd_req && (r0_req < 0)) r0_req = cycle;
+      if (u_stg.rq_release && (r0_made < 0)) r0_made = cycle;
+      if (s_axis_tvalid && s_axis_tready && (r0_beat < 0)
+          && (s_axis_tdata == beat_value(START_TS, SLOTS * 16, 7))) begin
+        r0_beat = cycle;
+      end
+      if (s_axis_tvalid && s_axis_tready && (r0_fourth < 0)
+          && (s_axis_tdata == beat_value(START_TS, SLOTS * 16, 3))) begin
+        r0_fourth = cycle;
+      end
+      if (u_stg.w_head && (int'(u_stg.ing_wr_group) == SLOTS) && (r0_word < 0)) begin
+        r0_word = cycle;
+        r0_refill = u_stg.w_refill;
+        r0_drop = u_stg.w_drop_first;
+      end
+    end
+  end
+
+  task automatic read0_case(input int d);
+    int r;
+    $display("  first word %0d cycles after the round start", d);
+    fill_slots();
+    r0_start = -1;
+    r0_req = -1;
+    r0_made = -1;
+    r0_word = -1;
+    r0_beat = -1;
+    r0_fourth = -1;
+    r0_refill = 1'b0;
+    r0_drop = 1'b0;
+    r0_watch = 1'b1;
+    hook_ts = START_TS;
+    hook_chan = SLOTS * 16;
+    hook_beat = 3 - READ0_LEAD;
+    hook_stage = 1;
+    round_lead = READ0_LEAD - d;
+    hook_kind = HOOK_BEAT_ROUND;
+    send_part(START_TS, SLOTS * 128, 128);
+    idle_cycles(200);
+    r0_watch = 1'b0;
+    $display("  round start %0d, read 0 requested %0d, made %0d", r0_start, r0_req, r0_made);
+    $display("  beats 3 and 7 accepted %0d %0d, first word %0d", r0_fourth, r0_beat, r0_word);
+    check((r0_start >= 0) && (r0_word - r0_start == d), $sformatf(
+          "read 0 d=%0d: first word %0d cycles after the round start", d, r0_word - r0_start));
+    check(r0_req == r0_start + 1, $sformatf(
+          "read 0 d=%0d: read 0 requested %0d cycles after the round start", d, r0_req - r0_start));
+    check(r0_made == r0_start + READ0_MADE, $sformatf(
+          "read 0 d=%0d: read 0 made %0d cycles after the round start", d, r0_made - r0_start));
+    check((r0_word - r0_fourth == PORT_TO_STAGING) && (r0_beat - r0_fourth == 4)
+          && (r0_word == r0_beat), $sformatf(
+          "read 0 d=%0d: first word %0d cycles after beat 3 and %0d after beat 7", d,
+          r0_word - r0_fourth, r0_word - r0_beat));
+    if (d > READ0_MADE) begin
+      check(r0_refill && !r0_drop && (n_overflow == 0) && (n_late == 0), $sformatf(
+            "read 0 d=%0d: refill %0d drop %0d overflow %0d late %0d", d, r0_refill, r0_drop,
+            n_overflow, n_late));
+    end else begin
+      check(!r0_refill && r0_drop && (n_overflow == 1) && (n_late == 0), $sformatf(
+            "read 0 d=%0d: refill %0d drop %0d overflow %0d late %0d", d, r0_refill, r0_drop,
+            n_overflow, n_late));
+    end
+    auto_mode = 1'b1;
+    wait_rounds_idle(SLOTS * 140 + 400);
+    expect_full(START_TS, 0, SLOTS - 1, "read 0 old groups");
+    r = round_of(START_TS, SLOTS);
+    if (d > READ0_MADE) begin
+      expect_full(START_TS, SLOTS, SLOTS, "read 0 refilled group");
+    end else begin
+      check((r < 0) || (round_hits[r] == '0), $sformatf(
+            "read 0 d=%0d: dropped group SLOTS held no cell", d));
+    end
+  endtask
+
+  // Boundary cycles and one on each side of them
+  task automatic test_gap_read0();
+    $display("test_gap_read0");
+    for (int d = 0; d <= READ0_MADE + 1; d++) read0_case(d);
+  endtask
+
   task automatic run_case(input string name);
     case (name)
       "timer_off": test_timer_off();
@@ -2562,6 +2690,7 @@ module tb_stg #(
       "gap_backward_flush": test_gap_backward_flush();
       "gap_backward_full": test_gap_backward_full();
       "gap_step": test_gap_step();
+      "gap_read0": test_gap_read0();
       "gap_jump": test_gap_jump();
       "gap_gated_load": test_gap_gated_load();
       "gap_flush_first": test_gap_flush_first();
