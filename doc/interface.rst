@@ -442,6 +442,27 @@ whose first beats it checked before the load, under (ts0, 40), were late.
   freed by the j-th read of the old group. If that read has not happened yet, the rest of the
   arriving group is dropped, its cells stay invalid and one OVERFLOW is counted.
 
+The tile's injector makes the reads of a release. If rnd_start is high in cycle t, read 0 is
+requested in cycle t + 1 and made in cycle t + 2, read 1 is made in t + 6, and read j for j of 2
+or more in t + 8j - 6, once slot j - 1 of the round has begun. These are the earliest cycles. A read
+waits while every injector entry holds a cell not yet sent, which only link backpressure
+causes. Cell j of the arriving group finds its read made when its first word reaches the
+staging after the cycle in which read j is made. The first word of a cell reaches the staging
+4 cycles after the cell's fourth beat is accepted at s_axis, which with back-to-back beats is
+the cycle in which its last beat is accepted. For the first cell this gives:
+
+=============================  ===============================  ============================
+First word at the staging      Read 0                           Group
+=============================  ===============================  ============================
+t + 2 or earlier               not made                         dropped, one OVERFLOW
+t + 3 or later                 made in t + 2                    kept
+t + 3 or later                 delayed by backpressure          kept or dropped
+=============================  ===============================  ============================
+
+In the last case the order of the read and the arrival is free, and a dropped group counts one
+OVERFLOW. The staging bench case stg_gap_read0 (``make build/test/stg_gap_read0.rc``) measures
+read 0 and the port latency at first words in t to t + 3.
+
 Apart from the frame, header and link errors above, which count under their own events, a
 group on time for the pointer in force is never dropped but for lack of room (OVERFLOW, the two
 cases above) or by a flush. Every other group that a port drops is counted exactly once, as
