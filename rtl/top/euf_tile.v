@@ -606,9 +606,9 @@ module euf_tile #(
   // stay high and be counted every cycle. A staging read and a flit for the ejector wake their
   // unit in the cycle they arrive. A beat on the ingress stream lands in the input register on
   // the free clock and wakes the ingress from there.
-  // The staging keeps the previous pointer for its jump check, which goes stale while the
-  // clock is off. The commit window clocks it once, so that the check is current before a
-  // new configuration can make the port a source.
+  // The staging keeps its jump judgement current by itself, because it is busy in every cycle
+  // in which the judgement changes. The commit window still clocks it, which the judgement no
+  // longer needs.
   wire ing_wake = ing_busy | cfg_activate;
   wire stg_wake = stg_busy | ing_wr_valid | ing_nx_valid | ing_wr_abort | ing_wr_late | ev_late
       | ev_overflow | stg_rd_req | commit_win;
