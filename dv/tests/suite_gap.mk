@@ -1,6 +1,6 @@
 # Arrivals around pointer changes, a staging woken after a pointer jump, and a lowered drain
 # bound, each at 2x2.
-GAP_TESTS := top_gap_load_back top_gap_step top_gap_jump top_gap_wake top_gap_wake_walk \
+GAP_TESTS := top_gap_load_back top_gap_step top_gap_step_after top_gap_jump top_gap_wake top_gap_wake_walk \
   top_gap_drain_lower
 TESTS += $(GAP_TESTS)
 $(foreach t,$(GAP_TESTS),$(eval BENCH_$(t) := dv/tb/top/top.f)$(eval TOP_$(t) := tb_top))

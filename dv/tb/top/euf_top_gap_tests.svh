@@ -27,9 +27,13 @@
   longint unsigned gap_frame_ts[P];
   longint          gap_first_beat[bit [79:0]];  // key {port, ts, group}
   longint          gap_first_cell[bit [79:0]];  // its eighth beat, which completes cell 0
+  longint          gap_fourth_beat[bit [83:0]];  // key {port, ts, group, cell}
   gap_event_t      gap_events[$];  // pointer changes seen at tile 0
   bit              gap_round_open = 1'b0;
   int              gap_have_decisions = 0;
+  bit              gap_head_watch = 1'b0;
+  int              gap_heads = 0;  // VN0 heads injected at every tile
+  int              gap_heads_late = 0;  // of those, outside their own slot
 
   function automatic void gap_restart_ports();
     for (int p = 0; p < P; p++) gap_frame_beat[p] = 0;
@@ -45,6 +49,22 @@
     bit [79:0] k;
     k = euf_ref_model::key(port, ts, group);
     return gap_first_cell.exists(k) ? gap_first_cell[k] : -1;
+  endfunction
+
+  // The first word of a cell reaches the staging 4 cycles after the cell's fourth beat.
+  localparam int GapPortToStaging = 4;
+
+  function automatic longint gap_word_at(int port, longint unsigned ts, int group, int cell_index);
+    bit [83:0] k;
+    k = {euf_ref_model::key(port, ts, group), 4'(cell_index)};
+    return gap_fourth_beat.exists(k) ? gap_fourth_beat[k] + GapPortToStaging : -1;
+  endfunction
+
+  // Earliest cycle in which read j of a round started in cycle start is made.
+  function automatic longint gap_read_at(longint start, int j);
+    if (j == 0) return start + 2;
+    if (j == 1) return start + 6;
+    return start + 8 * j - 6;
   endfunction
 
 `ifndef EUF_TB_IDEAL
@@ -93,6 +113,12 @@
             gap_first_cell[euf_ref_model::key(p, gap_frame_ts[p],
                                               (gap_frame_beat[p] - 1) / GapGroupBeats)] = cycle;
           end
+          if (gap_frame_beat[p] != 0 && (gap_frame_beat[p] - 1) % `EUF_CELL_BEATS == 3) begin
+            gap_fourth_beat[{euf_ref_model::key(p, gap_frame_ts[p],
+                                                (gap_frame_beat[p] - 1) / GapGroupBeats),
+                             4'(((gap_frame_beat[p] - 1) % GapGroupBeats) / `EUF_CELL_BEATS)}] =
+                cycle;
+          end
           gap_frame_beat[p] = (s_axis_tlast[p] === 1'b1) ? 0 : gap_frame_beat[p] + 1;
         end
       end
@@ -111,6 +137,34 @@
         gap_events.push_back('{cycle, GAP_ROUND, gap_rnd_ts[0], int'(gap_rnd_group[0])});
       if (gap_rnd_close[0] === 1'b1) gap_round_open = 1'b0;
       if (gap_rnd_start[0] === 1'b1) gap_round_open = 1'b1;
+    end
+  end
+
+  // Every VN0 head a source tile injects must enter the router in slot k of its round, where
+  // j = sched_t[k] (the 2x2 reset rotation, k = j - t mod 16). A cell that waits past its slot
+  // shows link backpressure, under which the reads of a release may be late.
+  longint gap_tile_round_at[P][256];
+
+  always @(posedge clk) begin : gap_head_monitor
+    int round;
+    int j;
+    longint offset;
+    if (rst_n === 1'b1 && gap_head_watch) begin
+      for (int t = 0; t < P; t++) begin
+        if (gap_rnd_start[t] === 1'b1) gap_tile_round_at[t][int'(gap_rnd_num[t][7:0])] = cycle;
+        if (obs_inj_head[t] === 1'b1) begin
+          round = int'(obs_inj_tag[t*16+8+:8]);
+          j = int'(obs_inj_tag[t*16+:4]);
+          offset = cycle - gap_tile_round_at[t][round] - 8 * ((j - t + 16) % 16);
+          gap_heads++;
+          if (offset < 0 || offset > 7) begin
+            gap_heads_late++;
+            if (gap_heads_late <= 10)
+              $display("%0t tile %0d: head of round %0d cell %0d enters %0d cycles into its slot",
+                       $time, t, round, j, offset);
+          end
+        end
+      end
     end
   end
 `endif
@@ -538,21 +592,23 @@
           $sformatf("ingress tready low in %0d cycles", u_mon.ready_low_cycles));
   endtask
 
-  // Pointer step into a full staging. Sources 0 and 1 send two frames, with the first cells of
-  // their groups complete in phases 0 and 1, and every X-engine is stopped from the start. Once
-  // the rings are full the pointer waits at group q0, and the stall ends just after group
-  // q0 + 32 has begun, so that group overflows. From then on the rounds run every 128 cycles and
-  // the groups arrive every 136, so each first cell into the slot of the group that the last
-  // round carried comes 8 cycles later against that round than the one before. The first one
-  // after the round has started therefore completes in the first cycle of the step at source 0
-  // and in the cycle after it at source 1. The slot's group is then under release, so the
-  // arriving group takes its positions and must be kept. Which groups are dropped follows from
-  // the staging rules and the pointer changes seen at tile 0, and every drop must be counted
-  // once.
-  task automatic test_gap_step();
+  // Pointer step into a full staging. Sources 0 and 1 send two frames at the strict rate, and
+  // every X-engine is stopped from the start. Once the rings are full the pointer waits at group
+  // q0, and the stall ends just after group q0 + 32 has begun, so that group overflows. From then
+  // on the rounds run every 128 cycles and the groups arrive every 136, so each first cell into
+  // the slot of the group that the last round carried comes 8 cycles later against that round
+  // than the one before. Source p's first words are placed so that the first one at or after the
+  // start t of its slot's round reaches the staging in t + offset[p]. The outcome of that group
+  // follows from the read timing of a slot under release (interface specification, section
+  // Staging and lateness): read 0 is made in t + 2, so a first word in t + 2 or earlier drops the
+  // group with one OVERFLOW, and one in t + 3 or later keeps it, provided no link backpressure
+  // delays the reads. Every other group follows from the same rules and the pointer changes seen
+  // at tile 0, and every drop must be counted once.
+  task automatic gap_step_run(int offset[2]);
     localparam int Frames = 2;
     localparam int Sources = P / 2;
     localparam int Slots = `EUF_STG_SLOTS;
+    localparam int Read0Made = 2;
     euf_ref_model::cfg_t c;
     longint now;
     int phase_now;
@@ -560,14 +616,18 @@
     int q0;
     longint target;
     int occupant[MaxPorts][Slots];
+    longint round_at[int];  // start of the round of each group, by index from StartTs
     bit kept[MaxPorts][int];
     int lost_overflow[MaxPorts];
     int lost_late[MaxPorts];
-    int crossings[MaxPorts];
+    int placed_group[MaxPorts];
+    int placed_count[MaxPorts];
+    longint placed_offset[MaxPorts];
     int delivered;
     int zero_groups;
     int recv_expected;
     int masked_expected;
+    int sent_total;
     bit [31:0] value;
     if (P != 4) $fatal(1, "test %s runs on the 2x2 array", test_name);
     c = make_cfg(1'b0, 1, 0, Channels, StartTs);
@@ -579,11 +639,13 @@
     predict_from_plan(c);
     euf_scoreboard::loss_allowed = 1'b1;
 
+    // At the strict rate cell 0 of every group is sent back to back, so its first word reaches
+    // the staging with its eighth beat, 7 cycles after the group's first beat.
     @(posedge clk);
     now = cycle;
     phase_now = int'(obs_phase[2:0]);
     for (int p = 0; p < Sources; p++) begin
-      delay[p] = gap_delay_for_phase(1 + p, now, phase_now, 8);
+      delay[p] = gap_delay_for_phase((offset[p] + 1) % 8, now, phase_now, 8);
       port_rate_restart[p] = 1'b1;
       port_start_delay[p] = delay[p];
     end
@@ -591,6 +653,7 @@
     gap_xeng_len = 64'd1_000_000;
     gap_xeng_ctl = 1'b1;
     gap_watch = 1'b1;
+    gap_head_watch = 1'b1;
     u_mon.count_ready = 1'b1;
     feng_go = 1'b1;
 
@@ -610,16 +673,25 @@
           gap_cell_at(0, StartTs, q0 + Slots) == target + `EUF_CELL_BEATS - 1,
           $sformatf("group %0d of source 0 began in cycle %0d, planned %0d", q0 + Slots,
                     gap_beat_at(0, StartTs, q0 + Slots), target));
+    foreach (gap_events[e])
+      if (gap_events[e].kind == GAP_ROUND)
+        round_at[int'((gap_events[e].ts - StartTs) / 4) * GapGroups + gap_events[e].group] =
+            gap_events[e].at;
 
-    // Staging rules against the pointer in force at each first beat
+    // Staging rules against the pointer in force at each first beat and first word
     for (int p = 0; p < Sources; p++) begin
       lost_overflow[p] = 0;
       lost_late[p] = 0;
-      crossings[p] = 0;
+      placed_group[p] = -1;
+      placed_count[p] = 0;
+      placed_offset[p] = -1;
       for (int s = 0; s < Slots; s++) occupant[p][s] = -1;
       for (int i = 0; i < Frames * GapGroups; i++) begin
         longint at;
+        longint word;
+        longint since;
         int pointer;
+        int old;
         longint unsigned ts;
         ts = StartTs + longint'(4 * (i / GapGroups));
         at = gap_beat_at(p, ts, i % GapGroups);
@@ -630,35 +702,80 @@
           lost_late[p]++;
           continue;
         end
-        at = gap_cell_at(p, ts, i % GapGroups);
-        pointer = gap_pointer_at(at, StartTs, 0, GapGroups);
-        if (occupant[p][i%Slots] >= pointer) begin
+        word = gap_word_at(p, ts, i % GapGroups, 0);
+        check(word >= 0, $sformatf("source %0d group %0d: no fourth beat of cell 0", p, i));
+        pointer = gap_pointer_at(word, StartTs, 0, GapGroups);
+        old = occupant[p][i%Slots];
+        if (old >= pointer) begin
           lost_overflow[p]++;
-        end else begin
-          kept[p][i] = 1'b1;
-          // The slot's group began release in a round that started p cycles earlier
-          foreach (gap_events[e]) begin
-            if (gap_events[e].kind == GAP_ROUND && gap_events[e].at == at - p &&
-                occupant[p][i%Slots] >= 0 &&
-                int'((gap_events[e].ts - StartTs) / 4) * GapGroups + gap_events[e].group ==
-                occupant[p][i%Slots]) begin
-              crossings[p]++;
-              $display("source %0d group %0d: first cell in cycle %0d, %0d after the round of group %0d in its slot started",
-                       p, i, at, p, occupant[p][i%Slots]);
-            end
-          end
-          occupant[p][i%Slots] = i;
+          continue;
         end
+        since = (old >= 0 && round_at.exists(old)) ? word - round_at[old] : -1;
+        check(old < 0 || since >= 0,
+              $sformatf("source %0d group %0d: slot's group %0d passed without a round", p, i,
+                        old));
+        if (since >= 0 && since < 8) begin
+          placed_count[p]++;
+          placed_group[p] = i;
+          placed_offset[p] = since;
+          $display("source %0d group %0d: first word at the staging in cycle %0d, t + %0d after the round of group %0d in its slot started in t",
+                   p, i, word, since, old);
+        end
+        if (since >= 0 && since <= Read0Made) begin
+          lost_overflow[p]++;
+          continue;
+        end
+        // Every later cell must find its read made, which this case does not vary
+        if (since >= 0 && since < 8 * 16) begin
+          for (int j = 1; j < 16; j++) begin
+            longint cell_word;
+            cell_word = gap_word_at(p, ts, i % GapGroups, j);
+            check(cell_word > gap_read_at(round_at[old], j),
+                  $sformatf("source %0d group %0d: cell %0d reaches the staging in cycle %0d, read %0d earliest in %0d",
+                            p, i, j, cell_word, j, gap_read_at(round_at[old], j)));
+          end
+        end
+        kept[p][i] = 1'b1;
+        occupant[p][i%Slots] = i;
       end
       $display("source %0d: %0d groups overflow, %0d late, by the staging rules", p,
                lost_overflow[p], lost_late[p]);
       exp_error[error_key(p, `EUF_TA_OVERFLOW)] = lost_overflow[p];
       exp_error[error_key(p, `EUF_TA_LATE)] = lost_late[p];
       check(lost_overflow[p] > 0, $sformatf("source %0d never overflowed", p));
-      check(crossings[p] > 0,
-            $sformatf("source %0d: no first cell %0d cycles after its slot's round started", p,
-                      p));
+
+      // The placement: one first word in the first slot of its slot's release, on its cycle
+      check(placed_count[p] == 1 && placed_offset[p] == offset[p],
+            $sformatf("source %0d: %0d first words in the first slot of a release, the last at t + %0d, planned one at t + %0d",
+                      p, placed_count[p], placed_offset[p], offset[p]));
+      if (placed_group[p] >= 0) begin
+        longint unsigned placed_ts;
+        placed_ts = StartTs + longint'(4 * (placed_group[p] / GapGroups));
+        check(gap_word_at(p, placed_ts, placed_group[p] % GapGroups, 0) ==
+              gap_cell_at(p, placed_ts, placed_group[p] % GapGroups),
+              $sformatf("source %0d group %0d: cell 0 not sent back to back", p,
+                        placed_group[p]));
+        check(kept[p][placed_group[p]] == (offset[p] > Read0Made),
+              $sformatf("source %0d group %0d at t + %0d: model %s it", p, placed_group[p],
+                        offset[p], kept[p][placed_group[p]] ? "keeps" : "drops"));
+      end
     end
+    check(placed_group[0] >= 0 && placed_group[0] == placed_group[1],
+          $sformatf("placed groups %0d and %0d, expected one group at both sources",
+                    placed_group[0], placed_group[1]));
+
+    // Reads of a release are late only under link backpressure, which a cell waiting past its
+    // slot would show
+    sent_total = 0;
+    for (int p = 0; p < Sources; p++)
+      for (int i = 0; i < Frames * GapGroups; i++) sent_total += kept[p][i] ? 16 : 0;
+    $display("step: %0d heads injected, %0d outside their slot", gap_heads, gap_heads_late);
+`ifndef EUF_TB_IDEAL
+    check(gap_heads == sent_total,
+          $sformatf("%0d heads injected, %0d cells kept", gap_heads, sent_total));
+    check(gap_heads_late == 0,
+          $sformatf("%0d heads outside their slot (link backpressure)", gap_heads_late));
+`endif
 
     // Blocks and counters against those groups
     delivered = 0;
@@ -695,6 +812,9 @@
     check(gap_count(GAP_ROUND) == delivered && gap_have_decisions == delivered,
           $sformatf("%0d rounds and %0d HAVE decisions seen at tile 0, %0d groups kept",
                     gap_count(GAP_ROUND), gap_have_decisions, delivered));
+    check(gap_count(GAP_SKIP) == zero_groups,
+          $sformatf("%0d skips seen at tile 0, %0d groups lost at every source",
+                    gap_count(GAP_SKIP), zero_groups));
 `ifndef EUF_TB_IDEAL
     for (int t = 0; t < P; t++) begin
       int sent;
@@ -715,6 +835,16 @@
     check_monitors(1'b0);
     check(u_mon.ready_low_cycles == 0,
           $sformatf("ingress tready low in %0d cycles", u_mon.ready_low_cycles));
+  endtask
+
+  // First words at the round start and the cycle after, before read 0: dropped at both sources.
+  task automatic test_gap_step();
+    gap_step_run('{0, 1});
+  endtask
+
+  // First words in t + 3, the first cycle after read 0 is made, and in t + 4: kept.
+  task automatic test_gap_step_after();
+    gap_step_run('{3, 4});
   endtask
 
   // Frame jump. Every port ends frames 0 and 1 with tlast on the first beat of group 40, so
@@ -1145,6 +1275,7 @@
 
   `EUF_TOP_TEST("gap_load_back", test_gap_load_back())
   `EUF_TOP_TEST("gap_step", test_gap_step())
+  `EUF_TOP_TEST("gap_step_after", test_gap_step_after())
   `EUF_TOP_TEST("gap_jump", test_gap_jump())
   `EUF_TOP_TEST("gap_wake", test_gap_wake())
   `EUF_TOP_TEST("gap_wake_walk", test_gap_wake_walk())
