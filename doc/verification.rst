@@ -506,14 +506,15 @@ staging after the pointer has jumped without it and lower the drain bound under 
 ports, so all run at 2x2.
 
 A pointer change is decided at the end of phase 7 and is in force from phase 0. Lateness is
-judged at the first beat of a group and the state of its slot at its first cell, which the
-eighth beat completes, and each against the pointer in force in that cycle. An on-time group is
-therefore never dropped, and every drop is counted once under its own cause. The bench places a
-beat at an exact cycle because every F-engine restarts its rate pattern after its start delay.
-It records the cycle of every group's first and eighth beat at the ports, takes the rounds from
-``rnd_start`` and the skips and frame jumps from the barrier rule applied to the vector that
-tile 0 takes (``u_mode.obs_vec_taken``). Each test checks that its beats landed where it put
-them and fails if one did not.
+judged at the first beat of a group and the state of its slot at the first word of its first
+cell, which reaches the staging 4 cycles after the cell's fourth beat, and each against the
+pointer in force in that cycle. An on-time group is therefore never dropped but for lack of
+room, and every drop is counted once under its own cause. The bench places a beat at an exact
+cycle because every F-engine restarts its rate pattern after its start delay. It records the
+cycle of every group's first and eighth beat and of every cell's fourth beat at the ports, takes
+the rounds from ``rnd_start`` and the skips and frame jumps from the barrier rule applied to the
+vector that tile 0 takes (``u_mode.obs_vec_taken``). Each test checks that its beats landed
+where it put them and fails if one did not.
 
 ======================  =====  ====================================================  =========
 make test name          Mesh   What it checks                                        Status
@@ -527,17 +528,25 @@ top_gap_load_back       2x2    the fabric halts with the pointer at (frame 0, 40
                                to 24 are late (LATE 25 at each port), group 25 on
                                is kept, the pointer skips 25 groups, every sample
                                and counter, LINK_DOWN twice per port
-top_gap_step            2x2    two sources, every X-engine stopped until the         fails,
-                               staging is full and one group has overflowed, then    known
-                               rounds every 128 cycles against groups every 136.     issue
-                               The first cell of the first group into a slot whose
-                               group's round has started is complete in the first
-                               cycle of that step (source 0) and the cycle after
-                               (source 1), and the next group of source 0 begins in
-                               the cycle after its step. The groups kept and lost
-                               follow from the staging rules and the pointer
-                               changes seen: every mask, OVERFLOW, LATE, ROUNDS,
-                               SKIPS, CELLS_SENT, CELLS_RECV and MASKED exactly
+top_gap_step            2x2    two sources, every X-engine stopped until the         passes
+                               staging is full and one group has overflowed, then
+                               rounds every 128 cycles against groups every 136.
+                               The first word of the first group into a slot whose
+                               group's round starts in t reaches the staging in t
+                               (source 0) and t + 1 (source 1), before read 0 in
+                               t + 2, so that group (50) is dropped at both sources
+                               with one OVERFLOW each (11 per source, ROUNDS 117,
+                               SKIPS 11). Every other group follows from the
+                               staging rules and the pointer changes seen, and
+                               every later cell into a releasing slot must come
+                               after its read. Every mask, OVERFLOW, LATE, ROUNDS,
+                               SKIPS, CELLS_SENT, CELLS_RECV and MASKED exactly,
+                               and every VN0 head in its own slot
+top_gap_step_after      2x2    as top_gap_step with the first words of group 50 in   passes
+                               t + 3 (source 0) and t + 4 (source 1), after read 0
+                               is made, so the group takes the freed positions and
+                               is kept at both sources (OVERFLOW 10 per source,
+                               ROUNDS 118, SKIPS 10)
 top_gap_jump            2x2    frames 0 and 1 end with tlast on the first beat of    passes
                                group 40 (LEN_ERR twice per port), so the pointer
                                jumps to the next frame once its header arrives.
@@ -597,22 +606,23 @@ two sources a round takes eight cells of an egress ring, so the rounds still run
 which the case needs. The run passes all 2,609 checks of the bench with every assertion on
 (``make build/test/top_gap_drain_lower.rc``).
 
-The one failure on the RTL of this release is this.
-
-* top_gap_step: group 50 of both sources is dropped and counted as OVERFLOW (11 per source
-  against 10, ROUNDS 117 against 118). Every other group and counter is as predicted. The test
-  expects the group kept, while the interface specification (section Staging and lateness)
-  gives it OVERFLOW: a group arriving into a slot whose group is being released takes, for its
-  cell j, the position freed by the j-th read of the old group, and if that read has not
-  happened yet the rest of the group is dropped with one OVERFLOW. At tile 0 the first word of
-  group 50 reaches the staging in the cycle in which the round of group 18 starts on its slot,
-  and at tile 1 one cycle later. Read 0 of group 18 is requested in the cycle after the start
-  and counts at the edge after that, so neither first cell finds it made. The test's rule
-  keeps every group whose slot's round has started and has no term for the read. The
-  specification does not say in which cycle read j of a round is made, so the outcome of a
-  first cell in the first cycles of a release cannot be derived from it. For the first cell in
-  the start cycle itself no read can have been made, and OVERFLOW is the only outcome it allows.
-  The test stays in ``KNOWN_FAIL`` unchanged.
+The two step tests take the outcome of a first cell into a releasing slot from the read timing
+of the interface specification, section Staging and lateness. With ``rnd_start`` in cycle t,
+read 0 is made in t + 2, read 1 in t + 6 and read j of 2 or more in t + 8j - 6, so a first word
+in t + 2 or earlier drops the group with one OVERFLOW, and one in t + 3 or later keeps it when
+no link backpressure delays the reads. The reads are not observation points, so the bench rules
+out the backpressure instead: every VN0 head must enter the router within its own slot of its
+round (``u_inj.obs_head`` and its tag against ``rnd_start``), and the number of heads must equal
+the cells kept (3,744 in top_gap_step, 3,776 in top_gap_step_after). Each placement must be the
+only first word in the first slot of a release at its source, on its planned cycle, with cell 0
+sent back to back. top_gap_step passes all 1,466 checks and top_gap_step_after all 1,496 (``make
+build/test/top_gap_step.rc`` and ``make build/test/top_gap_step_after.rc``). The absence of
+backpressure is inferred from the heads, not seen at the reads themselves. The same case was
+also run by hand, outside the suite, with first words in t + 2 at source 0 and t + 7 at source
+1. Group 50 was dropped at source 0 with one OVERFLOW. At source 1 it arrived before its slot's
+release and overflowed, and group 51 was kept there in t + 7. Every counter and mask was as the
+rules predict. Only the case's own check that both placements hit one group failed, as it must
+for that pair of cycles.
 
 Functional coverage
 -------------------
@@ -2169,9 +2179,6 @@ Known issues
   router flits jobs are not decided, so flit conservation inside a router is not proved and
   ``make formal`` fails on them. No job proves the receiver side of VN1 VC1 at the local
   output (control block and the tiles' own return).
-* top_gap_step fails because it expects a group kept whose first cell meets its slot's release
-  before the first read, which the interface specification counts as OVERFLOW (section Test
-  plan). It is in ``KNOWN_FAIL``.
 * top_gap_jump passes on this release. A frame jump leaves no slot whose judgement differs
   between the old and the new pointer in any state we could build, so the test shows arrivals
   at a jump kept but cannot show the staging fault there.
