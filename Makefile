@@ -7,7 +7,7 @@ RTL_F := rtl/euf_top.f
 INC := +incdir+rtl/include
 SEED ?= 1
 
-.PHONY: all lint test fcov elab formal formal-mutants model mutants synth pnr tile-synth gates gates-equiv gates-sim coverage coverage-report clean tools-check tool-versions
+.PHONY: all lint test fcov elab formal formal-mutants model mutants synth pnr-synth pnr gates gates-equiv gates-sim coverage coverage-report clean tools-check tool-versions
 all: lint test elab
 
 tool-versions:
@@ -76,45 +76,45 @@ synth:
 	  || { cat $(SYNTH_DIR)/summary.txt; exit 1; }
 	@cat $(SYNTH_DIR)/summary.txt
 
-# TILE SYNTHESIS
-# One interior tile of the array for the layout flow, by the same script and settings, with the
-# tile's own parameters and constraints. The inner stages are kept for equivalence checking.
-TILE_SYNTH_DIR := $(BUILD)/pnr/synth
+# LAYOUT SYNTHESIS
+# The 2x2 array for the layout flow, by the same script, settings and constraints as make synth,
+# with the array size of rtl/euf_top_2x2.f. The inner stages are kept for equivalence checking.
+PNR_SYNTH_DIR := $(BUILD)/pnr/synth
 
-tile-synth: $(TILE_SYNTH_DIR)/summary.txt
+pnr-synth: $(PNR_SYNTH_DIR)/summary.txt
 
-$(TILE_SYNTH_DIR)/summary.txt: $(VERILOG_FILES) $(EUF_TILE_SDC) syn/config.mk tools/synth.tcl
-	@mkdir -p $(TILE_SYNTH_DIR)
-	@echo "synthesis of $(EUF_TILE_NAME), log in $(TILE_SYNTH_DIR)/synth.log"
-	@SYN_TOP=$(EUF_TILE_NAME) SYN_SOURCES="$(VERILOG_FILES)" SYN_INCLUDES="$(VERILOG_INCLUDE_DIRS)" \
-	  SYN_PARAMS="$(EUF_TILE_PARAMS)" SYN_LIBS="$(EUF_WC_CELL_LIBS)" \
-	  SYN_MACRO_LIBS="$(ADDITIONAL_LIBS)" SYN_TECH_LEF="$(EUF_TECH_LEF)" SYN_SDC="$(EUF_TILE_SDC)" \
-	  SYN_DONT_USE="$(EUF_DONT_USE)" SYN_THREADS=$(SYNTH_THREADS) SYN_OUT=$(TILE_SYNTH_DIR) \
-	  SYN_STAGES=$(abspath $(TILE_SYNTH_DIR))/stages \
-	  EUF_IDEAL_RESET=1 $(SYNTH) > $(TILE_SYNTH_DIR)/synth.log 2>&1 \
-	  || { tail -n 20 $(TILE_SYNTH_DIR)/synth.log; exit 1; }
-	@$(SYNTH_SUMMARY) $(TILE_SYNTH_DIR) > $(TILE_SYNTH_DIR)/summary.tmp \
-	  || { cat $(TILE_SYNTH_DIR)/summary.tmp; exit 1; }
-	@mv $(TILE_SYNTH_DIR)/summary.tmp $@
+$(PNR_SYNTH_DIR)/summary.txt: $(VERILOG_FILES) $(SDC_FILE) syn/config.mk rtl/euf_top_2x2.f tools/synth.tcl
+	@mkdir -p $(PNR_SYNTH_DIR)
+	@echo "synthesis of the 2x2 $(DESIGN_NAME), log in $(PNR_SYNTH_DIR)/synth.log"
+	@SYN_TOP=$(DESIGN_NAME) SYN_SOURCES="$(VERILOG_FILES)" SYN_INCLUDES="$(VERILOG_INCLUDE_DIRS)" \
+	  SYN_PARAMS="$(EUF_PNR_PARAMS)" SYN_LIBS="$(EUF_WC_CELL_LIBS)" \
+	  SYN_MACRO_LIBS="$(ADDITIONAL_LIBS)" SYN_TECH_LEF="$(EUF_TECH_LEF)" SYN_SDC="$(SDC_FILE)" \
+	  SYN_DONT_USE="$(EUF_DONT_USE)" SYN_THREADS=$(SYNTH_THREADS) SYN_OUT=$(PNR_SYNTH_DIR) \
+	  SYN_STAGES=$(abspath $(PNR_SYNTH_DIR))/stages \
+	  EUF_IDEAL_RESET=1 $(SYNTH) > $(PNR_SYNTH_DIR)/synth.log 2>&1 \
+	  || { tail -n 20 $(PNR_SYNTH_DIR)/synth.log; exit 1; }
+	@$(SYNTH_SUMMARY) $(PNR_SYNTH_DIR) > $(PNR_SYNTH_DIR)/summary.tmp \
+	  || { cat $(PNR_SYNTH_DIR)/summary.tmp; exit 1; }
+	@mv $(PNR_SYNTH_DIR)/summary.tmp $@
 	@cat $@
 
 # LAYOUT
-# The stock flow takes the tile netlist from the floorplan to GDS in its own folder, outside
+# The stock flow takes the 2x2 netlist from the floorplan to GDS in its own folder, outside
 # the repository. Its synthesis stages are skipped by naming their outputs as old (-o).
 PNR_DIR := $(BUILD)/pnr
 PNR_FLOW_DIR := $(PNR_DIR)/flow
-PNR_RESULTS = $(abspath $(PNR_FLOW_DIR))/results/$(PLATFORM)/$(EUF_TILE_NAME)/base
-PNR_REPORTS = $(abspath $(PNR_FLOW_DIR))/reports/$(PLATFORM)/$(EUF_TILE_NAME)/base
-PNR_LOGS = $(abspath $(PNR_FLOW_DIR))/logs/$(PLATFORM)/$(EUF_TILE_NAME)/base
+PNR_RESULTS = $(abspath $(PNR_FLOW_DIR))/results/$(PLATFORM)/$(DESIGN_NAME)/base
+PNR_REPORTS = $(abspath $(PNR_FLOW_DIR))/reports/$(PLATFORM)/$(DESIGN_NAME)/base
+PNR_LOGS = $(abspath $(PNR_FLOW_DIR))/logs/$(PLATFORM)/$(DESIGN_NAME)/base
 PNR_CORES ?= 4
 
-pnr: tile-synth
+pnr: pnr-synth
 	@mkdir -p $(PNR_RESULTS)
-	@cp -p $(TILE_SYNTH_DIR)/netlist.v $(PNR_RESULTS)/1_2_yosys.v
-	@cp -p $(EUF_TILE_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
-	@echo "layout of $(EUF_TILE_NAME), log in $(PNR_DIR)/flow.log"
+	@cp -p $(PNR_SYNTH_DIR)/netlist.v $(PNR_RESULTS)/1_2_yosys.v
+	@cp -p $(SDC_FILE) $(PNR_RESULTS)/1_2_yosys.sdc
+	@echo "layout of the 2x2 $(DESIGN_NAME), log in $(PNR_DIR)/flow.log"
 	@$(MAKE) -C $(PNR_FLOW_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
-	  NUM_CORES=$(PNR_CORES) SYNTH_NETLIST_FILES=$(abspath $(TILE_SYNTH_DIR))/netlist.v $(PNR_FLOW_TOOL) \
+	  NUM_CORES=$(PNR_CORES) SYNTH_NETLIST_FILES=$(abspath $(PNR_SYNTH_DIR))/netlist.v $(PNR_FLOW_TOOL) \
 	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc > $(PNR_DIR)/flow.log 2>&1 \
 	  || { tail -n 30 $(PNR_DIR)/flow.log; exit 1; }
 	@syn/pnr/summary.py $(PNR_REPORTS) $(PNR_LOGS) $(PNR_RESULTS) > $(PNR_DIR)/summary.txt \
@@ -122,45 +122,44 @@ pnr: tile-synth
 	@cat $(PNR_DIR)/summary.txt
 
 # GATE LEVEL
-# Outside CI, after make pnr. Equivalence checking proves the synthesized and the routed tile
-# netlists equal to the RTL. The routed netlist then takes the place of tile 5 in a build copy
-# of the array top and runs the end-to-end test from unknown values, with the platform's cell
-# models and the macro models of dv/gates. The RTL copy of the tile stays beside it for the
-# bench's observation points, and a watcher compares the two and checks that every control
-# output of the netlist is known once the tile leaves reset.
+# Outside CI, after make pnr. Equivalence checking proves the synthesized and the routed 2x2
+# netlists equal to the RTL. The routed netlist then drives every output of a build copy of the
+# array top and runs the end-to-end test at 2x2 from unknown values, with the platform's cell
+# models and the macro models of dv/gates. The RTL array stays in the copy for the bench's
+# observation points, and a watcher compares the two and checks that every control output of
+# the netlist is known once reset is released.
 GATES_DIR := $(BUILD)/gates
-GATE_TILE := 5
-GATE_TEST_ARGS := +TEST=e2e
+GATE_TEST_ARGS := +define+EUF_TB_MESH_X=2 +define+EUF_TB_MESH_Y=2 +TEST=e2e
 GATE_SEED ?= 1
 GATE_NETLIST = $(PNR_RESULTS)/6_final.v
 GATE_CELL_MODELS = $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v))
 GATE_RTL_FILES = $(filter-out %/euf_top.v,$(EUF_RTL_FILES))
-EQUIV_SETTINGS = EQ_TOP=$(EUF_TILE_NAME) EQ_SOURCES="$(VERILOG_FILES)" \
-  EQ_INCLUDES="$(VERILOG_INCLUDE_DIRS)" EQ_PARAMS="$(EUF_TILE_PARAMS)" \
+EQUIV_SETTINGS = EQ_TOP=$(DESIGN_NAME) EQ_SOURCES="$(VERILOG_FILES)" \
+  EQ_INCLUDES="$(VERILOG_INCLUDE_DIRS)" EQ_PARAMS="$(EUF_PNR_PARAMS)" \
   EQ_LIBS="$(EUF_WC_CELL_LIBS) $(ADDITIONAL_LIBS)" EQ_BOXES="$(EUF_MACROS)" \
-  EQ_HINTS=$(abspath $(TILE_SYNTH_DIR))/stages
+  EQ_HINTS=$(abspath $(PNR_SYNTH_DIR))/stages
 
 gates: gates-equiv gates-sim
 
 $(GATE_NETLIST):
-	@echo "no routed tile netlist in $(PNR_RESULTS): run make pnr first"; exit 1
+	@echo "no routed netlist in $(PNR_RESULTS): run make pnr first"; exit 1
 
-gates-equiv: tile-synth $(GATE_NETLIST)
-	@$(EQUIV_SETTINGS) EQ_NETLIST=$(TILE_SYNTH_DIR)/netlist.v EQ_DIR=$(GATES_DIR)/equiv_synth $(EQUIV)
+gates-equiv: pnr-synth $(GATE_NETLIST)
+	@$(EQUIV_SETTINGS) EQ_NETLIST=$(PNR_SYNTH_DIR)/netlist.v EQ_DIR=$(GATES_DIR)/equiv_synth $(EQUIV)
 	@$(EQUIV_SETTINGS) EQ_NETLIST=$(GATE_NETLIST) EQ_DIR=$(GATES_DIR)/equiv_routed $(EQUIV)
 
 gates-sim: $(GATE_NETLIST)
 	@mkdir -p $(GATES_DIR)
-	@python3 dv/scripts/gate_top.py --top rtl/top/euf_top.v --tile rtl/top/euf_tile.v \
-	  --gate-tile $(GATE_TILE) --netlist-module $(EUF_TILE_NAME)_routed --out $(GATES_DIR)/euf_top.v
-	@sed 's/^module $(EUF_TILE_NAME)\([ (]\)/module $(EUF_TILE_NAME)_routed\1/' $(GATE_NETLIST) \
-	  > $(GATES_DIR)/$(EUF_TILE_NAME)_routed.v
-	@grep -q '^module $(EUF_TILE_NAME)_routed' $(GATES_DIR)/$(EUF_TILE_NAME)_routed.v \
-	  || { echo "no module $(EUF_TILE_NAME) in $(GATE_NETLIST)"; exit 1; }
+	@python3 dv/scripts/gate_top.py --top rtl/top/euf_top.v --netlist-module $(DESIGN_NAME)_routed \
+	  --params $(EUF_PNR_PARAMS) --out $(GATES_DIR)/euf_top.v
+	@sed 's/^module $(DESIGN_NAME)\([ (]\)/module $(DESIGN_NAME)_routed\1/' $(GATE_NETLIST) \
+	  > $(GATES_DIR)/$(DESIGN_NAME)_routed.v
+	@grep -q '^module $(DESIGN_NAME)_routed' $(GATES_DIR)/$(DESIGN_NAME)_routed.v \
+	  || { echo "no module $(DESIGN_NAME) in $(GATE_NETLIST)"; exit 1; }
 	@{ grep -v '^-f rtl/euf_top.f' dv/tb/top/top.f | grep -v '^dv/tb/top/tb_top.sv'; \
 	  printf '%s\n' $(GATE_RTL_FILES) $(abspath $(GATES_DIR))/euf_top.v $(GATE_CELL_MODELS) \
 	  dv/gates/fakeram7_256x256.v dv/gates/fakeram7_64x256.v dv/gates/euf_gate_watch.sv \
-	  $(abspath $(GATES_DIR))/$(EUF_TILE_NAME)_routed.v dv/tb/top/tb_top.sv; } > $(GATES_DIR)/gates.f
+	  $(abspath $(GATES_DIR))/$(DESIGN_NAME)_routed.v dv/tb/top/tb_top.sv; } > $(GATES_DIR)/gates.f
 	@echo "gate-level test, log in $(GATES_DIR)/sim.log"
 	@$(SIM) $(SIM_FLAGS) $(GATE_SIM_FLAGS) -f $(GATES_DIR)/gates.f --top tb_top --seed $(GATE_SEED) \
 	  $(GATE_TEST_ARGS) > $(GATES_DIR)/sim.log 2>&1; echo $$? > $(GATES_DIR)/sim.rc

@@ -17,6 +17,11 @@ export VERILOG_INCLUDE_DIRS = $(EUF_HOME)/rtl/include
 export SDC_FILE = $(EUF_HOME)/syn/euf_top.sdc
 export VERILOG_TOP_PARAMS = MESH_X 4 MESH_Y 4 STG_BYTES 65536
 
+# LAYOUT SIZE
+# The layout flow takes the 2x2 array with 8 KB of staging per port, with the parameters of
+# its file list.
+EUF_PNR_PARAMS = $(shell sed -n 's/^-G\([A-Z_]*\)=\([0-9]*\)$$/\1 \2/p' $(EUF_HOME)/rtl/euf_top_2x2.f)
+
 # MACROS
 EUF_MACROS = fakeram7_256x256 fakeram7_64x256
 export ADDITIONAL_LEFS = $(foreach m,$(EUF_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
@@ -39,10 +44,3 @@ EUF_WC_CELL_LIBS = $(addprefix $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_, \
     SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
 EUF_TECH_LEF = $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef
 EUF_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
-
-# TILE
-# The layout flow takes one interior tile of the 4x4 array (X=1, Y=1) with its full staging,
-# synthesized with the parameters that the array gives it and constrained by its own SDC.
-EUF_TILE_NAME = euf_tile
-EUF_TILE_PARAMS = P 16 MESH_X 4 TILE 5 STG_BYTES 65536 FLIT_W 256
-EUF_TILE_SDC = $(EUF_HOME)/syn/euf_tile.sdc

@@ -3,19 +3,16 @@ include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
 # The flow exports the platform folder only where it chooses the folder itself.
 export PLATFORM_DIR
 
-export DESIGN_NAME = $(EUF_TILE_NAME)
-export DESIGN_NICKNAME = $(EUF_TILE_NAME)
-export VERILOG_TOP_PARAMS = $(EUF_TILE_PARAMS)
-export SDC_FILE = $(EUF_TILE_SDC)
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export VERILOG_TOP_PARAMS = $(EUF_PNR_PARAMS)
 
 # FLOORPLAN
-# The twelve macros take about a fifth of the core, and the utilization is set low enough for
-# their halos and the channels between them.
+# The 24 macros take about a third of the cell and macro area, and the utilization is set low
+# enough for their halos and the channels between them.
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
-export IO_CONSTRAINTS = $(EUF_HOME)/syn/pnr/io.tcl
 
 # TIMING REPAIR
 # Hold is padded to 20 ps at both corners so that routing and extraction do not undo it.

@@ -56,6 +56,7 @@ report_checks -path_delay max -corner WC -group_path_count 10 -format end \
 report_checks -path_delay min -corner BC -group_path_count 10 -format end \
   > $::env(REPORTS_DIR)/hold_ends_bc.rpt
 report_checks -path_delay max -corner WC > $::env(REPORTS_DIR)/setup_path_wc.rpt
-report_checks -path_delay max -corner WC \
-  -from [get_ports {link_in_flit[*] link_in_la[*] link_out_credit[*] ntf_from_*}] \
-  > $::env(REPORTS_DIR)/link_input_path_wc.rpt
+report_checks -path_delay max -corner WC -from [all_inputs] \
+  > $::env(REPORTS_DIR)/input_path_wc.rpt
+report_checks -path_delay min -corner BC -from [all_inputs] \
+  > $::env(REPORTS_DIR)/input_hold_path_bc.rpt
