@@ -1,4 +1,4 @@
-// Lockstep and known-value checks of a gate-level tile beside its RTL copy.
+// Lockstep and known-value checks of a gate-level netlist beside its RTL copy.
 module euf_gate_watch #(
     parameter int CONTROL_W = 1,
     parameter int DATA_W = 1
@@ -12,7 +12,7 @@ module euf_gate_watch #(
 );
 
   // COUNTS
-  // The first edge with the tile's reset high is the first at which the outputs must hold.
+  // The first edge with reset released is the first at which the outputs must hold.
   int unsigned cycles_checked;
   int unsigned unknown_cycles;
   int unsigned mismatch_cycles;
@@ -38,20 +38,20 @@ module euf_gate_watch #(
     if (out_of_reset) begin
       cycles_checked++;
       if ($isunknown(gate_control)) begin
-        if (unknown_cycles == 0) $error("gate tile: a control output is unknown after reset");
+        if (unknown_cycles == 0) $error("gate netlist: a control output is unknown after reset");
         unknown_cycles++;
       end
       if (differs({rtl_control, rtl_data}, {gate_control, gate_data})) begin
-        if (mismatch_cycles == 0) $error("gate tile: an output differs from the RTL tile");
+        if (mismatch_cycles == 0) $error("gate netlist: an output differs from the RTL");
         mismatch_cycles++;
       end
     end
   end
 
   final begin
-    $display("gate tile: %0d cycles checked, %0d with an unknown control output, %0d with a difference",
+    $display("gate netlist: %0d cycles checked, %0d with an unknown control output, %0d with a difference",
              cycles_checked, unknown_cycles, mismatch_cycles);
-    if (cycles_checked == 0) $error("gate tile: no cycle checked");
+    if (cycles_checked == 0) $error("gate netlist: no cycle checked");
   end
 
 endmodule
