@@ -1,9 +1,14 @@
 # Eufaula-CT constraints for synthesis and layout, times in ps.
 
 # CLOCK
+# The uncertainty stands for jitter and for the skew before the clock tree. A hold check
+# launches and captures on the same edge, so jitter does not enter it, and after the clock tree
+# the skew is timed from the propagated clock, so hold takes no uncertainty. The layout pads
+# hold by its own margin (HOLD_SLACK_MARGIN).
 set clock_period 2353
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 0 [get_clocks clk]
 
 # PORT BUDGETS
 # Every port is timed against clk with the budgets of syn/README.rst, section Budgets.
