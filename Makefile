@@ -100,7 +100,9 @@ $(PNR_SYNTH_DIR)/summary.txt: $(VERILOG_FILES) $(SDC_FILE) syn/config.mk rtl/euf
 
 # LAYOUT
 # The stock flow takes the 2x2 netlist from the floorplan to GDS in its own folder, outside
-# the repository. Its synthesis stages are skipped by naming their outputs as old (-o).
+# the repository. Its synthesis stages are skipped by naming their outputs as old (-o), which
+# would also keep the stages after them from a run on an older netlist, so every run starts in
+# an empty folder.
 PNR_DIR := $(BUILD)/pnr
 PNR_FLOW_DIR := $(PNR_DIR)/flow
 PNR_RESULTS = $(abspath $(PNR_FLOW_DIR))/results/$(PLATFORM)/$(DESIGN_NAME)/base
@@ -109,6 +111,7 @@ PNR_LOGS = $(abspath $(PNR_FLOW_DIR))/logs/$(PLATFORM)/$(DESIGN_NAME)/base
 PNR_CORES ?= 4
 
 pnr: pnr-synth
+	@rm -rf $(PNR_FLOW_DIR)
 	@mkdir -p $(PNR_RESULTS)
 	@cp -p $(PNR_SYNTH_DIR)/netlist.v $(PNR_RESULTS)/1_2_yosys.v
 	@cp -p $(SDC_FILE) $(PNR_RESULTS)/1_2_yosys.sdc
