@@ -137,10 +137,12 @@ GATE_SEED ?= 1
 GATE_NETLIST = $(PNR_RESULTS)/6_final.v
 GATE_CELL_MODELS = $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v))
 GATE_RTL_FILES = $(filter-out %/euf_top.v,$(EUF_RTL_FILES))
+# The checker gives the synthesis hints a share of its wall budget. At 7,200 s that share ran
+# out on the 2x2 array and the run ended without an answer, so the budget is 14,400 s.
 EQUIV_SETTINGS = EQ_TOP=$(DESIGN_NAME) EQ_SOURCES="$(VERILOG_FILES)" \
   EQ_INCLUDES="$(VERILOG_INCLUDE_DIRS)" EQ_PARAMS="$(EUF_PNR_PARAMS)" \
   EQ_LIBS="$(EUF_WC_CELL_LIBS) $(ADDITIONAL_LIBS)" EQ_BOXES="$(EUF_MACROS)" \
-  EQ_HINTS=$(abspath $(PNR_SYNTH_DIR))/stages
+  EQ_HINTS=$(abspath $(PNR_SYNTH_DIR))/stages EQ_BUDGET_S=14400
 
 gates: gates-equiv gates-sim
 
