@@ -7,7 +7,7 @@ RTL_F := rtl/euf_top.f
 INC := +incdir+rtl/include
 SEED ?= 1
 
-.PHONY: all lint test fcov elab formal formal-mutants model mutants synth pnr-synth pnr gates gates-equiv gates-sim coverage coverage-report clean tools-check tool-versions
+.PHONY: all lint test fcov elab formal formal-mutants model mutants synth pnr-synth pnr gates gates-equiv gates-equiv-synth gates-equiv-routed gates-sim coverage coverage-report clean tools-check tool-versions
 all: lint test elab
 
 tool-versions:
@@ -149,8 +149,12 @@ gates: gates-equiv gates-sim
 $(GATE_NETLIST):
 	@echo "no routed netlist in $(PNR_RESULTS): run make pnr first"; exit 1
 
-gates-equiv: pnr-synth $(GATE_NETLIST)
+gates-equiv: gates-equiv-synth gates-equiv-routed
+
+gates-equiv-synth: pnr-synth
 	@$(EQUIV_SETTINGS) EQ_NETLIST=$(PNR_SYNTH_DIR)/netlist.v EQ_DIR=$(GATES_DIR)/equiv_synth $(EQUIV)
+
+gates-equiv-routed: pnr-synth $(GATE_NETLIST)
 	@$(EQUIV_SETTINGS) EQ_NETLIST=$(GATE_NETLIST) EQ_DIR=$(GATES_DIR)/equiv_routed $(EQUIV)
 
 gates-sim: $(GATE_NETLIST)
