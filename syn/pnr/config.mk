@@ -7,7 +7,7 @@ export DESIGN_NICKNAME = $(DESIGN_NAME)
 export VERILOG_TOP_PARAMS = $(EUF_PNR_PARAMS)
 
 # FLOORPLAN
-# The 24 macros take about a third of the cell and macro area, and the utilization is set low
+# The 24 macros take about 43% of the synthesized area, and the utilization is set low
 # enough for their halos and the channels between them.
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
