@@ -1210,15 +1210,16 @@ order (``dv/formal/order.sby``)
 Job      Result                                      Time         Concurrent twins
 =======  ==========================================  ===========  ====================
 order    proved unbounded by k-induction at 6 steps  575 s,       ``a_same_vector``,
-         (3 cycles)                                  1,204 s      ``a_vector_is_or``,
-                                                                  ``a_same_cfg``,
+         (3 cycles)                                  1,204 s,     ``a_vector_is_or``,
+                                                     278 s        ``a_same_cfg``,
                                                                   ``a_same_round``,
                                                                   ``a_same_phase``
 =======  ==========================================  ===========  ====================
 
 The order job uses the Yices engine of smtbmc. Its times are runs of the job alone through
-``dv/formal/run.sh``, on the previous release's RTL (575 s) and on the RTL as released
-(1,204 s), on this machine while other jobs kept all eight cores busy (a load of 40 to 70).
+``dv/formal/run.sh``, on the RTL of two earlier releases (575 s and 1,204 s, while other jobs
+kept all eight cores busy, a load of 40 to 70) and on the RTL of this release with its staging
+fixes (278 s, with the sequencer sample job beside it on six cores).
 Reading and preparing the design took five to fifteen minutes of each.
 
 The twins are in the bound top checker (``dv/checkers/euf_top_chk.sv``), which every
