@@ -66,7 +66,8 @@ same round boundary at every tile:
   group detection, and a link-down timer. The AXI inputs land on flops of the free-running
   clock.
 - A 64 KB skew buffer per port (32 groups of 16 channels) that absorbs 4,096 cycles of
-  F-engine skew and drops late or overflowing groups with counters.
+  F-engine skew, judges every arrival against the pointer in force in its own cycle, and drops
+  late or overflowing groups with one count each.
 - A deterministic TDM all-to-all schedule with a shadow table, and a reference schedule as the
   reset value at 4x4.
 - A 5-port router with XY routing, two virtual networks (VN0 data, VN1 control and counter
@@ -102,7 +103,9 @@ make -j$(nproc) -k lint test elab && make mutants
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the 4x4 and 2x2 builds |
-| `make test` | unit benches and top-level tests in the simulator, with assertions on |
+| `make test` | unit benches and top-level tests in the simulator, with assertions on; each bench is built once per set of build options and its tests run from that build, longest first |
+| `make test-times` | build and run times of the last `make test`, by test (outside CI) |
+| `make test-order` | writes `dv/tests/times.tsv`, the longest-first order of `make test`, from those times (outside CI) |
 | `make elab` | synthesis lint of the whole design: no latch outside the clock gate, no loop, no undriven or multiply driven net |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on its own copy of the tree |
 | `make fcov` | the functional coverage bins merged over the logs of `make test` (outside CI) |
@@ -110,13 +113,18 @@ make -j$(nproc) -k lint test elab && make mutants
 | `make formal` | the SymbiYosys jobs on the 2x2 array (outside CI) |
 | `make model` | the Murphi protocol models (outside CI, needs the `rumur` package) |
 | `make synth` | synthesis of the full 4x4 array at the slow corner of ASAP7 (outside CI, 10 to 16 minutes, 7 GB) |
-| `make pnr` | synthesis and layout of one interior tile to GDS at the WC and BC corners (outside CI, about 25 minutes on four cores) |
-| `make gates` | equivalence of the synthesized and routed tile netlists with the RTL, and the end-to-end test with the routed tile in the array (outside CI, after `make pnr`) |
+| `make pnr-synth` | synthesis of the 2x2 array with 8 KB of staging for the layout, with the stages that equivalence checking needs (outside CI) |
+| `make pnr` | synthesis and layout of the 2x2 array with 8 KB of staging to GDS at the WC and BC corners (outside CI, about 30 minutes on four cores) |
+| `make gates` | equivalence of the synthesized and routed 2x2 netlists with the RTL, and the end-to-end test at 2x2 on the routed netlist from unknown values (outside CI, after `make pnr`, about 11 minutes) |
 
 ## Measured results
 
 Each figure comes from `make test` (the test named) on the 4x4 array at 425 MHz simulated
-time. The figures were measured again after the staging and ingress rework.
+time. The throughput, bypass, idle-tile and skew figures were measured again on the RTL of
+this release (top_target1, top_target1_44, top_target3_bypass, top_target3_bypass_44,
+top_target3_idle, top_target4_skew and top_skew_past, same figures as before but the staging
+enable). The latency and notification figures and the reference-schedule throughput are from
+the previous release.
 
 | target | requirement | measured | test |
 | --- | --- | --- | --- |
@@ -135,53 +143,56 @@ of every schedule table at 4x4. The rotation schedule also meets targets 1 and 2
 
 ## Implementation
 
-The full 4x4 array is synthesized whole. It is too large for the layout flow in one piece, so
-`make pnr` lays out one tile, the unit that the array repeats: tile 5 (X=1, Y=1) with 64 KB of
-staging, from the same config and the tile's own SDC. `syn/README.rst` gives the budgets, the
-paths and the full tables. The figures below are of the RTL before the staging fixes of release
-1.0 (arrivals after a pointer move, the jump judgement with the clock off). On the fixed RTL
-only `make tile-synth` was run again: worst setup slack +195.9 ps at the slow corner with ideal
-clocks (the router, as before), no failing endpoint and no staging or ingress endpoint within
-235 ps. `make synth`, `make pnr` and `make gates` were not run again.
+The full 4x4 array is synthesized whole (`make synth`). The layout flow takes the 2x2 array
+(`MESH_X` = `MESH_Y` = 2, four ports) with 8 KB of staging per port (`rtl/euf_top_2x2.f`) from
+the same `syn/config.mk` and `syn/euf_top.sdc`, at 425 MHz with the WC and BC corners.
+`syn/README.rst` gives the budgets, the constraints with the reason for every exception, and
+the full tables. Every figure below is of the RTL of this release.
 
 | item | result | target |
 | --- | --- | --- |
-| array cells | 2,144,076 (560,233 registers), 774,231 um2 with 192 SRAM macros | `make synth` |
-| array worst setup slack, slow corner, ideal clocks | +114.9 ps, no failing endpoint | `make synth` |
-| tile die | 361.51 x 361.51 um, 41.8% utilization, 185,185 cells, 12 macros | `make pnr` |
-| tile setup slack at WC, hold slack at BC | +122.5 ps, +11.5 ps | `make pnr` |
-| tile router DRC and antenna violations | 0 and 0 | `make pnr` |
-| tile netlists against the RTL | synthesized and routed netlists proved equivalent | `make gates` |
-| gate-level test | routed tile 5 in the 4x4 array, started from unknown values: 3,072 blocks matched, 355 checks passed, no unknown control output and no difference to the RTL tile in 31,190 cycles | `make gates` |
+| 4x4 array cells | 2,160,458 (560,332 registers), 775,181 um2 with 192 SRAM macros | `make synth` |
+| 4x4 array worst setup slack, slow corner, ideal clocks | +65.6 ps, no failing endpoint | `make synth` |
+| 2x2 synthesis | 417,521 cells (113,370 registers), 24 SRAM macros, -33.9 ps with ideal clocks on 23 staging endpoints, all met after layout | `make pnr-synth` |
+| 2x2 die | 527.67 x 527.67 um, 42.7% utilization, 516,824 cells | `make pnr` |
+| 2x2 setup slack at WC, hold slack at BC | +371.9 ps (no negative slack), +18.0 ps | `make pnr` |
+| 2x2 power at WC | 85.0 mW | `make pnr` |
+| router DRC and antenna violations | 0 and 0 | `make pnr` |
+| 2x2 netlists against the RTL | synthesized and routed netlists proved equivalent, whole array | `make gates` |
+| gate-level test | routed 2x2 array, `top_e2e` from unknown values: 3,072 blocks matched, 115 checks passed, no unknown control output and no difference to the RTL in 28,985 cycles | `make gates` |
 
 ## Verification
 
 | check | result | target |
 | --- | --- | --- |
-| tests | 120 unit and top-level tests; the 108 of the previous run all passed in a CI run on a fresh clone, and the 12 staging cases of `dv/tests/suite_stg_gap.mk` were added with the staging fixes of release 1.0 | `make test` |
-| mutants | 39 deliberate test bugs: 38 killed by their tests, 1 (M02) waived as proved equivalent (M15 left the table with the staging fixes, its line gone; of the others, the 15 rows on the ingress and staging were run again on the fixed RTL, all killed) | `make mutants` |
-| functional coverage | 88 of 88 bins hit over one run of the suite (`doc/verification.rst`, section Functional coverage) | `make fcov` |
-| line and branch coverage | at least 95% of lines and branches in every unit with points, over the 93 runs of 96 that passed in Verilator on the previous release's RTL; every point not reached there now has a test or an exclusion (table below) | `make coverage` |
-| formal, order | proved unbounded by k-induction on the RTL as released (same notification vector at every tile in every decision phase, same active configuration and round) | `make formal` |
-| formal, credits | not decided: the base case holds to 8 steps, and the induction fails on a helper invariant of the injector's queue pointers | `make formal` |
-| formal, drain bound | proved unbounded by k-induction on the egress side of one tile (ejector and sequencer) under listed assumptions, each asserted in every top-level test; the sequencer's own bound and the whole-array check are open | `make formal` |
-| formal, sample once | not decided: the bit-level bounded check of 280 cycles on the 2x2 array reaches cycle 58 within the 1,800 s limit, short of the first block at about cycle 250; its SVA twin runs in every top-level test | `make formal` |
+| tests | 133 unit and top-level tests, none a known failure; every test of this release passed in its own run, and the whole suite was last run end to end in the two-core CI run below | `make test` |
+| mutants | 39 deliberate test bugs: 38 killed by their tests, 1 (M02) waived as proved equivalent; M15 left the table with the staging fixes, its line gone | `make mutants` |
+| functional coverage | 88 of 88 bins hit over one run of the suite on the previous release; not merged again on this release | `make fcov` |
+| line and branch coverage | 100% of lines and branches in every unit with the exclusions, over 129 of the 130 tests then in the suite, all run in Verilator on the RTL of this release (table below) | `make coverage` |
+| formal, order | proved unbounded by k-induction on the RTL of this release in 278 s (same notification vector at every tile in every decision phase, same active configuration and round) | `make formal` |
+| formal, credits | proved by units and links on the 2x2 build: the link contract at every injector, ejector, tile target and router (16 jobs, k-induction, 3 to 202 s each); flit conservation inside each router (4 jobs) not decided | `make formal` |
+| formal, drain bound | the ejector's release bound proved unbounded on one tile's egress side by five k-induction jobs with DRAIN free in every cycle and every other assumption asserted in every top-level test; the sequencer's own bound (drain_seq) not decided; the whole-array bound composed in `doc/verification.rst` | `make formal` |
+| formal, sample once | unit contracts: the sequencer link proved unbounded (147 s on this release's RTL); the ejector link not decided within 1,700 s; the ingress, staging, injector and router links not written; the SVA twin and the contract checkers run in every top-level test | `make formal` |
 | protocol models | the barrier model passes its six scenarios and the router model passes with the hold of buffered heads, and the rejected rules of both show their counterexamples | `make model` |
 
-The line and branch figures below come from a `make coverage` run on the RTL of the previous
-release with the staging unsplit, which ran all 96 tests then in the suite in Verilator (unit
-benches, smoke tests, 2x2 and 4x4 top-level tests) and merged the 93 that passed. Its 19 lines
-and branches not reached, all in the ingress and staging, have since got tests
-(`dv/tests/suite_cov.mk`) or rows in the exclusion table of `doc/verification.rst` (section
-Coverage). On the RTL as released only the 13 staging-bench tests were run again in Verilator:
-they reach 100% of the ingress lines and 98.7% of its branches, and with the exclusions 100% of
-the staging lines (394) and 98.3% of its branches (177 of 180). The full run was not repeated on
-the RTL as released.
+The line and branch figures come from one `make coverage` run on the RTL of this release, with
+five jobs, in 52 minutes beside other work on this machine. Of its 130 tests, 129 passed in
+Verilator. top_gap_step failed there on its old expectation, which has since been corrected
+to the interface specification. stg_gap_read0 and top_gap_step_after were added after the run.
+The three `look_take_reg` arms of the staging, which only a random start state reaches, are
+excluded with their reason, and an exclusion fails `make coverage` only when a run from reset
+reaches it.
+
+Verilator puts no coverage point on a continuous assignment, except the arms of a `?:`
+operator. 483 of the 836 continuous assignments of the RTL hold logic (572 lines), most of
+them in the router, staging, ejector, ingress and injector, and every clock enable of
+`euf_pwr` is one. `doc/verification.rst` (section Coverage) gives the count per unit. That
+logic is not measured by these figures.
 
 | Unit | Lines | Branches | Lines, with exclusions | Branches, with exclusions |
 |---|---|---|---|---|
-| euf_ing | 100.0% (233/233) | 98.7% (75/76) | 100.0% (233/233) | 98.7% (75/76) |
-| euf_stg | 97.7% (386/395) | 95.4% (185/194) | 97.7% (386/395) | 95.4% (185/194) |
+| euf_ing | 100.0% (237/237) | 100.0% (78/78) | 100.0% (237/237) | 100.0% (78/78) |
+| euf_stg | 99.5% (410/412) | 100.0% (186/186) | 100.0% (410/410) | 100.0% (183/183) |
 | euf_inj | 100.0% (239/239) | 100.0% (102/102) | 100.0% (239/239) | 100.0% (102/102) |
 | euf_rtr | 100.0% (210/210) | 100.0% (80/80) | 100.0% (210/210) | 100.0% (80/80) |
 | euf_ntf | 100.0% (12/12) | 100.0% (2/2) | 100.0% (12/12) | 100.0% (2/2) |
@@ -192,33 +203,31 @@ the RTL as released.
 | euf_csr | 100.0% (205/205) | 100.0% (60/60) | 100.0% (205/205) | 100.0% (60/60) |
 | euf_tgt | 100.0% (88/88) | 100.0% (16/16) | 100.0% (88/88) | 100.0% (16/16) |
 | euf_tile | 100.0% (5/5) | 100.0% (2/2) | 100.0% (5/5) | 100.0% (2/2) |
-| euf_top | no points | no points | no points | no points |
+| euf_top | 100.0% (5/5) | 100.0% (2/2) | 100.0% (5/5) | 100.0% (2/2) |
 | common | 100.0% (62/62) | 100.0% (28/28) | 100.0% (62/62) | 100.0% (28/28) |
 
 ## Known issues
 
-- `make synth` meets 425 MHz with ideal clocks and wires estimated by fan-out, with +114.9 ps
-  of slack. The figures of this flow have moved by more than 150 ps between runs of similar
-  RTL, and the whole array is not laid out, so the margin after layout is not known.
-- `make formal` fails, and it is not part of CI. The order job and the five drain-bound jobs
-  pass. The credits job is not decided (the induction fails on a helper, `queue_pointers`, and
-  one run takes about 43 minutes here), and the sample-once job, a bit-level bounded check of
-  280 cycles on the full 2x2 array, reaches cycle 58 within its 1,800 s limit. Its deliberate
-  test bug F2 is therefore shown caught only by the SVA twin in simulation. The drain bound is
-  proved on one tile's egress side, not on the whole array, and the sequencer's part of it
-  (`a_sequencer_frees`) is not proved. The formal environments are reduced (one configuration,
-  no halt or second commit, zero data besides the tracked sample), as `doc/verification.rst`
-  lists. This is the second attempt at these proofs, and the misses stand at these figures.
-- `make coverage` was run in full only on the previous release's RTL, where `top_commit_add`
-  stopped on the staging `a_select` assertion (refined since, as in the simulator, but not run
-  again in Verilator) and `top_dead_midcell` failed its round check with Verilator's random
-  skew. A whole run within 60 minutes on eight free cores was not shown. Three staging arms that
-  no run from reset reaches are counted as reached by the random-start tests and are not
-  excluded, and Verilator puts no point on a continuous assignment, so logic written that way is
-  not measured.
-- Layout, equivalence checking and the gate-level test cover one tile, not the whole array.
-  The equivalence proofs let an unknown of the RTL stand for any value, so they say nothing
-  about a read past the three entries of the injector's tables.
+- CI on a machine of two cores within 90 minutes is not shown. CI_TWO_CORE_LINE
+- `make formal` fails, and it is not part of CI. Six of its 30 jobs are not decided: the four
+  router flit-count jobs (induction at depth 2 ran past six minutes, a bounded check reached 8
+  cycles in 140 s), the sequencer's drain bound drain_seq (PDR reached frame 44 in 1,800 s) and
+  the ejector link of the sample chain (no answer from the induction step within 1,700 s, base
+  case passes). The ingress, staging, injector and router links of the sample chain have no job,
+  so from the ingress port to the ejector the sample property rests on the SVA twins and the
+  scoreboard. No job proves the receiver side of VN1 VC1 at the local output. The deliberate
+  test bug FS2 of the ejector link is shown caught only by a run with the bit-level engine by
+  hand. The unit proofs run at FLIT_W = 64 on the 2x2 build, with reduced environments
+  that `doc/verification.rst` lists.
+- The 4x4 array is synthesized but not laid out, so its margin after layout is not known. The
+  2x2 synthesis of the same RTL misses the clock by up to 33.9 ps on 23 staging endpoints with
+  ideal clocks, which the layout repairs there, and the synthesis figures of this flow have
+  moved by more than 150 ps between runs of similar RTL.
+- Input budgets count from the clock port, so the layout puts chains of hold buffers behind the
+  inputs (37,519 hold buffers in the 2x2 layout).
+- The staging reads of a release wait while every injector entry holds an unsent cell, which
+  only link backpressure causes. A first cell that meets such a delayed read 0 is kept or
+  dropped, as the specification allows, and no test delays read 0 that way.
 - The tile-window bound of 256 cycles is shown by construction only for a stalled fabric. At
   full load it rests on round-robin arbitration and on measurement. The top checker asserts it
   on every tile-window access, and top_window_reads measured 37 cycles worst over 1,317 reads
@@ -230,14 +239,11 @@ the RTL as released.
 - The commit walk through 8,192 channels (top_mode_walk_wide) runs at 2x2 with one source in
   its wide frames, because a frame of 8,192 channels lasts 69,633 cycles. The 4x4 walks use
   1,024 and 1,536 channels.
-- The drain checker would flag a correct design after a commit that lowers DRAIN, because an
-  older round can hold a newer one back. No test lowers DRAIN.
+- The drain checker waits for the latest bound of the older rounds when some of them have
+  released all their blocks and others have not, so it can miss a design that also waits for
+  it. Its proof helpers count the blocks of tile 0 only.
 - Mutant M48 is caught only by the staging checker's view assertion, and M41 only with a
   reset of one cycle.
 - At 2x2 with half the egress ports and all sources the ejector holds rounds back (about 270
   cycles per round), as the specification expects for that combination.
 - `make model` takes about ten minutes in all, although each single run stays under five.
-- The CI command took 53 minutes on a fresh clone on this 8-core machine (45 for lint, test
-  and elab, 8 for the mutants), while a layout ran beside it, against an aim of ten minutes for
-  the first three and of 60 minutes in all. The full-size tests dominate, and a 2-core machine
-  would need several times as long.
