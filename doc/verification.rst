@@ -2359,3 +2359,14 @@ aim. This is an estimate from part of the suite, not a measured CI time. The bui
 few seconds of CPU for each of the 11 builds, so building once removes little of it. Each mutant
 row lints the 4x4 array in its own copy before its test (about 50 CPU seconds of Verilator
 each), and ``make mutants`` adds that after the tests.
+
+We ran ``.ci/run`` a second time in the same way on the merged tree with the build restructure,
+the build-first order and the top bench changes, at the commit before the last step tests and
+the read-timing case. The two cores were pinned, but the coverage run, a synthesis run and the
+gate-level test ran on the other six and could take turns on these two. Lint, the 130 tests and
+elab took 76 minutes (from 07:24 to 08:40 by the clock of the machine), and every test passed
+but top_gap_step, then a known failure with the expectation that has since been corrected.
+The mutants then took 20 minutes (38 killed, M02 waived as proved), so the whole run took
+5,749 s, about 96 minutes, against the aim of 90. The times of every test of that run are in ``dv/tests/times.tsv`` (``make
+test-order``), so later runs start the full-size tests first. The 4x4 tests took 101 to 367 CPU
+seconds each in it, and the mode and target tests are the longest.

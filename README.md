@@ -165,8 +165,8 @@ the full tables. Every figure below is of the RTL of this release.
 
 | check | result | target |
 | --- | --- | --- |
-| tests | 133 unit and top-level tests, none a known failure; every test of this release passed in its own run, and the whole suite was last run end to end in the two-core CI run below | `make test` |
-| mutants | 39 deliberate test bugs: 38 killed by their tests, 1 (M02) waived as proved equivalent; M15 left the table with the staging fixes, its line gone | `make mutants` |
+| tests | 133 unit and top-level tests, none a known failure. The two-core CI run (Known issues) ran 130 of them and all passed but top_gap_step, whose expectation has since been corrected to the interface specification; the corrected test and the three tests added after that run (stg_gap_read0, stg_gap_read0_small, top_gap_step_after) passed in runs of their own | `make test` |
+| mutants | 39 deliberate test bugs: 38 killed by their tests and 1 (M02) waived as proved equivalent, in the two-core CI run on the RTL of this release; M15 left the table with the staging fixes, its line gone | `make mutants` |
 | functional coverage | 88 of 88 bins hit over one run of the suite on the previous release; not merged again on this release | `make fcov` |
 | line and branch coverage | 100% of lines and branches in every unit with the exclusions, over 129 of the 130 tests then in the suite, all run in Verilator on the RTL of this release (table below) | `make coverage` |
 | formal, order | proved unbounded by k-induction on the RTL of this release in 278 s (same notification vector at every tile in every decision phase, same active configuration and round) | `make formal` |
@@ -208,7 +208,12 @@ logic is not measured by these figures.
 
 ## Known issues
 
-- CI on a machine of two cores within 90 minutes is not shown. CI_TWO_CORE_LINE
+- CI on a machine of two cores within 90 minutes is not shown. A `.ci/run` on a fresh clone
+  with an empty HOME, pinned to two cores of this machine while other work ran beside it, took
+  76 minutes for lint, test and elab (130 tests, all but the one then a known failure passing)
+  and 96 minutes in all (5,749 s) with the mutants, 38 killed and M02 waived. The full-size tests and the mutants' own lint and builds dominate. This is the
+  second attempt at that aim, after the builds were made once per bench and the top bench made
+  cheaper, and the miss stands at this figure.
 - `make formal` fails, and it is not part of CI. Six of its 30 jobs are not decided: the four
   router flit-count jobs (induction at depth 2 ran past six minutes, a bounded check reached 8
   cycles in 140 s), the sequencer's drain bound drain_seq (PDR reached frame 44 in 1,800 s) and
