@@ -170,7 +170,7 @@ the full tables. Every figure below is of the RTL of this release.
 | functional coverage | 88 of 88 bins hit over one run of the suite on the previous release; not merged again on this release | `make fcov` |
 | line and branch coverage | 100% of lines and branches in every unit with the exclusions, over 129 of the 130 tests then in the suite, all run in Verilator on the RTL of this release (table below) | `make coverage` |
 | formal, order | proved unbounded by k-induction on the RTL of this release in 278 s (same notification vector at every tile in every decision phase, same active configuration and round) | `make formal` |
-| formal, credits | proved by units and links on the 2x2 build: the link contract at every injector, ejector, tile target and router (16 jobs, k-induction, 3 to 202 s each); flit conservation inside each router (4 jobs) not decided | `make formal` |
+| formal, credits | proved by units and links on the 2x2 build: the link contract at every injector, ejector, tile target and router (16 jobs, k-induction, 1 to 64 s each on the RTL of this release); flit conservation inside each router (4 jobs) not decided | `make formal` |
 | formal, drain bound | the ejector's release bound proved unbounded on one tile's egress side by five k-induction jobs with DRAIN free in every cycle and every other assumption asserted in every top-level test; the sequencer's own bound (drain_seq) not decided; the whole-array bound composed in `doc/verification.rst` | `make formal` |
 | formal, sample once | unit contracts: the sequencer link proved unbounded (147 s on this release's RTL); the ejector link not decided within 1,700 s; the ingress, staging, injector and router links not written; the SVA twin and the contract checkers run in every top-level test | `make formal` |
 | protocol models | the barrier model passes its six scenarios and the router model passes with the hold of buffered heads, and the rejected rules of both show their counterexamples | `make model` |
