@@ -167,7 +167,7 @@ the full tables. Every figure below is of the RTL of this release.
 | --- | --- | --- |
 | tests | 133 unit and top-level tests, none a known failure. The two-core CI run (Known issues) ran 130 of them and all passed but top_gap_step, whose expectation has since been corrected to the interface specification; the corrected test and the three tests added after that run (stg_gap_read0, stg_gap_read0_small, top_gap_step_after) passed in runs of their own | `make test` |
 | mutants | 39 deliberate test bugs: 38 killed by their tests and 1 (M02) waived as proved equivalent, in the two-core CI run on the RTL of this release; M15 left the table with the staging fixes, its line gone | `make mutants` |
-| functional coverage | 88 of 88 bins hit over one run of the suite on the previous release; not merged again on this release | `make fcov` |
+| functional coverage | 88 of 88 bins hit over the 130 logs of the two-core CI run on the RTL of this release (`doc/verification.rst`, section Functional coverage) | `make fcov` |
 | line and branch coverage | 100% of lines and branches in every unit with the exclusions, over 129 of the 130 tests then in the suite, all run in Verilator on the RTL of this release (table below) | `make coverage` |
 | formal, order | proved unbounded by k-induction on the RTL of this release in 278 s (same notification vector at every tile in every decision phase, same active configuration and round) | `make formal` |
 | formal, credits | proved by units and links on the 2x2 build: the link contract at every injector, ejector, tile target and router (16 jobs, k-induction, 1 to 64 s each on the RTL of this release); flit conservation inside each router (4 jobs) not decided | `make formal` |
