@@ -859,7 +859,8 @@ Mutants
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` (deliberate test bugs) to its
 own copy of the tree and runs the row's test. A row whose text is gone from the RTL, or whose
-mutant fails the project's lint, leaves the table with a note, and later draws with seed names
+mutant fails the project's lint of the 2x2 build (the same RTL files as the 4x4 build, linted in
+a fifth of the time), leaves the table with a note, and later draws with seed names
 of their own add rows. Every row must be killed or be one of at most two waivers in
 ``dv/mutants/waivers.tsv``, each with its reason. A waiver counts only while its row survives
 and its equivalence job in ``dv/mutants/proof/`` passes, which ``make mutants`` runs after the
