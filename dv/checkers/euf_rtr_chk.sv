@@ -463,6 +463,158 @@ module euf_rtr_chk #(
   assert property (@(posedge clk) disable iff (chk_off) bad_held == '0)
   else $error("%m: output link data changed with no valid flit (mask %h)", bad_held);
 
+  // SWITCH AND BUFFER READS
+  // Twins of the router job helpers that the flit count proofs assume. Each crossbar select
+  // has one source, each buffer read and each bypass flag has exactly one select, SA-I never
+  // picks an empty VC, and a bypass flag has its flit on the link with the VC empty.
+  for (genvar o = 0; o < NPORT; o++) begin : gen_switch_out
+    wire [NPORT-1:0] xbar_sel = gen_out[o].u_out.xbar_reg;
+    wire [NPORT-1:0] bypass_sel = gen_out[o].u_out.bypass_reg;
+
+    a_switch_one_source :
+    assert property (@(posedge clk) disable iff (chk_off)
+        $onehot0(xbar_sel) && $onehot0(bypass_sel) && !(xbar_sel != '0 && bypass_sel != '0))
+    else $error("%m: output %0d crossbar %b, bypass %b", o, xbar_sel, bypass_sel);
+  end
+
+  for (genvar p = 0; p < NPORT; p++) begin : gen_switch_in
+    wire [NPORT-1:0] xbar_col;
+    wire [NPORT-1:0] bypass_col;
+    wire br_valid = gen_in[p].u_in.br_valid_reg;
+    wire bypass_in = gen_in[p].u_in.bypass_reg;
+    wire sel_valid = gen_in[p].u_in.sel_valid_reg;
+    wire [1:0] sel_vcid = gen_in[p].u_in.sel_vcid_reg;
+    wire [LNK_W-1:0] fi = in_flit[p*LNK_W+:LNK_W];
+    wire [1:0] vcid = {fi[`EUF_LF_VN], fi[`EUF_LF_VC]};
+    wire [1:0] cell_buf = {gen_in[p].u_in.gen_vn0[1].cell_buf_reg,
+                           gen_in[p].u_in.gen_vn0[0].cell_buf_reg};
+
+    for (genvar o = 0; o < NPORT; o++) begin : gen_col
+      assign xbar_col[o] = gen_out[o].u_out.xbar_reg[p];
+      assign bypass_col[o] = gen_out[o].u_out.bypass_reg[p];
+    end
+
+    a_switch_read_granted :
+    assert property (@(posedge clk) disable iff (chk_off)
+        br_valid == (xbar_col != '0) && $onehot0(xbar_col))
+    else $error("%m: input %0d buffer read %0d, crossbar selects %b", p, br_valid, xbar_col);
+
+    a_switch_bypass_granted :
+    assert property (@(posedge clk) disable iff (chk_off)
+        bypass_in == (bypass_col != '0) && $onehot0(bypass_col))
+    else $error("%m: input %0d bypass %0d, bypass selects %b", p, bypass_in, bypass_col);
+
+    a_pick_not_empty :
+    assert property (@(posedge clk) disable iff (chk_off)
+        sel_valid |-> in_occupancy[(p*CR_W+sel_vcid)*OCC_W+:OCC_W] != '0)
+    else $error("%m: input %0d picked empty VC %0d", p, sel_vcid);
+
+    a_bypass_into_empty :
+    assert property (@(posedge clk) disable iff (chk_off)
+        bypass_in |-> fi[`EUF_LF_VALID] && in_occupancy[(p*CR_W+vcid)*OCC_W+:OCC_W] == '0
+        && (vcid[1] || !cell_buf[vcid[0]]))
+    else $error("%m: input %0d bypass into VC %0d, busy or without its flit", p, vcid);
+  end
+
+  // FLITS HELD
+  // Twin of the flit count of the router jobs: per VN, the flits in the buffers, the buffer
+  // read registers and the output registers are none after reset and change in every cycle by
+  // the flits that arrived less the flits that left.
+  wire [NPORT-1:0] read_held[2];
+  logic [7:0] held[2];
+  logic [7:0] arrived[2];
+  logic [7:0] left[2];
+  logic [7:0] held_next_reg[2];
+
+  for (genvar p = 0; p < NPORT; p++) begin : gen_read_held
+    wire br_valid = gen_in[p].u_in.br_valid_reg;
+    wire br_vn = gen_in[p].u_in.br_vn_reg;
+    assign read_held[0][p] = br_valid && !br_vn;
+    assign read_held[1][p] = br_valid && br_vn;
+  end
+
+  always_comb begin
+    for (int n = 0; n < 2; n++) begin
+      arrived[n] = '0;
+      left[n] = '0;
+      held[n] = '0;
+      for (int p = 0; p < NPORT; p++) begin
+        arrived[n] += 8'(in_flit[p*LNK_W+`EUF_LF_VALID] && in_flit[p*LNK_W+`EUF_LF_VN] == n[0]);
+        left[n] += 8'(out_flit[p*LNK_W+`EUF_LF_VALID] && out_flit[p*LNK_W+`EUF_LF_VN] == n[0]);
+        held[n] += 8'(read_held[n][p]);
+        held[n] += 8'(in_occupancy[(p*CR_W+2*n)*OCC_W+:OCC_W]);
+        held[n] += 8'(in_occupancy[(p*CR_W+2*n+1)*OCC_W+:OCC_W]);
+      end
+      held[n] += left[n];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int n = 0; n < 2; n++) begin
+      held_next_reg[n] <= (rst_n === 1'b1) ? held[n] + arrived[n] - left[n] : 8'd0;
+    end
+  end
+
+  for (genvar n = 0; n < 2; n++) begin : gen_held
+    a_flits_conserved :
+    assert property (@(posedge clk) disable iff (chk_off) held[n] == held_next_reg[n])
+    else $error("%m: VN%0d holds %0d flits, expected %0d", n, held[n], held_next_reg[n]);
+  end
+
+  // FLITS BY INPUT
+  // Twin of the per-input count of the router jobs. Each output register remembers the input
+  // its flit crossed from, and every flit on an output link has exactly one. Per input and VN,
+  // the flits of that input in the router change in every cycle by its arrivals less its
+  // flits on the output links.
+  wire [NPORT*NPORT-1:0] source_all;  // output o, input p at o * NPORT + p
+
+  for (genvar o = 0; o < NPORT; o++) begin : gen_source
+    logic [NPORT-1:0] source_reg;
+    wire [NPORT-1:0] select = gen_out[o].u_out.xbar_reg | gen_out[o].u_out.bypass_reg;
+    wire out_valid = out_flit[o*LNK_W+`EUF_LF_VALID];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) source_reg <= '0;
+      else source_reg <= gen_out[o].u_out.st_valid ? select : '0;
+    end
+
+    assign source_all[o*NPORT+:NPORT] = source_reg;
+
+    a_flits_out_sourced :
+    assert property (@(posedge clk) disable iff (chk_off)
+        out_valid == (source_reg != '0) && $onehot0(source_reg))
+    else $error("%m: output %0d valid %0d, crossed from %b", o, out_valid, source_reg);
+  end
+
+  for (genvar p = 0; p < NPORT; p++) begin : gen_input_count
+    for (genvar n = 0; n < 2; n++) begin : gen_vn
+      logic [4:0] input_left;
+      logic [4:0] input_held;
+      logic [4:0] input_next_reg;
+      wire input_arrived = in_flit[p*LNK_W+`EUF_LF_VALID] && in_flit[p*LNK_W+`EUF_LF_VN] == n;
+
+      always_comb begin
+        input_left = '0;
+        for (int o = 0; o < NPORT; o++) begin
+          input_left += 5'(out_flit[o*LNK_W+`EUF_LF_VALID] && out_flit[o*LNK_W+`EUF_LF_VN] == n
+              && source_all[o*NPORT+p]);
+        end
+        input_held = input_left + 5'(read_held[n][p])
+            + 5'(in_occupancy[(p*CR_W+2*n)*OCC_W+:OCC_W])
+            + 5'(in_occupancy[(p*CR_W+2*n+1)*OCC_W+:OCC_W]);
+      end
+
+      always_ff @(posedge clk) begin
+        input_next_reg <= (rst_n === 1'b1) ? input_held + 5'(input_arrived) - input_left : 5'd0;
+      end
+
+      a_flits_by_input :
+      assert property (@(posedge clk) disable iff (chk_off) input_held == input_next_reg)
+      else $error("%m: input %0d VN%0d holds %0d flits, expected %0d", p, n, input_held,
+                  input_next_reg);
+    end
+  end
+
   // STATISTICS
   a_hops :
   assert property (@(posedge clk) disable iff (chk_off) int'(stat_hops) == hops)

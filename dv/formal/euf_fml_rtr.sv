@@ -194,86 +194,72 @@ module euf_fml_rtr #(
   end
 
   // FLIT CONSERVATION
-  // Per VN, the flits held (buffered, in a buffer read register, or in an output register on
-  // the link) change in every cycle by the flits that arrived less the flits that left, and
-  // are none after a reset edge. By induction over the cycles from reset, the flits held are
-  // then always the flits that arrived less the flits that left.
-  logic [7:0] expected_reg[2];
+  // Each output register remembers the input its flit crossed from. Per input and VN, the
+  // flits of that input in the router (in its buffers, in its buffer read register, or in an
+  // output register after crossing from it) are none after a reset edge and change in every
+  // cycle by the flits that arrived at the input less its flits on the output links. By
+  // induction over the cycles from reset, they are always the flits that arrived less the
+  // flits that left. Every flit on an output link has exactly one source input, so the sums
+  // over the inputs give the count of the whole router.
   logic reset_last_reg;
-  logic [7:0] arrived[2];
-  logic [7:0] left[2];
-  logic [7:0] held[2];
-  wire [NPORT-1:0] br_valid;
-  wire [NPORT-1:0] br_vn;
 
-  for (genvar p = 0; p < NPORT; p++) begin : gen_read
-    assign br_valid[p] = u_rtr.gen_in[p].u_in.br_valid_reg;
-    assign br_vn[p] = u_rtr.gen_in[p].u_in.br_vn_reg;
-  end
+  wire [NPORT*NPORT-1:0] source_all;  // output o, input p at o * NPORT + p
 
-  always_comb begin
-    for (int n = 0; n < 2; n++) begin
-      arrived[n] = '0;
-      left[n] = '0;
-      held[n] = '0;
-      for (int p = 0; p < NPORT; p++) begin
-        arrived[n] += 8'(in_flit_link[p*LNK_W+`EUF_LF_VALID] && in_flit_link[p*LNK_W+`EUF_LF_VN] == n[0]);
-        left[n] += 8'(out_flit[p*LNK_W+`EUF_LF_VALID] && out_flit[p*LNK_W+`EUF_LF_VN] == n[0]);
-        held[n] += 8'(out_flit[p*LNK_W+`EUF_LF_VALID] && out_flit[p*LNK_W+`EUF_LF_VN] == n[0]);
-        held[n] += 8'(br_valid[p] && br_vn[p] == n[0]);
-        held[n] += 8'(u_rtr.in_occupancy[(p*CR_W+2*n)*OCC_W+:OCC_W]);
-        held[n] += 8'(u_rtr.in_occupancy[(p*CR_W+2*n+1)*OCC_W+:OCC_W]);
+  always @(posedge clk) reset_last_reg <= !rst_n_reg;
+
+  for (genvar o = 0; o < NPORT; o++) begin : gen_source
+    logic [NPORT-1:0] source_reg;
+    wire st_valid = u_rtr.gen_out[o].u_out.st_valid;
+    wire [NPORT-1:0] select = u_rtr.gen_out[o].u_out.xbar_reg | u_rtr.gen_out[o].u_out.bypass_reg;
+    wire out_valid = out_flit[o*LNK_W+`EUF_LF_VALID];
+
+    always @(posedge clk) begin
+      if (!rst_n_reg) source_reg <= '0;
+      else source_reg <= st_valid ? select : '0;
+    end
+
+    assign source_all[o*NPORT+:NPORT] = source_reg;
+
+    always @(posedge clk) begin
+      if (live) begin
+        flits_out_sourced : assert (out_valid == (source_reg != '0)
+            && (source_reg & (source_reg - 1'b1)) == '0);
       end
     end
   end
 
-  always @(posedge clk) begin
-    reset_last_reg <= !rst_n_reg;
-    for (int n = 0; n < 2; n++) begin
-      expected_reg[n] <= held[n] + arrived[n] - left[n];
-    end
-  end
+  for (genvar p = 0; p < NPORT; p++) begin : gen_ledger
+    wire [CTRL_W-1:0] in_ctrl = in_flit_link[p*LNK_W+:CTRL_W];
+    wire br_valid = u_rtr.gen_in[p].u_in.br_valid_reg;
+    wire br_vn = u_rtr.gen_in[p].u_in.br_vn_reg;
 
-  // Helper for the induction: per VN, the flits in the switch stages of the outputs are the
-  // buffer reads and the flits arriving on the bypass.
-  logic [3:0] entering[2];
-  logic [3:0] switching[2];
-  wire [NPORT-1:0] st_valid;
-  wire [NPORT-1:0] st_vn;
-  wire [NPORT-1:0] bypassing;
+    for (genvar n = 0; n < 2; n++) begin : gen_vn
+      logic [4:0] left;
+      logic [4:0] held;
+      logic [4:0] expected_reg;
+      wire arrived = in_ctrl[`EUF_LF_VALID] && in_ctrl[`EUF_LF_VN] == n[0];
 
-  for (genvar p = 0; p < NPORT; p++) begin : gen_switch_count
-    assign st_valid[p] = u_rtr.gen_out[p].u_out.st_valid;
-    assign st_vn[p] = u_rtr.gen_out[p].u_out.st_ctrl[`EUF_LF_VN];
-    assign bypassing[p] = u_rtr.gen_in[p].u_in.bypass_reg && in_flit_link[p*LNK_W+`EUF_LF_VALID];
-  end
-
-  always_comb begin
-    for (int n = 0; n < 2; n++) begin
-      entering[n] = '0;
-      switching[n] = '0;
-      for (int p = 0; p < NPORT; p++) begin
-        entering[n] += 4'(br_valid[p] && br_vn[p] == n[0]);
-        entering[n] += 4'(bypassing[p] && in_flit_link[p*LNK_W+`EUF_LF_VN] == n[0]);
-        switching[n] += 4'(st_valid[p] && st_vn[p] == n[0]);
+      always_comb begin
+        left = '0;
+        for (int o = 0; o < NPORT; o++) begin
+          left += 5'(out_flit[o*LNK_W+`EUF_LF_VALID] && out_flit[o*LNK_W+`EUF_LF_VN] == n[0]
+              && source_all[o*NPORT+p]);
+        end
+        held = left + 5'(br_valid && br_vn == n[0])
+            + 5'(u_rtr.in_occupancy[(p*CR_W+2*n)*OCC_W+:OCC_W])
+            + 5'(u_rtr.in_occupancy[(p*CR_W+2*n+1)*OCC_W+:OCC_W]);
       end
-    end
-  end
 
-  always @(posedge clk) begin
-    if (live) begin
-      flits_switched_vn0 : assert (entering[0] == switching[0]);
-      flits_switched_vn1 : assert (entering[1] == switching[1]);
-    end
-  end
+      always @(posedge clk) expected_reg <= held + 5'(arrived) - left;
 
-  always @(posedge clk) begin
-    if (live) begin
-      if (reset_last_reg) begin
-        flits_none_after_reset : assert (held[0] == '0 && held[1] == '0);
-      end else begin
-        flits_conserved_vn0 : assert (held[0] == expected_reg[0]);
-        flits_conserved_vn1 : assert (held[1] == expected_reg[1]);
+      always @(posedge clk) begin
+        if (live) begin
+          if (reset_last_reg) begin
+            flits_none_after_reset : assert (held == '0);
+          end else begin
+            flits_conserved : assert (held == expected_reg);
+          end
+        end
       end
     end
   end
