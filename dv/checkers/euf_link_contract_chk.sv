@@ -179,6 +179,12 @@ module euf_mesh_contract_chk #(
     end
   end
 
+  // CONTROL BLOCK RESET
+  // The proof of the control block as the VN1 response receiver of tile 0 gives both one reset.
+  a_csr_reset_shared :
+  assert property (@(posedge clk) u_csr.rst_n === gen_tile[0].u_tile.rst_n)
+  else $error("%m: control block reset %b, tile 0 reset %b", u_csr.rst_n, gen_tile[0].u_tile.rst_n);
+
 endmodule
 
 // LOCAL LINKS AND UNIT ENVIRONMENTS
