@@ -1337,17 +1337,24 @@ Job                    Unit                        Proves                       
                                                    input link, sender side and
                                                    ``sender_count`` at every output
                                                    link, ``edge_silent``, helpers
-``credits_rtr<xy>``    ``euf_rtr`` at (x, y)       ``flits_conserved_vn0`` and           as the links job, and every
-``_flits``                                         ``flits_conserved_vn1``: per VN, the  assertion of the links job but the
-                                                   flits held (in the buffers, the       output sender side and
-                                                   buffer read registers and the         ``sender_count``
-                                                   output registers) change in every
-                                                   cycle by the flits that arrived
-                                                   less the flits that left, and
-                                                   ``flits_none_after_reset``
+``credits_rtr<xy>``    ``euf_rtr`` at (x, y)       ``flits_conserved``: per input and    sender side at every input link,
+``_flits``                                         VN, the flits of that input held in   receiver side at every output link;
+                                                   the router (its buffers, its buffer   from the links job
+                                                   read register, and the output         ``receiver_occupancy``,
+                                                   registers its flits crossed into)     ``pick_not_empty``,
+                                                   change in every cycle by the flits    ``switch_one_source``,
+                                                   that arrived at the input less its    ``switch_read_granted``,
+                                                   flits on the output links;            ``switch_bypass_granted`` and
+                                                   ``flits_none_after_reset``;           ``bypass_into_empty``
+                                                   ``flits_out_sourced``: every flit on
+                                                   an output link crossed from exactly
+                                                   one input
+``credits_csr``        ``euf_csr``                 receiver side and                     sender side of the local output
+                                                   ``receiver_occupancy`` on VN1 VC1     of tile 0, VN1 VC1 only; the
+                                                   of the local output of tile 0         reset of tile 0
 =====================  ==========================  ====================================  ==================================
 
-There are 20 jobs: t is 0 to 3 and (x, y) each corner of the 2x2 mesh. An edge port of a
+There are 21 jobs: t is 0 to 3 and (x, y) each corner of the 2x2 mesh. An edge port of a
 router is tied off as in the array, and ``edge_silent`` proves that no lookahead or flit
 leaves towards the edge. The router jobs open the input buffers' clock gate (``test_en``
 high, ``dv/formal/euf_cg_open.v``) so that they run on one clock, and ``gate_transparent``
@@ -1365,20 +1372,30 @@ Every assumption of a link contract is proved by the unit at the other end of th
 * The local input: the injector job of the tile proves the sender side, the router's links
   job the receiver side.
 * The local output: the router's links job proves the sender side. The ejector job proves the
-  receiver side for VN0 and the target job for VN1 VC0. VN1 VC1 ends at the control block
-  (tile 0) or at the tile's own return of stray responses (tiles 1 to 3), and no job proves
-  its receiver side.
+  receiver side for VN0 and the target job for VN1 VC0. VN1 VC1 ends at the control block in
+  tile 0, whose job ``credits_csr`` proves its receiver side, and at the top level's return of
+  stray responses in tiles 1 to 3. That return is a wire that gives back the credit in the
+  cycle the flit arrives, so it owes nothing. No job proves it, and ``euf_tile_contract_chk``
+  checks it in every top-level test.
+* The helpers that the flits jobs assume are proved by the links job of the same router and
+  asserted as concurrent twins in ``euf_rtr_chk`` (section Helpers).
 
 The contracts compose into the array property. On a link, the sender proves that its count
 equals the depth less owed, the lookahead and the flit, and the receiver proves that its
 occupancy and credit equal owed. Both read the same monitor, which is a function of the link
 alone, so the sum of count, lookahead, flit, credit and occupancy is the depth. No flit is
 created, lost or duplicated on a link, because the sender's count drops by one for each
-lookahead and each lookahead has exactly one flit behind it. In a router, the flits held are
-none after reset and change in every cycle by the flits in less the flits out, so by
-induction over the cycles they are always the flits that arrived less the flits that left.
-This counts flits per VN and does not follow a single flit, so a fault that lost one flit
-and created another of the same VN in the same cycle would pass it. The composition is sound over time
+lookahead and each lookahead has exactly one flit behind it. In a router, each output register
+remembers the input its flit crossed from (a register of the harness), and per input and VN
+the flits of that input held in the router are none after reset and change in every cycle
+by the flits that arrived at the input less its flits on the output links. By induction over
+the cycles they are always the flits that arrived less the flits that left. Every flit on an
+output link crossed from exactly one input (``flits_out_sourced``), so the sum over the inputs
+is the count of the whole router: the flits held equal the flits in less the flits out. No
+job asserts that sum itself, and ``a_flits_conserved`` of ``euf_rtr_chk`` checks it in every
+test. This counts flits per input and VN and does not follow a single flit, so a fault that lost one
+flit of an input and created another of the same input and VN in the same cycle would pass
+it. The composition is sound over time
 because every contract is a safety property of the present cycle, and both sides of every
 link are registers, so no contract depends on another in the same cycle. A unit that has
 kept its guarantees up to a cycle keeps them in that cycle as long as its neighbours kept
@@ -1395,6 +1412,9 @@ them in every top-level test:
   beat marked last.
 * ``a_v1_req_in_array`` and ``a_v1_rsp_in_array``: VN1 requests and responses offered to the
   injector address tiles of the array.
+
+The control block job takes one reset with tile 0, and ``a_csr_reset_shared`` of
+``euf_mesh_contract_chk`` asserts it in every top-level test.
 
 Every contract assertion also runs in simulation as concurrent SVA in
 ``dv/checkers/euf_link_contract_chk.sv``: ``euf_mesh_contract_chk`` on every mesh link and
@@ -1424,42 +1444,55 @@ lookahead (``stage_matches_la``, ``cell_open``). The contract module asserts fou
 helpers on either side (``monitor_owed_bound``, ``monitor_head_after_free``,
 ``monitor_la_last_on_route``, ``monitor_la_last_kept``).
 
+The flits jobs take six of the links job's assertions as assumptions and no other:
+``receiver_occupancy``, ``pick_not_empty`` (SA-I never picks an empty VC),
+``switch_one_source``, ``switch_read_granted`` and ``switch_bypass_granted`` (each crossbar
+select has one source, and each buffer read and each bypass flag exactly one select) and
+``bypass_into_empty``. Each runs in every top-level and router test as a concurrent twin in
+``dv/checkers/euf_rtr_chk.sv``: ``a_occupancy``, ``a_pick_not_empty``,
+``a_switch_one_source``, ``a_switch_read_granted``, ``a_switch_bypass_granted`` and
+``a_bypass_into_empty``. The same checker holds the twins of the flits jobs' own properties,
+``a_flits_by_input`` and ``a_flits_out_sourced``, and the count of the whole router,
+``a_flits_conserved``.
+
 Results
 ~~~~~~~
 
 We ran the jobs through ``dv/formal/run.sh``, the script of ``make formal``, one job at a
 time (``FORMAL_JOBS=1``), on this machine while other work kept it loaded (a load of 40 to
-50). Reading and preparing a router takes about two minutes of its time. Every job uses the
-Yices engine of smtbmc and, in ``make formal``, fails if undecided or past
-``FORMAL_TIMEOUT``.
+50, and 30 to 35 for the flits, links and control block runs of this release, each pinned to
+one core). Reading and preparing a router takes about one to two minutes of its time. The
+flits jobs use the Bitwuzla engine of smtbmc and every other job the Yices engine. In
+``make formal`` a job fails if undecided or past ``FORMAL_TIMEOUT``.
 
 ==========================  ====================================================  ==========
 Job                         Result                                                Time
 ==========================  ====================================================  ==========
-``credits_rtr00_links``     proved unbounded by k-induction at depth 2 (cycles)   197 s
-``credits_rtr10_links``     proved unbounded by k-induction at depth 2            202 s
-``credits_rtr01_links``     proved unbounded by k-induction at depth 2            166 s
-``credits_rtr11_links``     proved unbounded by k-induction at depth 2            188 s
+``credits_rtr00_links``     proved unbounded by k-induction at depth 2 (cycles)   254 s
+``credits_rtr10_links``     proved unbounded by k-induction at depth 2            228 s
+``credits_rtr01_links``     proved unbounded by k-induction at depth 2            225 s
+``credits_rtr11_links``     proved unbounded by k-induction at depth 2            254 s
+``credits_rtr00_flits``     proved unbounded by k-induction at depth 2            82 s
+``credits_rtr10_flits``     proved unbounded by k-induction at depth 2            78 s
+``credits_rtr01_flits``     proved unbounded by k-induction at depth 2            86 s
+``credits_rtr11_flits``     proved unbounded by k-induction at depth 2            80 s
 ``credits_inj0`` to ``3``   proved unbounded by k-induction at depth 8            6 to 8 s
 ``credits_ejc0`` to ``3``   proved unbounded by k-induction at depth 4            3 to 4 s
 ``credits_tgt0`` to ``3``   proved unbounded by k-induction at depth 4            3 s
-``credits_rtr<xy>_flits``   not decided: the base case passes, and the            none
-                            induction step at depth 2 ran past 5 minutes in
-                            three formulations without an answer
+``credits_csr``             proved unbounded by k-induction at depth 4            3 s
 ==========================  ====================================================  ==========
 
-The flits jobs were tried three times on the router at (0, 0). A count of flits in less flits
-out against the flits held did not decide in 5 minutes, nor with the switch-stage count
-(``flits_switched_vn0`` and ``vn1``) added as a helper, nor with the present form, which
-checks the change of the flits held in each cycle (over 6 minutes). A bounded check of the
-present form reached 8 cycles in 140 s and did not finish the 9th in the next four minutes.
-The four flits jobs therefore fail ``make formal``. The links jobs prove the steps the count
-is built from (each buffer read and each bypassing flit has exactly one crossbar select, and
-each select its lookahead), but not their sum, so flit conservation inside a router is not
-proved. In simulation the reference model checks that every sample arrives exactly once.
-Before the split, one job with both parts did not decide in 9 minutes at depth 2. The flits
-jobs take the helpers of the links jobs as assumptions; those are proved there but, unlike
-the contracts, not asserted in simulation.
+The flits jobs first counted flits per VN over the whole router, with every assertion of the
+links job taken as an assumption. With Yices the induction step did not decide in over six
+minutes. With Bitwuzla the same form was proved in 136 to 246 s, but once the assumptions were
+cut to the six helpers that have simulation twins, it did not decide in six minutes on the
+router at (0, 0). The count per input needs only those six helpers, and its induction step
+took 13 to 22 s on that router. Each of its sums runs over one input and the five output
+registers rather than over the whole router, which we take to be why it is faster. The counts are 5 bits wide, since an input holds at most 18 flits
+of one VN (12 buffered, one being read and five in output registers).
+
+We did not run the injector, ejector and target jobs again, since none of the files they read
+changed with the flits jobs.
 
 Deliberate test bugs of the credit jobs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1477,20 +1510,25 @@ FM1    ``credits_tgt0``         ``euf_tgt.v``           the target returns a req
 FM3    ``credits_rtr00_links``  ``euf_rtr_output.v``    an output keeps its flit valid after the   ``sender_count``, south,
                                                         flit has crossed, so the last flit is      VN1 VC1, step 6
                                                         sent again in every idle cycle
-FC11   ``credits_rtr00_flits``  ``euf_rtr_output.v``    as FM3                                     ``flits_conserved_vn0``,
-                                                                                                   step 6
+FC11   ``credits_rtr00_flits``  ``euf_rtr_output.v``    as FM3                                     ``flits_out_sourced``,
+                                                                                                   east, step 6
 FC12   ``credits_rtr10_links``  ``euf_rtr_input.v``     an input returns no credit for a flit      ``receiver_occupancy``,
                                                         that takes the bypass                      south input, step 5
-FC13   ``credits_rtr10_flits``  ``euf_rtr_output.v``    as FM3                                     ``flits_conserved_vn1``,
-                                                                                                   step 6
+FC13   ``credits_rtr10_flits``  ``euf_rtr_output.v``    as FM3                                     ``flits_out_sourced``,
+                                                                                                   local, step 6
 FC14   ``credits_rtr01_links``  ``euf_rtr_input.v``     as FC12                                    ``receiver_occupancy``,
                                                                                                    east input, step 5
-FC15   ``credits_rtr01_flits``  ``euf_rtr_output.v``    as FM3                                     ``flits_conserved_vn0``,
-                                                                                                   step 6
+FC15   ``credits_rtr01_flits``  ``euf_rtr_output.v``    as FM3                                     ``flits_out_sourced``,
+                                                                                                   north, step 6
 FC16   ``credits_rtr11_links``  ``euf_rtr_input.v``     as FC12                                    ``receiver_occupancy``,
                                                                                                    north input, step 5
-FC17   ``credits_rtr11_flits``  ``euf_rtr_output.v``    as FM3                                     ``flits_conserved_vn1``,
-                                                                                                   step 6
+FC17   ``credits_rtr11_flits``  ``euf_rtr_output.v``    as FM3                                     ``flits_out_sourced``,
+                                                                                                   north, step 6
+FC18   ``credits_csr``          ``euf_csr.v``           the control block returns a response's     ``receiver_occupancy``,
+                                                        credit only for the response it waits      step 5
+                                                        for, so a stray response keeps it
+FC19   ``credits_rtr00_flits``  ``euf_rtr_output.v``    an output register flips the VN of its     ``flits_conserved``, east
+                                                        flit                                       input, VN0, step 5
 FM4    ``credits_inj0``         ``euf_inj.v``           the injector takes a credit and sends its  ``sender_count``, VN1 VC1,
                                                         flit without a lookahead                   step 3
 FC1    ``credits_inj1``         ``euf_inj.v``           as FM4                                     ``sender_count``, VN1 VC1,
@@ -1515,7 +1553,10 @@ FC10   ``credits_tgt3``         ``euf_tgt.v``           as FM1                  
 
 A step is a clock cycle in these jobs. The unit rows run as bounded checks of 12 cycles (8 for
 the ejector) and took 3 to 9 s each. The router rows run 8 cycles and took 70 to 90 s each,
-most of it reading and preparing the design. Every row was caught.
+most of it reading and preparing the design. For this release we ran the flits rows (FC11,
+FC13, FC15, FC17 and FC19) with Bitwuzla, which found each failure in 12 to 14 s of a run of
+193 to 320 s, most of the rest writing the trace, and FC18, which took 2 s. We did not run
+the other rows again. Every row was caught.
 
 Proofs of samples and of the drain bound
 ----------------------------------------
@@ -2176,10 +2217,9 @@ the tree and run in simulation with the SVA twins (seed 1):
 Known issues
 ------------
 
-* The credit property is proved by units (section Credits and flits by unit), but the four
-  router flits jobs are not decided, so flit conservation inside a router is not proved and
-  ``make formal`` fails on them. No job proves the receiver side of VN1 VC1 at the local
-  output (control block and the tiles' own return).
+* The credit property is proved by units (section Credits and flits by unit). The receiver
+  side of VN1 VC1 at the local output of tiles 1 to 3, a wire at the top level that returns
+  the credit with the flit, has no job and is checked only in simulation.
 * top_gap_jump passes on this release. A frame jump leaves no slot whose judgement differs
   between the old and the new pointer in any state we could build, so the test shows arrivals
   at a jump kept but cannot show the staging fault there.
