@@ -1555,8 +1555,9 @@ A step is a clock cycle in these jobs. The unit rows run as bounded checks of 12
 the ejector) and took 3 to 9 s each. The router rows run 8 cycles and took 70 to 90 s each,
 most of it reading and preparing the design. For this release we ran the flits rows (FC11,
 FC13, FC15, FC17 and FC19) with Bitwuzla, which found each failure in 12 to 14 s of a run of
-193 to 320 s, most of the rest writing the trace, and FC18, which took 2 s. We did not run
-the other rows again. Every row was caught.
+193 to 320 s, most of the rest writing the trace. We also ran FC18 (2 s) and the links rows
+FM3, FC12, FC14 and FC16 (43 to 51 s), each caught by the same assertion at the same step as
+before. We did not run the injector, ejector and target rows again. Every row was caught.
 
 Proofs of samples and of the drain bound
 ----------------------------------------
