@@ -1444,16 +1444,16 @@ lookahead (``stage_matches_la``, ``cell_open``). The contract module asserts fou
 helpers on either side (``monitor_owed_bound``, ``monitor_head_after_free``,
 ``monitor_la_last_on_route``, ``monitor_la_last_kept``).
 
-The flits jobs take six of the links job's assertions as assumptions and no other:
-``receiver_occupancy``, ``pick_not_empty`` (SA-I never picks an empty VC),
-``switch_one_source``, ``switch_read_granted`` and ``switch_bypass_granted`` (each crossbar
-select has one source, and each buffer read and each bypass flag exactly one select) and
-``bypass_into_empty``. Each runs in every top-level and router test as a concurrent twin in
-``dv/checkers/euf_rtr_chk.sv``: ``a_occupancy``, ``a_pick_not_empty``,
-``a_switch_one_source``, ``a_switch_read_granted``, ``a_switch_bypass_granted`` and
-``a_bypass_into_empty``. The same checker holds the twins of the flits jobs' own properties,
-``a_flits_by_input`` and ``a_flits_out_sourced``, and the count of the whole router,
-``a_flits_conserved``.
+Besides the harness's ``boot_in_reset`` (no step starts before the first reset), the flits jobs
+take six of the links job's assertions as assumptions and no other: ``receiver_occupancy``,
+``pick_not_empty`` (SA-I never picks an empty VC), ``switch_one_source``,
+``switch_read_granted`` and ``switch_bypass_granted`` (each crossbar select has one source, and
+each buffer read and each bypass flag exactly one select) and ``bypass_into_empty``. Each runs
+in every top-level and router test as a concurrent twin in ``dv/checkers/euf_rtr_chk.sv``:
+``a_occupancy``, ``a_pick_not_empty``, ``a_switch_one_source``, ``a_switch_read_granted``,
+``a_switch_bypass_granted`` and ``a_bypass_into_empty``. The same checker holds the twins of
+the flits jobs' own properties, ``a_flits_by_input`` and ``a_flits_out_sourced``, and the count
+of the whole router, ``a_flits_conserved``.
 
 Results
 ~~~~~~~
