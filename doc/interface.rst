@@ -98,6 +98,8 @@ mode          phase 0, no round, pointer (0, 0), round and skip counts zero, not
               active configuration equal to the register reset values with run clear
 ejector       ring empty, round table empty
 sequencer     idle, no beat offered
+RFI           every channel table entry reads as the default, RFI_INDEX zero, no block power
+              held, the requantizer's stages empty
 control       registers at their reset values, no commit pending, interrupt status clear
 ============  ============================================================================
 
@@ -216,10 +218,12 @@ Bits       Field   Meaning
 76:64      chan    channel index in the frame, 16g + j
 79:77      0       zero
 95:80      mask    source-valid mask, bit s set when source s contributed real data
-96         fmt     0 for 8+8, 1 for 4+4
+96         fmt     0 for 8+8, 1 for 4+4 (1 for a requantized block)
 98:97      scode   source count code (0: P, 1: P/2, 2: P/4)
 99         ecode   egress count code (0: P, 1: P/2)
-111:100    0       zero
+100        flag    the block is flagged for RFI (section RFI flagging and requantization)
+101        rq      the block is requantized from 8+8 to 4+4 (T = 4, 4S data beats)
+111:102    0       zero
 127:112    sync    0xEB0C
 =========  ======  ==================================================================
 
@@ -228,7 +232,12 @@ Data beats run time-major and then by source in ascending order:
 * 8+8: for t in 0 to 3, for s in 0 to S-1, beats 2t and 2t + 1 of source s's channel.
 * 4+4: for t in 0 to 7, for s in 0 to S-1, beat t of source s's channel.
 
-So every data beat is a beat of the ingress frame, unchanged, placed at data beat
+A requantized block (rq set in its round's configuration) has 4S data beats instead:
+
+* rq: for t in 0 to 3, for s in 0 to S-1, beat t * S + s holds time t of source s's channel, all
+  8 antennas, in the 4+4 layout of the ingress frame.
+
+Without rq every data beat is a beat of the ingress frame, unchanged, placed at data beat
 ``t * S * B + s * B + h`` where B = 2 at 8+8 (h = 0, 1) and B = 1 at 4+4 (h = 0). A source whose
 cell did not arrive in time gives zero beats and a clear mask bit. Mask bits of sources at or
 above S are zero. A group that the fabric skips produces no block at any egress port.
@@ -243,6 +252,8 @@ For the reference model, the full mapping of one sample is:
 * block: the one with header (ts, c)
 * beat: 1 + t * S * B + p * B + h, with h = (a div 4) at 8+8 and 0 at 4+4
 * bit position: 16 * ((a mod 4) * 2 + q) at 8+8, 8 * (a * 2 + q) at 4+4
+* with rq: beat 1 + t * S + p, bit position 8 * (a * 2 + q), and the sample's value is its
+  requantized value (section RFI flagging and requantization), zero if the block is zeroed
 
 The sample is present only if p < S in the configuration in force for the frame, the frame was
 accepted, its group was delivered before the round that carries it, and the cell reached the
@@ -268,6 +279,9 @@ START_TS        first timestamp to which the configuration applies
 drain bound     cycles after a round closes before its blocks release incomplete (default 96)
 link timeout    cycles without an ingress beat before a port is down (default 8192)
 schedule        per tile, 16 entries, a permutation of 0 to 15
+rq              requantize 8+8 blocks to 4+4 at the egress (8+8 only)
+detect          flag blocks whose power reaches their channel's threshold
+zero            send flagged blocks with every data beat zero
 ==============  ==================================================================
 
 Every tile's shadow, pending and active schedule tables leave reset with the reset schedule, so
@@ -286,7 +300,9 @@ tile's shadow table and commits it with the mode. Every other mode uses the rese
 
 At E = P/2 with all P sources an egress needs 2 x (1 + 8P) beats per group, which is more than
 the port carries at the full ingress rate. That combination runs only with F-engines below full
-rate, and otherwise the staging overflows and the ingress drops whole groups, counted.
+rate, and otherwise the staging overflows and the ingress drops whole groups, counted. This
+holds with rq as well: a requantized block is 1 + 4P beats, but the local output of the egress
+tile's router must still deliver 2 x 5P flits per group, more than a group's 136 cycles allow.
 
 The drain bound must exceed the worst cell latency (64 cycles at full load). With a dead source
 every block waits for the drain bound, and at S = 16 the four block slots of the ejector keep
@@ -491,6 +507,116 @@ of its close, plus the time the sequencer is full, which only X-engine backpress
 emission of earlier blocks extend. With the X-engine stalled, release resumes within these
 bounds of it becoming ready again.
 
+RFI flagging and requantization
+-------------------------------
+
+Every tile holds a channel table, a power detector and a requantizer on its egress path. They act
+on the blocks the tile emits, under the rq, detect and zero bits of the configuration that the
+block's round carries, so a commit that changes them takes effect for whole rounds at every tile
+in the same cycle.
+
+Channel table
+~~~~~~~~~~~~~
+
+The table has one 32-bit entry for every channel that the tile can emit at either egress count.
+A block of channel c uses entry c div (P / 2): 1,024 entries at 4x4 and 4,096 at 2x2. The index
+does not depend on E, so a commit that changes E needs no new table. A channel moves to another
+tile when E changes (channel offset j goes to tile j mod E), so software writes the entry of a
+channel at every tile that can emit it: tiles e and e + P/2 for a channel that tile e emits at
+E = P/2.
+
+=======  =======  ===============================================================
+Bits     Field    Meaning
+=======  =======  ===============================================================
+15:0     gain     requantization gain, unsigned 4.12 fixed point (0x1000 is unity)
+30:16    thr      detection threshold per valid source, 0 never detects
+31       force    flag every block of this channel
+=======  =======  ===============================================================
+
+An entry not written since the last reset reads as the default 0x00001000 (no force, no
+threshold, unity gain), for software and for a release alike. The table is valid from the first
+cycle after reset, also after a reset in mid-traffic.
+
+Detection and flags
+~~~~~~~~~~~~~~~~~~~
+
+The power of a block is
+
+  Pw = sum of (re^2 + im^2) over every sample of the block's present sources,
+
+taken over all T time samples, 8 antennas and 2 polarizations of every source whose mask bit is
+set, from the input samples (8-bit components at 8+8, 4-bit at 4+4). With detect set, a block
+is detected when thr is not zero, n is not zero and Pw >= thr x n x 64, where n is the number of
+set bits in the block's mask. A block is flagged when it is detected or its entry has force set.
+force flags in every mode, detect or not. The factor 64 lets the 15-bit threshold span a full-scale
+source at 8+8, whose power is at most 4 x 16 x 2 x 128^2 = 2^21.
+
+The mask and the power cover the same cells. A cell adds to its block's power in the cycle in
+which its mask bit is set, which is the cycle in which the ejector judges it whole and in time,
+so a cell that misses its block's release (LATE_CELL) adds nothing, and a block released by the
+drain bound has the power of exactly the cells its mask shows.
+
+Requantization
+~~~~~~~~~~~~~~
+
+With rq set, every 8-bit component x of a block (real and imaginary part alike) becomes
+
+  y = clamp(round(x x gain / 4,096), -7, +7),
+
+where round goes half away from zero. -8 is never produced. A component is clipped when the
+rounded value lies outside -7 to +7. The block leaves as 1 + 4S beats in the rq layout of section
+Egress block, with fmt 1 and the rq bit set in its header. Missing sources stay zero. rq is
+defined for 8+8 only, and a CTRL write with rq and fmt 4+4 is refused.
+
+Zeroing
+~~~~~~~
+
+With zero set, a flagged block leaves with every data beat zero, after requantization if rq is
+set, so its beat count is that of its format. Its header carries the flag and the mask as for
+any other block. Without zero a flagged block leaves unchanged, and only the header flag marks
+it.
+
+Counters and interrupt
+~~~~~~~~~~~~~~~~~~~~~~
+
+* DETECTED counts the blocks that the detector flagged.
+* FORCED counts the flagged blocks that the detector did not flag (force alone).
+* SATURATED counts the clipped components of every requantized block, zeroed or not.
+
+DETECTED and FORCED count when the block's flag is decided, shortly after its release, so they
+add up to the flagged blocks. The interrupt cause RFI is set when any tile flags a block.
+
+Timing
+~~~~~~
+
+The flag and gain of a block are decided from its table entry after its release, and the header
+beat waits for the decision. The decision is hidden behind the sequencer's queue and never delays
+the stream. The requantizer adds two stages to the egress path in every mode, rq or not, so the
+latency from release to egress is the same in every mode. With the X-engine ready and the
+sequencer empty, a block's header beat is valid at ``m_axis_tvalid`` exactly 7 cycles after the
+cycle in which the block is released (``rel_valid`` and ``rel_ready`` high), two more than
+without the requantizer. A block that a cell completes is released at the earliest 5 cycles
+after that cell's tail flit leaves the router for the ejector (``obs_tail``), three more than
+without the power tree.
+
+Table access
+~~~~~~~~~~~~
+
+The table is reached through the tile window with two registers. RFI_INDEX selects an entry.
+Every access to RFI_ENTRY (read or write) acts on the selected entry and then advances the
+index by one, modulo the table size, so a table can be written or read in one pass of
+consecutive accesses. A write stores all 32 bits.
+
+A table write can meet the release of a block that uses the same entry:
+
+* a block released before the cycle in which the write's setup phase starts uses the old value;
+* a block released in the cycle in which the write completes (PREADY high) or later uses the new
+  value;
+* a block released in between may use either.
+
+A release never waits for a table access, and a table access completes within the tile-window
+bound of section Registers.
+
 Cell and flit formats
 ---------------------
 
@@ -587,10 +713,10 @@ Central registers:
 =======  ===========  ======  ==========  ====================================================
 Offset   Name         Access  Reset       Fields
 =======  ===========  ======  ==========  ====================================================
-0x000    ID           RO      0x45554610  [31:8] "EUF" in ASCII, [7:4] major and [3:0] minor
-                                          release (1.0)
-0x004    CTRL         RW      0x00000200  [0] run, [1] fmt, [3:2] scode, [4] ecode,
-                                          [12:8] cblk (shadow)
+0x000    ID           RO      0x45554611  [31:8] "EUF" in ASCII, [7:4] major and [3:0] minor
+                                          release (1.1)
+0x004    CTRL         RW      0x00000200  [0] run, [1] fmt, [3:2] scode, [4] ecode, [5] rq,
+                                          [6] detect, [7] zero, [12:8] cblk (shadow)
 0x008    START_TS_LO  RW      0           START_TS bits 31:0 (shadow)
 0x00C    START_TS_HI  RW      0           START_TS bits 63:32 (shadow)
 0x010    DRAIN        RW      96          [15:0] drain bound in cycles (shadow)
@@ -608,7 +734,8 @@ Offset   Name         Access  Reset       Fields
 0x03C    ACTIVE       RO      0x00000200  active configuration, CTRL layout
 =======  ===========  ======  ==========  ====================================================
 
-CTRL writes with cblk outside 2 to 16 or scode 3 are refused with PSLVERR and change nothing.
+CTRL writes with cblk outside 2 to 16, scode 3, or rq set with fmt 4+4 are refused with
+PSLVERR and change nothing.
 DRAIN and LTO take any 16-bit value. A CMD write with the commit bit sets STATUS.pending, which
 stays set until the commit is refused or applied. While it is set, writes to CTRL, START_TS,
 DRAIN, LTO and any tile's schedule entries, and a CMD write with the commit bit, are refused with
@@ -631,6 +758,7 @@ Bit   Cause        Set when
 5     MASKED       any tile released a block with masked sources
 6     HDR_ERR      any tile counted a header error
 7     LINK_DOWN    any port went down
+8     RFI          any tile flagged a block
 ====  ===========  ==========================================================
 
 IRQ_STATUS bits are cleared by writing 1. A cause that fires in the cycle of its clear stays set.
@@ -652,8 +780,8 @@ ejector included. HOPS counts the VN0 flit-hops of the tile's router and BYPASS 
 whose flit crossed the router on the bypass, so the sum of BYPASS over all tiles divided by the
 sum of HOPS is the share of VN0 flit-hops that took the bypass. VN1 flits are not counted.
 
-A tile-window access is refused with PSLVERR for an offset from 0x34 to 0x3F or from 0xC0 to
-0xFF, and for a write outside 0x40 to 0x7F. Schedule entries read back in bits 3:0, and a write
+A tile-window access is refused with PSLVERR for an offset from 0xC8 to 0xFF, and a write is
+refused outside 0x40 to 0x7F, 0xC0 and 0xC4. Schedule entries read back in bits 3:0, and a write
 uses bits 3:0. SCHED and SCHED_ACT reset to the tile's row of the reset schedule (Configuration).
 
 =======  ============  ======  ====================================================
@@ -672,8 +800,14 @@ Offset   Name          Access  Meaning
 0x28     LINK_DOWN     RO      link-down events
 0x2C     LATE_CELL     RO      cells that arrived after their block was released
 0x30     LEN_ERR       RO      short or long frames
+0x34     DETECTED      RO      blocks flagged by the power detector
+0x38     FORCED        RO      blocks flagged by force alone
+0x3C     SATURATED     RO      components clipped by requantization
 0x40     SCHED[k]      RW      shadow schedule entry k at 0x40 + 4k, [3:0]
 0x80     SCHED_ACT[k]  RO      active schedule entry k at 0x80 + 4k
+0xC0     RFI_INDEX     RW      [11:0] channel table index (bits above the table size read
+                               zero and are ignored on write), reset 0
+0xC4     RFI_ENTRY     RW      the selected channel table entry, then the index advances
 =======  ============  ======  ====================================================
 
 Error cases
@@ -703,6 +837,7 @@ invalid schedule table at commit   commit refused by NACK                       
 shadow write during a pending      refused                                             PSLVERR
 commit
 commit while a commit is pending   refused                                             PSLVERR
+CTRL write with rq and fmt 4+4     refused, CTRL keeps its value                       PSLVERR
 bad APB address                    read returns 0, write ignored                       PSLVERR
 =================================  ==================================================  =========================
 
@@ -734,6 +869,12 @@ schedule entry write, then CMD.commit               the entry is in the shadow t
 counter read while a commit is pending              served normally, within the tile-window bound
                                                     of section Registers
 two tiles' bits in one window                       ORed, the order is free
+RFI_ENTRY write and the release of a block of the   old value if the block was released before
+same table entry                                    the write's setup phase, new value from the
+                                                    cycle the write completes, either in between
+RFI_ENTRY access in the first cycle after reset     served, an unwritten entry reads 0x00001000
+commit that changes rq, detect or zero with blocks  every block follows the configuration of
+in flight                                           its own round
 ==================================================  =============================================
 
 Observation points
@@ -758,6 +899,8 @@ u_pwr.obs_en_stg               the same for the staging
 u_pwr.obs_en_inj               the same for the injector
 u_pwr.obs_en_ejc               the same for the ejector
 u_pwr.obs_en_seq               the same for the sequencer
+u_pwr.obs_en_rfi               the same for the power detector and channel table
+u_pwr.obs_en_rq                the same for the requantizer
 u_stg.obs_ram_in               every input of the staging SRAM, {enable, write enable,
                                address, write data}
 u_ejc.obs_ram_in               every input of the four ejector banks, bank k at

@@ -36,6 +36,8 @@
 `define EUF_EH_FMT_BIT 96
 `define EUF_EH_SRC_LSB 97  // 2 bits, source count code
 `define EUF_EH_EGR_BIT 99
+`define EUF_EH_FLAG_BIT 100
+`define EUF_EH_RQ_BIT 101
 `define EUF_EH_SYNC_LSB 112  // 16 bits
 `define EUF_EH_SYNC 16'hEB0C
 
@@ -74,7 +76,10 @@
 `define EUF_CFG_DRAIN_LSB 10  // 16 bits
 `define EUF_CFG_LTO_LSB 26  // 16 bits
 `define EUF_CFG_STS_LSB 42  // 64 bits
-`define EUF_CFG_W 106
+`define EUF_CFG_RQ_BIT 106
+`define EUF_CFG_DETECT_BIT 107
+`define EUF_CFG_ZERO_BIT 108
+`define EUF_CFG_W 109
 `define EUF_DRAIN_RST 16'd96
 `define EUF_LTO_RST 16'd8192
 
@@ -156,13 +161,16 @@
 `define EUF_RA_PTR_GROUP 16'h0038
 `define EUF_RA_ACTIVE 16'h003C
 `define EUF_RA_TILE_BASE 16'h1000  // tile t window at base + t * 0x100
-`define EUF_ID_VALUE 32'h4555_4610  // "EUF", release 1.0
+`define EUF_ID_VALUE 32'h4555_4611  // "EUF", release 1.1
 
 // CTRL AND ACTIVE FIELDS
 `define EUF_CTRL_RUN_BIT 0
 `define EUF_CTRL_FMT_BIT 1
 `define EUF_CTRL_SRC_LSB 2
 `define EUF_CTRL_EGR_BIT 4
+`define EUF_CTRL_RQ_BIT 5
+`define EUF_CTRL_DETECT_BIT 6
+`define EUF_CTRL_ZERO_BIT 7
 `define EUF_CTRL_CBLK_LSB 8  // 5 bits
 `define EUF_CTRL_RST 32'h0000_0200  // stopped, 8+8, 16 sources, 16 egress, 1,024 channels
 
@@ -184,7 +192,8 @@
 `define EUF_IRQ_MASKED 5
 `define EUF_IRQ_HDR_ERR 6
 `define EUF_IRQ_LINK_DOWN 7
-`define EUF_IRQ_W 8
+`define EUF_IRQ_RFI 8
+`define EUF_IRQ_W 9
 
 // TILE WINDOW, byte offsets
 `define EUF_TA_CELLS_SENT 8'h00
@@ -200,8 +209,13 @@
 `define EUF_TA_LINK_DOWN 8'h28
 `define EUF_TA_LATE_CELL 8'h2C
 `define EUF_TA_LEN_ERR 8'h30
+`define EUF_TA_DETECTED 8'h34
+`define EUF_TA_FORCED 8'h38
+`define EUF_TA_SATURATED 8'h3C
 `define EUF_TA_SCHED 8'h40  // shadow table, 16 words
 `define EUF_TA_SCHED_ACT 8'h80  // active table, 16 words, read only
+`define EUF_TA_RFI_INDEX 8'hC0
+`define EUF_TA_RFI_ENTRY 8'hC4
 
 // TILE EVENTS TO THE COUNTERS
 `define EUF_EV_CELL_SENT 0
@@ -214,6 +228,21 @@
 `define EUF_EV_LINK_DOWN 7
 `define EUF_EV_LATE_CELL 8
 `define EUF_EV_LEN_ERR 9
-`define EUF_EV_W 10
+`define EUF_EV_DETECTED 10
+`define EUF_EV_FORCED 11
+`define EUF_EV_W 12
+
+// RFI CHANNEL TABLE ENTRY
+`define EUF_RT_GAIN_LSB 0  // 16 bits, unsigned 4.12
+`define EUF_RT_GAIN_W 16
+`define EUF_RT_THR_LSB 16  // 15 bits, per valid source
+`define EUF_RT_THR_W 15
+`define EUF_RT_FORCE_BIT 31
+`define EUF_RT_DEFAULT 32'h0000_1000  // no force, no threshold, unity gain
+`define EUF_RT_THR_SHIFT 6  // the threshold counts 64 power units
+`define EUF_RFI_POWER_W 26  // block power, 16 sources at full scale
+`define EUF_RQ_LIMIT 7  // requantized components lie in -7 to +7
+`define EUF_RQ_FRAC 12  // fraction bits of the gain
+`define EUF_RQ_STAGES 2  // egress stages of the requantizer in every mode
 
 `endif
