@@ -244,5 +244,8 @@
 `define EUF_RQ_LIMIT 7  // requantized components lie in -7 to +7
 `define EUF_RQ_FRAC 12  // fraction bits of the gain
 `define EUF_RQ_STAGES 2  // egress stages of the requantizer in every mode
+`define EUF_PD_DEPTH 3  // cycles from a tail flit at the power tree to its cell's addition
+`define EUF_DEC_DELAY 2  // cycles from a block release to its decision
+`define EUF_SAT_W 6  // clipped components in one beat, up to 32
 
 `endif
