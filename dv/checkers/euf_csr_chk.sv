@@ -9,6 +9,7 @@ module euf_csr_chk (
     input logic                                s_apb_pwrite,
     input logic [                        15:0] s_apb_paddr,
     input logic [                        31:0] s_apb_pwdata,
+    input logic [                         3:0] s_apb_pstrb,
     input logic [                        31:0] s_apb_prdata,
     input logic                                s_apb_pready,
     input logic                                s_apb_pslverr,
@@ -19,7 +20,11 @@ module euf_csr_chk (
     input logic [               `EUF_V1_W-1:0] v1_req_data,
     input logic                                v1_req_ready,
     input logic [`EUF_LF_CTRL_W+`EUF_V1_W-1:0] v1_rsp_flit,
-    input logic                                v1_rsp_credit
+    input logic                                v1_rsp_credit,
+    input logic [                        31:0] ctrl_reg,
+    input logic                                pending_reg,
+    input logic [              `EUF_CFG_W-1:0] cfg_bus,
+    input logic [              `EUF_CFG_W-1:0] act_cfg
 );
 
   // ACCESS TRACKING
@@ -90,6 +95,34 @@ module euf_csr_chk (
     prev_halt_req     <= halt_req;
   end
 
+  // CTRL WRITE AFTER THE BYTE MERGE
+  function automatic logic [31:0] merged_ctrl(
+      input logic [31:0] old_value, input logic [31:0] new_value, input logic [3:0] strobe);
+    logic [31:0] value;
+    for (int lane = 0; lane < 4; lane++) begin
+      value[lane*8+:8] = strobe[lane] ? new_value[lane*8+:8] : old_value[lane*8+:8];
+    end
+    return value;
+  endfunction
+
+  wire  [31:0] ctrl_written = merged_ctrl(ctrl_reg, s_apb_pwdata, s_apb_pstrb);
+  logic        ctrl_setup;
+  logic        ctrl_rq_bad;
+  logic [31:0] ctrl_before;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_setup  <= 1'b0;
+      ctrl_rq_bad <= 1'b0;
+      ctrl_before <= 32'd0;
+    end else begin
+      ctrl_setup <= setup && s_apb_pwrite && s_apb_paddr == `EUF_RA_CTRL && !pending_reg;
+      ctrl_rq_bad <= ctrl_written[`EUF_CTRL_RQ_BIT]
+          && ctrl_written[`EUF_CTRL_FMT_BIT] == `EUF_FMT_4B;
+      ctrl_before <= ctrl_reg;
+    end
+  end
+
   wire apb_stable = (s_apb_paddr == prev_paddr) && (s_apb_pwrite == prev_pwrite)
       && (s_apb_pwdata == prev_pwdata);
   wire req_stable = (v1_req_data == prev_req_data);
@@ -144,6 +177,35 @@ module euf_csr_chk (
   a_credit_per_flit :
   assert property (v1_rsp_credit == prev_rsp_valid);
 
+  // RFI CONTROL BITS
+  a_ctrl_rq_refused :
+  assert property (ctrl_setup && ctrl_rq_bad |-> complete && s_apb_pslverr && ctrl_reg == ctrl_before);
+
+  a_ctrl_rq_legal :
+  assert property (!(ctrl_reg[`EUF_CTRL_RQ_BIT] && ctrl_reg[`EUF_CTRL_FMT_BIT] == `EUF_FMT_4B));
+
+  a_cfg_rfi_bits :
+  assert property (##1 1'b1 |-> cfg_bus[`EUF_CFG_RQ_BIT] == $past(
+      ctrl_reg[`EUF_CTRL_RQ_BIT]
+  ) && cfg_bus[`EUF_CFG_DETECT_BIT] == $past(
+      ctrl_reg[`EUF_CTRL_DETECT_BIT]
+  ) && cfg_bus[`EUF_CFG_ZERO_BIT] == $past(
+      ctrl_reg[`EUF_CTRL_ZERO_BIT]
+  ));
+
+  a_active_rfi_bits :
+  assert property (setup && !s_apb_pwrite && s_apb_paddr == `EUF_RA_ACTIVE |=>
+      s_apb_prdata[`EUF_CTRL_RQ_BIT] == $past(
+      act_cfg[`EUF_CFG_RQ_BIT]
+  ) && s_apb_prdata[`EUF_CTRL_DETECT_BIT] == $past(
+      act_cfg[`EUF_CFG_DETECT_BIT]
+  ) && s_apb_prdata[`EUF_CTRL_ZERO_BIT] == $past(
+      act_cfg[`EUF_CFG_ZERO_BIT]
+  ));
+
+  c_ctrl_rq_refused :
+  cover property (ctrl_setup && ctrl_rq_bad);
+
   // COMMIT AND HALT
   a_commit_held :
   assert property (commit_req && !st_commit_taken |=> commit_req);
@@ -164,6 +226,7 @@ bind euf_csr euf_csr_chk u_euf_csr_chk (
     .s_apb_pwrite(s_apb_pwrite),
     .s_apb_paddr(s_apb_paddr),
     .s_apb_pwdata(s_apb_pwdata),
+    .s_apb_pstrb(s_apb_pstrb),
     .s_apb_prdata(s_apb_prdata),
     .s_apb_pready(s_apb_pready),
     .s_apb_pslverr(s_apb_pslverr),
@@ -174,5 +237,9 @@ bind euf_csr euf_csr_chk u_euf_csr_chk (
     .v1_req_data(v1_req_data),
     .v1_req_ready(v1_req_ready),
     .v1_rsp_flit(v1_rsp_flit),
-    .v1_rsp_credit(v1_rsp_credit)
+    .v1_rsp_credit(v1_rsp_credit),
+    .ctrl_reg(ctrl_reg),
+    .pending_reg(pending_reg),
+    .cfg_bus(cfg_bus),
+    .act_cfg(act_cfg)
 );

@@ -70,7 +70,8 @@ module euf_csr #(
   localparam [`EUF_PHASE_W-1:0] HALT_LAST = HALT_CYCLES[`EUF_PHASE_W-1:0];
   localparam [31:0] CTRL_MASK = (32'h1 << `EUF_CTRL_RUN_BIT) | (32'h1 << `EUF_CTRL_FMT_BIT) |
       (32'h3 << `EUF_CTRL_SRC_LSB) | (32'h1 << `EUF_CTRL_EGR_BIT) |
-      (32'h1f << `EUF_CTRL_CBLK_LSB);
+      (32'h1 << `EUF_CTRL_RQ_BIT) | (32'h1 << `EUF_CTRL_DETECT_BIT) |
+      (32'h1 << `EUF_CTRL_ZERO_BIT) | (32'h1f << `EUF_CTRL_CBLK_LSB);
 
   // byte lane merge of a write into an old value
   function [31:0] lane_merge;
@@ -100,6 +101,9 @@ module euf_csr #(
       cfg_word[`EUF_CFG_SRC_LSB+:2] = ctrl[`EUF_CTRL_SRC_LSB+:2];
       cfg_word[`EUF_CFG_EGR_BIT] = ctrl[`EUF_CTRL_EGR_BIT];
       cfg_word[`EUF_CFG_CBLK_LSB+:`EUF_CBLK_W] = ctrl[`EUF_CTRL_CBLK_LSB+:`EUF_CBLK_W];
+      cfg_word[`EUF_CFG_RQ_BIT] = ctrl[`EUF_CTRL_RQ_BIT];
+      cfg_word[`EUF_CFG_DETECT_BIT] = ctrl[`EUF_CTRL_DETECT_BIT];
+      cfg_word[`EUF_CFG_ZERO_BIT] = ctrl[`EUF_CTRL_ZERO_BIT];
       cfg_word[`EUF_CFG_DRAIN_LSB+:16] = drain;
       cfg_word[`EUF_CFG_LTO_LSB+:16] = timeout;
       cfg_word[`EUF_CFG_STS_LSB+:`EUF_TS_W] = start_ts;
@@ -171,7 +175,9 @@ module euf_csr #(
   wire [31:0] ctrl_merged = lane_merge(ctrl_reg, s_apb_pwdata, s_apb_pstrb) & CTRL_MASK;
   wire [CBLK_W-1:0] ctrl_cblk = ctrl_merged[`EUF_CTRL_CBLK_LSB+:CBLK_W];
   wire [1:0] ctrl_src = ctrl_merged[`EUF_CTRL_SRC_LSB+:2];
-  wire ctrl_legal = (ctrl_cblk >= CBLK_MIN) & (ctrl_cblk <= CBLK_MAX) & (ctrl_src != SRC_BAD);
+  wire ctrl_rq_bad = ctrl_merged[`EUF_CTRL_RQ_BIT] & (ctrl_merged[`EUF_CTRL_FMT_BIT] == `EUF_FMT_4B);
+  wire ctrl_legal = (ctrl_cblk >= CBLK_MIN) & (ctrl_cblk <= CBLK_MAX) & (ctrl_src != SRC_BAD) &
+      ~ctrl_rq_bad;
   wire [31:0] sts_lo_merged = lane_merge(sts_lo_reg, s_apb_pwdata, s_apb_pstrb);
   wire [31:0] sts_hi_merged = lane_merge(sts_hi_reg, s_apb_pwdata, s_apb_pstrb);
   wire [15:0] drain_merged = {
@@ -191,6 +197,9 @@ module euf_csr #(
       ({31'd0, act_cfg[`EUF_CFG_FMT_BIT]} << `EUF_CTRL_FMT_BIT) |
       ({30'd0, act_cfg[`EUF_CFG_SRC_LSB+:2]} << `EUF_CTRL_SRC_LSB) |
       ({31'd0, act_cfg[`EUF_CFG_EGR_BIT]} << `EUF_CTRL_EGR_BIT) |
+      ({31'd0, act_cfg[`EUF_CFG_RQ_BIT]} << `EUF_CTRL_RQ_BIT) |
+      ({31'd0, act_cfg[`EUF_CFG_DETECT_BIT]} << `EUF_CTRL_DETECT_BIT) |
+      ({31'd0, act_cfg[`EUF_CFG_ZERO_BIT]} << `EUF_CTRL_ZERO_BIT) |
       ({27'd0, act_cfg[`EUF_CFG_CBLK_LSB+:CBLK_W]} << `EUF_CTRL_CBLK_LSB);
   wire running = act_cfg[`EUF_CFG_RUN_BIT] & ~st_halted;
   wire [31:0] status_word = ({31'd0, pending_reg} << `EUF_ST_PENDING_BIT) |
