@@ -1,4 +1,4 @@
-// Per-tile register target for the statistics counters and the schedule window over VN1.
+// Per-tile register target for the counters, the schedule window and the channel table over VN1.
 `include "euf_defs.vh"
 
 module euf_tgt #(
@@ -23,10 +23,11 @@ module euf_tgt #(
     input  wire                 v1_rsp_ready,
 
     // EVENTS
-    input wire [`EUF_EV_W-1:0] ev,
-    input wire [          2:0] hops,
-    input wire [          2:0] bypass,
-    input wire [          4:0] masked_inc,
+    input wire [ `EUF_EV_W-1:0] ev,
+    input wire [           2:0] hops,
+    input wire [           2:0] bypass,
+    input wire [           4:0] masked_inc,
+    input wire [`EUF_SAT_W-1:0] sat_inc,
 
     // SCHEDULE WINDOW
     output wire                                        sched_wr_en,
@@ -34,6 +35,14 @@ module euf_tgt #(
     output wire [                 `EUF_CELL_IDX_W-1:0] sched_wr_val,
     input  wire [`EUF_ROUND_SLOTS*`EUF_CELL_IDX_W-1:0] sched_shadow,
     input  wire [`EUF_ROUND_SLOTS*`EUF_CELL_IDX_W-1:0] sched_active,
+
+    // CHANNEL TABLE
+    output wire        tbl_req_valid,
+    output wire        tbl_req_write,
+    output wire        tbl_req_entry,
+    output wire [31:0] tbl_req_wdata,
+    input  wire        tbl_rsp_valid,
+    input  wire [31:0] tbl_rsp_rdata,
 
     output wire [`EUF_IRQ_W-1:0] ev_irq
 );
@@ -75,13 +84,20 @@ module euf_tgt #(
   localparam [3:0] C_LATE_CELL = W_LATE_CELL[3:0];
   localparam [7:0] W_LEN_ERR = `EUF_TA_LEN_ERR >> 2;
   localparam [3:0] C_LEN_ERR = W_LEN_ERR[3:0];
-  localparam integer NUM_CNT = {28'd0, C_LEN_ERR} + 32'd1;
+  localparam [7:0] W_DETECTED = `EUF_TA_DETECTED >> 2;
+  localparam [3:0] C_DETECTED = W_DETECTED[3:0];
+  localparam [7:0] W_FORCED = `EUF_TA_FORCED >> 2;
+  localparam [3:0] C_FORCED = W_FORCED[3:0];
+  localparam [7:0] W_SATURATED = `EUF_TA_SATURATED >> 2;
+  localparam [3:0] C_SATURATED = W_SATURATED[3:0];
+  localparam integer NUM_CNT = {28'd0, C_SATURATED} + 32'd1;
+  localparam INC_W = `EUF_SAT_W;
 
   // WINDOW REGIONS, by address bits [7:6]
   localparam [7:0] BASE_CNT = `EUF_TA_CELLS_SENT;
   localparam [7:0] BASE_SCHED = `EUF_TA_SCHED;
   localparam [7:0] BASE_ACT = `EUF_TA_SCHED_ACT;
-  localparam [7:0] CNT_END = `EUF_TA_LEN_ERR + 8'd4;
+  localparam [7:0] CNT_END = `EUF_TA_SATURATED + 8'd4;
 
   // REQUEST BUFFER
   // Two entries match the two VN1 credits of the local output, so the target always sinks.
@@ -129,44 +145,56 @@ module euf_tgt #(
   wire hit_cnt = aligned & (req_region == BASE_CNT[7:6]) & (req_addr < CNT_END);
   wire hit_sched = aligned & (req_region == BASE_SCHED[7:6]);
   wire hit_act = aligned & (req_region == BASE_ACT[7:6]);
-  wire hit_any = hit_cnt | hit_sched | hit_act;
-  wire req_err = ~hit_any | (op_wr & ~hit_sched) | ~(op_rd | op_wr);
+  wire hit_index = (req_addr == `EUF_TA_RFI_INDEX);
+  wire hit_entry = (req_addr == `EUF_TA_RFI_ENTRY);
+  wire hit_table = hit_index | hit_entry;
+  wire hit_any = hit_cnt | hit_sched | hit_act | hit_table;
+  wire req_err = ~hit_any | (op_wr & ~(hit_sched | hit_table)) | ~(op_rd | op_wr);
 
   // RESPONSE REGISTER
   // A shadow write blocks the next pop for one cycle, so a read that follows it sees the
-  // injector's updated table.
+  // injector's updated table. A channel table access holds the pop until the table answers.
   reg rsp_valid_reg;
   reg [V1_W-1:0] rsp_data_reg;
   reg credit_reg;
   reg sched_wr_en_reg;
   reg [J_W-1:0] sched_wr_idx_reg;
   reg [J_W-1:0] sched_wr_val_reg;
+  reg tbl_wait_reg;
+  reg tbl_req_valid_reg;
+  reg tbl_req_write_reg;
+  reg tbl_req_entry_reg;
+  reg [31:0] tbl_req_wdata_reg;
 
-  assign buf_pop = buf_valid & (~rsp_valid_reg | v1_rsp_ready) & ~sched_wr_en_reg;
+  assign buf_pop = buf_valid & (~rsp_valid_reg | v1_rsp_ready) & ~sched_wr_en_reg & ~tbl_wait_reg;
   wire sched_write = buf_pop & op_wr & hit_sched;
+  wire table_access = buf_pop & (op_rd | op_wr) & hit_table;
 
   // COUNTERS
   reg [CNT_W-1:0] cnt_reg[0:NUM_CNT-1];
-  reg [4:0] cnt_inc[0:NUM_CNT-1];
+  reg [INC_W-1:0] cnt_inc[0:NUM_CNT-1];
   integer i;
 
   always @(*) begin
     for (i = 0; i < NUM_CNT; i = i + 1) begin
-      cnt_inc[i] = 5'd0;
+      cnt_inc[i] = {INC_W{1'b0}};
     end
-    cnt_inc[C_SENT]      = {4'd0, ev[`EUF_EV_CELL_SENT]};
-    cnt_inc[C_RECV]      = {4'd0, ev[`EUF_EV_CELL_RECV]};
-    cnt_inc[C_BYPASS]    = {2'd0, bypass};
-    cnt_inc[C_HOPS]      = {2'd0, hops};
-    cnt_inc[C_LATE]      = {4'd0, ev[`EUF_EV_LATE]};
-    cnt_inc[C_OVERFLOW]  = {4'd0, ev[`EUF_EV_OVERFLOW]};
-    cnt_inc[C_MASKED]    = masked_inc;
-    cnt_inc[C_GAP]       = {4'd0, ev[`EUF_EV_GAP]};
-    cnt_inc[C_DUP]       = {4'd0, ev[`EUF_EV_DUP]};
-    cnt_inc[C_HDR_ERR]   = {4'd0, ev[`EUF_EV_HDR_ERR]};
-    cnt_inc[C_LINK_DOWN] = {4'd0, ev[`EUF_EV_LINK_DOWN]};
-    cnt_inc[C_LATE_CELL] = {4'd0, ev[`EUF_EV_LATE_CELL]};
-    cnt_inc[C_LEN_ERR]   = {4'd0, ev[`EUF_EV_LEN_ERR]};
+    cnt_inc[C_SENT]      = {{(INC_W - 1) {1'b0}}, ev[`EUF_EV_CELL_SENT]};
+    cnt_inc[C_RECV]      = {{(INC_W - 1) {1'b0}}, ev[`EUF_EV_CELL_RECV]};
+    cnt_inc[C_BYPASS]    = {{(INC_W - 3) {1'b0}}, bypass};
+    cnt_inc[C_HOPS]      = {{(INC_W - 3) {1'b0}}, hops};
+    cnt_inc[C_LATE]      = {{(INC_W - 1) {1'b0}}, ev[`EUF_EV_LATE]};
+    cnt_inc[C_OVERFLOW]  = {{(INC_W - 1) {1'b0}}, ev[`EUF_EV_OVERFLOW]};
+    cnt_inc[C_MASKED]    = {{(INC_W - 5) {1'b0}}, masked_inc};
+    cnt_inc[C_GAP]       = {{(INC_W - 1) {1'b0}}, ev[`EUF_EV_GAP]};
+    cnt_inc[C_DUP]       = {{(INC_W - 1) {1'b0}}, ev[`EUF_EV_DUP]};
+    cnt_inc[C_HDR_ERR]   = {{(INC_W - 1) {1'b0}}, ev[`EUF_EV_HDR_ERR]};
+    cnt_inc[C_LINK_DOWN] = {{(INC_W - 1) {1'b0}}, ev[`EUF_EV_LINK_DOWN]};
+    cnt_inc[C_LATE_CELL] = {{(INC_W - 1) {1'b0}}, ev[`EUF_EV_LATE_CELL]};
+    cnt_inc[C_LEN_ERR]   = {{(INC_W - 1) {1'b0}}, ev[`EUF_EV_LEN_ERR]};
+    cnt_inc[C_DETECTED]  = {{(INC_W - 1) {1'b0}}, ev[`EUF_EV_DETECTED]};
+    cnt_inc[C_FORCED]    = {{(INC_W - 1) {1'b0}}, ev[`EUF_EV_FORCED]};
+    cnt_inc[C_SATURATED] = sat_inc;
   end
 
   always @(posedge clk) begin
@@ -176,7 +204,7 @@ module euf_tgt #(
       end
     end else begin
       for (i = 0; i < NUM_CNT; i = i + 1) begin
-        cnt_reg[i] <= cnt_reg[i] + {{(CNT_W - 5) {1'b0}}, cnt_inc[i]};
+        cnt_reg[i] <= cnt_reg[i] + {{(CNT_W - INC_W) {1'b0}}, cnt_inc[i]};
       end
     end
   end
@@ -198,6 +226,9 @@ module euf_tgt #(
       C_LINK_DOWN: cnt_rdata = cnt_reg[C_LINK_DOWN];
       C_LATE_CELL: cnt_rdata = cnt_reg[C_LATE_CELL];
       C_LEN_ERR:   cnt_rdata = cnt_reg[C_LEN_ERR];
+      C_DETECTED:  cnt_rdata = cnt_reg[C_DETECTED];
+      C_FORCED:    cnt_rdata = cnt_reg[C_FORCED];
+      C_SATURATED: cnt_rdata = cnt_reg[C_SATURATED];
       default:     cnt_rdata = {CNT_W{1'b0}};
     endcase
   end
@@ -228,10 +259,13 @@ module euf_tgt #(
     rsp_next[`EUF_V1_DATA_LSB+:32] = rdata;
   end
 
+  // The response of a table access is held back until the table answers, with its read data.
   always @(posedge clk) begin
     if (!rst_n) begin
       rsp_valid_reg <= 1'b0;
-    end else if (buf_pop) begin
+    end else if (buf_pop & ~table_access) begin
+      rsp_valid_reg <= 1'b1;
+    end else if (tbl_wait_reg & tbl_rsp_valid) begin
       rsp_valid_reg <= 1'b1;
     end else if (v1_rsp_ready) begin
       rsp_valid_reg <= 1'b0;
@@ -241,6 +275,31 @@ module euf_tgt #(
   always @(posedge clk) begin
     if (buf_pop) begin
       rsp_data_reg <= rsp_next;
+    end else if (tbl_wait_reg & tbl_rsp_valid) begin
+      rsp_data_reg[`EUF_V1_DATA_LSB+:32] <= tbl_rsp_rdata;
+    end
+  end
+
+  // TABLE REQUEST
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tbl_wait_reg      <= 1'b0;
+      tbl_req_valid_reg <= 1'b0;
+    end else begin
+      tbl_req_valid_reg <= table_access;
+      if (table_access) begin
+        tbl_wait_reg <= 1'b1;
+      end else if (tbl_rsp_valid) begin
+        tbl_wait_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (table_access) begin
+      tbl_req_write_reg <= op_wr;
+      tbl_req_entry_reg <= hit_entry;
+      tbl_req_wdata_reg <= op_wr ? buf_data[`EUF_V1_DATA_LSB+:32] : 32'd0;
     end
   end
 
@@ -274,6 +333,7 @@ module euf_tgt #(
       ev_irq_reg[`EUF_IRQ_MASKED] <= |masked_inc;
       ev_irq_reg[`EUF_IRQ_HDR_ERR] <= ev[`EUF_EV_HDR_ERR];
       ev_irq_reg[`EUF_IRQ_LINK_DOWN] <= ev[`EUF_EV_LINK_DOWN];
+      ev_irq_reg[`EUF_IRQ_RFI] <= ev[`EUF_EV_DETECTED] | ev[`EUF_EV_FORCED];
     end
   end
 
@@ -284,6 +344,10 @@ module euf_tgt #(
   assign sched_wr_en = sched_wr_en_reg;
   assign sched_wr_idx = sched_wr_idx_reg;
   assign sched_wr_val = sched_wr_val_reg;
+  assign tbl_req_valid = tbl_req_valid_reg;
+  assign tbl_req_write = tbl_req_write_reg;
+  assign tbl_req_entry = tbl_req_entry_reg;
+  assign tbl_req_wdata = tbl_req_wdata_reg;
   assign ev_irq = ev_irq_reg;
 
 endmodule
