@@ -18,6 +18,10 @@ module euf_pwr_chk (
     input logic inj_en,
     input logic ejc_en,
     input logic seq_en,
+    input logic rfi_wake,
+    input logic rq_wake,
+    input logic rfi_en,
+    input logic rq_en,
 
     // busy lines of the units
     input logic ing_busy,
@@ -25,6 +29,8 @@ module euf_pwr_chk (
     input logic inj_busy,
     input logic ejc_busy,
     input logic seq_busy,
+    input logic rfi_busy,
+    input logic rq_busy,
 
     // valid inputs of the units
     input logic       s_axis_tvalid,
@@ -42,6 +48,14 @@ module euf_pwr_chk (
     input logic       rel_valid,
     input logic       ejc_rd_valid,
     input logic       free_valid,
+    input logic       pd_valid,
+    input logic       pd_done,
+    input logic       pd_alloc,
+    input logic       dec_valid,
+    input logic       tbl_req_valid,
+    input logic       tbl_rsp_valid,
+    input logic       eg_valid,
+    input logic       m_axis_tvalid,
 
     // buffers
     input logic       stg_buf_valid,
@@ -67,6 +81,13 @@ module euf_pwr_chk (
     $error("%m: a gated unit was not clocked in a reset cycle");
   end
 
+  a_reset_open_rfi :
+  assert property (@(posedge clk) rst_n === 1'b0 |-> rfi_en && rq_en)
+  else begin
+    errors++;
+    $error("%m: detector or requantizer not clocked in a reset cycle");
+  end
+
   a_reset_open_ing :
   assert property (@(posedge clk) rst_n === 1'b0 |-> ing_en)
   else begin
@@ -84,7 +105,11 @@ module euf_pwr_chk (
   wire inj_pending = inj_busy || stg_rsp_valid || v1_req_valid || v1_rsp_valid || sched_wr_en
       || commit_win || cfg_activate || (loc_credit != 4'd0);
   wire ejc_pending = ejc_busy || ej_valid || ejc_rd_valid || free_valid || (ejc_used != 7'd0);
-  wire seq_pending = seq_busy || rel_valid || (seq_data_count != 4'd0);
+  wire seq_pending = seq_busy || rel_valid || dec_valid || (seq_data_count != 4'd0);
+  wire rfi_pending = rfi_busy || pd_valid || pd_done || pd_alloc || rel_valid || tbl_req_valid
+      || tbl_rsp_valid || dec_valid;
+  // A requantizer that holds an output beat must see the edge that X-engine ready completes.
+  wire rq_pending = rq_busy || eg_valid || m_axis_tvalid;
 
   a_ing_pending :
   assert property (@(posedge clk) disable iff (!live) ing_pending |-> ing_en)
@@ -128,6 +153,20 @@ module euf_pwr_chk (
     $error("%m: sequencer work pending with its clock gated");
   end
 
+  a_rfi_pending :
+  assert property (@(posedge clk) disable iff (!live) rfi_pending |-> rfi_en)
+  else begin
+    errors++;
+    $error("%m: detector or channel table work pending with its clock gated");
+  end
+
+  a_rq_pending :
+  assert property (@(posedge clk) disable iff (!live) rq_pending |-> rq_en)
+  else begin
+    errors++;
+    $error("%m: requantizer work pending with its clock gated");
+  end
+
   // MEMBERS ARE CLOCKED
   a_ing_open :
   assert property (@(posedge clk) disable iff (!live) act_source || pend_source |-> ing_en)
@@ -148,10 +187,10 @@ module euf_pwr_chk (
   a_egress_open :
   assert property (@(posedge clk) disable iff (!live) $past(
       act_egress || pend_egress
-  ) |-> ejc_en && seq_en)
+  ) |-> ejc_en && seq_en && rfi_en && rq_en)
   else begin
     errors++;
-    $error("%m: egress ejector or sequencer gated");
+    $error("%m: egress ejector, sequencer, detector or requantizer gated");
   end
 
   // IDLE UNITS ARE GATED
@@ -180,6 +219,33 @@ module euf_pwr_chk (
     errors++;
     $error("%m: idle ejector clocked");
   end
+
+  a_rfi_idle :
+  assert property (@(posedge clk) disable iff (!live) !$past(
+      act_egress || pend_egress
+  ) && !rfi_wake && !tbl_req_valid |-> !rfi_en)
+  else begin
+    errors++;
+    $error("%m: idle detector clocked");
+  end
+
+  a_rq_idle :
+  assert property (@(posedge clk) disable iff (!live) !$past(
+      act_egress || pend_egress
+  ) && !rq_wake |-> !rq_en)
+  else begin
+    errors++;
+    $error("%m: idle requantizer clocked");
+  end
+
+  c_rfi_gated :
+  cover property (@(posedge clk) disable iff (!live) !rfi_en);
+
+  c_rq_gated :
+  cover property (@(posedge clk) disable iff (!live) !rq_en);
+
+  c_rfi_table_wake :
+  cover property (@(posedge clk) disable iff (!live) !rfi_en ##1 rfi_en && tbl_req_valid);
 
   c_ing_gated :
   cover property (@(posedge clk) disable iff (!live) !ing_en);
@@ -215,11 +281,17 @@ bind euf_tile euf_pwr_chk u_euf_pwr_chk (
     .inj_en        (u_pwr.obs_en_inj),
     .ejc_en        (u_pwr.obs_en_ejc),
     .seq_en        (u_pwr.obs_en_seq),
+    .rfi_wake      (u_pwr.rfi_busy),
+    .rq_wake       (u_pwr.rq_busy),
+    .rfi_en        (u_pwr.obs_en_rfi),
+    .rq_en         (u_pwr.obs_en_rq),
     .ing_busy      (u_ing.busy),
     .stg_busy      (u_stg.busy),
     .inj_busy      (u_inj.busy),
     .ejc_busy      (u_ejc.busy),
     .seq_busy      (u_seq.busy),
+    .rfi_busy      (u_rfi.busy),
+    .rq_busy       (u_requant.busy),
     .s_axis_tvalid (s_axis_tvalid),
     .cfg_activate  (cfg_activate),
     .ing_wr_valid  (ing_wr_valid),
@@ -235,6 +307,14 @@ bind euf_tile euf_pwr_chk u_euf_pwr_chk (
     .rel_valid     (rel_valid),
     .ejc_rd_valid  (ejc_rd_valid),
     .free_valid    (free_valid),
+    .pd_valid      (pd_valid),
+    .pd_done       (pd_done),
+    .pd_alloc      (pd_alloc),
+    .dec_valid     (dec_valid),
+    .tbl_req_valid (tbl_req_valid),
+    .tbl_rsp_valid (tbl_rsp_valid),
+    .eg_valid      (eg_valid),
+    .m_axis_tvalid (m_axis_tvalid),
     .stg_buf_valid (u_stg.buf_valid),
     .ejc_used      (u_ejc.used_reg),
     .seq_data_count(u_seq.data_count)

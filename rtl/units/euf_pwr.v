@@ -1,4 +1,4 @@
-// Clock enables of one tile's ingress, staging, injector, ejector and sequencer.
+// Clock enables of one tile's ingress, staging, injector and egress units.
 `include "euf_defs.vh"
 
 module euf_pwr #(
@@ -22,13 +22,18 @@ module euf_pwr #(
     input wire inj_busy,
     input wire ejc_busy,
     input wire seq_busy,
+    input wire rfi_busy,
+    input wire rq_busy,
+    input wire tbl_wake,
 
     // GATED CLOCKS
     output wire clk_ing,
     output wire clk_stg,
     output wire clk_inj,
     output wire clk_ejc,
-    output wire clk_seq
+    output wire clk_seq,
+    output wire clk_rfi,
+    output wire clk_rq
 );
 
   // PORT MEMBERSHIP
@@ -81,6 +86,10 @@ module euf_pwr #(
   wire inj_en = !rst_n | source_en_reg | inj_busy;
   wire ejc_en = !rst_n | egress_en_reg | ejc_busy;
   wire seq_en = !rst_n | egress_en_reg | seq_busy;
+  // The channel table answers register accesses at every tile, egress or not, so a table
+  // request wakes the detector in its own cycle.
+  wire rfi_en = !rst_n | egress_en_reg | rfi_busy | tbl_wake;
+  wire rq_en = !rst_n | egress_en_reg | rq_busy;
 
   // OBSERVATION
   // verilator lint_off UNUSEDSIGNAL
@@ -89,6 +98,8 @@ module euf_pwr #(
   wire obs_en_inj = inj_en;
   wire obs_en_ejc = ejc_en;
   wire obs_en_seq = seq_en;
+  wire obs_en_rfi = rfi_en;
+  wire obs_en_rq = rq_en;
   // verilator lint_on UNUSEDSIGNAL
 
   // CLOCK GATES
@@ -125,6 +136,20 @@ module euf_pwr #(
       .en(seq_en),
       .test_en(test_en),
       .gclk(clk_seq)
+  );
+
+  euf_cg u_cg_rfi (
+      .clk(clk),
+      .en(rfi_en),
+      .test_en(test_en),
+      .gclk(clk_rfi)
+  );
+
+  euf_cg u_cg_rq (
+      .clk(clk),
+      .en(rq_en),
+      .test_en(test_en),
+      .gclk(clk_rq)
   );
 
 endmodule
