@@ -1,4 +1,4 @@
-// One mesh tile: ingress port, staging, injector, router, egress port and tile control.
+// One mesh tile: ingress port, staging, injector, router, egress path and tile control.
 `include "euf_defs.vh"
 
 module euf_tile #(
@@ -86,6 +86,8 @@ module euf_tile #(
   wire clk_inj;
   wire clk_ejc;
   wire clk_seq;
+  wire clk_rfi;
+  wire clk_rq;
 
   // CONFIGURATION BUS STAGE
   // One more register at every tile keeps the broadcast off the critical path. The shadow is
@@ -196,6 +198,47 @@ module euf_tile #(
   wire [          FLIT_W-1:0] ejc_rd_data;
   wire                        free_valid;
   wire [                 4:0] free_cells;
+  wire                        rel_rq;
+  wire                        rel_detect;
+  wire                        rel_zero;
+  wire [                 3:0] rel_idx;
+  wire [                 2:0] rel_blk;
+  wire                        rel_fire;
+
+  // POWER DETECTOR TAPS
+  wire                        pd_valid;
+  wire                        pd_vc;
+  wire                        pd_first;
+  wire                        pd_fmt;
+  wire [          FLIT_W-1:0] pd_data;
+  wire                        pd_done;
+  wire                        pd_keep;
+  wire                        pd_done_vc;
+  wire [                 3:0] pd_idx;
+  wire [                 2:0] pd_blk;
+  wire                        pd_alloc;
+  wire [                 3:0] pd_alloc_idx;
+
+  // DECISION, CHANNEL TABLE AND REQUANTIZER
+  wire                        dec_valid;
+  wire                        dec_flag;
+  wire [                15:0] dec_gain;
+  wire                        tbl_req_valid;
+  wire                        tbl_req_write;
+  wire                        tbl_req_entry;
+  wire [                31:0] tbl_req_wdata;
+  wire                        tbl_rsp_valid;
+  wire [                31:0] tbl_rsp_rdata;
+  wire                        rfi_busy;
+  wire                        eg_valid;
+  wire                        eg_ready;
+  wire [          FLIT_W-1:0] eg_data;
+  wire                        eg_last;
+  wire                        eg_rq;
+  wire                        eg_zero;
+  wire [                15:0] eg_gain;
+  wire [      `EUF_SAT_W-1:0] sat_inc;
+  wire                        rq_busy;
 
   // TILE TARGET
   wire [           LNK_W-1:0] tgt_flit;
@@ -221,6 +264,8 @@ module euf_tile #(
   wire                        ev_len_err;
   wire                        ev_link_down;
   wire [                 4:0] masked_inc;
+  wire                        ev_detected;
+  wire                        ev_forced;
   // verilator lint_off UNUSEDSIGNAL
   wire                        inj_obs_head;  // for the checkers
   wire [                15:0] inj_obs_tag;
@@ -530,7 +575,66 @@ module euf_tile #(
       .ev_late_cell(ev_late_cell),
       .masked_inc(masked_inc),
       .obs_tail(ejc_obs_tail),
-      .obs_tag(ejc_obs_tag)
+      .obs_tag(ejc_obs_tag),
+      .pd_valid(pd_valid),
+      .pd_vc(pd_vc),
+      .pd_first(pd_first),
+      .pd_fmt(pd_fmt),
+      .pd_data(pd_data),
+      .pd_done(pd_done),
+      .pd_keep(pd_keep),
+      .pd_done_vc(pd_done_vc),
+      .pd_idx(pd_idx),
+      .pd_blk(pd_blk),
+      .pd_alloc(pd_alloc),
+      .pd_alloc_idx(pd_alloc_idx),
+      .rel_idx(rel_idx),
+      .rel_blk(rel_blk),
+      .rel_rq(rel_rq),
+      .rel_detect(rel_detect),
+      .rel_zero(rel_zero)
+  );
+
+  assign rel_fire = rel_valid & rel_ready;
+
+  // POWER DETECTOR AND CHANNEL TABLE
+  euf_rfi #(
+      .P(P),
+      .TILE(TILE),
+      .FLIT_W(FLIT_W)
+  ) u_rfi (
+      .clk(clk_rfi),
+      .rst_n(rst_n),
+      .pd_valid(pd_valid),
+      .pd_vc(pd_vc),
+      .pd_first(pd_first),
+      .pd_fmt(pd_fmt),
+      .pd_data(pd_data),
+      .pd_done(pd_done),
+      .pd_keep(pd_keep),
+      .pd_done_vc(pd_done_vc),
+      .pd_idx(pd_idx),
+      .pd_blk(pd_blk),
+      .pd_alloc(pd_alloc),
+      .pd_alloc_idx(pd_alloc_idx),
+      .rel_fire(rel_fire),
+      .rel_idx(rel_idx),
+      .rel_blk(rel_blk),
+      .rel_chan(rel_chan),
+      .rel_mask(rel_mask),
+      .rel_detect(rel_detect),
+      .dec_valid(dec_valid),
+      .dec_flag(dec_flag),
+      .dec_gain(dec_gain),
+      .tbl_req_valid(tbl_req_valid),
+      .tbl_req_write(tbl_req_write),
+      .tbl_req_entry(tbl_req_entry),
+      .tbl_req_wdata(tbl_req_wdata),
+      .tbl_rsp_valid(tbl_rsp_valid),
+      .tbl_rsp_rdata(tbl_rsp_rdata),
+      .ev_detected(ev_detected),
+      .ev_forced(ev_forced),
+      .busy(rfi_busy)
   );
 
   // SEQUENCER
@@ -556,11 +660,40 @@ module euf_tile #(
       .rd_data(ejc_rd_data),
       .free_valid(free_valid),
       .free_cells(free_cells),
+      .rel_rq(rel_rq),
+      .rel_zero(rel_zero),
+      .dec_valid(dec_valid),
+      .dec_flag(dec_flag),
+      .dec_gain(dec_gain),
+      .eg_valid(eg_valid),
+      .eg_ready(eg_ready),
+      .eg_data(eg_data),
+      .eg_last(eg_last),
+      .eg_rq(eg_rq),
+      .eg_zero(eg_zero),
+      .eg_gain(eg_gain),
+      .busy(seq_busy)
+  );
+
+  // REQUANTIZER
+  euf_requant #(
+      .FLIT_W(FLIT_W)
+  ) u_requant (
+      .clk(clk_rq),
+      .rst_n(rst_n),
+      .s_valid(eg_valid),
+      .s_ready(eg_ready),
+      .s_data(eg_data),
+      .s_last(eg_last),
+      .s_rq(eg_rq),
+      .s_zero(eg_zero),
+      .s_gain(eg_gain),
       .m_axis_tdata(m_axis_tdata),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
       .m_axis_tlast(m_axis_tlast),
-      .busy(seq_busy)
+      .sat_inc(sat_inc),
+      .busy(rq_busy)
   );
 
   // TILE TARGET
@@ -574,6 +707,8 @@ module euf_tile #(
   assign ev_vec[`EUF_EV_LINK_DOWN] = ev_link_down;
   assign ev_vec[`EUF_EV_LATE_CELL] = ev_late_cell;
   assign ev_vec[`EUF_EV_LEN_ERR] = ev_len_err;
+  assign ev_vec[`EUF_EV_DETECTED] = ev_detected;
+  assign ev_vec[`EUF_EV_FORCED] = ev_forced;
 
   euf_tgt #(
       .P(P),
@@ -591,11 +726,18 @@ module euf_tile #(
       .hops(stat_hops),
       .bypass(stat_bypass),
       .masked_inc(masked_inc),
+      .sat_inc(sat_inc),
       .sched_wr_en(sched_wr_en),
       .sched_wr_idx(sched_wr_idx),
       .sched_wr_val(sched_wr_val),
       .sched_shadow(sched_shadow),
       .sched_active(sched_active),
+      .tbl_req_valid(tbl_req_valid),
+      .tbl_req_write(tbl_req_write),
+      .tbl_req_entry(tbl_req_entry),
+      .tbl_req_wdata(tbl_req_wdata),
+      .tbl_rsp_valid(tbl_rsp_valid),
+      .tbl_rsp_rdata(tbl_rsp_rdata),
       .ev_irq(ev_irq)
   );
 
@@ -614,7 +756,10 @@ module euf_tile #(
       | ev_overflow | stg_rd_req | commit_win;
   wire inj_wake = inj_busy | ev_cell_sent;
   wire ejc_wake = ejc_busy | to_ejc;
-  wire seq_wake = seq_busy | rel_valid;
+  wire seq_wake = seq_busy | rel_valid | dec_valid;
+  wire rfi_wake = rfi_busy | pd_valid | pd_done | pd_alloc | rel_valid | tbl_rsp_valid | dec_valid
+      | ev_detected | ev_forced;
+  wire rq_wake = rq_busy | eg_valid | (|sat_inc);
 
   euf_pwr #(
       .P(P),
@@ -631,11 +776,16 @@ module euf_tile #(
       .inj_busy(inj_wake),
       .ejc_busy(ejc_wake),
       .seq_busy(seq_wake),
+      .rfi_busy(rfi_wake),
+      .rq_busy(rq_wake),
+      .tbl_wake(tbl_req_valid),
       .clk_ing(clk_ing),
       .clk_stg(clk_stg),
       .clk_inj(clk_inj),
       .clk_ejc(clk_ejc),
-      .clk_seq(clk_seq)
+      .clk_seq(clk_seq),
+      .clk_rfi(clk_rfi),
+      .clk_rq(clk_rq)
   );
 
 endmodule
