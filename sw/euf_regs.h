@@ -21,7 +21,7 @@
 #define EUF_PTR_GROUP     0x0038u
 #define EUF_ACTIVE        0x003Cu
 
-#define EUF_ID_VALUE      0x45554610u  /* "EUF", release 1.0 */
+#define EUF_ID_VALUE      0x45554611u  /* "EUF", release 1.1 */
 
 /* CTRL AND ACTIVE */
 #define EUF_CTRL_RUN_SHIFT   0u
@@ -32,6 +32,12 @@
 #define EUF_CTRL_SRC_MASK    (0x3u << EUF_CTRL_SRC_SHIFT)
 #define EUF_CTRL_EGR_SHIFT   4u
 #define EUF_CTRL_EGR_MASK    (0x1u << EUF_CTRL_EGR_SHIFT)
+#define EUF_CTRL_RQ_SHIFT    5u
+#define EUF_CTRL_RQ_MASK     (0x1u << EUF_CTRL_RQ_SHIFT)
+#define EUF_CTRL_DETECT_SHIFT 6u
+#define EUF_CTRL_DETECT_MASK (0x1u << EUF_CTRL_DETECT_SHIFT)
+#define EUF_CTRL_ZERO_SHIFT  7u
+#define EUF_CTRL_ZERO_MASK   (0x1u << EUF_CTRL_ZERO_SHIFT)
 #define EUF_CTRL_CBLK_SHIFT  8u
 #define EUF_CTRL_CBLK_MASK   (0x1Fu << EUF_CTRL_CBLK_SHIFT)
 #define EUF_CTRL_RESET       0x00000200u
@@ -73,7 +79,8 @@
 #define EUF_IRQ_MASKED       (0x1u << 5)
 #define EUF_IRQ_HDR_ERR      (0x1u << 6)
 #define EUF_IRQ_LINK_DOWN    (0x1u << 7)
-#define EUF_IRQ_ALL          0x000000FFu
+#define EUF_IRQ_RFI          (0x1u << 8)
+#define EUF_IRQ_ALL          0x000001FFu
 
 /* PTR_GROUP */
 #define EUF_PTR_GROUP_MASK   0x000001FFu
@@ -96,9 +103,25 @@
 #define EUF_T_LINK_DOWN      0x28u
 #define EUF_T_LATE_CELL      0x2Cu
 #define EUF_T_LEN_ERR        0x30u
+#define EUF_T_DETECTED       0x34u
+#define EUF_T_FORCED         0x38u
+#define EUF_T_SATURATED      0x3Cu
 #define EUF_T_SCHED(k)       (0x40u + (uint32_t)(k) * 4u)
 #define EUF_T_SCHED_ACT(k)   (0x80u + (uint32_t)(k) * 4u)
 #define EUF_T_SCHED_MASK     0x0000000Fu
 #define EUF_SCHED_SLOTS      16u
+#define EUF_T_RFI_INDEX      0xC0u
+#define EUF_T_RFI_ENTRY      0xC4u
+
+/* CHANNEL TABLE ENTRY, one per channel c at entry c / (P / 2) */
+#define EUF_RFI_GAIN_SHIFT   0u
+#define EUF_RFI_GAIN_MASK    (0xFFFFu << EUF_RFI_GAIN_SHIFT)  /* unsigned 4.12 */
+#define EUF_RFI_THR_SHIFT    16u
+#define EUF_RFI_THR_MASK     (0x7FFFu << EUF_RFI_THR_SHIFT)
+#define EUF_RFI_FORCE        (0x1u << 31)
+#define EUF_RFI_DEFAULT      0x00001000u  /* unity gain, no threshold, no force */
+#define EUF_RFI_GAIN_UNITY   0x1000u
+#define EUF_RFI_THR_UNIT     64u  /* power units per threshold step and valid source */
+#define EUF_RFI_ENTRIES(p)   (16384u / (uint32_t)(p))
 
 #endif
