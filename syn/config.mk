@@ -23,7 +23,7 @@ export VERILOG_TOP_PARAMS = MESH_X 4 MESH_Y 4 STG_BYTES 65536
 EUF_PNR_PARAMS = $(shell sed -n 's/^-G\([A-Z_]*\)=\([0-9]*\)$$/\1 \2/p' $(EUF_HOME)/rtl/euf_top_2x2.f)
 
 # MACROS
-EUF_MACROS = fakeram7_256x256 fakeram7_64x256
+EUF_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39
 export ADDITIONAL_LEFS = $(foreach m,$(EUF_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(EUF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export MACRO_PLACE_HALO = 2 2

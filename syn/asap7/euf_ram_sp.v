@@ -14,8 +14,9 @@ module euf_ram_sp #(
 
   // MACRO CHOICE
   // Arrays up to 4,096 bits stay in flops. Wider ones are built from 256-bit macros, 64 words
-  // deep up to a depth of 64 and 256 words deep above it. Any other shape falls through to the
-  // flop model, which synthesis refuses above its memory limit.
+  // deep up to a depth of 64 and 256 words deep above it. Words of up to 39 bits go into
+  // 2,048-word macros, one per 2,048 words, with the bits above the word unused. Any other shape
+  // falls through to the flop model, which synthesis refuses above its memory limit.
   localparam FLOP_BITS = 4096;
   localparam MACRO_W = 256;
   localparam SHALLOW = 64;
@@ -27,6 +28,13 @@ module euf_ram_sp #(
   localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam LOW_W = (ADDR_W < MACRO_AW) ? ADDR_W : MACRO_AW;
   localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam NARROW_W = 39;
+  localparam NARROW_DEPTH = 2048;
+  localparam NARROW_AW = 11;
+  localparam USE_NARROW = (DEPTH * WIDTH > FLOP_BITS) && (WIDTH <= NARROW_W);
+  localparam NARROW_ROWS = (DEPTH + NARROW_DEPTH - 1) / NARROW_DEPTH;
+  localparam NARROW_LOW_W = (ADDR_W < NARROW_AW) ? ADDR_W : NARROW_AW;
+  localparam NARROW_ROW_W = (NARROW_ROWS > 1) ? $clog2(NARROW_ROWS) : 1;
 
   genvar r;
   genvar c;
@@ -86,6 +94,58 @@ module euf_ram_sp #(
             );
           end
         end
+      end
+    end else if (USE_NARROW) begin : g_narrow
+      wire [   NARROW_AW-1:0] macro_addr;
+      wire [NARROW_ROW_W-1:0] row;
+      wire [    NARROW_W-1:0] macro_wdata;
+      wire [    NARROW_W-1:0] row_rdata   [0:NARROW_ROWS-1];
+
+      // WORD PAD
+      if (WIDTH < NARROW_W) begin : g_word_pad
+        assign macro_wdata = {{(NARROW_W - WIDTH) {1'b0}}, wdata};
+      end else begin : g_word_full
+        assign macro_wdata = wdata;
+      end
+
+      // ADDRESS SPLIT
+      if (NARROW_LOW_W < NARROW_AW) begin : g_pad
+        assign macro_addr = {{(NARROW_AW - NARROW_LOW_W) {1'b0}}, addr[NARROW_LOW_W-1:0]};
+      end else begin : g_full
+        assign macro_addr = addr[NARROW_AW-1:0];
+      end
+
+      if (NARROW_ROWS > 1) begin : g_rows
+        assign row = addr[ADDR_W-1:NARROW_AW];
+      end else begin : g_one_row
+        assign row = 1'b0;
+      end
+
+      // READ ROW
+      if (NARROW_ROWS > 1) begin : g_row_select
+        reg [NARROW_ROW_W-1:0] row_reg;
+
+        always @(posedge clk) begin
+          if (en && !we) begin
+            row_reg <= row;
+          end
+        end
+
+        assign rdata = row_rdata[row_reg][WIDTH-1:0];
+      end else begin : g_row_only
+        assign rdata = row_rdata[0][WIDTH-1:0];
+      end
+
+      // MACRO ARRAY
+      for (r = 0; r < NARROW_ROWS; r = r + 1) begin : g_row
+        fakeram7_2048x39 u_macro (
+            .clk    (clk),
+            .ce_in  (en && (row == r)),
+            .we_in  (we),
+            .addr_in(macro_addr),
+            .wd_in  (macro_wdata),
+            .rd_out (row_rdata[r])
+        );
       end
     end else begin : g_flops
       reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
