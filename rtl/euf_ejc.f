@@ -4,3 +4,4 @@ rtl/common/euf_fifo.v
 rtl/units/euf_ejc_bank.v
 rtl/units/euf_ejc.v
 rtl/units/euf_seq.v
+rtl/units/euf_requant.v

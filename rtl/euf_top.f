@@ -23,6 +23,7 @@ rtl/units/euf_rtr.v
 rtl/units/euf_ejc_bank.v
 rtl/units/euf_ejc.v
 rtl/units/euf_seq.v
+rtl/units/euf_requant.v
 rtl/units/euf_tgt.v
 rtl/top/euf_tile.v
 rtl/top/euf_top.v
