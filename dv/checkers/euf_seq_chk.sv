@@ -1,35 +1,44 @@
-// Bound checker for the sequencer: stream and read handshakes, block length and cell frees.
+// Bound checker for the sequencer: beat and read handshakes, decisions, block length and cell frees.
 `include "euf_defs.vh"
 
 module euf_seq_chk #(
     parameter int P = 16,
-    parameter int CELL_W = 6
+    parameter int CELL_W = 6,
+    parameter int FLIT_W = 256,
+    parameter int EG_W = 256
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic [`EUF_AXIS_W-1:0] m_axis_tdata,
-    input logic                   m_axis_tvalid,
-    input logic                   m_axis_tready,
-    input logic                   m_axis_tlast,
-    input logic                   rd_valid,
-    input logic                   rd_ready,
-    input logic [     CELL_W-1:0] rd_cell,
-    input logic [            1:0] rd_flit,
-    input logic                   r1_valid_reg,
-    input logic [            3:0] data_count,
-    input logic                   free_valid,
-    input logic [            4:0] free_cells,
-    input logic [            2:0] wr_ptr,
-    input logic [            2:0] rdr_ptr,
-    input logic [            2:0] emt_ptr,
-    input logic [            1:0] desc_src      [4],
-    input logic [            3:0] desc_fmt,
-    input logic [            3:0] rdr_src,
-    input logic [            1:0] rdr_flit,
-    input logic                   emt_hdr,
-    input logic [            2:0] emt_time,
-    input logic [            3:0] emt_src,
-    input logic                   emt_half
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      dec_valid,
+    input logic [          EG_W-1:0] eg_data,
+    input logic                      eg_valid,
+    input logic                      eg_ready,
+    input logic                      eg_last,
+    input logic                      eg_rq,
+    input logic                      eg_zero,
+    input logic [`EUF_RT_GAIN_W-1:0] eg_gain,
+    input logic [               2:0] dec_ptr,
+    input logic [               3:0] desc_dec,
+    input logic [               3:0] desc_rq,
+    input logic                      rd_valid,
+    input logic                      rd_ready,
+    input logic [        CELL_W-1:0] rd_cell,
+    input logic [               1:0] rd_flit,
+    input logic                      r1_valid_reg,
+    input logic [               3:0] data_count,
+    input logic                      free_valid,
+    input logic [               4:0] free_cells,
+    input logic [               2:0] wr_ptr,
+    input logic [               2:0] rdr_ptr,
+    input logic [               2:0] emt_ptr,
+    input logic [               1:0] desc_src    [4],
+    input logic [               3:0] desc_fmt,
+    input logic [               3:0] rdr_src,
+    input logic [               1:0] rdr_flit,
+    input logic                      emt_hdr,
+    input logic [               2:0] emt_time,
+    input logic [               3:0] emt_src,
+    input logic                      emt_half
 );
 
   // CHECKS LIVE
@@ -41,18 +50,24 @@ module euf_seq_chk #(
 
   localparam int DataDepth = 8;
 
-  // STREAM HANDSHAKE
-  a_stream_stable :
+  // BEAT HANDSHAKE
+  a_beat_stable :
   assert property (@(posedge clk) disable iff (chk_off)
-      (m_axis_tvalid && !m_axis_tready) |=>
-      (m_axis_tvalid && $stable(
-      m_axis_tdata
+      (eg_valid && !eg_ready) |=>
+      (eg_valid && $stable(
+      eg_data
   ) && $stable(
-      m_axis_tlast
+      eg_last
+  ) && $stable(
+      eg_rq
+  ) && $stable(
+      eg_zero
+  ) && $stable(
+      eg_gain
   )));
 
   a_no_valid_in_reset :
-  assert property (@(posedge clk) $past(!rst_n) |-> !m_axis_tvalid);
+  assert property (@(posedge clk) $past(!rst_n) |-> !eg_valid);
 
   // BANK READ HANDSHAKE
   a_read_stable :
@@ -74,15 +89,15 @@ module euf_seq_chk #(
     return code[1] ? P / 4 : (code[0] ? P / 2 : P);
   endfunction
 
-  int queued;
-  int ahead;
-  int emt_srcs;
-  int rdr_srcs;
-  int sent;
-  int read_here;
-  int between;
-  int in_flight;
-  int held;
+  int   queued;
+  int   ahead;
+  int   emt_srcs;
+  int   rdr_srcs;
+  int   sent;
+  int   read_here;
+  int   between;
+  int   in_flight;
+  int   held;
   logic emt_fmt4;
 
   always_comb begin
@@ -95,9 +110,9 @@ module euf_seq_chk #(
     else if (!emt_fmt4) sent = int'(emt_time) * emt_srcs + int'(emt_src);
     else sent = int'(emt_time[2:1]) * emt_srcs + (emt_time[0] ? emt_srcs : int'(emt_src));
     read_here = int'(rdr_flit) * rdr_srcs + int'(rdr_src);
-    between = 0;
+    between   = 0;
     for (int k = 1; k < 4; k++) begin
-      if (k < ahead) between += 4 * code_srcs(desc_src[2'(emt_ptr[1:0] + 2'(k))]);
+      if (k < ahead) between += 4 * code_srcs(desc_src[2'(emt_ptr[1:0]+2'(k))]);
     end
     in_flight = (ahead == 0) ? read_here - sent : 4 * emt_srcs - sent + between + read_here;
     held = int'(data_count) + int'(r1_valid_reg);
@@ -105,6 +120,27 @@ module euf_seq_chk #(
 
   a_queue_pointers :
   assert property (@(posedge clk) disable iff (chk_off) (queued <= 4) && (ahead <= queued));
+
+  // DECISIONS
+  // Decisions arrive in release order, each for a block in the queue. The blocks from the
+  // emitter's up to the decision pointer hold theirs, and the header waits for it.
+  int decided;
+  always_comb decided = int'(3'(dec_ptr - emt_ptr));
+
+  a_decision_for_queued_block :
+  assert property (@(posedge clk) disable iff (chk_off) dec_valid |-> (decided < queued));
+
+  a_decided_blocks :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (decided <= queued) && (emt_hdr || decided > 0));
+
+  for (genvar k = 0; k < 4; k++) begin : g_decided
+    wire [1:0] offset = 2'(k) - emt_ptr[1:0];  // slot k's place behind the emitter's block
+
+    a_decided_bit :
+    assert property (@(posedge clk) disable iff (chk_off)
+        (int'(offset) < queued) |-> (desc_dec[k] == (int'(offset) < decided)));
+  end
 
   a_reader_idle :
   assert property (@(posedge clk) disable iff (chk_off)
@@ -120,58 +156,99 @@ module euf_seq_chk #(
                     (emt_time <= (emt_fmt4 ? 3'd7 : 3'd3))));
 
   a_emitter_half :
-  assert property (@(posedge clk) disable iff (chk_off) emt_half |-> (!emt_hdr && !emt_fmt4));
+  assert property (@(posedge clk) disable iff (chk_off)
+      emt_half |-> (!emt_hdr && !emt_fmt4 && !desc_rq[emt_ptr[1:0]]));
+
+  a_rq_only_8b :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (queued != 0) |-> !(emt_fmt4 && desc_rq[emt_ptr[1:0]]));
 
   a_flits_in_flight :
-  assert property (@(posedge clk) disable iff (chk_off)
-      (held == in_flight) && (held <= DataDepth));
+  assert property (@(posedge clk) disable iff (chk_off) (held == in_flight) && (held <= DataDepth));
 
-  // BLOCK LENGTH
-  // A block is one header beat and 8 * S data beats, S read from the header.
-  int beat_in_block;
-  int block_srcs;
+  // BLOCK LENGTH AND BEAT KINDS
+  // A block is one header beat and 8 * S data beats, or 4 * S with rq, S and rq read from the
+  // header. A requantized block's data beats carry whole flits with eg_rq set, the others carry
+  // the beat in the low 128 bits. Zeroing marks only the data beats of a flagged block.
+  int   beat_in_block;
+  int   block_srcs;
+  logic block_rq;
+  logic block_flag;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       beat_in_block <= 0;
       block_srcs <= 0;
-    end else if (m_axis_tvalid && m_axis_tready) begin
+      block_rq <= 1'b0;
+      block_flag <= 1'b0;
+    end else if (eg_valid && eg_ready) begin
       if (beat_in_block == 0) begin
-        block_srcs <= P >> ((m_axis_tdata[`EUF_EH_SRC_LSB+:2] > 2) ? 2 :
-            m_axis_tdata[`EUF_EH_SRC_LSB+:2]);
+        block_srcs <= P >> ((eg_data[`EUF_EH_SRC_LSB+:2] > 2) ? 2 : eg_data[`EUF_EH_SRC_LSB+:2]);
+        block_rq   <= eg_data[`EUF_EH_RQ_BIT];
+        block_flag <= eg_data[`EUF_EH_FLAG_BIT];
       end
-      beat_in_block <= m_axis_tlast ? 0 : beat_in_block + 1;
+      beat_in_block <= eg_last ? 0 : beat_in_block + 1;
     end
   end
 
   a_header_sync :
   assert property (@(posedge clk) disable iff (chk_off)
-      (m_axis_tvalid && beat_in_block == 0) |->
-      (m_axis_tdata[`EUF_EH_SYNC_LSB+:16] == `EUF_EH_SYNC && !m_axis_tlast));
+      (eg_valid && beat_in_block == 0) |->
+      (eg_data[`EUF_EH_SYNC_LSB+:16] == `EUF_EH_SYNC && !eg_last && !eg_rq && !eg_zero
+       && (eg_data >> `EUF_AXIS_W) == '0));
+
+  a_header_rq_fmt :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (eg_valid && beat_in_block == 0 && eg_data[`EUF_EH_RQ_BIT]) |->
+      (eg_data[`EUF_EH_FMT_BIT] == `EUF_FMT_4B));
 
   a_block_length :
   assert property (@(posedge clk) disable iff (chk_off)
-      (m_axis_tvalid && m_axis_tready && beat_in_block > 0) |->
-      (m_axis_tlast == (beat_in_block == 8 * block_srcs)));
+      (eg_valid && eg_ready && beat_in_block > 0) |->
+      (eg_last == (beat_in_block == (block_rq ? 4 : 8) * block_srcs)));
+
+  a_data_beat_kind :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (eg_valid && beat_in_block > 0) |->
+      ((eg_rq == block_rq) && (!eg_zero || block_flag)
+       && (block_rq || eg_data[EG_W-1:FLIT_W/2] == '0)));
+
+  a_block_zero_steady :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (eg_valid && eg_ready && beat_in_block > 0 && !eg_last) |=>
+      (!eg_valid || (eg_zero == $past(
+      eg_zero
+  )) && (eg_gain == $past(
+      eg_gain
+  ))));
 
   // CELL FREE
-  // The cells go back one cycle after the last beat entered the output register.
+  // The cells go back one cycle after the last beat entered the beat register.
   a_free_with_last :
   assert property (@(posedge clk) disable iff (chk_off)
-      free_valid |-> (m_axis_tvalid && m_axis_tlast && int'(free_cells) == block_srcs));
+      free_valid |-> (eg_valid && eg_last && int'(free_cells) == block_srcs));
 
 endmodule
 
 bind euf_seq euf_seq_chk #(
     .P(P),
-    .CELL_W(CELL_W)
+    .CELL_W(CELL_W),
+    .FLIT_W(FLIT_W),
+    .EG_W(EG_W)
 ) u_seq_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .m_axis_tdata(m_axis_tdata),
-    .m_axis_tvalid(m_axis_tvalid),
-    .m_axis_tready(m_axis_tready),
-    .m_axis_tlast(m_axis_tlast),
+    .dec_valid(dec_valid),
+    .eg_data(eg_data),
+    .eg_valid(eg_valid),
+    .eg_ready(eg_ready),
+    .eg_last(eg_last),
+    .eg_rq(eg_rq),
+    .eg_zero(eg_zero),
+    .eg_gain(eg_gain),
+    .dec_ptr(dec_ptr_reg),
+    .desc_dec(desc_dec_reg),
+    .desc_rq(desc_rq_reg),
     .rd_valid(rd_valid),
     .rd_ready(rd_ready),
     .rd_cell(rd_cell),

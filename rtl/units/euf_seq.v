@@ -1,10 +1,11 @@
-// Output sequencer: turns released blocks into header and time-major beats on the egress stream.
+// Output sequencer: turns released blocks into header and time-major beats toward the requantizer.
 `include "euf_defs.vh"
 
 module euf_seq #(
     parameter P = 16,
     parameter FLIT_W = 256,
-    parameter CELL_W = 6  // ring of 64 cells
+    parameter CELL_W = 6,  // ring of 64 cells
+    parameter EG_W = (FLIT_W > `EUF_AXIS_W) ? FLIT_W : `EUF_AXIS_W  // never below a header
 ) (
     input wire clk,
     input wire rst_n,
@@ -19,6 +20,13 @@ module euf_seq #(
     input  wire [          P-1:0] rel_mask,
     input  wire [  `EUF_TS_W-1:0] rel_ts,
     input  wire [`EUF_CHAN_W-1:0] rel_chan,
+    input  wire                   rel_rq,
+    input  wire                   rel_zero,
+
+    // decisions, in release order
+    input wire                      dec_valid,
+    input wire                      dec_flag,
+    input wire [`EUF_RT_GAIN_W-1:0] dec_gain,
 
     // bank reads and cell frees
     output wire              rd_valid,
@@ -29,17 +37,20 @@ module euf_seq #(
     output wire              free_valid,
     output wire [       4:0] free_cells,
 
-    // egress stream
-    output wire [`EUF_AXIS_W-1:0] m_axis_tdata,
-    output wire                   m_axis_tvalid,
-    input  wire                   m_axis_tready,
-    output wire                   m_axis_tlast,
+    // beats to the requantizer
+    output wire                      eg_valid,
+    input  wire                      eg_ready,
+    output wire [          EG_W-1:0] eg_data,
+    output wire                      eg_last,
+    output wire                      eg_rq,
+    output wire                      eg_zero,
+    output wire [`EUF_RT_GAIN_W-1:0] eg_gain,
 
     output wire busy
 );
 
   localparam BEAT_W = FLIT_W / 2;
-  localparam AXIS_W = `EUF_AXIS_W;
+  localparam GAIN_W = `EUF_RT_GAIN_W;
   localparam DESC_DEPTH = 4;
   localparam DPTR_W = 2;
   localparam DATA_DEPTH = 8;  // flits read ahead of the stream
@@ -71,8 +82,14 @@ module euf_seq #(
   reg [P-1:0] desc_mask_reg[0:DESC_DEPTH-1];
   reg [`EUF_TS_W-1:0] desc_ts_reg[0:DESC_DEPTH-1];
   reg [`EUF_CHAN_W-1:0] desc_chan_reg[0:DESC_DEPTH-1];
+  reg [DESC_DEPTH-1:0] desc_rq_reg;
+  reg [DESC_DEPTH-1:0] desc_zero_reg;
+  reg [DESC_DEPTH-1:0] desc_dec_reg;  // decision written
+  reg [DESC_DEPTH-1:0] desc_flag_reg;
+  reg [GAIN_W-1:0] desc_gain_reg[0:DESC_DEPTH-1];
 
   reg [DPTR_W:0] wr_ptr_reg;
+  reg [DPTR_W:0] dec_ptr_reg;
   reg [DPTR_W:0] rdr_ptr_reg;
   reg [DPTR_W:0] emt_ptr_reg;
 
@@ -90,6 +107,35 @@ module euf_seq #(
       desc_mask_reg[wr_ptr_reg[DPTR_W-1:0]] <= rel_mask;
       desc_ts_reg[wr_ptr_reg[DPTR_W-1:0]]   <= rel_ts;
       desc_chan_reg[wr_ptr_reg[DPTR_W-1:0]] <= rel_chan;
+      desc_rq_reg[wr_ptr_reg[DPTR_W-1:0]]   <= rel_rq & (rel_fmt == `EUF_FMT_8B);
+      desc_zero_reg[wr_ptr_reg[DPTR_W-1:0]] <= rel_zero;
+    end
+  end
+
+  // DECISIONS
+  // A decision fills the oldest block without one. It comes EUF_DEC_DELAY cycles after its
+  // release, before the block's first flits, so the header rarely waits for it.
+  wire [DPTR_W-1:0] dec_slot = dec_ptr_reg[DPTR_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dec_ptr_reg  <= {(DPTR_W + 1) {1'b0}};
+      desc_dec_reg <= {DESC_DEPTH{1'b0}};
+    end else begin
+      if (rel_take) begin
+        desc_dec_reg[wr_ptr_reg[DPTR_W-1:0]] <= 1'b0;
+      end
+      if (dec_valid) begin
+        desc_dec_reg[dec_slot] <= 1'b1;
+        dec_ptr_reg <= dec_ptr_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dec_valid) begin
+      desc_flag_reg[dec_slot] <= dec_flag;
+      desc_gain_reg[dec_slot] <= dec_gain;
     end
   end
 
@@ -172,31 +218,39 @@ module euf_seq #(
   reg  [         3:0] emt_src_reg;
   reg                 emt_half_reg;
   reg  [  BEAT_W-1:0] hold_reg                                                   [0:MAX_SRCS-1];
-  reg                 out_valid_reg;
-  reg                 out_last_reg;
-  reg  [  AXIS_W-1:0] out_data_reg;
+  reg                 eg_valid_reg;
+  reg                 eg_last_reg;
+  reg  [    EG_W-1:0] eg_data_reg;
+  reg                 eg_rq_reg;
+  reg                 eg_zero_reg;
+  reg  [  GAIN_W-1:0] eg_gain_reg;
   reg                 free_valid_reg;
   reg  [         4:0] free_cells_reg;
 
   wire [  DPTR_W-1:0] emt_slot = emt_ptr_reg[DPTR_W-1:0];
   wire                emt_has = (emt_ptr_reg != wr_ptr_reg);
   wire                emt_fmt4 = (desc_fmt_reg[emt_slot] == `EUF_FMT_4B);
+  wire                emt_rq = desc_rq_reg[emt_slot];
+  wire                emt_decided = desc_dec_reg[emt_slot];
   wire [         2:0] emt_l2s = src_log2(desc_src_reg[emt_slot]);
   wire [         4:0] emt_srcs = 5'd1 << emt_l2s;
   wire                emt_src_last = (emt_src_reg == ~(4'hF << emt_l2s));
   wire                emt_time_last = (emt_time_reg == (emt_fmt4 ? 3'd7 : 3'd3));
 
   // header beat
+  // A requantized block leaves as 4+4, so its header says fmt 1.
   wire [MAX_SRCS-1:0] emt_mask16;
-  reg  [  AXIS_W-1:0] header_beat;
+  reg  [    EG_W-1:0] header_beat;
   always @* begin
-    header_beat = {AXIS_W{1'b0}};
+    header_beat = {EG_W{1'b0}};
     header_beat[`EUF_EH_TS_LSB+:`EUF_TS_W] = desc_ts_reg[emt_slot];
     header_beat[`EUF_EH_CHAN_LSB+:`EUF_CHAN_W] = desc_chan_reg[emt_slot];
     header_beat[`EUF_EH_MASK_LSB+:MAX_SRCS] = emt_mask16;
-    header_beat[`EUF_EH_FMT_BIT] = desc_fmt_reg[emt_slot];
+    header_beat[`EUF_EH_FMT_BIT] = desc_fmt_reg[emt_slot] | emt_rq;
     header_beat[`EUF_EH_SRC_LSB+:2] = desc_src_reg[emt_slot];
     header_beat[`EUF_EH_EGR_BIT] = desc_egr_reg[emt_slot];
+    header_beat[`EUF_EH_FLAG_BIT] = desc_flag_reg[emt_slot];
+    header_beat[`EUF_EH_RQ_BIT] = emt_rq;
     header_beat[`EUF_EH_SYNC_LSB+:16] = `EUF_EH_SYNC;
   end
 
@@ -219,12 +273,13 @@ module euf_seq #(
 
   // SMALL BUILDS
   // The formal build narrows the flit and the array, and the stream fields are zero-extended.
-  wire [AXIS_W-1:0] data_beat_wide;
+  wire [EG_W-1:0] data_beat_wide = {{(EG_W - BEAT_W) {1'b0}}, data_beat};
+  wire [EG_W-1:0] flit_wide;
   generate
-    if (BEAT_W < AXIS_W) begin : g_beat_pad
-      assign data_beat_wide = {{(AXIS_W - BEAT_W) {1'b0}}, data_beat};
-    end else begin : g_beat_full
-      assign data_beat_wide = data_beat;
+    if (FLIT_W < EG_W) begin : g_flit_pad
+      assign flit_wide = {{(EG_W - FLIT_W) {1'b0}}, data_rd_data};
+    end else begin : g_flit_full
+      assign flit_wide = data_rd_data;
     end
     if (P < MAX_SRCS) begin : g_mask_pad
       assign rdr_mask16 = {{(MAX_SRCS - P) {1'b0}}, desc_mask_reg[rdr_slot]};
@@ -235,22 +290,27 @@ module euf_seq #(
     end
   endgenerate
 
-  // The header waits until the block's first flits are in the FIFO. A 4+4 block reads one flit
-  // per beat in its even time samples, so it starts with up to START_FLITS flits in hand and the
-  // bank collisions of that pass do not show on the stream.
+  // The header waits for the block's decision and its first flits in the FIFO. A 4+4 block reads
+  // one flit per beat in its even time samples, so it starts with up to START_FLITS flits in hand
+  // and the bank collisions of that pass do not show on the stream. An rq block also reads one
+  // flit per beat but starts like 8+8, to keep the release-to-header latency of every mode, and a
+  // bank collision can then leave a gap in its stream.
   wire [DCNT_W-1:0] start_flits = emt_fmt4 ?
       ((emt_srcs < START_FLITS) ? emt_srcs[DCNT_W-1:0] : START_FLITS[DCNT_W-1:0]) :
       {{(DCNT_W - 1) {1'b0}}, 1'b1};
   wire emt_start_ok = (data_count >= start_flits);
-  wire beat_valid = emt_hdr_reg ? (emt_has & emt_start_ok) : (emt_odd_time | data_rd_valid);
-  wire beat_last = ~emt_hdr_reg & emt_time_last & emt_src_last & (emt_fmt4 | emt_half_reg);
-  wire out_ready = ~out_valid_reg | m_axis_tready;
-  wire beat_load = beat_valid & out_ready;
+  wire beat_valid = emt_hdr_reg ? (emt_has & emt_start_ok & emt_decided) :
+      (emt_odd_time | data_rd_valid);
+  wire whole_flit = emt_fmt4 | emt_rq | emt_half_reg;
+  wire beat_last = ~emt_hdr_reg & emt_time_last & emt_src_last & whole_flit;
+  wire eg_room = ~eg_valid_reg | eg_ready;
+  wire beat_load = beat_valid & eg_room;
   wire data_beat_load = beat_load & ~emt_hdr_reg;
   wire block_done = beat_load & beat_last;
 
-  // 8+8 pops after the high half; 4+4 pops on even times and keeps the high half for the odd time.
-  assign data_pop = data_beat_load & ~emt_odd_time & (emt_fmt4 | emt_half_reg);
+  // 8+8 pops after the high half; 4+4 pops on even times and keeps the high half for the odd
+  // time; rq pops every beat and sends the whole flit.
+  assign data_pop = data_beat_load & ~emt_odd_time & whole_flit;
   wire hold_write = data_beat_load & emt_fmt4 & ~emt_time_reg[0];
 
   always @(posedge clk) begin
@@ -272,7 +332,7 @@ module euf_seq #(
         emt_time_reg <= 3'd0;
         emt_src_reg  <= 4'd0;
         emt_half_reg <= 1'b0;
-      end else if (!emt_fmt4 && !emt_half_reg) begin
+      end else if (!emt_fmt4 && !emt_rq && !emt_half_reg) begin
         emt_half_reg <= 1'b1;
       end else begin
         emt_half_reg <= 1'b0;
@@ -300,27 +360,38 @@ module euf_seq #(
     end
   end
 
-  // OUTPUT REGISTER
+  // BEAT REGISTER
   always @(posedge clk) begin
     if (!rst_n) begin
-      out_valid_reg <= 1'b0;
-      out_last_reg  <= 1'b0;
+      eg_valid_reg <= 1'b0;
+      eg_last_reg  <= 1'b0;
+      eg_rq_reg    <= 1'b0;
+      eg_zero_reg  <= 1'b0;
     end else if (beat_load) begin
-      out_valid_reg <= 1'b1;
-      out_last_reg  <= beat_last;
-    end else if (m_axis_tready) begin
-      out_valid_reg <= 1'b0;
+      eg_valid_reg <= 1'b1;
+      eg_last_reg  <= beat_last;
+      eg_rq_reg    <= ~emt_hdr_reg & emt_rq;
+      eg_zero_reg  <= ~emt_hdr_reg & desc_flag_reg[emt_slot] & desc_zero_reg[emt_slot];
+    end else if (eg_ready) begin
+      eg_valid_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (beat_load) begin
-      out_data_reg <= emt_hdr_reg ? header_beat : data_beat_wide;
+      if (emt_hdr_reg) begin
+        eg_data_reg <= header_beat;
+      end else if (emt_rq) begin
+        eg_data_reg <= flit_wide;
+      end else begin
+        eg_data_reg <= data_beat_wide;
+      end
+      eg_gain_reg <= desc_gain_reg[emt_slot];
     end
   end
 
   // CELL FREE
-  // The block's cells go back to the ring once its last beat is in the output register.
+  // The block's cells go back to the ring once its last beat is in the beat register.
   always @(posedge clk) begin
     if (!rst_n) begin
       free_valid_reg <= 1'b0;
@@ -333,9 +404,12 @@ module euf_seq #(
 
   assign free_valid = free_valid_reg;
   assign free_cells = free_cells_reg;
-  assign m_axis_tvalid = out_valid_reg;
-  assign m_axis_tlast = out_last_reg;
-  assign m_axis_tdata = out_data_reg;
+  assign eg_valid = eg_valid_reg;
+  assign eg_last = eg_last_reg;
+  assign eg_data = eg_data_reg;
+  assign eg_rq = eg_rq_reg;
+  assign eg_zero = eg_zero_reg;
+  assign eg_gain = eg_gain_reg;
 
   // OBSERVATION
   // The flit FIFO is seen at its write data and its head entry.
@@ -355,12 +429,12 @@ module euf_seq #(
   end
 
   // verilator lint_off UNUSEDSIGNAL
-  wire [AXIS_W+MAX_SRCS*BEAT_W+DESC_DEPTH*(`EUF_TS_W+`EUF_CHAN_W+P)+2*FLIT_W-1:0] obs_wide = {
-    out_data_reg, obs_hold, obs_desc, r1_data, data_rd_data
+  wire [EG_W+MAX_SRCS*BEAT_W+DESC_DEPTH*(`EUF_TS_W+`EUF_CHAN_W+P)+2*FLIT_W-1:0] obs_wide = {
+    eg_data_reg, obs_hold, obs_desc, r1_data, data_rd_data
   };
   // verilator lint_on UNUSEDSIGNAL
 
-  assign busy = emt_has | (data_count != {DCNT_W{1'b0}}) | r1_valid_reg | out_valid_reg |
+  assign busy = emt_has | (data_count != {DCNT_W{1'b0}}) | r1_valid_reg | eg_valid_reg |
       free_valid_reg;
 
 endmodule

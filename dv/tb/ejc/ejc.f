@@ -3,6 +3,7 @@
 dv/checkers/euf_common_chk.sv
 dv/checkers/euf_ejc_chk.sv
 dv/checkers/euf_seq_chk.sv
+dv/checkers/euf_requant_chk.sv
 dv/tb/ejc/ejc_tb_pkg.sv
 dv/tb/ejc/ejc_harness.sv
 dv/tb/ejc/tb_ejc.sv

@@ -1,4 +1,4 @@
-// One egress tile's ejector and sequencer with its cell sender, X-engine model and scoreboard.
+// One egress tile's ejector, sequencer and requantizer with its cell sender, X-engine model and scoreboard.
 `include "euf_defs.vh"
 
 module ejc_harness
@@ -27,6 +27,7 @@ module ejc_harness
   localparam int VnDepth = `EUF_VN0_DEPTH;
   localparam int MeshX = (P == 4) ? 2 : 4;
   localparam int ReadAheadCycles = 12;
+  localparam logic [31:0] EntryDefault = `EUF_RT_DEFAULT;
 
   typedef struct {
     int rabs;
@@ -71,6 +72,16 @@ module ejc_harness
   logic m_axis_tvalid;
   logic m_axis_tready;
   logic m_axis_tlast;
+  logic [`EUF_DEC_DELAY-1:0] dec_line;
+  logic eg_valid;
+  logic eg_ready;
+  logic [FLIT_W-1:0] eg_data;
+  logic eg_last;
+  logic eg_rq;
+  logic eg_zero;
+  logic [`EUF_RT_GAIN_W-1:0] eg_gain;
+  logic [`EUF_SAT_W-1:0] sat_inc;
+  logic requant_busy;
 
   euf_ejc #(
       .P(P),
@@ -131,6 +142,11 @@ module ejc_harness
       .rel_mask(rel_mask),
       .rel_ts(rel_ts),
       .rel_chan(rel_chan),
+      .rel_rq(1'b0),
+      .rel_zero(1'b0),
+      .dec_valid(dec_line[`EUF_DEC_DELAY-1]),
+      .dec_flag(1'b0),
+      .dec_gain(EntryDefault[`EUF_RT_GAIN_LSB+:`EUF_RT_GAIN_W]),
       .rd_valid(rd_valid),
       .rd_ready(rd_ready),
       .rd_cell(rd_cell),
@@ -138,11 +154,40 @@ module ejc_harness
       .rd_data(rd_data),
       .free_valid(free_valid),
       .free_cells(free_cells),
+      .eg_valid(eg_valid),
+      .eg_ready(eg_ready),
+      .eg_data(eg_data),
+      .eg_last(eg_last),
+      .eg_rq(eg_rq),
+      .eg_zero(eg_zero),
+      .eg_gain(eg_gain),
+      .busy(seq_busy)
+  );
+
+  // Decisions of unflagged blocks at unity gain, at the decision delay of the channel table.
+  always_ff @(posedge clk) begin
+    if (!rst_n) dec_line <= '0;
+    else dec_line <= {dec_line, rel_valid && rel_ready};
+  end
+
+  euf_requant #(
+      .FLIT_W(FLIT_W)
+  ) u_requant (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(eg_valid),
+      .s_ready(eg_ready),
+      .s_data(eg_data),
+      .s_last(eg_last),
+      .s_rq(eg_rq),
+      .s_zero(eg_zero),
+      .s_gain(eg_gain),
       .m_axis_tdata(m_axis_tdata),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
       .m_axis_tlast(m_axis_tlast),
-      .busy(seq_busy)
+      .sat_inc(sat_inc),
+      .busy(requant_busy)
   );
 
   int cycle = 0;
@@ -575,7 +620,7 @@ module ejc_harness
   function automatic bit idle();
     return exp_q.size() == 0 && pool.size() == 0 && late_store.size() == 0 &&
         release_store.size() == 0 && timed_cell.size() == 0 && !vc_busy[0] &&
-        !vc_busy[1] && !ejc_busy && !seq_busy;
+        !vc_busy[1] && !ejc_busy && !seq_busy && !requant_busy;
   endfunction
 
   // The tail is still a few cycles from the fill bitmap when it leaves the sender.
