@@ -81,6 +81,24 @@ module euf_fml_drain #(
   wire [             4:0] masked_inc;
   wire                    obs_tail;
   wire [            15:0] obs_tag;
+  // power detector taps and release fields, unused here
+  wire rel_rq;
+  wire rel_detect;
+  wire rel_zero;
+  wire [3:0] rel_idx;
+  wire [2:0] rel_blk;
+  wire pd_valid;
+  wire pd_vc;
+  wire pd_first;
+  wire pd_fmt;
+  wire [FLIT_W-1:0] pd_data;
+  wire pd_done;
+  wire pd_keep;
+  wire pd_done_vc;
+  wire [3:0] pd_idx;
+  wire [2:0] pd_blk;
+  wire pd_alloc;
+  wire [3:0] pd_alloc_idx;
   wire [ `EUF_AXIS_W-1:0] m_axis_tdata;
   wire                    m_axis_tvalid;
   wire                    m_axis_tlast;
@@ -117,6 +135,11 @@ module euf_fml_drain #(
       .rel_mask(rel_mask),
       .rel_ts(rel_ts),
       .rel_chan(rel_chan),
+      .rel_idx(rel_idx),
+      .rel_blk(rel_blk),
+      .rel_rq(rel_rq),
+      .rel_detect(rel_detect),
+      .rel_zero(rel_zero),
       .rd_valid(rd_valid),
       .rd_ready(rd_ready),
       .rd_cell(rd_cell),
@@ -124,6 +147,18 @@ module euf_fml_drain #(
       .rd_data(rd_data),
       .free_valid(free_valid),
       .free_cells(free_cells),
+      .pd_valid(pd_valid),
+      .pd_vc(pd_vc),
+      .pd_first(pd_first),
+      .pd_fmt(pd_fmt),
+      .pd_data(pd_data),
+      .pd_done(pd_done),
+      .pd_keep(pd_keep),
+      .pd_done_vc(pd_done_vc),
+      .pd_idx(pd_idx),
+      .pd_blk(pd_blk),
+      .pd_alloc(pd_alloc),
+      .pd_alloc_idx(pd_alloc_idx),
       .ev_cell_recv(ev_cell_recv),
       .ev_late_cell(ev_late_cell),
       .masked_inc(masked_inc),

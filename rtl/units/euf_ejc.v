@@ -39,6 +39,11 @@ module euf_ejc #(
     output wire [          P-1:0] rel_mask,
     output wire [  `EUF_TS_W-1:0] rel_ts,
     output wire [`EUF_CHAN_W-1:0] rel_chan,
+    output wire [            3:0] rel_idx,
+    output wire [            2:0] rel_blk,
+    output wire                   rel_rq,
+    output wire                   rel_detect,
+    output wire                   rel_zero,
 
     // bank reads and cell frees from the sequencer
     input  wire              rd_valid,
@@ -48,6 +53,20 @@ module euf_ejc #(
     output wire [FLIT_W-1:0] rd_data,
     input  wire              free_valid,
     input  wire [       4:0] free_cells,
+
+    // power detector taps
+    output wire              pd_valid,
+    output wire              pd_vc,
+    output wire              pd_first,
+    output wire              pd_fmt,
+    output wire [FLIT_W-1:0] pd_data,
+    output wire              pd_done,
+    output wire              pd_keep,
+    output wire              pd_done_vc,
+    output wire [       3:0] pd_idx,
+    output wire [       2:0] pd_blk,
+    output wire              pd_alloc,
+    output wire [       3:0] pd_alloc_idx,
 
     // events and observation
     output wire        ev_cell_recv,
@@ -65,6 +84,7 @@ module euf_ejc #(
   localparam BLK_W = 3;  // up to eight blocks per round at P = 4
   localparam DRAIN_W = 16;
   localparam VCS = 2;
+  localparam PD_DEPTH = `EUF_PD_DEPTH;
   localparam LOG2P = $clog2(P);
   localparam LOG2X = LOG2P / 2;
   localparam [3:0] TILE_ID = TILE;
@@ -143,12 +163,17 @@ module euf_ejc #(
   reg [ROUNDS-1:0] tbl_fmt_reg;
   reg [1:0] tbl_src_reg[0:ROUNDS-1];
   reg [ROUNDS-1:0] tbl_egr_reg;
+  reg [ROUNDS-1:0] tbl_rq_reg;
+  reg [ROUNDS-1:0] tbl_detect_reg;
+  reg [ROUNDS-1:0] tbl_zero_reg;
   reg [`EUF_TS_W-1:0] tbl_ts_reg[0:ROUNDS-1];
   reg [`EUF_GROUP_W-1:0] tbl_group_reg[0:ROUNDS-1];
 
   // cell under ejection, per VC
   reg [VCS-1:0] vc_open_reg;
   reg [VCS-1:0] vc_live_reg;
+  reg [VCS-1:0] vc_detect_reg;
+  reg [VCS-1:0] vc_fmt_reg;
   reg [RIDX_W-1:0] vc_idx_reg[0:VCS-1];
   reg [BLK_W-1:0] vc_blk_reg[0:VCS-1];
   reg [CELL_W-1:0] vc_cell_reg[0:VCS-1];
@@ -159,9 +184,18 @@ module euf_ejc #(
   reg w1_valid_reg;
   reg w1_vc_reg;
   reg w1_tail_reg;
+  reg w1_first_reg;
   reg [1:0] w1_bank_reg;
   reg [CELL_W-1:0] w1_cell_reg;
   reg [FLIT_W-1:0] w1_data_reg;
+
+  // tails on their way to the fill decision, one stage a cycle
+  reg [PD_DEPTH-1:0] tail_valid_reg;
+  reg [PD_DEPTH-1:0] tail_live_reg;
+  reg [PD_DEPTH-1:0] tail_vc_reg;
+  reg [CELL_W-1:0] tail_cell_reg[0:PD_DEPTH-1];
+  reg [RIDX_W-1:0] tail_idx_reg[0:PD_DEPTH-1];
+  reg [BLK_W-1:0] tail_blk_reg[0:PD_DEPTH-1];
 
   // pulses
   reg [VCS-1:0] ej_credit_reg;
@@ -240,6 +274,11 @@ module euf_ejc #(
   assign rel_mask = block_present;
   assign rel_ts = tbl_ts_reg[hd_idx_reg];
   assign rel_chan = {tbl_group_reg[hd_idx_reg], rel_j};
+  assign rel_idx = hd_idx_reg;
+  assign rel_blk = rel_blk_reg;
+  assign rel_rq = tbl_rq_reg[hd_idx_reg];
+  assign rel_detect = tbl_detect_reg[hd_idx_reg];
+  assign rel_zero = tbl_zero_reg[hd_idx_reg];
 
   // HEAD LOOKUP
   wire [2:0] head_l2s = src_log2(tbl_src_reg[head_idx]);
@@ -258,12 +297,17 @@ module euf_ejc #(
   wire head_live = head_match & head_own & head_src_ok & ~head_released & ~head_kill;
   wire [CELL_W-1:0] head_cell = tbl_base_reg[head_idx] + ({{(CELL_W - BLK_W) {1'b0}}, head_blk} << head_l2s) + {{(CELL_W - 4) {1'b0}}, head_src};
 
-  // A release drops the cell that a VC is still filling for that block.
+  // A release drops the cell that a VC is still filling for that block, and a tail of that block
+  // still on its way to the fill decision.
   wire [VCS-1:0] vc_kill;
+  wire [PD_DEPTH-1:0] tail_kill;
   genvar k;
   generate
     for (k = 0; k < VCS; k = k + 1) begin : g_kill
       assign vc_kill[k] = release_fire & (vc_idx_reg[k] == hd_idx_reg) & (vc_blk_reg[k] == rel_blk_reg);
+    end
+    for (k = 0; k < PD_DEPTH; k = k + 1) begin : g_tail_kill
+      assign tail_kill[k] = release_fire & (tail_idx_reg[k] == hd_idx_reg) & (tail_blk_reg[k] == rel_blk_reg);
     end
   endgenerate
 
@@ -367,6 +411,9 @@ module euf_ejc #(
       tbl_fmt_reg[start_idx]   <= rnd_cfg[`EUF_CFG_FMT_BIT];
       tbl_src_reg[start_idx]   <= rnd_cfg[`EUF_CFG_SRC_LSB+:2];
       tbl_egr_reg[start_idx]   <= rnd_cfg[`EUF_CFG_EGR_BIT];
+      tbl_rq_reg[start_idx]    <= rnd_cfg[`EUF_CFG_RQ_BIT];
+      tbl_detect_reg[start_idx] <= rnd_cfg[`EUF_CFG_DETECT_BIT];
+      tbl_zero_reg[start_idx]  <= rnd_cfg[`EUF_CFG_ZERO_BIT];
       tbl_ts_reg[start_idx]    <= rnd_ts;
       tbl_group_reg[start_idx] <= rnd_group;
     end
@@ -378,6 +425,8 @@ module euf_ejc #(
     if (!rst_n) begin
       vc_open_reg <= {VCS{1'b0}};
       vc_live_reg <= {VCS{1'b0}};
+      vc_detect_reg <= {VCS{1'b0}};
+      vc_fmt_reg <= {VCS{1'b0}};
       for (v = 0; v < VCS; v = v + 1) begin
         vc_idx_reg[v]  <= {RIDX_W{1'b0}};
         vc_blk_reg[v]  <= {BLK_W{1'b0}};
@@ -390,11 +439,13 @@ module euf_ejc #(
         if (in_valid && (in_vc == v[0]) && in_head) begin
           vc_open_reg[v] <= 1'b1;
           vc_live_reg[v] <= head_live;
-          vc_idx_reg[v]  <= head_idx;
-          vc_blk_reg[v]  <= head_blk;
+          vc_detect_reg[v] <= tbl_detect_reg[head_idx];
+          vc_fmt_reg[v] <= tbl_fmt_reg[head_idx];
+          vc_idx_reg[v] <= head_idx;
+          vc_blk_reg[v] <= head_blk;
           vc_cell_reg[v] <= head_cell;
           vc_flit_reg[v] <= 2'd0;
-          vc_tag_reg[v]  <= {head_rnd, head_src, head_j};
+          vc_tag_reg[v] <= {head_rnd, head_src, head_j};
         end else begin
           if (vc_kill[v]) begin
             vc_live_reg[v] <= 1'b0;
@@ -416,13 +467,15 @@ module euf_ejc #(
       w1_valid_reg <= 1'b0;
       w1_vc_reg    <= 1'b0;
       w1_tail_reg  <= 1'b0;
+      w1_first_reg <= 1'b0;
       w1_bank_reg  <= 2'd0;
       w1_cell_reg  <= {CELL_W{1'b0}};
     end else begin
       w1_valid_reg <= in_valid & ~in_head;
       if (in_valid && !in_head) begin
-        w1_vc_reg   <= in_vc;
+        w1_vc_reg <= in_vc;
         w1_tail_reg <= in_tail;
+        w1_first_reg <= (vc_flit_reg[in_vc] == 2'd0);
         w1_bank_reg <= vc_cell_reg[in_vc][1:0] + vc_flit_reg[in_vc];
         w1_cell_reg <= vc_cell_reg[in_vc];
       end
@@ -467,8 +520,65 @@ module euf_ejc #(
       .obs_ram (obs_ram_in)
   );
 
+  // POWER DETECTOR TAPS
+  assign pd_valid = w1_live & vc_detect_reg[w1_vc_reg];
+  assign pd_vc = w1_vc_reg;
+  assign pd_first = w1_first_reg;
+  assign pd_fmt = vc_fmt_reg[w1_vc_reg];
+  assign pd_data = w1_data_reg;
+  assign pd_alloc = alloc;
+  assign pd_alloc_idx = start_idx;
+
+  // TAIL PIPELINE
+  // A cell is judged when its power reaches the accumulator, PD_DEPTH cycles after its tail is
+  // written, so the fill bit, the mask and the block power cover the same cells. The pipeline
+  // keeps its own live bit, because the next head on the VC overwrites the VC's.
+  integer d;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tail_valid_reg <= {PD_DEPTH{1'b0}};
+      tail_live_reg  <= {PD_DEPTH{1'b0}};
+      tail_vc_reg    <= {PD_DEPTH{1'b0}};
+      for (d = 0; d < PD_DEPTH; d = d + 1) begin
+        tail_cell_reg[d] <= {CELL_W{1'b0}};
+        tail_idx_reg[d]  <= {RIDX_W{1'b0}};
+        tail_blk_reg[d]  <= {BLK_W{1'b0}};
+      end
+    end else begin
+      tail_valid_reg[0] <= w1_done;
+      tail_live_reg[0]  <= w1_done & w1_kept;
+      if (w1_done) begin
+        tail_vc_reg[0]   <= w1_vc_reg;
+        tail_cell_reg[0] <= w1_cell_reg;
+        tail_idx_reg[0]  <= vc_idx_reg[w1_vc_reg];
+        tail_blk_reg[0]  <= vc_blk_reg[w1_vc_reg];
+      end
+      for (d = 1; d < PD_DEPTH; d = d + 1) begin
+        tail_valid_reg[d] <= tail_valid_reg[d-1];
+        tail_live_reg[d]  <= tail_live_reg[d-1] & ~tail_kill[d-1];
+        if (tail_valid_reg[d-1]) begin
+          tail_vc_reg[d]   <= tail_vc_reg[d-1];
+          tail_cell_reg[d] <= tail_cell_reg[d-1];
+          tail_idx_reg[d]  <= tail_idx_reg[d-1];
+          tail_blk_reg[d]  <= tail_blk_reg[d-1];
+        end
+      end
+    end
+  end
+
+  wire judge_valid = tail_valid_reg[PD_DEPTH-1];
+  wire judge_live = tail_live_reg[PD_DEPTH-1];
+  wire judge_kept = judge_live & ~tail_kill[PD_DEPTH-1];
+  wire [CELL_W-1:0] judge_cell = tail_cell_reg[PD_DEPTH-1];
+
+  assign pd_done = judge_valid;
+  assign pd_keep = judge_kept;
+  assign pd_done_vc = tail_vc_reg[PD_DEPTH-1];
+  assign pd_idx = tail_idx_reg[PD_DEPTH-1];
+  assign pd_blk = tail_blk_reg[PD_DEPTH-1];
+
   // CELL FILL
-  wire [RING_CELLS-1:0] fill_set = (w1_done & w1_kept) ? ({{(RING_CELLS - 1) {1'b0}}, 1'b1} << w1_cell_reg) : {RING_CELLS{1'b0}};
+  wire [RING_CELLS-1:0] fill_set = (judge_valid & judge_kept) ? ({{(RING_CELLS - 1) {1'b0}}, 1'b1} << judge_cell) : {RING_CELLS{1'b0}};
   wire [RING_CELLS-1:0] fill_clear = release_fire ? release_clear : {RING_CELLS{1'b0}};
 
   always @(posedge clk) begin
@@ -480,16 +590,16 @@ module euf_ejc #(
   end
 
   // HEAD BLOCK LOAD
-  // Fill bits are gathered at the loaded base, with a tail being written this cycle. A tail of
-  // the block in its own release cycle is dropped by vc_kill, and the head reloads after it.
-  wire fill_live = w1_done & w1_live;
+  // Fill bits are gathered at the loaded base, with a tail judged this cycle. A tail of the block
+  // in its own release cycle is dropped by tail_kill, and the head reloads after it.
+  wire fill_live = judge_valid & judge_live;
   reg [P-1:0] block_fill;
   reg [CELL_W-1:0] fill_pos;
   integer i;
   always @* begin
     for (i = 0; i < P; i = i + 1) begin
       fill_pos = hd_base_reg + i[CELL_W-1:0];
-      block_fill[i] = cell_full_reg[fill_pos] | (fill_live & (w1_cell_reg == fill_pos));
+      block_fill[i] = cell_full_reg[fill_pos] | (fill_live & (judge_cell == fill_pos));
     end
   end
 
@@ -531,8 +641,8 @@ module euf_ejc #(
     end else begin
       ej_credit_reg[0] <= in_valid & ~in_vc;
       ej_credit_reg[1] <= in_valid & in_vc;
-      ev_cell_recv_reg <= w1_done & w1_kept;
-      ev_late_cell_reg <= w1_done & ~w1_kept;
+      ev_cell_recv_reg <= judge_valid & judge_kept;
+      ev_late_cell_reg <= judge_valid & ~judge_kept;
       masked_inc_reg   <= release_fire ? (hd_srcs_reg - count_ones(block_present)) : 5'd0;
     end
   end
@@ -544,7 +654,7 @@ module euf_ejc #(
   assign obs_tail = in_valid & in_tail;
   assign obs_tag = vc_tag_reg[in_vc];
 
-  assign busy = (used_reg != {USED_W{1'b0}}) | order_valid | (|vc_open_reg) | w1_valid_reg | bank_busy |
+  assign busy = (used_reg != {USED_W{1'b0}}) | order_valid | (|vc_open_reg) | w1_valid_reg | (|tail_valid_reg) | bank_busy |
       (|ej_credit_reg) | ev_cell_recv_reg | ev_late_cell_reg | (masked_inc_reg != 5'd0);
 
 endmodule

@@ -578,9 +578,10 @@ module ejc_harness
         !vc_busy[1] && !ejc_busy && !seq_busy;
   endfunction
 
-  // The tail is still a few cycles from the fill bitmap when it leaves the sender.
+  // The tail is still a few cycles from the fill bitmap when it leaves the sender, three more
+  // than the write stage because the fill waits for the power tree.
   function automatic bit round_delivered(int rabs);
-    return !ontime_left.exists(rabs) || (ontime_left[rabs] == 0 && cycle - delivered_at[rabs] >= 4);
+    return !ontime_left.exists(rabs) || (ontime_left[rabs] == 0 && cycle - delivered_at[rabs] >= 7);
   endfunction
 
   task automatic final_checks(string name);
