@@ -73,6 +73,7 @@ module euf_tile #(
   localparam CFG_W = `EUF_CFG_W;
   localparam NDIR = 4;
   localparam TBL_W = `EUF_ROUND_SLOTS * `EUF_CELL_IDX_W;
+  localparam EG_W = (FLIT_W > `EUF_AXIS_W) ? FLIT_W : `EUF_AXIS_W;  // a header fits any build
   localparam integer TILE_X = TILE % MESH_X;
   localparam integer TILE_Y = TILE / MESH_X;
   localparam CR_VN0_VC0 = 0;
@@ -232,7 +233,7 @@ module euf_tile #(
   wire                        rfi_busy;
   wire                        eg_valid;
   wire                        eg_ready;
-  wire [          FLIT_W-1:0] eg_data;
+  wire [            EG_W-1:0] eg_data;
   wire                        eg_last;
   wire                        eg_rq;
   wire                        eg_zero;
