@@ -22,6 +22,7 @@ rtl/units/euf_rtr_output.v
 rtl/units/euf_rtr.v
 rtl/units/euf_ejc_bank.v
 rtl/units/euf_ejc.v
+rtl/units/euf_rfi.v
 rtl/units/euf_seq.v
 rtl/units/euf_tgt.v
 rtl/top/euf_tile.v

@@ -2,6 +2,7 @@
 -f rtl/euf_ejc.f
 dv/checkers/euf_common_chk.sv
 dv/checkers/euf_ejc_chk.sv
+dv/checkers/euf_rfi_chk.sv
 dv/checkers/euf_seq_chk.sv
 dv/tb/ejc/ejc_tb_pkg.sv
 dv/tb/ejc/ejc_harness.sv

@@ -1,0 +1,444 @@
+// Power detector, block accumulators, channel table and the flag decision of a released block.
+`include "euf_defs.vh"
+
+/* verilator lint_off UNUSEDPARAM */  // TILE keeps the instance list of every tile unit alike
+module euf_rfi #(
+    parameter P = 16,
+    parameter TILE = 0,
+    parameter FLIT_W = 256
+) (
+    /* verilator lint_on UNUSEDPARAM */
+    input wire clk,
+    input wire rst_n,
+
+    // power detector taps of the ejector
+    input wire              pd_valid,
+    input wire              pd_vc,
+    input wire              pd_first,
+    input wire              pd_fmt,
+    input wire [FLIT_W-1:0] pd_data,
+    input wire              pd_done,
+    input wire              pd_keep,
+    input wire              pd_done_vc,
+    input wire [       3:0] pd_idx,
+    input wire [       2:0] pd_blk,
+    input wire              pd_alloc,
+    input wire [       3:0] pd_alloc_idx,
+
+    // released block
+    input wire                   rel_fire,
+    input wire [            3:0] rel_idx,
+    input wire [            2:0] rel_blk,
+    input wire [`EUF_CHAN_W-1:0] rel_chan,
+    input wire [          P-1:0] rel_mask,
+    input wire                   rel_detect,
+
+    // decision, EUF_DEC_DELAY cycles after the release
+    output wire        dec_valid,
+    output wire        dec_flag,
+    output wire [15:0] dec_gain,
+
+    // table access from the tile window
+    input  wire        tbl_req_valid,
+    input  wire        tbl_req_write,
+    input  wire        tbl_req_entry,
+    input  wire [31:0] tbl_req_wdata,
+    output wire        tbl_rsp_valid,
+    output wire [31:0] tbl_rsp_rdata,
+
+    output wire ev_detected,
+    output wire ev_forced,
+    output wire busy
+);
+
+  localparam VCS = 2;
+  localparam ROUNDS = 16;
+  localparam RIDX_W = 4;
+  localparam BLK_W = 3;
+  localparam LOG2P = $clog2(P);
+  localparam BLOCKS = 32 / P;  // blocks of a round at E = P/2
+  localparam SEL_W = $clog2(BLOCKS);
+  localparam ENTRY_W = RIDX_W + SEL_W;
+  localparam ENTRIES = ROUNDS * BLOCKS;
+  localparam [BLK_W:0] BLOCKS_C = BLOCKS[BLK_W:0];
+  localparam ACC_W = `EUF_RFI_POWER_W;
+  localparam DEPTH = 16384 / P;
+  localparam IDX_W = $clog2(DEPTH);
+  localparam COUNT_W = $clog2(P + 1);
+  localparam THR_W = `EUF_RT_THR_W;
+  localparam GAIN_W = `EUF_RT_GAIN_W;
+  localparam SHIFT = `EUF_RT_THR_SHIFT;
+
+  // power tree widths: a byte's square is at most 2^14, a pair's 2^15
+  localparam BYTES = FLIT_W / 8;
+  localparam PAIRS = BYTES / 2;
+  localparam HALF = PAIRS / 2;
+  localparam SQUARE_W = 15;
+  localparam PAIR_W = 16;
+  localparam HALF_W = PAIR_W + $clog2(HALF);
+  localparam CELL_SUM_W = PAIR_W + $clog2(PAIRS) + $clog2(`EUF_CELL_FLITS);
+  localparam [31:0] DEFAULT = `EUF_RT_DEFAULT;
+
+  // SQUARES
+  // A square is never negative, so its sign bit is left unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [SQUARE_W-1:0] square8;
+    input signed [7:0] x;
+    reg signed [15:0] product;
+    begin
+      product = x * x;
+      square8 = product[SQUARE_W-1:0];
+    end
+  endfunction
+
+  function [6:0] square4;
+    input signed [3:0] x;
+    reg signed [7:0] product;
+    begin
+      product = x * x;
+      square4 = product[6:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function [COUNT_W-1:0] count_ones;
+    input [P-1:0] bits;
+    integer i;
+    begin
+      count_ones = {COUNT_W{1'b0}};
+      for (i = 0; i < P; i = i + 1) begin
+        count_ones = count_ones + {{(COUNT_W - 1) {1'b0}}, bits[i]};
+      end
+    end
+  endfunction
+
+  // TREE STAGE 1
+  // The flit is isolated while pd_valid is low, so the squares do not follow the ring's data.
+  wire [FLIT_W-1:0] iso_data = pd_data & {FLIT_W{pd_valid}};
+  wire [SQUARE_W*BYTES-1:0] byte_power;
+  wire [PAIR_W*PAIRS-1:0] pair_power;
+
+  genvar b;
+  generate
+    for (b = 0; b < BYTES; b = b + 1) begin : g_byte
+      wire [7:0] component = iso_data[8*b+:8];
+      wire [7:0] nibbles = {1'b0, square4(component[7:4])} + {1'b0, square4(component[3:0])};
+      assign byte_power[SQUARE_W*b+:SQUARE_W] = pd_fmt ? {{(SQUARE_W - 8) {1'b0}}, nibbles} : square8(
+          component
+      );
+    end
+    for (b = 0; b < PAIRS; b = b + 1) begin : g_pair
+      assign pair_power[PAIR_W*b+:PAIR_W] = {1'b0, byte_power[SQUARE_W*2*b+:SQUARE_W]} + {1'b0, byte_power[SQUARE_W*(2*b+1)+:SQUARE_W]};
+    end
+  endgenerate
+
+  reg s1_valid_reg;
+  reg s1_vc_reg;
+  reg s1_first_reg;
+  reg [PAIR_W*PAIRS-1:0] s1_pair_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+      s1_vc_reg    <= 1'b0;
+      s1_first_reg <= 1'b0;
+    end else begin
+      s1_valid_reg <= pd_valid;
+      if (pd_valid) begin
+        s1_vc_reg    <= pd_vc;
+        s1_first_reg <= pd_first;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pd_valid) begin
+      s1_pair_reg <= pair_power;
+    end
+  end
+
+  // TREE STAGE 2
+  // Each half of the pairs is summed by a balanced tree in heap order, leaves last.
+  wire [HALF_W*2-1:0] half_power;
+
+  genvar h, n;
+  generate
+    for (h = 0; h < 2; h = h + 1) begin : g_half
+      wire [HALF_W-1:0] node[0:2*HALF-2];
+      for (n = 0; n < HALF; n = n + 1) begin : g_leaf
+        assign node[HALF-1+n] = {
+          {(HALF_W - PAIR_W) {1'b0}}, s1_pair_reg[PAIR_W*(h*HALF+n)+:PAIR_W]
+        };
+      end
+      for (n = 0; n < HALF - 1; n = n + 1) begin : g_node
+        assign node[n] = node[2*n+1] + node[2*n+2];
+      end
+      assign half_power[HALF_W*h+:HALF_W] = node[0];
+    end
+  endgenerate
+
+  reg s2_valid_reg;
+  reg s2_vc_reg;
+  reg s2_first_reg;
+  reg [HALF_W*2-1:0] s2_half_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_reg <= 1'b0;
+      s2_vc_reg    <= 1'b0;
+      s2_first_reg <= 1'b0;
+    end else begin
+      s2_valid_reg <= s1_valid_reg;
+      if (s1_valid_reg) begin
+        s2_vc_reg    <= s1_vc_reg;
+        s2_first_reg <= s1_first_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_valid_reg) begin
+      s2_half_reg <= half_power;
+    end
+  end
+
+  // TREE STAGE 3, CELL SUMS PER VC
+  // A VC's sum restarts with flit 0 of a cell and after the cell's fill decision, so a cell with
+  // no flits in the tree adds zero.
+  wire [CELL_SUM_W-1:0] flit_low = {{(CELL_SUM_W - HALF_W) {1'b0}}, s2_half_reg[0+:HALF_W]};
+  wire [CELL_SUM_W-1:0] flit_high = {{(CELL_SUM_W - HALF_W) {1'b0}}, s2_half_reg[HALF_W+:HALF_W]};
+
+  reg [CELL_SUM_W-1:0] cell_sum_reg[0:VCS-1];
+  reg [VCS-1:0] cell_open_reg;
+
+  integer v;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cell_open_reg <= {VCS{1'b0}};
+      for (v = 0; v < VCS; v = v + 1) begin
+        cell_sum_reg[v] <= {CELL_SUM_W{1'b0}};
+      end
+    end else begin
+      for (v = 0; v < VCS; v = v + 1) begin
+        if (s2_valid_reg && (s2_vc_reg == v[0])) begin
+          cell_open_reg[v] <= 1'b1;
+          if (s2_first_reg || (pd_done && (pd_done_vc == v[0]))) begin
+            cell_sum_reg[v] <= flit_low + flit_high;
+          end else begin
+            cell_sum_reg[v] <= cell_sum_reg[v] + flit_low + flit_high;
+          end
+        end else if (pd_done && (pd_done_vc == v[0])) begin
+          cell_open_reg[v] <= 1'b0;
+          cell_sum_reg[v]  <= {CELL_SUM_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  // BLOCK ACCUMULATORS
+  // Entry {idx, blk}. An allocation and an addition never meet on one entry, because the
+  // ejector allocates an entry only after every block of its old round is released, and a
+  // release drops the kept bit of that block's cells.
+  reg [ACC_W-1:0] acc_reg[0:ENTRIES-1];
+
+  wire add_valid = pd_done & pd_keep & ({1'b0, pd_blk} < BLOCKS_C);
+  wire [ENTRY_W-1:0] add_entry = {pd_idx, pd_blk[SEL_W-1:0]};
+  wire [ACC_W-1:0] add_power = {{(ACC_W - CELL_SUM_W) {1'b0}}, cell_sum_reg[pd_done_vc]};
+  wire [ACC_W-1:0] add_result = acc_reg[add_entry] + add_power;
+
+  integer e;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        acc_reg[e] <= {ACC_W{1'b0}};
+      end
+    end else begin
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        if (pd_alloc && (pd_alloc_idx == e[ENTRY_W-1:SEL_W])) begin
+          acc_reg[e] <= {ACC_W{1'b0}};
+        end else if (add_valid && (add_entry == e[ENTRY_W-1:0])) begin
+          acc_reg[e] <= add_result;
+        end
+      end
+    end
+  end
+
+  // CHANNEL TABLE
+  // A release reads its entry in the release cycle and has the port. A request waits for a
+  // cycle without a release.
+  reg [DEPTH-1:0] written_reg;
+  reg [IDX_W-1:0] index_reg;
+  reg req_pending_reg;
+  reg req_write_reg;
+  reg req_entry_reg;
+  reg [31:0] req_wdata_reg;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the low bits of the channel select the tile
+  wire [`EUF_CHAN_W-1:0] rel_chan_shifted = rel_chan >> (LOG2P - 1);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [IDX_W-1:0] rel_index = rel_chan_shifted[IDX_W-1:0];
+
+  wire req_serve = req_pending_reg & ~(req_entry_reg & rel_fire);
+  wire req_table = req_serve & req_entry_reg;
+  wire req_table_write = req_table & req_write_reg;
+
+  wire ram_en = rel_fire | req_table;
+  wire ram_we = ~rel_fire & req_table_write;
+  wire [IDX_W-1:0] ram_addr = rel_fire ? rel_index : index_reg;
+  wire [31:0] ram_rdata;
+
+  euf_ram_sp #(
+      .DEPTH(DEPTH),
+      .WIDTH(32)
+  ) u_table (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(req_wdata_reg),
+      .rdata(ram_rdata)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      written_reg     <= {DEPTH{1'b0}};
+      index_reg       <= {IDX_W{1'b0}};
+      req_pending_reg <= 1'b0;
+      req_write_reg   <= 1'b0;
+      req_entry_reg   <= 1'b0;
+      req_wdata_reg   <= 32'd0;
+    end else begin
+      if (tbl_req_valid) begin
+        req_pending_reg <= 1'b1;
+        req_write_reg   <= tbl_req_write;
+        req_entry_reg   <= tbl_req_entry;
+        req_wdata_reg   <= tbl_req_wdata;
+      end else if (req_serve) begin
+        req_pending_reg <= 1'b0;
+      end
+
+      if (req_table_write) begin
+        written_reg[index_reg] <= 1'b1;
+      end
+      if (req_table) begin
+        index_reg <= index_reg + 1'b1;
+      end else if (req_serve && req_write_reg) begin
+        index_reg <= req_wdata_reg[IDX_W-1:0];
+      end
+    end
+  end
+
+  // TABLE RESPONSE
+  // One cycle for the RAM, one for the response register.
+  reg access_valid_reg;
+  reg access_read_reg;  // an entry read, whose data leaves the RAM this cycle
+  reg access_written_reg;
+  reg [IDX_W-1:0] access_index_reg;
+  reg rsp_valid_reg;
+  reg [31:0] rsp_rdata_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      access_valid_reg   <= 1'b0;
+      access_read_reg    <= 1'b0;
+      access_written_reg <= 1'b0;
+      access_index_reg   <= {IDX_W{1'b0}};
+      rsp_valid_reg      <= 1'b0;
+      rsp_rdata_reg      <= 32'd0;
+    end else begin
+      access_valid_reg <= req_serve;
+      if (req_serve) begin
+        access_read_reg    <= req_entry_reg & ~req_write_reg;
+        access_written_reg <= written_reg[index_reg];
+        access_index_reg   <= (req_entry_reg | req_write_reg) ? {IDX_W{1'b0}} : index_reg;
+      end
+
+      rsp_valid_reg <= access_valid_reg;
+      if (access_valid_reg) begin
+        if (access_read_reg) begin
+          rsp_rdata_reg <= access_written_reg ? ram_rdata : DEFAULT;
+        end else begin
+          rsp_rdata_reg <= {{(32 - IDX_W) {1'b0}}, access_index_reg};
+        end
+      end
+    end
+  end
+
+  assign tbl_rsp_valid = rsp_valid_reg;
+  assign tbl_rsp_rdata = rsp_rdata_reg;
+
+  // DECISION
+  // Cycle one latches the block's power, source count and written bit while the RAM reads the
+  // entry, cycle two compares, and the result leaves from registers.
+  reg d1_valid_reg;
+  reg d1_detect_reg;
+  reg d1_written_reg;
+  reg [COUNT_W-1:0] d1_count_reg;
+  reg [ACC_W-SHIFT-1:0] d1_units_reg;  // block power in threshold units
+
+  wire [ENTRY_W-1:0] rel_entry = {rel_idx, rel_blk[SEL_W-1:0]};
+  /* verilator lint_off UNUSEDSIGNAL */  // power below one threshold unit
+  wire [ACC_W-1:0] rel_power = ({1'b0, rel_blk} < BLOCKS_C) ? acc_reg[rel_entry] : {ACC_W{1'b0}};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      d1_valid_reg   <= 1'b0;
+      d1_detect_reg  <= 1'b0;
+      d1_written_reg <= 1'b0;
+      d1_count_reg   <= {COUNT_W{1'b0}};
+      d1_units_reg   <= {(ACC_W - SHIFT) {1'b0}};
+    end else begin
+      d1_valid_reg <= rel_fire;
+      if (rel_fire) begin
+        d1_detect_reg  <= rel_detect;
+        d1_written_reg <= written_reg[rel_index];
+        d1_count_reg   <= count_ones(rel_mask);
+        d1_units_reg   <= rel_power[ACC_W-1:SHIFT];
+      end
+    end
+  end
+
+  // Pw >= thr x n x 64 holds exactly when Pw / 64, rounded down, reaches thr x n.
+  wire [31:0] entry = d1_written_reg ? ram_rdata : DEFAULT;
+  wire [THR_W-1:0] thr = entry[`EUF_RT_THR_LSB+:THR_W];
+  wire force_flag = entry[`EUF_RT_FORCE_BIT];
+  wire [GAIN_W-1:0] gain = entry[`EUF_RT_GAIN_LSB+:GAIN_W];
+  wire [THR_W+COUNT_W-1:0] limit = thr * d1_count_reg;
+  wire detected = d1_detect_reg & (thr != {THR_W{1'b0}}) & (d1_count_reg != {COUNT_W{1'b0}}) &
+      ({{(THR_W + COUNT_W) {1'b0}}, d1_units_reg} >= {{(ACC_W - SHIFT) {1'b0}}, limit});
+
+  reg dec_valid_reg;
+  reg dec_flag_reg;
+  reg [GAIN_W-1:0] dec_gain_reg;
+  reg ev_detected_reg;
+  reg ev_forced_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dec_valid_reg   <= 1'b0;
+      dec_flag_reg    <= 1'b0;
+      dec_gain_reg    <= {GAIN_W{1'b0}};
+      ev_detected_reg <= 1'b0;
+      ev_forced_reg   <= 1'b0;
+    end else begin
+      dec_valid_reg   <= d1_valid_reg;
+      ev_detected_reg <= d1_valid_reg & detected;
+      ev_forced_reg   <= d1_valid_reg & force_flag & ~detected;
+      if (d1_valid_reg) begin
+        dec_flag_reg <= detected | force_flag;
+        dec_gain_reg <= gain;
+      end
+    end
+  end
+
+  assign dec_valid = dec_valid_reg;
+  assign dec_flag = dec_flag_reg;
+  assign dec_gain = dec_gain_reg;
+  assign ev_detected = ev_detected_reg;
+  assign ev_forced = ev_forced_reg;
+
+  assign busy = s1_valid_reg | s2_valid_reg | (|cell_open_reg) | req_pending_reg | access_valid_reg |
+      rsp_valid_reg | d1_valid_reg | dec_valid_reg;
+
+endmodule
