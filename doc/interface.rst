@@ -593,7 +593,7 @@ The flag and gain of a block are decided from its table entry after its release,
 beat waits for the decision. The decision is hidden behind the sequencer's queue and never delays
 the stream. The requantizer adds two stages to the egress path in every mode, rq or not, so the
 latency from release to egress is the same in every mode. With the X-engine ready and the
-sequencer empty, a block's header beat is valid at ``m_axis_tvalid`` exactly 7 cycles after the
+sequencer empty, a block's header beat is valid at ``m_axis_tvalid`` exactly 6 cycles after the
 cycle in which the block is released (``rel_valid`` and ``rel_ready`` high), two more than
 without the requantizer. A block that a cell completes is released at the earliest 5 cycles
 after that cell's tail flit leaves the router for the ejector (``obs_tail``), three more than
