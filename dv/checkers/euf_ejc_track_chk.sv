@@ -48,6 +48,7 @@ module euf_ejc_track_chk #(
   localparam int LOG2P = $clog2(P);
   localparam int LOG2X = LOG2P / 2;
   localparam int USED_W = CELL_W + 1;
+  localparam int EV_STAGE = `EUF_PD_DEPTH + 1;  // cycles from the tail's write stage to its event
 
 `ifndef EUF_FORMAL
   logic chk_live_reg;
@@ -150,7 +151,7 @@ module euf_ejc_track_chk #(
   logic [1:0] vc_count_reg[0:1];  // payload flits of the cell on each VC
   logic seen_reg;  // tracked flit has arrived
   logic value_reg;
-  logic [1:0] tail_pipe_reg;  // tracked tail one and two cycles ago
+  logic [EV_STAGE:0] tail_pipe_reg;  // tracked tail from its write stage to its event
   logic counted_reg;  // its receive or late event has come
   logic recv_reg;
   logic released_reg;
@@ -166,7 +167,7 @@ module euf_ejc_track_chk #(
   wire [3:0] start_blk = trk_j >> start_l2e;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CELL_W-1:0] arm_pos = ring_head_reg + (CELL_W'(start_blk) << start_l2s) + CELL_W'(trk_src);
-  wire arm = rnd_start && !armed_reg && pick && (tail_pipe_reg == 2'b00) && (start_cells != '0) && start_own
+  wire arm = rnd_start && !armed_reg && pick && (tail_pipe_reg == '0) && (start_cells != '0) && start_own
       && ({1'b0, trk_src} < (5'd1 << start_l2s));
 
   wire trk_head = armed_reg && in_valid && in_head && (head_rnd == trk_rnd_reg)
@@ -244,8 +245,8 @@ module euf_ejc_track_chk #(
           end
         end
       end
-      tail_pipe_reg <= {tail_pipe_reg[0], tail_now};
-      if (tail_pipe_reg[1]) begin
+      tail_pipe_reg <= {tail_pipe_reg[EV_STAGE-1:0], tail_now};
+      if (tail_pipe_reg[EV_STAGE]) begin
         counted_reg <= 1'b1;
         recv_reg <= ev_cell_recv;
       end
@@ -275,13 +276,13 @@ module euf_ejc_track_chk #(
       || (rel_fmt != trk_fmt_reg) || (rel_src_code != trk_code_reg) || (rel_egr_code != trk_egr_reg)))
       || trk_again;
   // The mask bit must match the cell's event, whichever of the two comes first. A tail still
-  // in the write stage at the release is judged when its event comes.
+  // on its way to the fill decision at the release is judged when its event comes.
   wire mask_at_release = counted_reg ? (rel_mask[trk_src] != recv_reg)
-      : tail_pipe_reg[1] ? (rel_mask[trk_src] != ev_cell_recv)
-      : (tail_pipe_reg[0] || tail_now) ? 1'b0 : rel_mask[trk_src];
+      : tail_pipe_reg[EV_STAGE] ? (rel_mask[trk_src] != ev_cell_recv)
+      : ((tail_pipe_reg[EV_STAGE-1:0] != '0) || tail_now) ? 1'b0 : rel_mask[trk_src];
   wire mask_bad = (trk_release && mask_at_release)
-      || (armed_reg && tail_pipe_reg[1] && released_reg && (ev_cell_recv != rel_mask_reg));
-  wire count_bad = armed_reg && tail_pipe_reg[1] && (ev_cell_recv == ev_late_cell);
+      || (armed_reg && tail_pipe_reg[EV_STAGE] && released_reg && (ev_cell_recv != rel_mask_reg));
+  wire count_bad = armed_reg && tail_pipe_reg[EV_STAGE] && (ev_cell_recv == ev_late_cell);
   wire word_bad = rd_hit_reg && (!seen_reg || (rd_data[trk_bit] != value_reg));
   wire base_bad = rel_fire && (rel_base != next_base_reg);
 

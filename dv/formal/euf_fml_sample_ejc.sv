@@ -402,7 +402,7 @@ module euf_fml_sample_ejc #(
                 && (u_ejc.vc_tag_reg[v] == {u_chk.trk_rnd_reg, trk_src, trk_j})
                 && (u_ejc.vc_live_reg[v] == !u_chk.released_reg)
                 && (u_chk.seen_reg == (!u_ejc.vc_open_reg[v] || (u_ejc.vc_flit_reg[v] > trk_flit)))
-                && (u_ejc.vc_open_reg[v] == (!u_chk.counted_reg && (u_chk.tail_pipe_reg == 2'b00))));
+                && (u_ejc.vc_open_reg[v] == (!u_chk.counted_reg && (u_chk.tail_pipe_reg == '0))));
           end
         end
       end
@@ -439,7 +439,7 @@ module euf_fml_sample_ejc #(
       h_span : assert (!u_ejc.order_valid || (u_ejc.ring_head_reg == block_base + unreleased[5:0]));
       h_w2_region : assert (!u_ejc.u_bank.w2_valid_reg || ({5'd0, w2_offset} < unreleased));
       h_rd_hit_armed : assert (!u_chk.rd_hit_reg || (u_chk.armed_reg && u_chk.released_reg && u_chk.rel_mask_reg));
-      h_tail_pipe1 : assert (!u_chk.armed_reg || !u_chk.tail_pipe_reg[1] || (u_ejc.ev_cell_recv_reg != u_ejc.ev_late_cell_reg));
+      h_tail_pipe1 : assert (!u_chk.armed_reg || !u_chk.tail_pipe_reg[`EUF_PD_DEPTH+1] || (u_ejc.ev_cell_recv_reg != u_ejc.ev_late_cell_reg));
       if (u_chk.armed_reg) begin
         h_w2_data : assert (!w2_trk_word || (u_chk.seen_reg && (u_ejc.u_bank.w2_data_reg[trk_bit] == u_chk.value_reg)));
         h_w2_other : assert (!(u_ejc.u_bank.w2_valid_reg && (u_ejc.u_bank.w2_cell_reg == ram_addr)) || u_chk.head_seen_reg);
@@ -453,12 +453,12 @@ module euf_fml_sample_ejc #(
         h_trk_src : assert (({1'b0, trk_src} < (5'd1 << l2s_of(u_chk.trk_code_reg)))
             && ((trk_j & ((4'd1 << l2e_of(u_chk.trk_egr_reg)) - 4'd1)) == 4'd0));
         h_head_seen : assert (u_chk.head_seen_reg || (!u_chk.seen_reg && !u_chk.counted_reg
-            && (u_chk.tail_pipe_reg == 2'b00) && (u_chk.vc_trk_reg == 2'b00)));
+            && (u_chk.tail_pipe_reg == '0) && (u_chk.vc_trk_reg == 2'b00)));
         h_cell_done : assert (!u_chk.head_seen_reg || (u_chk.vc_trk_reg != 2'b00)
-            || (u_chk.seen_reg && (u_chk.counted_reg || (u_chk.tail_pipe_reg != 2'b00))));
+            || (u_chk.seen_reg && (u_chk.counted_reg || (u_chk.tail_pipe_reg != '0))));
         h_one_vc : assert (u_chk.vc_trk_reg != 2'b11);
-        h_tail_once : assert ((u_chk.tail_pipe_reg == 2'b00) || (!u_chk.counted_reg && (u_chk.tail_pipe_reg != 2'b11)));
-        h_counted_seen : assert (!(u_chk.counted_reg || (u_chk.tail_pipe_reg != 2'b00)) || u_chk.seen_reg);
+        h_tail_once : assert ((u_chk.tail_pipe_reg == '0) || (!u_chk.counted_reg && ((u_chk.tail_pipe_reg & (u_chk.tail_pipe_reg - 1'b1)) == '0)));
+        h_counted_seen : assert (!(u_chk.counted_reg || (u_chk.tail_pipe_reg != '0)) || u_chk.seen_reg);
       end
       if (u_chk.armed_reg && u_ejc.tbl_valid_reg[trk_idx] && (u_ejc.tbl_rnd_reg[trk_idx] == u_chk.trk_rnd_reg)) begin
         h_trk_held : assert ((u_ejc.tbl_base_reg[trk_idx] + ({3'd0, trk_blk} << trk_l2s) + trk_src == u_chk.trk_pos_reg)
@@ -472,9 +472,9 @@ module euf_fml_sample_ejc #(
             && (u_ejc.tbl_fmt_reg[trk_idx] == u_chk.trk_fmt_reg) && (u_ejc.tbl_src_reg[trk_idx] == u_chk.trk_code_reg)
             && (u_ejc.tbl_egr_reg[trk_idx] == u_chk.trk_egr_reg));
         h_trk_full : assert (u_ejc.cell_full_reg[u_chk.trk_pos_reg] == ((u_chk.counted_reg && u_chk.recv_reg)
-            || (u_chk.tail_pipe_reg[1] && u_ejc.ev_cell_recv_reg)));
+            || (u_chk.tail_pipe_reg[`EUF_PD_DEPTH+1] && u_ejc.ev_cell_recv_reg)));
         h_trk_flit_written : assert (!(u_chk.seen_reg && !w1_trk_word && live_trk) || trk_written_reg || w2_trk_word);
-        h_trk_recv_written : assert (!(u_chk.counted_reg && u_chk.recv_reg || u_chk.tail_pipe_reg[1] && u_ejc.ev_cell_recv_reg)
+        h_trk_recv_written : assert (!(u_chk.counted_reg && u_chk.recv_reg || u_chk.tail_pipe_reg[`EUF_PD_DEPTH+1] && u_ejc.ev_cell_recv_reg)
             || trk_written_reg || w2_trk_word);
       end
       if (u_chk.armed_reg && u_chk.released_reg) begin
