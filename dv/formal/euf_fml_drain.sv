@@ -17,10 +17,15 @@ module euf_fml_drain #(
     input wire [           `EUF_CFG_W-1:0] act_cfg,
     input wire [           `EUF_CFG_W-1:0] pend_cfg,
     input wire                               pend_armed,
+    input wire                               rel_rq,
+    input wire                               rel_zero,
+    input wire                               dec_flag,
+    input wire [       `EUF_RT_GAIN_W-1:0] dec_gain,
     input wire                               m_axis_tready
 );
 
   localparam CELL_W = 6;
+  localparam EG_W = (FLIT_W > `EUF_AXIS_W) ? FLIT_W : `EUF_AXIS_W;
 
   // RESET
   // Reset is held in the first cycle and is free afterwards, so resets in traffic are included.
@@ -81,9 +86,12 @@ module euf_fml_drain #(
   wire [             4:0] masked_inc;
   wire                    obs_tail;
   wire [            15:0] obs_tag;
-  wire [ `EUF_AXIS_W-1:0] m_axis_tdata;
-  wire                    m_axis_tvalid;
-  wire                    m_axis_tlast;
+  wire                    eg_valid;
+  wire [        EG_W-1:0] eg_data;
+  wire                    eg_last;
+  wire                    eg_rq;
+  wire                    eg_zero;
+  wire [`EUF_RT_GAIN_W-1:0] eg_gain;
   // verilator lint_on UNUSEDSIGNAL
 
   euf_ejc #(
@@ -131,6 +139,21 @@ module euf_fml_drain #(
       .obs_tag(obs_tag)
   );
 
+  // DECISIONS
+  // Every release gets its decision EUF_DEC_DELAY cycles later, with a free flag and gain. The
+  // block's rq and zero bits are free too, so every mode of the sequencer is covered.
+  reg [`EUF_DEC_DELAY-1:0] dec_line;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dec_line <= {`EUF_DEC_DELAY{1'b0}};
+    end else begin
+      dec_line <= {dec_line[`EUF_DEC_DELAY-2:0], rel_valid & rel_ready};
+    end
+  end
+
+  // The sequencer's beats go straight to the X-engine's ready. The requantizer between them takes
+  // a beat in every cycle in which the X-engine is ready, so the bound counts the same cycles.
   euf_seq #(
       .P(P),
       .FLIT_W(FLIT_W),
@@ -147,6 +170,11 @@ module euf_fml_drain #(
       .rel_mask(rel_mask),
       .rel_ts(rel_ts),
       .rel_chan(rel_chan),
+      .rel_rq(rel_rq),
+      .rel_zero(rel_zero),
+      .dec_valid(dec_line[`EUF_DEC_DELAY-1]),
+      .dec_flag(dec_flag),
+      .dec_gain(dec_gain),
       .rd_valid(rd_valid),
       .rd_ready(rd_ready),
       .rd_cell(rd_cell),
@@ -154,10 +182,13 @@ module euf_fml_drain #(
       .rd_data(rd_data),
       .free_valid(free_valid),
       .free_cells(free_cells),
-      .m_axis_tdata(m_axis_tdata),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tlast(m_axis_tlast),
+      .eg_valid(eg_valid),
+      .eg_ready(m_axis_tready),
+      .eg_data(eg_data),
+      .eg_last(eg_last),
+      .eg_rq(eg_rq),
+      .eg_zero(eg_zero),
+      .eg_gain(eg_gain),
       .busy(seq_busy)
   );
 

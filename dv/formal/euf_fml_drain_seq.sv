@@ -15,6 +15,10 @@ module euf_fml_drain_seq #(
     input wire [          P-1:0] rel_mask,
     input wire [  `EUF_TS_W-1:0] rel_ts,
     input wire [`EUF_CHAN_W-1:0] rel_chan,
+    input wire                   rel_rq,
+    input wire                   rel_zero,
+    input wire                   dec_flag,
+    input wire [`EUF_RT_GAIN_W-1:0] dec_gain,
     input wire                   wr_valid,
     input wire                   wr_keep,
     input wire [            1:0] wr_bank,
@@ -24,6 +28,7 @@ module euf_fml_drain_seq #(
 );
 
   localparam CELL_W = 6;
+  localparam EG_W = (FLIT_W > `EUF_AXIS_W) ? FLIT_W : `EUF_AXIS_W;
 
   // RESET
   // Reset is held in the first cycle and is free afterwards, so resets in traffic are included.
@@ -31,8 +36,23 @@ module euf_fml_drain_seq #(
   always @(posedge clk) started_reg <= 1'b1;
   wire rst_n = started_reg & ~reset_in;
 
+  // DECISIONS
+  // Every release gets its decision EUF_DEC_DELAY cycles later, with a free flag and gain.
+  wire rel_ready;
+  reg [`EUF_DEC_DELAY-1:0] dec_line;
+  wire dec_valid = dec_line[`EUF_DEC_DELAY-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dec_line <= {`EUF_DEC_DELAY{1'b0}};
+    end else begin
+      dec_line <= {dec_line[`EUF_DEC_DELAY-2:0], rel_valid & rel_ready};
+    end
+  end
+
   // BANKS AND SEQUENCER
-  wire              rel_ready;
+  // The sequencer's beats go straight to the X-engine's ready. The requantizer between them takes
+  // a beat in every cycle in which the X-engine is ready, so the bound counts the same cycles.
   wire              rd_valid;
   wire              rd_ready;
   wire [CELL_W-1:0] rd_cell;
@@ -44,9 +64,12 @@ module euf_fml_drain_seq #(
   wire [4*(FLIT_W+CELL_W+2)-1:0] obs_ram;
   wire                         free_valid;
   wire [                  4:0] free_cells;
-  wire [      `EUF_AXIS_W-1:0] m_axis_tdata;
-  wire                         m_axis_tvalid;
-  wire                         m_axis_tlast;
+  wire                         eg_valid;
+  wire [                 EG_W-1:0] eg_data;
+  wire                         eg_last;
+  wire                         eg_rq;
+  wire                         eg_zero;
+  wire [   `EUF_RT_GAIN_W-1:0] eg_gain;
   wire                         seq_busy;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -86,6 +109,11 @@ module euf_fml_drain_seq #(
       .rel_mask(rel_mask),
       .rel_ts(rel_ts),
       .rel_chan(rel_chan),
+      .rel_rq(rel_rq),
+      .rel_zero(rel_zero),
+      .dec_valid(dec_valid),
+      .dec_flag(dec_flag),
+      .dec_gain(dec_gain),
       .rd_valid(rd_valid),
       .rd_ready(rd_ready),
       .rd_cell(rd_cell),
@@ -93,10 +121,13 @@ module euf_fml_drain_seq #(
       .rd_data(rd_data),
       .free_valid(free_valid),
       .free_cells(free_cells),
-      .m_axis_tdata(m_axis_tdata),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tlast(m_axis_tlast),
+      .eg_valid(eg_valid),
+      .eg_ready(m_axis_tready),
+      .eg_data(eg_data),
+      .eg_last(eg_last),
+      .eg_rq(eg_rq),
+      .eg_zero(eg_zero),
+      .eg_gain(eg_gain),
       .busy(seq_busy)
   );
 
@@ -175,6 +206,24 @@ module euf_fml_drain_seq #(
   wire [4:0] next2_srcs = block_srcs(u_seq.desc_src_reg[emt_slot+2'd2]);
   wire [4:0] next3_srcs = block_srcs(u_seq.desc_src_reg[emt_slot+2'd3]);
   wire emt_fmt4 = (u_seq.desc_fmt_reg[emt_slot] == `EUF_FMT_4B);
+  wire emt_rq = u_seq.desc_rq_reg[emt_slot];
+  wire [2:0] dec_off = u_seq.dec_ptr_reg - u_seq.emt_ptr_reg;
+  wire [2:0] dec_pending = {2'd0, dec_line[0]} + {2'd0, dec_line[`EUF_DEC_DELAY-1]};
+
+  // Slots of the queue behind the emitter's block have their decision exactly up to the
+  // decision pointer.
+  reg decided_ok;
+  reg [1:0] slot_at;
+  integer i;
+  always @(*) begin
+    decided_ok = 1'b1;
+    for (i = 0; i < 4; i = i + 1) begin
+      slot_at = emt_slot + i[1:0];
+      if (i < queued) begin
+        decided_ok = decided_ok && (u_seq.desc_dec_reg[slot_at] == (i < dec_off));
+      end
+    end
+  end
   wire [2:0] emt_time = u_seq.emt_time_reg;
   wire [7:0] emt_src = {4'd0, u_seq.emt_src_reg};
   wire [7:0] emt_pairs = {5'd0, 1'b0, emt_time[2:1]};
@@ -209,7 +258,10 @@ module euf_fml_drain_seq #(
       h_seq_emitter_block : assert (u_seq.emt_hdr_reg || (queued != 3'd0));
       h_seq_emitter_src : assert (u_seq.emt_hdr_reg || ({1'b0, u_seq.emt_src_reg} < emt_srcs));
       h_seq_emitter_time : assert (u_seq.emt_hdr_reg || ({2'd0, emt_time} <= emt_last_time));
-      h_seq_emitter_half : assert (!u_seq.emt_half_reg || (!u_seq.emt_hdr_reg && !emt_fmt4));
+      h_seq_emitter_half : assert (!u_seq.emt_half_reg || (!u_seq.emt_hdr_reg && !emt_fmt4 && !emt_rq));
+      h_seq_rq_fmt : assert ((queued == 3'd0) || !(emt_rq && emt_fmt4));
+      h_seq_dec_count : assert (u_seq.wr_ptr_reg - u_seq.dec_ptr_reg == dec_pending);
+      h_seq_dec_queue : assert ((dec_off <= queued) && decided_ok && (u_seq.emt_hdr_reg || (dec_off != 3'd0)));
       h_seq_in_flight : assert (held == in_flight);
       h_seq_room : assert (held <= 8'd8);
     end

@@ -4,7 +4,8 @@
 module euf_fml_sample_seq #(
     parameter P = 4,
     parameter FLIT_W = 64,
-    parameter CELL_W = 6
+    parameter CELL_W = 6,
+    parameter EG_W = (FLIT_W > `EUF_AXIS_W) ? FLIT_W : `EUF_AXIS_W
 ) (
     input wire                   clk,
     input wire                   reset_in,
@@ -16,9 +17,13 @@ module euf_fml_sample_seq #(
     input wire [          P-1:0] rel_mask,
     input wire [  `EUF_TS_W-1:0] rel_ts,
     input wire [`EUF_CHAN_W-1:0] rel_chan,
+    input wire                   rel_rq,
+    input wire                   rel_zero,
+    input wire                   dec_flag,
+    input wire [`EUF_RT_GAIN_W-1:0] dec_gain,
     input wire                   rd_ready,
     input wire [     FLIT_W-1:0] rd_data,
-    input wire                   m_axis_tready,
+    input wire                   eg_ready,
     input wire                   trk_pick
 );
 
@@ -36,18 +41,34 @@ module euf_fml_sample_seq #(
   wire [1:0] trk_flit;
   wire [BIT_W-1:0] trk_bit;
 
+  // DECISIONS
+  // Every release gets its decision EUF_DEC_DELAY cycles later, with a free flag and gain.
+  wire rel_ready;
+  reg [`EUF_DEC_DELAY-1:0] dec_line;
+  wire dec_valid = dec_line[`EUF_DEC_DELAY-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dec_line <= {`EUF_DEC_DELAY{1'b0}};
+    end else begin
+      dec_line <= {dec_line[`EUF_DEC_DELAY-2:0], rel_valid & rel_ready};
+    end
+  end
+
   // SEQUENCER
   // The bank is the free rd_data input, read one cycle after a granted request, so any word
   // can come back; the checker records what the tracked read returned.
-  wire                   rel_ready;
   wire                   rd_valid;
   wire [     CELL_W-1:0] rd_cell;
   wire [            1:0] rd_flit;
   wire                   free_valid;
   wire [            4:0] free_cells;
-  wire [`EUF_AXIS_W-1:0] m_axis_tdata;
-  wire                   m_axis_tvalid;
-  wire                   m_axis_tlast;
+  wire                   eg_valid;
+  wire [       EG_W-1:0] eg_data;
+  wire                   eg_last;
+  wire                   eg_rq;
+  wire                   eg_zero;
+  wire [`EUF_RT_GAIN_W-1:0] eg_gain;
   // verilator lint_off UNUSEDSIGNAL
   wire                   busy;
   // verilator lint_on UNUSEDSIGNAL
@@ -68,6 +89,11 @@ module euf_fml_sample_seq #(
       .rel_mask(rel_mask),
       .rel_ts(rel_ts),
       .rel_chan(rel_chan),
+      .rel_rq(rel_rq),
+      .rel_zero(rel_zero),
+      .dec_valid(dec_valid),
+      .dec_flag(dec_flag),
+      .dec_gain(dec_gain),
       .rd_valid(rd_valid),
       .rd_ready(rd_ready),
       .rd_cell(rd_cell),
@@ -75,17 +101,21 @@ module euf_fml_sample_seq #(
       .rd_data(rd_data),
       .free_valid(free_valid),
       .free_cells(free_cells),
-      .m_axis_tdata(m_axis_tdata),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tlast(m_axis_tlast),
+      .eg_valid(eg_valid),
+      .eg_ready(eg_ready),
+      .eg_data(eg_data),
+      .eg_last(eg_last),
+      .eg_rq(eg_rq),
+      .eg_zero(eg_zero),
+      .eg_gain(eg_gain),
       .busy(busy)
   );
 
   euf_seq_track_chk #(
       .P(P),
       .FLIT_W(FLIT_W),
-      .CELL_W(CELL_W)
+      .CELL_W(CELL_W),
+      .EG_W(EG_W)
   ) u_chk (
       .clk(clk),
       .rst_n(rst_n),
@@ -98,6 +128,11 @@ module euf_fml_sample_seq #(
       .rel_mask(rel_mask),
       .rel_ts(rel_ts),
       .rel_chan(rel_chan),
+      .rel_rq(rel_rq),
+      .rel_zero(rel_zero),
+      .dec_valid(dec_valid),
+      .dec_flag(dec_flag),
+      .dec_gain(dec_gain),
       .rd_valid(rd_valid),
       .rd_ready(rd_ready),
       .rd_cell(rd_cell),
@@ -105,10 +140,13 @@ module euf_fml_sample_seq #(
       .rd_data(rd_data),
       .free_valid(free_valid),
       .free_cells(free_cells),
-      .m_axis_tdata(m_axis_tdata),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tlast(m_axis_tlast),
+      .eg_valid(eg_valid),
+      .eg_ready(eg_ready),
+      .eg_data(eg_data),
+      .eg_gain(eg_gain),
+      .eg_last(eg_last),
+      .eg_rq(eg_rq),
+      .eg_zero(eg_zero),
       .fml_pick(trk_pick),
       .fml_src(trk_src),
       .fml_flit(trk_flit),
@@ -134,6 +172,9 @@ module euf_fml_sample_seq #(
   wire [4:0] rdr_srcs = srcs_of(u_seq.desc_src_reg[rdr_slot]);
   wire [4:0] trk_srcs = srcs_of(u_chk.trk_code_reg);
   wire emt_fmt4 = u_seq.desc_fmt_reg[emt_slot];
+  wire emt_rq = u_seq.desc_rq_reg[emt_slot];
+  wire [2:0] dec_off = u_seq.dec_ptr_reg - u_seq.emt_ptr_reg;
+  wire [1:0] dec_pending = {1'b0, dec_line[0]} + {1'b0, dec_line[`EUF_DEC_DELAY-1]};
   wire [2:0] emt_time = u_seq.emt_time_reg;
   wire [4:0] emt_src = {1'b0, u_seq.emt_src_reg};
   wire [4:0] tsrc = {1'b0, trk_src};
@@ -150,6 +191,7 @@ module euf_fml_sample_seq #(
   reg contiguous;
   reg [5:0] base_at;
   reg [1:0] slot_at;
+  reg decided_ok;
   integer i;
   always @(*) begin
     read_flits = 8'd0;
@@ -157,8 +199,13 @@ module euf_fml_sample_seq #(
     queue_cells = 5'd0;
     contiguous = 1'b1;
     base_at = u_seq.desc_base_reg[emt_slot];
+    decided_ok = 1'b1;
     for (i = 0; i < 4; i = i + 1) begin
       slot_at = emt_slot + i[1:0];
+      if (i < q_len) begin
+        decided_ok = decided_ok && (u_seq.desc_dec_reg[slot_at] == (i < dec_off))
+            && !(u_seq.desc_rq_reg[slot_at] && u_seq.desc_fmt_reg[slot_at]);
+      end
       if (i < r_len) begin
         read_flits = read_flits + {1'b0, srcs_of(u_seq.desc_src_reg[slot_at]), 2'b00};
       end
@@ -178,6 +225,9 @@ module euf_fml_sample_seq #(
     if (u_seq.emt_hdr_reg) begin
       emit_flits = 8'd0;
       emit_beat = 9'd0;
+    end else if (emt_rq) begin
+      emit_flits = emt_time * emt_srcs + emt_src;
+      emit_beat = 9'd1 + emt_time * emt_srcs + emt_src;
     end else if (!emt_fmt4) begin
       emit_flits = emt_time * emt_srcs + emt_src;
       emit_beat = 9'd1 + ((emt_time * emt_srcs) << 1) + {emt_src, 1'b0} + u_seq.emt_half_reg;
@@ -195,7 +245,7 @@ module euf_fml_sample_seq #(
   wire trk_in_fifo = trk_queued && trk_read && !trk_in_r1 && (trk_flits >= emit_flits);
   wire [8:0] even_beat = 9'd1 + {trk_flit, 1'b0} * trk_srcs + tsrc;
   wire on_trk = trk_queued && (trk_off == 3'd0) && !u_seq.emt_hdr_reg;
-  wire out_header = u_seq.out_valid_reg && !u_chk.out_in_block_reg;
+  wire out_header = u_seq.eg_valid_reg && !u_chk.out_in_block_reg;
   wire [2:0] headers_expect = u_seq.emt_ptr_reg + {2'b00, !u_seq.emt_hdr_reg} - {2'b00, out_header};
 
   always @(posedge clk) begin
@@ -206,7 +256,10 @@ module euf_fml_sample_seq #(
       h_reader_src : assert ((r_len == q_len) || ({1'b0, u_seq.rdr_src_reg} < rdr_srcs));
       h_emitter_idle : assert ((q_len != 3'd0) || u_seq.emt_hdr_reg);
       h_emitter_header : assert (!u_seq.emt_hdr_reg || ((emt_src == 5'd0) && !u_seq.emt_half_reg));
-      h_emitter_pos : assert (u_seq.emt_hdr_reg || ((emt_src < emt_srcs) && (emt_time <= (emt_fmt4 ? 3'd7 : 3'd3)) && !(emt_fmt4 && u_seq.emt_half_reg)));
+      h_emitter_pos : assert (u_seq.emt_hdr_reg || ((emt_src < emt_srcs) && (emt_time <= (emt_fmt4 ? 3'd7 : 3'd3)) && !((emt_fmt4 || emt_rq) && u_seq.emt_half_reg)));
+      // decisions
+      h_dec_count : assert ((u_chk.decided_reg == u_seq.dec_ptr_reg) && (u_seq.wr_ptr_reg - u_seq.dec_ptr_reg == {1'b0, dec_pending}));
+      h_dec_queue : assert ((dec_off <= q_len) && decided_ok && (u_seq.emt_hdr_reg || (dec_off != 3'd0)));
       h_fifo_ptrs : assert (u_seq.u_data.wr_ptr_reg == u_seq.u_data.rd_ptr_reg + fifo_count[2:0]);
       h_fifo_count : assert ((fifo_count <= 4'd8) && ({4'd0, fifo_count} + fifo_r1 + emit_flits == read_flits));
       h_half_held : assert (!u_seq.emt_half_reg || (fifo_count != 4'd0));
@@ -218,15 +271,15 @@ module euf_fml_sample_seq #(
       h_taken : assert (u_chk.taken_reg == u_seq.wr_ptr_reg);
       h_headers : assert (u_chk.headers_reg == headers_expect);
       h_header_pending : assert (!out_header || (!u_seq.emt_hdr_reg && (emit_beat == 9'd1)));
-      h_beat : assert (u_chk.out_in_block_reg ? (u_seq.emt_hdr_reg ? (u_seq.out_valid_reg && u_seq.out_last_reg)
-          : ({u_chk.out_beat_reg} + u_seq.out_valid_reg == emit_beat)) : (u_seq.emt_hdr_reg ? !u_seq.out_valid_reg : out_header));
+      h_beat : assert (u_chk.out_in_block_reg ? (u_seq.emt_hdr_reg ? (u_seq.eg_valid_reg && u_seq.eg_last_reg)
+          : ({u_chk.out_beat_reg} + u_seq.eg_valid_reg == emit_beat)) : (u_seq.emt_hdr_reg ? !u_seq.eg_valid_reg : out_header));
       h_beat_idle : assert (u_chk.out_in_block_reg || (u_chk.out_beat_reg == 9'd0));
-      h_last_pending : assert (!(u_seq.out_valid_reg && u_seq.out_last_reg) || u_seq.emt_hdr_reg);
+      h_last_pending : assert (!(u_seq.eg_valid_reg && u_seq.eg_last_reg) || u_seq.emt_hdr_reg);
       // tracked block
       h_trk_queued : assert (!u_chk.armed_reg || u_chk.blk_open_reg || trk_queued);
       h_trk_ahead : assert (!u_chk.armed_reg || u_chk.blk_open_reg || ((u_chk.trk_order_reg - u_chk.headers_reg) < (u_chk.taken_reg - u_chk.headers_reg)));
       h_trk_open : assert (!u_chk.blk_open_reg || (u_chk.armed_reg && (u_chk.headers_reg == u_chk.trk_order_reg + 3'd1)
-          && (u_seq.emt_hdr_reg ? ((u_seq.emt_ptr_reg == u_chk.trk_order_reg + 3'd1) && (u_chk.out_beat_reg == {trk_srcs, 3'd0}))
+          && (u_seq.emt_hdr_reg ? ((u_seq.emt_ptr_reg == u_chk.trk_order_reg + 3'd1) && (u_chk.out_beat_reg == u_chk.last_beat))
           : (u_seq.emt_ptr_reg == u_chk.trk_order_reg))));
       h_trk_behind : assert (!u_chk.armed_reg || trk_queued || ((q_len == 3'd0 ? u_chk.next_base_reg
           : u_seq.desc_base_reg[emt_slot]) == u_chk.trk_cell_reg - trk_src + trk_srcs));
@@ -235,8 +288,18 @@ module euf_fml_sample_seq #(
           && (u_seq.desc_src_reg[trk_slot] == u_chk.trk_code_reg) && (u_seq.desc_egr_reg[trk_slot] == u_chk.trk_egr_reg)
           && (u_seq.desc_mask_reg[trk_slot] == u_chk.trk_mask_reg) && (u_seq.desc_ts_reg[trk_slot] == u_chk.trk_ts_reg)
           && (u_seq.desc_chan_reg[trk_slot] == u_chk.trk_chan_reg)
-          && (u_seq.desc_base_reg[trk_slot] + trk_src == u_chk.trk_cell_reg)));
-      h_trk_header_out : assert (!(trk_queued && out_header && (trk_off == 3'd0)) || (u_seq.out_data_reg == u_chk.expected_header));
+          && (u_seq.desc_base_reg[trk_slot] + trk_src == u_chk.trk_cell_reg)
+          && (u_seq.desc_rq_reg[trk_slot] == u_chk.trk_rq_reg) && (u_seq.desc_zero_reg[trk_slot] == u_chk.trk_zero_reg)
+          && (u_chk.trk_decided_reg == (trk_off < dec_off))
+          && (!u_chk.trk_decided_reg || ((u_seq.desc_flag_reg[trk_slot] == u_chk.trk_flag_reg)
+              && (u_seq.desc_gain_reg[trk_slot] == u_chk.trk_gain_reg)))));
+      h_trk_decided_open : assert (!u_chk.armed_reg || trk_queued || u_chk.trk_decided_reg);
+      h_trk_rq_fmt : assert (!u_chk.armed_reg || !(u_chk.trk_rq_reg && u_chk.trk_fmt_reg));
+      h_header_kind : assert (!out_header || (!u_seq.eg_rq_reg && !u_seq.eg_zero_reg));
+      h_trk_beat_mode : assert (!(u_chk.blk_open_reg && u_seq.eg_valid_reg) || ((u_seq.eg_rq_reg == u_chk.trk_rq_reg)
+          && (u_seq.eg_zero_reg == (u_chk.trk_flag_reg && u_chk.trk_zero_reg))
+          && (!u_chk.trk_rq_reg || (u_seq.eg_gain_reg == u_chk.trk_gain_reg))));
+      h_trk_header_out : assert (!(trk_queued && out_header && (trk_off == 3'd0)) || (u_seq.eg_data_reg == u_chk.expected_header));
       // tracked read and data
       h_hit : assert (!u_chk.rd_hit_reg || (trk_queued && trk_present && trk_in_r1 && !u_seq.r1_zero_reg && !u_chk.got_reg));
       h_got : assert (!trk_queued || !trk_present || ((u_chk.got_reg || u_chk.rd_hit_reg) == trk_read));
@@ -246,8 +309,8 @@ module euf_fml_sample_seq #(
           && (u_seq.u_data.mem_reg[trk_fifo_idx][trk_bit] == expected)));
       h_hold_data : assert (!(on_trk && u_chk.trk_fmt_reg && u_chk.half && (emit_beat > even_beat) && (emit_beat <= u_chk.target))
           || (u_seq.hold_reg[trk_src][u_chk.beat_bit] == expected));
-      h_out_data : assert (!(u_chk.blk_open_reg && u_seq.out_valid_reg && (u_chk.out_beat_reg == u_chk.target))
-          || (u_seq.out_data_reg[u_chk.beat_bit] == expected));
+      h_out_data : assert (!(u_chk.blk_open_reg && u_seq.eg_valid_reg && (u_chk.out_beat_reg == u_chk.target))
+          || (u_seq.eg_data_reg[u_chk.place_bit] == expected));
     end
   end
 
