@@ -211,7 +211,7 @@ module euf_fml_drain_seq #(
   wire [2:0] dec_pending = {2'd0, dec_line[0]} + {2'd0, dec_line[`EUF_DEC_DELAY-1]};
 
   // Slots of the queue behind the emitter's block have their decision exactly up to the
-  // decision pointer.
+  // decision pointer, and none is rq at 4+4.
   reg decided_ok;
   reg [1:0] slot_at;
   integer i;
@@ -220,7 +220,8 @@ module euf_fml_drain_seq #(
     for (i = 0; i < 4; i = i + 1) begin
       slot_at = emt_slot + i[1:0];
       if (i < queued) begin
-        decided_ok = decided_ok && (u_seq.desc_dec_reg[slot_at] == (i < dec_off));
+        decided_ok = decided_ok && (u_seq.desc_dec_reg[slot_at] == (i < dec_off))
+            && !(u_seq.desc_rq_reg[slot_at] && (u_seq.desc_fmt_reg[slot_at] == `EUF_FMT_4B));
       end
     end
   end
@@ -259,7 +260,6 @@ module euf_fml_drain_seq #(
       h_seq_emitter_src : assert (u_seq.emt_hdr_reg || ({1'b0, u_seq.emt_src_reg} < emt_srcs));
       h_seq_emitter_time : assert (u_seq.emt_hdr_reg || ({2'd0, emt_time} <= emt_last_time));
       h_seq_emitter_half : assert (!u_seq.emt_half_reg || (!u_seq.emt_hdr_reg && !emt_fmt4 && !emt_rq));
-      h_seq_rq_fmt : assert ((queued == 3'd0) || !(emt_rq && emt_fmt4));
       h_seq_dec_count : assert (u_seq.wr_ptr_reg - u_seq.dec_ptr_reg == dec_pending);
       h_seq_dec_queue : assert ((dec_off <= queued) && decided_ok && (u_seq.emt_hdr_reg || (dec_off != 3'd0)));
       h_seq_in_flight : assert (held == in_flight);
