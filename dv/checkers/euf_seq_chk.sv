@@ -9,6 +9,9 @@ module euf_seq_chk #(
 ) (
     input logic                      clk,
     input logic                      rst_n,
+    input logic                      rel_valid,
+    input logic                      rel_ready,
+    input logic                      rel_fmt,
     input logic                      dec_valid,
     input logic [          EG_W-1:0] eg_data,
     input logic                      eg_valid,
@@ -222,6 +225,17 @@ module euf_seq_chk #(
       eg_gain
   ))));
 
+  // RELEASE TO HEADER
+  // An 8+8 block, rq or not, released into an empty sequencer has its header in the beat register
+  // exactly four cycles later when its first read is granted at once. The requantizer's two
+  // stages make it six at the egress port. A 4+4 header waits for more flits.
+  wire seq_empty = (queued == 0) && (data_count == 0) && !r1_valid_reg && !eg_valid;
+
+  a_header_latency :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (rel_valid && rel_ready && rel_fmt == `EUF_FMT_8B && seq_empty) ##1 (rd_ready || !rd_valid) |=>
+      !eg_valid ##1 !eg_valid ##1 (eg_valid && beat_in_block == 0));
+
   // CELL FREE
   // The cells go back one cycle after the last beat entered the beat register.
   a_free_with_last :
@@ -238,6 +252,9 @@ bind euf_seq euf_seq_chk #(
 ) u_seq_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .rel_valid(rel_valid),
+    .rel_ready(rel_ready),
+    .rel_fmt(rel_fmt),
     .dec_valid(dec_valid),
     .eg_data(eg_data),
     .eg_valid(eg_valid),
