@@ -126,7 +126,7 @@ module euf_requant #(
     end
   endgenerate
 
-  // The clip count is the number of ones among the components of one beat.
+  // clip count of the beat
   reg [SAT_W-1:0] clip_count;
   integer bit_index;
   always @(*) begin
