@@ -239,12 +239,31 @@ module euf_rfi #(
   // Entry {idx, blk}. An allocation and an addition never meet on one entry, because the
   // ejector allocates an entry only after every block of its old round is released, and a
   // release drops the kept bit of that block's cells.
+  // A kept cell's sum is registered with its entry and added one cycle later, to keep the
+  // entry decode and read select off the late pd_idx input. A release in that cycle sees the
+  // pending sum through a bypass.
   reg [ACC_W-1:0] acc_reg[0:ENTRIES-1];
+  reg add_valid_reg;
+  reg [ENTRY_W-1:0] add_entry_reg;
+  reg [CELL_SUM_W-1:0] add_power_reg;
 
   wire add_valid = pd_done & pd_keep & ({1'b0, pd_blk} < BLOCKS_C);
-  wire [ENTRY_W-1:0] add_entry = {pd_idx, pd_blk[SEL_W-1:0]};
-  wire [ACC_W-1:0] add_power = {{(ACC_W - CELL_SUM_W) {1'b0}}, cell_sum_reg[pd_done_vc]};
-  wire [ACC_W-1:0] add_result = acc_reg[add_entry] + add_power;
+  wire [ACC_W-1:0] add_power = {{(ACC_W - CELL_SUM_W) {1'b0}}, add_power_reg};
+  wire [ACC_W-1:0] add_result = acc_reg[add_entry_reg] + add_power;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      add_valid_reg <= 1'b0;
+      add_entry_reg <= {ENTRY_W{1'b0}};
+      add_power_reg <= {CELL_SUM_W{1'b0}};
+    end else begin
+      add_valid_reg <= add_valid;
+      if (add_valid) begin
+        add_entry_reg <= {pd_idx, pd_blk[SEL_W-1:0]};
+        add_power_reg <= cell_sum_reg[pd_done_vc];
+      end
+    end
+  end
 
   integer e;
   always @(posedge clk) begin
@@ -256,7 +275,7 @@ module euf_rfi #(
       for (e = 0; e < ENTRIES; e = e + 1) begin
         if (pd_alloc && (pd_alloc_idx == e[ENTRY_W-1:SEL_W])) begin
           acc_reg[e] <= {ACC_W{1'b0}};
-        end else if (add_valid && (add_entry == e[ENTRY_W-1:0])) begin
+        end else if (add_valid_reg && (add_entry_reg == e[ENTRY_W-1:0])) begin
           acc_reg[e] <= add_result;
         end
       end
@@ -378,7 +397,9 @@ module euf_rfi #(
 
   wire [ENTRY_W-1:0] rel_entry = {rel_idx, rel_blk[SEL_W-1:0]};
   /* verilator lint_off UNUSEDSIGNAL */  // power below one threshold unit
-  wire [ACC_W-1:0] rel_power = ({1'b0, rel_blk} < BLOCKS_C) ? acc_reg[rel_entry] : {ACC_W{1'b0}};
+  wire rel_pending = add_valid_reg & (add_entry_reg == rel_entry);
+  wire [ACC_W-1:0] rel_stored = ({1'b0, rel_blk} < BLOCKS_C) ? acc_reg[rel_entry] : {ACC_W{1'b0}};
+  wire [ACC_W-1:0] rel_power = rel_stored + (rel_pending ? add_power : {ACC_W{1'b0}});
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -438,7 +459,7 @@ module euf_rfi #(
   assign ev_detected = ev_detected_reg;
   assign ev_forced = ev_forced_reg;
 
-  assign busy = s1_valid_reg | s2_valid_reg | (|cell_open_reg) | req_pending_reg | access_valid_reg |
+  assign busy = s1_valid_reg | s2_valid_reg | (|cell_open_reg) | add_valid_reg | req_pending_reg | access_valid_reg |
       rsp_valid_reg | d1_valid_reg | dec_valid_reg;
 
 endmodule
