@@ -332,6 +332,8 @@ module euf_rfi_tap_chk #(
     input logic              pd_valid,
     input logic              pd_done,
     input logic              pd_keep,
+    input logic              alloc,
+    input logic [       3:0] alloc_idx,
     input logic              release_fire,
     input logic [       3:0] rel_idx,
     input logic [       2:0] rel_blk,
@@ -369,6 +371,25 @@ module euf_rfi_tap_chk #(
   a_keep_not_released :
   assert property (@(posedge clk) disable iff (chk_off)
       (pd_done && release_fire && pd_idx == rel_idx && pd_blk == rel_blk) |-> !pd_keep);
+
+  // Blocks released since their round table entry was allocated. A cell of such a block is
+  // never kept, in whatever stage of the tail pipeline its release found it.
+  logic [7:0] released[16];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 16; i++) released[i] <= '0;
+    end else begin
+      if (release_fire) released[rel_idx][rel_blk] <= 1'b1;
+      if (alloc) released[alloc_idx] <= '0;
+    end
+  end
+
+  logic keep_released;
+  always_comb keep_released = released[pd_idx][pd_blk];
+
+  a_keep_only_unreleased :
+  assert property (@(posedge clk) disable iff (chk_off) (pd_done && pd_keep) |-> !keep_released);
 
   a_fill_with_keep :
   assert property (@(posedge clk) disable iff (chk_off)
@@ -439,6 +460,8 @@ bind euf_ejc euf_rfi_tap_chk #(
     .pd_valid(pd_valid),
     .pd_done(pd_done),
     .pd_keep(pd_keep),
+    .alloc(alloc),
+    .alloc_idx(start_idx),
     .release_fire(release_fire),
     .rel_idx(rel_idx),
     .rel_blk(rel_blk),
