@@ -752,6 +752,9 @@ module euf_tile #(
   // The staging keeps its jump judgement current by itself, because it is busy in every cycle
   // in which the judgement changes. The commit window still clocks it, which the judgement no
   // longer needs.
+  // The power detector follows the ejector's taps and releases rather than the egress
+  // membership alone, because an ejector that drains after a commit still fills and releases
+  // blocks. A table request wakes it through the power control, in the request's own cycle.
   wire ing_wake = ing_busy | cfg_activate;
   wire stg_wake = stg_busy | ing_wr_valid | ing_nx_valid | ing_wr_abort | ing_wr_late | ev_late
       | ev_overflow | stg_rd_req | commit_win;
