@@ -181,4 +181,30 @@ module euf_fml_ejc #(
     end
   end
 
+`ifdef EUF_FML_KEEP
+  // KEPT CELLS
+  // A cell is never kept for a block released since its round table entry was allocated, nor
+  // for the block released in the cycle of its fill decision, whichever stage of the tail
+  // pipeline the release found it in.
+  reg [7:0] released_reg[0:15];
+  integer r;
+
+  always @(posedge clk) begin
+    if (!rst_n_reg) begin
+      for (r = 0; r < 16; r = r + 1) released_reg[r] <= 8'd0;
+    end else begin
+      if (u_ejc.release_fire) released_reg[u_ejc.hd_idx_reg][u_ejc.rel_blk_reg] <= 1'b1;
+      if (u_ejc.alloc) released_reg[u_ejc.start_idx] <= 8'd0;
+    end
+  end
+
+  always @(*) begin
+    if (live && rst_n_reg) begin
+      keep_unreleased : assert (!(pd_done && pd_keep) || !released_reg[pd_idx][pd_blk]);
+      keep_not_releasing : assert (!(pd_done && pd_keep && u_ejc.release_fire
+          && (pd_idx == rel_idx) && (pd_blk == rel_blk)));
+    end
+  end
+`endif
+
 endmodule
