@@ -5,39 +5,39 @@ module euf_rfi_chk #(
     parameter int P = 16,
     parameter int FLIT_W = 256
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   pd_valid,
-    input logic                   pd_vc,
-    input logic                   pd_first,
-    input logic                   pd_fmt,
-    input logic [     FLIT_W-1:0] pd_data,
-    input logic                   pd_done,
-    input logic                   pd_keep,
-    input logic                   pd_done_vc,
-    input logic [            3:0] pd_idx,
-    input logic [            2:0] pd_blk,
-    input logic                   pd_alloc,
-    input logic [            3:0] pd_alloc_idx,
-    input logic                   rel_fire,
-    input logic [            3:0] rel_idx,
-    input logic [            2:0] rel_blk,
-    input logic [`EUF_CHAN_W-1:0] rel_chan,
-    input logic [          P-1:0] rel_mask,
-    input logic                   rel_detect,
-    input logic [ `EUF_RFI_POWER_W-1:0] rel_power,
-    input logic                   dec_valid,
-    input logic                   dec_flag,
-    input logic [           15:0] dec_gain,
-    input logic                   tbl_req_valid,
-    input logic                   tbl_req_write,
-    input logic                   tbl_req_entry,
-    input logic [           31:0] tbl_req_wdata,
-    input logic                   tbl_rsp_valid,
-    input logic [           31:0] tbl_rsp_rdata,
-    input logic                   ev_detected,
-    input logic                   ev_forced,
-    input logic                   busy
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        pd_valid,
+    input logic                        pd_vc,
+    input logic                        pd_first,
+    input logic                        pd_fmt,
+    input logic [          FLIT_W-1:0] pd_data,
+    input logic                        pd_done,
+    input logic                        pd_keep,
+    input logic                        pd_done_vc,
+    input logic [                 3:0] pd_idx,
+    input logic [                 2:0] pd_blk,
+    input logic                        pd_alloc,
+    input logic [                 3:0] pd_alloc_idx,
+    input logic                        rel_fire,
+    input logic [                 3:0] rel_idx,
+    input logic [                 2:0] rel_blk,
+    input logic [     `EUF_CHAN_W-1:0] rel_chan,
+    input logic [               P-1:0] rel_mask,
+    input logic                        rel_detect,
+    input logic [`EUF_RFI_POWER_W-1:0] rel_power,
+    input logic                        dec_valid,
+    input logic                        dec_flag,
+    input logic [                15:0] dec_gain,
+    input logic                        tbl_req_valid,
+    input logic                        tbl_req_write,
+    input logic                        tbl_req_entry,
+    input logic [                31:0] tbl_req_wdata,
+    input logic                        tbl_rsp_valid,
+    input logic [                31:0] tbl_rsp_rdata,
+    input logic                        ev_detected,
+    input logic                        ev_forced,
+    input logic                        busy
 );
 
   // CHECKS LIVE
@@ -171,10 +171,10 @@ module euf_rfi_chk #(
       if (outstanding && !rel_fire) free_cycles <= free_cycles + 1;
       if (tbl_req_valid) begin
         outstanding <= 1;
-        out_write <= tbl_req_write;
-        out_entry <= tbl_req_entry;
-        out_wdata <= tbl_req_wdata;
-        out_index <= model_index;
+        out_write   <= tbl_req_write;
+        out_entry   <= tbl_req_entry;
+        out_wdata   <= tbl_req_wdata;
+        out_index   <= model_index;
         free_cycles <= 0;
       end else if (tbl_rsp_valid) begin
         outstanding <= 0;
@@ -214,8 +214,10 @@ module euf_rfi_chk #(
   a_response_data :
   assert property (@(posedge clk) disable iff (chk_off)
       tbl_rsp_valid |-> (tbl_rsp_rdata == model_rdata))
-  else $error("%m: table response 0x%08x, expected 0x%08x", $sampled(tbl_rsp_rdata),
-              $sampled(model_rdata));
+  else
+    $error(
+        "%m: table response 0x%08x, expected 0x%08x", $sampled(tbl_rsp_rdata), $sampled(model_rdata)
+    );
 
   // DECISION
   // A release reads the old or the new value of an entry whose write is outstanding.
@@ -287,17 +289,36 @@ module euf_rfi_chk #(
   assert property (@(posedge clk) disable iff (chk_off) rel_fire |-> ##DecDelay dec_valid);
 
   a_decision_after_release :
-  assert property (@(posedge clk) disable iff (chk_off)
-      dec_valid |-> head_due);
+  assert property (@(posedge clk) disable iff (chk_off) dec_valid |-> head_due);
 
   a_decision_value :
-  assert property (@(posedge clk) disable iff (chk_off)
-      (dec_valid && head_due) |->
-      (decision_ok(head_old, dec_flag, dec_gain, ev_detected, ev_forced) ||
-       decision_ok(head_new, dec_flag, dec_gain, ev_detected, ev_forced)))
-  else $error("%m: decision flag %0d gain 0x%04x detected %0d forced %0d, expected flag %0d gain 0x%04x",
-              $sampled(dec_flag), $sampled(dec_gain), $sampled(ev_detected), $sampled(ev_forced),
-              $sampled(head_old.flag), $sampled(head_old.gain));
+  assert property (@(posedge clk) disable iff (chk_off) (dec_valid && head_due) |-> (decision_ok(
+      head_old, dec_flag, dec_gain, ev_detected, ev_forced
+  ) || decision_ok(
+      head_new, dec_flag, dec_gain, ev_detected, ev_forced
+  )))
+  else
+    $error(
+        "%m: decision flag %0d gain 0x%04x detected %0d forced %0d, expected flag %0d gain 0x%04x",
+        $sampled(
+            dec_flag
+        ),
+        $sampled(
+            dec_gain
+        ),
+        $sampled(
+            ev_detected
+        ),
+        $sampled(
+            ev_forced
+        ),
+        $sampled(
+            head_old.flag
+        ),
+        $sampled(
+            head_old.gain
+        )
+    );
 
   a_events_with_decision :
   assert property (@(posedge clk) disable iff (chk_off) (ev_detected || ev_forced) |-> dec_valid);
@@ -323,27 +344,27 @@ endmodule
 module euf_rfi_tap_chk #(
     parameter int CELL_W = 6
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              w1_done,
-    input logic              w1_live,
-    input logic              w1_kept,
-    input logic [CELL_W-1:0] w1_cell,
-    input logic              pd_valid,
-    input logic              pd_done,
-    input logic              pd_keep,
-    input logic              alloc,
-    input logic [       3:0] alloc_idx,
-    input logic              release_fire,
-    input logic [       3:0] rel_idx,
-    input logic [       2:0] rel_blk,
-    input logic [       3:0] pd_idx,
-    input logic [       2:0] pd_blk,
-    input logic [CELL_W-1:0] judge_cell,
-    input logic              ev_cell_recv,
-    input logic              ev_late_cell,
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   w1_done,
+    input logic                   w1_live,
+    input logic                   w1_kept,
+    input logic [     CELL_W-1:0] w1_cell,
+    input logic                   pd_valid,
+    input logic                   pd_done,
+    input logic                   pd_keep,
+    input logic                   alloc,
+    input logic [            3:0] alloc_idx,
+    input logic                   release_fire,
+    input logic [            3:0] rel_idx,
+    input logic [            2:0] rel_blk,
+    input logic [            3:0] pd_idx,
+    input logic [            2:0] pd_blk,
+    input logic [     CELL_W-1:0] judge_cell,
+    input logic                   ev_cell_recv,
+    input logic                   ev_late_cell,
     input logic [(1<<CELL_W)-1:0] cell_full,
-    input logic              busy
+    input logic                   busy
 );
 
   logic chk_live_reg;
@@ -356,17 +377,22 @@ module euf_rfi_tap_chk #(
   assert property (@(posedge clk) disable iff (chk_off) w1_done |-> ##PdDepth pd_done);
 
   a_done_only_after_tail :
-  assert property (@(posedge clk) disable iff (chk_off)
-      pd_done |-> ($past(w1_done, PdDepth) && $past(rst_n, PdDepth)));
+  assert property (@(posedge clk) disable iff (chk_off) pd_done |-> ($past(
+      w1_done, PdDepth
+  ) && $past(
+      rst_n, PdDepth
+  )));
 
   a_done_same_cell :
-  assert property (@(posedge clk) disable iff (chk_off)
-      w1_done |-> ##PdDepth (judge_cell == $past(w1_cell, PdDepth)));
+  assert property (@(posedge clk) disable iff (chk_off) w1_done |-> ##PdDepth(judge_cell == $past(
+      w1_cell, PdDepth
+  )));
 
   // A cell dropped at its write stage is never kept later.
   a_keep_needs_kept_tail :
-  assert property (@(posedge clk) disable iff (chk_off)
-      pd_keep |-> (pd_done && $past(w1_kept, PdDepth)));
+  assert property (@(posedge clk) disable iff (chk_off) pd_keep |-> (pd_done && $past(
+      w1_kept, PdDepth
+  )));
 
   a_keep_not_released :
   assert property (@(posedge clk) disable iff (chk_off)
@@ -392,20 +418,30 @@ module euf_rfi_tap_chk #(
   assert property (@(posedge clk) disable iff (chk_off) (pd_done && pd_keep) |-> !keep_released);
 
   a_fill_with_keep :
-  assert property (@(posedge clk) disable iff (chk_off)
-      (pd_done && pd_keep) |=> cell_full[$past(judge_cell)]);
+  assert property (@(posedge clk) disable iff (chk_off) (pd_done && pd_keep) |=> cell_full[$past(
+      judge_cell
+  )]);
 
   a_event_follows_done :
-  assert property (@(posedge clk) disable iff (chk_off)
-      $past(rst_n) |-> ((ev_cell_recv == $past(pd_done && pd_keep)) &&
-                        (ev_late_cell == $past(pd_done && !pd_keep))));
+  assert property (@(posedge clk) disable iff (chk_off) $past(
+      rst_n
+  ) |-> ((ev_cell_recv == $past(
+      pd_done && pd_keep
+  )) && (ev_late_cell == $past(
+      pd_done && !pd_keep
+  ))));
 
   a_flit_of_live_cell :
   assert property (@(posedge clk) disable iff (chk_off) pd_valid |-> w1_live);
 
   a_busy_with_tail :
-  assert property (@(posedge clk) disable iff (chk_off)
-      (w1_done || $past(w1_done) || $past(w1_done, 2) || $past(w1_done, 3)) |-> busy);
+  assert property (@(posedge clk) disable iff (chk_off) (w1_done || $past(
+      w1_done
+  ) || $past(
+      w1_done, 2
+  ) || $past(
+      w1_done, 3
+  )) |-> busy);
 
 endmodule
 
