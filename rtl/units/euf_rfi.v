@@ -1,13 +1,13 @@
 // Power detector, block accumulators, channel table and the flag decision of a released block.
 `include "euf_defs.vh"
 
-/* verilator lint_off UNUSEDPARAM */  // TILE keeps the instance list of every tile unit alike
 module euf_rfi #(
     parameter P = 16,
-    parameter TILE = 0,
+    /* verilator lint_off UNUSEDPARAM */
+    parameter TILE = 0,  // keeps the parameter list of the tile units alike
+    /* verilator lint_on UNUSEDPARAM */
     parameter FLIT_W = 256
 ) (
-    /* verilator lint_on UNUSEDPARAM */
     input wire clk,
     input wire rst_n,
 
@@ -69,7 +69,7 @@ module euf_rfi #(
   localparam GAIN_W = `EUF_RT_GAIN_W;
   localparam SHIFT = `EUF_RT_THR_SHIFT;
 
-  // power tree widths: a byte's square is at most 2^14, a pair's 2^15
+  // A byte's square is at most 2^14 and a pair's 2^15.
   localparam BYTES = FLIT_W / 8;
   localparam PAIRS = BYTES / 2;
   localparam HALF = PAIRS / 2;
