@@ -3,6 +3,7 @@
 +incdir+dv/tb/rfi
 rtl/common/euf_ram_sp.v
 rtl/units/euf_rfi.v
+dv/checkers/euf_rfi_chk.sv
 dv/tb/rfi/rfi_tb_pkg.sv
 dv/tb/rfi/rfi_tap_drv.sv
 dv/tb/rfi/rfi_rel_drv.sv

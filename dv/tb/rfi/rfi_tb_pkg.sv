@@ -37,6 +37,16 @@ package rfi_tb_pkg;
     logic [31:0] wdata;
   } req_t;
 
+  // A decision case: table entry fields, sources and the release's detect bit.
+  typedef struct {
+    int entry;
+    bit force_flag;
+    int thr;
+    int n;
+    bit detect;
+    int blk;
+  } dec_case_t;
+
   // CELL POWER
   function automatic longint flit_power(logic [FlitW-1:0] data, bit fmt);
     longint sum = 0;

@@ -60,8 +60,9 @@ task automatic t_acc_clear_add();
     u_tap.put_alloc(vcs[1][1].done - 1, 11);
     check(vcs[0][2].done > vcs[0][1].done, "entry 3's new cell after its clear");
     settle();
-    foreach (vcs[v]) foreach (vcs[v][i]) all.push_back(vcs[v][i]);
-    probe(5, 0, block_power(all, 5, 0), "add with a clear of another entry");
+    foreach (vcs[v, i]) all.push_back(vcs[v][i]);
+    probe(5, 0, block_power(all, 5, 0), "add with a clear of another entry", 1);
+    probe_zero(5, 0, "entry allocated in the cycle after its release");
     probe(3, Blocks - 1, block_power(all, 3, Blocks - 1), "cell after a clear");
     probe(9, 0, block_power(all, 9, 0), "clear with a late cell of the entry");
     probe(11, 0, block_power(all, 11, 0), "add in the cycle after the clear");
@@ -115,7 +116,7 @@ task automatic t_cells();
                        "000000000000000000",  // VC0 rest
                        "11111111111111111111"  // VC1 rest
                        }, vcs));
-    foreach (vcs[v]) foreach (vcs[v][i]) all.push_back(vcs[v][i]);
+    foreach (vcs[v, i]) all.push_back(vcs[v][i]);
 
     // Random placement of more cells with long stays on one VC.
     extra.delete();
@@ -194,7 +195,7 @@ task automatic t_late();
   vcs[1].push_back(make_cell(1, 1, 0, 1, 7, 0, AmpFull));
   void'(play_pattern(a + 3, {"0101010101", "00000000000000000000", "11111111111111111111"}, vcs));
   settle();
-  foreach (vcs[v]) foreach (vcs[v][i]) all.push_back(vcs[v][i]);
+  foreach (vcs[v, i]) all.push_back(vcs[v][i]);
   probe(6, 0, block_power(all, 6, 0), "late cell and a kept cell without flits");
   probe(6, Blocks - 1, block_power(all, 6, Blocks - 1), "kept cell without flits after a kept cell");
   probe(6, 1 % Blocks, block_power(all, 6, 1 % Blocks), "late 4+4 cell");
@@ -210,6 +211,29 @@ task automatic t_late();
   void'(play_pattern(r - 3, "0101010101", vcs));
   settle();
   probe(6, 0, block_power(all, 6, 0), "late cells after the release");
+
+  // A kept cell decided in the cycle before its block's release, and a late cell decided in the
+  // release cycle: the first release must see the kept cell, and neither may see the late one.
+  begin
+    cell_t kept = make_cell(0, 0, 1, 1, 10, 0, AmpZero);
+    if (!flits_of_power(0, 64000, kept.d)) u_tap.bench_error("cell power does not fit");
+    tbl_write(70, make_entry(0, 1000, 16'h7070));
+    tbl_write(71, make_entry(0, 1001, 16'h7171));
+    tbl_wait();
+    a = next_cycle() + 2;
+    u_tap.put_alloc(a, 10);
+    vcs[0].delete();
+    vcs[1].delete();
+    vcs[0].push_back(kept);
+    vcs[1].push_back(make_cell(1, 0, 1, 0, 10, 0, AmpFull));
+    void'(play_pattern(a + 2, "0101010101", vcs));
+    r = vcs[1][0].done;
+    check(r == vcs[0][0].done + 1, "kept cell's decision not one cycle before the release");
+    u_rel.put_rel(r, 10, 0, chan_of(70), mask_of(1), 1'b1);
+    u_rel.put_rel(r + 1, 10, 0, chan_of(71), mask_of(1), 1'b1);
+    settle();
+    check(u_model.acc[10][0] == 64000, "bench power of the kept cell");
+  end
   check(u_model.n_drop >= 5 && u_model.n_add_zero_cells >= 4, $sformatf(
         "%0d dropped cells and %0d kept cells without flits", u_model.n_drop,
         u_model.n_add_zero_cells));
@@ -226,15 +250,7 @@ task automatic t_decisions();
   int ncell = (P < 3) ? P : 3;
   longint target = longint'(thr0) * ncell * 64;
   int entry_base = 40;
-  typedef struct {
-    int entry;
-    bit force_flag;
-    int thr;
-    int n;
-    bit detect;
-    int blk;
-  } case_t;
-  case_t cases[$];
+  dec_case_t cases[$];
 
   a = next_cycle() + 2;
   u_tap.put_alloc(a, 12);
@@ -451,7 +467,7 @@ task automatic t_reset();
   vcs[1].push_back(make_cell(1, 1, 1, 1, 2, 0, AmpEdge));
   void'(play_pattern(next_cycle() + 2, "01010101010101010101", vcs));
   settle();
-  foreach (vcs[v]) foreach (vcs[v][i]) all.push_back(vcs[v][i]);
+  foreach (vcs[v, i]) all.push_back(vcs[v][i]);
   probe(2, 0, block_power(all, 2, 0), "cells after a reset");
 
   // A second reset, and a write in the first cycle after it.

@@ -502,7 +502,8 @@ module tb_rfi;
   // Two releases of one block against thresholds that bracket the expected power: the first
   // must detect and the second must not, so the accumulator lies in [power - r, power + s) for
   // a step of 64 n. The model checks both decisions; the test also checks the outcome it chose.
-  task automatic probe(int idx, int blk, longint power, string what);
+  // With realloc set, the entry is allocated again in the cycle after the last release.
+  task automatic probe(int idx, int blk, longint power, string what, bit realloc = 0);
     int n = 1;
     longint thr;
     int r0;
@@ -518,6 +519,7 @@ module tb_rfi;
     u_rel.put_rel(r0, idx, blk, chan_of(ProbeLo), mask_of(n), 1'b1);
     r0 = u_rel.free_from(r0 + 1);
     if (thr < ThrMax) u_rel.put_rel(r0, idx, blk, chan_of(ProbeHi), mask_of(n), 1'b1);
+    if (realloc) u_tap.put_alloc(r0 + 1, idx);
     wait_until(r0 + DecDelay + 1);
     $display("%0d: probe %s entry %0d block %0d power %0d thr %0d n %0d", cycle, what, idx, blk,
              power, thr, n);
