@@ -7,3 +7,9 @@ $(foreach t,$(RFI_BENCH_TESTS),$(eval BENCH_$(t) := dv/tb/rfi/rfi.f)$(eval TOP_$
 $(foreach c,$(RFI_CASES),$(eval ARGS_rfi_$(c) := +TEST=$(c) +SEED_NAME=rfi_$(c)))
 $(foreach c,$(RFI_CASES),$(eval ARGS_rfi_$(c)_p4 := -G P=4 +TEST=$(c) +SEED_NAME=rfi_$(c)_p4))
 ARGS_rfi_random_b := +TEST=random +SEED_NAME=rfi_random_long +ROUNDS=200
+
+# Unknown values on every field of an idle tap, release or request
+TESTS += rfi_random_idle_x rfi_random_idle_x_p4
+$(foreach t,rfi_random_idle_x rfi_random_idle_x_p4,$(eval BENCH_$(t) := dv/tb/rfi/rfi.f)$(eval TOP_$(t) := tb_rfi))
+ARGS_rfi_random_idle_x := +TEST=random +IDLE_X +SEED_NAME=rfi_random_idle_x
+ARGS_rfi_random_idle_x_p4 := -G P=4 +TEST=random +IDLE_X +SEED_NAME=rfi_random_idle_x_p4

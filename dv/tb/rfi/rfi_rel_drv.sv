@@ -18,6 +18,7 @@ module rfi_rel_drv
 
   rel_t rel_at[int];
   int n_bench_err = 0;
+  bit idle_x = 1'b0;
 
   // SCHEDULE
   function automatic void put_rel(int c, int idx, int blk, int chan, logic [15:0] mask,
@@ -54,7 +55,7 @@ module rfi_rel_drv
     int k;
     logic [31:0] noise;
     k = cycle + 1;
-    noise = $urandom;
+    noise = idle_x ? 'x : $urandom;
     if (rel_at.exists(k)) begin
       rel_fire   <= 1'b1;
       rel_idx    <= 4'(rel_at[k].idx);

@@ -23,6 +23,7 @@ module rfi_tap_drv
   int alloc_at[int];
   bit slot_used[int];  // write stage busy with any flit, head or payload, live or not
   int n_bench_err = 0;
+  bit idle_x = 1'b0;  // unknown values in place of noise while idle
 
   // SCHEDULE
   function automatic void bench_error(string what);
@@ -95,6 +96,7 @@ module rfi_tap_drv
     logic [FlitW-1:0] noise;
     k = cycle + 1;
     for (int w = 0; w < FlitW / 32; w++) noise[32*w+:32] = $urandom;
+    if (idle_x) noise = 'x;
     if (flit_at.exists(k)) begin
       pd_valid <= 1'b1;
       pd_vc    <= flit_at[k].vc;

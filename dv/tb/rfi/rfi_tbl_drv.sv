@@ -21,6 +21,7 @@ module rfi_tbl_drv
   int last_rsp_cycle = -1;
   logic [31:0] last_rdata;
   int n_bench_err = 0;
+  bit idle_x = 1'b0;
 
   // QUEUE
   function automatic void put_req(int c, bit write, bit entry, logic [31:0] wdata, int after = 0);
@@ -49,9 +50,9 @@ module rfi_tbl_drv
       last_rdata = tbl_rsp_rdata;
     end
     tbl_req_valid <= 1'b0;
-    tbl_req_write <= $urandom;
-    tbl_req_entry <= $urandom;
-    tbl_req_wdata <= $urandom;
+    tbl_req_write <= idle_x ? 1'bx : 1'($urandom);
+    tbl_req_entry <= idle_x ? 1'bx : 1'($urandom);
+    tbl_req_wdata <= idle_x ? 'x : $urandom;
     if (req_q.size() > 0 && req_q[0].cycle >= 0 && req_q[0].cycle < k) begin
       n_bench_err++;
       $error("bench schedule: table request for cycle %0d not sent (port busy)", req_q[0].cycle);

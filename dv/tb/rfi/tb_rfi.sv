@@ -553,6 +553,12 @@ module tb_rfi;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
     if (!$value$plusargs("SEED_NAME=%s", seed_name)) seed_name = "rfi_default";
     process::self().srandom(seed_of_name(seed_name));
+    // Fields of idle taps, releases and requests unknown rather than random.
+    if ($test$plusargs("IDLE_X")) begin
+      u_tap.idle_x = 1'b1;
+      u_rel.idle_x = 1'b1;
+      u_tbl.idle_x = 1'b1;
+    end
     $display("test %s, P = %0d, seed %s (%0d)", test_name, P, seed_name, seed_of_name(seed_name));
     wait_until(8);
     case (test_name)
