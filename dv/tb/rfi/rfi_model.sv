@@ -295,6 +295,9 @@ module rfi_model
       if (hist[v].size() > 0) n_next_in_tree++;
       last_done[v] = c;
       if (pd_keep === 1'b1) begin
+        // A release up to the decision cycle makes the cell late, as the ejector rules it.
+        if (rel_fire === 1'b1 && rel_idx == pd_idx && rel_blk == pd_blk)
+          bench_error("kept cell decided in the release cycle of its block");
         if (pd_blk >= Blocks) bench_error($sformatf("kept cell of block %0d", pd_blk));
         add_now = 1;
         add_idx = pd_idx;

@@ -65,19 +65,15 @@ module rfi_tap_drv
 
   // Items from cycle c on are dropped, as a reset of the ejector drops them.
   function automatic void drop_from(int c);
-    int k;
-    if (flit_at.last(k)) while (k >= c) begin
-      flit_at.delete(k);
-      if (!flit_at.prev(k)) break;
-    end
-    if (done_at.last(k)) while (k >= c) begin
-      done_at.delete(k);
-      if (!done_at.prev(k)) break;
-    end
-    if (alloc_at.last(k)) while (k >= c) begin
-      alloc_at.delete(k);
-      if (!alloc_at.prev(k)) break;
-    end
+    int keys[$];
+    foreach (flit_at[k]) if (k >= c) keys.push_back(k);
+    foreach (keys[i]) flit_at.delete(keys[i]);
+    keys.delete();
+    foreach (done_at[k]) if (k >= c) keys.push_back(k);
+    foreach (keys[i]) done_at.delete(keys[i]);
+    keys.delete();
+    foreach (alloc_at[k]) if (k >= c) keys.push_back(k);
+    foreach (keys[i]) alloc_at.delete(keys[i]);
   endfunction
 
   function automatic int last_cycle();

@@ -440,7 +440,7 @@ task automatic t_reset();
   void'(play_pattern(a + 1, "0101010101010101010101010101010101010101", vcs));
   // Reset while flits are in the tree, a decision is pending and a write waits for its turn.
   rs = vcs[0][1].done + 1;
-  u_rel.put_rel(rs - 1, 2, 0, chan_of(50), mask_of(1), 1'b1);
+  u_rel.put_rel(rs - 1, 2, Blocks - 1, chan_of(50), mask_of(1), 1'b1);
   u_tbl.put_req(rs - 1, 1'b1, 1'b1, make_entry(1, 1, 16'h0BAD));
   wait_until(rs - 2);
   rst_low_at[rs] = 1;
