@@ -234,6 +234,40 @@ task automatic t_late();
     settle();
     check(u_model.acc[10][0] == 64000, "bench power of the kept cell");
   end
+
+  // Releases right after additions: only the block added to may see the sum, and two additions
+  // to one block on adjacent cycles both count. Entry 70 detects from 64,000 and entry 72 from
+  // 128,000 at n = 1.
+  tbl_write(72, make_entry(0, 2000, 16'h7272));
+  tbl_write(73, make_entry(0, 2001, 16'h7373));
+  tbl_wait();
+  for (int variant = 0; variant < 4; variant++) begin
+    cell_t kept = make_cell(0, 0, 1, 1, 12, 0, AmpZero);
+    cell_t twin = make_cell(1, 0, 1, 1, 12, 0, AmpZero);
+    int target_idx = (variant == 2) ? 13 : 12;
+    int target_blk = (variant == 1) ? 1 : 0;
+    if (!flits_of_power(0, 64000, kept.d) || !flits_of_power(0, 64000, twin.d))
+      u_tap.bench_error("cell power does not fit");
+    a = next_cycle() + 2;
+    u_tap.put_alloc(a, 12);
+    u_tap.put_alloc(a + 1, 13);
+    vcs[0].delete();
+    vcs[1].delete();
+    vcs[0].push_back(kept);
+    if (variant == 3) vcs[1].push_back(twin);
+    void'(play_pattern(a + 2, (variant == 3) ? "0101010101" : "00000", vcs));
+    r = ((variant == 3) ? vcs[1][0].done : vcs[0][0].done) + 1;
+    if (variant == 3) begin
+      u_rel.put_rel(r, 12, 0, chan_of(72), mask_of(1), 1'b1);
+      u_rel.put_rel(r + 1, 12, 0, chan_of(73), mask_of(1), 1'b1);
+    end else begin
+      u_rel.put_rel(r, target_idx, target_blk, chan_of(70), mask_of(1), 1'b1);
+      u_rel.put_rel(r + 1, 12, 0, chan_of(70), mask_of(1), 1'b1);
+      u_rel.put_rel(r + 2, 12, 0, chan_of(71), mask_of(1), 1'b1);
+    end
+    settle();
+    check(u_model.acc[12][0] == ((variant == 3) ? 128000 : 64000), "bench power of entry 12");
+  end
   check(u_model.n_drop >= 5 && u_model.n_add_zero_cells >= 4, $sformatf(
         "%0d dropped cells and %0d kept cells without flits", u_model.n_drop,
         u_model.n_add_zero_cells));
@@ -485,6 +519,42 @@ task automatic t_reset();
   check(u_model.n_rsp >= 10, $sformatf("%0d responses", u_model.n_rsp));
 endtask
 
+// THRESHOLD LADDER
+// Table entries from LadderBase on hold thresholds about 3 % apart, written once, so that a
+// pair of releases can bracket any block power closely with a suitable n.
+localparam int LadderBase = 100;
+int ladder[$];
+
+task automatic write_ladder();
+  int thr = 1;
+  ladder.delete();
+  while (thr <= ThrMax) begin
+    ladder.push_back(thr);
+    thr = (thr * 103 + 99) / 100;
+  end
+  tbl_set_index(LadderBase);
+  foreach (ladder[j]) u_tbl.put_req(-1, 1'b1, 1'b1, make_entry(0, ladder[j], 16'h8000 + j));
+  tbl_wait();
+endtask
+
+// Largest threshold product at or below power (above set: smallest product above it).
+function automatic bit ladder_pick(longint power, bit above, output int entry, output int n);
+  longint best = above ? 64'h7fff_ffff_ffff : -1;
+  bit found = 0;
+  foreach (ladder[j]) begin
+    for (int k = 1; k <= P; k++) begin
+      longint product = longint'(ladder[j]) * k * 64;
+      if ((above && product > power && product < best) || (!above && product <= power && product > best)) begin
+        best = product;
+        entry = LadderBase + j;
+        n = k;
+        found = 1;
+      end
+    end
+  end
+  return found;
+endfunction
+
 // RANDOM STREAMS
 // Rounds on random entries with cells of every kind, releases after their last cell or by the
 // drain bound, and table traffic on the channels that the releases read.
@@ -496,7 +566,8 @@ task automatic t_random();
   int last = 0;
   if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 60;
   foreach (free_at[e]) free_at[e] = 0;
-  foreach (pool[i]) pool[i] = (i == 0) ? 0 : (i == 1) ? Depth - 1 : $urandom_range(Depth - 1);
+  foreach (pool[i]) pool[i] = (i == 0) ? 0 : (i == 1) ? Depth - 1 : $urandom_range(500, Depth - 1);
+  write_ladder();
   foreach (pool[i]) tbl_write(pool[i], make_entry(0, $urandom_range(1, 16000), $urandom));
   tbl_wait();
   t = next_cycle() + 10;
@@ -552,7 +623,26 @@ task automatic t_random();
         if (cells[i].done >= rc) u_tap.set_keep(cells[i].done, 1'b0);
         else mask[cells[i].src] = 1'b1;
       end
-      u_rel.put_rel(rc, e, b, chan_of(pool[$urandom_range(7)]), mask, det);
+      // The release reads a pool entry with the mask of its kept cells, or a ladder entry just
+      // below its power. Two more releases on ladder entries bracket the power.
+      begin
+        longint pw = 0;
+        int entry;
+        int n;
+        foreach (picks[k]) if (cells[picks[k]].done < rc) pw += cell_power(cells[picks[k]]);
+        if (det && $urandom_range(1) == 0 && ladder_pick(pw, 1'b0, entry, n))
+          u_rel.put_rel(rc, e, b, chan_of(entry), mask_of(n), det);
+        else
+          u_rel.put_rel(rc, e, b, chan_of(pool[$urandom_range(7)]), mask, det);
+        if (ladder_pick(pw, 1'b0, entry, n)) begin
+          rc = u_rel.free_from(rc + 1 + $urandom_range(3));
+          u_rel.put_rel(rc, e, b, chan_of(entry), mask_of(n), 1'b1);
+        end
+        if (ladder_pick(pw, 1'b1, entry, n)) begin
+          rc = u_rel.free_from(rc + 1 + $urandom_range(3));
+          u_rel.put_rel(rc, e, b, chan_of(entry), mask_of(n), 1'b1);
+        end
+      end
       if (rc + 1 > free_at[e]) free_at[e] = rc + 1 + $urandom_range(3);
       if (rc > last) last = rc;
     end
