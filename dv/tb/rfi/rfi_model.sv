@@ -83,7 +83,6 @@ module rfi_model
   int race_addr;
   int race_rsp;
   int last_flit_cycle;
-  int last_activity;
 
   // RESULTS AND SCENARIO COUNTS
   int n_pass = 0;
@@ -130,21 +129,12 @@ module rfi_model
     race_addr = -1;
     race_rsp = -1;
     last_flit_cycle = -1000;
-    last_activity = cycle;
   endfunction
 
   initial reset_state();
 
   function automatic logic [31:0] entry_value(int addr);
     return table_val.exists(addr) ? table_val[addr] : `EUF_RT_DEFAULT;
-  endfunction
-
-  function automatic bit pending(int c);
-    return req_pending || dec_q.size() > 0 || c - last_flit_cycle <= PdDepth;
-  endfunction
-
-  function automatic int quiet_cycles();
-    return cycle - last_activity;
   endfunction
 
   // DECISION OF ONE TABLE VALUE
@@ -168,8 +158,8 @@ module rfi_model
       dec_exp_t e;
       e = dec_q.pop_front();
       if (dec_valid !== 1'b1) begin
-        fail($sformatf("no decision %0d cycles after the release in cycle %0d", DecDelay,
-                       e.rel_cycle));
+        fail($sformatf(
+             "no decision %0d cycles after the release in cycle %0d", DecDelay, e.rel_cycle));
       end else begin
         bit hit = 0;
         for (int k = 0; k < e.ncand; k++) begin
@@ -185,10 +175,25 @@ module rfi_model
         end else begin
           fail($sformatf(
                "decision of release %0d: flag %b gain %h det %b forced %b, expected flag %b gain %h det %b forced %b%s (power %0d, n %0d)",
-               e.rel_cycle, dec_flag, dec_gain, ev_detected, ev_forced, e.flag[0], e.gain[0],
-               e.detected[0], e.forced[0], e.ncand > 1 ? $sformatf(
-               " or flag %b gain %h det %b forced %b", e.flag[1], e.gain[1], e.detected[1],
-               e.forced[1]) : "", e.power, e.n));
+               e.rel_cycle,
+               dec_flag,
+               dec_gain,
+               ev_detected,
+               ev_forced,
+               e.flag[0],
+               e.gain[0],
+               e.detected[0],
+               e.forced[0],
+               e.ncand > 1 ? $sformatf(
+                   " or flag %b gain %h det %b forced %b",
+                   e.flag[1],
+                   e.gain[1],
+                   e.detected[1],
+                   e.forced[1]
+               ) : "",
+               e.power,
+               e.n
+               ));
         end
       end
     end else if (dec_valid === 1'b1) begin
@@ -203,9 +208,14 @@ module rfi_model
         fail("table response without a request");
       end else begin
         if (tbl_rsp_rdata !== req_exp) begin
-          fail($sformatf("table response to the %s %s of cycle %0d: %h, expected %h",
-                         req_entry ? "RFI_ENTRY" : "RFI_INDEX", req_write ? "write" : "read",
-                         req_cycle, tbl_rsp_rdata, req_exp));
+          fail($sformatf(
+               "table response to the %s %s of cycle %0d: %h, expected %h",
+               req_entry ? "RFI_ENTRY" : "RFI_INDEX",
+               req_write ? "write" : "read",
+               req_cycle,
+               tbl_rsp_rdata,
+               req_exp
+               ));
         end else begin
           n_pass++;
         end
@@ -216,14 +226,13 @@ module rfi_model
         end
         req_pending = 0;
         n_rsp++;
-        last_activity = c;
       end
     end else if (tbl_rsp_valid !== 1'b0) begin
       fail("tbl_rsp_valid unknown");
     end
     if (req_pending && c - req_cycle > RspBound) begin
-      fail($sformatf("no table response %0d cycles after the request in cycle %0d", RspBound,
-                     req_cycle));
+      fail($sformatf(
+           "no table response %0d cycles after the request in cycle %0d", RspBound, req_cycle));
       req_pending = 0;
     end
 
@@ -271,7 +280,6 @@ module rfi_model
         if (tbl_req_write === 1'b1 && tbl_req_entry === 1'b1 && index == addr) n_race_old++;
       end
       dec_q.push_back(e);
-      last_activity = c;
     end else if (rel_fire !== 1'b0) begin
       fail("rel_fire unknown");
     end
@@ -288,7 +296,8 @@ module rfi_model
         hist_t h;
         h = hist[v].pop_front();
         if (h.cycle <= lo) bench_error("flit before the previous tail");
-        if (h.first != (nflits == 0)) bench_error($sformatf("pd_first wrong on flit of cycle %0d", h.cycle));
+        if (h.first != (nflits == 0))
+          bench_error($sformatf("pd_first wrong on flit of cycle %0d", h.cycle));
         sum += h.power;
         nflits++;
       end
@@ -299,22 +308,20 @@ module rfi_model
         if (rel_fire === 1'b1 && rel_idx == pd_idx && rel_blk == pd_blk)
           bench_error("kept cell decided in the release cycle of its block");
         if (pd_blk >= Blocks) bench_error($sformatf("kept cell of block %0d", pd_blk));
-        add_now = 1;
-        add_idx = pd_idx;
-        add_blk = pd_blk;
+        add_now   = 1;
+        add_idx   = pd_idx;
+        add_blk   = pd_blk;
         add_power = sum;
         if (nflits == 0) n_add_zero_cells++;
       end else begin
         n_drop++;
       end
-      last_activity = c;
     end
 
     if (pd_alloc === 1'b1) begin
       if (add_now && add_idx == pd_alloc_idx) bench_error("clear and add on one entry");
       if (add_now) n_alloc_add++;
       for (int b = 0; b < MaxBlocks; b++) acc[pd_alloc_idx][b] = 0;
-      last_activity = c;
     end
     if (add_now) begin
       acc[add_idx][add_blk] += add_power;
@@ -325,7 +332,6 @@ module rfi_model
     if (pd_valid === 1'b1) begin
       hist[pd_vc].push_back('{cycle: c, power: flit_power(pd_data, pd_fmt), first: pd_first});
       last_flit_cycle = c;
-      last_activity = c;
     end
 
     if (tbl_req_valid === 1'b1) begin
@@ -338,12 +344,11 @@ module rfi_model
       req_addr = index;
       if (req_entry) begin
         req_exp = req_write ? 32'h0 : entry_value(index);
-        index = (index + 1) % Depth;
+        index   = (index + 1) % Depth;
       end else begin
         req_exp = req_write ? 32'h0 : 32'(index);
         if (req_write) index = int'(tbl_req_wdata) & (Depth - 1);
       end
-      last_activity = c;
     end
   endtask
 

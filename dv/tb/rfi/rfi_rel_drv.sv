@@ -21,8 +21,7 @@ module rfi_rel_drv
   bit idle_x = 1'b0;
 
   // SCHEDULE
-  function automatic void put_rel(int c, int idx, int blk, int chan, logic [15:0] mask,
-                                  bit detect);
+  function automatic void put_rel(int c, int idx, int blk, int chan, logic [15:0] mask, bit detect);
     if (rel_at.exists(c)) begin
       n_bench_err++;
       $error("bench schedule: two releases in cycle %0d", c);
@@ -30,18 +29,10 @@ module rfi_rel_drv
     rel_at[c] = '{idx: idx, blk: blk, chan: chan, mask: mask, detect: detect};
   endfunction
 
-  function automatic bit taken(int c);
-    return rel_at.exists(c);
-  endfunction
-
   // First free release cycle at or after c.
   function automatic int free_from(int c);
     while (rel_at.exists(c)) c++;
     return c;
-  endfunction
-
-  function automatic void clear();
-    rel_at.delete();
   endfunction
 
   function automatic int last_cycle();

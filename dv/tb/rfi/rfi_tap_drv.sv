@@ -56,13 +56,6 @@ module rfi_tap_drv
     alloc_at[c] = idx;
   endfunction
 
-  function automatic void clear();
-    flit_at.delete();
-    done_at.delete();
-    alloc_at.delete();
-    slot_used.delete();
-  endfunction
-
   // Items from cycle c on are dropped, as a reset of the ejector drops them.
   function automatic void drop_from(int c);
     int keys[$];

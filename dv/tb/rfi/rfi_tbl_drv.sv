@@ -15,11 +15,6 @@ module rfi_tbl_drv
 
   req_t req_q[$];
   bit outstanding = 1'b0;
-  int issued = 0;
-  int answered = 0;
-  int last_req_cycle = -1;
-  int last_rsp_cycle = -1;
-  logic [31:0] last_rdata;
   int n_bench_err = 0;
   bit idle_x = 1'b0;
 
@@ -32,10 +27,6 @@ module rfi_tbl_drv
     return req_q.size() == 0 && !outstanding;
   endfunction
 
-  function automatic void clear();
-    req_q.delete();
-  endfunction
-
   // DRIVE
   // A request goes out in the cycle after the previous response at the earliest.
   always @(posedge clk) begin
@@ -45,9 +36,6 @@ module rfi_tbl_drv
       outstanding = 1'b0;
     end else if (tbl_rsp_valid && outstanding) begin
       outstanding = 1'b0;
-      answered++;
-      last_rsp_cycle = cycle;
-      last_rdata = tbl_rsp_rdata;
     end
     tbl_req_valid <= 1'b0;
     tbl_req_write <= idle_x ? 1'bx : 1'($urandom);
@@ -66,8 +54,6 @@ module rfi_tbl_drv
       tbl_req_entry <= r.entry;
       tbl_req_wdata <= r.wdata;
       outstanding = 1'b1;
-      issued++;
-      last_req_cycle = k;
     end
   end
 

@@ -3,8 +3,8 @@
 // Block power of the kept cells, per entry and block, as the bench placed them.
 function automatic longint block_power(ref cell_t cells[$], input int idx, int blk);
   longint sum = 0;
-  foreach (cells[i]) if (cells[i].keep && cells[i].idx == idx && cells[i].blk == blk)
-    sum += cell_power(cells[i]);
+  foreach (cells[i])
+  if (cells[i].keep && cells[i].idx == idx && cells[i].blk == blk) sum += cell_power(cells[i]);
   return sum;
 endfunction
 
@@ -73,7 +73,8 @@ task automatic t_acc_clear_add();
     end
     settle();
   end
-  check(u_model.n_alloc_add >= 2, $sformatf("%0d clears with an add, expected 2", u_model.n_alloc_add));
+  check(u_model.n_alloc_add >= 2, $sformatf(
+        "%0d clears with an add, expected 2", u_model.n_alloc_add));
 endtask
 
 // BACK-TO-BACK CELLS
@@ -96,7 +97,7 @@ task automatic t_cells();
     // flit on the taps.
     for (int v = 0; v < 2; v++) begin
       for (int k = 0; k < 10; k++) begin
-        int e = entries[(k + v) % 3];
+        int e = entries[(k+v)%3];
         bit f = (e == 4) ? 1'(!fmt) : 1'(fmt);
         vcs[v].push_back(make_cell(1'(v), f, 1, 1, e, (k / 3) % Blocks, amps[(k+v)%5]));
       end
@@ -104,18 +105,22 @@ task automatic t_cells();
     // VC0 alone at the minimum spacing, then both alternating, then a tail, head and first
     // flit of VC0 back to back while VC1's tail follows.
     s = next_cycle() + 6;
-    void'(play_pattern(s, {
-                       "0000000000",  // two VC0 cells back to back
-                       "1111111111",  // two VC1 cells back to back
-                       "0101010101",  // alternating, tails on adjacent cycles
-                       "010101010",  // VC0 tail at the end, VC1 at flit 2
-                       "001",  // VC0 head and flit 0, VC1 tail
-                       "0101010101",  // VC0 rest, VC1 next cell
-                       "00000",  // VC0 cell alone
-                       "1.1.1.1.1",  // VC1 with gaps
-                       "000000000000000000",  // VC0 rest
-                       "11111111111111111111"  // VC1 rest
-                       }, vcs));
+    void'(play_pattern(
+        s,
+        {
+          "0000000000",  // two VC0 cells back to back
+          "1111111111",  // two VC1 cells back to back
+          "0101010101",  // alternating, tails on adjacent cycles
+          "010101010",  // VC0 tail at the end, VC1 at flit 2
+          "001",  // VC0 head and flit 0, VC1 tail
+          "0101010101",  // VC0 rest, VC1 next cell
+          "00000",  // VC0 cell alone
+          "1.1.1.1.1",  // VC1 with gaps
+          "000000000000000000",  // VC0 rest
+          "11111111111111111111"  // VC1 rest
+        },
+        vcs
+    ));
     foreach (vcs[v, i]) all.push_back(vcs[v][i]);
 
     // Random placement of more cells with long stays on one VC.
@@ -123,8 +128,9 @@ task automatic t_cells();
     for (int k = 0; k < 24; k++) begin
       int e = entries[$urandom_range(2)];
       bit f = (e == 4) ? 1'(!fmt) : 1'(fmt);
-      cell_t c = make_cell(1'($urandom_range(1)), f, 1, 1, e, $urandom_range(Blocks - 1),
-                           $urandom_range(AmpEdge));
+      cell_t c = make_cell(
+          1'($urandom_range(1)), f, 1, 1, e, $urandom_range(Blocks - 1), $urandom_range(AmpEdge)
+      );
       c.earliest = s + 200;
       extra.push_back(c);
     end
@@ -161,14 +167,14 @@ task automatic t_cells();
     settle();
 
     foreach (entries[e])
-      for (int b = 0; b < Blocks; b++)
-        probe(entries[e], b, block_power(all, entries[e], b), $sformatf("cells fmt %0d", fmt));
+    for (int b = 0; b < Blocks; b++)
+    probe(entries[e], b, block_power(all, entries[e], b), $sformatf("cells fmt %0d", fmt));
     probe(8, 0, block_power(all, 8, 0), $sformatf("full scale fmt %0d", fmt));
     settle();
   end
   check(u_model.n_next_in_tree > 0, "no cell decision with the next cell in the tree");
-  check(u_model.max_acc >= longint'(P) << 21, $sformatf("largest block power %0d below full scale",
-                                                      u_model.max_acc));
+  check(u_model.max_acc >= longint'(P) << 21, $sformatf(
+        "largest block power %0d below full scale", u_model.max_acc));
 endtask
 
 // LATE CELLS AND ROUNDS WITHOUT DETECT
@@ -197,7 +203,8 @@ task automatic t_late();
   settle();
   foreach (vcs[v, i]) all.push_back(vcs[v][i]);
   probe(6, 0, block_power(all, 6, 0), "late cell and a kept cell without flits");
-  probe(6, Blocks - 1, block_power(all, 6, Blocks - 1), "kept cell without flits after a kept cell");
+  probe(6, Blocks - 1, block_power(all, 6, Blocks - 1),
+        "kept cell without flits after a kept cell");
   probe(6, 1 % Blocks, block_power(all, 6, 1 % Blocks), "late 4+4 cell");
   probe_zero(7, 0, "round without detect");
 
@@ -268,9 +275,10 @@ task automatic t_late();
     settle();
     check(u_model.acc[12][0] == ((variant == 3) ? 128000 : 64000), "bench power of entry 12");
   end
-  check(u_model.n_drop >= 5 && u_model.n_add_zero_cells >= 4, $sformatf(
-        "%0d dropped cells and %0d kept cells without flits", u_model.n_drop,
-        u_model.n_add_zero_cells));
+  check(
+      u_model.n_drop >= 5 && u_model.n_add_zero_cells >= 4, $sformatf(
+      "%0d dropped cells and %0d kept cells without flits", u_model.n_drop, u_model.n_add_zero_cells
+      ));
 endtask
 
 // DECISIONS
@@ -292,7 +300,7 @@ task automatic t_decisions();
   // Block 0 of entry 12 at exactly thr0 x n x 64, block 1 one below it.
   for (int b = 0; b < 2 && b < Blocks; b++) begin
     for (int k = 0; k < ncell; k++) begin
-      cell_t c = make_cell(1'(k % 2), 0, 1, 1, 12, b, AmpZero, k);
+      cell_t  c = make_cell(1'(k % 2), 0, 1, 1, 12, b, AmpZero, k);
       longint part = target / ncell - ((b == 1 && k == 0) ? 1 : 0);
       if (!flits_of_power(c.fmt, part, c.d)) u_tap.bench_error("cell power does not fit");
       c.earliest = a + 2;
@@ -328,12 +336,13 @@ task automatic t_decisions();
   };
   foreach (cases[i]) begin
     cases[i].entry = entry_base + i;
-    tbl_write(cases[i].entry, make_entry(cases[i].force_flag, cases[i].thr, 16'h0100 + i * 16'h0111));
+    tbl_write(cases[i].entry, make_entry(cases[i].force_flag, cases[i].thr, 16'h0100 + i * 16'h0111
+              ));
   end
   tbl_wait();
   settle();
-  check(u_model.acc[12][0] == target, $sformatf("block power %0d, bench target %0d",
-                                               u_model.acc[12][0], target));
+  check(u_model.acc[12][0] == target, $sformatf(
+        "block power %0d, bench target %0d", u_model.acc[12][0], target));
   r = u_rel.free_from(next_cycle() + 2);
   foreach (cases[i]) begin
     if (cases[i].blk < Blocks)
@@ -359,14 +368,15 @@ task automatic t_decisions();
     end
     // Every channel of one table entry, and a channel near the end of the table, back to back.
     for (int k = 0; k < (1 << ChanShift); k++)
-      u_rel.put_rel(r + 4 + k, 14, 0, (60 << ChanShift) + k, mask_of(P), 1'b1);
-    u_rel.put_rel(r + 4 + (1 << ChanShift), 14, 0, ((Depth - 3) << ChanShift) +
-                  (1 << ChanShift) - 1, mask_of(P), 1'b1);
+    u_rel.put_rel(r + 4 + k, 14, 0, (60 << ChanShift) + k, mask_of(P), 1'b1);
+    u_rel.put_rel(r + 4 + (1 << ChanShift), 14, 0,
+                  ((Depth - 3) << ChanShift) + (1 << ChanShift) - 1, mask_of(P), 1'b1);
     settle();
   end
-  check(u_model.n_detected >= 8 && u_model.n_forced >= 4, $sformatf(
-        "%0d detected and %0d forced, fewer than the cases give", u_model.n_detected,
-        u_model.n_forced));
+  check(
+      u_model.n_detected >= 8 && u_model.n_forced >= 4, $sformatf(
+      "%0d detected and %0d forced, fewer than the cases give", u_model.n_detected, u_model.n_forced
+      ));
 endtask
 
 // TABLE ACCESS
@@ -393,7 +403,8 @@ task automatic t_table();
   tbl_wait();
   // Releases of those entries decide with their gains and force bits.
   r = u_rel.free_from(next_cycle() + 2);
-  for (int k = 0; k < 6; k++) u_rel.put_rel(r + k, 0, 0, chan_of((Depth - 3 + k) % Depth), mask_of(1), 1'b0);
+  for (int k = 0; k < 6; k++)
+    u_rel.put_rel(r + k, 0, 0, chan_of((Depth - 3 + k) % Depth), mask_of(1), 1'b0);
   settle();
 
   // A request in the cycle of a release, read and write, of another entry and of the same one.
@@ -420,7 +431,9 @@ task automatic t_table();
   end
   check(u_model.n_race_old >= 1 && u_model.n_race_rsp >= 1, $sformatf(
         "write against release: %0d in the request cycle, %0d in the response cycle",
-        u_model.n_race_old, u_model.n_race_rsp));
+        u_model.n_race_old,
+        u_model.n_race_rsp
+        ));
 
   // A request during a run of releases in every cycle: the releases go first.
   tbl_set_index(31);
@@ -436,7 +449,9 @@ task automatic t_table();
   for (int k = 0; k < 400; k++) begin
     int t = next_cycle() + 2 + k * 6;
     int e = pool[$urandom_range(5)];
-    case ($urandom_range(5))
+    case ($urandom_range(
+        5
+    ))
       0: tbl_write(e, make_entry($urandom_range(1), $urandom_range(3), $urandom), t);
       1: tbl_read(e, t);
       2: u_tbl.put_req(-1, 1'b1, 1'b1, $urandom, t);
@@ -478,7 +493,7 @@ task automatic t_reset();
   u_tbl.put_req(rs - 1, 1'b1, 1'b1, make_entry(1, 1, 16'h0BAD));
   wait_until(rs - 2);
   rst_low_at[rs] = 1;
-  rst_low_at[rs + 1] = 1;
+  rst_low_at[rs+1] = 1;
   first = rs + 2;
   u_tap.drop_from(rs);
   // First cycle after reset: a table read of entry 0, a release of an entry written before the
@@ -507,7 +522,7 @@ task automatic t_reset();
   // A second reset, and a write in the first cycle after it.
   rs = next_cycle() + 3;
   rst_low_at[rs] = 1;
-  rst_low_at[rs + 1] = 1;
+  rst_low_at[rs+1] = 1;
   first = rs + 2;
   u_tbl.put_req(first, 1'b1, 1'b1, make_entry(1, 2, 16'h0777));
   u_rel.put_rel(first + 1, 0, 0, chan_of(0), mask_of(1), 1'b1);
@@ -599,8 +614,25 @@ task automatic t_random();
       end
     end
     for (int k = $urandom_range(2); k > 0; k--) begin
-      cell_t c = make_cell(1'($urandom_range(1)), 1'($urandom_range(1)), 1'($urandom_range(1)), 0,
-                           $urandom_range(Entries - 1), $urandom_range(7), AmpRandom);
+      cell_t c = make_cell(
+          1'($urandom_range(
+              1
+          )),
+          1'($urandom_range(
+              1
+          )),
+          1'($urandom_range(
+              1
+          )),
+          0,
+          $urandom_range(
+              Entries - 1
+          ),
+          $urandom_range(
+              7
+          ),
+          AmpRandom
+      );
       c.earliest = a + $urandom_range(40);
       cells.push_back(c);
     end
@@ -611,11 +643,13 @@ task automatic t_random();
       int rc = a + 1;
       int picks[$];
       logic [15:0] mask = '0;
-      foreach (cells[i]) if (cells[i].idx == e && cells[i].blk == b && cells[i].keep) begin
+      foreach (cells[i])
+      if (cells[i].idx == e && cells[i].blk == b && cells[i].keep) begin
         picks.push_back(i);
         if (cells[i].done + 1 > rc) rc = cells[i].done + 1;
       end
-      if (picks.size() > 0 && $urandom_range(4) == 0) rc = cells[picks[$urandom_range(picks.size() - 1)]].done;
+      if (picks.size() > 0 && $urandom_range(4) == 0)
+        rc = cells[picks[$urandom_range(picks.size()-1)]].done;
       else rc += ($urandom_range(1) == 0) ? 0 : $urandom_range(25);
       rc = u_rel.free_from(rc);
       foreach (picks[k]) begin
@@ -632,8 +666,7 @@ task automatic t_random();
         foreach (picks[k]) if (cells[picks[k]].done < rc) pw += cell_power(cells[picks[k]]);
         if (det && $urandom_range(1) == 0 && ladder_pick(pw, 1'b0, entry, n))
           u_rel.put_rel(rc, e, b, chan_of(entry), mask_of(n), det);
-        else
-          u_rel.put_rel(rc, e, b, chan_of(pool[$urandom_range(7)]), mask, det);
+        else u_rel.put_rel(rc, e, b, chan_of(pool[$urandom_range(7)]), mask, det);
         if (ladder_pick(pw, 1'b0, entry, n)) begin
           rc = u_rel.free_from(rc + 1 + $urandom_range(3));
           u_rel.put_rel(rc, e, b, chan_of(entry), mask_of(n), 1'b1);
@@ -651,9 +684,12 @@ task automatic t_random();
   // Table traffic over the whole stream, mostly on the entries that the releases read.
   for (int k = next_cycle() + 2; k < last; k += $urandom_range(4, 60)) begin
     int entry = ($urandom_range(4) == 0) ? $urandom_range(Depth - 1) : pool[$urandom_range(7)];
-    logic [31:0] v = make_entry($urandom_range(9) == 0, ($urandom_range(9) == 0) ? 0 :
-                                $urandom_range(1, 16000), $urandom);
-    case ($urandom_range(3))
+    logic [31:0] v = make_entry(
+        $urandom_range(9) == 0, ($urandom_range(9) == 0) ? 0 : $urandom_range(1, 16000), $urandom
+    );
+    case ($urandom_range(
+        3
+    ))
       0: tbl_read(entry, k);
       1: u_tbl.put_req(-1, 1'b0, 1'b0, 0, k);
       default: tbl_write(entry, v, k);
@@ -663,6 +699,9 @@ task automatic t_random();
   tbl_wait();
   settle();
   check(u_model.n_detected > 0 && u_model.n_forced > 0 && u_model.n_dec > 0, $sformatf(
-        "random stream gave %0d detected and %0d forced of %0d decisions", u_model.n_detected,
-        u_model.n_forced, u_model.n_dec));
+        "random stream gave %0d detected and %0d forced of %0d decisions",
+        u_model.n_detected,
+        u_model.n_forced,
+        u_model.n_dec
+        ));
 endtask

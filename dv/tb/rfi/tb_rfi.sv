@@ -18,7 +18,7 @@ module tb_rfi;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  int cycle = 0;
+  int   cycle = 0;
   always #1.1765 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -189,14 +189,14 @@ module tb_rfi;
     int pass = n_pass + u_model.n_pass;
     int fail = n_fail + u_model.n_fail + u_tap.n_bench_err + u_rel.n_bench_err + u_tbl.n_bench_err;
     $display("decisions %0d (detected %0d, forced %0d, either value %0d), responses %0d",
-             u_model.n_dec, u_model.n_detected, u_model.n_forced, u_model.n_either,
-             u_model.n_rsp);
+             u_model.n_dec, u_model.n_detected, u_model.n_forced, u_model.n_either, u_model.n_rsp);
     $display("cells added %0d (without flits %0d), dropped %0d, clear with add %0d",
              u_model.n_adds, u_model.n_add_zero_cells, u_model.n_drop, u_model.n_alloc_add);
-    $display("next cell in the tree at a decision %0d, largest block power %0d", u_model.n_next_in_tree,
-             u_model.max_acc);
-    $display("release with a request %0d, with a write of its entry %0d, in its response cycle %0d, after it %0d",
-             u_model.n_rel_with_req, u_model.n_race_old, u_model.n_race_rsp, u_model.n_race_new);
+    $display("next cell in the tree at a decision %0d, largest block power %0d",
+             u_model.n_next_in_tree, u_model.max_acc);
+    $display(
+        "release with a request %0d, with a write of its entry %0d, in its response cycle %0d, after it %0d",
+        u_model.n_rel_with_req, u_model.n_race_old, u_model.n_race_rsp, u_model.n_race_new);
     $display("busy checks %0d", u_model.n_busy_checks);
     $display("tb_rfi %s P=%0d: %0d passed, %0d failed", test_name, P, pass, fail);
   endtask
@@ -279,11 +279,11 @@ module tb_rfi;
     for (int k = 0; k < FlitW / width; k++) begin
       int x;
       case (amp)
-        AmpZero: x = 0;
-        AmpSmall: x = $urandom_range(6) - 3;
+        AmpZero:   x = 0;
+        AmpSmall:  x = $urandom_range(6) - 3;
         AmpRandom: x = $urandom;
-        AmpFull: x = -(1 << (width - 1));
-        default: x = ($urandom_range(1) == 1) ? (1 << (width - 1)) - 1 : -(1 << (width - 1));
+        AmpFull:   x = -(1 << (width - 1));
+        default:   x = ($urandom_range(1) == 1) ? (1 << (width - 1)) - 1 : -(1 << (width - 1));
       endcase
       if (fmt) d[4*k+:4] = 4'(x);
       else d[8*k+:8] = 8'(x);
@@ -330,16 +330,16 @@ module tb_rfi;
     int done;
   } cell_t;
 
-  function automatic cell_t make_cell(bit vc, bit fmt, bit det, bit keep, int idx, int blk,
-                                      int amp, int src = 0);
+  function automatic cell_t make_cell(bit vc, bit fmt, bit det, bit keep, int idx, int blk, int amp,
+                                      int src = 0);
     cell_t c;
-    c.vc = vc;
-    c.fmt = fmt;
-    c.det = det;
+    c.vc   = vc;
+    c.fmt  = fmt;
+    c.det  = det;
     c.keep = keep;
-    c.idx = idx;
-    c.blk = blk;
-    c.src = src;
+    c.idx  = idx;
+    c.blk  = blk;
+    c.src  = src;
     for (int f = 0; f < 4; f++) c.d[f] = make_flit(fmt, amp);
     c.earliest = 0;
     c.done = -1;
@@ -416,9 +416,14 @@ module tb_rfi;
       bit ready[2];
       int v;
       for (int w = 0; w < 2; w++)
-        ready[w] = q[w].size() > 0 && (pos[w] > 0 || (cells[q[w][0]].earliest <= c && c > vc_last[w]));
-      if (u_tap.slot_used.exists(c) || u_tap.done_at.exists(c + PdDepth) ||
-          (!ready[0] && !ready[1]) || $urandom_range(99) < pct_idle) begin
+      ready[w] = q[w].size() > 0 && (pos[w] > 0 || (cells[q[w][0]].earliest <= c && c > vc_last[w]));
+      if (u_tap.slot_used.exists(
+              c
+          ) || u_tap.done_at.exists(
+              c + PdDepth
+          ) || (!ready[0] && !ready[1]) || $urandom_range(
+              99
+          ) < pct_idle) begin
         c++;
         continue;
       end
@@ -528,8 +533,8 @@ module tb_rfi;
   // Probe against a power of zero: a threshold of one source must not detect.
   task automatic probe_zero(int idx, int blk, string what);
     int r0;
-    check(u_model.acc[idx][blk] == 0, $sformatf("%s: bench power 0 differs from the model's %0d",
-                                                what, u_model.acc[idx][blk]));
+    check(u_model.acc[idx][blk] == 0, $sformatf(
+          "%s: bench power 0 differs from the model's %0d", what, u_model.acc[idx][blk]));
     tbl_write(ProbeLo, make_entry(0, 1, 16'h3333));
     tbl_wait();
     r0 = u_rel.free_from(next_cycle() + 1);
@@ -539,7 +544,7 @@ module tb_rfi;
 
   // Cell whose power tops up the block to a multiple of 64 n, so the lower probe is exact.
   function automatic cell_t top_up_cell(bit vc, bit fmt, int idx, int blk, longint power, int n);
-    cell_t c = make_cell(vc, fmt, 1'b1, 1'b1, idx, blk, AmpZero);
+    cell_t  c = make_cell(vc, fmt, 1'b1, 1'b1, idx, blk, AmpZero);
     longint step64 = 64 * n;
     longint need = (step64 - (power % step64)) % step64;
     if (!flits_of_power(fmt, need, c.d)) u_tap.bench_error("top-up power does not fit a cell");
