@@ -58,6 +58,10 @@ task automatic t_acc_clear_add();
     u_tap.put_alloc(vcs[0][1].done, 3);
     u_tap.put_alloc(vcs[1][0].done, 9);
     u_tap.put_alloc(vcs[1][1].done - 1, 11);
+    // Clears of unused entries one cycle before and after additions to entry 5.
+    u_tap.put_alloc(vcs[0][0].done - 1, 15);
+    u_tap.put_alloc(vcs[0][0].done + 1, 14);
+    u_tap.put_alloc(vcs[0][1].done + 1, 13);
     check(vcs[0][2].done > vcs[0][1].done, "entry 3's new cell after its clear");
     settle();
     foreach (vcs[v, i]) all.push_back(vcs[v][i]);
