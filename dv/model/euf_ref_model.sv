@@ -10,6 +10,9 @@ package euf_ref_model;
     int              egress;    // E
     int              channels;  // N
     longint unsigned start_ts;
+    bit              rq;
+    bit              detect;
+    bit              zero;
   } cfg_t;
 
   typedef struct {
@@ -18,6 +21,10 @@ package euf_ref_model;
     int              chan;
     bit [15:0]       mask;
     cfg_t            cfg;
+    bit [31:0]       rfi_entry;     // channel table entry that the block's decision used
+    bit              rfi_detected;
+    bit              rfi_flag;
+    int              rfi_saturated;
   } block_t;
 
   // GROUPS HELD PER SOURCE
@@ -49,6 +56,197 @@ package euf_ref_model;
   localparam int RoundCycles = 128;  // 16 slots of 8 cycles
   localparam int GroupCycles = 136;  // 128 ingress beats at 16 in every 17 cycles
 
+  // RFI FLAGGING AND REQUANTIZATION
+  // rfi_reset() sets every tile's table to the default and zeroes the expected counters. clear()
+  // calls it, so a test predicts first and programs the table after.
+  // rfi_write(tile, index, value, setup_cycle, done_cycle) records one table write with the cycles
+  // of its setup phase and its PREADY, in the bench's cycle count. The bench's APB monitor calls
+  // it for every accepted RFI_ENTRY write, and a second record of the same write is ignored.
+  // exp_detected, exp_forced, exp_saturated and exp_flagged hold per tile what the DUT's counters
+  // must read once every block is checked, and exp_flag_total the flagged blocks for the interrupt.
+  localparam bit [31:0] RfiDefault = 32'h0000_1000;
+  localparam int RfiRqLimit = 7;
+  localparam int RfiThrUnit = 64;
+
+  typedef struct {
+    bit [31:0] value;
+    longint    setup;
+    longint    done;
+  } rfi_write_t;
+
+  typedef bit [31:0] rfi_entry_q_t[$];
+
+  rfi_write_t rfi_writes[int][$];  // key tile * 65536 + index, in order of completion
+  int         exp_detected[MaxPorts];
+  int         exp_forced[MaxPorts];
+  int         exp_saturated[MaxPorts];
+  int         exp_flagged[MaxPorts];
+  int         exp_flag_total;
+  int         rfi_ambiguous[MaxPorts];  // blocks whose candidate entries matched with other counts
+
+  function automatic void rfi_reset();
+    rfi_writes.delete();
+    for (int t = 0; t < MaxPorts; t++) begin
+      exp_detected[t] = 0;
+      exp_forced[t] = 0;
+      exp_saturated[t] = 0;
+      exp_flagged[t] = 0;
+      rfi_ambiguous[t] = 0;
+    end
+    exp_flag_total = 0;
+  endfunction
+
+  function automatic void rfi_write(int tile, int index, bit [31:0] value, longint setup_cycle,
+                                    longint done_cycle);
+    rfi_write_t w;
+    int k;
+    k = tile * 65536 + index;
+    if (rfi_writes.exists(k)) begin
+      for (int i = 0; i < rfi_writes[k].size(); i++) begin
+        if (rfi_writes[k][i].value == value && rfi_writes[k][i].setup <= done_cycle &&
+            setup_cycle <= rfi_writes[k][i].done)
+          return;
+      end
+    end
+    w.value = value;
+    w.setup = setup_cycle;
+    w.done = done_cycle;
+    rfi_writes[k].push_back(w);
+  endfunction
+
+  function automatic int rfi_table_size(int ports);
+    return 16384 / ports;
+  endfunction
+
+  function automatic int rfi_index(cfg_t c, int chan);
+    return chan / (c.ports / 2);
+  endfunction
+
+  // Entries that a release in rel_cycle may use: the value written before it, and while a write
+  // is between its setup phase and its PREADY also the new value. Without an observed release
+  // the latest value is taken.
+  function automatic rfi_entry_q_t rfi_candidates(int tile, int index, longint rel_cycle,
+                                                  bit release_known);
+    rfi_entry_q_t list;
+    bit [31:0] value;
+    int k;
+    value = RfiDefault;
+    k = tile * 65536 + index;
+    if (rfi_writes.exists(k)) begin
+      for (int i = 0; i < rfi_writes[k].size(); i++) begin
+        if (!release_known || rel_cycle >= rfi_writes[k][i].done) begin
+          value = rfi_writes[k][i].value;
+        end else begin
+          if (rel_cycle >= rfi_writes[k][i].setup) list.push_back(rfi_writes[k][i].value);
+          break;
+        end
+      end
+    end
+    list.push_front(value);
+    return list;
+  endfunction
+
+  // Power of the present sources' samples.
+  function automatic longint block_power(block_t b);
+    longint sum;
+    bit [127:0] v;
+    int x;
+    sum = 0;
+    for (int s = 0; s < b.cfg.sources; s++) begin
+      if (!b.mask[s]) continue;
+      for (int k = 1; k <= 8; k++) begin
+        v = data_beat(s, b.ts, b.cfg.fmt, 8 * b.chan + k);
+        if (b.cfg.fmt) begin
+          for (int i = 0; i < 32; i++) begin
+            x = int'($signed(v[4*i+:4]));
+            sum += longint'(x * x);
+          end
+        end else begin
+          for (int i = 0; i < 16; i++) begin
+            x = int'($signed(v[8*i+:8]));
+            sum += longint'(x * x);
+          end
+        end
+      end
+    end
+    return sum;
+  endfunction
+
+  function automatic longint power_of(cfg_t c, longint unsigned ts, int chan, bit [15:0] mask);
+    block_t b;
+    b.cfg = c;
+    b.ts = ts;
+    b.chan = chan;
+    b.mask = mask;
+    return block_power(b);
+  endfunction
+
+  // One component times the 4.12 gain, rounded half away from zero and clamped to +-7.
+  function automatic int requant(int x, int gain, output bit clipped);
+    longint product;
+    longint magnitude;
+    int y;
+    product = longint'(x) * longint'(gain);
+    magnitude = (product < 0) ? -product : product;
+    y = int'((magnitude + 2048) >>> 12);
+    if (product < 0) y = -y;
+    clipped = (y > RfiRqLimit || y < -RfiRqLimit);
+    return (y > RfiRqLimit) ? RfiRqLimit : ((y < -RfiRqLimit) ? -RfiRqLimit : y);
+  endfunction
+
+  // An 8+8 sample to its 4+4 form, real part in the low nibble.
+  function automatic bit [7:0] requant_sample(bit [15:0] sample, bit [15:0] gain);
+    bit clipped;
+    int re, im;
+    re = requant(int'($signed(sample[7:0])), int'(gain), clipped);
+    im = requant(int'($signed(sample[15:8])), int'(gain), clipped);
+    return {4'(im), 4'(re)};
+  endfunction
+
+  // Clipped components of a requantized block, zeroed or not.
+  function automatic int block_saturated(block_t b, bit [15:0] gain);
+    int n;
+    bit clipped;
+    bit [127:0] v;
+    n = 0;
+    if (!b.cfg.rq) return 0;
+    for (int s = 0; s < b.cfg.sources; s++) begin
+      if (!b.mask[s]) continue;
+      for (int k = 1; k <= 8; k++) begin
+        v = data_beat(s, b.ts, b.cfg.fmt, 8 * b.chan + k);
+        for (int i = 0; i < 16; i++) begin
+          void'(requant(int'($signed(v[8*i+:8])), int'(gain), clipped));
+          n += clipped ? 1 : 0;
+        end
+      end
+    end
+    return n;
+  endfunction
+
+  // The block as it leaves under one table entry: flag, detection and clip count.
+  function automatic block_t rfi_decided(block_t b, bit [31:0] entry);
+    longint thr;
+    int n;
+    b.rfi_entry = entry;
+    n = $countones(b.mask);
+    thr = longint'(entry[30:16]);
+    b.rfi_detected = b.cfg.detect && thr != 0 && n != 0 &&
+                     block_power(b) >= thr * longint'(n) * RfiThrUnit;
+    b.rfi_flag = b.rfi_detected || entry[31];
+    b.rfi_saturated = block_saturated(b, entry[15:0]);
+    return b;
+  endfunction
+
+  function automatic void rfi_count(int tile, block_t b);
+    if (b.rfi_detected) exp_detected[tile]++;
+    else if (b.rfi_flag) exp_forced[tile]++;
+    if (b.rfi_flag) begin
+      exp_flagged[tile]++;
+      exp_flag_total++;
+    end
+    exp_saturated[tile] += b.rfi_saturated;
+  endfunction
+
   function automatic bit [79:0] key(int port, longint unsigned ts, int group);
     return {port[3:0], ts, group[11:0]};
   endfunction
@@ -70,6 +268,7 @@ package euf_ref_model;
       recv_cells[p] = 0;
       lost_groups[p] = 0;
     end
+    rfi_reset();
   endfunction
 
   function automatic void pointer_load(longint unsigned from_ts, int from_group,
@@ -144,7 +343,10 @@ package euf_ref_model;
     j = chan % 16;
     port = j % c.egress;
     block = j / c.egress;
-    if (c.fmt == 1'b0) begin
+    if (c.rq) begin
+      beat = 1 + t * c.sources + s;
+      lsb  = 8 * (ant * 2 + pol);
+    end else if (c.fmt == 1'b0) begin
       beat = 1 + t * c.sources * 2 + s * 2 + ant / 4;
       lsb  = 16 * ((ant % 4) * 2 + pol);
     end else begin
@@ -159,7 +361,12 @@ package euf_ref_model;
     int d;
     int r;
     d = beat - 1;
-    if (c.fmt == 1'b0) begin
+    if (c.rq) begin
+      t = d / c.sources;
+      s = d % c.sources;
+      ant = lane / 2;
+      pol = lane % 2;
+    end else if (c.fmt == 1'b0) begin
       t = d / (2 * c.sources);
       r = d % (2 * c.sources);
       s = r / 2;
@@ -174,7 +381,7 @@ package euf_ref_model;
   endfunction
 
   function automatic int block_beats(cfg_t c);
-    return 1 + 8 * c.sources;
+    return c.rq ? 1 + 4 * c.sources : 1 + 8 * c.sources;
   endfunction
 
   function automatic bit [127:0] block_header(block_t b);
@@ -183,9 +390,11 @@ package euf_ref_model;
     h[63:0] = b.ts;
     h[76:64] = b.chan[12:0];
     h[95:80] = b.mask;
-    h[96] = b.cfg.fmt;
+    h[96] = b.cfg.fmt | b.cfg.rq;
     h[98:97] = 2'(scode(b.cfg));
     h[99] = 1'(ecode(b.cfg));
+    h[100] = b.rfi_flag;
+    h[101] = b.cfg.rq;
     h[127:112] = 16'hEB0C;
     return h;
   endfunction
@@ -200,7 +409,8 @@ package euf_ref_model;
     int src_beat;  // ingress beat held in src
     if (d == 0) return block_header(b);
     v = '0;
-    width = b.cfg.fmt ? 8 : 16;
+    if (b.rfi_flag && b.cfg.zero) return v;
+    width = (b.cfg.fmt || b.cfg.rq) ? 8 : 16;
     lanes = 128 / width;
     egress_lane(b.cfg, d, 0, s, ant, pol, t);
     if (!b.mask[s]) return v;
@@ -213,7 +423,8 @@ package euf_ref_model;
         src_beat = ibeat;
       end
       egress_place(b.cfg, s, ant, pol, b.chan, t, eport, eblock, ebeat, elsb);
-      if (width == 16) v[elsb+:16] = src[ilsb+:16];
+      if (b.cfg.rq) v[elsb+:8] = requant_sample(src[ilsb+:16], b.rfi_entry[15:0]);
+      else if (width == 16) v[elsb+:16] = src[ilsb+:16];
       else v[elsb+:8] = src[ilsb+:8];
     end
     return v;
@@ -259,6 +470,10 @@ package euf_ref_model;
             b.chan = 16 * g + j;
             b.mask = mask;
             b.cfg = c;
+            b.rfi_entry = RfiDefault;
+            b.rfi_detected = 1'b0;
+            b.rfi_flag = 1'b0;
+            b.rfi_saturated = 0;
             expected[e].push_back(b);
             predicted_blocks++;
             for (int s = 0; s < c.sources; s++) begin
@@ -319,7 +534,7 @@ package euf_ref_model;
     int width;
     int index;
     errors = 0;
-    width = c.fmt ? 8 : 16;
+    width = (c.fmt || c.rq) ? 8 : 16;
     for (int s = 0; s < c.sources; s++)
     for (int j = 0; j < 16; j++)
     for (int t = 0; t < tsamples(c.fmt); t++)

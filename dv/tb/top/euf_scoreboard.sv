@@ -14,6 +14,25 @@ package euf_scoreboard;
   int     unexpected[MaxPorts];
   int     mismatches_printed;
 
+  // RFI DECISIONS
+  // Each block is checked against the entries its release may have used (two while a table
+  // write is in progress) and passes when one of them gives every beat. The releases come from
+  // the bench's monitor of rel_valid and rel_ready, in release order per tile.
+  typedef struct {
+    longint unsigned ts;
+    int              chan;
+    longint          cycle;
+  } release_t;
+
+  bit        release_watch = 1'b1;  // cleared by a bench without the DUT's release signals
+  release_t  releases[MaxPorts][$];
+  int        release_missing;
+  block_t    candidate[MaxPorts][$];
+  bit        candidate_alive[MaxPorts][$];
+  int        header_flag[bit [95:0]];  // flag bit of every checked header, key {port, ts, chan}
+  int        flags_seen[MaxPorts];
+  int        rq_blocks_seen[MaxPorts];
+
   // Blocks seen against the second reference (NumPy), when loaded.
   bit          use_alt;
   bit [127:0]  alt_data[int];
@@ -61,6 +80,89 @@ package euf_scoreboard;
     group_mask.delete();
     group_mask_any.delete();
     group_blocks.delete();
+    for (int p = 0; p < MaxPorts; p++) begin
+      releases[p].delete();
+      candidate[p].delete();
+      candidate_alive[p].delete();
+      flags_seen[p] = 0;
+      rq_blocks_seen[p] = 0;
+    end
+    release_missing = 0;
+    header_flag.delete();
+  endfunction
+
+  function automatic void release_seen(int tile, longint unsigned ts, int chan, longint cycle);
+    release_t r;
+    r.ts = ts;
+    r.chan = chan;
+    r.cycle = cycle;
+    releases[tile].push_back(r);
+  endfunction
+
+  function automatic bit [95:0] flag_key(int port, longint unsigned ts, int chan);
+    return {16'(port), ts, 16'(chan)};
+  endfunction
+
+  // Flag bit of the block's header as seen, -1 while the block has not been checked.
+  function automatic int seen_flag(int port, longint unsigned ts, int chan);
+    return header_flag.exists(flag_key(port, ts, chan)) ? header_flag[flag_key(port, ts, chan)] : -1;
+  endfunction
+
+  // Candidate blocks for the block that starts at the port, from its release cycle.
+  function automatic void take_candidates(int port);
+    rfi_entry_q_t entries;
+    longint cycle;
+    bit known;
+    int found;
+    known = 1'b0;
+    cycle = 0;
+    if (release_watch) begin
+      found = -1;
+      for (int i = 0; i < releases[port].size(); i++) begin
+        if (releases[port][i].ts == current[port].ts && releases[port][i].chan == current[port].chan) begin
+          found = i;
+          break;
+        end
+      end
+      if (found >= 0) begin
+        known = 1'b1;
+        cycle = releases[port][found].cycle;
+        for (int i = 0; i <= found; i++) void'(releases[port].pop_front());
+      end else begin
+        release_missing++;
+        if (release_missing <= 5)
+          $display("%0t port %0d: no release seen for block ts %0h chan %0d", $time, port,
+                   current[port].ts, current[port].chan);
+      end
+    end
+    entries = rfi_candidates(port, rfi_index(current[port].cfg, current[port].chan), cycle, known);
+    candidate[port].delete();
+    candidate_alive[port].delete();
+    foreach (entries[k]) begin
+      candidate[port].push_back(rfi_decided(current[port], entries[k]));
+      candidate_alive[port].push_back(1'b1);
+    end
+    current[port] = candidate[port][0];
+  endfunction
+
+  // Counts of the block just checked, from the first candidate that matched it.
+  function automatic void count_candidates(int port);
+    int winner;
+    int alive;
+    winner = -1;
+    alive = 0;
+    for (int k = 0; k < candidate[port].size(); k++) begin
+      if (candidate_alive[port][k]) begin
+        alive++;
+        if (winner < 0) winner = k;
+        else if (candidate[port][k].rfi_detected != candidate[port][winner].rfi_detected ||
+                 candidate[port][k].rfi_flag != candidate[port][winner].rfi_flag ||
+                 candidate[port][k].rfi_saturated != candidate[port][winner].rfi_saturated)
+          rfi_ambiguous[port]++;
+      end
+    end
+    if (winner < 0) winner = 0;
+    rfi_count(port, candidate[port][winner]);
   endfunction
 
   function automatic bit [79:0] group_key(longint unsigned ts, int chan);
@@ -103,6 +205,9 @@ package euf_scoreboard;
       in_block[p] = 1'b0;
       beat_index[p] = 0;
       block_bad[p] = 1'b0;
+      releases[p].delete();
+      candidate[p].delete();
+      candidate_alive[p].delete();
     end
   endfunction
 
@@ -144,13 +249,25 @@ package euf_scoreboard;
       in_block[port] = 1'b1;
       block_bad[port] = 1'b0;
       beat_index[port] = 0;
+      take_candidates(port);
+      header_flag[flag_key(port, current[port].ts, current[port].chan)] = int'(data[100]);
+      flags_seen[port] += data[100] ? 1 : 0;
+      rq_blocks_seen[port] += data[101] ? 1 : 0;
     end
 
     if (current[port].cfg.sources != 0) begin
       nbeats = block_beats(current[port].cfg);
       if (beat_index[port] < nbeats) begin
-        exp = block_beat(current[port], beat_index[port]);
-        if (exp !== data) begin
+        bit any;
+        any = 1'b0;
+        for (int k = 0; k < candidate[port].size(); k++) begin
+          if (candidate_alive[port][k]) begin
+            if (block_beat(candidate[port][k], beat_index[port]) === data) any = 1'b1;
+            else candidate_alive[port][k] = 1'b0;
+          end
+        end
+        if (!any) begin
+          exp = block_beat(candidate[port][0], beat_index[port]);
           if (!block_bad[port]) mismatch(port, beat_index[port] == 0 ? "header" : "data", exp, data);
           block_bad[port] = 1'b1;
         end
@@ -167,6 +284,7 @@ package euf_scoreboard;
 
     beat_index[port]++;
     if (last) begin
+      if (current[port].cfg.sources != 0) count_candidates(port);
       if (block_bad[port]) blocks_bad[port]++;
       else blocks_ok[port]++;
       block_count[port]++;
@@ -223,6 +341,8 @@ package euf_scoreboard;
     check(bad == 0, $sformatf("%0d blocks mismatched", bad));
     check(extra == 0, $sformatf("%0d unexpected blocks", extra));
     check(missing == 0, $sformatf("%0d predicted blocks missing", missing));
+    check(release_missing == 0,
+          $sformatf("%0d checked blocks without a release at their tile", release_missing));
     if (use_alt) begin
       $display("numpy: %0d beats compared, %0d mismatched", alt_checked, alt_bad);
       check(alt_checked == ports * alt_blocks * alt_beats,

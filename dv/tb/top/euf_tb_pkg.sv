@@ -120,10 +120,43 @@ package euf_tb_pkg;
     return h;
   endfunction
 
+  // RFI TONES
+  // A tone replaces every component of every sample of one port's channel, in every frame, with
+  // the same value, so that a test can aim a block's power at a threshold. Key {port, channel}.
+  int              tone_amplitude[int];
+
+  function automatic void rfi_tone(int port, int chan, int amplitude);
+    tone_amplitude[port * 65536 + chan] = amplitude;
+  endfunction
+
+  function automatic void rfi_tone_clear();
+    tone_amplitude.delete();
+  endfunction
+
+  // Component value of a tone, saturated to the format.
+  function automatic int tone_component(bit fmt, int amplitude);
+    int low, high;
+    low = fmt ? -8 : -128;
+    high = fmt ? 7 : 127;
+    return (amplitude < low) ? low : ((amplitude > high) ? high : amplitude);
+  endfunction
+
+  function automatic bit [127:0] tone_beat(bit fmt, int amplitude);
+    bit [127:0] v;
+    int value;
+    value = tone_component(fmt, amplitude);
+    if (fmt) for (int k = 0; k < 32; k++) v[4*k+:4] = 4'(value);
+    else for (int k = 0; k < 16; k++) v[8*k+:8] = 8'(value);
+    return v;
+  endfunction
+
   // Data beat b (1 .. 8N) of the frame (port, ts).
   function automatic bit [127:0] data_beat(int port, longint unsigned ts, bit fmt, int beat);
     longint unsigned key;
     int frame;
+    if (tone_amplitude.num() != 0 && beat >= 1 &&
+        tone_amplitude.exists(port * 65536 + (beat - 1) / 8))
+      return tone_beat(fmt, tone_amplitude[port * 65536 + (beat - 1) / 8]);
     if (use_file_data) begin
       frame = int'((ts - file_start_ts) / longint'(tsamples(fmt)));
       if (ts < file_start_ts || frame >= file_frames || beat >= file_beats) return '0;

@@ -25,7 +25,21 @@
     c.egress = P >> ecode;
     c.channels = channels;
     c.start_ts = start_ts;
+    c.rq = 1'b0;
+    c.detect = 1'b0;
+    c.zero = 1'b0;
     return c;
+  endfunction
+
+  // CTRL word of a configuration, with its RFI bits.
+  function automatic bit [31:0] cfg_ctrl(euf_ref_model::cfg_t c, bit run);
+    bit [31:0] w;
+    w = u_apb.ctrl_word(run, c.fmt, euf_ref_model::scode(c), euf_ref_model::ecode(c),
+                        c.channels);
+    w[`EUF_CTRL_RQ_BIT] = c.rq;
+    w[`EUF_CTRL_DETECT_BIT] = c.detect;
+    w[`EUF_CTRL_ZERO_BIT] = c.zero;
+    return w;
   endfunction
 
   // SCHEDULE TABLES
@@ -65,13 +79,11 @@
     u_apb.read_expect(`EUF_RA_ID, `EUF_ID_VALUE, "ID");
     u_apb.configure(1'b1, c.fmt, euf_ref_model::scode(c), euf_ref_model::ecode(c), c.channels,
                     c.start_ts, drain, lto);
+    if (c.rq || c.detect || c.zero) u_apb.write_ok(`EUF_RA_CTRL, cfg_ctrl(c, 1'b1));
     if (use_ref_sched) load_sched(1'b1);
     else if (use_rot_sched) load_sched(1'b0);
     u_apb.commit(1'b1, status);
-    u_apb.read_expect(`EUF_RA_ACTIVE,
-                      u_apb.ctrl_word(1'b1, c.fmt, euf_ref_model::scode(c),
-                                      euf_ref_model::ecode(c), c.channels),
-                      "ACTIVE after commit");
+    u_apb.read_expect(`EUF_RA_ACTIVE, cfg_ctrl(c, 1'b1), "ACTIVE after commit");
   endtask
 
   task automatic predict_from_plan(euf_ref_model::cfg_t c);
@@ -589,5 +601,6 @@
   `include "euf_top_weak_tests.svh"
   `include "euf_top_fcov_tests.svh"
   `include "euf_top_gap_tests.svh"
+  `include "euf_top_rfi_tests.svh"
 
 `undef EUF_TOP_TEST

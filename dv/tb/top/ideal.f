@@ -10,5 +10,6 @@ dv/tb/top/euf_xeng_bfm.sv
 dv/tb/top/euf_apb_bfm.sv
 dv/tb/top/euf_top_mon.sv
 dv/tb/top/euf_power_mon.sv
+dv/tb/top/euf_rfi_mon.sv
 dv/tb/top/euf_tb_ideal.sv
 dv/tb/top/tb_top.sv

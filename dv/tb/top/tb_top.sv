@@ -326,6 +326,42 @@ module tb_top;
     end
   end
 
+  // RFI RELEASES AND TABLE WRITES
+  logic [   P-1:0] obs_rel_fire;
+  logic [P*64-1:0] obs_rel_ts;
+  logic [P*13-1:0] obs_rel_chan;
+
+`ifdef EUF_TB_IDEAL
+  assign obs_rel_fire = '0;
+  assign obs_rel_ts = '0;
+  assign obs_rel_chan = '0;
+  initial euf_scoreboard::release_watch = 1'b0;
+`else
+  for (genvar t = 0; t < P; t++) begin : gen_rel_obs
+    assign obs_rel_fire[t] = u_dut.gen_tile[t].u_tile.rel_valid & u_dut.gen_tile[t].u_tile.rel_ready;
+    assign obs_rel_ts[t*64+:64] = u_dut.gen_tile[t].u_tile.rel_ts;
+    assign obs_rel_chan[t*13+:13] = u_dut.gen_tile[t].u_tile.rel_chan;
+  end
+`endif
+
+  euf_rfi_mon #(
+      .P(P)
+  ) u_rfi_mon (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cycle      (cycle),
+      .rel_fire   (obs_rel_fire),
+      .rel_ts     (obs_rel_ts),
+      .rel_chan   (obs_rel_chan),
+      .apb_psel   (apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite (apb_pwrite),
+      .apb_paddr  (apb_paddr),
+      .apb_pwdata (apb_pwdata),
+      .apb_pready (apb_pready),
+      .apb_pslverr(apb_pslverr)
+  );
+
   // RESET BEHAVIOUR AT THE PORTS
   // Ready must be low while rst_n is low. After it rises tready stays low for two cycles and
   // PREADY for three.
