@@ -9,6 +9,12 @@ module euf_rfi_mon #(
     input logic [     P-1:0] rel_fire,
     input logic [  P*64-1:0] rel_ts,
     input logic [  P*13-1:0] rel_chan,
+    input logic              rnd_start,
+    input logic [       7:0] rnd_num,
+    input logic [      63:0] rnd_ts,
+    input logic [       8:0] rnd_group,
+    input logic [     P-1:0] ejc_tail,
+    input logic [  P*16-1:0] ejc_tag,
     input logic              apb_psel,
     input logic              apb_penable,
     input logic              apb_pwrite,
@@ -21,12 +27,58 @@ module euf_rfi_mon #(
   import euf_tb_pkg::*;
 
   // RELEASES
+  // Each release also names the source whose tail reached the ejector last for the block, and
+  // the cycles from that tail to the release. Rounds are numbered from tile 0's round starts.
+  int     round_of[bit [79:0]];       // key {ts, group}
+  int     tail_source[bit [27:0]];    // key {tile, round, j}
+  longint tail_cycle[bit [27:0]];
+  int     last_source[bit [95:0]];    // key {tile, ts, chan}
+  longint tail_to_release[bit [95:0]];
+  int     gap_min;                    // shortest tail-to-release gap of any block
+  bit [27:0] tail_key;
+  bit [95:0] block_key;
+
+  initial gap_min = 1 << 30;
+
   always @(posedge clk) begin
+    if (rnd_start === 1'b1) round_of[{rnd_ts, 16'(rnd_group)}] = int'(rnd_num);
     for (int t = 0; t < P; t++) begin
-      if (rel_fire[t] === 1'b1)
+      if (ejc_tail[t] === 1'b1) begin
+        tail_key = {8'(t), ejc_tag[t*16+8+:8], 4'(0), ejc_tag[t*16+:4], 4'(0)};
+        tail_source[tail_key] = int'(ejc_tag[t*16+4+:4]);
+        tail_cycle[tail_key] = cycle;
+      end
+    end
+    for (int t = 0; t < P; t++) begin
+      if (rel_fire[t] === 1'b1) begin
         euf_scoreboard::release_seen(t, rel_ts[t*64+:64], int'(rel_chan[t*13+:13]), cycle);
+        block_key = {16'(t), rel_ts[t*64+:64], 16'(rel_chan[t*13+:13])};
+        if (round_of.exists({rel_ts[t*64+:64], 16'(rel_chan[t*13+4+:9])})) begin
+          tail_key = {8'(t), 8'(round_of[{rel_ts[t*64+:64], 16'(rel_chan[t*13+4+:9])}]), 4'(0),
+                      rel_chan[t*13+:4], 4'(0)};
+          if (tail_source.exists(tail_key)) begin
+            last_source[block_key] = tail_source[tail_key];
+            tail_to_release[block_key] = cycle - tail_cycle[tail_key];
+            if (cycle - tail_cycle[tail_key] < gap_min) gap_min = int'(cycle - tail_cycle[tail_key]);
+            tail_source.delete(tail_key);
+            tail_cycle.delete(tail_key);
+          end
+        end
+      end
     end
   end
+
+  function automatic int source_last(int tile, longint unsigned ts, int chan);
+    bit [95:0] k;
+    k = {16'(tile), ts, 16'(chan)};
+    return last_source.exists(k) ? last_source[k] : -1;
+  endfunction
+
+  function automatic longint gap_of(int tile, longint unsigned ts, int chan);
+    bit [95:0] k;
+    k = {16'(tile), ts, 16'(chan)};
+    return tail_to_release.exists(k) ? tail_to_release[k] : -1;
+  endfunction
 
   // TABLE WRITES
   // The index registers are mirrored from the accepted accesses, and every accepted RFI_ENTRY

@@ -30,6 +30,7 @@ package euf_scoreboard;
   block_t    candidate[MaxPorts][$];
   bit        candidate_alive[MaxPorts][$];
   int        header_flag[bit [95:0]];  // flag bit of every checked header, key {port, ts, chan}
+  int        header_mask[bit [95:0]];  // its mask
   int        flags_seen[MaxPorts];
   int        rq_blocks_seen[MaxPorts];
 
@@ -89,6 +90,7 @@ package euf_scoreboard;
     end
     release_missing = 0;
     header_flag.delete();
+    header_mask.delete();
   endfunction
 
   function automatic void release_seen(int tile, longint unsigned ts, int chan, longint cycle);
@@ -106,6 +108,10 @@ package euf_scoreboard;
   // Flag bit of the block's header as seen, -1 while the block has not been checked.
   function automatic int seen_flag(int port, longint unsigned ts, int chan);
     return header_flag.exists(flag_key(port, ts, chan)) ? header_flag[flag_key(port, ts, chan)] : -1;
+  endfunction
+
+  function automatic int seen_mask(int port, longint unsigned ts, int chan);
+    return header_mask.exists(flag_key(port, ts, chan)) ? header_mask[flag_key(port, ts, chan)] : -1;
   endfunction
 
   // Candidate blocks for the block that starts at the port, from its release cycle.
@@ -251,6 +257,7 @@ package euf_scoreboard;
       beat_index[port] = 0;
       take_candidates(port);
       header_flag[flag_key(port, current[port].ts, current[port].chan)] = int'(data[100]);
+      header_mask[flag_key(port, current[port].ts, current[port].chan)] = int'(data[95:80]);
       flags_seen[port] += data[100] ? 1 : 0;
       rq_blocks_seen[port] += data[101] ? 1 : 0;
     end

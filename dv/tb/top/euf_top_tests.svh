@@ -180,7 +180,7 @@
   endtask
 
   task automatic finish_test();
-    euf_scoreboard::final_check(P, test_name != "model");
+    euf_scoreboard::final_check(P, test_name != "model" && test_name != "rfi_model");
     report_totals(test_name);
     if (n_fail != 0) $fatal(1, "test %s failed", test_name);
     $finish;

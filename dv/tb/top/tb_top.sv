@@ -330,13 +330,25 @@ module tb_top;
   logic [   P-1:0] obs_rel_fire;
   logic [P*64-1:0] obs_rel_ts;
   logic [P*13-1:0] obs_rel_chan;
+  logic            obs_rnd_start;
+  logic [     7:0] obs_rnd_num;
+  logic [    63:0] obs_rnd_ts;
+  logic [     8:0] obs_rnd_group;
 
 `ifdef EUF_TB_IDEAL
   assign obs_rel_fire = '0;
   assign obs_rel_ts = '0;
   assign obs_rel_chan = '0;
+  assign obs_rnd_start = 1'b0;
+  assign obs_rnd_num = '0;
+  assign obs_rnd_ts = '0;
+  assign obs_rnd_group = '0;
   initial euf_scoreboard::release_watch = 1'b0;
 `else
+  assign obs_rnd_start = u_dut.gen_tile[0].u_tile.rnd_start;
+  assign obs_rnd_num = u_dut.gen_tile[0].u_tile.rnd_num;
+  assign obs_rnd_ts = u_dut.gen_tile[0].u_tile.rnd_ts;
+  assign obs_rnd_group = u_dut.gen_tile[0].u_tile.rnd_group;
   for (genvar t = 0; t < P; t++) begin : gen_rel_obs
     assign obs_rel_fire[t] = u_dut.gen_tile[t].u_tile.rel_valid & u_dut.gen_tile[t].u_tile.rel_ready;
     assign obs_rel_ts[t*64+:64] = u_dut.gen_tile[t].u_tile.rel_ts;
@@ -353,6 +365,12 @@ module tb_top;
       .rel_fire   (obs_rel_fire),
       .rel_ts     (obs_rel_ts),
       .rel_chan   (obs_rel_chan),
+      .rnd_start  (obs_rnd_start),
+      .rnd_num    (obs_rnd_num),
+      .rnd_ts     (obs_rnd_ts),
+      .rnd_group  (obs_rnd_group),
+      .ejc_tail   (obs_ejc_tail),
+      .ejc_tag    (obs_ejc_tag),
       .apb_psel   (apb_psel),
       .apb_penable(apb_penable),
       .apb_pwrite (apb_pwrite),
