@@ -57,13 +57,11 @@ package euf_ref_model;
   localparam int GroupCycles = 136;  // 128 ingress beats at 16 in every 17 cycles
 
   // RFI FLAGGING AND REQUANTIZATION
-  // rfi_reset() sets every tile's table to the default and zeroes the expected counters. clear()
-  // calls it, so a test predicts first and programs the table after.
-  // rfi_write(tile, index, value, setup_cycle, done_cycle) records one table write with the cycles
-  // of its setup phase and its PREADY, in the bench's cycle count. The bench's APB monitor calls
-  // it for every accepted RFI_ENTRY write, and a second record of the same write is ignored.
-  // exp_detected, exp_forced, exp_saturated and exp_flagged hold per tile what the DUT's counters
-  // must read once every block is checked, and exp_flag_total the flagged blocks for the interrupt.
+  // rfi_reset(): every tile's table at the default, expected counters zero
+  // rfi_write(tile, index, value, setup_cycle, done_cycle): one table write, bench cycle count
+  // exp_detected, exp_forced, exp_saturated, exp_flagged[tile], exp_flag_total: checked blocks
+  // clear() calls rfi_reset(), so a test predicts before it writes the table. The bench's APB
+  // monitor records every accepted RFI_ENTRY write, and a second record of one write is ignored.
   localparam bit [31:0] RfiDefault = 32'h0000_1000;
   localparam int RfiRqLimit = 7;
   localparam int RfiThrUnit = 64;
@@ -112,6 +110,30 @@ package euf_ref_model;
     w.setup = setup_cycle;
     w.done = done_cycle;
     rfi_writes[k].push_back(w);
+  endfunction
+
+  // A write is open from its setup phase until its PREADY, so that a block released meanwhile
+  // and checked before the write completes may already take the new value.
+  localparam longint RfiOpen = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  function automatic void rfi_write_open(int tile, int index, bit [31:0] value,
+                                         longint setup_cycle);
+    rfi_write(tile, index, value, setup_cycle, RfiOpen);
+  endfunction
+
+  // Completion of the open write of that setup cycle, or its removal when it was refused.
+  function automatic void rfi_write_close(int tile, int index, longint setup_cycle,
+                                          longint done_cycle, bit accepted);
+    int k;
+    k = tile * 65536 + index;
+    if (!rfi_writes.exists(k)) return;
+    for (int i = rfi_writes[k].size() - 1; i >= 0; i--) begin
+      if (rfi_writes[k][i].setup == setup_cycle && rfi_writes[k][i].done == RfiOpen) begin
+        if (accepted) rfi_writes[k][i].done = done_cycle;
+        else rfi_writes[k].delete(i);
+        return;
+      end
+    end
   endfunction
 
   function automatic int rfi_table_size(int ports);

@@ -20,6 +20,7 @@ module euf_rfi_mon #(
     input logic              apb_pwrite,
     input logic [      15:0] apb_paddr,
     input logic [      31:0] apb_pwdata,
+    input logic [       3:0] apb_pstrb,
     input logic              apb_pready,
     input logic              apb_pslverr
 );
@@ -81,14 +82,17 @@ module euf_rfi_mon #(
   endfunction
 
   // TABLE WRITES
-  // The index registers are mirrored from the accepted accesses, and every accepted RFI_ENTRY
-  // write goes to the model with the cycles of its setup phase and its PREADY.
+  // The index registers are mirrored from the accepted accesses. Every RFI_ENTRY write goes to
+  // the model open at its setup phase and is closed at its PREADY, or removed when refused.
   int     index[P];
   longint setup_cycle;
   int     tile;
   int     table_size;
+  bit     entry_open;
+  int     open_tile;
 
   initial begin
+    entry_open = 1'b0;
     table_size = euf_ref_model::rfi_table_size(P);
     for (int t = 0; t < P; t++) index[t] = 0;
     setup_cycle = 0;
@@ -98,16 +102,25 @@ module euf_rfi_mon #(
     if (rst_n !== 1'b1) begin
       for (int t = 0; t < P; t++) index[t] = 0;
       euf_ref_model::rfi_reset();
+      entry_open = 1'b0;
     end else if (apb_psel === 1'b1 && apb_penable !== 1'b1) begin
       setup_cycle = cycle;
+      tile = int'((apb_paddr - `EUF_RA_TILE_BASE) >> 8);
+      entry_open = apb_paddr >= `EUF_RA_TILE_BASE && tile < P && apb_pwrite === 1'b1
+                   && apb_paddr[7:0] == `EUF_TA_RFI_ENTRY && apb_pstrb === 4'hF;
+      open_tile = tile;
+      if (entry_open) euf_ref_model::rfi_write_open(tile, index[tile], apb_pwdata, cycle);
+    end else if (entry_open && apb_psel === 1'b1 && apb_pready === 1'b1) begin
+      euf_ref_model::rfi_write_close(open_tile, index[open_tile], setup_cycle, cycle,
+                                     apb_pslverr === 1'b0);
+      entry_open = 1'b0;
+      if (apb_pslverr === 1'b0) index[open_tile] = (index[open_tile] + 1) % table_size;
     end else if (apb_psel === 1'b1 && apb_pready === 1'b1 && apb_pslverr === 1'b0
                  && apb_paddr >= `EUF_RA_TILE_BASE) begin
       tile = int'((apb_paddr - `EUF_RA_TILE_BASE) >> 8);
       if (tile < P && apb_paddr[7:0] == `EUF_TA_RFI_INDEX && apb_pwrite === 1'b1) begin
         index[tile] = int'(apb_pwdata) & (table_size - 1);
       end else if (tile < P && apb_paddr[7:0] == `EUF_TA_RFI_ENTRY) begin
-        if (apb_pwrite === 1'b1)
-          euf_ref_model::rfi_write(tile, index[tile], apb_pwdata, setup_cycle, cycle);
         index[tile] = (index[tile] + 1) % table_size;
       end
     end

@@ -81,8 +81,9 @@ package euf_scoreboard;
     group_mask.delete();
     group_mask_any.delete();
     group_blocks.delete();
+    // The release records stay, since a clear in traffic must not lose releases still to be
+    // checked. A reset drops them in abandon().
     for (int p = 0; p < MaxPorts; p++) begin
-      releases[p].delete();
       candidate[p].delete();
       candidate_alive[p].delete();
       flags_seen[p] = 0;

@@ -1,5 +1,5 @@
   // RFI TABLE ENTRIES
-  function automatic bit [31:0] rfi_entry(int thr, int gain, bit forced);
+  function automatic bit [31:0] rfi_word(int thr, int gain, bit forced);
     bit [31:0] w;
     w = '0;
     w[`EUF_RT_GAIN_LSB+:`EUF_RT_GAIN_W] = 16'(gain);
@@ -48,7 +48,7 @@
   endtask
 
   // DETECTED, FORCED and SATURATED of every tile, the RFI cause and the interrupt line.
-  task automatic rfi_check_counters();
+  task automatic rfi_expect_counters();
     bit [31:0] value;
     int flagged;
     for (int t = 0; t < P; t++) begin
@@ -80,7 +80,7 @@
 
   task automatic rfi_end(bit check_errors);
     check_counters(1'b1, check_errors);
-    rfi_check_counters();
+    rfi_expect_counters();
     check_monitors(1'b0);
   endtask
 
@@ -154,6 +154,17 @@
     check(list.size() == 1 && list[0] == 32'h1000, "another entry keeps the default");
     list = euf_ref_model::rfi_candidates(2, 5, 300, 1'b1);
     check(list.size() == 1 && list[0] == 32'h1000, "another tile keeps the default");
+    euf_ref_model::rfi_write_open(1, 5, 32'hC, 400);
+    list = euf_ref_model::rfi_candidates(1, 5, 405, 1'b1);
+    check(list.size() == 2 && list[1] == 32'hC, "open write, release after its setup");
+    euf_ref_model::rfi_write(1, 5, 32'hC, 400, 420);
+    euf_ref_model::rfi_write_close(1, 5, 400, 420, 1'b1);
+    list = euf_ref_model::rfi_candidates(1, 5, 420, 1'b1);
+    check(list.size() == 1 && list[0] == 32'hC, "closed write at its PREADY");
+    euf_ref_model::rfi_write_open(1, 5, 32'hD, 500);
+    euf_ref_model::rfi_write_close(1, 5, 500, 510, 1'b0);
+    list = euf_ref_model::rfi_candidates(1, 5, 505, 1'b1);
+    check(list.size() == 1 && list[0] == 32'hC, "refused write removed");
     euf_ref_model::rfi_reset();
     list = euf_ref_model::rfi_candidates(1, 5, 300, 1'b1);
     check(list.size() == 1 && list[0] == 32'h1000, "reset restores the default");
@@ -166,20 +177,20 @@
     b.mask = all_sources(b.cfg);
     for (int s = 0; s < P; s++) rfi_tone(s, 37, 20);
     check(euf_ref_model::block_power(b) == longint'(P) * 128 * 400, "toned block power");
-    b = euf_ref_model::rfi_decided(b, rfi_entry(800, 'h1000, 1'b0));
+    b = euf_ref_model::rfi_decided(b, rfi_word(800, 'h1000, 1'b0));
     check(b.rfi_detected && b.rfi_flag, "power equal to thr x n x 64 is detected");
-    b = euf_ref_model::rfi_decided(b, rfi_entry(801, 'h1000, 1'b0));
+    b = euf_ref_model::rfi_decided(b, rfi_word(801, 'h1000, 1'b0));
     check(!b.rfi_detected && !b.rfi_flag, "power below thr x n x 64 is not detected");
-    b = euf_ref_model::rfi_decided(b, rfi_entry(0, 'h1000, 1'b0));
+    b = euf_ref_model::rfi_decided(b, rfi_word(0, 'h1000, 1'b0));
     check(!b.rfi_flag, "threshold zero never detects");
-    b = euf_ref_model::rfi_decided(b, rfi_entry(801, 'h1000, 1'b1));
+    b = euf_ref_model::rfi_decided(b, rfi_word(801, 'h1000, 1'b1));
     check(!b.rfi_detected && b.rfi_flag, "force alone flags");
     b.mask = '0;
-    b = euf_ref_model::rfi_decided(b, rfi_entry(1, 'h1000, 1'b0));
+    b = euf_ref_model::rfi_decided(b, rfi_word(1, 'h1000, 1'b0));
     check(!b.rfi_detected, "n = 0 never detects");
     b.mask = all_sources(b.cfg);
     b.cfg.detect = 1'b0;
-    b = euf_ref_model::rfi_decided(b, rfi_entry(800, 'h1000, 1'b0));
+    b = euf_ref_model::rfi_decided(b, rfi_word(800, 'h1000, 1'b0));
     check(!b.rfi_flag, "detect clear never detects");
 
     // Tone saturation and a zeroed rq block.
@@ -192,7 +203,7 @@
     b.cfg.zero = 1'b1;
     b.chan = 40;
     b.mask = 16'h0003;
-    b = euf_ref_model::rfi_decided(b, rfi_entry(0, 'h1000, 1'b1));
+    b = euf_ref_model::rfi_decided(b, rfi_word(0, 'h1000, 1'b1));
     check(b.rfi_saturated == 2 * 128, "clipped components of the two saturated tones");
     check(euf_ref_model::block_beat(b, 1) == '0, "zeroed rq beat");
     check(euf_ref_model::block_beat(b, 0)[101:96] == 6'b110001, "header fmt, flag and rq bits");
@@ -213,9 +224,12 @@
     int chans[6];
     int thr[6];
     bit want[6];
+    int frames;
+    // One frame at 4x4 keeps the run short, and the 2x2 runs add the second frame.
+    frames = (P > 4) ? 1 : 2;
     cfg = make_cfg(fmt, 0, 0, Channels, StartTs);
     cfg.detect = detect;
-    rfi_begin(cfg, 2, fmt ? "rfi_detect_44" : "rfi_detect_88");
+    rfi_begin(cfg, frames, fmt ? "rfi_detect_44" : "rfi_detect_88");
     amplitude = fmt ? 5 : 20;
     loud = (P > 4) ? 7 : 1;
     chans = '{49, 50, 83, 84, 100, 101};
@@ -234,13 +248,14 @@
     thr[5] += 1;
     want = '{detect, 1'b0, detect, 1'b0, detect, 1'b0};
     predict_from_plan(cfg);
-    for (int k = 0; k < 6; k++) rfi_set(cfg, chans[k], rfi_entry(thr[k], 'h1000, 1'b0));
+    for (int k = 0; k < 6; k++) rfi_set(cfg, chans[k], rfi_word(thr[k], 'h1000, 1'b0));
     rfi_go();
     for (int k = 0; k < 6; k++) begin
       expect_flag(cfg, StartTs, chans[k], want[k], "frame 0");
-      if (k < 2) expect_flag(cfg, StartTs + tsamples(fmt), chans[k], want[k], "frame 1");
+      if (k < 2 && frames > 1)
+        expect_flag(cfg, StartTs + tsamples(fmt), chans[k], want[k], "frame 1");
     end
-    check(euf_ref_model::exp_detected.sum() >= (detect ? 4 : 0), "detections aimed at");
+    check(euf_ref_model::exp_detected.sum() >= (detect ? 2 + frames : 0), "detections aimed at");
     if (!detect) check(euf_ref_model::exp_flag_total == 0, "no flag with detect clear");
     rfi_end(1'b1);
   endtask
@@ -258,8 +273,8 @@
     for (int c = 1; c < 4; c++)
       for (int s = 0; s < cfg.sources; s++) rfi_tone(s, chans[c], 30);
     thr = thr_at(cfg, StartTs, chans[1], all_sources(cfg));
-    entries = '{rfi_entry(0, 'h1000, 1'b1), rfi_entry(thr, 'h1000, 1'b1),
-                rfi_entry(thr + 1, 'h1000, 1'b1), rfi_entry(thr, 'h1000, 1'b0)};
+    entries = '{rfi_word(0, 'h1000, 1'b1), rfi_word(thr, 'h1000, 1'b1),
+                rfi_word(thr + 1, 'h1000, 1'b1), rfi_word(thr, 'h1000, 1'b0)};
     predict_from_plan(cfg);
     for (int k = 0; k < 4; k++) rfi_set(cfg, chans[k], entries[k]);
     rfi_go();
@@ -292,10 +307,10 @@
     end
     thr = thr_at(cfg, StartTs, chans[0], all_sources(cfg));
     predict_from_plan(cfg);
-    rfi_set(cfg, chans[0], rfi_entry(thr, 'h0C00, 1'b0));
-    rfi_set(cfg, chans[1], rfi_entry(thr + 1, 'h0C00, 1'b0));
-    rfi_set(cfg, chans[2], rfi_entry(0, 'h0800, 1'b1));
-    rfi_set(cfg, chans[3], rfi_entry(0, 'h0400, 1'b0));
+    rfi_set(cfg, chans[0], rfi_word(thr, 'h0C00, 1'b0));
+    rfi_set(cfg, chans[1], rfi_word(thr + 1, 'h0C00, 1'b0));
+    rfi_set(cfg, chans[2], rfi_word(0, 'h0800, 1'b1));
+    rfi_set(cfg, chans[3], rfi_word(0, 'h0400, 1'b0));
     rfi_go();
     for (int f = 0; f < 2; f++) begin
       expect_flag(cfg, StartTs + 4 * f, chans[0], 1'b1, "detected and zeroed");
@@ -331,7 +346,7 @@
     for (int k = 0; k < 8; k++)
       for (int s = 0; s < cfg.sources; s += 2) rfi_tone(s, chans[k], (s % 4 == 0) ? tones[k] : -tones[k]);
     predict_from_plan(cfg);
-    for (int k = 0; k < 8; k++) rfi_set(cfg, chans[k], rfi_entry(0, gains[k], 1'b0));
+    for (int k = 0; k < 8; k++) rfi_set(cfg, chans[k], rfi_word(0, gains[k], 1'b0));
     halves = 0;
     clip_high = 0;
     clip_low = 0;
@@ -386,9 +401,9 @@
     live = all_sources(cfg) & ~(16'h1 << dead_port);
     check(thr_at(cfg, last_ts, chans[0], live) == thr_all, "power per present source is fixed");
     predict_from_plan(cfg);
-    rfi_set(cfg, chans[0], rfi_entry(thr_all, 'h1000, 1'b0));
-    rfi_set(cfg, chans[1], rfi_entry(thr_all + 1, 'h1000, 1'b0));
-    rfi_set(cfg, chans[2], rfi_entry(thr_dead, 'h1000, 1'b0));
+    rfi_set(cfg, chans[0], rfi_word(thr_all, 'h1000, 1'b0));
+    rfi_set(cfg, chans[1], rfi_word(thr_all + 1, 'h1000, 1'b0));
+    rfi_set(cfg, chans[2], rfi_word(thr_dead, 'h1000, 1'b0));
     rfi_go();
     expect_flag(cfg, StartTs, chans[0], 1'b1, "full block at its threshold");
     expect_flag(cfg, last_ts, chans[0], 1'b1, "masked block at its threshold");
@@ -398,7 +413,7 @@
     expect_flag(cfg, last_ts, chans[2], 1'b0, "dead source's tone after it died");
     check(euf_ref_model::masked_cells.sum() > 0, "masked cells predicted");
     check_counters(1'b1, 1'b0);
-    rfi_check_counters();
+    rfi_expect_counters();
     check_monitors(1'b0);
   endtask
 
@@ -419,7 +434,7 @@
     predict_from_plan(cfg);
     euf_scoreboard::loss_allowed = 1'b1;
     // Group 0 to 3 at thr, channel 15 of group 1 forced as well.
-    for (int c = 0; c < 64; c++) rfi_set(cfg, c, rfi_entry(thr, 'h1000, c == 31));
+    for (int c = 0; c < 64; c++) rfi_set(cfg, c, rfi_word(thr, 'h1000, c == 31));
     rfi_go();
     n_zero_blocks = 0;
     n_zero_flagged = 0;
@@ -440,7 +455,7 @@
     check(n_zero_blocks > 0, "blocks with no source present were seen");
     check(n_full_flagged > 0, "blocks with their source present were flagged");
     check(euf_scoreboard::blocks_ok.sum() > 0, "blocks checked");
-    rfi_check_counters();
+    rfi_expect_counters();
     check_monitors(1'b0);
   endtask
 
@@ -449,8 +464,8 @@
   // in the round. One channel carries a full-scale tone at every source and sits exactly at its
   // threshold, so any cell left out of the power misses the flag, and another carries the strong
   // tone only in the slot-15 source, threshold just below the block's power. With dead set
-  // another source dies in frame 1, so the later blocks release by the drain bound, and a third
-  // channel carries the strong tone only in the dead source.
+  // another source dies in group 10 of frame 0, so the blocks of frame 1 release by the drain
+  // bound, and a third channel carries the strong tone only in the dead source.
   task automatic test_rfi_last_cell(bit dead);
     localparam int LinkTimeout = 512;
     int chans[3];
@@ -466,13 +481,13 @@
     last_src = -1;
     for (int s = 0; s < 16; s++) if (RefSched[s][15] == chans[1] % 16) last_src = s;
     dead_port = (last_src == 3) ? 4 : 3;
-    frames = dead ? 3 : 2;
+    frames = 2;
     cfg = make_cfg(1'b0, 0, 0, Channels, StartTs);
     cfg.detect = 1'b1;
     rfi_begin(cfg, frames, "rfi_last_cell", 96, dead ? LinkTimeout : 65535);
     if (dead) begin
-      plan[dead_port][1].action = FRAME_DIE;
-      plan[dead_port][1].die_beat = 1 + 128 * 10;
+      plan[dead_port][0].action = FRAME_DIE;
+      plan[dead_port][0].die_beat = 1 + 128 * 10;
     end
     for (int s = 0; s < 16; s++) begin
       rfi_tone(s, chans[0], 127);
@@ -480,13 +495,13 @@
       rfi_tone(s, chans[2], (s == dead_port) ? 127 : 3);
     end
     live = dead ? 16'hFFFF & ~(16'h1 << dead_port) : 16'hFFFF;
-    ts = StartTs + (dead ? 8 : 0);
+    ts = StartTs + (dead ? 4 : 0);
     thr[0] = thr_at(cfg, ts, chans[0], live);
     thr[1] = thr_at(cfg, ts, chans[1], live);
     thr[2] = thr_at(cfg, StartTs, chans[2], 16'hFFFF);
     check(thr[0] == 32258, $sformatf("full-scale threshold %0d", thr[0]));
     predict_from_plan(cfg);
-    for (int k = 0; k < 3; k++) rfi_set(cfg, chans[k], rfi_entry(thr[k], 'h1000, 1'b0));
+    for (int k = 0; k < 3; k++) rfi_set(cfg, chans[k], rfi_word(thr[k], 'h1000, 1'b0));
     rfi_go();
     // The threshold counts per present source, so with dead set the slot-15 tone is aimed at
     // the masked blocks only.
@@ -511,7 +526,7 @@
     check(u_rfi_mon.gap_min >= 5,
           $sformatf("a block released %0d cycles after its last tail", u_rfi_mon.gap_min));
     check_counters(1'b1, 1'b0);
-    rfi_check_counters();
+    rfi_expect_counters();
     check_monitors(1'b0);
   endtask
 

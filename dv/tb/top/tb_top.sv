@@ -376,6 +376,7 @@ module tb_top;
       .apb_pwrite (apb_pwrite),
       .apb_paddr  (apb_paddr),
       .apb_pwdata (apb_pwdata),
+      .apb_pstrb  (apb_pstrb),
       .apb_pready (apb_pready),
       .apb_pslverr(apb_pslverr)
   );
