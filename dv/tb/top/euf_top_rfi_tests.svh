@@ -211,6 +211,46 @@
     check(euf_ref_model::block_beat(b, 1) == {16{8'h77}}, "requantized +127 tone");
     check(euf_ref_model::block_beat(b, 2) == {16{8'h99}}, "requantized -128 tone");
     rfi_tone_clear();
+
+    // Scoreboard probe: a forced rq block whose header lacks the flag, one with a data beat off
+    // by one bit, and a correct one. The first two must be counted bad.
+    begin
+      euf_ref_model::block_t probe;
+      bit [127:0] beat;
+      bit [31:0] forced;
+      bit watch;
+      watch = euf_scoreboard::release_watch;
+      euf_scoreboard::release_watch = 1'b0;
+      euf_ref_model::clear();
+      euf_scoreboard::clear();
+      forced = rfi_word(0, 'h0C00, 1'b1);
+      euf_ref_model::rfi_write(0, 0, forced, 0, 0);
+      probe.cfg = make_cfg(1'b0, 0, 0, Channels, StartTs);
+      probe.cfg.rq = 1'b1;
+      probe.port = 0;
+      probe.chan = 0;
+      probe.mask = all_sources(probe.cfg);
+      for (int k = 0; k < 3; k++) begin
+        probe.ts = StartTs + 4 * k;
+        euf_ref_model::expected[0].push_back(probe);
+      end
+      for (int k = 0; k < 3; k++) begin
+        probe.ts = StartTs + 4 * k;
+        for (int d = 0; d < euf_ref_model::block_beats(probe.cfg); d++) begin
+          beat = euf_ref_model::block_beat(euf_ref_model::rfi_decided(probe, forced), d);
+          if (k == 0 && d == 0) beat[100] = 1'b0;
+          if (k == 1 && d == 3) beat[9] = ~beat[9];
+          euf_scoreboard::beat(0, beat, d == euf_ref_model::block_beats(probe.cfg) - 1);
+        end
+      end
+      check(euf_scoreboard::blocks_bad[0] == 2 && euf_scoreboard::blocks_ok[0] == 1,
+            $sformatf("scoreboard probe: %0d bad and %0d good blocks, expected 2 and 1",
+                      euf_scoreboard::blocks_bad[0], euf_scoreboard::blocks_ok[0]));
+      check(euf_ref_model::exp_forced[0] == 3, "forced probe blocks counted");
+      euf_scoreboard::clear();
+      euf_ref_model::clear();
+      euf_scoreboard::release_watch = watch;
+    end
     euf_scoreboard::lenient = 1'b1;
   endtask
 
