@@ -60,7 +60,8 @@ module euf_rfi_mon #(
           if (tail_source.exists(tail_key)) begin
             last_source[block_key] = tail_source[tail_key];
             tail_to_release[block_key] = cycle - tail_cycle[tail_key];
-            if (cycle - tail_cycle[tail_key] < gap_min) gap_min = int'(cycle - tail_cycle[tail_key]);
+            if (cycle - tail_cycle[tail_key] < gap_min)
+              gap_min = int'(cycle - tail_cycle[tail_key]);
             tail_source.delete(tail_key);
             tail_cycle.delete(tail_key);
           end

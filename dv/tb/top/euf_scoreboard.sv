@@ -108,11 +108,15 @@ package euf_scoreboard;
 
   // Flag bit of the block's header as seen, -1 while the block has not been checked.
   function automatic int seen_flag(int port, longint unsigned ts, int chan);
-    return header_flag.exists(flag_key(port, ts, chan)) ? header_flag[flag_key(port, ts, chan)] : -1;
+    bit [95:0] k;
+    k = flag_key(port, ts, chan);
+    return header_flag.exists(k) ? header_flag[k] : -1;
   endfunction
 
   function automatic int seen_mask(int port, longint unsigned ts, int chan);
-    return header_mask.exists(flag_key(port, ts, chan)) ? header_mask[flag_key(port, ts, chan)] : -1;
+    bit [95:0] k;
+    k = flag_key(port, ts, chan);
+    return header_mask.exists(k) ? header_mask[k] : -1;
   endfunction
 
   // Candidate blocks for the block that starts at the port, from its release cycle.
@@ -126,7 +130,8 @@ package euf_scoreboard;
     if (release_watch) begin
       found = -1;
       for (int i = 0; i < releases[port].size(); i++) begin
-        if (releases[port][i].ts == current[port].ts && releases[port][i].chan == current[port].chan) begin
+        if (releases[port][i].ts == current[port].ts &&
+            releases[port][i].chan == current[port].chan) begin
           found = i;
           break;
         end

@@ -384,7 +384,8 @@
     for (int k = 0; k < 8; k++) chans[k] = 16 * (3 + k) + k;
     // Half the sources carry a tone, the rest random data.
     for (int k = 0; k < 8; k++)
-      for (int s = 0; s < cfg.sources; s += 2) rfi_tone(s, chans[k], (s % 4 == 0) ? tones[k] : -tones[k]);
+      for (int s = 0; s < cfg.sources; s += 2)
+        rfi_tone(s, chans[k], (s % 4 == 0) ? tones[k] : -tones[k]);
     predict_from_plan(cfg);
     for (int k = 0; k < 8; k++) rfi_set(cfg, chans[k], rfi_word(0, gains[k], 1'b0));
     halves = 0;
@@ -553,15 +554,16 @@
       end
     end
     if (dead) begin
-      expect_flag(cfg, ts, chans[1], 1'b1, "strong tone in a live source, released by the drain bound");
+      expect_flag(cfg, ts, chans[1], 1'b1, "strong tone in a live source, drain-bound release");
       expect_flag(cfg, StartTs, chans[2], 1'b1, "strong tone in a source before it died");
       expect_flag(cfg, ts, chans[2], 1'b0, "strong tone in the dead source");
     end
     last_seen = 0;
     for (int f = 0; f < frames; f++)
       last_seen += (u_rfi_mon.source_last(chans[1] % 16, StartTs + 4 * f, chans[1]) == last_src);
-    $display("last cell: channel %0d, slot-15 source %0d was last in %0d of %0d blocks, shortest tail to release %0d cycles",
-             chans[1], last_src, last_seen, frames, u_rfi_mon.gap_min);
+    $display("last cell: channel %0d, slot-15 source %0d was last in %0d of %0d blocks",
+             chans[1], last_src, last_seen, frames);
+    $display("last cell: shortest tail to release %0d cycles", u_rfi_mon.gap_min);
     if (!dead) check(last_seen > 0, "the strong-tone cell completed its block last");
     check(u_rfi_mon.gap_min >= 5,
           $sformatf("a block released %0d cycles after its last tail", u_rfi_mon.gap_min));

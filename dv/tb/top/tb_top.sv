@@ -350,7 +350,8 @@ module tb_top;
   assign obs_rnd_ts = u_dut.gen_tile[0].u_tile.rnd_ts;
   assign obs_rnd_group = u_dut.gen_tile[0].u_tile.rnd_group;
   for (genvar t = 0; t < P; t++) begin : gen_rel_obs
-    assign obs_rel_fire[t] = u_dut.gen_tile[t].u_tile.rel_valid & u_dut.gen_tile[t].u_tile.rel_ready;
+    assign obs_rel_fire[t] = u_dut.gen_tile[t].u_tile.rel_valid
+        & u_dut.gen_tile[t].u_tile.rel_ready;
     assign obs_rel_ts[t*64+:64] = u_dut.gen_tile[t].u_tile.rel_ts;
     assign obs_rel_chan[t*13+:13] = u_dut.gen_tile[t].u_tile.rel_chan;
   end
