@@ -12,7 +12,9 @@ module euf_power_mon #(
     input logic [      P-1:0] en_stg,
     input logic [      P-1:0] en_inj,
     input logic [      P-1:0] en_ejc,
-    input logic [      P-1:0] en_seq
+    input logic [      P-1:0] en_seq,
+    input logic [      P-1:0] en_rfi,
+    input logic [      P-1:0] en_rq
 );
 
   // Unit and bus indices of the tables below.
@@ -21,7 +23,9 @@ module euf_power_mon #(
   localparam int UnitInj = 2;
   localparam int UnitEjc = 3;
   localparam int UnitSeq = 4;
-  localparam int Units = 5;
+  localparam int UnitRfi = 5;
+  localparam int UnitRq = 6;
+  localparam int Units = 7;
   localparam int WideStg = 0;
   localparam int WideEjc = 1;
   localparam int WideSeq = 2;
@@ -84,7 +88,9 @@ module euf_power_mon #(
       UnitStg: return en_stg[t];
       UnitInj: return en_inj[t];
       UnitEjc: return en_ejc[t];
-      default: return en_seq[t];
+      UnitSeq: return en_seq[t];
+      UnitRfi: return en_rfi[t];
+      default: return en_rq[t];
     endcase
   endfunction
 

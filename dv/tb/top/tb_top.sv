@@ -195,6 +195,8 @@ module tb_top;
   logic [           P-1:0] obs_en_inj;
   logic [           P-1:0] obs_en_ejc;
   logic [           P-1:0] obs_en_seq;
+  logic [           P-1:0] obs_en_rfi;
+  logic [           P-1:0] obs_en_rq;
   // Each wide bus is carried at a bound of its own and zero-extended to the monitor's width only
   // where it is compared. Wires of the monitor's width, updated whenever a bus changed, took
   // about an eighth of a full-size run.
@@ -216,6 +218,8 @@ module tb_top;
   assign obs_en_inj = '0;
   assign obs_en_ejc = '0;
   assign obs_en_seq = '0;
+  assign obs_en_rfi = '0;
+  assign obs_en_rq = '0;
 `else
   for (genvar t = 0; t < P; t++) begin : gen_power_obs
     assign obs_hop[t*`EUF_NPORT+:`EUF_NPORT] = u_dut.gen_tile[t].u_tile.u_rtr.obs_hop;
@@ -226,6 +230,8 @@ module tb_top;
     assign obs_en_inj[t] = u_dut.gen_tile[t].u_tile.u_pwr.obs_en_inj;
     assign obs_en_ejc[t] = u_dut.gen_tile[t].u_tile.u_pwr.obs_en_ejc;
     assign obs_en_seq[t] = u_dut.gen_tile[t].u_tile.u_pwr.obs_en_seq;
+    assign obs_en_rfi[t] = u_dut.gen_tile[t].u_tile.u_pwr.obs_en_rfi;
+    assign obs_en_rq[t] = u_dut.gen_tile[t].u_tile.u_pwr.obs_en_rq;
 
     // The wide buses are sampled only for the tiles a test watches. A bus wider than its bound
     // stops the run, so that no bit escapes the count.
@@ -274,7 +280,9 @@ module tb_top;
       .en_stg(obs_en_stg),
       .en_inj(obs_en_inj),
       .en_ejc(obs_en_ejc),
-      .en_seq(obs_en_seq)
+      .en_seq(obs_en_seq),
+      .en_rfi(obs_en_rfi),
+      .en_rq (obs_en_rq)
   );
 
   // FUNCTIONAL COVERAGE
