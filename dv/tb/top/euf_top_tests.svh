@@ -589,5 +589,6 @@
   `include "euf_top_weak_tests.svh"
   `include "euf_top_fcov_tests.svh"
   `include "euf_top_gap_tests.svh"
+  `include "euf_top_rfi_ctl_tests.svh"
 
 `undef EUF_TOP_TEST
