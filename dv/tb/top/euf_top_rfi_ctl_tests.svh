@@ -96,10 +96,10 @@
         `EUF_RT_DEFAULT;
   endfunction
 
-  function automatic bit [31:0] rfi_entry(bit force, int thr, int gain);
+  function automatic bit [31:0] rfi_entry(bit forced, int thr, int gain);
     bit [31:0] v;
     v = '0;
-    v[`EUF_RT_FORCE_BIT] = force;
+    v[`EUF_RT_FORCE_BIT] = forced;
     v[`EUF_RT_THR_LSB+:`EUF_RT_THR_W] = thr[`EUF_RT_THR_W-1:0];
     v[`EUF_RT_GAIN_LSB+:`EUF_RT_GAIN_W] = gain[`EUF_RT_GAIN_W-1:0];
     return v;
@@ -914,16 +914,16 @@
     $display("rfi reset: read of entry 0 at tile 5 from the first cycle after the reset in traffic took %0d cycles",
              cycles);
     rfi_index[5] = 1;
-    for (int t = 0; t < P; t++) begin
-      u_apb.read_expect(u_apb.tile_addr(t, `EUF_TA_DETECTED), 0, "DETECTED after reset");
-      u_apb.read_expect(u_apb.tile_addr(t, `EUF_TA_FORCED), 0, "FORCED after reset");
-      u_apb.read_expect(u_apb.tile_addr(t, `EUF_TA_SATURATED), 0, "SATURATED after reset");
-    end
     rfi_reset_flag_errors = 0;
     rfi_reset_headers = 0;
     rfi_reset_watch = 1'b1;
     rfi_egress_clear();
     rfi_start_run(cfg);
+    for (int t = 0; t < P; t++) begin
+      u_apb.read_expect(u_apb.tile_addr(t, `EUF_TA_DETECTED), 0, "DETECTED after reset");
+      u_apb.read_expect(u_apb.tile_addr(t, `EUF_TA_FORCED), 0, "FORCED after reset");
+      u_apb.read_expect(u_apb.tile_addr(t, `EUF_TA_SATURATED), 0, "SATURATED after reset");
+    end
     // Table traffic after the reset, under traffic: a forced entry of group 50 at tile 3.
     rfi_set_index(3, 100);
     rfi_write_next(3, rfi_entry(1'b1, 0, 16'h0300));
@@ -950,7 +950,7 @@
   // of every group, which use table entries 2g and 2g + 1 in that order, so one pass of
   // RFI_ENTRY writes follows the releases. Each write is aimed at the release of its own entry,
   // predicted from the release of the same offset one round earlier, and shifted by a sweep so
-  // that releases fall before the setup phase, inside the access and at or after PREADY. Every
+  // that releases fall before the setup phase, during the access and at or after PREADY. Every
   // write flips the entry between forced with zeroing and plain with another gain, so the
   // scoreboard sees which value each block used.
   task automatic test_rfi_table_race();
@@ -961,7 +961,7 @@
     longint w_setup[$];
     longint w_done[$];
     int w_entry[$];
-    int before, inside, after, near_before, near_after, duration, longest;
+    int early, during, late, near_before, near_after, duration, longest;
     longint target;
     if (P != 16) $fatal(1, "test %s needs the 4x4 array", test_name);
     cfg = rfi_cfg(1'b0, 2, 1, 1'b1, 1'b1, 1'b1);
@@ -1004,9 +1004,9 @@
     rfi_watch = 1'b0;
 
     // Release n at the tile is entry n mod 128 of frame n / 128, the one write n aimed at.
-    before = 0;
-    inside = 0;
-    after = 0;
+    early = 0;
+    during = 0;
+    late = 0;
     near_before = 0;
     near_after = 0;
     longest = 0;
@@ -1022,18 +1022,18 @@
                       rfi_rel_entry[Tile][i], i, w_entry[i]));
       r = rfi_rel_cycle[Tile][i];
       if (r < w_setup[i]) begin
-        before++;
+        early++;
         if (w_setup[i] - r <= 16) near_before++;
       end else if (r < w_done[i]) begin
-        inside++;
+        during++;
       end else begin
-        after++;
+        late++;
         if (r - w_done[i] <= 16) near_after++;
       end
     end
     $display("rfi table race: %0d writes at tile %0d; release before the setup phase %0d (%0d within 16 cycles), during the access %0d, at or after PREADY %0d (%0d within 16 cycles); longest write %0d cycles",
-             w_setup.size(), Tile, before, near_before, inside, after, near_after, longest);
-    check(inside >= 20, $sformatf("only %0d releases inside a write to their entry", inside));
+             w_setup.size(), Tile, early, near_before, during, late, near_after, longest);
+    check(during >= 20, $sformatf("only %0d releases during a write to their entry", during));
     check(near_before >= 10, $sformatf("only %0d releases just before a write", near_before));
     check(near_after >= 10, $sformatf("only %0d releases just after a write", near_after));
     check_counters(1'b1, 1'b1);
