@@ -2,7 +2,7 @@
   localparam int RfiEntries = 16384 / P;  // channel table entries per tile
   localparam int RfiThr88 = 10923;  // mean power per source of random 8+8 spectra, in units of 64
   localparam int RfiThr44 = 86;  // the same at 4+4
-  localparam int RfiHeaderDelay = 7;  // release to header valid, sequencer empty
+  localparam int RfiHeaderDelay = 6;  // release to header valid, sequencer empty
   localparam int RfiTailToRelease = 5;  // earliest release after the completing tail
   localparam int EnRfi = 5;  // units of the power monitor's enable table
   localparam int EnRq = 6;
