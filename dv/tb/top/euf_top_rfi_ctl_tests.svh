@@ -76,10 +76,20 @@
     if (apb_psel === 1'b1 && apb_penable === 1'b1 && apb_pready === 1'b1) rfi_done_cycle <= cycle;
   end
 
-  // Bench copy of the tables and of every tile's RFI_INDEX since the last reset
+  // Bench copy of the tables and of every tile's RFI_INDEX since the last reset, and the writes
+  // in order with their cycles, which rfi_replay gives the model again after a prediction.
+  typedef struct {
+    int        tile;
+    int        index;
+    bit [31:0] value;
+    longint    setup;
+    longint    done;
+  } rfi_log_t;
+
   bit [31:0] rfi_shadow[int];
   int        rfi_index[P];
   int        rfi_table_writes = 0;
+  rfi_log_t  rfi_log[$];
 
   function automatic int rfi_key(int tile, int index);
     return tile * 4096 + index;
@@ -87,8 +97,28 @@
 
   function automatic void rfi_forget();
     rfi_shadow.delete();
+    rfi_log.delete();
     for (int t = 0; t < P; t++) rfi_index[t] = 0;
     euf_ref_model::rfi_reset();
+  endfunction
+
+  function automatic void rfi_record(int tile, int index, bit [31:0] value, longint setup,
+                                     longint done);
+    rfi_log_t w;
+    w.tile = tile;
+    w.index = index;
+    w.value = value;
+    w.setup = setup;
+    w.done = done;
+    rfi_log.push_back(w);
+    euf_ref_model::rfi_write(tile, index, value, setup, done);
+  endfunction
+
+  // The model forgets its table when it predicts.
+  function automatic void rfi_replay();
+    foreach (rfi_log[i])
+      euf_ref_model::rfi_write(rfi_log[i].tile, rfi_log[i].index, rfi_log[i].value,
+                               rfi_log[i].setup, rfi_log[i].done);
   endfunction
 
   function automatic bit [31:0] rfi_expected(int tile, int index);
@@ -117,7 +147,7 @@
     u_apb.transfer(1'b1, u_apb.tile_addr(tile, `EUF_TA_RFI_ENTRY), value, 4'hF, unused, err);
     check(!err, $sformatf("tile %0d RFI_ENTRY write of entry %0d refused", tile, rfi_index[tile]));
     if (err) return;
-    euf_ref_model::rfi_write(tile, rfi_index[tile], value, rfi_setup_cycle, rfi_done_cycle);
+    rfi_record(tile, rfi_index[tile], value, rfi_setup_cycle, rfi_done_cycle);
     rfi_shadow[rfi_key(tile, rfi_index[tile])] = value;
     rfi_index[tile] = (rfi_index[tile] + 1) % RfiEntries;
     rfi_table_writes++;
@@ -858,7 +888,7 @@
           $sformatf("first write after reset took %0d cycles, bound %0d", cycles, TileAccessBound));
     $display("rfi reset: write of entry 0 at tile 0 from the first cycle after reset took %0d cycles",
              cycles);
-    if (!err) euf_ref_model::rfi_write(0, 0, 32'h8123_1234, rfi_setup_cycle, rfi_done_cycle);
+    if (!err) rfi_record(0, 0, 32'h8123_1234, rfi_setup_cycle, rfi_done_cycle);
     rfi_shadow[rfi_key(0, 0)] = 32'h8123_1234;
     rfi_index[0] = 1;
     rfi_expect_index(0, "after the first write");
@@ -1175,7 +1205,24 @@
                                       offset, value));
       end
     end
+
+    // One frame from P/4 sources with rq and detect, so that the last tile's releases use the
+    // entries of the full pass.
+    cfg = rfi_cfg(1'b0, 2, 0, 1'b1, 1'b1, 1'b0);
+    rfi_start_run(cfg);
+    clear_plan();
+    plan_streams(cfg.sources, StartTs, 1, cfg.fmt, Channels);
+    predict_from_plan(cfg);
+    rfi_replay();
+    rfi_egress_clear();
+    feng_go = 1'b1;
+    wait_traffic();
+    check_counters(1'b1, 1'b1);
+    rfi_check_counters(1'b0, 1'b1);
+    check(rfi_flagged[full_tile] > 0,
+          $sformatf("no block flagged at tile %0d, whose every entry was written", full_tile));
     rfi_check_access_bound();
+    check_monitors(1'b0);
   endtask
 
   // Counters and the RFI interrupt. Nothing is flagged while the table holds the default. Then
