@@ -716,7 +716,7 @@
         if (d == RfiTailToRelease) at_limit += rfi_tail_hist[d];
         if (d < shortest) shortest = d;
       end
-      $display("rfi latency (%s): %0d blocks completed by a tail, released %0d to ... cycles after it, %0d at the earliest %0d; %0d releases not matched to their tails",
+      $display("rfi latency (%s): %0d blocks completed by a tail, the earliest released %0d cycles after it, %0d at the limit of %0d; %0d releases not matched to their tails",
                names[run], total, shortest, at_limit, RfiTailToRelease, rfi_tail_unmatched);
       check(total >= 100, $sformatf("%s: only %0d blocks matched to their tails", names[run], total));
       check(shortest == RfiTailToRelease,
