@@ -648,25 +648,28 @@
 
   // EGRESS LATENCY
   // Four sources into every egress port, so that every release finds the sequencer empty, in
-  // three runs on the same skew: no RFI bits, rq with detect, and 4+4 with detect and zero. A
-  // header released into an empty sequencer is valid exactly 7 cycles after its release, and a
-  // block that a cell completes is released no earlier than 5 cycles after that cell's tail,
-  // with 5 reached.
+  // five runs on the same skew: 8+8 without RFI bits, with rq and detect, and with detect and
+  // zero, then 4+4 without RFI bits and with detect and zero. A header released into an empty
+  // sequencer is valid exactly 6 cycles after its release in every mode, and a block that a
+  // cell completes is released no earlier than 5 cycles after that cell's tail, with 5 reached.
   task automatic test_rfi_latency();
     localparam int Frames = 2;
     int skew[P];
     int total;
     int at_limit;
     int shortest;
-    string names[3];
+    string names[5];
     if (P != 16) $fatal(1, "test %s needs the 4x4 array", test_name);
-    names = '{"no RFI bits", "rq and detect", "4+4, detect and zero"};
+    names = '{"8+8, no RFI bits", "8+8, rq and detect", "8+8, detect and zero",
+              "4+4, no RFI bits", "4+4, detect and zero"};
     for (int p = 0; p < P; p++) skew[p] = $urandom % 33;
-    watchdog_limit = 3 * (longint'(Frames + 2) * 8704 + 30000);
-    for (int run = 0; run < 3; run++) begin
+    watchdog_limit = 5 * (longint'(Frames + 2) * 8704 + 30000);
+    for (int run = 0; run < 5; run++) begin
       case (run)
         0: cfg = rfi_cfg(1'b0, 2, 0, 1'b0, 1'b0, 1'b0);
         1: cfg = rfi_cfg(1'b0, 2, 0, 1'b1, 1'b1, 1'b0);
+        2: cfg = rfi_cfg(1'b0, 2, 0, 1'b0, 1'b1, 1'b1);
+        3: cfg = rfi_cfg(1'b1, 2, 0, 1'b0, 1'b0, 1'b0);
         default: cfg = rfi_cfg(1'b1, 2, 0, 1'b0, 1'b1, 1'b1);
       endcase
       $display("rfi latency, run %0d: %s", run, rfi_name(cfg));
@@ -678,7 +681,7 @@
       plan_streams(cfg.sources, StartTs, Frames, cfg.fmt, Channels);
       for (int p = 0; p < P; p++) port_start_delay[p] = skew[p];
       predict_from_plan(cfg);
-      if (run != 0) rfi_fill({"rfi_latency_table_", names[run]}, 0, 32);
+      if (cfg.detect) rfi_fill({"rfi_latency_table_", names[run]}, 0, 32);
       rfi_egress_clear();
       rfi_latency_clear();
       rfi_tail_sources = cfg.sources;
@@ -687,7 +690,7 @@
       wait_traffic();
       rfi_watch = 1'b0;
       check_counters(1'b1, 1'b1);
-      if (run != 0) rfi_check_counters(1'b1, cfg.rq);
+      if (cfg.detect) rfi_check_counters(1'b1, cfg.rq);
 
       total = 0;
       at_limit = 0;
