@@ -126,7 +126,7 @@
         `EUF_RT_DEFAULT;
   endfunction
 
-  function automatic bit [31:0] rfi_entry(bit forced, int thr, int gain);
+  function automatic bit [31:0] rfi_word(bit forced, int thr, int gain);
     bit [31:0] v;
     v = '0;
     v[`EUF_RT_FORCE_BIT] = forced;
@@ -193,7 +193,7 @@
       3: gain = 16'h0000;
       default: gain = rfi_draw(65536);
     endcase
-    return rfi_entry(rfi_draw(6) == 0, thr, gain);
+    return rfi_word(rfi_draw(6) == 0, thr, gain);
   endfunction
 
   // Entries first to first + count - 1 at every tile. Tiles e and e + P/2 get the same value, as
@@ -266,7 +266,7 @@
   // COUNTERS
   // DETECTED, FORCED and SATURATED against the model. Each tile flags only the blocks of its own
   // port, so DETECTED + FORCED must also equal the flagged headers seen there.
-  task automatic rfi_check_counters(bit require_flags, bit require_saturation);
+  task automatic rfi_ctl_counters(bit require_flags, bit require_saturation);
     bit [31:0] detected, forced, saturated;
     longint total_detected, total_forced, total_saturated;
     total_detected = 0;
@@ -513,7 +513,7 @@
           $sformatf("ingress tready low in %0d cycles", u_mon.ready_low_cycles));
     wait_traffic();
     check_counters(1'b1, 1'b1);
-    rfi_check_counters(cfg.detect, cfg.rq);
+    rfi_ctl_counters(cfg.detect, cfg.rq);
     if (cfg.rq) check(rfi_requant.sum() == rfi_headers.sum(), "a block left without rq");
     if (cfg.zero) check(rfi_zeroed.sum() == rfi_flagged.sum(), "a flagged block left with data");
     rfi_check_access_bound();
@@ -564,7 +564,7 @@
         max_plain = u_mon.latency_max;
         mean_plain = real'(u_mon.latency_sum) / real'(u_mon.latency_count);
       end else begin
-        rfi_check_counters(1'b1, 1'b1);
+        rfi_ctl_counters(1'b1, 1'b1);
         $display("rfi target 2: cell latency max %0d, mean %0.2f cycles with rq and detect; max %0d, mean %0.2f without",
                  u_mon.latency_max,
                  real'(u_mon.latency_sum) / real'(u_mon.latency_count), max_plain, mean_plain);
@@ -642,7 +642,7 @@
           $sformatf("ingress tready low in %0d cycles", u_mon.ready_low_cycles));
     wait_traffic();
     check_counters(1'b1, 1'b1);
-    rfi_check_counters(1'b1, 1'b1);
+    rfi_ctl_counters(1'b1, 1'b1);
     check_monitors(1'b0);
   endtask
 
@@ -690,7 +690,7 @@
       wait_traffic();
       rfi_watch = 1'b0;
       check_counters(1'b1, 1'b1);
-      if (cfg.detect) rfi_check_counters(1'b1, cfg.rq);
+      if (cfg.detect) rfi_ctl_counters(1'b1, cfg.rq);
 
       total = 0;
       at_limit = 0;
@@ -797,7 +797,7 @@
           $sformatf("ingress tready low in %0d cycles", u_mon.ready_low_cycles));
     check_counters(1'b1, 1'b1);
     expect_no_events();
-    rfi_check_counters(1'b1, 1'b1);
+    rfi_ctl_counters(1'b1, 1'b1);
     check_monitors(1'b0);
     check_activations(expected_cfgs);
   endtask
@@ -857,7 +857,7 @@
     rfi_forget();
     for (int t = 0; t < P; t += P - 1) begin
       rfi_set_index(t, 0);
-      for (int k = 0; k < 4; k++) rfi_write_next(t, rfi_entry(1'b1, 100 + k, 16'h0200 + k));
+      for (int k = 0; k < 4; k++) rfi_write_next(t, rfi_word(1'b1, 100 + k, 16'h0200 + k));
       rfi_set_index(t, 0);
       for (int k = 0; k < 4; k++) rfi_read_next(t, "written before the reset");
     end
@@ -907,7 +907,7 @@
     predict_from_plan(cfg);
     for (int t = 0; t < P; t++) begin
       rfi_set_index(t, 0);
-      for (int k = 0; k < 16; k++) rfi_write_next(t, rfi_entry(1'b1, 0, 16'h0180 + 16 * k + t));
+      for (int k = 0; k < 16; k++) rfi_write_next(t, rfi_word(1'b1, 0, 16'h0180 + 16 * k + t));
     end
     rfi_egress_clear();
     feng_go = 1'b1;
@@ -959,7 +959,7 @@
     end
     // Table traffic after the reset, under traffic: a forced entry of group 50 at tile 3.
     rfi_set_index(3, 100);
-    rfi_write_next(3, rfi_entry(1'b1, 0, 16'h0300));
+    rfi_write_next(3, rfi_word(1'b1, 0, 16'h0300));
     rfi_set_index(3, 100);
     rfi_read_next(3, "written after the reset");
     wait_traffic();
@@ -973,7 +973,7 @@
           $sformatf("%0d blocks flagged by entries written before the reset",
                     rfi_reset_flag_errors));
     check_counters(1'b0, 1'b0);
-    rfi_check_counters(1'b0, 1'b1);
+    rfi_ctl_counters(1'b0, 1'b1);
     rfi_check_access_bound();
     check_monitors(1'b0);
   endtask
@@ -1025,8 +1025,8 @@
         target = rfi_rel_cycle[Tile][k-2] + Round - duration / 2 + ((k * 37) % 64) - 32;
         wait_until(target);
       end
-      value = ((k / PerFrame) % 2 == 0) ? rfi_entry(1'b1, 0, 16'h00E0 + entry) :
-          rfi_entry(1'b0, 0, 16'h0100 + entry);
+      value = ((k / PerFrame) % 2 == 0) ? rfi_word(1'b1, 0, 16'h00E0 + entry) :
+          rfi_word(1'b0, 0, 16'h0100 + entry);
       rfi_write_next(Tile, value);
       w_setup.push_back(rfi_setup_cycle);
       w_done.push_back(rfi_done_cycle);
@@ -1070,7 +1070,7 @@
     check(near_before >= 10, $sformatf("only %0d releases just before a write", near_before));
     check(near_after >= 10, $sformatf("only %0d releases just after a write", near_after));
     check_counters(1'b1, 1'b1);
-    rfi_check_counters(1'b0, 1'b1);
+    rfi_ctl_counters(1'b0, 1'b1);
     check(rfi_flagged[Tile] > 0, "no block flagged at the tile under test");
     rfi_check_access_bound();
     check_monitors(1'b0);
@@ -1221,7 +1221,7 @@
     feng_go = 1'b1;
     wait_traffic();
     check_counters(1'b1, 1'b1);
-    rfi_check_counters(1'b0, 1'b1);
+    rfi_ctl_counters(1'b0, 1'b1);
     check(rfi_flagged[full_tile] > 0,
           $sformatf("no block flagged at tile %0d, whose every entry was written", full_tile));
     rfi_check_access_bound();
@@ -1279,7 +1279,7 @@
     end
     wait_traffic();
     check_counters(1'b1, 1'b1);
-    rfi_check_counters(1'b1, 1'b1);
+    rfi_ctl_counters(1'b1, 1'b1);
 
     // Mask, W1C of the other causes, W1C of RFI
     u_apb.read_expect(`EUF_RA_IRQ_STATUS, 32'h1 << `EUF_IRQ_RFI, "IRQ_STATUS after the traffic");
