@@ -995,6 +995,7 @@
     longint w_done[$];
     int w_entry[$];
     int early, during, late, near_before, near_after, duration, longest;
+    int took_new, order_bad, new_before_done;
     longint target;
     if (P != 16) $fatal(1, "test %s needs the 4x4 array", test_name);
     cfg = rfi_cfg(1'b0, 2, 1, 1'b1, 1'b1, 1'b1);
@@ -1022,7 +1023,8 @@
         while (rfi_rel_cycle[Tile].size() < k - 1 && cycle < watchdog_limit) @(posedge clk);
         // The release of the same offset one round earlier, one round on, less half an access
         // and a sweep of -32 to +31 cycles.
-        target = rfi_rel_cycle[Tile][k-2] + Round - duration / 2 + ((k * 37) % 64) - 32;
+        target = rfi_rel_cycle[Tile][k-2] + Round - duration / 2 + ((k * 37 + (k / PerFrame) * 23) % 64)
+                 - 32;
         wait_until(target);
       end
       value = ((k / PerFrame) % 2 == 0) ? rfi_word(1'b1, 0, 16'h00E0 + entry) :
@@ -1036,7 +1038,12 @@
     wait_traffic();
     rfi_watch = 1'b0;
 
-    // Release n at the tile is entry n mod 128 of frame n / 128, the one write n aimed at.
+    // Release n at the tile is entry n mod 128 of frame n / 128, the one write n aimed at. The
+    // flag of its header shows which value it used, since detection is off at threshold 0 and
+    // the write of frame f sets force for even f and clears it for odd f.
+    took_new = 0;
+    order_bad = 0;
+    new_before_done = 0;
     early = 0;
     during = 0;
     late = 0;
@@ -1054,18 +1061,41 @@
             $sformatf("release %0d used entry %0d, write %0d aimed at entry %0d", i,
                       rfi_rel_entry[Tile][i], i, w_entry[i]));
       r = rfi_rel_cycle[Tile][i];
-      if (r < w_setup[i]) begin
-        early++;
-        if (w_setup[i] - r <= 16) near_before++;
-      end else if (r < w_done[i]) begin
-        during++;
-      end else begin
-        late++;
-        if (r - w_done[i] <= 16) near_after++;
+      begin
+        int frame, seen;
+        bit used_new;
+        frame = i / PerFrame;
+        seen = euf_scoreboard::seen_flag(Tile, StartTs + longint'(4 * frame), 8 * w_entry[i]);
+        used_new = (seen == ((frame % 2 == 0) ? 1 : 0));
+        if (seen < 0) note_fail($sformatf("write %0d: block of entry %0d never checked", i,
+                                          w_entry[i]));
+        if (r < w_setup[i]) begin
+          early++;
+          if (w_setup[i] - r <= 16) near_before++;
+          if (used_new) order_bad++;
+        end else if (r < w_done[i]) begin
+          during++;
+          if (used_new) begin
+            took_new++;
+            if (r + RfiHeaderDelay < w_done[i]) begin
+              new_before_done++;
+              $display("write %0d to entry %0d: setup %0d, PREADY %0d, release %0d took the new value, header %0d cycles before PREADY",
+                       i, w_entry[i], w_setup[i], w_done[i], r, w_done[i] - r - RfiHeaderDelay);
+            end
+          end
+        end else begin
+          late++;
+          if (r - w_done[i] <= 16) near_after++;
+          if (!used_new) order_bad++;
+        end
       end
     end
     $display("rfi table race: %0d writes at tile %0d; release before the setup phase %0d (%0d within 16 cycles), during the access %0d, at or after PREADY %0d (%0d within 16 cycles); longest write %0d cycles",
              w_setup.size(), Tile, early, near_before, during, late, near_after, longest);
+    $display("rfi table race: of the releases during a write %0d took the new value, %0d of them with the header before PREADY; %0d releases broke the ordering rule by their header flag",
+             took_new, new_before_done, order_bad);
+    check(order_bad == 0, $sformatf("%0d releases used the value the ordering rule forbids",
+                                    order_bad));
     check(during >= 20, $sformatf("only %0d releases during a write to their entry", during));
     check(near_before >= 10, $sformatf("only %0d releases just before a write", near_before));
     check(near_after >= 10, $sformatf("only %0d releases just after a write", near_after));
