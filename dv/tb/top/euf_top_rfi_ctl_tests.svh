@@ -1023,8 +1023,8 @@
         while (rfi_rel_cycle[Tile].size() < k - 1 && cycle < watchdog_limit) @(posedge clk);
         // The release of the same offset one round earlier, one round on, less half an access
         // and a sweep of -32 to +31 cycles.
-        target = rfi_rel_cycle[Tile][k-2] + Round - duration / 2 + ((k * 37 + (k / PerFrame) * 23) % 64)
-                 - 32;
+        target = rfi_rel_cycle[Tile][k-2] + Round - duration / 2
+                 + ((k * 37 + (k / PerFrame) * 23) % 64) - 32;
         wait_until(target);
       end
       value = ((k / PerFrame) % 2 == 0) ? rfi_word(1'b1, 0, 16'h00E0 + entry) :
