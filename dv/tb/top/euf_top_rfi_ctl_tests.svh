@@ -7,7 +7,7 @@
   localparam int EnRfi = 5;  // units of the power monitor's enable table
   localparam int EnRq = 6;
 
-  function automatic euf_ref_model::cfg_t rfi_cfg(bit fmt, int scode, int ecode, bit rq,
+  function automatic euf_ref_model::cfg_t ctl_cfg(bit fmt, int scode, int ecode, bit rq,
                                                   bit detect, bit zero,
                                                   longint unsigned start_ts = StartTs);
     euf_ref_model::cfg_t c;
@@ -18,7 +18,7 @@
     return c;
   endfunction
 
-  function automatic bit [31:0] rfi_ctrl(bit run, euf_ref_model::cfg_t c);
+  function automatic bit [31:0] ctl_ctrl(bit run, euf_ref_model::cfg_t c);
     bit [31:0] w;
     w = u_apb.ctrl_word(run, c.fmt, euf_ref_model::scode(c), euf_ref_model::ecode(c), c.channels);
     w[`EUF_CTRL_RQ_BIT] = c.rq;
@@ -27,7 +27,7 @@
     return w;
   endfunction
 
-  function automatic bit [CfgW-1:0] rfi_cfg_word(euf_ref_model::cfg_t c, int drain, int lto);
+  function automatic bit [CfgW-1:0] ctl_cfg_word(euf_ref_model::cfg_t c, int drain, int lto);
     bit [CfgW-1:0] w;
     w = cfg_word(c, drain, lto);
     w[`EUF_CFG_RQ_BIT] = c.rq;
@@ -36,97 +36,97 @@
     return w;
   endfunction
 
-  function automatic string rfi_name(euf_ref_model::cfg_t c);
+  function automatic string ctl_name(euf_ref_model::cfg_t c);
     return $sformatf("%s, rq %0d, detect %0d, zero %0d", cfg_name(c), c.rq, c.detect, c.zero);
   endfunction
 
-  task automatic rfi_configure(euf_ref_model::cfg_t c, int drain, int lto);
-    u_apb.write_ok(`EUF_RA_CTRL, rfi_ctrl(1'b1, c));
+  task automatic ctl_configure(euf_ref_model::cfg_t c, int drain, int lto);
+    u_apb.write_ok(`EUF_RA_CTRL, ctl_ctrl(1'b1, c));
     u_apb.write_ok(`EUF_RA_STS_LO, c.start_ts[31:0]);
     u_apb.write_ok(`EUF_RA_STS_HI, c.start_ts[63:32]);
     u_apb.write_ok(`EUF_RA_DRAIN, 32'(drain));
     u_apb.write_ok(`EUF_RA_LTO, 32'(lto));
   endtask
 
-  task automatic rfi_start_run(euf_ref_model::cfg_t c, int drain = 96, int lto = 65535);
+  task automatic ctl_start_run(euf_ref_model::cfg_t c, int drain = 96, int lto = 65535);
     bit [31:0] status;
     u_apb.read_expect(`EUF_RA_ID, `EUF_ID_VALUE, "ID");
-    rfi_configure(c, drain, lto);
+    ctl_configure(c, drain, lto);
     u_apb.commit(1'b1, status);
-    u_apb.read_expect(`EUF_RA_ACTIVE, rfi_ctrl(1'b1, c), "ACTIVE after commit");
+    u_apb.read_expect(`EUF_RA_ACTIVE, ctl_ctrl(1'b1, c), "ACTIVE after commit");
   endtask
 
   // Commit under traffic, START_TS ahead of the pointer.
-  task automatic rfi_commit(euf_ref_model::cfg_t c, longint max_cycles);
+  task automatic ctl_commit(euf_ref_model::cfg_t c, longint max_cycles);
     bit [31:0] status;
-    rfi_configure(c, 96, 65535);
+    ctl_configure(c, 96, 65535);
     u_apb.request_commit();
     await_commit(1'b1, max_cycles, status);
-    u_apb.read_expect(`EUF_RA_ACTIVE, rfi_ctrl(1'b1, c), "ACTIVE after the change");
-    $display("%0t commit applied: %s", $time, rfi_name(c));
+    u_apb.read_expect(`EUF_RA_ACTIVE, ctl_ctrl(1'b1, c), "ACTIVE after the change");
+    $display("%0t commit applied: %s", $time, ctl_name(c));
   endtask
 
   // Setup and PREADY cycles of the last APB transfer, labelled like every monitor here: by the
   // cycle count at the edge that samples them.
-  longint rfi_setup_cycle = -1;
-  longint rfi_done_cycle = -1;
+  longint ctl_setup_cycle = -1;
+  longint ctl_done_cycle = -1;
 
-  always @(posedge clk) begin : rfi_apb_monitor
-    if (apb_psel === 1'b1 && apb_penable !== 1'b1) rfi_setup_cycle <= cycle;
-    if (apb_psel === 1'b1 && apb_penable === 1'b1 && apb_pready === 1'b1) rfi_done_cycle <= cycle;
+  always @(posedge clk) begin : ctl_apb_monitor
+    if (apb_psel === 1'b1 && apb_penable !== 1'b1) ctl_setup_cycle <= cycle;
+    if (apb_psel === 1'b1 && apb_penable === 1'b1 && apb_pready === 1'b1) ctl_done_cycle <= cycle;
   end
 
   // Bench copy of the tables and of every tile's RFI_INDEX since the last reset, and the writes
-  // in order with their cycles, which rfi_replay gives the model again after a prediction.
+  // in order with their cycles, which ctl_replay gives the model again after a prediction.
   typedef struct {
     int        tile;
     int        index;
     bit [31:0] value;
     longint    setup;
     longint    done;
-  } rfi_log_t;
+  } ctl_log_t;
 
-  bit [31:0] rfi_shadow[int];
-  int        rfi_index[P];
-  int        rfi_table_writes = 0;
-  rfi_log_t  rfi_log[$];
+  bit [31:0] ctl_shadow[int];
+  int        ctl_index[P];
+  int        ctl_table_writes = 0;
+  ctl_log_t  ctl_log[$];
 
-  function automatic int rfi_key(int tile, int index);
+  function automatic int ctl_key(int tile, int index);
     return tile * 4096 + index;
   endfunction
 
-  function automatic void rfi_forget();
-    rfi_shadow.delete();
-    rfi_log.delete();
-    for (int t = 0; t < P; t++) rfi_index[t] = 0;
+  function automatic void ctl_forget();
+    ctl_shadow.delete();
+    ctl_log.delete();
+    for (int t = 0; t < P; t++) ctl_index[t] = 0;
     euf_ref_model::rfi_reset();
   endfunction
 
-  function automatic void rfi_record(int tile, int index, bit [31:0] value, longint setup,
+  function automatic void ctl_record(int tile, int index, bit [31:0] value, longint setup,
                                      longint done);
-    rfi_log_t w;
+    ctl_log_t w;
     w.tile = tile;
     w.index = index;
     w.value = value;
     w.setup = setup;
     w.done = done;
-    rfi_log.push_back(w);
+    ctl_log.push_back(w);
     euf_ref_model::rfi_write(tile, index, value, setup, done);
   endfunction
 
   // The model forgets its table when it predicts.
-  function automatic void rfi_replay();
-    foreach (rfi_log[i])
-      euf_ref_model::rfi_write(rfi_log[i].tile, rfi_log[i].index, rfi_log[i].value,
-                               rfi_log[i].setup, rfi_log[i].done);
+  function automatic void ctl_replay();
+    foreach (ctl_log[i])
+      euf_ref_model::rfi_write(ctl_log[i].tile, ctl_log[i].index, ctl_log[i].value,
+                               ctl_log[i].setup, ctl_log[i].done);
   endfunction
 
-  function automatic bit [31:0] rfi_expected(int tile, int index);
-    return rfi_shadow.exists(rfi_key(tile, index)) ? rfi_shadow[rfi_key(tile, index)] :
+  function automatic bit [31:0] ctl_expected(int tile, int index);
+    return ctl_shadow.exists(ctl_key(tile, index)) ? ctl_shadow[ctl_key(tile, index)] :
         `EUF_RT_DEFAULT;
   endfunction
 
-  function automatic bit [31:0] rfi_word(bit forced, int thr, int gain);
+  function automatic bit [31:0] ctl_word(bit forced, int thr, int gain);
     bit [31:0] v;
     v = '0;
     v[`EUF_RT_FORCE_BIT] = forced;
@@ -135,128 +135,128 @@
     return v;
   endfunction
 
-  task automatic rfi_set_index(int tile, int index);
+  task automatic ctl_set_index(int tile, int index);
     u_apb.write_tile(tile, `EUF_TA_RFI_INDEX, 32'(index));
-    rfi_index[tile] = index % RfiEntries;
+    ctl_index[tile] = index % RfiEntries;
   endtask
 
   // Every table write is reported to the model with its setup and PREADY cycles.
-  task automatic rfi_write_next(int tile, bit [31:0] value);
+  task automatic ctl_write_next(int tile, bit [31:0] value);
     bit err;
     bit [31:0] unused;
     u_apb.transfer(1'b1, u_apb.tile_addr(tile, `EUF_TA_RFI_ENTRY), value, 4'hF, unused, err);
-    check(!err, $sformatf("tile %0d RFI_ENTRY write of entry %0d refused", tile, rfi_index[tile]));
+    check(!err, $sformatf("tile %0d RFI_ENTRY write of entry %0d refused", tile, ctl_index[tile]));
     if (err) return;
-    rfi_record(tile, rfi_index[tile], value, rfi_setup_cycle, rfi_done_cycle);
-    rfi_shadow[rfi_key(tile, rfi_index[tile])] = value;
-    rfi_index[tile] = (rfi_index[tile] + 1) % RfiEntries;
-    rfi_table_writes++;
+    ctl_record(tile, ctl_index[tile], value, ctl_setup_cycle, ctl_done_cycle);
+    ctl_shadow[ctl_key(tile, ctl_index[tile])] = value;
+    ctl_index[tile] = (ctl_index[tile] + 1) % RfiEntries;
+    ctl_table_writes++;
   endtask
 
-  task automatic rfi_read_next(int tile, string what);
+  task automatic ctl_read_next(int tile, string what);
     bit [31:0] value;
     u_apb.read_tile(tile, `EUF_TA_RFI_ENTRY, value);
-    check(value == rfi_expected(tile, rfi_index[tile]),
+    check(value == ctl_expected(tile, ctl_index[tile]),
           $sformatf("%s: tile %0d entry %0d reads 0x%08h, expected 0x%08h", what, tile,
-                    rfi_index[tile], value, rfi_expected(tile, rfi_index[tile])));
-    rfi_index[tile] = (rfi_index[tile] + 1) % RfiEntries;
+                    ctl_index[tile], value, ctl_expected(tile, ctl_index[tile])));
+    ctl_index[tile] = (ctl_index[tile] + 1) % RfiEntries;
   endtask
 
-  task automatic rfi_expect_index(int tile, string what);
-    u_apb.read_expect(u_apb.tile_addr(tile, `EUF_TA_RFI_INDEX), 32'(rfi_index[tile]),
+  task automatic ctl_expect_index(int tile, string what);
+    u_apb.read_expect(u_apb.tile_addr(tile, `EUF_TA_RFI_INDEX), 32'(ctl_index[tile]),
                       $sformatf("%s: tile %0d RFI_INDEX", what, tile));
   endtask
 
   // TABLE CONTENTS FROM A NAMED SEED
-  longint unsigned rfi_state;
+  longint unsigned ctl_state;
 
-  function automatic int rfi_draw(int range);
-    rfi_state = euf_tb_pkg::mix64(rfi_state);
-    return int'(rfi_state % longint'(range));
+  function automatic int ctl_draw(int range);
+    ctl_state = euf_tb_pkg::mix64(ctl_state);
+    return int'(ctl_state % longint'(range));
   endfunction
 
   // Forced, thresholded near the mean power of either format, and gains that keep, halve or
   // clip the 8+8 range.
-  function automatic bit [31:0] rfi_draw_entry();
+  function automatic bit [31:0] ctl_draw_entry();
     int thr;
     int gain;
-    case (rfi_draw(5))
+    case (ctl_draw(5))
       0: thr = 0;
-      1, 2: thr = RfiThr88 - 300 + rfi_draw(600);
-      3: thr = RfiThr44 - 4 + rfi_draw(8);
-      default: thr = rfi_draw(32768);
+      1, 2: thr = RfiThr88 - 300 + ctl_draw(600);
+      3: thr = RfiThr44 - 4 + ctl_draw(8);
+      default: thr = ctl_draw(32768);
     endcase
-    case (rfi_draw(6))
+    case (ctl_draw(6))
       0: gain = 16'h1000;
       1: gain = 16'h00E0;
       2: gain = 16'h0100;
       3: gain = 16'h0000;
-      default: gain = rfi_draw(65536);
+      default: gain = ctl_draw(65536);
     endcase
-    return rfi_word(rfi_draw(6) == 0, thr, gain);
+    return ctl_word(ctl_draw(6) == 0, thr, gain);
   endfunction
 
   // Entries first to first + count - 1 at every tile. Tiles e and e + P/2 get the same value, as
   // software does for a channel that either can emit. The first two entries are forced at every
   // tile, so every egress tile flags a block in every frame. The model forgets its table when it
   // predicts, so a test fills the table after its prediction.
-  task automatic rfi_fill(string seed_name, int first, int count);
+  task automatic ctl_fill(string seed_name, int first, int count);
     bit [31:0] values[P/2][$];
-    rfi_state = seed_of_name(seed_name);
+    ctl_state = seed_of_name(seed_name);
     for (int e = 0; e < P / 2; e++) begin
       for (int k = 0; k < count; k++) begin
         bit [31:0] v;
-        v = rfi_draw_entry();
+        v = ctl_draw_entry();
         if (k < 2) v[`EUF_RT_FORCE_BIT] = 1'b1;
         values[e].push_back(v);
       end
     end
     for (int t = 0; t < P; t++) begin
-      rfi_set_index(t, first);
-      for (int k = 0; k < count; k++) rfi_write_next(t, values[t%(P/2)][k]);
+      ctl_set_index(t, first);
+      for (int k = 0; k < count; k++) ctl_write_next(t, values[t%(P/2)][k]);
     end
   endtask
 
   // EGRESS HEADERS
   // Flagged, requantized and zeroed blocks per egress port, from the header and data beats.
-  bit     rfi_in_block[P];
-  bit     rfi_block_flag[P];
-  bit     rfi_block_zero[P];
-  longint rfi_headers[P];
-  longint rfi_flagged[P];
-  longint rfi_requant[P];
-  longint rfi_zeroed[P];
+  bit     ctl_in_block[P];
+  bit     ctl_block_flag[P];
+  bit     ctl_block_zero[P];
+  longint ctl_headers[P];
+  longint ctl_flagged[P];
+  longint ctl_requant[P];
+  longint ctl_zeroed[P];
 
-  function automatic void rfi_egress_clear();
+  function automatic void ctl_egress_clear();
     for (int p = 0; p < P; p++) begin
-      rfi_in_block[p] = 1'b0;
-      rfi_headers[p] = 0;
-      rfi_flagged[p] = 0;
-      rfi_requant[p] = 0;
-      rfi_zeroed[p] = 0;
+      ctl_in_block[p] = 1'b0;
+      ctl_headers[p] = 0;
+      ctl_flagged[p] = 0;
+      ctl_requant[p] = 0;
+      ctl_zeroed[p] = 0;
     end
   endfunction
 
-  always @(posedge clk) begin : rfi_egress_monitor
+  always @(posedge clk) begin : ctl_egress_monitor
     if (rst_n !== 1'b1) begin
-      for (int p = 0; p < P; p++) rfi_in_block[p] = 1'b0;
+      for (int p = 0; p < P; p++) ctl_in_block[p] = 1'b0;
     end else begin
       for (int p = 0; p < P; p++) begin
         if (m_axis_tvalid[p] === 1'b1 && m_axis_tready[p] === 1'b1) begin
-          if (!rfi_in_block[p]) begin
-            rfi_headers[p]++;
-            rfi_block_flag[p] = m_axis_tdata[p*128+`EUF_EH_FLAG_BIT];
-            rfi_block_zero[p] = 1'b1;
-            if (rfi_block_flag[p]) rfi_flagged[p]++;
-            if (m_axis_tdata[p*128+`EUF_EH_RQ_BIT]) rfi_requant[p]++;
+          if (!ctl_in_block[p]) begin
+            ctl_headers[p]++;
+            ctl_block_flag[p] = m_axis_tdata[p*128+`EUF_EH_FLAG_BIT];
+            ctl_block_zero[p] = 1'b1;
+            if (ctl_block_flag[p]) ctl_flagged[p]++;
+            if (m_axis_tdata[p*128+`EUF_EH_RQ_BIT]) ctl_requant[p]++;
           end else if (m_axis_tdata[p*128+:128] != '0) begin
-            rfi_block_zero[p] = 1'b0;
+            ctl_block_zero[p] = 1'b0;
           end
           if (m_axis_tlast[p] === 1'b1) begin
-            if (rfi_in_block[p] && rfi_block_flag[p] && rfi_block_zero[p]) rfi_zeroed[p]++;
-            rfi_in_block[p] = 1'b0;
+            if (ctl_in_block[p] && ctl_block_flag[p] && ctl_block_zero[p]) ctl_zeroed[p]++;
+            ctl_in_block[p] = 1'b0;
           end else begin
-            rfi_in_block[p] = 1'b1;
+            ctl_in_block[p] = 1'b1;
           end
         end
       end
@@ -266,7 +266,7 @@
   // COUNTERS
   // DETECTED, FORCED and SATURATED against the model. Each tile flags only the blocks of its own
   // port, so DETECTED + FORCED must also equal the flagged headers seen there.
-  task automatic rfi_ctl_counters(bit require_flags, bit require_saturation);
+  task automatic ctl_check_counters(bit require_flags, bit require_saturation);
     bit [31:0] detected, forced, saturated;
     longint total_detected, total_forced, total_saturated;
     total_detected = 0;
@@ -284,16 +284,16 @@
       check(saturated == euf_ref_model::exp_saturated[t],
             $sformatf("tile %0d SATURATED %0d, model %0d", t, saturated,
                       euf_ref_model::exp_saturated[t]));
-      check(longint'(detected) + longint'(forced) == rfi_flagged[t],
+      check(longint'(detected) + longint'(forced) == ctl_flagged[t],
             $sformatf("tile %0d DETECTED %0d + FORCED %0d, %0d flagged headers at its port", t,
-                      detected, forced, rfi_flagged[t]));
+                      detected, forced, ctl_flagged[t]));
       total_detected += detected;
       total_forced += forced;
       total_saturated += saturated;
     end
     $display("rfi: %0d headers, %0d flagged (%0d detected, %0d forced), %0d requantized, %0d zeroed, %0d components clipped",
-             rfi_headers.sum(), rfi_flagged.sum(), total_detected, total_forced,
-             rfi_requant.sum(), rfi_zeroed.sum(), total_saturated);
+             ctl_headers.sum(), ctl_flagged.sum(), total_detected, total_forced,
+             ctl_requant.sum(), ctl_zeroed.sum(), total_saturated);
     if (require_flags) begin
       check(total_detected > 0, "no block detected");
       check(total_forced > 0, "no block flagged by force alone");
@@ -302,7 +302,7 @@
   endtask
 
   // The longest tile-window access of the test against the bound of the specification.
-  task automatic rfi_check_access_bound();
+  task automatic ctl_check_access_bound();
     $display("tile-window accesses: longest %0d cycles from setup to PREADY, bound %0d",
              u_apb.max_tile_cycles, TileAccessBound);
     check(u_apb.max_tile_cycles <= TileAccessBound,
@@ -312,142 +312,142 @@
 
   // RELEASES AND TAILS AT THE EGRESS TILES
 `ifndef EUF_TB_IDEAL
-  logic [P-1:0] rfi_rel_valid;
-  logic [P-1:0] rfi_rel_ready;
-  logic [P-1:0] rfi_rnd_start;
-  logic [`EUF_RND_W-1:0] rfi_rnd_num[P];
-  logic [`EUF_TS_W-1:0] rfi_rnd_ts[P];
-  logic [`EUF_GROUP_W-1:0] rfi_rnd_group[P];
-  logic [`EUF_TS_W-1:0] rfi_rel_ts[P];
-  logic [`EUF_CHAN_W-1:0] rfi_rel_chan[P];
+  logic [P-1:0] ctl_rel_valid;
+  logic [P-1:0] ctl_rel_ready;
+  logic [P-1:0] ctl_rnd_start;
+  logic [`EUF_RND_W-1:0] ctl_rnd_num[P];
+  logic [`EUF_TS_W-1:0] ctl_rnd_ts[P];
+  logic [`EUF_GROUP_W-1:0] ctl_rnd_group[P];
+  logic [`EUF_TS_W-1:0] ctl_rel_ts[P];
+  logic [`EUF_CHAN_W-1:0] ctl_rel_chan[P];
 
   for (genvar t = 0; t < P; t++) begin : gen_rfi_obs
-    assign rfi_rel_valid[t] = u_dut.gen_tile[t].u_tile.rel_valid;
-    assign rfi_rel_ready[t] = u_dut.gen_tile[t].u_tile.rel_ready;
-    assign rfi_rnd_start[t] = u_dut.gen_tile[t].u_tile.rnd_start;
-    assign rfi_rnd_num[t] = u_dut.gen_tile[t].u_tile.rnd_num;
-    assign rfi_rnd_ts[t] = u_dut.gen_tile[t].u_tile.rnd_ts;
-    assign rfi_rnd_group[t] = u_dut.gen_tile[t].u_tile.rnd_group;
-    assign rfi_rel_ts[t] = u_dut.gen_tile[t].u_tile.rel_ts;
-    assign rfi_rel_chan[t] = u_dut.gen_tile[t].u_tile.rel_chan;
+    assign ctl_rel_valid[t] = u_dut.gen_tile[t].u_tile.rel_valid;
+    assign ctl_rel_ready[t] = u_dut.gen_tile[t].u_tile.rel_ready;
+    assign ctl_rnd_start[t] = u_dut.gen_tile[t].u_tile.rnd_start;
+    assign ctl_rnd_num[t] = u_dut.gen_tile[t].u_tile.rnd_num;
+    assign ctl_rnd_ts[t] = u_dut.gen_tile[t].u_tile.rnd_ts;
+    assign ctl_rnd_group[t] = u_dut.gen_tile[t].u_tile.rnd_group;
+    assign ctl_rel_ts[t] = u_dut.gen_tile[t].u_tile.rel_ts;
+    assign ctl_rel_chan[t] = u_dut.gen_tile[t].u_tile.rel_chan;
   end
 `endif
 
   // Release cycles per tile in order, with their table entry
-  bit     rfi_watch = 1'b0;
-  longint rfi_rel_cycle[P][$];
-  int     rfi_rel_entry[P][$];
+  bit     ctl_watch = 1'b0;
+  longint ctl_rel_cycle[P][$];
+  int     ctl_rel_entry[P][$];
 
   // Release to header: blocks released and not yet ended at each port, and per release whether
   // the sequencer was empty and the X-engine ready.
-  longint rfi_pending_rel[P][$];
-  bit     rfi_pending_empty[P][$];
-  int     rfi_outstanding[P];
-  bit     rfi_lat_in_block[P];
-  int     rfi_hdr_hist[int];  // latency of releases into an empty sequencer
-  int     rfi_hdr_busy_min = 1 << 30;  // shortest latency of the other releases
-  int     rfi_hdr_busy_count = 0;
+  longint ctl_pending_rel[P][$];
+  bit     ctl_pending_empty[P][$];
+  int     ctl_outstanding[P];
+  bit     ctl_lat_in_block[P];
+  int     ctl_hdr_hist[int];  // latency of releases into an empty sequencer
+  int     ctl_hdr_busy_min = 1 << 30;  // shortest latency of the other releases
+  int     ctl_hdr_busy_count = 0;
 
   // Completing tail to release: tails per (round, channel offset) at each tile and the cycle
   // of the last one, and the round of each (ts, group) at each tile.
-  int     rfi_tails[P][bit [11:0]];
-  longint rfi_last_tail[P][bit [11:0]];
-  int     rfi_round_of[P][bit [79:0]];
-  int     rfi_tail_hist[int];
-  int     rfi_tail_sources = 0;  // cells that complete a block
-  int     rfi_tail_unmatched = 0;
+  int     ctl_tails[P][bit [11:0]];
+  longint ctl_last_tail[P][bit [11:0]];
+  int     ctl_round_of[P][bit [79:0]];
+  int     ctl_tail_hist[int];
+  int     ctl_tail_sources = 0;  // cells that complete a block
+  int     ctl_tail_unmatched = 0;
 
-  function automatic void rfi_latency_clear();
-    rfi_hdr_hist.delete();
-    rfi_tail_hist.delete();
-    rfi_hdr_busy_min = 1 << 30;
-    rfi_hdr_busy_count = 0;
-    rfi_tail_unmatched = 0;
+  function automatic void ctl_latency_clear();
+    ctl_hdr_hist.delete();
+    ctl_tail_hist.delete();
+    ctl_hdr_busy_min = 1 << 30;
+    ctl_hdr_busy_count = 0;
+    ctl_tail_unmatched = 0;
     for (int t = 0; t < P; t++) begin
-      rfi_rel_cycle[t].delete();
-      rfi_rel_entry[t].delete();
-      rfi_pending_rel[t].delete();
-      rfi_pending_empty[t].delete();
-      rfi_outstanding[t] = 0;
-      rfi_lat_in_block[t] = 1'b0;
-      rfi_tails[t].delete();
-      rfi_last_tail[t].delete();
-      rfi_round_of[t].delete();
+      ctl_rel_cycle[t].delete();
+      ctl_rel_entry[t].delete();
+      ctl_pending_rel[t].delete();
+      ctl_pending_empty[t].delete();
+      ctl_outstanding[t] = 0;
+      ctl_lat_in_block[t] = 1'b0;
+      ctl_tails[t].delete();
+      ctl_last_tail[t].delete();
+      ctl_round_of[t].delete();
     end
   endfunction
 
 `ifndef EUF_TB_IDEAL
-  always @(posedge clk) begin : rfi_release_monitor
-    if (rst_n !== 1'b1 || !rfi_watch) begin
+  always @(posedge clk) begin : ctl_release_monitor
+    if (rst_n !== 1'b1 || !ctl_watch) begin
       for (int t = 0; t < P; t++) begin
-        rfi_pending_rel[t].delete();
-        rfi_pending_empty[t].delete();
-        rfi_outstanding[t] = 0;
-        rfi_lat_in_block[t] = 1'b0;
+        ctl_pending_rel[t].delete();
+        ctl_pending_empty[t].delete();
+        ctl_outstanding[t] = 0;
+        ctl_lat_in_block[t] = 1'b0;
       end
     end else begin
       for (int t = 0; t < P; t++) begin
         bit empty;
         // Header and end of block at port t. A block that ends in this cycle still holds the
         // sequencer in it, so emptiness is taken before the end is counted.
-        empty = (rfi_outstanding[t] == 0) && (m_axis_tvalid[t] !== 1'b1);
-        if (m_axis_tvalid[t] === 1'b1 && !rfi_lat_in_block[t]) begin
-          if (rfi_pending_rel[t].size() == 0) begin
+        empty = (ctl_outstanding[t] == 0) && (m_axis_tvalid[t] !== 1'b1);
+        if (m_axis_tvalid[t] === 1'b1 && !ctl_lat_in_block[t]) begin
+          if (ctl_pending_rel[t].size() == 0) begin
             note_fail($sformatf("port %0d header without a release", t));
           end else begin
             int latency;
             bit was_empty;
-            latency = int'(cycle - rfi_pending_rel[t].pop_front());
-            was_empty = rfi_pending_empty[t].pop_front();
+            latency = int'(cycle - ctl_pending_rel[t].pop_front());
+            was_empty = ctl_pending_empty[t].pop_front();
             if (was_empty)
-              rfi_hdr_hist[latency] = rfi_hdr_hist.exists(latency) ? rfi_hdr_hist[latency] + 1 : 1;
+              ctl_hdr_hist[latency] = ctl_hdr_hist.exists(latency) ? ctl_hdr_hist[latency] + 1 : 1;
             else begin
-              rfi_hdr_busy_count++;
-              if (latency < rfi_hdr_busy_min) rfi_hdr_busy_min = latency;
+              ctl_hdr_busy_count++;
+              if (latency < ctl_hdr_busy_min) ctl_hdr_busy_min = latency;
             end
           end
-          rfi_lat_in_block[t] = 1'b1;
+          ctl_lat_in_block[t] = 1'b1;
         end
         if (m_axis_tvalid[t] === 1'b1 && m_axis_tready[t] === 1'b1 && m_axis_tlast[t] === 1'b1) begin
-          rfi_lat_in_block[t] = 1'b0;
-          rfi_outstanding[t]--;
+          ctl_lat_in_block[t] = 1'b0;
+          ctl_outstanding[t]--;
         end
 
         // Rounds and tails
-        if (rfi_rnd_start[t] === 1'b1)
-          rfi_round_of[t][{rfi_rnd_ts[t], 16'(rfi_rnd_group[t])}] = int'(rfi_rnd_num[t][7:0]);
+        if (ctl_rnd_start[t] === 1'b1)
+          ctl_round_of[t][{ctl_rnd_ts[t], 16'(ctl_rnd_group[t])}] = int'(ctl_rnd_num[t][7:0]);
         if (obs_ejc_tail[t] === 1'b1) begin
           bit [11:0] k;
           k = {obs_ejc_tag[t*16+8+:8], obs_ejc_tag[t*16+:4]};
-          rfi_tails[t][k] = rfi_tails[t].exists(k) ? rfi_tails[t][k] + 1 : 1;
-          rfi_last_tail[t][k] = cycle;
+          ctl_tails[t][k] = ctl_tails[t].exists(k) ? ctl_tails[t][k] + 1 : 1;
+          ctl_last_tail[t][k] = cycle;
         end
 
         // Release
-        if (rfi_rel_valid[t] === 1'b1 && rfi_rel_ready[t] === 1'b1) begin
+        if (ctl_rel_valid[t] === 1'b1 && ctl_rel_ready[t] === 1'b1) begin
           bit [79:0] rk;
           bit [11:0] k;
-          rfi_rel_cycle[t].push_back(cycle);
-          rfi_rel_entry[t].push_back(int'(rfi_rel_chan[t]) / (P / 2));
-          rfi_pending_rel[t].push_back(cycle);
-          rfi_pending_empty[t].push_back(empty);
-          rfi_outstanding[t]++;
-          rk = {rfi_rel_ts[t], 16'(int'(rfi_rel_chan[t]) / 16)};
-          if (rfi_round_of[t].exists(rk)) begin
-            k = {8'(rfi_round_of[t][rk]), 4'(int'(rfi_rel_chan[t]) % 16)};
-            if (rfi_tails[t].exists(k) && rfi_tails[t][k] == rfi_tail_sources) begin
+          ctl_rel_cycle[t].push_back(cycle);
+          ctl_rel_entry[t].push_back(int'(ctl_rel_chan[t]) / (P / 2));
+          ctl_pending_rel[t].push_back(cycle);
+          ctl_pending_empty[t].push_back(empty);
+          ctl_outstanding[t]++;
+          rk = {ctl_rel_ts[t], 16'(int'(ctl_rel_chan[t]) / 16)};
+          if (ctl_round_of[t].exists(rk)) begin
+            k = {8'(ctl_round_of[t][rk]), 4'(int'(ctl_rel_chan[t]) % 16)};
+            if (ctl_tails[t].exists(k) && ctl_tails[t][k] == ctl_tail_sources) begin
               int d;
-              d = int'(cycle - rfi_last_tail[t][k]);
-              rfi_tail_hist[d] = rfi_tail_hist.exists(d) ? rfi_tail_hist[d] + 1 : 1;
+              d = int'(cycle - ctl_last_tail[t][k]);
+              ctl_tail_hist[d] = ctl_tail_hist.exists(d) ? ctl_tail_hist[d] + 1 : 1;
             end else begin
-              rfi_tail_unmatched++;
+              ctl_tail_unmatched++;
             end
-            if (rfi_tails[t].exists(k)) begin
-              rfi_tails[t].delete(k);
-              rfi_last_tail[t].delete(k);
+            if (ctl_tails[t].exists(k)) begin
+              ctl_tails[t].delete(k);
+              ctl_last_tail[t].delete(k);
             end
           end else begin
-            rfi_tail_unmatched++;
+            ctl_tail_unmatched++;
           end
         end
       end
@@ -468,18 +468,18 @@
     real in_rate, out_rate, out_expected, in_min, out_min;
     if (P != 16) $fatal(1, "test %s needs the 4x4 array", test_name);
     frames = (Warmup + Window) / 8704 + 2;
-    cfg = rfi_cfg(fmt, 0, 0, rq, detect, zero);
-    $display("rfi target 1: %s", rfi_name(cfg));
+    cfg = ctl_cfg(fmt, 0, 0, rq, detect, zero);
+    $display("rfi target 1: %s", ctl_name(cfg));
     watchdog_limit = longint'(frames + 3) * 8704 + 60000;
     reset_dut();
-    rfi_forget();
-    rfi_start_run(cfg);
+    ctl_forget();
+    ctl_start_run(cfg);
     clear_plan();
     plan_streams(P, StartTs, frames, cfg.fmt, Channels);
     random_skew(32);
     predict_from_plan(cfg);
-    rfi_fill({test_name, "_table"}, 0, 32);
-    rfi_egress_clear();
+    ctl_fill({test_name, "_table"}, 0, 32);
+    ctl_egress_clear();
     u_mon.count_ready = 1'b1;
     feng_go = 1'b1;
     repeat (Warmup) @(posedge clk);
@@ -513,10 +513,10 @@
           $sformatf("ingress tready low in %0d cycles", u_mon.ready_low_cycles));
     wait_traffic();
     check_counters(1'b1, 1'b1);
-    rfi_ctl_counters(cfg.detect, cfg.rq);
-    if (cfg.rq) check(rfi_requant.sum() == rfi_headers.sum(), "a block left without rq");
-    if (cfg.zero) check(rfi_zeroed.sum() == rfi_flagged.sum(), "a flagged block left with data");
-    rfi_check_access_bound();
+    ctl_check_counters(cfg.detect, cfg.rq);
+    if (cfg.rq) check(ctl_requant.sum() == ctl_headers.sum(), "a block left without rq");
+    if (cfg.zero) check(ctl_zeroed.sum() == ctl_flagged.sum(), "a flagged block left with data");
+    ctl_check_access_bound();
     check_monitors(1'b0);
     $display("rfi target 1: blocks lost %0d, unexpected %0d", euf_scoreboard::pending(P),
              euf_scoreboard::unexpected.sum());
@@ -534,18 +534,18 @@
     max_plain = 0;
     mean_plain = 0.0;
     for (int run = 0; run < 2; run++) begin
-      cfg = rfi_cfg(1'b0, 0, 0, run == 1, run == 1, 1'b0);
-      $display("rfi target 2, run %0d: %s", run, rfi_name(cfg));
+      cfg = ctl_cfg(1'b0, 0, 0, run == 1, run == 1, 1'b0);
+      $display("rfi target 2, run %0d: %s", run, ctl_name(cfg));
       reset_dut();
-      rfi_forget();
+      ctl_forget();
       euf_scoreboard::clear();
-      rfi_start_run(cfg);
+      ctl_start_run(cfg);
       clear_plan();
       plan_streams(P, StartTs, 3, cfg.fmt, Channels);
       for (int p = 0; p < P; p++) port_start_delay[p] = skew[p];
       predict_from_plan(cfg);
-      if (run == 1) rfi_fill("rfi_target2_table", 0, 32);
-      rfi_egress_clear();
+      if (run == 1) ctl_fill("rfi_target2_table", 0, 32);
+      ctl_egress_clear();
       feng_go = 1'b1;
       repeat (Warmup) @(posedge clk);
 `ifndef EUF_TB_IDEAL
@@ -564,7 +564,7 @@
         max_plain = u_mon.latency_max;
         mean_plain = real'(u_mon.latency_sum) / real'(u_mon.latency_count);
       end else begin
-        rfi_ctl_counters(1'b1, 1'b1);
+        ctl_check_counters(1'b1, 1'b1);
         $display("rfi target 2: cell latency max %0d, mean %0.2f cycles with rq and detect; max %0d, mean %0.2f without",
                  u_mon.latency_max,
                  real'(u_mon.latency_sum) / real'(u_mon.latency_count), max_plain, mean_plain);
@@ -591,20 +591,20 @@
     units = '{EnStg, EnEjc, EnSeq, EnRfi, EnRq};
     unit_names = '{"staging", "ejector", "sequencer", "power detector", "requantizer"};
     frames = (Target3Warmup + Target3Window) / 8704 + 2;
-    cfg = rfi_cfg(1'b0, 1, 1, 1'b1, 1'b1, 1'b0);
+    cfg = ctl_cfg(1'b0, 1, 1, 1'b1, 1'b1, 1'b0);
     watchdog_limit = longint'(frames + 3) * 8704 + 60000;
     use_ref_sched = 1'b0;
     reset_dut();
-    rfi_forget();
+    ctl_forget();
     write_sched_table(RefSchedS8E8);
-    rfi_start_run(cfg);
+    ctl_start_run(cfg);
     check_active_sched(RefSchedS8E8, "active schedule of the 8-source mode");
     clear_plan();
     plan_streams(cfg.sources, StartTs, frames, cfg.fmt, Channels);
     random_skew(32);
     predict_from_plan(cfg);
-    rfi_fill("rfi_target3_table", 0, 32);
-    rfi_egress_clear();
+    ctl_fill("rfi_target3_table", 0, 32);
+    ctl_egress_clear();
     u_mon.count_ready = 1'b1;
     feng_go = 1'b1;
     repeat (Target3Warmup) @(posedge clk);
@@ -642,7 +642,7 @@
           $sformatf("ingress tready low in %0d cycles", u_mon.ready_low_cycles));
     wait_traffic();
     check_counters(1'b1, 1'b1);
-    rfi_ctl_counters(1'b1, 1'b1);
+    ctl_check_counters(1'b1, 1'b1);
     check_monitors(1'b0);
   endtask
 
@@ -666,68 +666,68 @@
     watchdog_limit = 5 * (longint'(Frames + 2) * 8704 + 30000);
     for (int run = 0; run < 5; run++) begin
       case (run)
-        0: cfg = rfi_cfg(1'b0, 2, 0, 1'b0, 1'b0, 1'b0);
-        1: cfg = rfi_cfg(1'b0, 2, 0, 1'b1, 1'b1, 1'b0);
-        2: cfg = rfi_cfg(1'b0, 2, 0, 1'b0, 1'b1, 1'b1);
-        3: cfg = rfi_cfg(1'b1, 2, 0, 1'b0, 1'b0, 1'b0);
-        default: cfg = rfi_cfg(1'b1, 2, 0, 1'b0, 1'b1, 1'b1);
+        0: cfg = ctl_cfg(1'b0, 2, 0, 1'b0, 1'b0, 1'b0);
+        1: cfg = ctl_cfg(1'b0, 2, 0, 1'b1, 1'b1, 1'b0);
+        2: cfg = ctl_cfg(1'b0, 2, 0, 1'b0, 1'b1, 1'b1);
+        3: cfg = ctl_cfg(1'b1, 2, 0, 1'b0, 1'b0, 1'b0);
+        default: cfg = ctl_cfg(1'b1, 2, 0, 1'b0, 1'b1, 1'b1);
       endcase
-      $display("rfi latency, run %0d: %s", run, rfi_name(cfg));
+      $display("rfi latency, run %0d: %s", run, ctl_name(cfg));
       reset_dut();
-      rfi_forget();
+      ctl_forget();
       euf_scoreboard::clear();
-      rfi_start_run(cfg);
+      ctl_start_run(cfg);
       clear_plan();
       plan_streams(cfg.sources, StartTs, Frames, cfg.fmt, Channels);
       for (int p = 0; p < P; p++) port_start_delay[p] = skew[p];
       predict_from_plan(cfg);
-      if (cfg.detect) rfi_fill({"rfi_latency_table_", names[run]}, 0, 32);
-      rfi_egress_clear();
-      rfi_latency_clear();
-      rfi_tail_sources = cfg.sources;
-      rfi_watch = 1'b1;
+      if (cfg.detect) ctl_fill({"rfi_latency_table_", names[run]}, 0, 32);
+      ctl_egress_clear();
+      ctl_latency_clear();
+      ctl_tail_sources = cfg.sources;
+      ctl_watch = 1'b1;
       feng_go = 1'b1;
       wait_traffic();
-      rfi_watch = 1'b0;
+      ctl_watch = 1'b0;
       check_counters(1'b1, 1'b1);
-      if (cfg.detect) rfi_ctl_counters(1'b1, cfg.rq);
+      if (cfg.detect) ctl_check_counters(1'b1, cfg.rq);
 
       total = 0;
       at_limit = 0;
-      foreach (rfi_hdr_hist[d]) begin
-        $display("  release to header %0d cycles: %0d blocks (sequencer empty)", d, rfi_hdr_hist[d]);
-        total += rfi_hdr_hist[d];
-        if (d == RfiHeaderDelay) at_limit += rfi_hdr_hist[d];
+      foreach (ctl_hdr_hist[d]) begin
+        $display("  release to header %0d cycles: %0d blocks (sequencer empty)", d, ctl_hdr_hist[d]);
+        total += ctl_hdr_hist[d];
+        if (d == RfiHeaderDelay) at_limit += ctl_hdr_hist[d];
       end
       $display("rfi latency (%s): %0d of %0d releases into an empty sequencer had the header %0d cycles later; %0d other releases, shortest %0d",
-               names[run], at_limit, total, RfiHeaderDelay, rfi_hdr_busy_count,
-               rfi_hdr_busy_count ? rfi_hdr_busy_min : 0);
+               names[run], at_limit, total, RfiHeaderDelay, ctl_hdr_busy_count,
+               ctl_hdr_busy_count ? ctl_hdr_busy_min : 0);
       check(total >= 100, $sformatf("%s: only %0d releases into an empty sequencer", names[run],
                                     total));
       check(at_limit == total,
             $sformatf("%s: %0d of %0d headers not %0d cycles after their release", names[run],
                       total - at_limit, total, RfiHeaderDelay));
-      check(rfi_hdr_busy_count == 0 || rfi_hdr_busy_min >= RfiHeaderDelay,
-            $sformatf("%s: a header %0d cycles after its release", names[run], rfi_hdr_busy_min));
+      check(ctl_hdr_busy_count == 0 || ctl_hdr_busy_min >= RfiHeaderDelay,
+            $sformatf("%s: a header %0d cycles after its release", names[run], ctl_hdr_busy_min));
 
       total = 0;
       at_limit = 0;
       shortest = 1 << 30;
-      foreach (rfi_tail_hist[d]) begin
-        $display("  tail to release %0d cycles: %0d blocks", d, rfi_tail_hist[d]);
-        total += rfi_tail_hist[d];
-        if (d == RfiTailToRelease) at_limit += rfi_tail_hist[d];
+      foreach (ctl_tail_hist[d]) begin
+        $display("  tail to release %0d cycles: %0d blocks", d, ctl_tail_hist[d]);
+        total += ctl_tail_hist[d];
+        if (d == RfiTailToRelease) at_limit += ctl_tail_hist[d];
         if (d < shortest) shortest = d;
       end
       $display("rfi latency (%s): %0d blocks completed by a tail, the earliest released %0d cycles after it, %0d at the limit of %0d; %0d releases not matched to their tails",
-               names[run], total, shortest, at_limit, RfiTailToRelease, rfi_tail_unmatched);
+               names[run], total, shortest, at_limit, RfiTailToRelease, ctl_tail_unmatched);
       check(total >= 100, $sformatf("%s: only %0d blocks matched to their tails", names[run], total));
       check(shortest == RfiTailToRelease,
             $sformatf("%s: earliest release %0d cycles after the completing tail, expected %0d",
                       names[run], shortest, RfiTailToRelease));
-      check(rfi_tail_unmatched == 0,
+      check(ctl_tail_unmatched == 0,
             $sformatf("%s: %0d releases without their round's tails", names[run],
-                      rfi_tail_unmatched));
+                      ctl_tail_unmatched));
       euf_scoreboard::final_check(P, 1'b1);
       feng_go = 1'b0;
     end
@@ -746,28 +746,28 @@
     longint total_cycles;
     bit [31:0] status;
     if (P != 16) $fatal(1, "test %s needs the 4x4 array", test_name);
-    segment.push_back(rfi_cfg(1'b0, 1, 0, 1'b0, 1'b1, 1'b0));
-    segment.push_back(rfi_cfg(1'b0, 1, 1, 1'b1, 1'b1, 1'b1));
-    segment.push_back(rfi_cfg(1'b1, 1, 1, 1'b0, 1'b1, 1'b1));
-    segment.push_back(rfi_cfg(1'b1, 1, 0, 1'b0, 1'b0, 1'b1));
-    segment.push_back(rfi_cfg(1'b0, 1, 0, 1'b1, 1'b0, 1'b0));
-    segment.push_back(rfi_cfg(1'b0, 1, 1, 1'b1, 1'b1, 1'b0));
-    segment.push_back(rfi_cfg(1'b0, 1, 0, 1'b0, 1'b1, 1'b1));
+    segment.push_back(ctl_cfg(1'b0, 1, 0, 1'b0, 1'b1, 1'b0));
+    segment.push_back(ctl_cfg(1'b0, 1, 1, 1'b1, 1'b1, 1'b1));
+    segment.push_back(ctl_cfg(1'b1, 1, 1, 1'b0, 1'b1, 1'b1));
+    segment.push_back(ctl_cfg(1'b1, 1, 0, 1'b0, 1'b0, 1'b1));
+    segment.push_back(ctl_cfg(1'b0, 1, 0, 1'b1, 1'b0, 1'b0));
+    segment.push_back(ctl_cfg(1'b0, 1, 1, 1'b1, 1'b1, 1'b0));
+    segment.push_back(ctl_cfg(1'b0, 1, 0, 1'b0, 1'b1, 1'b1));
     for (int i = 1; i < segment.size(); i++)
       segment[i].start_ts = segment[i-1].start_ts + longint'(tsamples(segment[i-1].fmt));
     total_cycles = 0;
     foreach (segment[i]) begin
-      $display("rfi walk step %0d: %s", i, rfi_name(segment[i]));
+      $display("rfi walk step %0d: %s", i, ctl_name(segment[i]));
       total_cycles += frame_cycles_of(segment[i].channels);
     end
     watchdog_limit = total_cycles + 80000;
     mode_watch = 1'b1;
     reset_dut();
-    rfi_forget();
+    ctl_forget();
     shadow_copy = reference_table();
     write_shadow_table(mode_table(segment[0]));
-    rfi_start_run(segment[0]);
-    expected_cfgs.push_back(rfi_cfg_word(segment[0], 96, 65535));
+    ctl_start_run(segment[0]);
+    expected_cfgs.push_back(ctl_cfg_word(segment[0], 96, 65535));
     clear_plan();
     for (int p = 0; p < segment[0].sources; p++)
       foreach (segment[i])
@@ -778,8 +778,8 @@
     euf_ref_model::predict_sequence(segment);
     $display("model: %0d blocks predicted, %0d groups skipped", euf_ref_model::predicted_blocks,
              euf_ref_model::skipped_groups);
-    rfi_fill("rfi_commit_modes_table", 0, 32);
-    rfi_egress_clear();
+    ctl_fill("rfi_commit_modes_table", 0, 32);
+    ctl_egress_clear();
     u_mon.count_ready = 1'b1;
     feng_go = 1'b1;
 
@@ -788,8 +788,8 @@
         check(feng_frames[p] < i,
               $sformatf("port %0d finished frame %0d before commit %0d was written", p, i - 1, i));
       write_shadow_table(mode_table(segment[i]));
-      rfi_commit(segment[i], 3 * frame_cycles_of(segment[i-1].channels));
-      expected_cfgs.push_back(rfi_cfg_word(segment[i], 96, 65535));
+      ctl_commit(segment[i], 3 * frame_cycles_of(segment[i-1].channels));
+      expected_cfgs.push_back(ctl_cfg_word(segment[i], 96, 65535));
     end
 
     wait_traffic();
@@ -797,7 +797,7 @@
           $sformatf("ingress tready low in %0d cycles", u_mon.ready_low_cycles));
     check_counters(1'b1, 1'b1);
     expect_no_events();
-    rfi_ctl_counters(1'b1, 1'b1);
+    ctl_check_counters(1'b1, 1'b1);
     check_monitors(1'b0);
     check_activations(expected_cfgs);
   endtask
@@ -806,27 +806,27 @@
   // A table access offered in the first cycle after a reset is served within the tile-window
   // bound and reads the default. After a reset in mid-traffic the entries written before it
   // read the default, and the first blocks released use it: their headers carry no flag.
-  int  rfi_reset_flag_errors = 0;
-  int  rfi_reset_headers = 0;
-  bit  rfi_reset_watch = 1'b0;
-  bit  rfi_reset_in_block[P];
+  int  ctl_reset_flag_errors = 0;
+  int  ctl_reset_headers = 0;
+  bit  ctl_reset_watch = 1'b0;
+  bit  ctl_reset_in_block[P];
 
-  always @(posedge clk) begin : rfi_reset_monitor
-    if (rst_n !== 1'b1 || !rfi_reset_watch) begin
-      for (int p = 0; p < P; p++) rfi_reset_in_block[p] = 1'b0;
+  always @(posedge clk) begin : ctl_reset_monitor
+    if (rst_n !== 1'b1 || !ctl_reset_watch) begin
+      for (int p = 0; p < P; p++) ctl_reset_in_block[p] = 1'b0;
     end else begin
       for (int p = 0; p < P; p++) begin
         if (m_axis_tvalid[p] === 1'b1 && m_axis_tready[p] === 1'b1) begin
-          if (!rfi_reset_in_block[p] && int'(m_axis_tdata[p*128+64+:13]) < 16 * 8) begin
-            rfi_reset_headers++;
+          if (!ctl_reset_in_block[p] && int'(m_axis_tdata[p*128+64+:13]) < 16 * 8) begin
+            ctl_reset_headers++;
             if (m_axis_tdata[p*128+`EUF_EH_FLAG_BIT] !== 1'b0) begin
-              rfi_reset_flag_errors++;
-              if (rfi_reset_flag_errors <= 5)
+              ctl_reset_flag_errors++;
+              if (ctl_reset_flag_errors <= 5)
                 $display("%0t port %0d channel %0d flagged after the reset", $time, p,
                          m_axis_tdata[p*128+64+:13]);
             end
           end
-          rfi_reset_in_block[p] = (m_axis_tlast[p] !== 1'b1);
+          ctl_reset_in_block[p] = (m_axis_tlast[p] !== 1'b1);
         end
       end
     end
@@ -834,7 +834,7 @@
 
   // Offers an access in the cycle after rst_n rises, with the F-engines started in the same
   // cycle when go is set.
-  task automatic rfi_release_reset(bit go, bit write, int tile, bit [31:0] wdata,
+  task automatic ctl_release_reset(bit go, bit write, int tile, bit [31:0] wdata,
                                    output bit [31:0] rdata, output bit err, output int cycles);
     @(posedge clk);
     rst_n <= 1'b1;
@@ -849,23 +849,23 @@
     int cycles;
     longint unsigned restart_ts;
     if (P != 16) $fatal(1, "test %s needs the 4x4 array", test_name);
-    cfg = rfi_cfg(1'b0, 0, 0, 1'b1, 1'b1, 1'b1);
+    cfg = ctl_cfg(1'b0, 0, 0, 1'b1, 1'b1, 1'b1);
     watchdog_limit = 200000;
 
     // Reset alone, then a read of entry 0 at the farthest tile in the first cycle
     reset_dut();
-    rfi_forget();
+    ctl_forget();
     for (int t = 0; t < P; t += P - 1) begin
-      rfi_set_index(t, 0);
-      for (int k = 0; k < 4; k++) rfi_write_next(t, rfi_word(1'b1, 100 + k, 16'h0200 + k));
-      rfi_set_index(t, 0);
-      for (int k = 0; k < 4; k++) rfi_read_next(t, "written before the reset");
+      ctl_set_index(t, 0);
+      for (int k = 0; k < 4; k++) ctl_write_next(t, ctl_word(1'b1, 100 + k, 16'h0200 + k));
+      ctl_set_index(t, 0);
+      for (int k = 0; k < 4; k++) ctl_read_next(t, "written before the reset");
     end
     @(posedge clk);
     rst_n <= 1'b0;
     repeat (16) @(posedge clk);
-    rfi_forget();
-    rfi_release_reset(1'b0, 1'b0, P - 1, '0, value, err, cycles);
+    ctl_forget();
+    ctl_release_reset(1'b0, 1'b0, P - 1, '0, value, err, cycles);
     check(!err && value == `EUF_RT_DEFAULT,
           $sformatf("first access after reset: tile %0d RFI_ENTRY 0x%08h err %0d, expected 0x%08h",
                     P - 1, value, err, `EUF_RT_DEFAULT));
@@ -874,46 +874,46 @@
                     TileAccessBound));
     $display("rfi reset: read of entry 0 at tile %0d from the first cycle after reset took %0d cycles",
              P - 1, cycles);
-    rfi_index[P-1] = 1;
-    rfi_expect_index(P - 1, "after the first read");
-    for (int k = 1; k < 4; k++) rfi_read_next(P - 1, "after the reset");
-    rfi_set_index(0, 0);
-    for (int k = 0; k < 4; k++) rfi_read_next(0, "after the reset");
+    ctl_index[P-1] = 1;
+    ctl_expect_index(P - 1, "after the first read");
+    for (int k = 1; k < 4; k++) ctl_read_next(P - 1, "after the reset");
+    ctl_set_index(0, 0);
+    for (int k = 0; k < 4; k++) ctl_read_next(0, "after the reset");
 
     // Reset alone, then a write at tile 0 in the first cycle
     @(posedge clk);
     rst_n <= 1'b0;
     repeat (16) @(posedge clk);
-    rfi_forget();
-    rfi_release_reset(1'b0, 1'b1, 0, 32'h8123_1234, value, err, cycles);
+    ctl_forget();
+    ctl_release_reset(1'b0, 1'b1, 0, 32'h8123_1234, value, err, cycles);
     check(!err, "first write after reset refused");
     check(cycles <= TileAccessBound,
           $sformatf("first write after reset took %0d cycles, bound %0d", cycles, TileAccessBound));
     $display("rfi reset: write of entry 0 at tile 0 from the first cycle after reset took %0d cycles",
              cycles);
-    if (!err) rfi_record(0, 0, 32'h8123_1234, rfi_setup_cycle, rfi_done_cycle);
-    rfi_shadow[rfi_key(0, 0)] = 32'h8123_1234;
-    rfi_index[0] = 1;
-    rfi_expect_index(0, "after the first write");
-    rfi_set_index(0, 0);
-    for (int k = 0; k < 4; k++) rfi_read_next(0, "after the first write");
+    if (!err) ctl_record(0, 0, 32'h8123_1234, ctl_setup_cycle, ctl_done_cycle);
+    ctl_shadow[ctl_key(0, 0)] = 32'h8123_1234;
+    ctl_index[0] = 1;
+    ctl_expect_index(0, "after the first write");
+    ctl_set_index(0, 0);
+    for (int k = 0; k < 4; k++) ctl_read_next(0, "after the first write");
 
     // Traffic with forced, gained entries for groups 0 to 7 at every tile
     reset_dut();
-    rfi_forget();
-    rfi_start_run(cfg);
+    ctl_forget();
+    ctl_start_run(cfg);
     clear_plan();
     plan_streams(P, StartTs, 2, cfg.fmt, Channels);
     predict_from_plan(cfg);
     for (int t = 0; t < P; t++) begin
-      rfi_set_index(t, 0);
-      for (int k = 0; k < 16; k++) rfi_write_next(t, rfi_word(1'b1, 0, 16'h0180 + 16 * k + t));
+      ctl_set_index(t, 0);
+      for (int k = 0; k < 16; k++) ctl_write_next(t, ctl_word(1'b1, 0, 16'h0180 + 16 * k + t));
     end
-    rfi_egress_clear();
+    ctl_egress_clear();
     feng_go = 1'b1;
     repeat (12000) @(posedge clk);
     check(euf_scoreboard::blocks_ok.sum() > 0, "blocks before the reset");
-    check(rfi_flagged.sum() > 0, "no flagged block before the reset");
+    check(ctl_flagged.sum() > 0, "no flagged block before the reset");
 
     // Reset with beats, blocks and decisions in flight
     @(negedge clk);
@@ -921,7 +921,7 @@
     rst_n = 1'b0;
     euf_ref_model::clear();
     euf_scoreboard::abandon();
-    rfi_forget();
+    ctl_forget();
     repeat (20) @(posedge clk);
     feng_go = 1'b0;
     wait (feng_done === {P{1'b1}});
@@ -938,7 +938,7 @@
     euf_ref_model::predict(cfg);
 
     // First cycle after release: the F-engines start and tile 5 reads its entry 0
-    rfi_release_reset(1'b1, 1'b0, 5, '0, value, err, cycles);
+    ctl_release_reset(1'b1, 1'b0, 5, '0, value, err, cycles);
     check(!err && value == `EUF_RT_DEFAULT,
           $sformatf("first access after the reset in traffic: RFI_ENTRY 0x%08h err %0d", value,
                     err));
@@ -946,35 +946,35 @@
           $sformatf("first access after the reset in traffic took %0d cycles", cycles));
     $display("rfi reset: read of entry 0 at tile 5 from the first cycle after the reset in traffic took %0d cycles",
              cycles);
-    rfi_index[5] = 1;
-    rfi_reset_flag_errors = 0;
-    rfi_reset_headers = 0;
-    rfi_reset_watch = 1'b1;
-    rfi_egress_clear();
-    rfi_start_run(cfg);
+    ctl_index[5] = 1;
+    ctl_reset_flag_errors = 0;
+    ctl_reset_headers = 0;
+    ctl_reset_watch = 1'b1;
+    ctl_egress_clear();
+    ctl_start_run(cfg);
     for (int t = 0; t < P; t++) begin
       u_apb.read_expect(u_apb.tile_addr(t, `EUF_TA_DETECTED), 0, "DETECTED after reset");
       u_apb.read_expect(u_apb.tile_addr(t, `EUF_TA_FORCED), 0, "FORCED after reset");
       u_apb.read_expect(u_apb.tile_addr(t, `EUF_TA_SATURATED), 0, "SATURATED after reset");
     end
     // Table traffic after the reset, under traffic: a forced entry of group 50 at tile 3.
-    rfi_set_index(3, 100);
-    rfi_write_next(3, rfi_word(1'b1, 0, 16'h0300));
-    rfi_set_index(3, 100);
-    rfi_read_next(3, "written after the reset");
+    ctl_set_index(3, 100);
+    ctl_write_next(3, ctl_word(1'b1, 0, 16'h0300));
+    ctl_set_index(3, 100);
+    ctl_read_next(3, "written after the reset");
     wait_traffic();
-    rfi_reset_watch = 1'b0;
-    $display("rfi reset: %0d headers of groups 0 to 7 after the reset, %0d flagged", rfi_reset_headers,
-             rfi_reset_flag_errors);
-    check(rfi_reset_headers == 2 * 8 * 16,
-          $sformatf("%0d headers of groups 0 to 7 after the reset, expected %0d", rfi_reset_headers,
+    ctl_reset_watch = 1'b0;
+    $display("rfi reset: %0d headers of groups 0 to 7 after the reset, %0d flagged", ctl_reset_headers,
+             ctl_reset_flag_errors);
+    check(ctl_reset_headers == 2 * 8 * 16,
+          $sformatf("%0d headers of groups 0 to 7 after the reset, expected %0d", ctl_reset_headers,
                     2 * 8 * 16));
-    check(rfi_reset_flag_errors == 0,
+    check(ctl_reset_flag_errors == 0,
           $sformatf("%0d blocks flagged by entries written before the reset",
-                    rfi_reset_flag_errors));
+                    ctl_reset_flag_errors));
     check_counters(1'b0, 1'b0);
-    rfi_ctl_counters(1'b0, 1'b1);
-    rfi_check_access_bound();
+    ctl_check_counters(1'b0, 1'b1);
+    ctl_check_access_bound();
     check_monitors(1'b0);
   endtask
 
@@ -998,45 +998,45 @@
     int took_new, order_bad, new_before_done;
     longint target;
     if (P != 16) $fatal(1, "test %s needs the 4x4 array", test_name);
-    cfg = rfi_cfg(1'b0, 2, 1, 1'b1, 1'b1, 1'b1);
+    cfg = ctl_cfg(1'b0, 2, 1, 1'b1, 1'b1, 1'b1);
     watchdog_limit = longint'(Frames + 3) * 8704 + 40000;
     reset_dut();
-    rfi_forget();
-    rfi_start_run(cfg);
+    ctl_forget();
+    ctl_start_run(cfg);
     clear_plan();
     plan_streams(cfg.sources, StartTs, Frames, cfg.fmt, Channels);
     random_skew(32);
     predict_from_plan(cfg);
-    rfi_egress_clear();
-    rfi_latency_clear();
-    rfi_tail_sources = cfg.sources;
-    rfi_watch = 1'b1;
-    rfi_set_index(Tile, 0);
+    ctl_egress_clear();
+    ctl_latency_clear();
+    ctl_tail_sources = cfg.sources;
+    ctl_watch = 1'b1;
+    ctl_set_index(Tile, 0);
     feng_go = 1'b1;
     duration = 20;
     for (int k = 0; k < Frames * PerFrame; k++) begin
       int entry;
       bit [31:0] value;
       entry = k % PerFrame;
-      if (entry == 0 && k != 0) rfi_set_index(Tile, 0);
+      if (entry == 0 && k != 0) ctl_set_index(Tile, 0);
       if (k >= 2) begin
-        while (rfi_rel_cycle[Tile].size() < k - 1 && cycle < watchdog_limit) @(posedge clk);
+        while (ctl_rel_cycle[Tile].size() < k - 1 && cycle < watchdog_limit) @(posedge clk);
         // The release of the same offset one round earlier, one round on, less half an access
         // and a sweep of -32 to +31 cycles.
-        target = rfi_rel_cycle[Tile][k-2] + Round - duration / 2
+        target = ctl_rel_cycle[Tile][k-2] + Round - duration / 2
                  + ((k * 37 + (k / PerFrame) * 23) % 64) - 32;
         wait_until(target);
       end
-      value = ((k / PerFrame) % 2 == 0) ? rfi_word(1'b1, 0, 16'h00E0 + entry) :
-          rfi_word(1'b0, 0, 16'h0100 + entry);
-      rfi_write_next(Tile, value);
-      w_setup.push_back(rfi_setup_cycle);
-      w_done.push_back(rfi_done_cycle);
+      value = ((k / PerFrame) % 2 == 0) ? ctl_word(1'b1, 0, 16'h00E0 + entry) :
+          ctl_word(1'b0, 0, 16'h0100 + entry);
+      ctl_write_next(Tile, value);
+      w_setup.push_back(ctl_setup_cycle);
+      w_done.push_back(ctl_done_cycle);
       w_entry.push_back(entry);
-      duration = int'(rfi_done_cycle - rfi_setup_cycle);
+      duration = int'(ctl_done_cycle - ctl_setup_cycle);
     end
     wait_traffic();
-    rfi_watch = 1'b0;
+    ctl_watch = 1'b0;
 
     // Release n at the tile is entry n mod 128 of frame n / 128, the one write n aimed at. The
     // flag of its header shows which value it used, since detection is off at threshold 0 and
@@ -1050,17 +1050,17 @@
     near_before = 0;
     near_after = 0;
     longest = 0;
-    check(rfi_rel_cycle[Tile].size() == w_setup.size(),
-          $sformatf("%0d releases at tile %0d for %0d writes", rfi_rel_cycle[Tile].size(), Tile,
+    check(ctl_rel_cycle[Tile].size() == w_setup.size(),
+          $sformatf("%0d releases at tile %0d for %0d writes", ctl_rel_cycle[Tile].size(), Tile,
                     w_setup.size()));
     foreach (w_setup[i]) begin
       longint r;
       if (w_done[i] - w_setup[i] + 1 > longest) longest = int'(w_done[i] - w_setup[i] + 1);
-      if (i >= rfi_rel_cycle[Tile].size()) break;
-      check(rfi_rel_entry[Tile][i] == w_entry[i],
+      if (i >= ctl_rel_cycle[Tile].size()) break;
+      check(ctl_rel_entry[Tile][i] == w_entry[i],
             $sformatf("release %0d used entry %0d, write %0d aimed at entry %0d", i,
-                      rfi_rel_entry[Tile][i], i, w_entry[i]));
-      r = rfi_rel_cycle[Tile][i];
+                      ctl_rel_entry[Tile][i], i, w_entry[i]));
+      r = ctl_rel_cycle[Tile][i];
       begin
         int frame, seen;
         bit used_new;
@@ -1100,9 +1100,9 @@
     check(near_before >= 10, $sformatf("only %0d releases just before a write", near_before));
     check(near_after >= 10, $sformatf("only %0d releases just after a write", near_after));
     check_counters(1'b1, 1'b1);
-    rfi_ctl_counters(1'b0, 1'b1);
-    check(rfi_flagged[Tile] > 0, "no block flagged at the tile under test");
-    rfi_check_access_bound();
+    ctl_check_counters(1'b0, 1'b1);
+    check(ctl_flagged[Tile] > 0, "no block flagged at the tile under test");
+    ctl_check_access_bound();
     check_monitors(1'b0);
   endtask
 
@@ -1118,7 +1118,7 @@
     int full_tile;
     euf_ref_model::cfg_t c;
     reset_dut();
-    rfi_forget();
+    ctl_forget();
 
     // ID, release 1.1
     u_apb.read_expect(`EUF_RA_ID, 32'h4555_4611, "ID");
@@ -1128,16 +1128,16 @@
 
     // CTRL: rq with 4+4 refused whole and by a merged byte, everything else taken
     u_apb.read_expect(`EUF_RA_CTRL, `EUF_CTRL_RST, "CTRL after reset");
-    c = rfi_cfg(1'b1, 0, 0, 1'b1, 1'b1, 1'b1);
-    u_apb.write_refused(`EUF_RA_CTRL, rfi_ctrl(1'b1, c), "CTRL with rq and 4+4");
+    c = ctl_cfg(1'b1, 0, 0, 1'b1, 1'b1, 1'b1);
+    u_apb.write_refused(`EUF_RA_CTRL, ctl_ctrl(1'b1, c), "CTRL with rq and 4+4");
     u_apb.read_expect(`EUF_RA_CTRL, `EUF_CTRL_RST, "CTRL after the refused write");
-    c = rfi_cfg(1'b1, 0, 0, 1'b1, 1'b0, 1'b0);
-    u_apb.write_refused(`EUF_RA_CTRL, rfi_ctrl(1'b0, c), "CTRL with rq alone and 4+4");
+    c = ctl_cfg(1'b1, 0, 0, 1'b1, 1'b0, 1'b0);
+    u_apb.write_refused(`EUF_RA_CTRL, ctl_ctrl(1'b0, c), "CTRL with rq alone and 4+4");
     u_apb.read_expect(`EUF_RA_CTRL, `EUF_CTRL_RST, "CTRL after the second refused write");
-    c = rfi_cfg(1'b0, 1, 1, 1'b1, 1'b0, 1'b1);
-    u_apb.write_ok(`EUF_RA_CTRL, rfi_ctrl(1'b0, c));
-    u_apb.read_expect(`EUF_RA_CTRL, rfi_ctrl(1'b0, c), "CTRL with rq and 8+8");
-    ctrl = rfi_ctrl(1'b0, c);
+    c = ctl_cfg(1'b0, 1, 1, 1'b1, 1'b0, 1'b1);
+    u_apb.write_ok(`EUF_RA_CTRL, ctl_ctrl(1'b0, c));
+    u_apb.read_expect(`EUF_RA_CTRL, ctl_ctrl(1'b0, c), "CTRL with rq and 8+8");
+    ctrl = ctl_ctrl(1'b0, c);
     u_apb.transfer(1'b1, `EUF_RA_CTRL, ctrl | (32'h1 << `EUF_CTRL_FMT_BIT), 4'b0001, unused, err);
     check(err, "CTRL byte 0 write that sets 4+4 beside rq not refused");
     u_apb.read_expect(`EUF_RA_CTRL, ctrl, "CTRL after the refused byte write");
@@ -1159,27 +1159,27 @@
     // ACTIVE after commits of each bit
     for (int k = 0; k < 4; k++) begin
       case (k)
-        0: c = rfi_cfg(1'b0, 0, 0, 1'b1, 1'b1, 1'b1);
-        1: c = rfi_cfg(1'b1, 1, 1, 1'b0, 1'b1, 1'b0);
-        2: c = rfi_cfg(1'b0, 2, 0, 1'b1, 1'b0, 1'b1);
-        default: c = rfi_cfg(1'b1, 0, 1, 1'b0, 1'b0, 1'b1);
+        0: c = ctl_cfg(1'b0, 0, 0, 1'b1, 1'b1, 1'b1);
+        1: c = ctl_cfg(1'b1, 1, 1, 1'b0, 1'b1, 1'b0);
+        2: c = ctl_cfg(1'b0, 2, 0, 1'b1, 1'b0, 1'b1);
+        default: c = ctl_cfg(1'b1, 0, 1, 1'b0, 1'b0, 1'b1);
       endcase
-      u_apb.write_ok(`EUF_RA_CTRL, rfi_ctrl(1'b0, c));
+      u_apb.write_ok(`EUF_RA_CTRL, ctl_ctrl(1'b0, c));
       u_apb.commit(1'b1, status);
-      u_apb.read_expect(`EUF_RA_ACTIVE, rfi_ctrl(1'b0, c), $sformatf("ACTIVE after commit %0d", k));
-      u_apb.read_expect(`EUF_RA_CTRL, rfi_ctrl(1'b0, c), $sformatf("CTRL after commit %0d", k));
+      u_apb.read_expect(`EUF_RA_ACTIVE, ctl_ctrl(1'b0, c), $sformatf("ACTIVE after commit %0d", k));
+      u_apb.read_expect(`EUF_RA_CTRL, ctl_ctrl(1'b0, c), $sformatf("CTRL after commit %0d", k));
     end
 
     // RFI_INDEX at every tile: width of the table, bits above it ignored
     for (int t = 0; t < P; t++) begin
-      rfi_expect_index(t, "after reset");
-      rfi_set_index(t, 5);
-      rfi_expect_index(t, "written 5");
-      rfi_set_index(t, RfiEntries + 3);
-      rfi_expect_index(t, "written beyond the table");
+      ctl_expect_index(t, "after reset");
+      ctl_set_index(t, 5);
+      ctl_expect_index(t, "written 5");
+      ctl_set_index(t, RfiEntries + 3);
+      ctl_expect_index(t, "written beyond the table");
       u_apb.write_tile(t, `EUF_TA_RFI_INDEX, 32'hFFFF_FFFF);
-      rfi_index[t] = RfiEntries - 1;
-      rfi_expect_index(t, "written all ones");
+      ctl_index[t] = RfiEntries - 1;
+      ctl_expect_index(t, "written all ones");
       u_apb.read_ok(u_apb.tile_addr(t, `EUF_TA_RFI_INDEX), value);
       check(value == RfiEntries - 1,
             $sformatf("tile %0d RFI_INDEX 0x%08h, expected %0d entries", t, value, RfiEntries));
@@ -1187,34 +1187,34 @@
 
     // A wrap at every tile, values of its own, then unwritten entries
     for (int t = 0; t < P; t++) begin
-      rfi_set_index(t, RfiEntries - 2);
-      for (int k = 0; k < 4; k++) rfi_write_next(t, 32'hA500_0000 | 32'(t << 12) | 32'(k));
-      rfi_expect_index(t, "after a write pass over the wrap");
-      rfi_set_index(t, RfiEntries - 2);
-      for (int k = 0; k < 8; k++) rfi_read_next(t, "read pass over the wrap");
-      rfi_expect_index(t, "after a read pass over the wrap");
-      rfi_set_index(t, RfiEntries / 2);
-      for (int k = 0; k < 4; k++) rfi_read_next(t, "unwritten entry");
+      ctl_set_index(t, RfiEntries - 2);
+      for (int k = 0; k < 4; k++) ctl_write_next(t, 32'hA500_0000 | 32'(t << 12) | 32'(k));
+      ctl_expect_index(t, "after a write pass over the wrap");
+      ctl_set_index(t, RfiEntries - 2);
+      for (int k = 0; k < 8; k++) ctl_read_next(t, "read pass over the wrap");
+      ctl_expect_index(t, "after a read pass over the wrap");
+      ctl_set_index(t, RfiEntries / 2);
+      for (int k = 0; k < 4; k++) ctl_read_next(t, "unwritten entry");
     end
 
     // A full pass of writes and then of reads at the last tile, back to index 0
     full_tile = P - 1;
-    rfi_state = seed_of_name("rfi_regs_full_pass");
-    rfi_set_index(full_tile, 0);
-    for (int k = 0; k < RfiEntries; k++) rfi_write_next(full_tile, 32'(rfi_draw(1 << 30)) ^ 32'(k << 30));
-    rfi_expect_index(full_tile, "after a full write pass");
-    check(rfi_index[full_tile] == 0, "bench index not back at 0");
-    for (int k = 0; k < RfiEntries; k++) rfi_read_next(full_tile, "full read pass");
-    rfi_expect_index(full_tile, "after a full read pass");
+    ctl_state = seed_of_name("rfi_regs_full_pass");
+    ctl_set_index(full_tile, 0);
+    for (int k = 0; k < RfiEntries; k++) ctl_write_next(full_tile, 32'(ctl_draw(1 << 30)) ^ 32'(k << 30));
+    ctl_expect_index(full_tile, "after a full write pass");
+    check(ctl_index[full_tile] == 0, "bench index not back at 0");
+    for (int k = 0; k < RfiEntries; k++) ctl_read_next(full_tile, "full read pass");
+    ctl_expect_index(full_tile, "after a full read pass");
     for (int t = 0; t < P - 1; t++) begin
-      rfi_set_index(t, 7);
-      rfi_read_next(t, "entry 7 beside the full pass");
+      ctl_set_index(t, 7);
+      ctl_read_next(t, "entry 7 beside the full pass");
     end
 
     // Refusals in the tile window: 0xC8 to 0xFC, writes to the counters and to SCHED_ACT, and a
     // write to the table registers without all four strobes. None of them moves the index.
     for (int t = 0; t < P; t += P - 1) begin
-      rfi_set_index(t, 9);
+      ctl_set_index(t, 9);
       for (int offset = 'hC8; offset <= 'hFC; offset += 4) begin
         u_apb.read(u_apb.tile_addr(t, 8'(offset)), value, err);
         check(err && value == 0, $sformatf("tile %0d read of 0x%02h: err %0d data 0x%08h", t,
@@ -1229,8 +1229,8 @@
       check(err, $sformatf("tile %0d RFI_ENTRY write with PSTRB 0x1 not refused", t));
       u_apb.transfer(1'b1, u_apb.tile_addr(t, `EUF_TA_RFI_INDEX), 32'h3, 4'b0011, unused, err);
       check(err, $sformatf("tile %0d RFI_INDEX write with PSTRB 0x3 not refused", t));
-      rfi_expect_index(t, "after the refused accesses");
-      rfi_read_next(t, "entry 9 after the refused accesses");
+      ctl_expect_index(t, "after the refused accesses");
+      ctl_read_next(t, "entry 9 after the refused accesses");
       for (int offset = 0; offset <= 'h3C; offset += 4) begin
         u_apb.read_tile(t, 8'(offset), value);
         if (offset != `EUF_TA_BYPASS && offset != `EUF_TA_HOPS)
@@ -1241,20 +1241,20 @@
 
     // One frame from P/4 sources with rq and detect, so that the last tile's releases use the
     // entries of the full pass.
-    cfg = rfi_cfg(1'b0, 2, 0, 1'b1, 1'b1, 1'b0);
-    rfi_start_run(cfg);
+    cfg = ctl_cfg(1'b0, 2, 0, 1'b1, 1'b1, 1'b0);
+    ctl_start_run(cfg);
     clear_plan();
     plan_streams(cfg.sources, StartTs, 1, cfg.fmt, Channels);
     predict_from_plan(cfg);
-    rfi_replay();
-    rfi_egress_clear();
+    ctl_replay();
+    ctl_egress_clear();
     feng_go = 1'b1;
     wait_traffic();
     check_counters(1'b1, 1'b1);
-    rfi_ctl_counters(1'b0, 1'b1);
-    check(rfi_flagged[full_tile] > 0,
+    ctl_check_counters(1'b0, 1'b1);
+    check(ctl_flagged[full_tile] > 0,
           $sformatf("no block flagged at tile %0d, whose every entry was written", full_tile));
-    rfi_check_access_bound();
+    ctl_check_access_bound();
     check_monitors(1'b0);
   endtask
 
@@ -1267,11 +1267,11 @@
     bit [31:0] value;
     longint deadline;
     longint flag_seen;
-    cfg = rfi_cfg(1'b0, 0, 0, 1'b1, 1'b1, 1'b0);
+    cfg = ctl_cfg(1'b0, 0, 0, 1'b1, 1'b1, 1'b0);
     watchdog_limit = longint'(Frames + 3) * 8704 + 60000;
     reset_dut();
-    rfi_forget();
-    rfi_start_run(cfg);
+    ctl_forget();
+    ctl_start_run(cfg);
     u_apb.write_ok(`EUF_RA_IRQ_STATUS, 32'h1FF);
     u_apb.write_ok(`EUF_RA_IRQ_ENABLE, 32'h1 << `EUF_IRQ_RFI);
     u_apb.read_expect(`EUF_RA_IRQ_STATUS, 0, "IRQ_STATUS after the clear");
@@ -1281,20 +1281,20 @@
     euf_tb_pkg::rfi_tone(3, 16 * 20 + 3, 100);
     euf_tb_pkg::rfi_tone(12, 16 * 21 + 12, 100);
     predict_from_plan(cfg);
-    rfi_egress_clear();
+    ctl_egress_clear();
     feng_go = 1'b1;
 
     // Default table: blocks leave and nothing is flagged
     repeat (1500) @(posedge clk);
-    check(rfi_headers.sum() > 0, "no block in the first 1,500 cycles");
+    check(ctl_headers.sum() > 0, "no block in the first 1,500 cycles");
     u_apb.read_ok(`EUF_RA_IRQ_STATUS, value);
     check(value == 0 && irq === 1'b0,
           $sformatf("IRQ_STATUS 0x%08h, irq %b before any entry was written", value, irq));
-    check(rfi_flagged.sum() == 0, "a block flagged under the default table");
+    check(ctl_flagged.sum() == 0, "a block flagged under the default table");
 
     // Entries of groups 56 to 59 at every tile under traffic, written while the pointer is in
     // the first half of frame 0, so that no release meets a write here.
-    rfi_fill("rfi_counters_irq_table", 112, 8);
+    ctl_fill("rfi_counters_irq_table", 112, 8);
     deadline = cycle + 4 * 8704;
     while (irq !== 1'b1 && cycle < deadline) @(posedge clk);
     flag_seen = cycle;
@@ -1309,7 +1309,7 @@
     end
     wait_traffic();
     check_counters(1'b1, 1'b1);
-    rfi_ctl_counters(1'b1, 1'b1);
+    ctl_check_counters(1'b1, 1'b1);
 
     // Mask, W1C of the other causes, W1C of RFI
     u_apb.read_expect(`EUF_RA_IRQ_STATUS, 32'h1 << `EUF_IRQ_RFI, "IRQ_STATUS after the traffic");
@@ -1328,7 +1328,7 @@
     check(irq === 1'b0, "irq high after W1C of RFI");
     repeat (200) @(posedge clk);
     u_apb.read_expect(`EUF_RA_IRQ_STATUS, 0, "IRQ_STATUS 200 cycles after the clear");
-    rfi_check_access_bound();
+    ctl_check_access_bound();
     check_monitors(1'b0);
   endtask
 
