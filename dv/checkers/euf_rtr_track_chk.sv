@@ -1,0 +1,199 @@
+// Bound checker of a tracked flit through one router: it leaves once, on its XY port.
+`include "euf_defs.vh"
+
+module euf_rtr_track_chk #(
+    parameter int FLIT_W = 256,
+    parameter int X = 0,
+    parameter int Y = 0
+) (
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic [`EUF_NPORT*(`EUF_LF_CTRL_W+FLIT_W)-1:0] in_flit,
+    input logic [`EUF_NPORT*(`EUF_LF_CTRL_W+FLIT_W)-1:0] out_flit
+`ifdef EUF_FORMAL
+    ,
+    input logic [                  $clog2(FLIT_W)-1:0]  fml_bit
+`endif
+);
+
+  localparam int NPORT = `EUF_NPORT;
+  localparam int CTRL_W = `EUF_LF_CTRL_W;
+  localparam int LNK_W = CTRL_W + FLIT_W;
+  localparam int BIT_W = $clog2(FLIT_W);
+  localparam int V1_W = `EUF_V1_W;
+
+  // The proof marks the tracked flit with this data bit, which no router decision reads. It is
+  // kept by both networks (a VN1 flit keeps its V1_W low bits only).
+  localparam int MARK_BIT = V1_W - 1;
+
+`ifndef EUF_FORMAL
+  logic chk_live_reg;
+  always @(posedge clk) chk_live_reg <= (rst_n === 1'b1);
+  wire chk_off = (rst_n !== 1'b1) || (chk_live_reg !== 1'b1);
+`endif
+
+  function automatic logic [2:0] route_at(input logic [3:0] dest);
+    if (int'(dest[1:0]) > X) return `EUF_PORT_E;
+    if (int'(dest[1:0]) < X) return `EUF_PORT_WEST;
+    if (int'(dest[3:2]) > Y) return `EUF_PORT_S;
+    if (int'(dest[3:2]) < Y) return `EUF_PORT_N;
+    return `EUF_PORT_L;
+  endfunction
+
+  // OPEN PACKETS
+  // A VN0 payload flit goes where its head went, so each input VN0 VC keeps its head's
+  // destination.
+  logic [3:0] open_dest_reg[NPORT][2];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NPORT; p++) begin
+        open_dest_reg[p][0] <= '0;
+        open_dest_reg[p][1] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NPORT; p++) begin
+        if (in_flit[p*LNK_W+`EUF_LF_VALID] && !in_flit[p*LNK_W+`EUF_LF_VN]
+            && in_flit[p*LNK_W+`EUF_LF_HEAD]) begin
+          open_dest_reg[p][in_flit[p*LNK_W+`EUF_LF_VC]] <= in_flit[p*LNK_W+CTRL_W+:4];
+        end
+      end
+    end
+  end
+
+  // TRACKED FLIT
+  // The proof tracks the one flit that carries the mark, and checks one free data bit of it.
+  // Simulation picks a VN0 flit at random and knows it on the way out by its whole content.
+  logic [NPORT-1:0] in_trk;
+  logic [NPORT-1:0] out_trk;
+  logic armed_reg;
+  logic left_reg;  // the tracked flit has left
+  logic [2:0] trk_port_reg;  // output port of its route
+  logic trk_vn_reg;
+  logic trk_head_reg;
+  logic trk_tail_reg;
+  logic [FLIT_W-1:0] trk_data_reg;
+  logic [BIT_W-1:0] trk_bit;
+
+`ifdef EUF_FORMAL
+  assign trk_bit = fml_bit;
+  always_comb begin
+    for (int p = 0; p < NPORT; p++) begin
+      in_trk[p]  = in_flit[p*LNK_W+`EUF_LF_VALID] && in_flit[p*LNK_W+CTRL_W+MARK_BIT];
+      out_trk[p] = out_flit[p*LNK_W+`EUF_LF_VALID] && out_flit[p*LNK_W+CTRL_W+MARK_BIT];
+    end
+  end
+`else
+  logic [2:0] pick_port;
+  logic pick;
+  assign trk_bit = '0;
+  always @(posedge clk) begin
+    pick_port <= 3'($urandom_range(NPORT - 1));
+    pick <= ($urandom_range(3) == 0);
+  end
+  always_comb begin
+    for (int p = 0; p < NPORT; p++) begin
+      in_trk[p] = !armed_reg && pick && (pick_port == 3'(p)) && in_flit[p*LNK_W+`EUF_LF_VALID]
+          && !in_flit[p*LNK_W+`EUF_LF_VN];
+      out_trk[p] = armed_reg && out_flit[p*LNK_W+`EUF_LF_VALID]
+          && (out_flit[p*LNK_W+`EUF_LF_VN] == trk_vn_reg)
+          && (out_flit[p*LNK_W+`EUF_LF_HEAD] == trk_head_reg)
+          && (out_flit[p*LNK_W+`EUF_LF_TAIL] == trk_tail_reg)
+          && (out_flit[p*LNK_W+CTRL_W+:FLIT_W] == trk_data_reg);
+    end
+  end
+`endif
+
+  logic [2:0] in_port;
+  logic [LNK_W-1:0] in_sel;
+  always_comb begin
+    in_port = '0;
+    in_sel  = '0;
+    for (int p = NPORT - 1; p >= 0; p--) begin
+      if (in_trk[p]) begin
+        in_port = 3'(p);
+        in_sel  = in_flit[p*LNK_W+:LNK_W];
+      end
+    end
+  end
+
+  wire in_vn = in_sel[`EUF_LF_VN];
+  wire [3:0] in_dest = (in_vn || in_sel[`EUF_LF_HEAD]) ? in_sel[CTRL_W+:4]
+      : open_dest_reg[in_port][in_sel[`EUF_LF_VC]];
+  wire arm = (in_trk != '0) && !armed_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      armed_reg <= 1'b0;
+      left_reg <= 1'b0;
+      trk_port_reg <= '0;
+      trk_vn_reg <= 1'b0;
+      trk_head_reg <= 1'b0;
+      trk_tail_reg <= 1'b0;
+      trk_data_reg <= '0;
+    end else begin
+      if (arm) begin
+        armed_reg <= 1'b1;
+        trk_port_reg <= route_at(in_dest);
+        trk_vn_reg <= in_vn;
+        trk_head_reg <= in_vn || in_sel[`EUF_LF_HEAD];
+        trk_tail_reg <= in_vn || in_sel[`EUF_LF_TAIL];
+        trk_data_reg <= in_sel[CTRL_W+:FLIT_W];
+      end
+`ifdef EUF_FORMAL
+      // The proof keeps the flit after it left, so that a second departure is seen.
+      if (out_trk != '0) begin
+        left_reg <= 1'b1;
+      end
+`else
+      if (out_trk != '0) begin
+        armed_reg <= 1'b0;
+      end
+`endif
+    end
+  end
+
+  // DEPARTURE
+  // A flit with the tracked identity leaves only if the tracked flit is in the router, on one
+  // output, the port of its route, with its network, head and tail flags and data.
+  wire bit_kept = !trk_vn_reg || (int'(trk_bit) < V1_W);
+  logic exit_bad;
+  always_comb begin
+    exit_bad = ((out_trk & (out_trk - 1'b1)) != '0);
+    for (int p = 0; p < NPORT; p++) begin
+      if (out_trk[p]) begin
+        exit_bad |= !armed_reg || left_reg || (trk_port_reg != 3'(p))
+            || (out_flit[p*LNK_W+`EUF_LF_VN] != trk_vn_reg)
+            || (out_flit[p*LNK_W+`EUF_LF_HEAD] != trk_head_reg)
+            || (out_flit[p*LNK_W+`EUF_LF_TAIL] != trk_tail_reg)
+            || (bit_kept && (out_flit[p*LNK_W+CTRL_W+trk_bit] != trk_data_reg[trk_bit]));
+      end
+    end
+  end
+
+`ifdef EUF_FORMAL
+  always @(*) begin
+    if (rst_n) begin
+      a_rtr_exit_once : assert (!exit_bad);
+      c_rtr_exit : cover (out_trk != '0);
+    end
+  end
+`else
+  a_rtr_exit_once :
+  assert property (@(posedge clk) disable iff (chk_off) !exit_bad);
+`endif
+
+endmodule
+
+`ifndef EUF_FORMAL
+bind euf_rtr euf_rtr_track_chk #(
+    .FLIT_W(FLIT_W),
+    .X(X),
+    .Y(Y)
+) u_rtr_track_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_flit(in_flit),
+    .out_flit(out_flit)
+);
+`endif

@@ -1,0 +1,340 @@
+// Sample proof harness of one router: a marked flit between the link contracts of its neighbours.
+`include "euf_defs.vh"
+module euf_fml_sample_rtr #(
+    parameter int X = 0,
+    parameter int Y = 0
+) (
+    input logic                                            clk,
+    input logic                                            rst_n_free,
+    input logic [`EUF_NPORT*(`EUF_LF_CTRL_W+64)-1:0]       in_flit_free,
+    input logic [              `EUF_NPORT*`EUF_LA_W-1:0]   in_la_free,
+    input logic [              `EUF_NPORT*`EUF_CR_W-1:0]   out_credit_free,
+    input logic                                            trk_pick
+);
+
+  localparam int MESH_X = 2;
+  localparam int MESH_Y = 2;
+  localparam int FLIT_W = 64;  // narrowest flit of the specification
+  localparam int NPORT = `EUF_NPORT;
+  localparam int CR_W = `EUF_CR_W;
+  localparam int LA_W = `EUF_LA_W;
+  localparam int CTRL_W = `EUF_LF_CTRL_W;
+  localparam int LNK_W = CTRL_W + FLIT_W;
+  localparam int CNT_W = 3;
+  localparam int OCC_W = 4;
+  localparam int PORT_L = 4;
+
+  localparam int MARK_BIT = `EUF_V1_W - 1;
+
+  // TRACKED FLIT
+  // One flit of the run carries the mark bit, chosen by trk_pick at the input trk_port. The
+  // router reads no payload bit above the destination, so which flits carry the mark changes
+  // no decision, and setting it here only names the tracked flit.
+  wire [2:0] trk_port;
+  logic marked_reg = 1'b0;
+  wire [NPORT-1:0] mark;
+
+  for (genvar d = 0; d < NPORT; d++) begin : gen_mark
+    assign mark[d] = !marked_reg && trk_pick && (trk_port == 3'(d))
+        && in_flit_free[d*LNK_W+`EUF_LF_VALID];
+  end
+
+  always @(posedge clk) begin
+    if (mark != '0) marked_reg <= 1'b1;
+  end
+
+  // PORTS
+  // The free inputs stand for the neighbours' output registers. Edge ports are tied off as in
+  // the array. The input buffers' clock gate is open in this job (test_en high), which
+  // changes nothing because a buffer changes only in a cycle whose enable is high, as
+  // gate_transparent shows below.
+  localparam bit [NPORT-1:0] PORTS_PRESENT = {1'b1, X > 0, Y < MESH_Y - 1, X < MESH_X - 1, Y > 0};
+  logic rst_n_reg = 1'b0;
+  wire [NPORT*LNK_W-1:0] in_flit_link;
+  wire [NPORT*LA_W-1:0] in_la_link;
+  wire [NPORT*CR_W-1:0] out_credit_link;
+
+  for (genvar d = 0; d < NPORT; d++) begin : gen_tie
+    if (PORTS_PRESENT[d]) begin : gen_link
+      assign in_flit_link[d*LNK_W+:CTRL_W+MARK_BIT] = in_flit_free[d*LNK_W+:CTRL_W+MARK_BIT];
+      assign in_flit_link[d*LNK_W+CTRL_W+MARK_BIT] = mark[d];
+      assign in_flit_link[(d+1)*LNK_W-1:d*LNK_W+CTRL_W+MARK_BIT+1]
+          = in_flit_free[(d+1)*LNK_W-1:d*LNK_W+CTRL_W+MARK_BIT+1];
+      assign in_la_link[d*LA_W+:LA_W] = in_la_free[d*LA_W+:LA_W];
+      assign out_credit_link[d*CR_W+:CR_W] = out_credit_free[d*CR_W+:CR_W];
+    end else begin : gen_edge
+      assign in_flit_link[d*LNK_W+:LNK_W] = '0;
+      assign in_la_link[d*LA_W+:LA_W] = '0;
+      assign out_credit_link[d*CR_W+:CR_W] = '0;
+    end
+  end
+
+  always @(posedge clk) rst_n_reg <= rst_n_free;
+
+  // DESIGN
+  wire [NPORT*LNK_W-1:0] out_flit;
+  wire [NPORT*LA_W-1:0] out_la;
+  wire [NPORT*CR_W-1:0] in_credit;
+  wire [2:0] stat_hops;
+  wire [2:0] stat_bypass;
+
+  euf_rtr #(
+      .FLIT_W(FLIT_W),
+      .X(X),
+      .Y(Y)
+  ) u_rtr (
+      .clk(clk),
+      .rst_n(rst_n_reg),
+      .test_en(1'b1),
+      .in_flit(in_flit_link),
+      .in_la(in_la_link),
+      .in_credit(in_credit),
+      .out_flit(out_flit),
+      .out_la(out_la),
+      .out_credit(out_credit_link),
+      .stat_hops(stat_hops),
+      .stat_bypass(stat_bypass)
+  );
+
+  // CHECKS LIVE
+  // Checks start at the first reset edge, which clears the router and the contract monitors.
+  logic reset_seen_reg = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n_reg) reset_seen_reg <= 1'b1;
+  end
+
+  wire live = reset_seen_reg;
+
+  // Helper for the induction: no step starts from before the first reset.
+  always @(posedge clk) begin
+    if (!reset_seen_reg) begin
+      boot_in_reset : assert (!rst_n_reg);
+    end
+  end
+
+  // BUFFER CLOCK
+  // Every buffer write, read and reset falls in a cycle whose gate enable is high, so the
+  // gated clock would reach the buffers in each cycle in which they change.
+  for (genvar p = 0; p < NPORT; p++) begin : gen_gate
+    wire [CR_W-1:0] wr = u_rtr.gen_in[p].u_in.wr;
+    wire [CR_W-1:0] deq = u_rtr.gen_in[p].u_in.deq;
+
+    always @(posedge clk) begin
+      if (live && (wr != '0 || deq != '0 || !rst_n_reg)) begin
+        gate_transparent : assert (u_rtr.gen_in[p].u_in.buf_en);
+      end
+    end
+  end
+
+  // LINK CONTRACTS
+  // Inputs take their sender side as assumptions and prove the receiver side, outputs the
+  // other way round. The local input comes from the injector and the local output goes to the
+  // tile sinks.
+  wire [NPORT*CR_W*3-1:0] in_owed;
+  wire [NPORT*CR_W*3-1:0] out_owed;
+  wire [NPORT*2-1:0] in_open;
+  wire [NPORT*8-1:0] in_pkt_dest;
+  wire [NPORT*2-1:0] out_open;
+  wire [NPORT*8-1:0] out_pkt_dest;
+
+  for (genvar d = 0; d < NPORT; d++) begin : gen_port
+    localparam int BX = (d == 1) ? X + 1 : ((d == 3) ? X - 1 : X);
+    localparam int BY = (d == 2) ? Y + 1 : ((d == 0) ? Y - 1 : Y);
+    localparam bit EXISTS = (BX >= 0 && BX < MESH_X && BY >= 0 && BY < MESH_Y);
+    wire [LA_W-1:0] o_la = out_la[d*LA_W+:LA_W];
+    wire [CTRL_W-1:0] o_ctrl = out_flit[d*LNK_W+:CTRL_W];
+
+    if (EXISTS) begin : gen_link
+      euf_fml_link_contract #(
+          .SEND_ASSERT(1'b0),
+          .RECV_ASSERT(1'b1),
+          .RX(X),
+          .RY(Y)
+      ) u_in_contract (
+          .clk(clk),
+          .rst_n(rst_n_reg),
+          .live(live),
+          .la(in_la_link[d*LA_W+:LA_W]),
+          .flit(in_flit_link[d*LNK_W+:CTRL_W]),
+          .flit_dest(in_flit_link[d*LNK_W+CTRL_W+:4]),
+          .credit(in_credit[d*CR_W+:CR_W]),
+          .owed(in_owed[d*CR_W*3+:CR_W*3]),
+          .open(in_open[d*2+:2]),
+          .pkt_dest(in_pkt_dest[d*8+:8])
+      );
+
+      euf_fml_link_contract #(
+          .SEND_ASSERT(1'b1),
+          .RECV_ASSERT(1'b0),
+          .RX((d == PORT_L) ? -1 : BX),
+          .RY((d == PORT_L) ? -1 : BY)
+      ) u_out_contract (
+          .clk(clk),
+          .rst_n(rst_n_reg),
+          .live(live),
+          .la(o_la),
+          .flit(o_ctrl),
+          .flit_dest(out_flit[d*LNK_W+CTRL_W+:4]),
+          .credit(out_credit_link[d*CR_W+:CR_W]),
+          .owed(out_owed[d*CR_W*3+:CR_W*3]),
+          .open(out_open[d*2+:2]),
+          .pkt_dest(out_pkt_dest[d*8+:8])
+      );
+
+      // Output credit counters and input occupancy against the link monitors
+      for (genvar k = 0; k < CR_W; k++) begin : gen_vc
+        localparam int DEPTH = (k < 2) ? `EUF_VN0_DEPTH : `EUF_VN1_DEPTH;
+        wire [CNT_W-1:0] count = u_rtr.out_credit_count[(d*CR_W+k)*CNT_W+:CNT_W];
+        wire [OCC_W-1:0] occupancy = u_rtr.in_occupancy[(d*CR_W+k)*OCC_W+:OCC_W];
+        wire [2:0] owed_out = out_owed[(d*CR_W+k)*3+:3];
+        wire [2:0] owed_in = in_owed[(d*CR_W+k)*3+:3];
+        wire la_on = o_la[`EUF_LA_VALID] && {o_la[`EUF_LA_VN], o_la[`EUF_LA_VC]} == 2'(k);
+        wire flit_on = o_ctrl[`EUF_LF_VALID] && {o_ctrl[`EUF_LF_VN], o_ctrl[`EUF_LF_VC]} == 2'(k);
+
+        always @(posedge clk) begin
+          if (live) begin
+            sender_count : assert (5'(count) + 5'(owed_out) + 5'(la_on) + 5'(flit_on) == 5'(DEPTH));
+            receiver_occupancy : assert (5'(occupancy) + 5'(in_credit[d*CR_W+k]) == 5'(owed_in));
+          end
+        end
+      end
+    end else begin : gen_edge
+      assign in_owed[d*CR_W*3+:CR_W*3] = '0;
+      assign out_owed[d*CR_W*3+:CR_W*3] = '0;
+      assign in_open[d*2+:2] = '0;
+      assign in_pkt_dest[d*8+:8] = '0;
+      assign out_open[d*2+:2] = '0;
+      assign out_pkt_dest[d*8+:8] = '0;
+
+      // Nothing leaves towards the mesh edge, where it would be lost.
+      always @(posedge clk) begin
+        if (live) begin
+          edge_silent : assert (!o_la[`EUF_LA_VALID] && !o_ctrl[`EUF_LF_VALID]);
+        end
+      end
+    end
+  end
+
+  // TRACKED FLIT CHECKER
+  wire [$clog2(FLIT_W)-1:0] trk_bit;
+
+  euf_rtr_track_chk #(
+      .FLIT_W(FLIT_W),
+      .X(X),
+      .Y(Y)
+  ) u_chk (
+      .clk(clk),
+      .rst_n(rst_n_reg),
+      .in_flit(in_flit_link),
+      .out_flit(out_flit),
+      .fml_bit(trk_bit)
+  );
+
+  // WHERE THE MARK IS
+  // The marked flit is held in exactly one place while it is in the router: a valid buffer
+  // entry, a buffer read register that was granted, or an output register on the link. Every
+  // place holds its route, flags and tracked bit.
+  wire armed = u_chk.armed_reg;
+  wire gone = u_chk.left_reg;
+  wire [2:0] want_port = u_chk.trk_port_reg;
+  wire want_vn = u_chk.trk_vn_reg;
+  wire want_head = u_chk.trk_head_reg;
+  wire want_tail = u_chk.trk_tail_reg;
+  wire want_value = u_chk.trk_data_reg[trk_bit];
+  wire bit_kept = !want_vn || (int'(trk_bit) < `EUF_V1_W);
+
+  logic [NPORT*2*6-1:0] vn0_mark;
+  logic [NPORT*2*2-1:0] vn1_mark;
+  logic [NPORT-1:0] br_mark;
+  logic [NPORT-1:0] out_mark;
+
+  for (genvar p = 0; p < NPORT; p++) begin : gen_mark_at
+    for (genvar c = 0; c < 2; c++) begin : gen_vn0
+      wire [2:0] rd_ptr = u_rtr.gen_in[p].u_in.gen_vn0[c].u_buf.rd_ptr_reg;
+      wire [3:0] count = u_rtr.gen_in[p].u_in.gen_vn0[c].u_buf.count_reg;
+      wire [2:0] vc_port = u_rtr.gen_in[p].u_in.gen_vn0[c].port_reg;
+
+      for (genvar e = 0; e < 6; e++) begin : gen_entry
+        wire [FLIT_W+1:0] entry = u_rtr.gen_in[p].u_in.gen_vn0[c].u_buf.mem_reg[e];
+        wire [3:0] offset = (e >= rd_ptr) ? 4'(e - rd_ptr) : 4'(e + 6 - rd_ptr);
+        assign vn0_mark[(p*2+c)*6+e] = (offset < count) && entry[MARK_BIT];
+
+        always @(*) begin
+          if (live && rst_n_reg && vn0_mark[(p*2+c)*6+e]) begin
+            trk_vn0_entry : assert (armed && !gone && !want_vn && vc_port == want_port
+                && entry[FLIT_W] == want_head && entry[FLIT_W+1] == want_tail
+                && entry[trk_bit] == want_value);
+          end
+        end
+      end
+    end
+
+    for (genvar c = 0; c < 2; c++) begin : gen_vn1
+      wire rd_ptr = u_rtr.gen_in[p].u_in.gen_vn1[c].u_buf.rd_ptr_reg;
+      wire [1:0] count = u_rtr.gen_in[p].u_in.gen_vn1[c].u_buf.count_reg;
+
+      for (genvar e = 0; e < 2; e++) begin : gen_entry
+        wire [`EUF_V1_W+6-1:0] entry = u_rtr.gen_in[p].u_in.gen_vn1[c].u_buf.mem_reg[e];
+        wire in_use = (count == 2'd2) || (count == 2'd1 && rd_ptr == e[0]);
+        assign vn1_mark[(p*2+c)*2+e] = in_use && entry[MARK_BIT];
+
+        always @(*) begin
+          if (live && rst_n_reg && vn1_mark[(p*2+c)*2+e]) begin
+            trk_vn1_entry : assert (armed && !gone && want_vn && want_head && want_tail
+                && entry[`EUF_V1_W+:3] == want_port && (!bit_kept || entry[trk_bit] == want_value));
+          end
+        end
+      end
+    end
+
+    wire br_valid = u_rtr.gen_in[p].u_in.br_valid_reg;
+    wire [FLIT_W-1:0] br_data = u_rtr.gen_in[p].u_in.br_data_reg;
+    wire [NPORT-1:0] xbar_col;
+
+    for (genvar o = 0; o < NPORT; o++) begin : gen_col
+      assign xbar_col[o] = u_rtr.gen_out[o].u_out.xbar_reg[p];
+    end
+
+    assign br_mark[p] = br_valid && br_data[MARK_BIT];
+
+    // The checker's open packets agree with the link monitor's.
+    for (genvar c = 0; c < 2; c++) begin : gen_open
+      always @(*) begin
+        if (live && rst_n_reg && in_open[p*2+c]) begin
+          trk_open_dest : assert (u_chk.open_dest_reg[p][c] == in_pkt_dest[p*8+c*4+:4]);
+        end
+      end
+    end
+
+    always @(*) begin
+      if (live && rst_n_reg && br_mark[p]) begin
+        trk_read : assert (armed && !gone && u_rtr.gen_in[p].u_in.br_vn_reg == want_vn
+            && u_rtr.gen_in[p].u_in.br_head_reg == want_head
+            && u_rtr.gen_in[p].u_in.br_tail_reg == want_tail
+            && xbar_col == NPORT'(1) << want_port && (!bit_kept || br_data[trk_bit] == want_value));
+      end
+    end
+
+    assign out_mark[p] = out_flit[p*LNK_W+`EUF_LF_VALID] && out_flit[p*LNK_W+CTRL_W+MARK_BIT];
+  end
+
+  // Held marks, counted over every place.
+  logic [7:0] held;
+  always_comb begin
+    held = '0;
+    for (int i = 0; i < NPORT * 2 * 6; i++) held += 8'(vn0_mark[i]);
+    for (int i = 0; i < NPORT * 2 * 2; i++) held += 8'(vn1_mark[i]);
+    for (int i = 0; i < NPORT; i++) held += 8'(br_mark[i]) + 8'(out_mark[i]);
+  end
+
+  always @(*) begin
+    if (live && rst_n_reg) begin
+      trk_held_once : assert (held == 8'(armed && !gone));
+      trk_marked : assert ((!armed || marked_reg) && (!gone || armed));
+    end
+  end
+
+`include "euf_fml_rtr_helpers.svh"
+
+endmodule
