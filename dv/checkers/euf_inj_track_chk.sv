@@ -236,7 +236,20 @@ module euf_inj_track_chk #(
     end
   end
 
+  // READ SPACING
+  // The staging answers a hit in two cycles, so reads keep three idle cycles between them.
+  logic [2:0] req_hist_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_hist_reg <= '0;
+    end else begin
+      req_hist_reg <= {req_hist_reg[1:0], stg_rd_req};
+    end
+  end
+
   // CHECKS
+  wire spacing_bad = stg_rd_req && (req_hist_reg != '0);
   wire read_bad = stg_rd_req && !(round_seen_reg && (stg_rd_group == round_group_reg)
       && (stg_rd_ts == round_ts_reg));
   wire head_bad = trk_head && (((data ^ head_want) & head_mask) != '0);
@@ -249,6 +262,7 @@ module euf_inj_track_chk #(
   always @(*) begin
     if (rst_n) begin
       a_inj_read_round : assert (!read_bad);
+      a_inj_read_spacing : assert (!spacing_bad);
       a_inj_head_fields : assert (!head_bad);
       a_inj_head_of_hit : assert (!(vn0_head && (hits_reg == heads_reg)));
       a_inj_payload : assert (!pay_bad);
@@ -258,12 +272,44 @@ module euf_inj_track_chk #(
 `else
   a_inj_read_round :
   assert property (@(posedge clk) disable iff (chk_off) !read_bad);
+  a_inj_read_spacing :
+  assert property (@(posedge clk) disable iff (chk_off) !spacing_bad);
   a_inj_head_fields :
   assert property (@(posedge clk) disable iff (chk_off) !head_bad);
   a_inj_head_of_hit :
   assert property (@(posedge clk) disable iff (chk_off) !(vn0_head && (hits_reg == heads_reg)));
   a_inj_payload :
   assert property (@(posedge clk) disable iff (chk_off) !pay_bad);
+
+  // The staging's side of the reads, which the staging job proves as a_stg_answer: every read
+  // is answered in the second cycle after it, a hit with its last word in the next cycle.
+  logic stg_second_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stg_second_reg <= 1'b0;
+    end else begin
+      stg_second_reg <= stg_rsp_valid && stg_rsp_hit && !stg_rsp_last;
+    end
+  end
+
+  a_stg_answer :
+  assert property (@(posedge clk) disable iff (chk_off || !req_live_reg)
+      (stg_rsp_valid == (req_hist_reg[1] || stg_second_reg))
+      && (!req_hist_reg[1] || (stg_rsp_hit != stg_rsp_last))
+      && (!stg_second_reg || (stg_rsp_hit && stg_rsp_last)));
+
+  // The history is valid from the third cycle after reset.
+  logic [1:0] req_age_reg;
+  logic req_live_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_age_reg <= '0;
+      req_live_reg <= 1'b0;
+    end else begin
+      if (req_age_reg != 2'd3) req_age_reg <= req_age_reg + 2'd1;
+      req_live_reg <= (req_age_reg >= 2'd1);
+    end
+  end
 `endif
 
 endmodule
