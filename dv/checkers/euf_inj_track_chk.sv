@@ -52,10 +52,6 @@ module euf_inj_track_chk #(
   assign trk_bit = fml_bit;
   assign pick = fml_pick;
 `else
-  initial begin
-    trk_flit = 2'($urandom_range(3));
-    trk_bit = BIT_W'($urandom_range(PAY_W - 1));
-  end
   always @(posedge clk) pick <= ($urandom_range(3) == 0);
 `endif
 
@@ -147,6 +143,16 @@ module euf_inj_track_chk #(
   wire trk_head = armed_reg && hit_reg && !sent_reg && vn0_head && (heads_reg == trk_hit_reg);
   wire trk_pay = armed_reg && sent_reg && (pay_reg < 3'd4) && vn0_flit
       && (ctrl[`EUF_LF_VC] == trk_vc_reg);
+
+`ifndef EUF_FORMAL
+  // A new flit and bit with every tracked read
+  always @(posedge clk) begin
+    if (arm) begin
+      trk_flit <= 2'($urandom_range(3));
+      trk_bit <= BIT_W'($urandom_range(PAY_W - 1));
+    end
+  end
+`endif
 
   always @(posedge clk) begin
     if (!rst_n) begin

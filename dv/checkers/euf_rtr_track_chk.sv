@@ -68,6 +68,9 @@ module euf_rtr_track_chk #(
   logic [NPORT-1:0] out_trk;
   logic armed_reg;
   logic left_reg;  // the tracked flit has left
+`ifndef EUF_FORMAL
+  logic [5:0] after_reg;  // cycles since it left
+`endif
   logic [2:0] trk_port_reg;  // output port of its route
   logic trk_vn_reg;
   logic trk_head_reg;
@@ -131,6 +134,9 @@ module euf_rtr_track_chk #(
       trk_head_reg <= 1'b0;
       trk_tail_reg <= 1'b0;
       trk_data_reg <= '0;
+`ifndef EUF_FORMAL
+      after_reg <= '0;
+`endif
     end else begin
       if (arm) begin
         armed_reg <= 1'b1;
@@ -146,8 +152,17 @@ module euf_rtr_track_chk #(
         left_reg <= 1'b1;
       end
 `else
+      // Simulation watches the port for a copy until another flit leaves there, or for 64
+      // cycles, and then picks a new flit.
       if (out_trk != '0) begin
-        armed_reg <= 1'b0;
+        left_reg <= 1'b1;
+        after_reg <= '0;
+      end else if (left_reg) begin
+        after_reg <= after_reg + 1'b1;
+        if (out_flit[trk_port_reg*LNK_W+`EUF_LF_VALID] || (after_reg == 6'd63)) begin
+          armed_reg <= 1'b0;
+          left_reg <= 1'b0;
+        end
       end
 `endif
     end
