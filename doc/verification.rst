@@ -1526,38 +1526,49 @@ Sample once by unit contracts (``dv/formal/sample_*.sby``)
 The property "every sample appears exactly once in its place, or is masked" is set up as a
 chain of unit contracts rather than checked on the whole array, where a bounded check of the
 2x2 array did not get past cycle 58 of the 280 it needed (section Depth, run time and what is
-left open). Of the six links, two have jobs and one of them is proved.
-Each link follows one tracked item, chosen by free constants, through one unit. A job assumes
-at the unit's inputs what the unit upstream guarantees, and asserts at its outputs what the
-unit downstream assumes. Every assumption of a job is also a concurrent assertion that runs in
-every top-level test, and an assumption about what a neighbouring unit drives is meant to be
-proved by that unit's job. The table of assumptions below says which ones are.
+left open). Of the six links, the router, injector and sequencer links are proved, the
+staging link is proved for its read answers only, the ejector link is not decided, and the
+ingress link is not written. Each link follows one tracked item, chosen by free constants,
+through one unit. A job assumes at the unit's inputs what the unit upstream guarantees, and
+asserts at its outputs what the unit downstream assumes. Every assumption of a job is also a
+concurrent assertion that runs in every top-level test, and an assumption about what a
+neighbouring unit drives is meant to be proved by that unit's job. The table of assumptions
+below says which ones are.
 
-=========  ===========  =========================================  ============  ===============
-Link       Unit         Contract                                   Job           Status
-=========  ===========  =========================================  ============  ===============
-ingress    ``euf_ing``  a tracked beat goes to its staging word    none          not written
+=========  ===========  =========================================  ================  ===============
+Link       Unit         Contract                                   Job               Status
+=========  ===========  =========================================  ================  ===============
+ingress    ``euf_ing``  a tracked beat goes to its staging word    none              not written
                         position
-staging    ``euf_stg``  a cell write goes to exactly one read in   none          not written
-                        its round, or a counted drop
-injector   ``euf_inj``  a cell goes to the flits of its packet,    none          not written
-                        with the head fields that route it
-router     ``euf_rtr``  a flit in goes to exactly one flit out on  none          not written
-                        its XY port
-ejector    ``euf_ejc``  a flit goes to its ring word and one       sample_once   not decided
+staging    ``euf_stg``  a cell write goes to exactly one read in   ``sample_stg``    read answers
+                        its round, a counted drop or a flush;                        proved, the
+                        every read is answered once, in order                        cell part not
+                                                                                     written
+injector   ``euf_inj``  a cell read from the staging goes into     ``sample_inj0``   proved at every
+                        the flits of its packet, with the head     to ``3``          tile
+                        fields that route it
+router     ``euf_rtr``  a flit in leaves exactly once on its XY    ``sample_rtr00``  proved at every
+                        port, and none is created                  to ``11``         router
+ejector    ``euf_ejc``  a flit goes to its ring word and one       ``sample_once``   not decided
                         release, or a counted drop, or a masked
                         zero
-sequencer  ``euf_seq``  a ring word goes to its egress beat and    sample_seq    proved
+sequencer  ``euf_seq``  a ring word goes to its egress beat and    ``sample_seq``    proved
                         bit position
-=========  ===========  =========================================  ============  ===============
+=========  ===========  =========================================  ================  ===============
 
-Both jobs run at P = 4 (the 2x2 array), tile 0 and FLIT_W = 64, the narrowest flit the
-specification allows, with the ring of 64 cells that every build has. The unit runs on the
-plain clock, so a closed clock gate is not modelled. Reset is held in the first cycle and is
-free afterwards, so resets in traffic are included. Both are k-induction proofs (smtbmc with
-yices) and carry helper invariants (``h_*`` in the harness), which are assertions of the same
-job and proved with it. The checkers' assertions are immediate in the proofs, so the model sees
-each in its own cycle, and concurrent in simulation.
+The staging contract names the flush as a third outcome, because the interface specification
+(section Staging and lateness) empties the slots on a pointer load or jump without an event.
+
+Every job runs at P = 4 (the 2x2 array) and FLIT_W = 64, the narrowest flit the specification
+allows, the staging job with 8 KB (``STG_BYTES`` = 8192, the smallest staging). The sequencer
+and ejector jobs run at tile 0 with the ring of 64 cells that every build has, the injector
+jobs at each tile and the router jobs at each corner of the mesh. The unit runs on the plain
+clock, so a closed clock gate is not modelled (the router jobs hold the buffers' gate open, as
+the credit jobs do). Reset is held in the first cycle and is free afterwards, so resets in
+traffic are included. Every job is a k-induction proof (smtbmc with yices) and carries helper
+invariants, which are assertions of the same job and proved with it. The checkers' assertions
+are immediate in the proofs, so the model sees each in its own cycle, and concurrent in
+simulation.
 
 Sequencer (``sample_seq``)
   The harness ``euf_fml_sample_seq`` drives ``euf_seq`` from free inputs. Releases are free
@@ -1611,7 +1622,72 @@ Ejector (``sample_once``)
   bits, and where the tracked flit sits: the write stage, the bank's hold register or its
   word.
 
-The assumptions of the two jobs and where each is asserted:
+Router (``sample_rtr<xy>``)
+  The harness ``euf_fml_sample_rtr`` runs one router between the link contracts of its
+  neighbours, with the same environment, tie-offs and helpers as the credit links jobs
+  (section Credits and flits by unit), and every assertion of those is also an assertion
+  here. One flit of the run is tracked: the harness sets data bit 51 (``V1_W`` - 1, a bit that
+  both networks carry) on the flit that arrives at the input ``trk_port`` (a free constant) in
+  the first cycle in which ``trk_pick`` is high, and clears it on every other flit. The router
+  reads no payload bit above the destination, so this choice changes no decision of the
+  router, and it only names the tracked flit. The checker ``euf_rtr_track_chk`` records at the
+  flit's arrival its network, head and tail flags, a free data bit (``trk_bit``) and the XY
+  port of its packet's destination (its own for a head or a VN1 flit, the open packet's for a
+  VN0 payload flit), and asserts:
+
+  * ``a_rtr_exit_once``: a flit with the mark leaves only while the tracked flit is in the
+    router and has not left, on one output, the port of its XY route, with its network, flags
+    and tracked bit (a VN1 flit keeps only its ``V1_W`` low bits, so a higher bit is not
+    compared there).
+
+  The helper ``trk_held_once`` asserts that while the tracked flit is in the router the mark
+  is in exactly one place (a valid buffer entry, a buffer read register that was granted, or an
+  output register on the link) and nowhere once it has left. With ``a_rtr_exit_once`` this
+  says that the flit is neither lost, duplicated nor created, and that it leaves once on its
+  port. The place helpers (``trk_vn0_entry``, ``trk_vn1_entry``, ``trk_read``) tie each place
+  to the route, flags and bit, and ``trk_open_dest`` ties the checker's open packets to the
+  link monitor's.
+
+Injector (``sample_inj<t>``)
+  The harness ``euf_fml_sample_inj`` runs the injector of tile t with the environment of the
+  credit injector jobs: the receiver side of the local link, staging answers to open reads in
+  order, and VN1 destinations inside the array. Round starts, configurations, the schedule
+  table, the staging's hit or miss and its data are free. The checker ``euf_inj_track_chk``
+  keeps the round that the tile sends in (from each ``rnd_start`` whose source count includes
+  the tile), counts reads, answers, hits and VN0 heads modulo 8, and tracks one read picked by
+  ``trk_pick``, with a free payload flit f and bit b. It asserts:
+
+  * ``a_inj_read_round``: every read names the group and timestamp of the round in progress;
+  * ``a_inj_read_spacing``: reads keep three idle cycles between them;
+  * ``a_inj_head_of_hit``: a VN0 head leaves only for a hit answered earlier and not yet sent,
+    so heads leave once per hit, in read order, and a miss sends nothing;
+  * ``a_inj_head_fields``: the head of the tracked hit (the one whose place among the hits
+    equals the head count) carries the destination of its channel offset j (egress tile
+    j mod E, x = tile mod 2 and y = tile / 2 at 2x2), the tile as source, the round number,
+    group, j and the format, source and egress codes of the round, and the timestamp where the
+    flit has room for it;
+  * ``a_inj_payload``: the next four VN0 flits on the head's VC are payload flits, the fourth
+    one the tail, and payload flit f carries bit b of half f mod 2 of word f / 2 of the
+    staging's answer.
+
+  The helpers tie the counts to the queue (reads open, hits not yet sent against the entries
+  answered and not launched, the staged head and the head on the link), keep the answered
+  entries in order from the launch pointer, the round registers equal to the checker's, and
+  follow the tracked read through its entry (its fields, its place among the reads and hits,
+  the payload flits picked, staged and sent, and the tracked payload bit) until its tail has
+  left the decision stage. The injector's own helpers of the credit jobs are included.
+
+Staging read answers (``sample_stg``)
+  The harness ``euf_fml_sample_stg`` runs the staging of tile 0 with every input free, except
+  that reads keep three idle cycles between them (``a_env_read_spacing``). The RAM is the
+  tracked-word model with its address and data left free, since no check reads the data. It asserts
+  ``a_stg_answer``: each read is answered in the second cycle after its request, a hit as a
+  first word and a last word in the next cycle and a miss as one beat marked last, and no beat
+  comes otherwise. The part of the staging contract that follows a written cell to its read or
+  its drop is not written, so the staging's slots, maps, refill and flushes are not covered by
+  a proof.
+
+The assumptions of the sample jobs and where each is asserted:
 
 ==========================  ============================================  =========================
 Assumption (job)            Meaning                                       Proved by, and checked in
@@ -1624,9 +1700,41 @@ Assumption (job)            Meaning                                       Proved
 (sample_seq)                free returns the same bit                     (sample_once)
 ``a_env_free_bound``        the sequencer frees no more cells than were   ``a_seq_free_bound``
 (sample_once)               released                                      (sample_seq)
-``a_env_cell_once``         the tracked cell's head arrives once          not proved (injector
-(sample_once)                                                             and router links);
+``a_env_cell_once``         the tracked cell's head arrives once          in part: one head per
+(sample_once)                                                             hit read, in read order
+                                                                          (``sample_inj<t>``), no
+                                                                          flit created or copied
+                                                                          (``sample_rtr<xy>``);
+                                                                          that a round reads each
+                                                                          j once is not proved;
                                                                           ``euf_ejc_track_chk``
+sender side of every input  the link contract of the upstream unit        ``credits_rtr<xy>_links``
+link (sample_rtr)                                                         of the upstream router,
+                                                                          ``credits_inj<t>`` at the
+                                                                          local input;
+                                                                          ``euf_mesh_contract_chk``,
+                                                                          ``euf_tile_contract_chk``
+receiver side of every      the link contract of the downstream unit      ``credits_rtr<xy>_links``
+output link (sample_rtr)                                                  downstream,
+                                                                          ``credits_ejc<t>`` (VN0)
+                                                                          and ``credits_tgt<t>``
+                                                                          (VN1 VC0) at the local
+                                                                          output; VN1 VC1 there is
+                                                                          not proved; same checkers
+receiver side of the local  the link contract of the router               ``credits_rtr<xy>_links``;
+input (sample_inj)                                                        ``euf_tile_contract_chk``
+staging answers             each read answered once, in order, a hit as   ``a_stg_answer``
+(sample_inj)                two words in consecutive cycles               (``sample_stg``);
+                                                                          ``a_staging_answers_read``,
+                                                                          ``a_staging_second_word``
+                                                                          and ``a_stg_answer``
+                                                                          (``euf_inj_track_chk``)
+VN1 destinations            VN1 requests and responses address tiles of   not proved;
+(sample_inj)                the array                                     ``a_v1_req_in_array``,
+                                                                          ``a_v1_rsp_in_array``
+``a_env_read_spacing``      reads three idle cycles apart                 ``a_inj_read_spacing``
+(sample_stg)                                                              (``sample_inj<t>``,
+                                                                          ``euf_inj_track_chk``)
 round fits, flit order      as in the drain jobs                          ``a_round_fits``,
 (sample_once)                                                             ``a_head_on_closed_vc``,
                                                                           ``a_payload_on_open_vc``,
@@ -1637,7 +1745,7 @@ round numbers and stamps    as in the drain jobs                          ``a_en
                                                                           (``euf_drain_chk``)
 ==========================  ============================================  =========================
 
-The two links compose as follows. Choose the ejector's tracked flit (source s, channel j,
+The sequencer and ejector links compose as follows. Choose the ejector's tracked flit (source s, channel j,
 flit f, bit b) and the sequencer's tracked word (source s, flit f, bit b) with the same s, f
 and b. The ejector job proves that the tracked block is released once, with its identity, at a
 base that follows the previous block, with bit s of the mask set exactly when the cell was
@@ -1648,24 +1756,64 @@ leaves in its place in the block with that identity, or as zero when the mask bi
 also proves the free bound that the ejector job assumes. So, once the ejector job is decided,
 every flit that reaches the ejector appears exactly once in its place on the egress stream, or
 is masked (and, when it arrived late, counted). Until then only the sequencer link is proved,
-under assumptions that the ejector job states and that simulation checks. From the ingress
-port to the router's local output the chain has no job, so there the property rests on the
-SVA twins and the scoreboard.
+under assumptions that the ejector job states and that simulation checks.
 
-===========  =====  ========  ===========================================  =============
-Job          Depth  Time      Result                                       Test bugs
-===========  =====  ========  ===========================================  =============
-sample_seq   4      437 s     PASS, proved unbounded by k-induction        FS1
-sample_once  1      1,700 s   not decided: the base case passes, and the   F2, FS2, FS3
-                              induction step had no answer when the
-                              limit stopped it
-===========  =====  ========  ===========================================  =============
+Upstream of the ejector the links compose as follows.
+
+* Staging to injector. The injector jobs assume that the staging answers each open read once,
+  in order, and ``sample_stg`` proves more: each read is answered two cycles after it, given the
+  read spacing that the injector jobs prove (``a_inj_read_spacing``). Neither property depends
+  on the other in the same cycle, since both sides register their outputs, so the two compose
+  by induction over the cycles, as the link contracts of the credit jobs do.
+* Injector to router. The injector job proves that the hit read of cell j of a round leaves as
+  one packet, in read order, whose head carries the round, group, j and the destination tile of
+  j, and whose four payload flits carry the cell's words, on one VC. It proves the sender side
+  of the local link in ``credits_inj<t>``, which the router jobs assume.
+* Router to router and to the ejector. Every router job proves that any flit that enters
+  leaves once, on the XY port of its destination, with its flags and data, and that no flit
+  leaves that did not enter. The mark can be put on any flit, so this holds for each flit of
+  the tracked packet. Applied hop by hop along the XY route (at most three routers at 2x2),
+  each flit of the packet reaches the local output of its destination tile exactly once, and
+  no copy of it leaves anywhere. That the payload flits leave on the output VC that their head
+  took follows from the links job's helpers (``owner_unique``, ``owner_of_alloc``), not from a
+  contract of the sample jobs. The link contracts at each end are proved by the credit jobs.
+
+So the ejector's ``a_env_cell_once`` is proved but for one step: that a round reads each
+channel offset j once, which holds when the schedule table is a permutation and is checked in
+simulation only. From the ingress port to the staging's read the chain has no proof (the
+ingress link and the cell part of the staging link), so there the property rests on the SVA
+twins and the scoreboard.
+
+================  =====  ========  ===========================================  =============
+Job               Depth  Time      Result                                       Test bugs
+================  =====  ========  ===========================================  =============
+sample_seq        4      437 s     PASS, proved unbounded by k-induction        FS1
+sample_once       1      1,700 s   not decided: the base case passes, and the   F2, FS2, FS3
+                                   induction step had no answer when the
+                                   limit stopped it
+sample_stg        4      5 s       PASS, proved unbounded by k-induction        FS6
+sample_inj0       12     76 s      PASS, proved unbounded by k-induction        FS4
+sample_inj1       12     57 s      PASS, proved unbounded by k-induction
+sample_inj2       12     57 s      PASS, proved unbounded by k-induction
+sample_inj3       12     64 s      PASS, proved unbounded by k-induction
+sample_rtr00      2      373 s     PASS, proved unbounded by k-induction        FS5
+sample_rtr10      2      408 s     PASS, proved unbounded by k-induction
+sample_rtr01      2      354 s     PASS, proved unbounded by k-induction
+sample_rtr11      2      350 s     PASS, proved unbounded by k-induction
+================  =====  ========  ===========================================  =============
 
 The sample_seq time is one run of the job alone through ``dv/formal/run.sh`` (the runner of
 ``make formal``), including reading and preparing the model, on this machine at a load average
 of 30 to 40 from other jobs. An earlier form of the job, with the checker's assertions clocked,
 also at depth 4, passed in about 290 s at a lower load. At depth 1 the induction fails on a
 helper, so depth 4 stays.
+
+The times of the staging, injector and router jobs are one run of each through
+``dv/formal/run.sh`` (the runner of ``make formal``) with ``FORMAL_JOBS=1``, one job after another on one core (``taskset``),
+on the RTL of this release, while other work kept the machine at a load average of 35 to 40.
+They include reading and preparing the design, about 30 s of each router job. The
+injector jobs were run at depth 12 and the router jobs at depth 2, the depth of the credit
+links jobs, and smaller depths were not tried for the injector.
 
 The ejector job was run twice to its end, each time with a limit of 1,700 s. With the
 checker's assertions clocked and depth 2, the base case passed within a minute and the
@@ -2049,8 +2197,9 @@ its place in ``make formal``. The drain job's runs are below.
   contracts.
 
 Left open on the whole array: the drain property beyond the first steps (no round closing in
-the array), and the sample property from the ingress port to the router's local output, whose
-unit links are not written (section Sample once by unit contracts). "At least once" is not
+the array), and the sample property from the ingress port to the staging's read, whose unit
+links (the ingress and the cell part of the staging) are not written, and at the ejector, whose
+job is not decided (section Sample once by unit contracts). "At least once" is not
 claimed by the sample contracts: a block that is never released is not flagged by them, and
 release within the drain bound is the drain jobs' property.
 
@@ -2059,7 +2208,15 @@ SVA twins
 
 Both checkers are also bound in simulation (``dv/tb/top/top.f`` and ``dv/tb/top_smoke/smoke.f``),
 so they are on in every top-level test at 2x2 and 4x4, with their concurrent assertions and with
-the clock gates working. In simulation ``euf_sample_chk`` tracks eight samples per run, each in
+the clock gates working. So are the checkers of the unit links (``euf_seq_track_chk``,
+``euf_ejc_track_chk``, ``euf_inj_track_chk`` and ``euf_rtr_track_chk``), and the router bench
+(``dv/tb/rtr/rtr.f``) loads ``euf_rtr_track_chk`` as well. In simulation the router checker
+cannot mark a flit, so it picks a VN0 flit at random and knows it by its whole content: it
+flags a copy with that content on a wrong port, a second copy on any port while it watches
+(until another flit leaves on the flit's port, or 64 cycles), and a flit that leaves with
+other flags. A lost or corrupted flit does not match and is not flagged by it, which the
+scoreboard covers. The injector checker tracks one read at a time, picked at random, and also
+asserts the staging's answer timing (``a_stg_answer``), the property of the staging job. In simulation ``euf_sample_chk`` tracks eight samples per run, each in
 the first two groups of one of the first two frames of a random port, chosen by the seed, and
 checks every tracked block for place, value, zero when masked, length and at most one copy. The
 check that no other lane holds the sample needs the zero background, so it runs only in the
@@ -2127,6 +2284,11 @@ FS1   sample_seq    the sequencer sends the low half of a flit in place of the  
                     high half in 8+8
 FS2   sample_once   the bank returns a read from the next bank                     caught by hand
 FS3   sample_once   the ejector reports every source of a block present            caught
+FS4   sample_inj0   the injector keeps the low half of the first staging         caught
+                    word as payload flit 1
+FS5   sample_rtr00  a router input's read register loads the VN0 entry for       caught
+                    a VN1 flit too
+FS6   sample_stg    the staging marks every first answer beat as the last        caught
 ====  ============  ===========================================================  ==============
 
 F1, F3 and F4 were run by ``dv/formal/mutants.sh`` as bounded checks of 16 steps (16 cycles, as
@@ -2150,6 +2312,13 @@ stopped after about four minutes in step 6. The same mutated copy and job file, 
 changed to abc bmc3 and run by hand, fails ``a_ejc_ring_word`` at step 10 (332 s). So FS2 is
 shown caught only by that hand run. The script copies ``dv/checkers`` into each copy as well,
 which both kinds of job read.
+
+FS4 to FS6 were run by ``dv/formal/mutants.sh`` on copies of the tree holding one row each,
+as bounded checks of 16 cycles (FS4) and 8 cycles (FS5, FS6). FS4 fails the helper
+``trk_pay_kept`` at step 4 (8 s), as the entry takes the wrong half before any flit leaves. FS5
+fails ``trk_held_once`` at step 5 (70 s), as a VN1 flit loses its mark in the read register.
+FS6 fails ``a_stg_answer`` at step 5 (10 s). The times include reading and preparing the
+design, and the machine ran other work beside them.
 
 After the DRAIN assumption was removed, F1, F3, F4 and F5 were run again, one row at a time, each
 by ``dv/formal/mutants.sh`` on a copy of the tree holding that row only. All four were caught:
