@@ -1813,7 +1813,10 @@ The times of the staging, injector and router jobs are one run of each through
 on the RTL of this release, while other work kept the machine at a load average of 35 to 40.
 They include reading and preparing the design, about 30 s of each router job. The
 injector jobs were run at depth 12 and the router jobs at depth 2, the depth of the credit
-links jobs, and smaller depths were not tried for the injector.
+links jobs, and smaller depths were not tried for the injector. Cover runs of
+``sample_rtr00`` and ``sample_inj0`` by hand (mode cover, outside ``make formal``) reach
+``c_rtr_exit`` (the marked flit leaving) at cycle 4 and ``c_inj_payload`` (the tracked payload
+flit leaving) at cycle 6, so the tracked item does reach the outputs in both jobs.
 
 The ejector job was run twice to its end, each time with a limit of 1,700 s. With the
 checker's assertions clocked and depth 2, the base case passed within a minute and the
@@ -2216,7 +2219,15 @@ flags a copy with that content on a wrong port, a second copy on any port while 
 (until another flit leaves on the flit's port, or 64 cycles), and a flit that leaves with
 other flags. A lost or corrupted flit does not match and is not flagged by it, which the
 scoreboard covers. The injector checker tracks one read at a time, picked at random, and also
-asserts the staging's answer timing (``a_stg_answer``), the property of the staging job. In simulation ``euf_sample_chk`` tracks eight samples per run, each in
+asserts the staging's answer timing (``a_stg_answer``), the property of the staging job.
+With these checkers in, the 15 router bench tests and 23 top-level tests passed (smoke_2x2,
+smoke_4x4, top_e2e, top_e2e_2x2, top_numpy, top_backpressure, top_reset, top_skew,
+top_errors, top_random_state_a, top_dead, top_commit_skew, top_halt_resume, top_drain_short,
+top_silent, top_xeng_stall_reads, top_target1, top_target2, top_mode_walk_wide,
+top_mode_44_8_16_1k, top_mode_stall, top_mode_88_16_16_1k and top_window_reads). The whole
+``make test`` was not run with them. On a copy of the RTL with a router output that sends its
+last flit again, the router bench flags ``a_rtr_exit_once``, and on a copy with FS4 applied,
+top_e2e_2x2's bench flags ``a_inj_payload``. In simulation ``euf_sample_chk`` tracks eight samples per run, each in
 the first two groups of one of the first two frames of a random port, chosen by the seed, and
 checks every tracked block for place, value, zero when masked, length and at most one copy. The
 check that no other lane holds the sample needs the zero background, so it runs only in the
