@@ -1779,8 +1779,9 @@ Upstream of the ejector the links compose as follows.
   contract of the sample jobs. The link contracts at each end are proved by the credit jobs.
 
 So the ejector's ``a_env_cell_once`` is proved but for one step: that a round reads each
-channel offset j once, which holds when the schedule table is a permutation and is checked in
-simulation only. From the ingress port to the staging's read the chain has no proof (the
+channel offset j once. That holds when the active schedule table is a permutation, and
+simulation checks it with ``a_read_in_slot_order`` and ``a_active_is_permutation`` of
+``euf_inj_chk`` (the latter holds unless a table that is not a permutation was activated). From the ingress port to the staging's read the chain has no proof (the
 ingress link and the cell part of the staging link), so there the property rests on the SVA
 twins and the scoreboard.
 
