@@ -2216,10 +2216,9 @@ the clock gates working. So are the checkers of the unit links (``euf_seq_track_
 ``euf_ejc_track_chk``, ``euf_inj_track_chk`` and ``euf_rtr_track_chk``), and the router bench
 (``dv/tb/rtr/rtr.f``) loads ``euf_rtr_track_chk`` as well. In simulation the router checker
 cannot mark a flit, so it picks a VN0 flit at random and knows it by its whole content: it
-flags a copy with that content on a wrong port, a second copy on any port while it watches
-(until another flit leaves on the flit's port, or 64 cycles), and a flit that leaves with
-other flags. A lost or corrupted flit does not match and is not flagged by it, which the
-scoreboard covers. The injector checker tracks one read at a time, picked at random, and also
+flags a flit with that content and flags on a wrong port, and a second copy on any port while
+it watches (until another flit leaves on the flit's port, or 64 cycles). A lost or corrupted
+flit does not match and is not flagged by it, which the scoreboard covers. The injector checker tracks one read at a time, picked at random, and also
 asserts the staging's answer timing (``a_stg_answer``), the property of the staging job.
 With these checkers in, the 15 router bench tests and 23 top-level tests passed (smoke_2x2,
 smoke_4x4, top_e2e, top_e2e_2x2, top_numpy, top_backpressure, top_reset, top_skew,
