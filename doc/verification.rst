@@ -1794,13 +1794,13 @@ sample_once       1      1,700 s   not decided: the base case passes, and the   
                                    limit stopped it
 sample_stg        4      5 s       PASS, proved unbounded by k-induction        FS6
 sample_inj0       12     76 s      PASS, proved unbounded by k-induction        FS4
-sample_inj1       12     57 s      PASS, proved unbounded by k-induction
-sample_inj2       12     57 s      PASS, proved unbounded by k-induction
-sample_inj3       12     64 s      PASS, proved unbounded by k-induction
+sample_inj1       12     57 s      PASS, proved unbounded by k-induction        FS7
+sample_inj2       12     57 s      PASS, proved unbounded by k-induction        FS8
+sample_inj3       12     64 s      PASS, proved unbounded by k-induction        FS9
 sample_rtr00      2      373 s     PASS, proved unbounded by k-induction        FS5
-sample_rtr10      2      408 s     PASS, proved unbounded by k-induction
-sample_rtr01      2      354 s     PASS, proved unbounded by k-induction
-sample_rtr11      2      350 s     PASS, proved unbounded by k-induction
+sample_rtr10      2      408 s     PASS, proved unbounded by k-induction        FS10
+sample_rtr01      2      354 s     PASS, proved unbounded by k-induction        FS11
+sample_rtr11      2      350 s     PASS, proved unbounded by k-induction        FS12
 ================  =====  ========  ===========================================  =============
 
 The sample_seq time is one run of the job alone through ``dv/formal/run.sh`` (the runner of
@@ -2300,6 +2300,12 @@ FS4   sample_inj0   the injector keeps the low half of the first staging        
 FS5   sample_rtr00  a router input's read register loads the VN0 entry for       caught
                     a VN1 flit too
 FS6   sample_stg    the staging marks every first answer beat as the last        caught
+FS7   sample_inj1   as FS4                                                       caught
+FS8   sample_inj2   as FS4                                                       caught
+FS9   sample_inj3   as FS4                                                       caught
+FS10  sample_rtr10  as FS5                                                       caught
+FS11  sample_rtr01  as FS5                                                       caught
+FS12  sample_rtr11  as FS5                                                       caught
 ====  ============  ===========================================================  ==============
 
 F1, F3 and F4 were run by ``dv/formal/mutants.sh`` as bounded checks of 16 steps (16 cycles, as
@@ -2324,11 +2330,13 @@ changed to abc bmc3 and run by hand, fails ``a_ejc_ring_word`` at step 10 (332 s
 shown caught only by that hand run. The script copies ``dv/checkers`` into each copy as well,
 which both kinds of job read.
 
-FS4 to FS6 were run by ``dv/formal/mutants.sh`` on copies of the tree holding one row each,
-as bounded checks of 16 cycles (FS4) and 8 cycles (FS5, FS6). FS4 fails the helper
+FS4 to FS12 were run by ``dv/formal/mutants.sh`` on copies of the tree holding one row each,
+as bounded checks of 16 cycles (the injector rows) and 8 cycles (the router and staging rows). FS4 fails the helper
 ``trk_pay_kept`` at step 4 (8 s), as the entry takes the wrong half before any flit leaves. FS5
 fails ``trk_held_once`` at step 5 (70 s), as a VN1 flit loses its mark in the read register.
-FS6 fails ``a_stg_answer`` at step 5 (10 s). The times include reading and preparing the
+FS6 fails ``a_stg_answer`` at step 5 (10 s). FS7 to FS9 fail ``trk_pay_kept`` at step 4 (6 to 7 s),
+and FS10 to FS12 fail ``trk_read`` at step 5 (62 to 66 s), the marked VN1 flit's read register
+losing its mark. The times include reading and preparing the
 design, and the machine ran other work beside them.
 
 After the DRAIN assumption was removed, F1, F3, F4 and F5 were run again, one row at a time, each
