@@ -15,6 +15,8 @@ dv/checkers/euf_pwr_chk.sv
 dv/checkers/euf_rtr_chk.sv
 dv/checkers/euf_rtr_cov.sv
 dv/checkers/euf_seq_chk.sv
+dv/checkers/euf_rfi_chk.sv
+dv/checkers/euf_requant_chk.sv
 dv/checkers/euf_stg_chk.sv
 dv/checkers/euf_tgt_chk.sv
 dv/checkers/euf_top_chk.sv

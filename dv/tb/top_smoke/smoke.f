@@ -5,6 +5,8 @@ dv/checkers/euf_csr_chk.sv
 dv/checkers/euf_pwr_chk.sv
 dv/checkers/euf_ejc_chk.sv
 dv/checkers/euf_seq_chk.sv
+dv/checkers/euf_rfi_chk.sv
+dv/checkers/euf_requant_chk.sv
 dv/checkers/euf_inj_chk.sv
 dv/checkers/euf_tgt_chk.sv
 dv/checkers/euf_mode_chk.sv
