@@ -16,19 +16,32 @@ HEADER = [
 ]
 COLUMNS = ["id", "file", "line", "old", "new", "unit", "test"]
 
-# unit file prefix -> test that should catch a fault there
-TESTS = [
-    ("euf_rtr", "rtr", "rtr_all_a"),
-    ("euf_inj", "inj", "inj_a"),
-    ("euf_tgt", "inj", "inj_a"),
-    ("euf_ejc", "ejc", "ejc_a"),
-    ("euf_seq", "ejc", "ejc_a"),
-    ("euf_mode", "mode", "mode_a"),
-    ("euf_ntf", "mode", "mode_a"),
-    ("euf_ing", "stg", "stg_a"),
-    ("euf_stg", "stg", "stg_a"),
-    ("euf_csr", "top", "smoke_2x2"),
-    ("euf_pwr", "top", "smoke_2x2"),
+# The RFI lines of the older egress and register units: the ejector bench ties the requantizer
+# and detector inputs of its sequencer off and leaves the detector taps open, and the injector
+# bench leaves the target's channel table and saturation inputs open.
+RFI_LINE = re.compile(r"(?i)(?<![a-z0-9])(rq|zero|flag|gain|detect|detected|forced|saturated|sat|"
+                      r"rfi|pd|tbl|table|vc_fmt|w1_first)(?![a-z0-9])")
+ZERO_LINE = re.compile(r"(?i)(?<![a-z0-9])zero(?![a-z0-9])")
+EGRESS_RFI = ("euf_ejc", "euf_seq", "euf_tgt", "euf_csr", "euf_pwr")
+
+# unit file prefix, unit, test that should catch a fault there, and the lines it takes
+# (a pattern of the code, or None for every line); the first entry that matches wins
+TESTS = [(prefix, "top", "top_rfi_numpy_c", ZERO_LINE) for prefix in EGRESS_RFI]
+TESTS += [(prefix, "top", "top_rfi_regs_2x2", RFI_LINE) for prefix in EGRESS_RFI]
+TESTS += [
+    ("euf_rfi", "rfi", "rfi_random_b", None),
+    ("euf_requant", "requant", "requant_a", None),
+    ("euf_rtr", "rtr", "rtr_all_a", None),
+    ("euf_inj", "inj", "inj_a", None),
+    ("euf_tgt", "inj", "inj_a", None),
+    ("euf_ejc", "ejc", "ejc_a", None),
+    ("euf_seq", "ejc", "ejc_a", None),
+    ("euf_mode", "mode", "mode_a", None),
+    ("euf_ntf", "mode", "mode_a", None),
+    ("euf_ing", "stg", "stg_a", None),
+    ("euf_stg", "stg", "stg_a", None),
+    ("euf_csr", "top", "smoke_2x2", None),
+    ("euf_pwr", "top", "smoke_2x2", None),
 ]
 
 CONTROL = re.compile(r"\bif\s*\(|\bcase[zx]?\s*\(|^\s*[A-Z_][A-Z0-9_]*\s*:|\?|\w+_(reg|next)\b\s*(<=|=)")
@@ -68,10 +81,10 @@ def operators(text):
     return [(name, new) for name, new in found if new != text]
 
 
-def unit_of(path):
+def unit_of(path, code=""):
     base = os.path.basename(path)
-    for prefix, unit, test in TESTS:
-        if base.startswith(prefix):
+    for prefix, unit, test, lines in TESTS:
+        if base.startswith(prefix) and (lines is None or lines.search(code)):
             return unit, test
     return None, None
 
@@ -177,7 +190,7 @@ def main():
         digest = hashlib.sha256(f"{args.seed}:{key}".encode()).digest()
         _, new_code = choices[digest[0] % len(choices)]
         new = new_code + text[len(code):]
-        unit, test = unit_of(path)
+        unit, test = unit_of(path, code)
         rows.append([f"M{number:02d}", path, line, text.strip(), new.strip(), unit, test])
 
     with open(out, "w") as handle:
@@ -233,7 +246,7 @@ def append(root, out, args):
         digest = hashlib.sha256(f"{args.seed}:{key}".encode()).digest()
         _, new_code = choices[digest[0] % len(choices)]
         new = new_code + text[len(code):]
-        unit, test = unit_of(path)
+        unit, test = unit_of(path, code)
         added.append([f"M{number:02d}", path, line, text.strip(), new.strip(), unit, test])
     with open(out, "a") as handle:
         scope = f", lines changed since {args.changed_since}" if args.changed_since else ""
