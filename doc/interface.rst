@@ -554,7 +554,11 @@ source at 8+8, whose power is at most 4 x 16 x 2 x 128^2 = 2^21.
 The mask and the power cover the same cells. A cell adds to its block's power in the cycle in
 which its mask bit is set, which is the cycle in which the ejector judges it whole and in time,
 so a cell that misses its block's release (LATE_CELL) adds nothing, and a block released by the
-drain bound has the power of exactly the cells its mask shows.
+drain bound has the power of exactly the cells its mask shows. The ejector judges a cell 4 cycles
+after its tail flit leaves the router for the ejector (``obs_tail``). If the cell's block is
+released 5 or more cycles after that tail, the cell is in its mask and its power. If the block is
+released earlier, the cell is in neither and counts as LATE_CELL. This timing holds with detect
+clear as well.
 
 Requantization
 ~~~~~~~~~~~~~~
@@ -573,8 +577,8 @@ Zeroing
 
 With zero set, a flagged block leaves with every data beat zero, after requantization if rq is
 set, so its beat count is that of its format. Its header carries the flag and the mask as for
-any other block. Without zero a flagged block leaves unchanged, and only the header flag marks
-it.
+any other block. Without zero a flagged block keeps its data (requantized if rq is set), and
+only the header flag marks it.
 
 Counters and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -589,15 +593,32 @@ add up to the flagged blocks. The interrupt cause RFI is set when any tile flags
 Timing
 ~~~~~~
 
-The flag and gain of a block are decided from its table entry after its release, and the header
-beat waits for the decision. The decision is hidden behind the sequencer's queue and never delays
-the stream. The requantizer adds two stages to the egress path in every mode, rq or not, so the
-latency from release to egress is the same in every mode. With the X-engine ready and the
-sequencer empty, a block's header beat is valid at ``m_axis_tvalid`` exactly 6 cycles after the
-cycle in which the block is released (``rel_valid`` and ``rel_ready`` high), two more than
-without the requantizer. A block that a cell completes is released at the earliest 5 cycles
-after that cell's tail flit leaves the router for the ejector (``obs_tail``), three more than
-without the power tree.
+The flag and gain of a block are decided from its table entry 2 cycles after its release, and
+the header beat waits for the decision. The decision reaches the sequencer no later than the
+block's first flit, so it never delays the stream. The requantizer's two stages are in the
+egress path in every mode, rq or not, so the rq, detect and zero bits do not change the latency
+from release to egress.
+
+The header beat also waits for the first flits of its block in the sequencer. With the X-engine
+ready and no earlier block of the port still being sent, the header beat is valid at
+``m_axis_tvalid`` the following number of cycles after the cycle in which the block is released
+(``rel_valid`` and ``rel_ready`` high).
+
+======================  ====================================  =====================================
+Block                   Header waits for                      Release to header valid
+======================  ====================================  =====================================
+8+8, rq set or clear    flit 0 of source 0                    exactly 6 cycles
+4+4                     flit 0 of sources 0 to m - 1,         exactly 5 + m cycles (9 at S = 4,
+                        m = min(S, 6)                         11 at S of 8 or 16)
+======================  ====================================  =====================================
+
+The sequencer reads these flits one per cycle from the cycle after the release, and a missing
+source takes its cycle as a zero flit. A requantized block reads one flit for every data beat, so
+an ejector write that meets one of those reads in its bank can leave a cycle without
+``m_axis_tvalid`` inside the block.
+
+A block that a cell completes is released at the earliest 5 cycles after that cell's tail flit
+leaves the router for the ejector (``obs_tail``).
 
 Table access
 ~~~~~~~~~~~~
