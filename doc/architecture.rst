@@ -17,7 +17,8 @@ Tile and units
 A group of 16 cells enters at the ingress and waits in the staging buffer until its round. The
 injector then reads it out one cell per slot, and the router carries each cell to the egress
 tile of its channel. There the ejector collects the cells of all sources into blocks, and the
-sequencer turns each block into time-major beats.
+sequencer turns each block into time-major beats. On its way to the port each beat passes the
+requantizer, and the power detector beside the ejector decides whether the block is flagged.
 
 ==============  ===================================  ================================  =======
 Unit            Job                                  Main state                        Clock
@@ -36,6 +37,9 @@ euf_mode        time base, barrier decision,         pointer, round, commit stat
 euf_ejc         reorder ring, round table, release,  ring head and count, fill bits,   gated
                 drain bound and masking, BUSY        round table, per-VC assembly
 euf_seq         egress blocks under backpressure     block queue, flit FIFO, hold      gated
+euf_rfi         block power, channel table, flag     cell sums, block accumulators,    gated
+                and gain of each released block      table RAM and written bits
+euf_requant     8+8 to 4+4 requantization, zeroing   two beat stages                   gated
 euf_pwr         clock enables of the gated units     two membership enables            free
 euf_tgt         tile window over VN1, counters       request buffer, 32-bit counters   free
 euf_csr (once)  APB4 registers, configuration bus,   shadow registers, commit status,  free
@@ -500,7 +504,8 @@ run out. The timer is loaded with the drain bound in force at the close, so rele
 earliest drain bound + 1 cycles after the close. Missing sources are zero-filled, cleared in the
 mask and counted as MASKED. A cell for a released block, for a round the tile did not allocate,
 of an inactive source or of another egress is dropped and counted as LATE_CELL, and so is a cell
-still being assembled when its block is released.
+whose block is released before the cell is judged, 4 cycles after its tail reaches the ejector
+(section Power detector and requantizer).
 
 BUSY is set when the free cells after this cycle's allocation are fewer than the next round
 needs, or when the round table entry of the next round number is still held. While a commit is
@@ -520,11 +525,185 @@ time-major beats. At 8+8 a flit is one time sample of one source in two beats. A
 holds two time samples, so the emitter uses the low half at the even time and holds the high
 halves of all sources (16 x 128 bits) for the odd time. Both formats thus make one bank read per
 two egress beats. The header waits for one flit at 8+8 and up to six at 4+4, so the bank
-collisions of the first pass do not show on the stream. The cells of a block return to the ring
-once its last beat is in the output register.
+collisions of the first pass do not show on the stream. It also waits for the block's flag and
+gain (section Power detector and requantizer). The cells of a block return to the ring once its
+last beat is in the beat register, which feeds the requantizer.
 
 X-engine backpressure stops the sequencer, fills the ring, raises BUSY and so stops new rounds.
 The staging then fills and the ingress drops on overflow, while VN1 keeps working.
+
+Power detector and requantizer
+------------------------------
+
+RFI flagging and requantization add two units to the egress path of every tile. euf_rfi sits
+beside the ejector. It squares and sums every payload flit that the ejector writes, keeps the
+power of every block of the rounds in the round table, holds the channel table, and decides the
+flag and gain of each released block. euf_requant sits between the sequencer and the egress
+port and turns 8+8 beats into 4+4 beats with the block's gain.
+
+Power tree
+~~~~~~~~~~
+
+The ejector offers each payload flit on its taps (``pd_valid``, ``pd_data``, the VC, the
+round's format and a bit for flit 0 of the cell) in the cycle of its bank write. Only flits of a
+live cell of a round with detect set are offered. The tree has three stages:
+
+#. Each of the 32 bytes is squared (at 4+4 the two nibbles of a byte are squared and added), the
+   squares are added in pairs, and the 16 pair sums are registered.
+#. Each half of the pair sums goes through a balanced tree of eight, and the two half sums are
+   registered.
+#. Both halves are added into the cell sum of the flit's VC. The sum restarts with flit 0 of a
+   cell and after the cell's judgement, so a cell without flits on the taps adds zero.
+
+The stages are cut for the 425 MHz clock, so that each holds a square and one add, three levels
+of 16 to 19-bit adders, or one three-input add. One cell sum per VN0 VC is enough because the
+ejector assembles one cell per VC.
+
+Judgement of a cell
+~~~~~~~~~~~~~~~~~~~
+
+Design review row R-1 requires that a cell's fill bit, its mask bit and its LATE_CELL judgement
+take effect in the cycle in which its sum is added, so that completion, mask and power always
+cover the same cells. The ejector therefore carries every tail through a pipeline of
+``EUF_PD_DEPTH`` (3) stages after its write stage, with the cell's ring position, round-table
+entry, block and live bit, and judges the cell at its end. That is the cycle in which the cell
+sum first holds the tail flit. In that one cycle:
+
+* a kept cell sets its fill bit, and the gather of the head block's fill bits sees it at once;
+* the ejector raises CELL_RECV for a kept cell and LATE_CELL for any other;
+* the kept cell's sum leaves for the accumulators with its entry and block (``pd_done``,
+  ``pd_keep``).
+
+The accumulator write lands one cycle later, because the sum is registered with its entry first
+to keep the entry decode and the read select off the late tap inputs. A release in that cycle
+adds the registered sum through a bypass, so the first release that can include the cell has
+both its mask bit and its power. Before the judgement a release of the cell's block kills the
+cell wherever it is (in assembly, at the write stage or in any stage of the tail pipeline), and
+in the judgement cycle itself the release clears ``pd_keep``. A killed cell is neither filled
+nor added and counts LATE_CELL. Counting from the tail at the local output (``obs_tail``) in
+cycle T:
+
+======  ==============================================  ======================================
+Cycle   Ejector                                         Power detector
+======  ==============================================  ======================================
+T       tail flit arrives
+T + 1   write stage, bank write, tail pipeline entry    squares and pair sums
+T + 2   tail pipeline stage 1                           pair sums registered, half trees
+T + 3   tail pipeline stage 2                           half sums registered, cell sum add
+T + 4   judgement: fill bit, event, ``pd_done``         cell sum holds the tail, sum and entry
+                                                        registered
+T + 5   earliest release that includes the cell         accumulator write, release bypass
+======  ==============================================  ======================================
+
+The tail pipeline runs with detect set or clear, so a block that its last cell completes is
+released at the earliest 5 cycles after that cell's tail in every mode.
+
+Block accumulators
+~~~~~~~~~~~~~~~~~~
+
+There is one accumulator per round-table entry and block, 16 x 32 / P of them (32 at 4x4 and
+128 at 2x2), each 26 bits wide, since 16 full-scale sources at 8+8 reach 2^25. They are flops
+with an enable each, not a RAM. An allocation clears every block of its entry and an addition
+writes one block, and both can fall in one cycle on different entries (design review row R-5).
+They never meet on one entry. A release kills every cell of its block that is not yet judged,
+so the last addition to an entry lands no later than the release of its last block, and the
+ejector allocates the entry again only after that release.
+
+Channel table
+~~~~~~~~~~~~~
+
+The table is a one-port RAM behind ``euf_ram_sp``, 16,384 / P entries of 32 bits (1,024 at 4x4
+and 4,096 at 2x2). A block of channel c uses entry c shifted right by log2(P) - 1, which is the
+same at E = P and E = P/2 (design review row R-2). One written bit per entry is kept in flops and
+cleared by reset, and an entry whose bit is clear reads as the default 0x00001000, for software
+and for a release alike. The table therefore needs no initialisation walk, and it
+answers correctly from the first cycle after any reset (design review row R-3).
+
+A release owns the RAM port in its own cycle. A tile-target request waits in a one-entry register
+and takes the first cycle without a release. RFI_INDEX accesses do not use the RAM and never
+wait. The response is valid two cycles after the request is served, one cycle for the RAM and
+one for the response register, and the target holds its VN1 request buffer until then. An
+RFI_ENTRY access advances the index register, which wraps at the table size, and an RFI_INDEX
+write loads it. The request wakes the detector's clock in its own cycle, so a tile that is not
+an egress answers as well.
+
+Decision
+~~~~~~~~
+
+The decision of a block takes ``EUF_DEC_DELAY`` (2) cycles from its release in cycle R.
+
+======  ===========================================================================
+Cycle   Work
+======  ===========================================================================
+R       table read of the block's entry, and registers take the written bit, the
+        popcount n of the mask and the block power divided by 64 (accumulator plus
+        a pending addition)
+R + 1   entry or default, thr x n, compare with the power, force
+R + 2   flag and gain registered and sent to the sequencer, DETECTED or FORCED pulse
+======  ===========================================================================
+
+Pw >= thr x n x 64 holds exactly when the power divided by 64 and rounded down reaches thr x n,
+so the comparison drops the six low bits of the power. The sequencer's block queue holds a
+decided bit, the flag and the gain per block. Decisions arrive in release order, so each fills
+the oldest queued block without one. A decision is in the queue from cycle R + 3, and the
+block's first flit reaches the sequencer's FIFO in R + 3 at the earliest, so the decision never
+holds a header back.
+
+Requantizer
+~~~~~~~~~~~
+
+The sequencer sends a requantized block as one whole flit per data beat (all 8 antennas of one
+time sample of one source), 4S data beats in all, with the block's gain and a zero bit on each
+data beat. The header carries the flag, the rq bit and fmt 1. rq is kept only for a block of an
+8+8 round. The requantizer has two stages for every beat.
+
+==================  ============================================================================
+Stage               Work
+==================  ============================================================================
+multiply            32 products of a signed 8-bit component and the unsigned 16-bit gain, 24
+                    bits each, registered only on rq beats. Any other beat is registered
+                    unchanged beside them.
+round and clamp     add 2^11 to a positive product and 2^11 - 1 to a negative one, shift right
+                    by 12 arithmetically, clamp to -7 to +7, pack component k into nibble k, and
+                    count the clipped components. The packed beat, the passed beat or zero for a
+                    zeroed beat loads the output register, which drives the port.
+==================  ============================================================================
+
+Packing component k into nibble k puts antenna a and polarization q of an 8+8 flit at byte
+2a + q, real part in the low nibble, which is the 4+4 beat layout. A non-rq beat takes the same
+two stages, so the latency from release to egress does not depend on rq. Each stage moves when
+the next one is empty or moving, so the stages pass one beat per cycle while the X-engine is
+ready. The clip count of a beat goes to SATURATED in the cycle in which the beat enters the
+output register, zeroed or not.
+
+An rq block reads one flit for every beat, twice the rate of 8+8. It starts with one flit in
+hand like an 8+8 block, which keeps its release-to-header latency at 6 cycles, and an ejector
+write that meets one of its reads in a bank can then leave one idle cycle in its stream.
+
+Special cases
+~~~~~~~~~~~~~
+
+* A round with detect clear puts no flit on the taps. Its cells are judged and filled as usual
+  and add zero, and its blocks are still decided, so force flags them and rq takes their gain.
+* The format is taken per VC, so cells of rounds of either format can alternate on the taps.
+* A block with no source present has n = 0 and is never detected.
+* A table write meets a release of its entry only at the RAM port. The release reads the old
+  value in its own cycle, the write goes in the next cycle without a release, and every later
+  release reads the new value. The ordering rule of the interface specification
+  (section Table access) follows from this with the tile-window latency on either side.
+* Reset clears the written bits, the index, the accumulators, the cell sums, the valid bits of the
+  tree and the requantizer, and the decision registers. The RAM keeps its contents, which the
+  cleared written bits hide.
+
+Clock gating and isolation
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both units have gated clocks of their own and isolated datapaths (section Power). The detector's
+clock follows the ejector's taps and releases as well as the egress membership, because an
+ejector that drains after a commit still fills and releases blocks. A table request wakes it in
+its own cycle, so the table answers at a tile that is not an egress. With detect and rq clear at
+an egress tile both units are clocked, and the isolation keeps the tree and the multipliers
+still.
 
 Configuration, commit and halt
 ------------------------------
@@ -578,35 +757,42 @@ which sets IRQ_STATUS.
 Power
 -----
 
-euf_pwr gates the clocks of the ingress, the staging, the injector, the ejector and the
-sequencer through the clock gate wrapper, which test_en forces open. The router, the
-notification node, the mode unit and the target run on the free clock. An enable is high while
-the tile is a member of the active or armed pending configuration for that unit, or while the
-unit has work. The ingress takes its membership straight from the configuration, because its
-link timer starts in the first cycle in which the port is a source of the armed pending
-configuration. The other units take it through a register.
+euf_pwr gates the clocks of the ingress, the staging, the injector, the ejector, the sequencer,
+the power detector and the requantizer through the clock gate wrapper, which test_en forces
+open. The router, the notification node, the mode unit and the target run on the free clock. An
+enable is high while the tile is a member of the active or armed pending configuration for that
+unit, or while the unit has work. The ingress takes its membership straight from the
+configuration, because its link timer starts in the first cycle in which the port is a source of
+the armed pending configuration. The other units take it through a register.
 
-=========  ===========  ==================================================================
-Unit       Member as    Also clocked while
-=========  ===========  ==================================================================
-ingress    source       a beat is in the input register, a beat, word or group
-                        announcement is in its pipeline, an event
-                        pulse or the link timer is running, the start bits have not
-                        settled, or an activation is signalled
-staging    source       a slot is held, the write buffer or a read is busy, the ingress
-                        offers a word, an announcement, an abort or a late group, the view
-                        waits for its first cell (until the cell, an abort or a flush),
-                        the injector requests a read, an event
-                        pulse is high, or a commit window opens
-injector   source       a read, a cell or a flit is in progress, a local credit is out, a
-                        VN1 request or response is offered, a schedule entry is written,
-                        or a commit window or an activation is signalled
-ejector    egress       a ring cell is used, a VC is open, a round is queued, a bank write
-                        is held, a credit or event pulse is high, or a VN0 flit arrives
-                        at the local output
-sequencer  egress       a block is queued or offered, the flit FIFO holds data, or a beat
-                        or a cell free is pending
-=========  ===========  ==================================================================
+==============  ===========  =============================================================
+Unit            Member as    Also clocked while
+==============  ===========  =============================================================
+ingress         source       a beat is in the input register, a beat, word or group
+                             announcement is in its pipeline, an event pulse or the link
+                             timer is running, the start bits have not settled, or an
+                             activation is signalled
+staging         source       a slot is held, the write buffer or a read is busy, the
+                             ingress offers a word, an announcement, an abort or a late
+                             group, the view waits for its first cell (until the cell, an
+                             abort or a flush), the injector requests a read, an event
+                             pulse is high, or a commit window opens
+injector        source       a read, a cell or a flit is in progress, a local credit is
+                             out, a VN1 request or response is offered, a schedule entry
+                             is written, or a commit window or an activation is signalled
+ejector         egress       a ring cell is used, a VC is open, a round is queued, a tail
+                             is on its way to its judgement, a bank write is held, a
+                             credit or event pulse is high, or a VN0 flit arrives at the
+                             local output
+sequencer       egress       a block is queued or offered, a decision arrives, the flit
+                             FIFO holds data, or a beat or a cell free is pending
+power detector  egress       a flit is on the taps or in the tree, a cell sum is open, a
+                             cell is judged, an entry is allocated, a block is offered or
+                             being decided, a DETECTED or FORCED pulse is high, or a table
+                             request arrives, waits or is answered
+requantizer     egress       a beat is offered or in its stages, or a clip count is
+                             pending
+==============  ===========  =============================================================
 
 These wake-ups reach the gate without a register, so a unit is clocked in the same cycle as
 its work arrives, and no flit, request, credit or beat can reach a stopped unit. The ingress
@@ -645,6 +831,12 @@ ejector banks      Each bank is enabled only for its own write or read, with add
 sequencer          The flit FIFO input is zero unless a flit is pushed. Descriptors, hold
                    registers and the output register load only with a block, an even time
                    sample and a beat.
+power detector     The tree input is the flit ANDed with its valid bit, which is low outside
+                   rounds with detect set, and the tree registers load only with a valid
+                   flit. Each accumulator is enabled only for its own clear or addition. The
+                   table RAM is enabled only for a release or an RFI_ENTRY access.
+requantizer        The multipliers see zero operands outside rq beats. The products load only
+                   on rq beats and the pass register only on other beats.
 ingress            Input and precheck registers load only with a beat, and the packing
                    registers only with a kept beat of an accepted frame, so dropped frames and
                    ports that are not sources leave them still.
@@ -652,9 +844,10 @@ injector           Cell payload loads only with a staging response, the staging 
                    a read, the VN1 flit with a grant and the output flit with a flit.
 =================  ============================================================================
 
-In 8-source, 8-egress mode tiles 8 to 15 carry only transit traffic. Their staging, ejector and
-sequencer get no work, so their enables stay low and their RAM inputs and wide registers hold
-still. Their ingress is clocked only while its F-engine sends. euf_pwr does not gate the router.
+In 8-source, 8-egress mode tiles 8 to 15 carry only transit traffic. Their staging, ejector,
+sequencer, power detector and requantizer get no work, so their enables stay low and their RAM
+inputs and wide registers hold still. Their ingress is clocked only while its F-engine sends.
+euf_pwr does not gate the router.
 
 Each router input gates the clock of its four VC buffers through its own clock gate wrapper,
 with test_en. The enable is high while any of the four VCs holds a flit, while a flit arrives
@@ -700,6 +893,13 @@ skew absorbed       about 4,170 cycles      30 x 136 + 12 x 8.5 = 4,182 to FORCE
 drain bound         96 to about 250 cycles  above the 64-cycle cell latency, and
                                             128 + D + 130 within 504 cycles
 4+4 ejector reads   1 per 2 egress beats    each flit read once, second time sample held
+egress with rq      65 beats per 136        1 header + 4 x 16 data beats at S = 16, 48% of
+                    cycles                  the port
+rq ejector reads    1 per egress beat       64 reads and 64 cell-flit writes per 136
+                                            cycles in 4 one-port banks, 24% of their cycles
+block power         26 bits                 16 sources x 4 x 16 x 2 x 128^2 = 2^25 at 8+8
+channel table       1,024 x 32 bits at 4x4  channel 8,191 shifted right by 3 is entry 1,023,
+                                            and 4,096 entries at 2x2
 cell latency        64 cycles at full load  head injection to tail ejection, 3(h + 1) + 4
                                             buffered without contention, 25 at h = 6;
                                             (h + 1) + 4 with every hop bypassed, 11
