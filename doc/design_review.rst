@@ -438,3 +438,85 @@ specification, and the case gap_backward_full was added for them.
        keeps it, and a stream behind that frame, which sets WAIT in the same cycle, does not.
      - gap_backward_full (the load falls in phase 0, so the window decides on the bits of
        the flush cycle), top_gap_load_back
+
+RFI flagging and requantization changed the architecture, so its plan was reviewed in the same
+way before design work, by a reviewer who had no part in it and who worked cases through the
+new units against the interface specification and the microarchitecture. The review found the
+five faults below. The status of each test is in the test plan of the Verification document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R-1
+     - A block completed by its last cell's tail was released at once, while that flit
+       was still in the three-stage power tree. With 2^19 in every cell the block's
+       power was 2^23, exactly thr x n x 64 at thr 8,192 and n = 16, but the decision
+       saw 15 x 2^19. The block was not flagged and its data left although zero was
+       set.
+     - high
+     - The ejector judges a cell when its sum reaches the accumulators, EUF_PD_DEPTH
+       cycles after its tail's write stage. Its fill bit, mask bit and LATE_CELL
+       judgement take effect in that cycle, and a release one cycle later sees the
+       addition through a bypass, so completion, mask and power cover the same cells.
+     - top_rfi_last_cell (a full-scale tone at every source with thr exactly at the
+       block's power, and one only in the source whose cell is last in the round with
+       thr at the block's power: both flagged, that cell last in at least one block, no
+       block released less than 5 cycles after its last tail), top_rfi_last_cell_dead
+       (the same with a source dead from frame 0, so frame 1 releases by the drain
+       bound), top_rfi_latency (earliest release 5 cycles after the completing tail, in
+       five modes), rfi_late and rfi_late_p4 (a release includes a cell kept in the
+       cycle before it and not one dropped in its own cycle), the formal job keep_ejc,
+       and the tap checker in every test that builds the ejector
+   * - R-2
+     - The table was indexed by c div E. After a commit from E = 16 to 8, channel 805
+       read the entry of channel 1605 and was zeroed with its gain, and at 2x2 the
+       index ran past the table.
+     - high
+     - Entry c div (P/2) in every mode, 16,384 / P entries (1,024 at 4x4, 4,096 at
+       2x2). Software writes a channel's entry at each tile that can emit it, tiles e
+       and e + P/2.
+     - top_rfi_commit_modes (six commits under traffic at 8 sources that change E
+       between 16 and 8 and the rq, detect and zero bits, with forced, thresholded and
+       gained entries written at tiles e and e + 8: every sample and header flag against
+       the model, the counters), top_rfi_regs_2x2 (a full write and read pass of the
+       4,096 entries at 2x2, then blocks flagged from them)
+   * - R-3
+     - A 1,024-cycle initialisation walk after reset held the first release about 730
+       cycles and kept the first table access past the 256-cycle tile-window bound,
+       blocking counter reads.
+     - medium
+     - No walk. A written bit per entry in flops is cleared by reset, and an entry
+       whose bit is clear reads as the default.
+     - top_rfi_reset (an RFI_ENTRY read and a write in the first cycle after a reset
+       alone, and a read in the first cycle after a reset in mid-traffic: the default,
+       within the bound; the first blocks after it use the default), rfi_reset and
+       rfi_reset_p4 (reset with flits in the tree, a decision and a write pending, then
+       a read, a release and an allocation in the first cycle after it)
+   * - R-4
+     - The plan implied that rq made E = P/2 with all sources a full-rate mode. The
+       local output of the egress tile's router still has to deliver 160 flits per
+       group, more than the 136 cycles of a group allow.
+     - medium
+     - The budget row is corrected. That combination stays below full rate with rq as
+       without it, and the interface specification says so in section Configuration.
+     - top_rfi_target1 (target 1 with rq, detect and zero at S = E = 16: no ingress loss
+       over 50,000 cycles, egress at the rate of blocks of 1 + 4S beats)
+   * - R-5
+     - The accumulator clear of a new round's entry and the addition of an older round's
+       last cell fell in the same cycle (cycle 128 of a back-to-back round), and a single
+       write port lost one of them.
+     - medium
+     - The accumulators are flops with an enable each. A clear and an addition never
+       meet on one entry, because the ejector allocates an entry again only after every
+       block of its old round is released.
+     - a_block_power and a_clear_apart_from_add of the detector checker in every test
+       that builds the tile or the detector, rfi_acc_clear_add and rfi_acc_clear_add_p4
+       (clears in the cycle of another entry's addition, and one cycle before and after
+       it), top_rfi_target1_detect and top_rfi_target1_detect_44 (full load with detect
+       in 8+8 and 4+4, every header flag against the model), top_rfi_target1
