@@ -624,6 +624,247 @@ release and overflowed, and group 51 was kept there in t + 7. Every counter and 
 rules predict. Only the case's own check that both placements hit one group failed, as it must
 for that pair of cycles.
 
+RFI flagging and requantization
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests cover the power detector, the channel table, the requantizer and the flag and rq
+bits of the egress header. A status of "to be run" marks a test that has not yet been run on
+the current RTL.
+
+The detector bench (``dv/tb/rfi``) drives the ejector taps, the releases and the tile-target
+table requests of ``euf_rfi`` directly, at P = 16 and, in the ``_p4`` runs, at P = 4. Its model
+(``rfi_model.sv``) sums each cell from the flits it saw on the taps, keeps the accumulators and
+a copy of the table, and checks every decision (flag, gain, DETECTED and FORCED) two cycles
+after its release, against the old and the new value of an entry whose write is outstanding. It
+also checks every table response, a response within 256 cycles of its request, and busy while
+the unit holds work. A probe releases a block twice, against thresholds thr and thr + 1 that
+bracket the power the test computed itself, so the power of a block is checked through the
+decisions. The random cases take their seeds from the names given in
+``dv/tests/suite_rfi_bench.mk``.
+
+=======================  ============================================================  ========
+make test name           What it checks                                                Status
+=======================  ============================================================  ========
+rfi_acc_clear_add,       in both formats, an allocation clears an entry in the cycle   passes
+rfi_acc_clear_add_p4     of another entry's addition and one cycle before and after
+                         additions: the added sum is kept, and a cleared entry holds
+                         only the cells judged after its clear (at least two clears
+                         with an addition)
+rfi_cells, rfi_cells_p4  both formats and both VCs, cells back to back on one VC and   passes
+                         interleaved, the format changing from flit to flit, random
+                         placement and a full-scale block of P cells: every block's
+                         power by probes, a judgement with the next cell's flit in
+                         the tree, the largest block at P x 2^21
+rfi_late, rfi_late_p4    cells dropped at their judgement, kept cells without flits,   passes
+                         a round without detect (power zero), late cells after their
+                         block's release (power kept), a release in the cycle after a
+                         kept cell's judgement (included) and in a late cell's
+                         judgement cycle (excluded), and releases right after
+                         additions (only the block added to sees the sum, additions
+                         on adjacent cycles both count)
+rfi_decisions,           thresholds at, one above and one below the power, thr x n     passes
+rfi_decisions_p4         one below it, thr 0, n 0, force with and without detection,
+                         ``rel_detect`` low, one and two sources, the largest
+                         threshold at full scale, every channel of one entry and a
+                         channel at the end of the table, released back to back
+rfi_table, rfi_table_p4  defaults after reset, index bits above the table ignored,     passes
+                         writes across the wrap read back and used by releases, a
+                         request in the cycle of a release (read and write, same and
+                         other entry), a write against a release of its entry from
+                         two cycles before the request to sixteen after it, a
+                         request during a release in every cycle, and 400 random
+                         requests and releases
+rfi_reset, rfi_reset_p4  reset with flits in the tree, a decision pending and a write  passes
+                         waiting, then a read, a release and an allocation in the
+                         first cycle after it: defaults, index zero, cells summed
+                         from zero; a second reset with a write in its first cycle
+rfi_random,              60 rounds (200 in rfi_random_b) on random entries, formats    passes
+rfi_random_p4,           and source counts, detect in 85% of them, stray late cells,
+rfi_random_b             releases after the last cell or by the drain bound inside a
+                         block, a ladder of thresholds 3% apart that brackets each
+                         block's power, and table traffic throughout
+rfi_random_idle_x,       as rfi_random with unknown values on every field of an idle   passes
+rfi_random_idle_x_p4     tap, release or request
+=======================  ============================================================  ========
+
+The requantizer bench (``dv/tb/requant``) runs ``euf_requant`` alone. Its expected beats come
+from the formula of the interface specification, computed in integers.
+
+===================  ================================================================  ========
+make test name       What it checks                                                    Status
+===================  ================================================================  ========
+requant_a,           three passes of 6,000 random beats with random offer and ready    passes
+requant_b            patterns, a reset with beats in flight, and 2,000 beats with
+                     offer and ready always high in at most 2,012 cycles. Components
+                     favour -128, 127 and small values, and gains the exact halves,
+                     unity, zero and 0xFFFF. Every beat, tlast and clip count, and
+                     the stimulus must reach exact halves and clips of both signs,
+                     zeroed and passed beats. requant_a runs on seed 1 and requant_b
+                     on seed 2.
+===================  ================================================================  ========
+
+The top-level tests check every beat of every block against the model, headers with their
+flag and rq bits included. The model decides each block from the tables written over APB.
+``euf_rfi_mon`` reports each RFI_ENTRY write to it with its setup and PREADY cycles, and a
+block released between the two may use either value. Each test ends with DETECTED, FORCED and
+SATURATED of every tile against the model.
+
+======================  =====  ====================================================  =========
+make test name          Mesh   What it checks                                        Status
+======================  =====  ====================================================  =========
+top_rfi_model           2x2    the model itself: 30 requantized values (halves,      passes
+                               clips of both signs, gains 0 and 0xFFFF), the
+                               sample layout, the rq mapping and block length for
+                               every source and egress count, the table ordering
+                               rule (old before the setup phase, either up to
+                               PREADY, new from PREADY, refused writes removed,
+                               reset), detection at, above and below
+                               thr x n x 64, thr 0, n 0, detect clear and force,
+                               a zeroed rq block and its header bits, and a
+                               scoreboard probe that must count a missing flag
+                               and a one-bit data error as bad blocks
+top_rfi_detect,         4x4,   detect set: channels toned at every source exactly    to be run
+top_rfi_detect_2x2,     2x2,   at their threshold and one step below it, a loud
+top_rfi_detect_44       2x2    tone in one source and random data just above and
+                               below their threshold, flagged exactly when the
+                               power reaches it (top_rfi_detect_44 at 4+4)
+top_rfi_detect_off      2x2    the same with detect clear: no block flagged          to be run
+top_rfi_force           2x2    force with thr 0, force with a detection, force       to be run
+                               above the power and a detection alone, two frames:
+                               every flag, DETECTED 4 and FORCED 4
+top_rfi_force_nodetect  2x2    the same with detect clear: the forced channels       to be run
+                               flagged (FORCED 6), the threshold alone flags
+                               nothing
+top_rfi_zero,           2x2    detect and zero: detected and forced channels leave   to be run
+top_rfi_zero_rq                with zero data and their flag, the others
+                               unchanged; with rq every block carries the rq bit
+                               and clipped components are counted
+top_rfi_gain,           2x2    rq with gains 0, 0x0100, 0x0555, 0x0800, 0x0FFF,      to be run
+top_rfi_gain_half              0x1000, 0x1800 and 0xFFFF on toned channels and
+                               random data, at S = E = P and (top_rfi_gain_half)
+                               at P/2: exact halves and clips of both signs in the
+                               stimulus, every requantized sample and SATURATED
+top_rfi_masked          2x2    detect with the last source dead from frame 1, so     to be run
+                               later blocks release by the drain bound: a tone at
+                               every source flags at thr on full and masked blocks
+                               alike and not one step below, and a tone on the
+                               dead source alone flags only before it died
+top_rfi_nosource        2x2    one source and a drain bound of 0, so blocks of the   to be run
+                               last slots release before their only cell: blocks
+                               with n = 0 are seen and follow the model (never
+                               detected), present blocks at thr are flagged
+top_rfi_last_cell,      4x4    a full-scale tone at every source with thr exactly    to be run
+top_rfi_last_cell_dead         at the block's power, and one only in the source
+                               whose cell comes last in the round with thr at the
+                               block's power: both flagged, that cell last in at
+                               least one block, no block released less than 5
+                               cycles after its last tail. With a source dead from
+                               group 10 of frame 0, frame 1 releases by the drain
+                               bound and a tone in the dead source no longer flags
+top_rfi_numpy,          2x2    NumPy spectra with tones, tables and expected         to be run
+top_rfi_numpy_b,               blocks from ``dv/scripts/gen_rfi_vectors.py``: the
+top_rfi_numpy_c                model against NumPy block by block before the run,
+                               then every beat against both, at least one block
+                               flagged. Case a requantizes and zeroes flagged
+                               blocks, b flags them and passes the data, c zeroes
+                               flagged blocks of a 4+4 stream
+top_rfi_target1         4x4    target 1 with rq, detect and zero at 16 ports,        to be run
+                               tables of 32 entries per tile, skew up to 32
+                               cycles: tready never low over 50,000 cycles after
+                               5,000 of warm-up, every ingress port above 51.1
+                               Gb/s, every egress port above 99% of the rate of
+                               1 + 4S-beat blocks, every block with rq, every
+                               flagged block zeroed, every tile-window access
+                               within 256 cycles
+top_rfi_target1_detect  4x4    the same with detect alone at 8+8, blocks of 1 + 8S   to be run
+                               beats
+top_rfi_target1\_       4x4    the same with detect alone at 4+4                     passes
+detect_44
+top_rfi_target2         4x4    target 2 twice on one skew, without the RFI bits and  to be run
+                               with rq, detect and a table: cell latency at most
+                               64 cycles, with the same maximum in both runs
+top_rfi_target3_idle    4x4    8 sources and 8 egress ports with rq and detect:      to be run
+                               the staging, ejector, sequencer, power detector and
+                               requantizer enables of tiles 8 to 15 high in at
+                               most 1% of a 50,000-cycle window, those of the
+                               working tiles high at some time, tready never low
+top_rfi_latency         4x4    four sources into every port, so that every release   fails
+                               finds the sequencer empty, in five runs on one
+                               skew (8+8 with no RFI bits, with rq and detect and
+                               with detect and zero, 4+4 with no RFI bits and with
+                               detect and zero): every header 6 cycles after its
+                               release, and the earliest release exactly 5 cycles
+                               after its completing tail (see Known issues)
+top_rfi_commit_modes    4x4    six commits under traffic at 8 sources, each          to be run
+                               changing rq, detect or zero and some the format
+                               or E (16 and 8), with the mode's schedule and
+                               forced, thresholded and gained entries at tiles e
+                               and e + 8: every sample, flag and counter, every
+                               activation, no ingress loss and no error event
+top_rfi_reset           4x4    an RFI_ENTRY read and a write in the first cycle      to be run
+                               after a reset alone, and a read in the first cycle
+                               after a reset in mid-traffic with the F-engines
+                               restarting in that cycle: the default, within 256
+                               cycles. After the reset the counters read zero, the
+                               entries written before it are gone (no block of
+                               groups 0 to 7 flagged), and a new entry is written
+                               and read back under traffic
+top_rfi_table_race      4x4    4 sources into 8 egress ports with rq, detect and     to be run
+                               zero. Each table write at tile 0 is aimed at the
+                               release of its entry with a sweep of -32 to +31
+                               cycles, and flips the entry between forced and
+                               plain: every release before the write's setup phase
+                               uses the old value and every release from PREADY on
+                               the new one, by its header flag, with at least 20
+                               releases during a write and 10 within 16 cycles
+                               on either side
+top_rfi_regs,           4x4,   CTRL with rq and 4+4 refused whole and by a merged    to be run
+top_rfi_regs_2x2        2x2    byte write, the other combinations taken, ACTIVE
+                               after commits of each bit, RFI_INDEX width at every
+                               tile, write and read passes over the wrap,
+                               unwritten entries at the default, a full pass of
+                               the table at the last tile back to index 0, refused
+                               offsets 0xC8 to 0xFC, counter and SCHED_ACT writes
+                               and table writes without all strobes, none moving
+                               the index, then a frame that flags blocks from the
+                               full pass
+top_rfi_counters_irq    4x4    no flag and no interrupt under the default table,     to be run
+                               then entries written under traffic: irq with RFI
+                               alone in IRQ_STATUS, DETECTED, FORCED and SATURATED
+                               against the model and the flagged headers of every
+                               port, then the cause masked, the other causes and
+                               RFI cleared by W1C, and no new setting
+======================  =====  ====================================================  =========
+
+Three bound checkers carry the RFI invariants in every bench that builds their unit: the top,
+smoke and ejector benches, and the detector and requantizer benches for their own unit.
+
+* ``euf_rfi_chk`` in ``euf_rfi`` keeps its own model of the cell sums and accumulators from the
+  taps. ``a_block_power`` asserts at every release that the block's power is that of its kept
+  cells, each added once. It also asserts that a clear and an addition never meet on one entry,
+  that no cell is added to the block released in the same cycle, one table request at a time
+  with its response within 3 cycles without a release and its data equal to a copy of the table
+  and the index, every decision exactly ``EUF_DEC_DELAY`` cycles after its release with the
+  flag, gain and events of the old or new entry value, and busy while a request, a decision or a
+  flit is in the unit.
+* ``euf_rfi_tap_chk``, in the same file and bound into ``euf_ejc``, asserts that every tail is
+  judged exactly ``EUF_PD_DEPTH`` cycles after its write stage and that nothing else is, that a
+  cell is kept only if it was kept at its write stage and its block was not released since the
+  entry's allocation or in the judgement cycle, that a kept cell's fill bit is set in the next
+  cycle, that CELL_RECV and LATE_CELL follow each judgement, that only live cells reach the taps,
+  and busy while a tail is on its way.
+* ``euf_requant_chk`` in ``euf_requant`` asserts the stream rules, that every beat taken leaves
+  once and in order with its tlast, that a beat enters the output register no earlier than two
+  cycles after it was taken and exactly then when the stream does not hold it, in every mode,
+  that a requantized beat has no -8 nibble and zero padding, that a zeroed beat is zero, and
+  that a clip count comes only with a new requantized beat.
+
+The formal job ``keep_ejc`` (``dv/formal/keep_ejc.sby``) checks the ejector alone, with every
+input free within the link contract, to a bound of 24 cycles from reset. It asserts that a cell
+is never kept for a block released since its round-table entry was allocated, nor for the block
+released in its judgement cycle, whichever stage of the tail pipeline the release found it in.
+It has not yet been run on the current RTL.
+
 Functional coverage
 -------------------
 
@@ -2431,6 +2672,16 @@ Known issues
   The ingress, staging, injector and router links are not written, so from the ingress port to
   the sequencer's ring the property rests on the SVA twins and the scoreboard, and
   ``a_env_cell_once``, which the ejector link assumes, is checked only in simulation.
+* top_rfi_latency fails. Its two 4+4 runs expect the header 6 cycles after the release, but a
+  4+4 header waits for min(S, 6) flits of its block, and the interface specification (section
+  RFI flagging and requantization, Timing) gives 5 + min(S, 6) cycles, 9 at the test's S = 4.
+  One run of the test on the current RTL (``make build/test/top_rfi_latency.rc``, 302 s of CPU)
+  saw 9 cycles for all 2,048 blocks of each 4+4 run and 6 cycles for all 2,048 blocks of each
+  of the three 8+8 runs, and in all five runs the earliest release came exactly 5 cycles after
+  the completing tail. The test's 4+4 figure must be taken from the specification.
+* In the same run the tracked-sample checker failed ``a_sample_in_block`` in the run with rq and
+  ``a_sample_value`` in the run with detect and zero. ``euf_sample_chk`` models neither the
+  block layout of rq nor zeroing, so any top-level test with rq or zero set can fail on it.
 
 Not yet covered
 ---------------
