@@ -2,7 +2,8 @@
   localparam int RfiEntries = 16384 / P;  // channel table entries per tile
   localparam int RfiThr88 = 10923;  // mean power per source of random 8+8 spectra, in units of 64
   localparam int RfiThr44 = 86;  // the same at 4+4
-  localparam int RfiHeaderDelay = 6;  // release to header valid, sequencer empty
+  localparam int RfiHeaderDelay = 6;  // release to header valid, sequencer empty, 8+8
+  localparam int RfiStartFlits = 6;  // flits a 4+4 header waits for, at most
   localparam int RfiTailToRelease = 5;  // earliest release after the completing tail
   localparam int EnRfi = 5;  // units of the power monitor's enable table
   localparam int EnRq = 6;
@@ -650,14 +651,16 @@
   // Four sources into every egress port, so that every release finds the sequencer empty, in
   // five runs on the same skew: 8+8 without RFI bits, with rq and detect, and with detect and
   // zero, then 4+4 without RFI bits and with detect and zero. A header released into an empty
-  // sequencer is valid exactly 6 cycles after its release in every mode, and a block that a
-  // cell completes is released no earlier than 5 cycles after that cell's tail, with 5 reached.
+  // sequencer is valid exactly 6 cycles after its release at 8+8 and 5 + min(S, 6) cycles at
+  // 4+4, and a block that a cell completes is released no earlier than 5 cycles after that
+  // cell's tail, with 5 reached.
   task automatic test_rfi_latency();
     localparam int Frames = 2;
     int skew[P];
     int total;
     int at_limit;
     int shortest;
+    int header_delay;
     string names[5];
     if (P != 16) $fatal(1, "test %s needs the 4x4 array", test_name);
     names = '{"8+8, no RFI bits", "8+8, rq and detect", "8+8, detect and zero",
@@ -692,22 +695,24 @@
       check_counters(1'b1, 1'b1);
       if (cfg.detect) ctl_check_counters(1'b1, cfg.rq);
 
+      header_delay = cfg.fmt ? 5 + ((cfg.sources < RfiStartFlits) ? cfg.sources : RfiStartFlits) :
+          RfiHeaderDelay;
       total = 0;
       at_limit = 0;
       foreach (ctl_hdr_hist[d]) begin
         $display("  release to header %0d cycles: %0d blocks (sequencer empty)", d, ctl_hdr_hist[d]);
         total += ctl_hdr_hist[d];
-        if (d == RfiHeaderDelay) at_limit += ctl_hdr_hist[d];
+        if (d == header_delay) at_limit += ctl_hdr_hist[d];
       end
       $display("rfi latency (%s): %0d of %0d releases into an empty sequencer had the header %0d cycles later; %0d other releases, shortest %0d",
-               names[run], at_limit, total, RfiHeaderDelay, ctl_hdr_busy_count,
+               names[run], at_limit, total, header_delay, ctl_hdr_busy_count,
                ctl_hdr_busy_count ? ctl_hdr_busy_min : 0);
       check(total >= 100, $sformatf("%s: only %0d releases into an empty sequencer", names[run],
                                     total));
       check(at_limit == total,
             $sformatf("%s: %0d of %0d headers not %0d cycles after their release", names[run],
-                      total - at_limit, total, RfiHeaderDelay));
-      check(ctl_hdr_busy_count == 0 || ctl_hdr_busy_min >= RfiHeaderDelay,
+                      total - at_limit, total, header_delay));
+      check(ctl_hdr_busy_count == 0 || ctl_hdr_busy_min >= header_delay,
             $sformatf("%s: a header %0d cycles after its release", names[run], ctl_hdr_busy_min));
 
       total = 0;
