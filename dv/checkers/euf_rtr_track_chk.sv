@@ -1,4 +1,4 @@
-// Bound checker of a tracked flit through one router: it leaves once, on its XY port.
+// Bound checker of flits through one router: each leaves once, on its XY port.
 `include "euf_defs.vh"
 
 module euf_rtr_track_chk #(
@@ -19,12 +19,6 @@ module euf_rtr_track_chk #(
   localparam int NPORT = `EUF_NPORT;
   localparam int CTRL_W = `EUF_LF_CTRL_W;
   localparam int LNK_W = CTRL_W + FLIT_W;
-  localparam int BIT_W = $clog2(FLIT_W);
-  localparam int V1_W = `EUF_V1_W;
-
-  // The proof marks the tracked flit with this data bit, which no router decision reads. It is
-  // kept by both networks (a VN1 flit keeps its V1_W low bits only).
-  localparam int MARK_BIT = V1_W - 1;
 
 `ifndef EUF_FORMAL
   logic chk_live_reg;
@@ -61,16 +55,20 @@ module euf_rtr_track_chk #(
     end
   end
 
+`ifdef EUF_FORMAL
+  localparam int BIT_W = $clog2(FLIT_W);
+  localparam int V1_W = `EUF_V1_W;
+
+  // The proof marks the tracked flit with this data bit, which no router decision reads. It is
+  // kept by both networks (a VN1 flit keeps its V1_W low bits only).
+  localparam int MARK_BIT = V1_W - 1;
+
   // TRACKED FLIT
   // The proof tracks the one flit that carries the mark, and checks one free data bit of it.
-  // Simulation picks a VN0 flit at random and knows it on the way out by its whole content.
   logic [NPORT-1:0] in_trk;
   logic [NPORT-1:0] out_trk;
   logic armed_reg;
   logic left_reg;  // the tracked flit has left
-`ifndef EUF_FORMAL
-  logic [5:0] after_reg;  // cycles since it left
-`endif
   logic [2:0] trk_port_reg;  // output port of its route
   logic trk_vn_reg;
   logic trk_head_reg;
@@ -78,7 +76,6 @@ module euf_rtr_track_chk #(
   logic [FLIT_W-1:0] trk_data_reg;
   logic [BIT_W-1:0] trk_bit;
 
-`ifdef EUF_FORMAL
   assign trk_bit = fml_bit;
   always_comb begin
     for (int p = 0; p < NPORT; p++) begin
@@ -86,26 +83,6 @@ module euf_rtr_track_chk #(
       out_trk[p] = out_flit[p*LNK_W+`EUF_LF_VALID] && out_flit[p*LNK_W+CTRL_W+MARK_BIT];
     end
   end
-`else
-  logic [2:0] pick_port;
-  logic pick;
-  assign trk_bit = '0;
-  always @(posedge clk) begin
-    pick_port <= 3'($urandom_range(NPORT - 1));
-    pick <= ($urandom_range(3) == 0);
-  end
-  always_comb begin
-    for (int p = 0; p < NPORT; p++) begin
-      in_trk[p] = !armed_reg && pick && (pick_port == 3'(p)) && in_flit[p*LNK_W+`EUF_LF_VALID]
-          && !in_flit[p*LNK_W+`EUF_LF_VN];
-      out_trk[p] = armed_reg && out_flit[p*LNK_W+`EUF_LF_VALID]
-          && (out_flit[p*LNK_W+`EUF_LF_VN] == trk_vn_reg)
-          && (out_flit[p*LNK_W+`EUF_LF_HEAD] == trk_head_reg)
-          && (out_flit[p*LNK_W+`EUF_LF_TAIL] == trk_tail_reg)
-          && (out_flit[p*LNK_W+CTRL_W+:FLIT_W] == trk_data_reg);
-    end
-  end
-`endif
 
   logic [2:0] in_port;
   logic [LNK_W-1:0] in_sel;
@@ -134,9 +111,6 @@ module euf_rtr_track_chk #(
       trk_head_reg <= 1'b0;
       trk_tail_reg <= 1'b0;
       trk_data_reg <= '0;
-`ifndef EUF_FORMAL
-      after_reg <= '0;
-`endif
     end else begin
       if (arm) begin
         armed_reg <= 1'b1;
@@ -146,25 +120,10 @@ module euf_rtr_track_chk #(
         trk_tail_reg <= in_vn || in_sel[`EUF_LF_TAIL];
         trk_data_reg <= in_sel[CTRL_W+:FLIT_W];
       end
-`ifdef EUF_FORMAL
       // The proof keeps the flit after it left, so that a second departure is seen.
       if (out_trk != '0) begin
         left_reg <= 1'b1;
       end
-`else
-      // Simulation watches the port for a copy until another flit leaves there, or for 64
-      // cycles, and then picks a new flit.
-      if (out_trk != '0) begin
-        left_reg <= 1'b1;
-        after_reg <= '0;
-      end else if (left_reg) begin
-        after_reg <= after_reg + 1'b1;
-        if (out_flit[trk_port_reg*LNK_W+`EUF_LF_VALID] || (after_reg == 6'd63)) begin
-          armed_reg <= 1'b0;
-          left_reg <= 1'b0;
-        end
-      end
-`endif
     end
   end
 
@@ -186,7 +145,6 @@ module euf_rtr_track_chk #(
     end
   end
 
-`ifdef EUF_FORMAL
   always @(*) begin
     if (rst_n) begin
       a_rtr_exit_once : assert (!exit_bad);
@@ -194,8 +152,62 @@ module euf_rtr_track_chk #(
     end
   end
 `else
+  // VN0 FLITS HELD BY CONTENT
+  // Simulation cannot mark a flit, and many flits legitimately carry the same content (tone,
+  // zero or masked data). So every VN0 flit in the router is counted by the output port of its
+  // route and its content (head and tail flags and data). An arrival adds one, and a departure
+  // must take one on its own port, against flits that arrived in earlier cycles. A copy, a flit
+  // on the wrong port or one with changed content finds none. A lost flit is not flagged here.
+  localparam int KEY_W = 3 + 2 + FLIT_W;
+
+  int unsigned held[bit [KEY_W-1:0]];
+  logic exit_bad_reg;
+
+  function automatic bit [KEY_W-1:0] key_of(input logic [2:0] port, input logic [LNK_W-1:0] link);
+    return {port, link[`EUF_LF_HEAD], link[`EUF_LF_TAIL], link[CTRL_W+:FLIT_W]};
+  endfunction
+
+  always @(posedge clk) begin
+    logic bad;
+    logic [LNK_W-1:0] link;
+    logic [3:0] dest;
+    bit [KEY_W-1:0] key;
+
+    bad = 1'b0;
+    if (rst_n !== 1'b1) begin
+      held.delete();
+    end else begin
+      // departures
+      for (int p = 0; p < NPORT; p++) begin
+        link = out_flit[p*LNK_W+:LNK_W];
+        if (link[`EUF_LF_VALID] && !link[`EUF_LF_VN]) begin
+          key = key_of(3'(p), link);
+          if (!held.exists(key)) begin
+            bad = 1'b1;
+          end else if (held[key] == 1) begin
+            held.delete(key);
+          end else begin
+            held[key] = held[key] - 1;
+          end
+        end
+      end
+
+      // arrivals
+      for (int p = 0; p < NPORT; p++) begin
+        link = in_flit[p*LNK_W+:LNK_W];
+        if (link[`EUF_LF_VALID] && !link[`EUF_LF_VN]) begin
+          dest = link[`EUF_LF_HEAD] ? link[CTRL_W+:4] : open_dest_reg[p][link[`EUF_LF_VC]];
+          key = key_of(route_at(dest), link);
+          held[key] = held.exists(key) ? held[key] + 1 : 1;
+        end
+      end
+    end
+    exit_bad_reg <= bad;
+  end
+
+  // The flag is registered, so a bad departure is reported one cycle after it.
   a_rtr_exit_once :
-  assert property (@(posedge clk) disable iff (chk_off) !exit_bad);
+  assert property (@(posedge clk) disable iff (chk_off) !exit_bad_reg);
 `endif
 
 endmodule

@@ -36,6 +36,15 @@ module euf_sample_chk #(
   localparam BEAT_W = 17;  // beats of a frame, up to 8 * 8,192 + 1
   localparam BLK_BEAT_W = 9;  // beats of a block, up to 1 + 8 * 16
 
+  // A requantized component depends on the channel's gain, which the checker does not know.
+  // What holds for every gain is checked here: the sign is kept or the part is zero, a zero
+  // part stays zero, and -8 never appears. The scoreboard checks the exact value.
+  function automatic logic rq_part_ok(input logic [7:0] part, input logic [3:0] quant);
+    if (quant == 4'b1000) return 1'b0;
+    if (part == 8'd0) return quant == 4'd0;
+    return (quant == 4'd0) || (quant[3] == part[7]);
+  endfunction
+
 `ifndef EUF_FORMAL
   // Checks start one cycle after reset releases, so an X reset at time zero disables them.
   logic chk_live_reg;
@@ -216,6 +225,10 @@ module euf_sample_chk #(
       logic [P-1:0] out_fmt_bad;
       logic [P-1:0] out_end_missed;
 
+      logic [P-1:0] blk_narrow;  // 4+4 lanes, also for a requantized block
+      logic [P-1:0] blk_rq;
+      logic [P-1:0] blk_time_ok;  // the tracked time exists in the block
+      logic [15:0] blk_lane[0:P-1];
       logic [BLK_BEAT_W-1:0] blk_target[0:P-1];
       logic [BLK_BEAT_W-1:0] blk_srcs[0:P-1];
       logic [BLK_BEAT_W-1:0] blk_bpc[0:P-1];
@@ -230,9 +243,14 @@ module euf_sample_chk #(
           head[o] = out_in_block_reg[o] ? out_header_reg[o] : m_axis_tdata[o*AW+:AW];
           blk_srcs[o] = (head[o][`EUF_EH_SRC_LSB+:2] == `EUF_SRC_FULL) ? P
               : (head[o][`EUF_EH_SRC_LSB+:2] == `EUF_SRC_HALF) ? P / 2 : P / 4;
-          blk_bpc[o] = head[o][`EUF_EH_FMT_BIT] ? 9'd1 : 9'd2;
+          blk_rq[o] = head[o][`EUF_EH_RQ_BIT];
+          blk_narrow[o] = head[o][`EUF_EH_FMT_BIT] || blk_rq[o];
+          blk_time_ok[o] = (head[o][`EUF_EH_FMT_BIT] && !blk_rq[o]) || !trk_time[2];
+          blk_lane[o] = blk_narrow[o] ? {8'd0, m_axis_tdata[o*AW+bit_narrow+:8]}
+              : m_axis_tdata[o*AW+bit_wide+:16];
+          blk_bpc[o] = blk_narrow[o] ? 9'd1 : 9'd2;
           blk_target[o] = 9'd1 + trk_time * blk_srcs[o] * blk_bpc[o] + trk_port * blk_bpc[o]
-              + (head[o][`EUF_EH_FMT_BIT] ? 9'd0 : {8'd0, trk_ant[2]});
+              + (blk_narrow[o] ? 9'd0 : {8'd0, trk_ant[2]});
           out_blk_start[o] = m_axis_tvalid[o] && m_axis_tready[o] && !out_in_block_reg[o]
               && trk_ts_known && (m_axis_tdata[o*AW+`EUF_EH_SYNC_LSB+:16] == `EUF_EH_SYNC)
               && (m_axis_tdata[o*AW+`EUF_EH_TS_LSB+:`EUF_TS_W] == trk_ts)
@@ -242,20 +260,20 @@ module euf_sample_chk #(
           out_blk_beat[o] = m_axis_tvalid[o] && m_axis_tready[o] && blk_open_reg[o]
               && (out_beat_reg[o] == blk_target[o]);
           out_present[o] = head[o][`EUF_EH_MASK_LSB+trk_port] && (trk_port < blk_srcs[o])
-              && (head[o][`EUF_EH_FMT_BIT] || !trk_time[2]);
+              && blk_time_ok[o];
           out_value_bad[o] = out_blk_beat[o] && out_present[o] && !twice_reg
-              && (!entered_reg || ((head[o][`EUF_EH_FMT_BIT]
-              ? {8'd0, m_axis_tdata[o*AW+bit_narrow+:8]}
-              : m_axis_tdata[o*AW+bit_wide+:16]) != value_reg));
+              && (!entered_reg || (blk_rq[o]
+              ? !(rq_part_ok(value_reg[7:0], blk_lane[o][3:0])
+              && rq_part_ok(value_reg[15:8], blk_lane[o][7:4]))
+              : (blk_lane[o] != value_reg)
+              && !(head[o][`EUF_EH_FLAG_BIT] && (blk_lane[o] == 16'd0))));
           out_zero_bad[o] = out_blk_beat[o] && !out_present[o] && (trk_port < blk_srcs[o])
-              && (head[o][`EUF_EH_FMT_BIT] || !trk_time[2])
-              && ((head[o][`EUF_EH_FMT_BIT] ? {8'd0, m_axis_tdata[o*AW+bit_narrow+:8]}
-              : m_axis_tdata[o*AW+bit_wide+:16]) != 16'd0);
+              && blk_time_ok[o] && (blk_lane[o] != 16'd0);
           out_fmt_bad[o] = out_blk_beat[o] && out_present[o] && entered_reg && !twice_reg
-              && (head[o][`EUF_EH_FMT_BIT] != fmt_reg);
+              && (blk_rq[o] ? (!head[o][`EUF_EH_FMT_BIT] || fmt_reg)
+              : (head[o][`EUF_EH_FMT_BIT] != fmt_reg));
           out_end_missed[o] = m_axis_tvalid[o] && m_axis_tready[o] && m_axis_tlast[o]
-              && blk_open_reg[o] && (trk_port < blk_srcs[o])
-              && (head[o][`EUF_EH_FMT_BIT] || !trk_time[2])
+              && blk_open_reg[o] && (trk_port < blk_srcs[o]) && blk_time_ok[o]
               && !blk_seen_reg[o] && !out_blk_beat[o];
         end
       end
@@ -297,7 +315,7 @@ module euf_sample_chk #(
         for (d = 0; d < P; d = d + 1) begin
           out_stray[d] = m_axis_tvalid[d] && m_axis_tready[d] && out_in_block_reg[d]
               && ((m_axis_tdata[d*AW+:AW] & ~(out_blk_beat[d]
-              ? (head[d][`EUF_EH_FMT_BIT] ? lane_narrow : lane_wide) : {AW{1'b0}})) != {AW{1'b0}});
+              ? (blk_narrow[d] ? lane_narrow : lane_wide) : {AW{1'b0}})) != {AW{1'b0}});
         end
       end
 `endif
