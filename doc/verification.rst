@@ -2257,24 +2257,71 @@ Both checkers are also bound in simulation (``dv/tb/top/top.f`` and ``dv/tb/top_
 so they are on in every top-level test at 2x2 and 4x4, with their concurrent assertions and with
 the clock gates working. So are the checkers of the unit links (``euf_seq_track_chk``,
 ``euf_ejc_track_chk``, ``euf_inj_track_chk`` and ``euf_rtr_track_chk``), and the router bench
-(``dv/tb/rtr/rtr.f``) loads ``euf_rtr_track_chk`` as well. In simulation the router checker
-cannot mark a flit, so it picks a VN0 flit at random and knows it by its whole content: it
-flags a flit with that content and flags on a wrong port, and a second copy on any port while
-it watches (until another flit leaves on the flit's port, or 64 cycles). A lost or corrupted
-flit does not match and is not flagged by it, which the scoreboard covers. The injector checker tracks one read at a time, picked at random, and also
-asserts the staging's answer timing (``a_stg_answer``), the property of the staging job.
+(``dv/tb/rtr/rtr.f``) loads ``euf_rtr_track_chk`` as well. The injector checker tracks one read
+at a time, picked at random, and also asserts the staging's answer timing (``a_stg_answer``),
+the property of the staging job.
 With these checkers in, the 15 router bench tests and 23 top-level tests passed (smoke_2x2,
 smoke_4x4, top_e2e, top_e2e_2x2, top_numpy, top_backpressure, top_reset, top_skew,
 top_errors, top_random_state_a, top_dead, top_commit_skew, top_halt_resume, top_drain_short,
 top_silent, top_xeng_stall_reads, top_target1, top_target2, top_mode_walk_wide,
 top_mode_44_8_16_1k, top_mode_stall, top_mode_88_16_16_1k and top_window_reads). The whole
-``make test`` was not run with them. On a copy of the RTL with a router output that sends its
-last flit again, the router bench flags ``a_rtr_exit_once``, and on a copy with FS4 applied,
-top_e2e_2x2's bench flags ``a_inj_payload``. In simulation ``euf_sample_chk`` tracks eight samples per run, each in
+``make test`` was not run with them. On a copy with FS4 applied, top_e2e_2x2's bench flags
+``a_inj_payload``.
+
+In simulation the router checker cannot mark a flit, and many flits legitimately carry the same
+content: tone data from the bench's ``rfi_tone`` hook gives every sample of a channel one value,
+and masked or missing sources give zero data. The checker therefore follows no single flit. It
+counts every VN0 flit in the router by its content (head and tail flags and the whole data)
+and by the XY port of its packet, which it takes from the head at arrival. A departing VN0
+flit must find one flit of its content and port that arrived in an earlier cycle, and removes
+it, so departures never exceed arrivals for any content on any port. Otherwise
+``a_rtr_exit_once`` fails one cycle after the departure. A copy, a flit on a wrong port and a
+flit whose flags or data changed are flagged. A lost flit is not, which the scoreboard covers,
+and VN1 flits are not counted. The proofs keep the marked flit and are unchanged.
+
+An earlier version picked one VN0 flit at random and flagged any later flit with the same
+content that left on another port or after it. In the RFI tests it failed 183 times, in routers
+of many tiles, while the scoreboard matched every block. A trace of top_rfi_nosource (seed 1)
+printed the tracked content and every flit with that content at the router's ports: each of its
+49 failures was a second flit of the same tone content that had arrived on its own, and on no
+port did the departures of that content exceed its arrivals, so the router made no copy. On a
+copy of the RTL with a router output that sends its last flit again (FM3 of the formal mutants,
+applied to the copy only), the counting checker fails ``a_rtr_exit_once`` 20,226 times in
+rtr_all_a and 20,638 times in rtr_bypass_random. The proof view of the file is unchanged, and
+sample_rtr00 was run again with it: PASS, proved by k-induction (175 s).
+
+In simulation ``euf_sample_chk`` tracks eight samples per run, each in
 the first two groups of one of the first two frames of a random port, chosen by the seed, and
-checks every tracked block for place, value, zero when masked, length and at most one copy. The
+checks every tracked block for place, value, zero when masked, length and at most one copy. It
+takes the layout from the block's header. A block with rq set (bit 101) must have fmt 1 and may
+carry only samples that entered at 8+8, and it has 1 + 4S beats in the 4+4 layout, with time t
+of source p at beat 1 + tS + p in the 8-bit lane of the 4+4 format. Place, length, the zero of
+a masked source and format are checked on it as on any other block. The requantized value
+depends on the channel's gain, which the checker does not know, so on an rq block it checks
+only what holds for every gain: each 4-bit part is zero or has the sign of its 8-bit original,
+it is zero where the original is zero, and it is never -8. The exact value of a requantized
+sample is checked by the scoreboard against the reference model. A flagged block (bit 100)
+without rq must carry the original value or zero, since the zero bit of CTRL, which the checker
+does not read, decides between the two. The
 check that no other lane holds the sample needs the zero background, so it runs only in the
-proofs. ``euf_drain_chk`` tracks one round at a time at every tile, the next round that starts
+proofs.
+
+Two deliberate test bugs were applied to copies of the tree, never to the product, to show
+that the rq checks can fail (seed 1):
+
+====  =====================  ==========================================  ===============  ==========================
+Id    File                   Change                                      Test             Result
+====  =====================  ==========================================  ===============  ==========================
+SR1   ``euf_seq.v``          header fmt bit without ``| emt_rq``         top_rfi_gain     ``a_sample_format`` fails
+                                                                                          4 times
+SR2   ``euf_requant.v``      in-range nibble negated (``-scaled``)       top_rfi_numpy    ``a_sample_value`` fails
+                                                                                          once
+====  =====================  ==========================================  ===============  ==========================
+
+The sample checker does not see SR2 in top_rfi_gain, top_rfi_gain_half or top_rfi_reset, where
+the scoreboard fails it. In top_rfi_gain both tracked samples that reach an rq block clip in
+both parts, which SR2 leaves unchanged. Eight samples per run are few for a fault that acts on
+some values only, so the scoreboard stays the check of requantized values. ``euf_drain_chk`` tracks one round at a time at every tile, the next round that starts
 after the previous one is done.
 
 The drain checker times each round from its own close with the bound loaded then, and starts
