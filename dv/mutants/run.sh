@@ -2,12 +2,14 @@
 # Apply each row of mutants.tsv to a copy of the tree and run its test.
 # Killed: the test fails (an assertion, a check or the bench's cycle watchdog).
 # Survived: the test passes. A build error or a wall-clock time-out is never a kill.
+# MUTANT_LOGS names a folder that keeps each mutant's make and test logs.
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 table=${1:-$here/mutants.tsv}
 limit=${MUTANT_LIMIT:-1200}
 only=${MUTANT_IDS:-}
+logs=${MUTANT_LOGS:-}
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 status=0
@@ -66,6 +68,11 @@ PY
         result="killed"
     fi
     printf '%s\t%s\t%s\n' "$id" "$result" "$test"
+    if [ -n "$logs" ]; then
+        mkdir -p "$logs"
+        cp "$work/$id.make.log" "$logs/$id.make.log"
+        cp "$copy/build/test/$test.log" "$logs/$id.test.log" 2>/dev/null
+    fi
     rm -rf "$copy"
 done
 exit $status
