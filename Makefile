@@ -245,18 +245,20 @@ gates-sim: $(GATE_NETLIST)
 	@dv/scripts/gate_summary.sh $(GATES_DIR)/sim.log $(GATES_DIR)/sim.rc
 
 # MUTANTS
-# Each deliberate test bug runs on its own copy of the tree; the rows run in parallel.
+# Each deliberate test bug runs on its own copy of the tree; MUTANT_JOBS rows run in parallel,
+# and the equivalence jobs of the proved rows run after them with as many jobs.
 MUTANT_IDS := $(shell grep -v '^\#' dv/mutants/mutants.tsv | tail -n +2 | cut -f1)
+MUTANT_JOBS ?= $(shell nproc)
 
 mutants:
 	@mkdir -p $(BUILD)/mutants
 	@printf 'id\tresult\ttest\n' > $(BUILD)/mutants/results.tsv
-	@echo $(MUTANT_IDS) | tr ' ' '\n' | xargs -P $(shell nproc) -I{} sh -c \
+	@echo $(MUTANT_IDS) | tr ' ' '\n' | xargs -P $(MUTANT_JOBS) -I{} sh -c \
 	  'MUTANT_IDS={} dv/mutants/run.sh | tail -n +2' >> $(BUILD)/mutants/results.tsv
 	@{ head -n 1 $(BUILD)/mutants/results.tsv; tail -n +2 $(BUILD)/mutants/results.tsv | sort; } \
 	  > $(BUILD)/mutants/sorted.tsv && mv $(BUILD)/mutants/sorted.tsv $(BUILD)/mutants/results.tsv
 	@cat $(BUILD)/mutants/results.tsv
-	@dv/mutants/prove.sh > $(BUILD)/mutants/proofs.tsv
+	@PROOF_JOBS=$(MUTANT_JOBS) dv/mutants/prove.sh > $(BUILD)/mutants/proofs.tsv
 	@cat $(BUILD)/mutants/proofs.tsv
 	@dv/mutants/summary.sh $(BUILD)/mutants/results.tsv $(BUILD)/mutants/proofs.tsv
 

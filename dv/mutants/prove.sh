@@ -1,7 +1,7 @@
 #!/bin/sh
-# Prove each waived mutant equivalent to the design with its equivalence job in proof/.
-# Prints one line per waiver: proved, or failed when the job is missing, errs or finds a
-# difference.
+# Prove each mutant of waivers.tsv and known.tsv equivalent to the design with its equivalence
+# job in proof/, or the rows named as arguments instead. Prints one line per row: proved, or
+# failed when the job is missing, errs or finds a difference.
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
@@ -11,7 +11,12 @@ work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
 printf 'id\tproof\n'
-tail -n +2 "$here/waivers.tsv" | cut -f1 | while read -r id; do
+if [ $# -gt 0 ]; then
+    ids=$(printf '%s\n' "$@")
+else
+    ids=$(tail -q -n +2 "$here/waivers.tsv" "$here/known.tsv" | cut -f1)
+fi
+echo "$ids" | while read -r id; do
     [ -n "$id" ] || continue
     row=$(grep "^$id	" "$table")
     if [ -z "$row" ] || [ ! -f "$here/proof/$id.eqy" ]; then
