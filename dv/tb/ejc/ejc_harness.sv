@@ -556,6 +556,12 @@ module ejc_harness
   bit next_queued = 0;
   int rel_cycles[$];
 
+  // A block released into an empty sequencer, timed while the X-engine stays ready
+  int hdr_release = -1;
+  int hdr_delay = 0;
+  bit hdr_ready = 0;
+  int hdr_timed = 0;
+
   always @(posedge clk) begin
     cycle++;
     if (rst_n) begin
@@ -570,6 +576,30 @@ module ejc_harness
         check(0, $sformatf("output bubble at cycle %0d", cycle));
       end
       next_queued = 0;
+
+      // RELEASE TO HEADER
+      // The interface specification fixes the time from a release to the header valid when no
+      // earlier block is being sent and the X-engine is ready.
+      if (hdr_release >= 0) begin
+        hdr_ready = hdr_ready && m_axis_tready;
+        if (m_axis_tvalid) begin
+          if (hdr_ready) begin
+            hdr_timed++;
+            check(cycle - hdr_release == hdr_delay, $sformatf(
+                  "header valid %0d cycles after its release at cycle %0d, expected %0d",
+                  cycle - hdr_release, hdr_release, hdr_delay));
+          end
+          hdr_release = -1;
+        end
+      end
+      if (rel_valid && rel_ready && hdr_release < 0 && in_block == 0 && rel_cycles.size() == 0 &&
+          !m_axis_tvalid) begin
+        automatic int srcs = P >> ((rel_src_code > 2) ? 2 : int'(rel_src_code));
+        hdr_release = cycle;
+        hdr_ready = m_axis_tready;
+        hdr_delay = rel_fmt ? 5 + ((srcs < 6) ? srcs : 6) : 6;
+      end
+
       if (rel_valid && rel_ready) begin
         rel_cycles.push_back(cycle);
         rel_count++;
@@ -614,6 +644,7 @@ module ejc_harness
       in_block = 0;
       next_queued = 0;
       rel_cycles.delete();
+      hdr_release = -1;
     end
   end
 
@@ -630,6 +661,7 @@ module ejc_harness
   endfunction
 
   task automatic final_checks(string name);
+    $display("%s: %0d headers timed from their release", name, hdr_timed);
     check(exp_q.size() == 0, $sformatf("%s: %0d expected beats never came", name, exp_q.size()));
     check(got_recv == exp_recv, $sformatf(
           "%s: cells received %0d, expected %0d", name, got_recv, exp_recv));
