@@ -15,7 +15,7 @@ TARGET = 90.0
 # Units in the order of the table, each with the RTL file names it owns
 UNITS = [
     "euf_ing", "euf_stg", "euf_inj", "euf_rtr", "euf_ntf", "euf_ejc", "euf_seq", "euf_mode",
-    "euf_pwr", "euf_csr", "euf_tgt", "euf_tile", "euf_top", "common"
+    "euf_rfi", "euf_requant", "euf_pwr", "euf_csr", "euf_tgt", "euf_tile", "euf_top", "common"
 ]
 
 # The loop limits keep the test tasks of the top bench from being unrolled, and the split
@@ -203,7 +203,7 @@ def random_start(test):
 
 
 def judge(out, name):
-    """A run passes on exit code 0, a closing pass line and a coverage file."""
+    """A run passes on exit code 0, a closing pass line, no error line and a coverage file."""
     log = os.path.join(out, "tests", name + ".log")
     dat = os.path.join(out, "tests", name + ".dat")
     try:
@@ -215,7 +215,8 @@ def judge(out, name):
         return name, False, "not run", log
     closing = re.findall(r"\b\d+ passed, 0 failed", text)
     failed = re.search(r"\b\d+ passed, [1-9]\d* failed", text)
-    passed = rc == "0" and bool(closing) and not failed and os.path.exists(dat)
+    errors = "%Error" in text
+    passed = rc == "0" and bool(closing) and not failed and not errors and os.path.exists(dat)
     return name, passed, rc, log
 
 
