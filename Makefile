@@ -270,7 +270,7 @@ COV_JOBS ?= 4
 COV_SCRIPT = python3 dv/scripts/coverage.py --tests $(COV_DIR)/tests.tsv --out $(COV_DIR) \
   --known "$(KNOWN_FAIL)" $(if $(COV_ONLY),--only "$(COV_ONLY)")
 
-coverage: $(COV_DIR)/tests.tsv $(NUMPY_CASES)
+coverage: $(COV_DIR)/tests.tsv $(NUMPY_CASES) $(RFI_NUMPY_CASES)
 	$(COV_SCRIPT) --jobs $(COV_JOBS)
 
 coverage-report: $(COV_DIR)/tests.tsv

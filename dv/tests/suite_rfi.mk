@@ -28,6 +28,7 @@ ARGS_top_rfi_numpy_b := $(MESH_2X2) +TEST=rfi_numpy +WALK=numpy_rfi_b +CASES=dv/
 ARGS_top_rfi_numpy_c := $(MESH_2X2) +TEST=rfi_numpy +WALK=numpy_rfi_c +CASES=dv/tests/cases
 
 # The NumPy vectors are made at build time in dv/tests/cases and are not committed.
+RFI_NUMPY_CASES := $(foreach c,a b c,dv/tests/cases/numpy_rfi_$(c)_ingress.hex)
 # Case a requantizes and zeroes the flagged blocks, case b flags them and passes the data, and
 # case c zeroes the flagged blocks of a 4+4 stream.
 $(BUILD)/test/top_rfi_numpy.rc: dv/tests/cases/numpy_rfi_a_ingress.hex
