@@ -46,6 +46,20 @@ module euf_cov_top #(
   logic [P-1:0] ev_late_cell;
   logic [P-1:0] inj_head;
   logic [P-1:0] ejc_tail;
+  logic [P-1:0] rfi_decide;
+  logic [P-1:0] rfi_detected;
+  logic [P-1:0] rfi_forced;
+  logic [P-1:0] rfi_zeroed_last;
+  logic [P-1:0] rfi_zeroed_rq;
+  logic [P-1:0] tbl_write_held;
+  logic [P-1:0] tbl_write_same_entry;
+  logic [P*`EUF_SAT_W-1:0] sat_inc;
+  logic [P-1:0] rel_fire;
+  logic [P*12-1:0] rel_entry;  // channel table entry of a release
+  logic [P*12-1:0] tbl_index;  // RFI_INDEX of the tile
+  logic irq_rfi;
+  logic irq_rfi_enabled;
+  logic irq_out;
   logic [P*NV-1:0] ntf_own;
   logic [P*SCHED_W-1:0] sched_pending;
   logic [P*SCHED_W-1:0] sched_active;
@@ -71,6 +85,25 @@ module euf_cov_top #(
     assign ev_late_cell[t] = tb_top.u_dut.gen_tile[t].u_tile.u_ejc.ev_late_cell;
     assign inj_head[t] = tb_top.u_dut.gen_tile[t].u_tile.u_inj.obs_head;
     assign ejc_tail[t] = tb_top.u_dut.gen_tile[t].u_tile.u_ejc.obs_tail;
+    assign rfi_decide[t] = tb_top.u_dut.gen_tile[t].u_tile.u_rfi.d1_valid_reg;
+    assign rfi_detected[t] = tb_top.u_dut.gen_tile[t].u_tile.u_rfi.detected;
+    assign rfi_forced[t] = tb_top.u_dut.gen_tile[t].u_tile.u_rfi.force_flag;
+    assign rfi_zeroed_last[t] = tb_top.u_dut.gen_tile[t].u_tile.u_seq.eg_valid
+        && tb_top.u_dut.gen_tile[t].u_tile.u_seq.eg_ready
+        && tb_top.u_dut.gen_tile[t].u_tile.u_seq.eg_last
+        && tb_top.u_dut.gen_tile[t].u_tile.u_seq.eg_zero;
+    assign rfi_zeroed_rq[t] = tb_top.u_dut.gen_tile[t].u_tile.u_seq.eg_rq;
+    assign tbl_write_held[t] = tb_top.u_dut.gen_tile[t].u_tile.u_rfi.rel_fire
+        && tb_top.u_dut.gen_tile[t].u_tile.u_rfi.req_pending_reg
+        && tb_top.u_dut.gen_tile[t].u_tile.u_rfi.req_entry_reg
+        && tb_top.u_dut.gen_tile[t].u_tile.u_rfi.req_write_reg;
+    assign tbl_write_same_entry[t] = tbl_write_held[t]
+        && (tb_top.u_dut.gen_tile[t].u_tile.u_rfi.index_reg
+            == tb_top.u_dut.gen_tile[t].u_tile.u_rfi.rel_index);
+    assign sat_inc[t*`EUF_SAT_W+:`EUF_SAT_W] = tb_top.u_dut.gen_tile[t].u_tile.sat_inc;
+    assign rel_fire[t] = tb_top.u_dut.gen_tile[t].u_tile.u_rfi.rel_fire;
+    assign rel_entry[t*12+:12] = 12'(tb_top.u_dut.gen_tile[t].u_tile.u_rfi.rel_index);
+    assign tbl_index[t*12+:12] = 12'(tb_top.u_dut.gen_tile[t].u_tile.u_rfi.index_reg);
     assign ntf_own[t*NV+:NV] = tb_top.u_dut.gen_tile[t].u_tile.u_mode.ntf_own;
     assign sched_pending[t*SCHED_W+:SCHED_W] = tb_top.u_dut.gen_tile[t].u_tile.u_inj.sched_pending;
     assign sched_active[t*SCHED_W+:SCHED_W] = tb_top.u_dut.gen_tile[t].u_tile.u_inj.sched_active;
@@ -82,6 +115,9 @@ module euf_cov_top #(
   assign rnd_start = tb_top.u_dut.gen_tile[0].u_tile.u_mode.rnd_start;
   assign cfg_activate = tb_top.u_dut.gen_tile[0].u_tile.u_mode.cfg_activate;
   assign phase = tb_top.u_dut.gen_tile[0].u_tile.u_mode.phase;
+  assign irq_rfi = tb_top.u_dut.u_csr.irq_status_reg[`EUF_IRQ_RFI];
+  assign irq_rfi_enabled = tb_top.u_dut.u_csr.irq_enable_reg[`EUF_IRQ_RFI];
+  assign irq_out = tb_top.irq;
 
   logic live_reg;
   always @(posedge clk) live_reg <= (rst_n === 1'b1);
@@ -143,6 +179,27 @@ module euf_cov_top #(
     BP_COUNT
   } bp_e;
 
+  typedef enum int {
+    RFI_DETECTED_ONLY,
+    RFI_FORCED_ONLY,
+    RFI_DETECTED_FORCED,
+    RFI_ZEROED,
+    RFI_ZEROED_RQ,
+    RFI_RQ_CLIPPED,
+    RFI_RQ_UNCLIPPED,
+    RFI_RQ_EGR_P,
+    RFI_RQ_EGR_P2,
+    RFI_RELEASE_AT_SETUP,
+    RFI_RELEASE_DURING_WRITE,
+    RFI_RELEASE_AT_PREADY,
+    RFI_WRITE_HELD,
+    RFI_WRITE_HELD_SAME_ENTRY,
+    RFI_IRQ_STATUS,
+    RFI_IRQ_RAISED,
+    RFI_CTRL_RQ_44,
+    RFI_COUNT
+  } rfi_e;
+
   longint mode_hits[2][3][2];
   longint chan_hits[3];
   longint commit_hits[COMMIT_COUNT];
@@ -150,6 +207,7 @@ module euf_cov_top #(
   longint release_hits[REL_COUNT];
   longint bp_hits[BP_COUNT];
   longint read_hits[2];
+  longint rfi_hits[RFI_COUNT];
 
   initial begin
     foreach (mode_hits[f, s, e]) mode_hits[f][s][e] = 0;
@@ -159,6 +217,7 @@ module euf_cov_top #(
     foreach (release_hits[c]) release_hits[c] = 0;
     foreach (bp_hits[c]) bp_hits[c] = 0;
     foreach (read_hits[c]) read_hits[c] = 0;
+    foreach (rfi_hits[c]) rfi_hits[c] = 0;
   end
 
   // COVERGROUPS
@@ -171,6 +230,7 @@ module euf_cov_top #(
   int sample_release;
   int sample_bp;
   int sample_read;
+  int sample_rfi;
 
   covergroup cg_mode;
     cp_fmt: coverpoint sample_fmt {bins fmt[] = {[0 : 1]};}
@@ -186,6 +246,7 @@ module euf_cov_top #(
     cp_release: coverpoint sample_release {bins outcome[] = {[0 : REL_COUNT - 1]};}
     cp_bp: coverpoint sample_bp {bins bp[] = {[0 : BP_COUNT - 1]};}
     cp_read: coverpoint sample_read {bins read[] = {[0 : 1]};}
+    cp_rfi: coverpoint sample_rfi {bins rfi[] = {[0 : RFI_COUNT - 1]};}
   endgroup
 
   cg_mode cov_mode = new();
@@ -198,6 +259,7 @@ module euf_cov_top #(
     sample_release = -1;
     sample_bp = -1;
     sample_read = -1;
+    sample_rfi = -1;
   endfunction
 
   function automatic void hit_commit(commit_e c);
@@ -233,6 +295,13 @@ module euf_cov_top #(
     sample_read = c;
     cov_event.sample();
     read_hits[c]++;
+  endfunction
+
+  function automatic void hit_rfi(rfi_e c);
+    clear_event_points();
+    sample_rfi = int'(c);
+    cov_event.sample();
+    rfi_hits[c]++;
   endfunction
 
   // MODES
@@ -400,6 +469,7 @@ module euf_cov_top #(
         `EUF_RA_CTRL: begin
           if (strobe[0] && data[3:2] == 2'd3) return ERR_APB_BAD_CTRL;
           if (strobe[1] && (data[12:8] < 5'd2 || data[12:8] > 5'd16)) return ERR_APB_BAD_CTRL;
+          if (strobe[0] && data[`EUF_CTRL_RQ_BIT] && data[`EUF_CTRL_FMT_BIT]) return ERR_APB_BAD_CTRL;
           return ERR_APB_PENDING_WRITE;
         end
         `EUF_RA_STS_LO, `EUF_RA_STS_HI, `EUF_RA_DRAIN, `EUF_RA_LTO: return ERR_APB_PENDING_WRITE;
@@ -410,9 +480,7 @@ module euf_cov_top #(
     if (addr < `EUF_RA_TILE_BASE || addr >= TileEnd) begin
       return write ? ERR_APB_BAD_WRITE : ERR_APB_BAD_READ;
     end
-    if ((offset >= 8'h34 && offset < 8'h40) || offset >= 8'hC0) begin
-      return write ? ERR_APB_BAD_WRITE : ERR_APB_BAD_READ;
-    end
+    if (offset >= 8'hC8) return write ? ERR_APB_BAD_WRITE : ERR_APB_BAD_READ;
     if (!write) return ERR_APB_BAD_READ;
     if (strobe != 4'hF) return ERR_APB_TILE_STROBE;
     if (offset < `EUF_TA_SCHED || offset >= `EUF_TA_SCHED_ACT) return ERR_APB_RO_WRITE;
@@ -440,6 +508,10 @@ module euf_cov_top #(
       if (live && s_apb_penable === 1'b1 && s_apb_pready === 1'b1) begin
         if (s_apb_pslverr === 1'b1) begin
           hit_err(apb_refusal(s_apb_pwrite, s_apb_paddr, s_apb_pwdata, s_apb_pstrb));
+          if (s_apb_pwrite === 1'b1 && s_apb_paddr == `EUF_RA_CTRL && s_apb_pstrb[0] === 1'b1
+              && s_apb_pwdata[`EUF_CTRL_RQ_BIT] === 1'b1 && s_apb_pwdata[`EUF_CTRL_FMT_BIT] === 1'b1) begin
+            hit_rfi(RFI_CTRL_RQ_44);
+          end
         end else if (!s_apb_pwrite && s_apb_paddr >= `EUF_RA_TILE_BASE) begin
           if (ports == '1) hit_read(0);
           if (stalled) hit_read(1);
@@ -473,6 +545,105 @@ module euf_cov_top #(
           else hit_release(REL_MISS_SOME);
         end
       end
+    end
+  end
+
+  // RFI FLAGS AND REQUANTIZATION
+  // A block's flag is decided in the cycle after its release, from its detection and the force
+  // bit of its entry. A zeroed block is counted at its last beat into the requantizer, and a
+  // requantized block at its last beat at the port, with the clips of its beats summed from the
+  // requantizer's count, which each beat raises in its first cycle at the port.
+  int  rq_clips[P];
+  bit  rq_block[P];
+  bit  irq_rfi_prev;
+
+  always @(posedge clk) begin
+    for (int t = 0; t < P; t++) begin
+      if (live && rfi_decide[t] === 1'b1) begin
+        if (rfi_detected[t] === 1'b1 && rfi_forced[t] === 1'b1) hit_rfi(RFI_DETECTED_FORCED);
+        else if (rfi_detected[t] === 1'b1) hit_rfi(RFI_DETECTED_ONLY);
+        else if (rfi_forced[t] === 1'b1) hit_rfi(RFI_FORCED_ONLY);
+      end
+      if (live && rfi_zeroed_last[t] === 1'b1) begin
+        hit_rfi(rfi_zeroed_rq[t] === 1'b1 ? RFI_ZEROED_RQ : RFI_ZEROED);
+      end
+      if (live && tbl_write_held[t] === 1'b1) hit_rfi(RFI_WRITE_HELD);
+      if (live && tbl_write_same_entry[t] === 1'b1) hit_rfi(RFI_WRITE_HELD_SAME_ENTRY);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int p = 0; p < P; p++) begin
+      int clips;
+      clips = rq_clips[p] + int'(sat_inc[p*`EUF_SAT_W+:`EUF_SAT_W]);
+      if (rst_n !== 1'b1) begin
+        rq_clips[p] <= 0;
+        rq_block[p] <= 1'b0;
+      end else if (m_axis_tvalid[p] === 1'b1 && m_axis_tready[p] === 1'b1) begin
+        if (egress_header[p]) begin
+          logic [127:0] h;
+          h = m_axis_tdata[p*128+:128];
+          rq_block[p] <= h[`EUF_EH_RQ_BIT];
+          rq_clips[p] <= 0;
+          if (live && h[`EUF_EH_RQ_BIT]) begin
+            hit_rfi(h[`EUF_EH_EGR_BIT] ? RFI_RQ_EGR_P2 : RFI_RQ_EGR_P);
+          end
+        end else if (m_axis_tlast[p] === 1'b1) begin
+          if (live && rq_block[p]) hit_rfi(clips > 0 ? RFI_RQ_CLIPPED : RFI_RQ_UNCLIPPED);
+          rq_clips[p] <= 0;
+        end else begin
+          rq_clips[p] <= clips;
+        end
+      end else begin
+        rq_clips[p] <= clips;
+      end
+    end
+  end
+
+  // Releases of the entry that an RFI_ENTRY write acts on, by where they fall in the access: in
+  // its setup cycle, between that and PREADY, or in the PREADY cycle. Only one tile-window
+  // access is in flight, so the tile's index register names the entry throughout.
+  bit entry_write_open;
+  int entry_write_tile;
+  logic [11:0] entry_write_index;
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      entry_write_open <= 1'b0;
+    end else if (s_apb_psel === 1'b1 && s_apb_penable !== 1'b1) begin
+      int t;
+      t = int'((s_apb_paddr - `EUF_RA_TILE_BASE) >> 8);
+      entry_write_open <= 1'b0;
+      if (s_apb_pwrite === 1'b1 && s_apb_paddr >= `EUF_RA_TILE_BASE && t < P
+          && s_apb_paddr[7:0] == `EUF_TA_RFI_ENTRY && s_apb_pstrb === 4'hF) begin
+        entry_write_open <= 1'b1;
+        entry_write_tile <= t;
+        entry_write_index <= tbl_index[t*12+:12];
+        if (live && rel_fire[t] === 1'b1 && rel_entry[t*12+:12] == tbl_index[t*12+:12]) begin
+          hit_rfi(RFI_RELEASE_AT_SETUP);
+        end
+      end
+    end else if (entry_write_open) begin
+      bit done;
+      done = (s_apb_psel === 1'b1 && s_apb_penable === 1'b1 && s_apb_pready === 1'b1);
+      if (live && rel_fire[entry_write_tile] === 1'b1
+          && rel_entry[entry_write_tile*12+:12] == entry_write_index) begin
+        hit_rfi(done ? RFI_RELEASE_AT_PREADY : RFI_RELEASE_DURING_WRITE);
+      end
+      if (done) entry_write_open <= 1'b0;
+    end
+  end
+
+  // The RFI cause is counted when its status bit sets, and the pin when it rises with the RFI
+  // cause set and enabled, whatever other causes are pending.
+  bit irq_out_prev;
+
+  always @(posedge clk) begin
+    irq_rfi_prev <= (rst_n === 1'b1) && (irq_rfi === 1'b1);
+    irq_out_prev <= (rst_n === 1'b1) && (irq_out === 1'b1);
+    if (live && irq_rfi === 1'b1 && !irq_rfi_prev) hit_rfi(RFI_IRQ_STATUS);
+    if (live && irq_out === 1'b1 && !irq_out_prev && irq_rfi === 1'b1 && irq_rfi_enabled === 1'b1) begin
+      hit_rfi(RFI_IRQ_RAISED);
     end
   end
 
@@ -583,6 +754,29 @@ module euf_cov_top #(
     endcase
   endfunction
 
+  function automatic string rfi_name(int c);
+    case (c)
+      RFI_DETECTED_ONLY: return "flag_detected_only";
+      RFI_FORCED_ONLY: return "flag_forced_only";
+      RFI_DETECTED_FORCED: return "flag_detected_and_forced";
+      RFI_ZEROED: return "flagged_zeroed";
+      RFI_ZEROED_RQ: return "flagged_zeroed_rq";
+      RFI_RQ_CLIPPED: return "rq_block_clipped";
+      RFI_RQ_UNCLIPPED: return "rq_block_unclipped";
+      RFI_RQ_EGR_P: return "rq_block_egrP";
+      RFI_RQ_EGR_P2: return "rq_block_egrP2";
+      RFI_RELEASE_AT_SETUP: return "release_in_write_setup_cycle";
+      RFI_RELEASE_DURING_WRITE: return "release_during_write";
+      RFI_RELEASE_AT_PREADY: return "release_in_write_pready_cycle";
+      RFI_WRITE_HELD: return "table_write_meets_release";
+      RFI_WRITE_HELD_SAME_ENTRY: return "table_write_meets_release_same_entry";
+      RFI_IRQ_STATUS: return "irq_status_rfi_set";
+      RFI_IRQ_RAISED: return "irq_raised_with_rfi";
+      RFI_CTRL_RQ_44: return "ctrl_rq_44_refused";
+      default: return "unknown";
+    endcase
+  endfunction
+
   final begin
     if (stall_cycles == 0 && blocks > 0) bp_hits[BP_NONE] = blocks;
     for (int f = 0; f < 2; f++) begin
@@ -611,6 +805,9 @@ module euf_cov_top #(
     end
     $display("cover top_vn1 tile_read_full_ingress_load hits %0d", read_hits[0]);
     $display("cover top_vn1 tile_read_egress_stalled hits %0d", read_hits[1]);
+    for (int c = 0; c < RFI_COUNT; c++) begin
+      $display("cover top_rfi %s hits %0d", rfi_name(c), rfi_hits[c]);
+    end
   end
 
 endmodule
