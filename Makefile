@@ -121,10 +121,14 @@ $(BUILD)/test/builds.tsv: FORCE
 
 # FUNCTIONAL COVERAGE
 # Merges the cover lines of the logs that make test left, so run that first. It fails on a
-# missing log or when no log holds a cover line.
+# missing log or when no log holds a cover line. FCOV_LOGS takes the logs of another run (those
+# of make coverage are in $(COV_DIR)/tests), and FCOV_TESTS names a subset for a partial table.
+FCOV_LOGS ?= $(BUILD)/test
+FCOV_TESTS ?= $(TESTS)
+
 fcov:
 	@mkdir -p $(BUILD)/fcov
-	@python3 dv/scripts/fcov.py --logs $(BUILD)/test --out $(BUILD)/fcov/bins.rst $(TESTS)
+	@python3 dv/scripts/fcov.py --logs $(FCOV_LOGS) --out $(BUILD)/fcov/bins.rst $(FCOV_TESTS)
 
 # SYNTHESIS
 # The full-size array at the slow corner of the ASAP7 platform, outside CI. The settings are
