@@ -914,6 +914,16 @@ The bins are these.
   all (none).
 * ``top_vn1``: a tile-window read that completes while every ingress port delivers a beat
   during the access, and one during which an egress port is stalled in every cycle.
+* ``top_rfi``: the flag decision of every released block, in the cycle after its release, as
+  detected by power alone, forced alone, or both. Every flagged block that the sequencer
+  zeroes, at its last beat into the requantizer, with and without rq. Every requantized block
+  at its egress port, by the egress count code of its header (P and P2) and by whether any of
+  its beats clipped, from the clip counts of its beats. An RFI_ENTRY write held at the table by
+  a release in the cycle it would be served, and the same with the release on the written
+  entry. A release of the entry that an RFI_ENTRY write acts on in the write's setup cycle,
+  between setup and PREADY, and in the PREADY cycle, the three windows of the table ordering
+  rule. The RFI bit of IRQ_STATUS setting, and ``irq`` rising with the RFI cause set and
+  enabled. A CTRL write with rq at 4+4, which must be refused.
 
 The table below is the output of ``make fcov`` over the logs of one complete run of ``make
 test`` on the RTL as released. Hits count only from passing tests, so the two known failures
@@ -1067,6 +1077,44 @@ top_stale_arrival       2x2    halt in frame 1 while the F-engines send, then a 
                                by an arrival, 127 by the scrubber)
 ======================  =====  =======================================================  ========
 
+The ``top_rfi`` bins were added after that run and were counted only over the 24 top-level
+RFI tests that ``make coverage`` ran in Verilator for the RFI release (section Coverage), all
+passing. The rows below are those of ``make fcov FCOV_LOGS=build/coverage/tests`` with
+``FCOV_TESTS`` naming those 24 tests. The RFI tests of the targets (``top_rfi_target1``, its two
+detect runs, ``top_rfi_target2`` and ``top_rfi_target3_idle``) and ``top_rfi_latency`` were not
+in that run. Of the 17 bins, 15 were hit and 2 missed.
+
+===========  ====================================  =======  ======  =====================================================================
+Group        Bin                                   Hits     Status  Tests that hit it
+===========  ====================================  =======  ======  =====================================================================
+top_rfi      flag_detected_only                    868      hit     top_rfi_detect_2x2, top_rfi_detect_44, top_rfi_force and 12 more
+top_rfi      flag_forced_only                      966      hit     top_rfi_force, top_rfi_force_nodetect, top_rfi_zero and 11 more
+top_rfi      flag_detected_and_forced              195      hit     top_rfi_force, top_rfi_numpy, top_rfi_numpy_b and 5 more
+top_rfi      flagged_zeroed                        430      hit     top_rfi_zero, top_rfi_numpy_c, top_rfi_commit_modes
+top_rfi      flagged_zeroed_rq                     694      hit     top_rfi_zero_rq, top_rfi_numpy, top_rfi_table_race and 2 more
+top_rfi      rq_block_clipped                      21484    hit     top_rfi_zero_rq, top_rfi_gain, top_rfi_gain_half and 7 more
+top_rfi      rq_block_unclipped                    372      hit     top_rfi_gain, top_rfi_gain_half, top_rfi_numpy and 5 more
+top_rfi      rq_block_egrP                         14704    hit     top_rfi_zero_rq, top_rfi_gain, top_rfi_numpy and 5 more
+top_rfi      rq_block_egrP2                        7168     hit     top_rfi_gain_half, top_rfi_table_race, top_rfi_commit_modes
+top_rfi      release_in_write_setup_cycle          12       hit     top_rfi_table_race
+top_rfi      release_during_write                  96       hit     top_rfi_table_race
+top_rfi      release_in_write_pready_cycle         0        missed
+top_rfi      table_write_meets_release             3        hit     top_rfi_table_race, top_rfi_counters_irq
+top_rfi      table_write_meets_release_same_entry  0        missed
+top_rfi      irq_status_rfi_set                    21       hit     top_rfi_detect_2x2, top_rfi_detect_44, top_rfi_force and 17 more
+top_rfi      irq_raised_with_rfi                   16       hit     top_rfi_detect_2x2, top_rfi_detect_44, top_rfi_force and 12 more
+top_rfi      ctrl_rq_44_refused                    8        hit     top_rfi_regs_2x2, top_rfi_regs
+===========  ====================================  =======  ======  =====================================================================
+
+* ``release_in_write_pready_cycle`` was missed. top_rfi_table_race sweeps its writes from 32
+  cycles before a release to 31 after it, and its releases fell in the setup cycle (12) and
+  between setup and PREADY (96), never in the PREADY cycle.
+* ``table_write_meets_release_same_entry`` was missed. A held write was seen three times, in
+  top_rfi_table_race and top_rfi_counters_irq, each on another entry. The detector bench drives
+  a write request of an entry in the cycle of that entry's release (``rfi_table``, the case of a
+  request in the cycle of a release), and its model checks the decision against the old value,
+  but that bench has no cover module, so the bin stays missed.
+
 The cover modules read these signals besides the ports and the observation points. Each is a
 unit port or a signal that a bound checker already reads, and no check depends on them.
 
@@ -1078,6 +1126,15 @@ unit port or a signal that a bound checker already reads, and no check depends o
 * ``u_inj``: ``sched_pending``, ``sched_active``.
 * ``u_mode`` of tile 0: ``rnd_start``, ``rnd_cfg``, ``cfg_activate``, ``pend_cfg``.
 * every router: ``in_occupancy``, ``out_credit_count``, ``in_arrive_bypass``.
+
+The RFI bins also read signals inside the units that no checker reads. No check depends on them
+either, and a change of these names breaks the top-level build.
+
+* ``u_rfi``: ``d1_valid_reg``, ``detected``, ``force_flag``, ``rel_fire``, ``rel_index``,
+  ``index_reg``, ``req_pending_reg``, ``req_entry_reg``, ``req_write_reg``.
+* ``u_seq``: ``eg_valid``, ``eg_ready``, ``eg_last``, ``eg_rq``, ``eg_zero``.
+* the tile's ``sat_inc`` (the requantizer's clip count), and ``irq_status_reg`` and
+  ``irq_enable_reg`` of ``u_csr``.
 
 The cover points have these limits.
 
@@ -1091,9 +1148,14 @@ The cover points have these limits.
   ``stale_slot_arrival`` in top_stale_arrival. The test's checks hold either way.
 * The router bins name the input port but not the router, and the bench's directed cases and
   the top-level routers add to the same bins.
+* A zeroed rq block still counts its clips, because zeroing acts after the clamp, so it can
+  fall under ``rq_block_clipped``.
+* The release windows of an RFI_ENTRY write take the entry from the tile's RFI_INDEX in the
+  setup cycle. They are sound only because one tile-window access is in flight at a time.
 
 Verilator 5.052 lints both benches with the cover modules (``--lint-only --timing``) without an
-error. The bins were not yet counted in a Verilator run.
+error. The ``top_rfi`` bins were counted in the Verilator runs of ``make coverage`` (section
+Coverage), and the other bins were not yet counted in a Verilator run.
 
 Mutants
 -------
@@ -1151,8 +1213,9 @@ test's file lists, top, seed and plusargs, so a test added there is measured as 
 compiled once for each set of parameter overrides and defines, and its tests run from that one
 binary. The simulator's random start state becomes Verilator's random reset
 (``+verilator+rand+reset+2`` with the test's seed), which also randomizes the testbench's own
-variables. A test that fails or cannot run in Verilator fails ``make coverage``, and only passing
-runs are merged.
+variables. A run passes only on exit code 0, with its closing pass line and without an
+``%Error`` line. A test that fails or cannot run in Verilator fails ``make coverage``, and only
+passing runs are merged.
 
 Builds and runs share ``COV_JOBS`` job slots (4 by default) through make's jobserver, so the
 compiles of a build take the slots that no run holds, and the benches with the most tests are
@@ -1376,6 +1439,71 @@ from a random start state. These are the figures of 86 of the 110 tests, not of 
 round has its ``rnd_start`` at cycle 20,243 and its first head at 20,248, so the beat was five
 cycles into the round. With the new check the test passes in the simulator, and it has not yet
 run in Verilator.
+
+RFI flagging and requantization
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For the RFI release we ran ``make coverage COV_JOBS=2`` on three subsets of the suite, on the
+RTL of commit cfea033, and the whole suite was not run again. ``COV_ONLY`` names each subset,
+and a run merges only its own tests. ``make coverage-report`` with ``COV_ONLY`` naming all 45
+tests then merged the three.
+
+* Unit benches: the 17 ``rfi_*`` tests of the detector bench (P = 16 and P = 4), ``requant_a``,
+  ``requant_b``, ``ejc_a`` and ``ejc_b``. All 21 passed.
+* 2x2 top level: the 16 RFI tests of the 2x2 bench (``top_rfi_model``, ``top_rfi_detect_2x2``,
+  ``top_rfi_detect_off``, ``top_rfi_detect_44``, ``top_rfi_force``, ``top_rfi_force_nodetect``,
+  ``top_rfi_zero``, ``top_rfi_zero_rq``, ``top_rfi_gain``, ``top_rfi_gain_half``,
+  ``top_rfi_masked``, ``top_rfi_nosource``, the three ``top_rfi_numpy`` cases and
+  ``top_rfi_regs_2x2``). All 16 passed.
+* 4x4 top level: ``top_rfi_detect``, ``top_rfi_last_cell``, ``top_rfi_last_cell_dead``,
+  ``top_rfi_commit_modes``, ``top_rfi_reset``, ``top_rfi_table_race``, ``top_rfi_regs`` and
+  ``top_rfi_counters_irq``. All 8 passed. The target tests of the RFI release and
+  ``top_rfi_latency`` were left out to keep the run short.
+
+No RFI unit has a row in the exclusion table, so each figure is the same with and without it.
+Lines per unit:
+
+===========  ================  ================  ================  ================
+Unit         Unit benches      2x2 RFI tests     4x4 RFI tests     All 45 merged
+===========  ================  ================  ================  ================
+euf_rfi      100.0% (153/153)  100.0% (153/153)  100.0% (153/153)  100.0% (153/153)
+euf_requant  100.0% (42/42)    100.0% (42/42)    100.0% (42/42)    100.0% (42/42)
+euf_ejc      100.0% (216/216)  100.0% (216/216)  100.0% (216/216)  100.0% (216/216)
+euf_seq      98.6% (140/142)   100.0% (142/142)  100.0% (142/142)  100.0% (142/142)
+euf_csr      not built         88.9% (185/208)   88.9% (185/208)   88.9% (185/208)
+euf_tgt      not built         93.0% (106/114)   95.6% (109/114)   95.6% (109/114)
+euf_pwr      not built         100.0% (10/10)    100.0% (10/10)    100.0% (10/10)
+euf_tile     not built         100.0% (5/5)      100.0% (5/5)      100.0% (5/5)
+===========  ================  ================  ================  ================
+
+Branches per unit:
+
+===========  ==============  =============  ==============  ==============
+Unit         Unit benches    2x2 RFI tests  4x4 RFI tests   All 45 merged
+===========  ==============  =============  ==============  ==============
+euf_rfi      100.0% (62/62)  98.4% (61/62)  98.4% (61/62)   100.0% (62/62)
+euf_requant  100.0% (26/26)  92.3% (24/26)  92.3% (24/26)   100.0% (26/26)
+euf_ejc      100.0% (80/80)  97.5% (78/80)  100.0% (80/80)  100.0% (80/80)
+euf_seq      100.0% (46/46)  95.7% (44/46)  95.7% (44/46)   100.0% (46/46)
+euf_csr      not built       90.0% (54/60)  91.7% (55/60)   91.7% (55/60)
+euf_tgt      not built       91.7% (22/24)  95.8% (23/24)   95.8% (23/24)
+euf_pwr      not built       100.0% (4/4)   100.0% (4/4)    100.0% (4/4)
+euf_tile     not built       100.0% (2/2)   100.0% (2/2)    100.0% (2/2)
+===========  ==============  =============  ==============  ==============
+
+The unit benches alone reach every line and branch of ``euf_rfi`` and ``euf_requant``, so no
+test or exclusion was added for them. The branches that the top-level tests leave in these two
+units are hold arms under backpressure and the accumulator read of a block beyond the round,
+which the top-level RFI tests do not drive. The two lines of ``euf_seq`` that its bench leaves
+are the requantized arm of the beat register (``emt_rq``), which the rq tests reach. The
+figures of ``euf_csr`` and ``euf_tgt`` are those of the RFI tests alone and say nothing of the
+whole suite, which also holds the register and counter tests of the release before.
+
+Every one of these runs of ``make coverage`` exits with an error, as a subset is expected to. In
+the unit run the two staging rows of the exclusion table match no point, because the staging is
+not built. In the top-level runs and the merge, units outside the RFI feature stay under 90% on
+these tests alone (``euf_ing`` branches, ``euf_stg`` lines and branches, ``euf_csr`` lines, and
+in the 2x2 run ``euf_rtr``).
 
 Formal proofs
 -------------
