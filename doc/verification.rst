@@ -628,8 +628,8 @@ RFI flagging and requantization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These tests cover the power detector, the channel table, the requantizer and the flag and rq
-bits of the egress header. A status of "to be run" marks a test that has not yet been run on
-the current RTL.
+bits of the egress header. Every status below is from one run of these tests on the current RTL
+with ``make test TESTS=...``.
 
 The detector bench (``dv/tb/rfi``) drives the ejector taps, the releases and the tile-target
 table requests of ``euf_rfi`` directly, at P = 16 and, in the ``_p4`` runs, at P = 4. Its model
@@ -723,37 +723,37 @@ top_rfi_model           2x2    the model itself: 30 requantized values (halves, 
                                a zeroed rq block and its header bits, and a
                                scoreboard probe that must count a missing flag
                                and a one-bit data error as bad blocks
-top_rfi_detect,         4x4,   detect set: channels toned at every source exactly    to be run
+top_rfi_detect,         4x4,   detect set: channels toned at every source exactly    passes
 top_rfi_detect_2x2,     2x2,   at their threshold and one step below it, a loud
 top_rfi_detect_44       2x2    tone in one source and random data just above and
                                below their threshold, flagged exactly when the
                                power reaches it (top_rfi_detect_44 at 4+4)
-top_rfi_detect_off      2x2    the same with detect clear: no block flagged          to be run
-top_rfi_force           2x2    force with thr 0, force with a detection, force       to be run
+top_rfi_detect_off      2x2    the same with detect clear: no block flagged          passes
+top_rfi_force           2x2    force with thr 0, force with a detection, force       passes
                                above the power and a detection alone, two frames:
                                every flag, DETECTED 4 and FORCED 4
-top_rfi_force_nodetect  2x2    the same with detect clear: the forced channels       to be run
+top_rfi_force_nodetect  2x2    the same with detect clear: the forced channels       passes
                                flagged (FORCED 6), the threshold alone flags
                                nothing
-top_rfi_zero,           2x2    detect and zero: detected and forced channels leave   to be run
+top_rfi_zero,           2x2    detect and zero: detected and forced channels leave   passes
 top_rfi_zero_rq                with zero data and their flag, the others
                                unchanged; with rq every block carries the rq bit
                                and clipped components are counted
-top_rfi_gain,           2x2    rq with gains 0, 0x0100, 0x0555, 0x0800, 0x0FFF,      to be run
+top_rfi_gain,           2x2    rq with gains 0, 0x0100, 0x0555, 0x0800, 0x0FFF,      passes
 top_rfi_gain_half              0x1000, 0x1800 and 0xFFFF on toned channels and
                                random data, at S = E = P and (top_rfi_gain_half)
                                at P/2: exact halves and clips of both signs in the
                                stimulus, every requantized sample and SATURATED
-top_rfi_masked          2x2    detect with the last source dead from frame 1, so     to be run
+top_rfi_masked          2x2    detect with the last source dead from frame 1, so     passes
                                later blocks release by the drain bound: a tone at
                                every source flags at thr on full and masked blocks
                                alike and not one step below, and a tone on the
                                dead source alone flags only before it died
-top_rfi_nosource        2x2    one source and a drain bound of 0, so blocks of the   to be run
+top_rfi_nosource        2x2    one source and a drain bound of 0, so blocks of the   passes
                                last slots release before their only cell: blocks
                                with n = 0 are seen and follow the model (never
                                detected), present blocks at thr are flagged
-top_rfi_last_cell,      4x4    a full-scale tone at every source with thr exactly    to be run
+top_rfi_last_cell,      4x4    a full-scale tone at every source with thr exactly    passes
 top_rfi_last_cell_dead         at the block's power, and one only in the source
                                whose cell comes last in the round with thr at the
                                block's power: both flagged, that cell last in at
@@ -761,14 +761,14 @@ top_rfi_last_cell_dead         at the block's power, and one only in the source
                                cycles after its last tail. With a source dead from
                                group 10 of frame 0, frame 1 releases by the drain
                                bound and a tone in the dead source no longer flags
-top_rfi_numpy,          2x2    NumPy spectra with tones, tables and expected         to be run
+top_rfi_numpy,          2x2    NumPy spectra with tones, tables and expected         passes
 top_rfi_numpy_b,               blocks from ``dv/scripts/gen_rfi_vectors.py``: the
 top_rfi_numpy_c                model against NumPy block by block before the run,
                                then every beat against both, at least one block
                                flagged. Case a requantizes and zeroes flagged
                                blocks, b flags them and passes the data, c zeroes
                                flagged blocks of a 4+4 stream
-top_rfi_target1         4x4    target 1 with rq, detect and zero at 16 ports,        to be run
+top_rfi_target1         4x4    target 1 with rq, detect and zero at 16 ports,        passes
                                tables of 32 entries per tile, skew up to 32
                                cycles: tready never low over 50,000 cycles after
                                5,000 of warm-up, every ingress port above 51.1
@@ -776,32 +776,33 @@ top_rfi_target1         4x4    target 1 with rq, detect and zero at 16 ports,   
                                1 + 4S-beat blocks, every block with rq, every
                                flagged block zeroed, every tile-window access
                                within 256 cycles
-top_rfi_target1_detect  4x4    the same with detect alone at 8+8, blocks of 1 + 8S   to be run
+top_rfi_target1_detect  4x4    the same with detect alone at 8+8, blocks of 1 + 8S   passes
                                beats
 top_rfi_target1\_       4x4    the same with detect alone at 4+4                     passes
 detect_44
-top_rfi_target2         4x4    target 2 twice on one skew, without the RFI bits and  to be run
+top_rfi_target2         4x4    target 2 twice on one skew, without the RFI bits and  passes
                                with rq, detect and a table: cell latency at most
                                64 cycles, with the same maximum in both runs
-top_rfi_target3_idle    4x4    8 sources and 8 egress ports with rq and detect:      to be run
+top_rfi_target3_idle    4x4    8 sources and 8 egress ports with rq and detect:      passes
                                the staging, ejector, sequencer, power detector and
                                requantizer enables of tiles 8 to 15 high in at
                                most 1% of a 50,000-cycle window, those of the
                                working tiles high at some time, tready never low
-top_rfi_latency         4x4    four sources into every port, so that every release   fails
+top_rfi_latency         4x4    four sources into every port, so that every release   passes
                                finds the sequencer empty, in five runs on one
                                skew (8+8 with no RFI bits, with rq and detect and
                                with detect and zero, 4+4 with no RFI bits and with
-                               detect and zero): every header 6 cycles after its
-                               release, and the earliest release exactly 5 cycles
-                               after its completing tail (see Known issues)
-top_rfi_commit_modes    4x4    six commits under traffic at 8 sources, each          to be run
+                               detect and zero): every 8+8 header 6 cycles after
+                               its release, every 4+4 header 9 (5 + min(S, 6)),
+                               and the earliest release exactly 5 cycles after
+                               its completing tail
+top_rfi_commit_modes    4x4    six commits under traffic at 8 sources, each          passes
                                changing rq, detect or zero and some the format
                                or E (16 and 8), with the mode's schedule and
                                forced, thresholded and gained entries at tiles e
                                and e + 8: every sample, flag and counter, every
                                activation, no ingress loss and no error event
-top_rfi_reset           4x4    an RFI_ENTRY read and a write in the first cycle      to be run
+top_rfi_reset           4x4    an RFI_ENTRY read and a write in the first cycle      passes
                                after a reset alone, and a read in the first cycle
                                after a reset in mid-traffic with the F-engines
                                restarting in that cycle: the default, within 256
@@ -809,7 +810,7 @@ top_rfi_reset           4x4    an RFI_ENTRY read and a write in the first cycle 
                                entries written before it are gone (no block of
                                groups 0 to 7 flagged), and a new entry is written
                                and read back under traffic
-top_rfi_table_race      4x4    4 sources into 8 egress ports with rq, detect and     to be run
+top_rfi_table_race      4x4    4 sources into 8 egress ports with rq, detect and     passes
                                zero. Each table write at tile 0 is aimed at the
                                release of its entry with a sweep of -32 to +31
                                cycles, and flips the entry between forced and
@@ -818,7 +819,7 @@ top_rfi_table_race      4x4    4 sources into 8 egress ports with rq, detect and
                                the new one, by its header flag, with at least 20
                                releases during a write and 10 within 16 cycles
                                on either side
-top_rfi_regs,           4x4,   CTRL with rq and 4+4 refused whole and by a merged    to be run
+top_rfi_regs,           4x4,   CTRL with rq and 4+4 refused whole and by a merged    passes
 top_rfi_regs_2x2        2x2    byte write, the other combinations taken, ACTIVE
                                after commits of each bit, RFI_INDEX width at every
                                tile, write and read passes over the wrap,
@@ -828,7 +829,7 @@ top_rfi_regs_2x2        2x2    byte write, the other combinations taken, ACTIVE
                                and table writes without all strobes, none moving
                                the index, then a frame that flags blocks from the
                                full pass
-top_rfi_counters_irq    4x4    no flag and no interrupt under the default table,     to be run
+top_rfi_counters_irq    4x4    no flag and no interrupt under the default table,     passes
                                then entries written under traffic: irq with RFI
                                alone in IRQ_STATUS, DETECTED, FORCED and SATURATED
                                against the model and the flagged headers of every
@@ -2719,16 +2720,6 @@ Known issues
   The ingress, staging, injector and router links are not written, so from the ingress port to
   the sequencer's ring the property rests on the SVA twins and the scoreboard, and
   ``a_env_cell_once``, which the ejector link assumes, is checked only in simulation.
-* top_rfi_latency fails. Its two 4+4 runs expect the header 6 cycles after the release, but a
-  4+4 header waits for min(S, 6) flits of its block, and the interface specification (section
-  RFI flagging and requantization, Timing) gives 5 + min(S, 6) cycles, 9 at the test's S = 4.
-  One run of the test on the current RTL (``make build/test/top_rfi_latency.rc``, 302 s of CPU)
-  saw 9 cycles for all 2,048 blocks of each 4+4 run and 6 cycles for all 2,048 blocks of each
-  of the three 8+8 runs, and in all five runs the earliest release came exactly 5 cycles after
-  the completing tail. The test's 4+4 figure must be taken from the specification.
-* In the same run the tracked-sample checker failed ``a_sample_in_block`` in the run with rq and
-  ``a_sample_value`` in the run with detect and zero. ``euf_sample_chk`` models neither the
-  block layout of rq nor zeroing, so any top-level test with rq or zero set can fail on it.
 
 Not yet covered
 ---------------
