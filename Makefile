@@ -237,7 +237,8 @@ gates-sim: $(GATE_NETLIST)
 	  || { echo "no module $(DESIGN_NAME) in $(GATE_NETLIST)"; exit 1; }
 	@{ grep -v '^-f rtl/euf_top.f' dv/tb/top/top.f | grep -v '^dv/tb/top/tb_top.sv'; \
 	  printf '%s\n' $(GATE_RTL_FILES) $(abspath $(GATES_DIR))/euf_top.v $(GATE_CELL_MODELS) \
-	  dv/gates/fakeram7_256x256.v dv/gates/fakeram7_64x256.v dv/gates/euf_gate_watch.sv \
+	  dv/gates/fakeram7_256x256.v dv/gates/fakeram7_64x256.v dv/gates/fakeram7_2048x39.v \
+	  dv/gates/euf_gate_watch.sv \
 	  $(abspath $(GATES_DIR))/$(DESIGN_NAME)_routed.v dv/tb/top/tb_top.sv; } > $(GATES_DIR)/gates.f
 	@echo "gate-level test, log in $(GATES_DIR)/sim.log"
 	@$(SIM) $(SIM_FLAGS) $(GATE_SIM_FLAGS) -f $(GATES_DIR)/gates.f --top tb_top --seed $(GATE_SEED) \

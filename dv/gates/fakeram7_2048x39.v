@@ -1,0 +1,27 @@
+// Simulation model of the platform's 2,048-word by 39-bit one-port SRAM macro.
+module fakeram7_2048x39 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [10:0] addr_in,
+    input  wire [38:0] wd_in,
+    output reg  [38:0] rd_out
+);
+
+  reg [38:0] mem[0:2047];
+
+  // The read data is valid only in the cycle after a read, so every other cycle leaves it
+  // unknown and a reader that samples it late sees x.
+  always @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end
+
+    if (ce_in && !we_in) begin
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= {39{1'bx}};
+    end
+  end
+
+endmodule
