@@ -41,6 +41,17 @@ module euf_requant #(
   localparam [SCALED_W-1:0] LIMIT_NEG = -`EUF_RQ_LIMIT;
   localparam [PROD_W-1:0] HALF_UP = 1 << (FRAC - 1);  // ties of a positive product go up
   localparam [PROD_W-1:0] HALF_DOWN = (1 << (FRAC - 1)) - 1;  // and of a negative one down
+  localparam [PROD_W-1:0] SIGN_ONE = 1 << (COMP_W - 1);  // completes the sign row's negation
+  localparam [PROD_W-1:0] SIGN_LOW = SIGN_ONE - 1;  // below the sign row
+
+  function [PROD_W-1:0] majority;
+    input [PROD_W-1:0] a;
+    input [PROD_W-1:0] b;
+    input [PROD_W-1:0] c;
+    begin
+      majority = (a & b) | (a & c) | (b & c);
+    end
+  endfunction
 
   // HANDSHAKE
   reg  mul_valid_reg;
@@ -58,24 +69,67 @@ module euf_requant #(
 
   // MULTIPLY STAGE
   // The multipliers see zero operands outside rq beats, and the products load on rq beats only.
+  // Each product is summed with its rounding bias in carry-save form, because a full
+  // carry-propagate adder after the multiplier misses the clock. Only the fraction bits are added
+  // here. Their carry and the integer bits of the sum and carry vectors go to the round stage,
+  // which adds them. The gain is unsigned, so a product is negative exactly when its component
+  // is negative and the gain is not zero, and the sign is known before the product.
   wire rq_load = mul_load & s_rq;
   wire pass_load = mul_load & ~s_rq;
   wire [FLIT_W-1:0] mul_data = s_rq ? s_data[FLIT_W-1:0] : {FLIT_W{1'b0}};
   wire [GAIN_W-1:0] mul_gain = s_rq ? s_gain : {GAIN_W{1'b0}};
+  wire gain_zero = (mul_gain == {GAIN_W{1'b0}});
 
-  reg [COMPS*PROD_W-1:0] prod_reg;
+  reg [COMPS*SCALED_W-1:0] sum_reg;
+  reg [COMPS*SCALED_W-1:0] carry_reg;
+  reg [COMPS-1:0] fraction_carry_reg;
   reg [AXIS_W-1:0] pass_reg;
 
   genvar k;
+  genvar j;
   generate
     for (k = 0; k < COMPS; k = k + 1) begin : g_mul
-      wire signed [COMP_W-1:0] comp = mul_data[k*COMP_W+:COMP_W];
-      wire signed [  GAIN_W:0] gain = {1'b0, mul_gain};
-      wire signed [PROD_W-1:0] product = comp * gain;
+      wire [COMP_W-1:0] comp = mul_data[k*COMP_W+:COMP_W];
+      wire negative = comp[COMP_W-1] & ~gain_zero;
+      wire [PROD_W-1:0] gain_wide = {{(PROD_W - GAIN_W) {1'b0}}, mul_gain};
+      wire [PROD_W-1:0] row[0:COMP_W];
+
+      // partial products
+      // The sign bit weighs -2^7, and its row is added as the complement of the gain, whose
+      // missing one joins the bias row.
+      for (j = 0; j < COMP_W - 1; j = j + 1) begin : g_row
+        assign row[j] = comp[j] ? (gain_wide << j) : {PROD_W{1'b0}};
+      end
+      assign row[COMP_W-1] = ~((comp[COMP_W-1] ? gain_wide : {PROD_W{1'b0}}) << (COMP_W - 1)) &
+          ~SIGN_LOW;
+      assign row[COMP_W] = (negative ? HALF_DOWN : HALF_UP) + SIGN_ONE;
+
+      // carry-save tree, nine rows to two
+      wire [PROD_W-1:0] sum_a = row[0] ^ row[1] ^ row[2];
+      wire [PROD_W-1:0] carry_a = majority(row[0], row[1], row[2]) << 1;
+      wire [PROD_W-1:0] sum_b = row[3] ^ row[4] ^ row[5];
+      wire [PROD_W-1:0] carry_b = majority(row[3], row[4], row[5]) << 1;
+      wire [PROD_W-1:0] sum_c = row[6] ^ row[7] ^ row[8];
+      wire [PROD_W-1:0] carry_c = majority(row[6], row[7], row[8]) << 1;
+      wire [PROD_W-1:0] sum_d = sum_a ^ carry_a ^ sum_b;
+      wire [PROD_W-1:0] carry_d = majority(sum_a, carry_a, sum_b) << 1;
+      wire [PROD_W-1:0] sum_e = carry_b ^ sum_c ^ carry_c;
+      wire [PROD_W-1:0] carry_e = majority(carry_b, sum_c, carry_c) << 1;
+      wire [PROD_W-1:0] sum_f = sum_d ^ carry_d ^ sum_e;
+      wire [PROD_W-1:0] carry_f = majority(sum_d, carry_d, sum_e) << 1;
+      wire [PROD_W-1:0] sum_g = sum_f ^ carry_f ^ carry_e;
+      wire [PROD_W-1:0] carry_g = majority(sum_f, carry_f, carry_e) << 1;
+
+      // fraction bits
+      // verilator lint_off UNUSEDSIGNAL
+      wire [FRAC:0] fraction = {1'b0, sum_g[FRAC-1:0]} + {1'b0, carry_g[FRAC-1:0]};
+      // verilator lint_on UNUSEDSIGNAL
 
       always @(posedge clk) begin
         if (rq_load) begin
-          prod_reg[k*PROD_W+:PROD_W] <= product;
+          sum_reg[k*SCALED_W+:SCALED_W] <= sum_g[PROD_W-1:FRAC];
+          carry_reg[k*SCALED_W+:SCALED_W] <= carry_g[PROD_W-1:FRAC];
+          fraction_carry_reg[k] <= fraction[FRAC];
         end
       end
     end
@@ -105,18 +159,14 @@ module euf_requant #(
 
   // ROUND AND CLAMP STAGE
   // Rounding half away from zero adds one half to a positive product and one half less one LSB
-  // to a negative one, then shifts arithmetically.
+  // to a negative one, then shifts arithmetically. The bias is already in the carry-save sum.
   wire [COMPS*NIB_W-1:0] packed_nibbles;
   wire [COMPS-1:0] clipped;
 
   generate
     for (k = 0; k < COMPS; k = k + 1) begin : g_round
-      wire [PROD_W-1:0] product = prod_reg[k*PROD_W+:PROD_W];
-      wire negative = product[PROD_W-1];
-      // verilator lint_off UNUSEDSIGNAL
-      wire [PROD_W-1:0] biased = product + (negative ? HALF_DOWN : HALF_UP);
-      // verilator lint_on UNUSEDSIGNAL
-      wire signed [SCALED_W-1:0] scaled = biased[PROD_W-1:FRAC];
+      wire signed [SCALED_W-1:0] scaled = sum_reg[k*SCALED_W+:SCALED_W] +
+          carry_reg[k*SCALED_W+:SCALED_W] + {{(SCALED_W - 1) {1'b0}}, fraction_carry_reg[k]};
       wire over = (scaled > $signed(LIMIT_POS));
       wire under = (scaled < $signed(LIMIT_NEG));
       wire [NIB_W-1:0] nibble = over ? LIMIT : (under ? -LIMIT : scaled[NIB_W-1:0]);
