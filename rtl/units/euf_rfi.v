@@ -239,33 +239,63 @@ module euf_rfi #(
   // Entry {idx, blk}. An allocation and an addition never meet on one entry, because the
   // ejector allocates an entry only after every block of its old round is released, and a
   // release drops the kept bit of that block's cells.
-  // A kept cell's sum is registered with its entry and added one cycle later, to keep the
-  // entry decode and read select off the late pd_idx input. A release in that cycle sees the
-  // pending sum through a bypass.
+  // A kept cell's sum is registered with its entry, in one-hot form as well, and added one cycle
+  // later, so that the accumulator read and write take no decoder. A release in that cycle sees
+  // the pending sum through a bypass.
+  // The allocation's clear is registered and acts one cycle late, to keep the ejector's room
+  // check off the accumulator enables. An add in that cycle then starts the entry afresh, and a
+  // release reads the entry as cleared, so the sums match an immediate clear.
   reg [ACC_W-1:0] acc_reg[0:ENTRIES-1];
   reg add_valid_reg;
   reg [ENTRY_W-1:0] add_entry_reg;
+  reg [ENTRIES-1:0] add_hot_reg;  // add_entry_reg decoded, zero without a pending add
   reg [CELL_SUM_W-1:0] add_power_reg;
+  reg clear_valid_reg;
+  reg [RIDX_W-1:0] clear_idx_reg;
 
   wire add_valid = pd_done & pd_keep & ({1'b0, pd_blk} < BLOCKS_C);
+  wire [ENTRY_W-1:0] add_entry = {pd_idx, pd_blk[SEL_W-1:0]};
   wire [ACC_W-1:0] add_power = {{(ACC_W - CELL_SUM_W) {1'b0}}, add_power_reg};
-  wire [ACC_W-1:0] add_result = acc_reg[add_entry_reg] + add_power;
+
+  // accumulator read by the one-hot entry
+  reg [ACC_W-1:0] add_stored;
+  integer e;
+  always @(*) begin
+    add_stored = {ACC_W{1'b0}};
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      add_stored = add_stored | (acc_reg[e] & {ACC_W{add_hot_reg[e]}});
+    end
+  end
+
+  wire [ACC_W-1:0] add_result = add_stored + add_power;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      add_valid_reg <= 1'b0;
-      add_entry_reg <= {ENTRY_W{1'b0}};
-      add_power_reg <= {CELL_SUM_W{1'b0}};
+      add_valid_reg   <= 1'b0;
+      add_entry_reg   <= {ENTRY_W{1'b0}};
+      add_hot_reg     <= {ENTRIES{1'b0}};
+      add_power_reg   <= {CELL_SUM_W{1'b0}};
+      clear_valid_reg <= 1'b0;
+      clear_idx_reg   <= {RIDX_W{1'b0}};
     end else begin
       add_valid_reg <= add_valid;
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        add_hot_reg[e] <= add_valid & (add_entry == e[ENTRY_W-1:0]);
+      end
       if (add_valid) begin
-        add_entry_reg <= {pd_idx, pd_blk[SEL_W-1:0]};
+        add_entry_reg <= add_entry;
         add_power_reg <= cell_sum_reg[pd_done_vc];
+      end
+
+      clear_valid_reg <= pd_alloc;
+      if (pd_alloc) begin
+        clear_idx_reg <= pd_alloc_idx;
       end
     end
   end
 
-  integer e;
+  // An add that meets the late clear on its entry is of a cell done in the allocation cycle,
+  // which an immediate clear would have kept, so the entry takes that sum alone.
   always @(posedge clk) begin
     if (!rst_n) begin
       for (e = 0; e < ENTRIES; e = e + 1) begin
@@ -273,9 +303,9 @@ module euf_rfi #(
       end
     end else begin
       for (e = 0; e < ENTRIES; e = e + 1) begin
-        if (pd_alloc && (pd_alloc_idx == e[ENTRY_W-1:SEL_W])) begin
-          acc_reg[e] <= {ACC_W{1'b0}};
-        end else if (add_valid_reg && (add_entry_reg == e[ENTRY_W-1:0])) begin
+        if (clear_valid_reg && (clear_idx_reg == e[ENTRY_W-1:SEL_W])) begin
+          acc_reg[e] <= add_hot_reg[e] ? add_power : {ACC_W{1'b0}};
+        end else if (add_hot_reg[e]) begin
           acc_reg[e] <= add_result;
         end
       end
@@ -395,11 +425,16 @@ module euf_rfi #(
   reg [COUNT_W-1:0] d1_count_reg;
   reg [ACC_W-SHIFT-1:0] d1_units_reg;  // block power in threshold units
 
+  // A pending add of the released entry is taken from the accumulator's own adder, so the
+  // release adds nothing after its read. An entry whose late clear is due reads as zero, as it
+  // would have after an immediate clear.
   wire [ENTRY_W-1:0] rel_entry = {rel_idx, rel_blk[SEL_W-1:0]};
-  /* verilator lint_off UNUSEDSIGNAL */  // power below one threshold unit
+  wire rel_cleared = clear_valid_reg & (clear_idx_reg == rel_idx);
+  wire rel_live = ({1'b0, rel_blk} < BLOCKS_C) & ~rel_cleared;
   wire rel_pending = add_valid_reg & (add_entry_reg == rel_entry);
-  wire [ACC_W-1:0] rel_stored = ({1'b0, rel_blk} < BLOCKS_C) ? acc_reg[rel_entry] : {ACC_W{1'b0}};
-  wire [ACC_W-1:0] rel_power = rel_stored + (rel_pending ? add_power : {ACC_W{1'b0}});
+  wire [ACC_W-1:0] rel_stored = rel_live ? acc_reg[rel_entry] : {ACC_W{1'b0}};
+  /* verilator lint_off UNUSEDSIGNAL */  // power below one threshold unit
+  wire [ACC_W-1:0] rel_power = rel_pending ? (rel_live ? add_result : add_power) : rel_stored;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -459,7 +494,7 @@ module euf_rfi #(
   assign ev_detected = ev_detected_reg;
   assign ev_forced = ev_forced_reg;
 
-  assign busy = s1_valid_reg | s2_valid_reg | (|cell_open_reg) | add_valid_reg | req_pending_reg | access_valid_reg |
-      rsp_valid_reg | d1_valid_reg | dec_valid_reg;
+  assign busy = s1_valid_reg | s2_valid_reg | (|cell_open_reg) | add_valid_reg | clear_valid_reg |
+      req_pending_reg | access_valid_reg | rsp_valid_reg | d1_valid_reg | dec_valid_reg;
 
 endmodule
