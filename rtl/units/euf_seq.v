@@ -377,16 +377,26 @@ module euf_seq #(
     end
   end
 
+  // The port's ready arrives late, through the requantizer, so the room alone enables the egress
+  // register and the beat's valid only selects between the new beat and the held one.
+  reg [EG_W-1:0] beat_data;
+  always @* begin
+    if (emt_hdr_reg) begin
+      beat_data = header_beat;
+    end else if (emt_rq) begin
+      beat_data = flit_wide;
+    end else begin
+      beat_data = data_beat_wide;
+    end
+  end
+
+  wire [  EG_W-1:0] eg_data_next = beat_valid ? beat_data : eg_data_reg;
+  wire [GAIN_W-1:0] eg_gain_next = beat_valid ? desc_gain_reg[emt_slot] : eg_gain_reg;
+
   always @(posedge clk) begin
-    if (beat_load) begin
-      if (emt_hdr_reg) begin
-        eg_data_reg <= header_beat;
-      end else if (emt_rq) begin
-        eg_data_reg <= flit_wide;
-      end else begin
-        eg_data_reg <= data_beat_wide;
-      end
-      eg_gain_reg <= desc_gain_reg[emt_slot];
+    if (eg_room) begin
+      eg_data_reg <= eg_data_next;
+      eg_gain_reg <= eg_gain_next;
     end
   end
 
