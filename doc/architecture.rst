@@ -609,6 +609,12 @@ They never meet on one entry. A release kills every cell of its block that is no
 so the last addition to an entry lands no later than the release of its last block, and the
 ejector allocates the entry again only after that release.
 
+The addition is registered with its entry in one-hot form, so the accumulator read and the
+enables need no decoder. The clear is registered as well and acts in the cycle after the
+allocation, to keep the ejector's room check off the 26-bit enables. In that cycle an addition
+to the entry writes its sum alone and a release reads the entry as zero, so every sum and every
+decision is the one that an immediate clear gives.
+
 Channel table
 ~~~~~~~~~~~~~
 
@@ -661,12 +667,16 @@ data beat. The header carries the flag, the rq bit and fmt 1. rq is kept only fo
 Stage               Work
 ==================  ============================================================================
 multiply            32 products of a signed 8-bit component and the unsigned 16-bit gain, 24
-                    bits each, registered only on rq beats. Any other beat is registered
-                    unchanged beside them.
-round and clamp     add 2^11 to a positive product and 2^11 - 1 to a negative one, shift right
-                    by 12 arithmetically, clamp to -7 to +7, pack component k into nibble k, and
-                    count the clipped components. The packed beat, the passed beat or zero for a
-                    zeroed beat loads the output register, which drives the port.
+                    bits each, with the rounding bias (2^11 for a positive product, 2^11 - 1
+                    for a negative one) as a ninth row of a carry-save tree. The 12 fraction
+                    bits of the sum and carry vectors are added here, and their integer bits
+                    and the fraction carry are registered only on rq beats. Any other beat is
+                    registered unchanged beside them.
+round and clamp     add the integer bits and the fraction carry, which gives the biased product
+                    shifted right by 12 arithmetically, clamp to -7 to +7, pack component k
+                    into nibble k, and count the clipped components. The packed beat, the
+                    passed beat or zero for a zeroed beat loads the output register, which
+                    drives the port.
 ==================  ============================================================================
 
 Packing component k into nibble k puts antenna a and polarization q of an 8+8 flit at byte
@@ -835,8 +845,8 @@ power detector     The tree input is the flit ANDed with its valid bit, which is
                    rounds with detect set, and the tree registers load only with a valid
                    flit. Each accumulator is enabled only for its own clear or addition. The
                    table RAM is enabled only for a release or an RFI_ENTRY access.
-requantizer        The multipliers see zero operands outside rq beats. The products load only
-                   on rq beats and the pass register only on other beats.
+requantizer        The multipliers see zero operands outside rq beats. The product registers
+                   load only on rq beats and the pass register only on other beats.
 ingress            Input and precheck registers load only with a beat, and the packing
                    registers only with a kept beat of an accepted frame, so dropped frames and
                    ports that are not sources leave them still.
