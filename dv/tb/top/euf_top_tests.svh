@@ -603,5 +603,6 @@
   `include "euf_top_gap_tests.svh"
   `include "euf_top_rfi_ctl_tests.svh"
   `include "euf_top_rfi_tests.svh"
+  `include "euf_top_rfi_rand_tests.svh"
 
 `undef EUF_TOP_TEST
