@@ -788,13 +788,14 @@ top_rfi_target3_idle    4x4    8 sources and 8 egress ports with rq and detect: 
                                requantizer enables of tiles 8 to 15 high in at
                                most 1% of a 50,000-cycle window, those of the
                                working tiles high at some time, tready never low
-top_rfi_latency         4x4    four sources into every port, so that every release   fails
+top_rfi_latency         4x4    four sources into every port, so that every release   passes
                                finds the sequencer empty, in five runs on one
                                skew (8+8 with no RFI bits, with rq and detect and
                                with detect and zero, 4+4 with no RFI bits and with
                                detect and zero): every header 6 cycles after its
-                               release, and the earliest release exactly 5 cycles
-                               after its completing tail (see Known issues)
+                               release at 8+8 and 9 cycles (5 + min(S, 6)) at
+                               4+4, and the earliest release exactly 5 cycles
+                               after its completing tail
 top_rfi_commit_modes    4x4    six commits under traffic at 8 sources, each          to be run
                                changing rq, detect or zero and some the format
                                or E (16 and 8), with the mode's schedule and
@@ -834,7 +835,54 @@ top_rfi_counters_irq    4x4    no flag and no interrupt under the default table,
                                against the model and the flagged headers of every
                                port, then the cause masked, the other causes and
                                RFI cleared by W1C, and no new setting
+top_rfi_latency_s8      4x4    8 sources into 16 egress ports, a 4+4 run with        passes
+                               detect and zero and an 8+8 run with rq and detect
+                               on one skew: every header released into an empty
+                               sequencer valid exactly 11 cycles (5 + min(S, 6))
+                               after its release at 4+4 and 6 cycles at 8+8, no
+                               other header earlier, no release less than 5
+                               cycles after its completing tail, every block and
+                               counter against the model
+top_rfi_latency_s16     4x4    the same at 16 sources, with the F-engines idle in    passes
+                               15% of cycles so that most releases find the
+                               sequencer empty
+top_rfi_random          4x4    seed top_rfi_random_4x4: 16 sources into 16 egress    passes
+                               ports at 8+8 with the F-engines idle in 25% of
+                               cycles, six frames, each with its own rq, detect
+                               and zero (combinations in shuffled order)
+                               committed during the frame before, table entries
+                               with random force, threshold (zero, near the mean
+                               power, small, high, any) and gain (zero, small,
+                               unity, large, in between) written before the
+                               traffic and under it away from their releases, 48
+                               loud tones, X-engines always ready, random, in
+                               bursts or with one stall of 300 to 1,200 cycles:
+                               every block against the model (data, flag and rq
+                               bits, zeroing), every activation, DETECTED, FORCED
+                               and SATURATED of every tile, the RFI cause and irq
+top_rfi_random_2x2      2x2    the same on seed top_rfi_random_2x2 with eight        passes
+                               frames, one for every combination of rq, detect
+                               and zero
 ======================  =====  ====================================================  =========
+
+In top_rfi_random and top_rfi_random_2x2 the skew and the readiness of the X-engines from
+cycle to cycle come from the simulator's seed, and every other draw from the named seed.
+
+We ran each of these tests once with seed 1 (``make build/test/NAME.rc``):
+
+* top_rfi_latency_s8 and top_rfi_latency_s16 saw the header 11 cycles after the release for all
+  2,048 blocks of the 4+4 run and 6 cycles for all 2,048 blocks of the 8+8 run with rq, and
+  every block was released exactly 5 cycles after its completing tail. Every release found the
+  sequencer empty, also at S = 16 with the F-engines idle in 15% of cycles, so the bound for
+  releases into a busy port was not exercised there.
+* top_rfi_random matched 6,144 blocks, 3,072 of them requantized, with 254 flagged (138
+  detected, 116 forced), 139 flagged blocks zeroed and 5,636,662 clipped components, after 272
+  table writes. top_rfi_random_2x2 matched 8,192 blocks, 4,096 requantized, 372 flagged (208
+  detected, 164 forced), 179 zeroed and 1,876,047 clipped components. In both, DETECTED,
+  FORCED, SATURATED, the RFI cause and irq agreed with the model at every tile.
+* To show that the random test can fail, we ran top_rfi_random_2x2 on a copy of the tree whose
+  model rounds exact halves toward zero, a deliberate test bug. The scoreboard failed 6 blocks
+  and the test failed.
 
 Three bound checkers carry the RFI invariants in every bench that builds their unit: the top,
 smoke and ejector benches, and the detector and requantizer benches for their own unit.
@@ -2719,16 +2767,6 @@ Known issues
   The ingress, staging, injector and router links are not written, so from the ingress port to
   the sequencer's ring the property rests on the SVA twins and the scoreboard, and
   ``a_env_cell_once``, which the ejector link assumes, is checked only in simulation.
-* top_rfi_latency fails. Its two 4+4 runs expect the header 6 cycles after the release, but a
-  4+4 header waits for min(S, 6) flits of its block, and the interface specification (section
-  RFI flagging and requantization, Timing) gives 5 + min(S, 6) cycles, 9 at the test's S = 4.
-  One run of the test on the current RTL (``make build/test/top_rfi_latency.rc``, 302 s of CPU)
-  saw 9 cycles for all 2,048 blocks of each 4+4 run and 6 cycles for all 2,048 blocks of each
-  of the three 8+8 runs, and in all five runs the earliest release came exactly 5 cycles after
-  the completing tail. The test's 4+4 figure must be taken from the specification.
-* In the same run the tracked-sample checker failed ``a_sample_in_block`` in the run with rq and
-  ``a_sample_value`` in the run with detect and zero. ``euf_sample_chk`` models neither the
-  block layout of rq nor zeroing, so any top-level test with rq or zero set can fail on it.
 
 Not yet covered
 ---------------
