@@ -880,9 +880,10 @@ We ran each of these tests once with seed 1 (``make build/test/NAME.rc``):
   table writes. top_rfi_random_2x2 matched 8,192 blocks, 4,096 requantized, 372 flagged (208
   detected, 164 forced), 179 zeroed and 1,876,047 clipped components. In both, DETECTED,
   FORCED, SATURATED, the RFI cause and irq agreed with the model at every tile.
-* To show that the random test can fail, we ran top_rfi_random_2x2 on a copy of the tree whose
-  model rounds exact halves toward zero, a deliberate test bug. The scoreboard failed 6 blocks
-  and the test failed.
+* To show that the random test can fail, we ran top_rfi_random_2x2 on copies of the tree with
+  two deliberate test bugs in the model. With exact halves rounded toward zero the scoreboard
+  failed 6 blocks. With a forced block that is also detected counted as FORCED, DETECTED and
+  FORCED disagreed with the model at all four tiles. The test failed both times.
 
 Three bound checkers carry the RFI invariants in every bench that builds their unit: the top,
 smoke and ejector benches, and the detector and requantizer benches for their own unit.
