@@ -868,7 +868,10 @@ top_rfi_random_2x2      2x2    the same on seed top_rfi_random_2x2 with eight   
 In top_rfi_random and top_rfi_random_2x2 the skew and the readiness of the X-engines from
 cycle to cycle come from the simulator's seed, and every other draw from the named seed.
 
-We ran each of these tests once with seed 1 (``make build/test/NAME.rc``):
+We ran these four tests with top_rfi_latency and top_rfi_model in one ``make -j2 test`` with
+TESTS naming the six, seed 1, and all six passed (CPU time 477 s for top_rfi_latency_s8, 375 s
+for _s16, 624 s for top_rfi_random, 106 s for its 2x2 run, and 643 s for top_rfi_latency). The
+figures below are those of that run, and an earlier run of each new test gave the same:
 
 * top_rfi_latency_s8 and top_rfi_latency_s16 saw the header 11 cycles after the release for all
   2,048 blocks of the 4+4 run and 6 cycles for all 2,048 blocks of the 8+8 run with rq, and
