@@ -835,7 +835,58 @@ top_rfi_counters_irq    4x4    no flag and no interrupt under the default table,
                                against the model and the flagged headers of every
                                port, then the cause masked, the other causes and
                                RFI cleared by W1C, and no new setting
+top_rfi_latency_s8      4x4    8 sources into 16 egress ports, a 4+4 run with        passes
+                               detect and zero and an 8+8 run with rq and detect
+                               on one skew: every header released into an empty
+                               sequencer valid exactly 11 cycles (5 + min(S, 6))
+                               after its release at 4+4 and 6 cycles at 8+8, no
+                               other header earlier, no release less than 5
+                               cycles after its completing tail, every block and
+                               counter against the model
+top_rfi_latency_s16     4x4    the same at 16 sources, with the F-engines idle in    passes
+                               15% of cycles so that most releases find the
+                               sequencer empty
+top_rfi_random          4x4    seed top_rfi_random_4x4: 16 sources into 16 egress    passes
+                               ports at 8+8 with the F-engines idle in 25% of
+                               cycles, six frames, each with its own rq, detect
+                               and zero (combinations in shuffled order)
+                               committed during the frame before, table entries
+                               with random force, threshold (zero, near the mean
+                               power, small, high, any) and gain (zero, small,
+                               unity, large, in between) written before the
+                               traffic and under it away from their releases, 48
+                               loud tones, X-engines always ready, random, in
+                               bursts or with one stall of 300 to 1,200 cycles:
+                               every block against the model (data, flag and rq
+                               bits, zeroing), every activation, DETECTED, FORCED
+                               and SATURATED of every tile, the RFI cause and irq
+top_rfi_random_2x2      2x2    the same on seed top_rfi_random_2x2 with eight        passes
+                               frames, one for every combination of rq, detect
+                               and zero
 ======================  =====  ====================================================  =========
+
+In top_rfi_random and top_rfi_random_2x2 the skew and the readiness of the X-engines from
+cycle to cycle come from the simulator's seed, and every other draw from the named seed.
+
+We ran these four tests with top_rfi_latency and top_rfi_model in one ``make -j2 test`` with
+TESTS naming the six, seed 1, and all six passed (CPU time 477 s for top_rfi_latency_s8, 375 s
+for _s16, 624 s for top_rfi_random, 106 s for its 2x2 run, and 643 s for top_rfi_latency). The
+figures below are those of that run, and an earlier run of each new test gave the same:
+
+* top_rfi_latency_s8 and top_rfi_latency_s16 saw the header 11 cycles after the release for all
+  2,048 blocks of the 4+4 run and 6 cycles for all 2,048 blocks of the 8+8 run with rq, and
+  every block was released exactly 5 cycles after its completing tail. Every release found the
+  sequencer empty, also at S = 16 with the F-engines idle in 15% of cycles, so the bound for
+  releases into a busy port was not exercised there.
+* top_rfi_random matched 6,144 blocks, 3,072 of them requantized, with 254 flagged (138
+  detected, 116 forced), 139 flagged blocks zeroed and 5,636,662 clipped components, after 272
+  table writes. top_rfi_random_2x2 matched 8,192 blocks, 4,096 requantized, 372 flagged (208
+  detected, 164 forced), 179 zeroed and 1,876,047 clipped components. In both, DETECTED,
+  FORCED, SATURATED, the RFI cause and irq agreed with the model at every tile.
+* To show that the random test can fail, we ran top_rfi_random_2x2 on copies of the tree with
+  two deliberate test bugs in the model. With exact halves rounded toward zero the scoreboard
+  failed 6 blocks. With a forced block that is also detected counted as FORCED, DETECTED and
+  FORCED disagreed with the model at all four tiles. The test failed both times.
 
 Three bound checkers carry the RFI invariants in every bench that builds their unit: the top,
 smoke and ejector benches, and the detector and requantizer benches for their own unit.
