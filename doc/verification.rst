@@ -1412,6 +1412,14 @@ open. A frame holds a multiple of 32 groups and the slot count divides 32.
      - ``((look_take_reg && !look_map_ok_reg) ? MAP_IDENTITY : look_map_reg)``
      - branch cond_then
      - As the row above, for the position map of the view.
+   * - rtl/units/euf_rfi.v
+     - ``acc_reg[e] <= add_hot_reg[e] ? add_power : {ACC_W{1'b0}};``
+     - branch cond_then
+     - The registered clear of an allocation meets an add on its entry only if a kept cell of
+       that round index is judged in the cycle of the allocation. The ejector allocates an
+       index only after every block of its old round is released, and a release drops the
+       kept bit of that block's cells, so this never happens. ``euf_rfi_chk`` asserts it at the
+       unit's inputs (``a_clear_apart_from_add``) in every bench that builds the unit.
 
 The last three rows follow from the ingress. The view of the slot table loads the slot of an
 announced group (``ing_nx_valid``) and, in ``look_take_reg``, whether a first word took that
