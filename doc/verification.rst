@@ -1133,8 +1133,8 @@ The ``top_rfi`` bins were added after that run and were counted only over the 24
 RFI tests that ``make coverage`` ran in Verilator for the RFI release (section Coverage), all
 passing. The rows below are those of ``make fcov FCOV_LOGS=build/coverage/tests`` with
 ``FCOV_TESTS`` naming those 24 tests. The RFI tests of the targets (``top_rfi_target1``, its two
-detect runs, ``top_rfi_target2`` and ``top_rfi_target3_idle``) and ``top_rfi_latency`` were not
-in that run. Of the 17 bins, 15 were hit and 2 missed.
+detect runs, ``top_rfi_target2`` and ``top_rfi_target3_idle``), the latency tests and
+``top_rfi_random`` were not in that run. Of the 17 bins, 15 were hit and 2 missed.
 
 ===========  ====================================  =======  ======  =====================================================================
 Group        Bin                                   Hits     Status  Tests that hit it
@@ -1517,11 +1517,12 @@ tests then merged the three.
   ``top_rfi_regs_2x2``). All 16 passed.
 * 4x4 top level: ``top_rfi_detect``, ``top_rfi_last_cell``, ``top_rfi_last_cell_dead``,
   ``top_rfi_commit_modes``, ``top_rfi_reset``, ``top_rfi_table_race``, ``top_rfi_regs`` and
-  ``top_rfi_counters_irq``. All 8 passed. The target tests of the RFI release and
-  ``top_rfi_latency`` were left out to keep the run short.
+  ``top_rfi_counters_irq``. All 8 passed. The target tests of the RFI release,
+  ``top_rfi_latency`` and the tests that came in later (``top_rfi_latency_s8``,
+  ``top_rfi_latency_s16``, ``top_rfi_random`` and ``top_rfi_random_2x2``) were not run.
 
-No RFI unit has a row in the exclusion table, so each figure is the same with and without it.
-Lines per unit:
+No RFI unit had a row in the exclusion table at that commit, so each figure is the same with
+and without it. Lines per unit:
 
 ===========  ================  ================  ================  ================
 Unit         Unit benches      2x2 RFI tests     4x4 RFI tests     All 45 merged
@@ -1551,13 +1552,31 @@ euf_pwr      not built       100.0% (4/4)   100.0% (4/4)    100.0% (4/4)
 euf_tile     not built       100.0% (2/2)   100.0% (2/2)    100.0% (2/2)
 ===========  ==============  =============  ==============  ==============
 
-The unit benches alone reach every line and branch of ``euf_rfi`` and ``euf_requant``, so no
-test or exclusion was added for them. The branches that the top-level tests leave in these two
-units are hold arms under backpressure and the accumulator read of a block beyond the round,
-which the top-level RFI tests do not drive. The two lines of ``euf_seq`` that its bench leaves
+On that RTL the unit benches alone reach every line and branch of ``euf_rfi`` and
+``euf_requant``. The branches that the top-level tests leave in these two units are hold arms
+under backpressure and the accumulator read of a block beyond the round, which the top-level
+RFI tests do not drive. The two lines of ``euf_seq`` that its bench leaves
 are the requantized arm of the beat register (``emt_rq``), which the rq tests reach. The
 figures of ``euf_csr`` and ``euf_tgt`` are those of the RFI tests alone and say nothing of the
 whole suite, which also holds the register and counter tests of the release before.
+
+The timing changes of ``euf_rfi``, ``euf_requant`` and ``euf_seq`` (one-hot accumulator add
+with a registered allocation clear, a carry-save rounding bias, and the egress register enabled
+by the port's room) came in after these runs. On that RTL (integration commit 1394cf3) we ran
+the unit subset again with ``make coverage COV_JOBS=2``, and all 21 tests passed.
+
+============  ================  ==============  =======================
+Unit          Lines             Branches        Branches, exclusions
+============  ================  ==============  =======================
+euf_rfi       100.0% (166/166)  98.6% (69/70)   100.0% (69/69)
+euf_requant   100.0% (50/50)    100.0% (28/28)  100.0% (28/28)
+euf_ejc       100.0% (216/216)  100.0% (80/80)  100.0% (80/80)
+euf_seq       98.6% (144/146)   100.0% (50/50)  100.0% (50/50)
+============  ================  ==============  =======================
+
+The one branch left in ``euf_rfi`` is the add that meets the registered clear of its entry,
+which has a row in the exclusion table. The two lines left in ``euf_seq`` are again its
+requantized arm.
 
 Every one of these runs of ``make coverage`` exits with an error, as a subset is expected to. In
 the unit run the two staging rows of the exclusion table match no point, because the staging is
