@@ -1578,6 +1578,16 @@ The one branch left in ``euf_rfi`` is the add that meets the registered clear of
 which has a row in the exclusion table. The two lines left in ``euf_seq`` are again its
 requantized arm.
 
+On the same RTL we also ran the 16 tests of the 2x2 subset again, with ``top_rfi_random_2x2``
+added, and all 17 passed. They reach 100.0% of the lines of ``euf_rfi`` (166), ``euf_requant``
+(50), ``euf_ejc`` (216) and ``euf_seq`` (146), and of the branches 98.6% of ``euf_rfi`` with the
+exclusion (68 of 69), 100.0% of ``euf_requant`` (28), 98.8% of ``euf_ejc`` (79 of 80) and
+98.0% of ``euf_seq`` (49 of 50). No run from reset reached the excluded branch. ``make fcov``
+over these 17 logs hit 13 of the 17 ``top_rfi`` bins. ``top_rfi_random_2x2`` hit
+``table_write_meets_release`` twice, on other entries. The three release windows of an
+RFI_ENTRY write and ``table_write_meets_release_same_entry`` were missed, as only the 4x4
+``top_rfi_table_race`` aims writes at releases. The 4x4 subset was not run on this RTL.
+
 Every one of these runs of ``make coverage`` exits with an error, as a subset is expected to. In
 the unit run the two staging rows of the exclusion table match no point, because the staging is
 not built. In the top-level runs and the merge, units outside the RFI feature stay under 90% on
