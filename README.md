@@ -1,13 +1,14 @@
 # Eufaula-CT
 
-Release 1.0 (ID register 0x45554610).
+Release 1.1 (ID register 0x45554611).
 
 Eufaula-CT is a 16-port corner-turn cell fabric for the correlator ASIC of a large-N radio
 array. It takes channelized samples from 16 F-engine links in time order and delivers them to
 16 X-engine links in channel order, for 128 dual-polarization antennas at 8+8 bits over 200 MHz
 or 4+4 bits over 400 MHz. A 4x4 mesh of tiles moves the samples in cells under a deterministic
 all-to-all schedule, and a one-bit-per-tile notification mesh gives every tile the same global
-order.
+order. Every egress can flag channels hit by RFI, zero the flagged blocks and requantize 8+8
+samples to 4+4.
 
 ```
             APB4 ──► euf_csr ──── configuration bus ─────────────┐
@@ -17,6 +18,7 @@ order.
    X-engine 0 ◄── │ ing  stg   │   │            │                │
                   │ inj  rtr   │   └─────▲──────┘                │
                   │ ejc  seq   │         │                       │
+                  │ rfi  rq    │         │                       │
                   │ mode ntf   │   ┌─────▼──────┐                │
                   └─────▲──────┘   │ tile 5     │  4 x 4 mesh ◄──┘
                         │          └────────────┘
@@ -35,6 +37,8 @@ Each tile holds one ingress and one egress port:
 | euf_mode | slot and round counters, barrier decision, release pointer, commit and halt |
 | euf_ejc | 8 KB reorder ring, in-order release, drain bound and masking |
 | euf_seq | egress blocks: header and time-major antenna vectors under backpressure |
+| euf_rfi | block power on the ejector's write side, channel table, RFI flag and gain of each block at its release |
+| euf_requant | 8+8 to 4+4 requantization (gain, rounding, clamp) and zeroing of flagged blocks in the egress path |
 | euf_pwr | clock enables of the tile's units from the running mode and their occupancy |
 | euf_tgt | tile register window and statistics counters |
 | euf_csr | APB4 registers, commit and halt control, interrupt |
@@ -44,7 +48,7 @@ Each tile holds one ingress and one egress port:
 | port | width | use |
 | --- | --- | --- |
 | `s_axis_*` | 16 x 128-bit AXI4-Stream | F-engine links, 8 antennas x 2 pol per port, spectra in channel order behind a 64-bit timestamp header |
-| `m_axis_*` | 16 x 128-bit AXI4-Stream | X-engine links, per channel block one header beat (channel, timestamp, 16-bit source-valid mask) then T time samples of 128 antennas x 2 pol |
+| `m_axis_*` | 16 x 128-bit AXI4-Stream | X-engine links, per channel block one header beat (channel, timestamp, 16-bit source-valid mask, RFI flag and rq bits) then T time samples of 128 antennas x 2 pol |
 | `s_apb_*`, `irq` | APB4, 32 bits, one level interrupt | configuration, commit and halt, statistics, tile windows |
 | `clk`, `rst_n`, `test_en` | 1 each | one 425 MHz clock, synchronous reset, clock-gate override |
 
@@ -56,6 +60,8 @@ same round boundary at every tile:
 - 16, 8 or 4 active sources;
 - 16 or 8 egress ports;
 - 1,024 to 8,192 channels per spectrum, in steps of 512;
+- RFI detection, zeroing of flagged blocks and requantization to 4+4 (the rq, detect and zero
+  bits of CTRL; rq needs 8+8 input);
 - the 16-slot schedule table of every tile, loaded through a shadow copy.
 
 `doc/interface.rst` specifies every port, format, register, error case and ordering rule.
@@ -76,10 +82,15 @@ same round boundary at every tile:
   every tile the same round-done vector, commit and halt.
 - A reorder buffer per egress that releases in channel order, or after the programmable drain
   bound with the missing sources zero-filled and masked.
+- RFI flagging per channel at every egress: the power of each block over its valid sources
+  against a per-channel threshold, or a forced flag, from a channel table of 1,024 entries per
+  tile at 4x4 (4,096 at 2x2) in an SRAM macro. Flagged blocks can be zeroed. 8+8 blocks can be
+  requantized to 4+4 with a per-channel 4.12 gain, rounding half away from zero and a clamp to
+  +/-7, which halves the egress rate. The header carries the flag and rq bits.
 - Clock enables per unit from the running mode and occupancy, router buffer gating and operand
   isolation of idle datapaths.
-- Statistics (cells, flit-hops, bypassed flit-hops, late, dropped, masked) per tile through
-  the tile windows, and one interrupt.
+- Statistics (cells, flit-hops, bypassed flit-hops, late, dropped, masked, RFI detected,
+  forced and clipped components) per tile through the tile windows, and one interrupt.
 
 ## Documents
 
@@ -136,6 +147,18 @@ the previous release.
 | 3, bypass | at least 70% of VN0 flit-hops at full load | 98.1% (1,637,267 of 1,668,434 VN0 flit-hops over 50,000 cycles), in 8+8 and 4+4 | top_target3_bypass, top_target3_bypass_44 |
 | 3, idle tiles | staging, ejector and sequencer enables of idle tiles low in at least 99% of cycles in 8-source mode | enables of tiles 8 to 15 high in 0 of 50,000 cycles (ejector, sequencer) and 1 of 50,000 (staging: the one edge that brings its pointer-jump judgement up to date as the pointer leaves the loaded frame), no RAM input or wide register of theirs moved | top_target3_idle |
 | 4, skew | 4,096 cycles absorbed without loss | 4,096 cycles between ports 0 to 7 and 8 to 15 at full rate, 0 of 3,072 groups lost; one group past the window loses exactly group 0 of each late port, counted once as LATE | top_target4_skew, top_skew_past |
+
+With the RFI units of this release the same targets were measured again with rq, detect and
+zero set (`make test`, the tests named, 4x4, 50,000 cycles after 5,000 of warm-up):
+
+| target | with | measured | test |
+| --- | --- | --- | --- |
+| 1, throughput | rq, detect and zero at 16 ports, 8+8 in, 4+4 out | tready low in 0 cycles, 51.20 Gb/s in per port, 25.97 Gb/s out (26.00 for blocks of 1 + 4S beats), 0 blocks lost, 8,192 blocks matched, 1,199 flagged and zeroed | top_rfi_target1 |
+| 1, throughput | detect alone, 8+8 | tready low in 0 cycles, 51.20 Gb/s in and 51.59 Gb/s out per port, 0 blocks lost | top_rfi_target1_detect |
+| 1, throughput | detect alone, 4+4 | tready low in 0 cycles, 51.20 Gb/s in and 51.59 Gb/s out per port, 0 blocks lost | top_rfi_target1_detect_44 |
+| 2, cell latency | rq and detect, and without the RFI bits on the same skew | 15 cycles worst and 7.8 mean in both runs | top_rfi_target2 |
+| 2, egress latency | release to header valid into an idle port, as the specification states | 6 cycles at 8+8 with and without rq, 9 at 4+4 with 4 sources, 11 at 4+4 with 8 and 16 sources, every block | top_rfi_latency, top_rfi_latency_s8, top_rfi_latency_s16 |
+| 3, idle tiles | 8 sources, 8 egress ports, rq and detect | staging, ejector, sequencer, power detector and requantizer enables of tiles 8 to 15 high in 1, 0, 0, 0 and 0 of 50,000 cycles | top_rfi_target3_idle |
 
 The reference schedule (`sw/euf_ref_sched.h`, made by `sw/gen_ref_sched.py`) is the reset value
 of every schedule table at 4x4. The rotation schedule also meets targets 1 and 2. The
