@@ -628,8 +628,8 @@ RFI flagging and requantization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These tests cover the power detector, the channel table, the requantizer and the flag and rq
-bits of the egress header. A status of "to be run" marks a test that has not yet been run on
-the current RTL.
+bits of the egress header. Every status below is from one run of these tests on the current RTL
+with ``make test TESTS=...``.
 
 The detector bench (``dv/tb/rfi``) drives the ejector taps, the releases and the tile-target
 table requests of ``euf_rfi`` directly, at P = 16 and, in the ``_p4`` runs, at P = 4. Its model
@@ -723,37 +723,37 @@ top_rfi_model           2x2    the model itself: 30 requantized values (halves, 
                                a zeroed rq block and its header bits, and a
                                scoreboard probe that must count a missing flag
                                and a one-bit data error as bad blocks
-top_rfi_detect,         4x4,   detect set: channels toned at every source exactly    to be run
+top_rfi_detect,         4x4,   detect set: channels toned at every source exactly    passes
 top_rfi_detect_2x2,     2x2,   at their threshold and one step below it, a loud
 top_rfi_detect_44       2x2    tone in one source and random data just above and
                                below their threshold, flagged exactly when the
                                power reaches it (top_rfi_detect_44 at 4+4)
-top_rfi_detect_off      2x2    the same with detect clear: no block flagged          to be run
-top_rfi_force           2x2    force with thr 0, force with a detection, force       to be run
+top_rfi_detect_off      2x2    the same with detect clear: no block flagged          passes
+top_rfi_force           2x2    force with thr 0, force with a detection, force       passes
                                above the power and a detection alone, two frames:
                                every flag, DETECTED 4 and FORCED 4
-top_rfi_force_nodetect  2x2    the same with detect clear: the forced channels       to be run
+top_rfi_force_nodetect  2x2    the same with detect clear: the forced channels       passes
                                flagged (FORCED 6), the threshold alone flags
                                nothing
-top_rfi_zero,           2x2    detect and zero: detected and forced channels leave   to be run
+top_rfi_zero,           2x2    detect and zero: detected and forced channels leave   passes
 top_rfi_zero_rq                with zero data and their flag, the others
                                unchanged; with rq every block carries the rq bit
                                and clipped components are counted
-top_rfi_gain,           2x2    rq with gains 0, 0x0100, 0x0555, 0x0800, 0x0FFF,      to be run
+top_rfi_gain,           2x2    rq with gains 0, 0x0100, 0x0555, 0x0800, 0x0FFF,      passes
 top_rfi_gain_half              0x1000, 0x1800 and 0xFFFF on toned channels and
                                random data, at S = E = P and (top_rfi_gain_half)
                                at P/2: exact halves and clips of both signs in the
                                stimulus, every requantized sample and SATURATED
-top_rfi_masked          2x2    detect with the last source dead from frame 1, so     to be run
+top_rfi_masked          2x2    detect with the last source dead from frame 1, so     passes
                                later blocks release by the drain bound: a tone at
                                every source flags at thr on full and masked blocks
                                alike and not one step below, and a tone on the
                                dead source alone flags only before it died
-top_rfi_nosource        2x2    one source and a drain bound of 0, so blocks of the   to be run
+top_rfi_nosource        2x2    one source and a drain bound of 0, so blocks of the   passes
                                last slots release before their only cell: blocks
                                with n = 0 are seen and follow the model (never
                                detected), present blocks at thr are flagged
-top_rfi_last_cell,      4x4    a full-scale tone at every source with thr exactly    to be run
+top_rfi_last_cell,      4x4    a full-scale tone at every source with thr exactly    passes
 top_rfi_last_cell_dead         at the block's power, and one only in the source
                                whose cell comes last in the round with thr at the
                                block's power: both flagged, that cell last in at
@@ -761,14 +761,14 @@ top_rfi_last_cell_dead         at the block's power, and one only in the source
                                cycles after its last tail. With a source dead from
                                group 10 of frame 0, frame 1 releases by the drain
                                bound and a tone in the dead source no longer flags
-top_rfi_numpy,          2x2    NumPy spectra with tones, tables and expected         to be run
+top_rfi_numpy,          2x2    NumPy spectra with tones, tables and expected         passes
 top_rfi_numpy_b,               blocks from ``dv/scripts/gen_rfi_vectors.py``: the
 top_rfi_numpy_c                model against NumPy block by block before the run,
                                then every beat against both, at least one block
                                flagged. Case a requantizes and zeroes flagged
                                blocks, b flags them and passes the data, c zeroes
                                flagged blocks of a 4+4 stream
-top_rfi_target1         4x4    target 1 with rq, detect and zero at 16 ports,        to be run
+top_rfi_target1         4x4    target 1 with rq, detect and zero at 16 ports,        passes
                                tables of 32 entries per tile, skew up to 32
                                cycles: tready never low over 50,000 cycles after
                                5,000 of warm-up, every ingress port above 51.1
@@ -776,32 +776,33 @@ top_rfi_target1         4x4    target 1 with rq, detect and zero at 16 ports,   
                                1 + 4S-beat blocks, every block with rq, every
                                flagged block zeroed, every tile-window access
                                within 256 cycles
-top_rfi_target1_detect  4x4    the same with detect alone at 8+8, blocks of 1 + 8S   to be run
+top_rfi_target1_detect  4x4    the same with detect alone at 8+8, blocks of 1 + 8S   passes
                                beats
 top_rfi_target1\_       4x4    the same with detect alone at 4+4                     passes
 detect_44
-top_rfi_target2         4x4    target 2 twice on one skew, without the RFI bits and  to be run
+top_rfi_target2         4x4    target 2 twice on one skew, without the RFI bits and  passes
                                with rq, detect and a table: cell latency at most
                                64 cycles, with the same maximum in both runs
-top_rfi_target3_idle    4x4    8 sources and 8 egress ports with rq and detect:      to be run
+top_rfi_target3_idle    4x4    8 sources and 8 egress ports with rq and detect:      passes
                                the staging, ejector, sequencer, power detector and
                                requantizer enables of tiles 8 to 15 high in at
                                most 1% of a 50,000-cycle window, those of the
                                working tiles high at some time, tready never low
-top_rfi_latency         4x4    four sources into every port, so that every release   fails
+top_rfi_latency         4x4    four sources into every port, so that every release   passes
                                finds the sequencer empty, in five runs on one
                                skew (8+8 with no RFI bits, with rq and detect and
                                with detect and zero, 4+4 with no RFI bits and with
-                               detect and zero): every header 6 cycles after its
-                               release, and the earliest release exactly 5 cycles
-                               after its completing tail (see Known issues)
-top_rfi_commit_modes    4x4    six commits under traffic at 8 sources, each          to be run
+                               detect and zero): every 8+8 header 6 cycles after
+                               its release, every 4+4 header 9 (5 + min(S, 6)),
+                               and the earliest release exactly 5 cycles after
+                               its completing tail
+top_rfi_commit_modes    4x4    six commits under traffic at 8 sources, each          passes
                                changing rq, detect or zero and some the format
                                or E (16 and 8), with the mode's schedule and
                                forced, thresholded and gained entries at tiles e
                                and e + 8: every sample, flag and counter, every
                                activation, no ingress loss and no error event
-top_rfi_reset           4x4    an RFI_ENTRY read and a write in the first cycle      to be run
+top_rfi_reset           4x4    an RFI_ENTRY read and a write in the first cycle      passes
                                after a reset alone, and a read in the first cycle
                                after a reset in mid-traffic with the F-engines
                                restarting in that cycle: the default, within 256
@@ -809,7 +810,7 @@ top_rfi_reset           4x4    an RFI_ENTRY read and a write in the first cycle 
                                entries written before it are gone (no block of
                                groups 0 to 7 flagged), and a new entry is written
                                and read back under traffic
-top_rfi_table_race      4x4    4 sources into 8 egress ports with rq, detect and     to be run
+top_rfi_table_race      4x4    4 sources into 8 egress ports with rq, detect and     passes
                                zero. Each table write at tile 0 is aimed at the
                                release of its entry with a sweep of -32 to +31
                                cycles, and flips the entry between forced and
@@ -818,7 +819,7 @@ top_rfi_table_race      4x4    4 sources into 8 egress ports with rq, detect and
                                the new one, by its header flag, with at least 20
                                releases during a write and 10 within 16 cycles
                                on either side
-top_rfi_regs,           4x4,   CTRL with rq and 4+4 refused whole and by a merged    to be run
+top_rfi_regs,           4x4,   CTRL with rq and 4+4 refused whole and by a merged    passes
 top_rfi_regs_2x2        2x2    byte write, the other combinations taken, ACTIVE
                                after commits of each bit, RFI_INDEX width at every
                                tile, write and read passes over the wrap,
@@ -828,13 +829,64 @@ top_rfi_regs_2x2        2x2    byte write, the other combinations taken, ACTIVE
                                and table writes without all strobes, none moving
                                the index, then a frame that flags blocks from the
                                full pass
-top_rfi_counters_irq    4x4    no flag and no interrupt under the default table,     to be run
+top_rfi_counters_irq    4x4    no flag and no interrupt under the default table,     passes
                                then entries written under traffic: irq with RFI
                                alone in IRQ_STATUS, DETECTED, FORCED and SATURATED
                                against the model and the flagged headers of every
                                port, then the cause masked, the other causes and
                                RFI cleared by W1C, and no new setting
+top_rfi_latency_s8      4x4    8 sources into 16 egress ports, a 4+4 run with        passes
+                               detect and zero and an 8+8 run with rq and detect
+                               on one skew: every header released into an empty
+                               sequencer valid exactly 11 cycles (5 + min(S, 6))
+                               after its release at 4+4 and 6 cycles at 8+8, no
+                               other header earlier, no release less than 5
+                               cycles after its completing tail, every block and
+                               counter against the model
+top_rfi_latency_s16     4x4    the same at 16 sources, with the F-engines idle in    passes
+                               15% of cycles so that most releases find the
+                               sequencer empty
+top_rfi_random          4x4    seed top_rfi_random_4x4: 16 sources into 16 egress    passes
+                               ports at 8+8 with the F-engines idle in 25% of
+                               cycles, six frames, each with its own rq, detect
+                               and zero (combinations in shuffled order)
+                               committed during the frame before, table entries
+                               with random force, threshold (zero, near the mean
+                               power, small, high, any) and gain (zero, small,
+                               unity, large, in between) written before the
+                               traffic and under it away from their releases, 48
+                               loud tones, X-engines always ready, random, in
+                               bursts or with one stall of 300 to 1,200 cycles:
+                               every block against the model (data, flag and rq
+                               bits, zeroing), every activation, DETECTED, FORCED
+                               and SATURATED of every tile, the RFI cause and irq
+top_rfi_random_2x2      2x2    the same on seed top_rfi_random_2x2 with eight        passes
+                               frames, one for every combination of rq, detect
+                               and zero
 ======================  =====  ====================================================  =========
+
+In top_rfi_random and top_rfi_random_2x2 the skew and the readiness of the X-engines from
+cycle to cycle come from the simulator's seed, and every other draw from the named seed.
+
+We ran these four tests with top_rfi_latency and top_rfi_model in one ``make -j2 test`` with
+TESTS naming the six, seed 1, and all six passed (CPU time 477 s for top_rfi_latency_s8, 375 s
+for _s16, 624 s for top_rfi_random, 106 s for its 2x2 run, and 643 s for top_rfi_latency). The
+figures below are those of that run, and an earlier run of each new test gave the same:
+
+* top_rfi_latency_s8 and top_rfi_latency_s16 saw the header 11 cycles after the release for all
+  2,048 blocks of the 4+4 run and 6 cycles for all 2,048 blocks of the 8+8 run with rq, and
+  every block was released exactly 5 cycles after its completing tail. Every release found the
+  sequencer empty, also at S = 16 with the F-engines idle in 15% of cycles, so the bound for
+  releases into a busy port was not exercised there.
+* top_rfi_random matched 6,144 blocks, 3,072 of them requantized, with 254 flagged (138
+  detected, 116 forced), 139 flagged blocks zeroed and 5,636,662 clipped components, after 272
+  table writes. top_rfi_random_2x2 matched 8,192 blocks, 4,096 requantized, 372 flagged (208
+  detected, 164 forced), 179 zeroed and 1,876,047 clipped components. In both, DETECTED,
+  FORCED, SATURATED, the RFI cause and irq agreed with the model at every tile.
+* To show that the random test can fail, we ran top_rfi_random_2x2 on copies of the tree with
+  two deliberate test bugs in the model. With exact halves rounded toward zero the scoreboard
+  failed 6 blocks. With a forced block that is also detected counted as FORCED, DETECTED and
+  FORCED disagreed with the model at all four tiles. The test failed both times.
 
 Three bound checkers carry the RFI invariants in every bench that builds their unit: the top,
 smoke and ejector benches, and the detector and requantizer benches for their own unit.
@@ -914,6 +966,16 @@ The bins are these.
   all (none).
 * ``top_vn1``: a tile-window read that completes while every ingress port delivers a beat
   during the access, and one during which an egress port is stalled in every cycle.
+* ``top_rfi``: the flag decision of every released block, in the cycle after its release, as
+  detected by power alone, forced alone, or both. Every flagged block that the sequencer
+  zeroes, at its last beat into the requantizer, with and without rq. Every requantized block
+  at its egress port, by the egress count code of its header (P and P2) and by whether any of
+  its beats clipped, from the clip counts of its beats. An RFI_ENTRY write held at the table by
+  a release in the cycle it would be served, and the same with the release on the written
+  entry. A release of the entry that an RFI_ENTRY write acts on in the write's setup cycle,
+  between setup and PREADY, and in the PREADY cycle, the three windows of the table ordering
+  rule. The RFI bit of IRQ_STATUS setting, and ``irq`` rising with the RFI cause set and
+  enabled. A CTRL write with rq at 4+4, which must be refused.
 
 The table below is the output of ``make fcov`` over the logs of one complete run of ``make
 test`` on the RTL as released. Hits count only from passing tests, so the two known failures
@@ -1067,6 +1129,44 @@ top_stale_arrival       2x2    halt in frame 1 while the F-engines send, then a 
                                by an arrival, 127 by the scrubber)
 ======================  =====  =======================================================  ========
 
+The ``top_rfi`` bins were added after that run and were counted only over the 24 top-level
+RFI tests that ``make coverage`` ran in Verilator for the RFI release (section Coverage), all
+passing. The rows below are those of ``make fcov FCOV_LOGS=build/coverage/tests`` with
+``FCOV_TESTS`` naming those 24 tests. The RFI tests of the targets (``top_rfi_target1``, its two
+detect runs, ``top_rfi_target2`` and ``top_rfi_target3_idle``), the latency tests and
+``top_rfi_random`` were not in that run. Of the 17 bins, 15 were hit and 2 missed.
+
+===========  ====================================  =======  ======  =====================================================================
+Group        Bin                                   Hits     Status  Tests that hit it
+===========  ====================================  =======  ======  =====================================================================
+top_rfi      flag_detected_only                    868      hit     top_rfi_detect_2x2, top_rfi_detect_44, top_rfi_force and 12 more
+top_rfi      flag_forced_only                      966      hit     top_rfi_force, top_rfi_force_nodetect, top_rfi_zero and 11 more
+top_rfi      flag_detected_and_forced              195      hit     top_rfi_force, top_rfi_numpy, top_rfi_numpy_b and 5 more
+top_rfi      flagged_zeroed                        430      hit     top_rfi_zero, top_rfi_numpy_c, top_rfi_commit_modes
+top_rfi      flagged_zeroed_rq                     694      hit     top_rfi_zero_rq, top_rfi_numpy, top_rfi_table_race and 2 more
+top_rfi      rq_block_clipped                      21484    hit     top_rfi_zero_rq, top_rfi_gain, top_rfi_gain_half and 7 more
+top_rfi      rq_block_unclipped                    372      hit     top_rfi_gain, top_rfi_gain_half, top_rfi_numpy and 5 more
+top_rfi      rq_block_egrP                         14704    hit     top_rfi_zero_rq, top_rfi_gain, top_rfi_numpy and 5 more
+top_rfi      rq_block_egrP2                        7168     hit     top_rfi_gain_half, top_rfi_table_race, top_rfi_commit_modes
+top_rfi      release_in_write_setup_cycle          12       hit     top_rfi_table_race
+top_rfi      release_during_write                  96       hit     top_rfi_table_race
+top_rfi      release_in_write_pready_cycle         0        missed
+top_rfi      table_write_meets_release             3        hit     top_rfi_table_race, top_rfi_counters_irq
+top_rfi      table_write_meets_release_same_entry  0        missed
+top_rfi      irq_status_rfi_set                    21       hit     top_rfi_detect_2x2, top_rfi_detect_44, top_rfi_force and 17 more
+top_rfi      irq_raised_with_rfi                   16       hit     top_rfi_detect_2x2, top_rfi_detect_44, top_rfi_force and 12 more
+top_rfi      ctrl_rq_44_refused                    8        hit     top_rfi_regs_2x2, top_rfi_regs
+===========  ====================================  =======  ======  =====================================================================
+
+* ``release_in_write_pready_cycle`` was missed. top_rfi_table_race sweeps its writes from 32
+  cycles before a release to 31 after it, and its releases fell in the setup cycle (12) and
+  between setup and PREADY (96), never in the PREADY cycle.
+* ``table_write_meets_release_same_entry`` was missed. A held write was seen three times, in
+  top_rfi_table_race and top_rfi_counters_irq, each on another entry. The detector bench drives
+  a write request of an entry in the cycle of that entry's release (``rfi_table``, the case of a
+  request in the cycle of a release), and its model checks the decision against the old value,
+  but that bench has no cover module, so the bin stays missed.
+
 The cover modules read these signals besides the ports and the observation points. Each is a
 unit port or a signal that a bound checker already reads, and no check depends on them.
 
@@ -1078,6 +1178,15 @@ unit port or a signal that a bound checker already reads, and no check depends o
 * ``u_inj``: ``sched_pending``, ``sched_active``.
 * ``u_mode`` of tile 0: ``rnd_start``, ``rnd_cfg``, ``cfg_activate``, ``pend_cfg``.
 * every router: ``in_occupancy``, ``out_credit_count``, ``in_arrive_bypass``.
+
+The RFI bins also read signals inside the units that no checker reads. No check depends on them
+either, and a change of these names breaks the top-level build.
+
+* ``u_rfi``: ``d1_valid_reg``, ``detected``, ``force_flag``, ``rel_fire``, ``rel_index``,
+  ``index_reg``, ``req_pending_reg``, ``req_entry_reg``, ``req_write_reg``.
+* ``u_seq``: ``eg_valid``, ``eg_ready``, ``eg_last``, ``eg_rq``, ``eg_zero``.
+* the tile's ``sat_inc`` (the requantizer's clip count), and ``irq_status_reg`` and
+  ``irq_enable_reg`` of ``u_csr``.
 
 The cover points have these limits.
 
@@ -1091,9 +1200,14 @@ The cover points have these limits.
   ``stale_slot_arrival`` in top_stale_arrival. The test's checks hold either way.
 * The router bins name the input port but not the router, and the bench's directed cases and
   the top-level routers add to the same bins.
+* A zeroed rq block still counts its clips, because zeroing acts after the clamp, so it can
+  fall under ``rq_block_clipped``.
+* The release windows of an RFI_ENTRY write take the entry from the tile's RFI_INDEX in the
+  setup cycle. They are sound only because one tile-window access is in flight at a time.
 
 Verilator 5.052 lints both benches with the cover modules (``--lint-only --timing``) without an
-error. The bins were not yet counted in a Verilator run.
+error. The ``top_rfi`` bins were counted in the Verilator runs of ``make coverage`` (section
+Coverage), and the other bins were not yet counted in a Verilator run.
 
 Mutants
 -------
@@ -1211,8 +1325,9 @@ test's file lists, top, seed and plusargs, so a test added there is measured as 
 compiled once for each set of parameter overrides and defines, and its tests run from that one
 binary. The simulator's random start state becomes Verilator's random reset
 (``+verilator+rand+reset+2`` with the test's seed), which also randomizes the testbench's own
-variables. A test that fails or cannot run in Verilator fails ``make coverage``, and only passing
-runs are merged.
+variables. A run passes only on exit code 0, with its closing pass line and without an
+``%Error`` line. A test that fails or cannot run in Verilator fails ``make coverage``, and only
+passing runs are merged.
 
 Builds and runs share ``COV_JOBS`` job slots (4 by default) through make's jobserver, so the
 compiles of a build take the slots that no run holds, and the benches with the most tests are
@@ -1357,6 +1472,14 @@ open. A frame holds a multiple of 32 groups and the slot count divides 32.
      - ``((look_take_reg && !look_map_ok_reg) ? MAP_IDENTITY : look_map_reg)``
      - branch cond_then
      - As the row above, for the position map of the view.
+   * - rtl/units/euf_rfi.v
+     - ``acc_reg[e] <= add_hot_reg[e] ? add_power : {ACC_W{1'b0}};``
+     - branch cond_then
+     - The registered clear of an allocation meets an add on its entry only if a kept cell of
+       that round index is judged in the cycle of the allocation. The ejector allocates an
+       index only after every block of its old round is released, and a release drops the
+       kept bit of that block's cells, so this never happens. ``euf_rfi_chk`` asserts it at the
+       unit's inputs (``a_clear_apart_from_add``) in every bench that builds the unit.
 
 The last three rows follow from the ingress. The view of the slot table loads the slot of an
 announced group (``ing_nx_valid``) and, in ``look_take_reg``, whether a first word took that
@@ -1436,6 +1559,100 @@ from a random start state. These are the figures of 86 of the 110 tests, not of 
 round has its ``rnd_start`` at cycle 20,243 and its first head at 20,248, so the beat was five
 cycles into the round. With the new check the test passes in the simulator, and it has not yet
 run in Verilator.
+
+RFI flagging and requantization
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For the RFI release we ran ``make coverage COV_JOBS=2`` on three subsets of the suite, on the
+RTL of commit cfea033, and the whole suite was not run again. ``COV_ONLY`` names each subset,
+and a run merges only its own tests. ``make coverage-report`` with ``COV_ONLY`` naming all 45
+tests then merged the three.
+
+* Unit benches: the 17 ``rfi_*`` tests of the detector bench (P = 16 and P = 4), ``requant_a``,
+  ``requant_b``, ``ejc_a`` and ``ejc_b``. All 21 passed.
+* 2x2 top level: the 16 RFI tests of the 2x2 bench (``top_rfi_model``, ``top_rfi_detect_2x2``,
+  ``top_rfi_detect_off``, ``top_rfi_detect_44``, ``top_rfi_force``, ``top_rfi_force_nodetect``,
+  ``top_rfi_zero``, ``top_rfi_zero_rq``, ``top_rfi_gain``, ``top_rfi_gain_half``,
+  ``top_rfi_masked``, ``top_rfi_nosource``, the three ``top_rfi_numpy`` cases and
+  ``top_rfi_regs_2x2``). All 16 passed.
+* 4x4 top level: ``top_rfi_detect``, ``top_rfi_last_cell``, ``top_rfi_last_cell_dead``,
+  ``top_rfi_commit_modes``, ``top_rfi_reset``, ``top_rfi_table_race``, ``top_rfi_regs`` and
+  ``top_rfi_counters_irq``. All 8 passed. The target tests of the RFI release,
+  ``top_rfi_latency`` and the tests that came in later (``top_rfi_latency_s8``,
+  ``top_rfi_latency_s16``, ``top_rfi_random`` and ``top_rfi_random_2x2``) were not run.
+
+No RFI unit had a row in the exclusion table at that commit, so each figure is the same with
+and without it. Lines per unit:
+
+===========  ================  ================  ================  ================
+Unit         Unit benches      2x2 RFI tests     4x4 RFI tests     All 45 merged
+===========  ================  ================  ================  ================
+euf_rfi      100.0% (153/153)  100.0% (153/153)  100.0% (153/153)  100.0% (153/153)
+euf_requant  100.0% (42/42)    100.0% (42/42)    100.0% (42/42)    100.0% (42/42)
+euf_ejc      100.0% (216/216)  100.0% (216/216)  100.0% (216/216)  100.0% (216/216)
+euf_seq      98.6% (140/142)   100.0% (142/142)  100.0% (142/142)  100.0% (142/142)
+euf_csr      not built         88.9% (185/208)   88.9% (185/208)   88.9% (185/208)
+euf_tgt      not built         93.0% (106/114)   95.6% (109/114)   95.6% (109/114)
+euf_pwr      not built         100.0% (10/10)    100.0% (10/10)    100.0% (10/10)
+euf_tile     not built         100.0% (5/5)      100.0% (5/5)      100.0% (5/5)
+===========  ================  ================  ================  ================
+
+Branches per unit:
+
+===========  ==============  =============  ==============  ==============
+Unit         Unit benches    2x2 RFI tests  4x4 RFI tests   All 45 merged
+===========  ==============  =============  ==============  ==============
+euf_rfi      100.0% (62/62)  98.4% (61/62)  98.4% (61/62)   100.0% (62/62)
+euf_requant  100.0% (26/26)  92.3% (24/26)  92.3% (24/26)   100.0% (26/26)
+euf_ejc      100.0% (80/80)  97.5% (78/80)  100.0% (80/80)  100.0% (80/80)
+euf_seq      100.0% (46/46)  95.7% (44/46)  95.7% (44/46)   100.0% (46/46)
+euf_csr      not built       90.0% (54/60)  91.7% (55/60)   91.7% (55/60)
+euf_tgt      not built       91.7% (22/24)  95.8% (23/24)   95.8% (23/24)
+euf_pwr      not built       100.0% (4/4)   100.0% (4/4)    100.0% (4/4)
+euf_tile     not built       100.0% (2/2)   100.0% (2/2)    100.0% (2/2)
+===========  ==============  =============  ==============  ==============
+
+On that RTL the unit benches alone reach every line and branch of ``euf_rfi`` and
+``euf_requant``. The branches that the top-level tests leave in these two units are hold arms
+under backpressure and the accumulator read of a block beyond the round, which the top-level
+RFI tests do not drive. The two lines of ``euf_seq`` that its bench leaves
+are the requantized arm of the beat register (``emt_rq``), which the rq tests reach. The
+figures of ``euf_csr`` and ``euf_tgt`` are those of the RFI tests alone and say nothing of the
+whole suite, which also holds the register and counter tests of the release before.
+
+The timing changes of ``euf_rfi``, ``euf_requant`` and ``euf_seq`` (one-hot accumulator add
+with a registered allocation clear, a carry-save rounding bias, and the egress register enabled
+by the port's room) came in after these runs. On that RTL (integration commit 1394cf3) we ran
+the unit subset again with ``make coverage COV_JOBS=2``, and all 21 tests passed.
+
+============  ================  ==============  =======================
+Unit          Lines             Branches        Branches, exclusions
+============  ================  ==============  =======================
+euf_rfi       100.0% (166/166)  98.6% (69/70)   100.0% (69/69)
+euf_requant   100.0% (50/50)    100.0% (28/28)  100.0% (28/28)
+euf_ejc       100.0% (216/216)  100.0% (80/80)  100.0% (80/80)
+euf_seq       98.6% (144/146)   100.0% (50/50)  100.0% (50/50)
+============  ================  ==============  =======================
+
+The one branch left in ``euf_rfi`` is the add that meets the registered clear of its entry,
+which has a row in the exclusion table. The two lines left in ``euf_seq`` are again its
+requantized arm.
+
+On the same RTL we also ran the 16 tests of the 2x2 subset again, with ``top_rfi_random_2x2``
+added, and all 17 passed. They reach 100.0% of the lines of ``euf_rfi`` (166), ``euf_requant``
+(50), ``euf_ejc`` (216) and ``euf_seq`` (146), and of the branches 98.6% of ``euf_rfi`` with the
+exclusion (68 of 69), 100.0% of ``euf_requant`` (28), 98.8% of ``euf_ejc`` (79 of 80) and
+98.0% of ``euf_seq`` (49 of 50). No run from reset reached the excluded branch. ``make fcov``
+over these 17 logs hit 13 of the 17 ``top_rfi`` bins. ``top_rfi_random_2x2`` hit
+``table_write_meets_release`` twice, on other entries. The three release windows of an
+RFI_ENTRY write and ``table_write_meets_release_same_entry`` were missed, as only the 4x4
+``top_rfi_table_race`` aims writes at releases. The 4x4 subset was not run on this RTL.
+
+Every one of these runs of ``make coverage`` exits with an error, as a subset is expected to. In
+the unit run the two staging rows of the exclusion table match no point, because the staging is
+not built. In the top-level runs and the merge, units outside the RFI feature stay under 90% on
+these tests alone (``euf_ing`` branches, ``euf_stg`` lines and branches, ``euf_csr`` lines, and
+in the 2x2 run ``euf_rtr``).
 
 Formal proofs
 -------------
@@ -2779,16 +2996,6 @@ Known issues
   The ingress, staging, injector and router links are not written, so from the ingress port to
   the sequencer's ring the property rests on the SVA twins and the scoreboard, and
   ``a_env_cell_once``, which the ejector link assumes, is checked only in simulation.
-* top_rfi_latency fails. Its two 4+4 runs expect the header 6 cycles after the release, but a
-  4+4 header waits for min(S, 6) flits of its block, and the interface specification (section
-  RFI flagging and requantization, Timing) gives 5 + min(S, 6) cycles, 9 at the test's S = 4.
-  One run of the test on the current RTL (``make build/test/top_rfi_latency.rc``, 302 s of CPU)
-  saw 9 cycles for all 2,048 blocks of each 4+4 run and 6 cycles for all 2,048 blocks of each
-  of the three 8+8 runs, and in all five runs the earliest release came exactly 5 cycles after
-  the completing tail. The test's 4+4 figure must be taken from the specification.
-* In the same run the tracked-sample checker failed ``a_sample_in_block`` in the run with rq and
-  ``a_sample_value`` in the run with detect and zero. ``euf_sample_chk`` models neither the
-  block layout of rq nor zeroing, so any top-level test with rq or zero set can fail on it.
 
 Not yet covered
 ---------------
