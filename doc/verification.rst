@@ -1283,15 +1283,16 @@ known issues of the README, as a miss of that limit.
 
 ``make mutants MUTANT_JOBS=2`` judged the whole table of 52 rows on the RTL with the RFI
 changes in 1,971 s (33 minutes, 14 of them for the rows and the rest for the five equivalence
-jobs) on two cores beside other work on this machine. It failed on one row.
+jobs) on two cores beside other work on this machine. It failed on one row, M18, which then got
+a new test.
 
 ===========================  =====  ==========================================================
 Result                       Rows   Notes
 ===========================  =====  ==========================================================
-Killed                       46     by the row's own test
+Killed                       47     by the row's own test, M18 by ejc_dec_early in a run of
+                                    its own
 Waived                       2      M02 and M56, proved equivalent
 Proved beyond the limit      3      M57, M58 and M59, known issue
-Open                         1      M18, survives ejc_a
 ===========================  =====  ==========================================================
 
 M18 sets the number of flits that an 8+8 header waits for to 0 (``euf_seq.v``). It was killed
@@ -1299,12 +1300,13 @@ by ``ejc_a`` before the RFI changes and now survives it, because the header also
 block's decision, which comes 2 cycles after the release and in the same cycle as flit 0 of a
 block released into an empty sequencer. The release-to-header time that the interface
 specification gives (6 cycles for 8+8, 5 + min(S, 6) for 4+4) is now checked by the ejector
-bench for every block released into an empty sequencer while the X-engine is ready. ``ejc_a``
-and ``ejc_b`` pass with that check, and M18 still survives it. From the RTL we expect the
-mutant to differ only where flit 0 of a block reaches the FIFO after its decision, for example
-when a bank write held back by the previous block's reads delays that read. This was not shown
-by a run, no test reaches that case and no equivalence job was written, so M18 stays open and
-``make mutants`` fails on it.
+bench for every block released into an empty sequencer while the X-engine is ready, and
+``ejc_a`` and ``ejc_b`` pass with that check. The sequencer takes a decision at any time after
+its release, so the new test ``ejc_dec_early`` runs the ejector bench with the decisions one
+cycle after the release (``+DEC_DELAY=1``), ahead of flit 0. It passes on the design, and with
+M18 applied to a copy the header leaves 5 cycles after its release instead of 6, which the
+check flags (``dv/mutants/run.sh`` with ``MUTANT_IDS=M18``: killed). The M18 row now names
+ejc_dec_early as its test.
 
 M02 is proved with eqy (sby strategy, depth 4). The mutated register feeds only the head bit of
 the router output port's lookahead, so the job compares that lookahead as a receiver sees it,

@@ -27,7 +27,7 @@ ARGS_inj_b :=
 SEED_inj_b := 2
 
 # EJECTOR AND SEQUENCER
-TESTS += ejc_a ejc_b
+TESTS += ejc_a ejc_b ejc_dec_early
 BENCH_ejc_a := dv/tb/ejc/ejc.f
 TOP_ejc_a := tb_ejc
 ARGS_ejc_a :=
@@ -35,6 +35,9 @@ BENCH_ejc_b := dv/tb/ejc/ejc.f
 TOP_ejc_b := tb_ejc
 ARGS_ejc_b :=
 SEED_ejc_b := 2
+BENCH_ejc_dec_early := dv/tb/ejc/ejc.f
+TOP_ejc_dec_early := tb_ejc
+ARGS_ejc_dec_early := +DEC_DELAY=1
 
 # MODE AND NOTIFICATION
 TESTS += mode_a mode_b mode_random_state

@@ -28,6 +28,13 @@ module ejc_harness
   localparam int MeshX = (P == 4) ? 2 : 4;
   localparam int ReadAheadCycles = 12;
   localparam logic [31:0] EntryDefault = `EUF_RT_DEFAULT;
+  localparam int DecLineW = 4;
+
+  int dec_delay = `EUF_DEC_DELAY;  // cycles from a release to its decision
+  initial begin
+    void'($value$plusargs("DEC_DELAY=%d", dec_delay));
+    if (dec_delay < 1 || dec_delay > DecLineW) $fatal(1, "DEC_DELAY %0d out of 1 to %0d", dec_delay, DecLineW);
+  end
 
   typedef struct {
     int rabs;
@@ -72,7 +79,7 @@ module ejc_harness
   logic m_axis_tvalid;
   logic m_axis_tready;
   logic m_axis_tlast;
-  logic [`EUF_DEC_DELAY-1:0] dec_line;
+  logic [DecLineW-1:0] dec_line;
   logic eg_valid;
   logic eg_ready;
   logic [FLIT_W-1:0] eg_data;
@@ -144,7 +151,7 @@ module ejc_harness
       .rel_chan(rel_chan),
       .rel_rq(1'b0),
       .rel_zero(1'b0),
-      .dec_valid(dec_line[`EUF_DEC_DELAY-1]),
+      .dec_valid(dec_line[dec_delay-1]),
       .dec_flag(1'b0),
       .dec_gain(EntryDefault[`EUF_RT_GAIN_LSB+:`EUF_RT_GAIN_W]),
       .rd_valid(rd_valid),
@@ -165,9 +172,11 @@ module ejc_harness
   );
 
   // Decisions of unflagged blocks at unity gain, at the decision delay of the channel table.
+  // +DEC_DELAY=1 brings them a cycle early, ahead of the block's first flit, which the
+  // sequencer's contract allows and which leaves the header waiting for that flit alone.
   always_ff @(posedge clk) begin
     if (!rst_n) dec_line <= '0;
-    else dec_line <= {dec_line, rel_valid && rel_ready};
+    else dec_line <= {dec_line[DecLineW-2:0], rel_valid && rel_ready};
   end
 
   euf_requant #(
