@@ -1810,9 +1810,9 @@ Sample once by unit contracts (``dv/formal/sample_*.sby``)
 The property "every sample appears exactly once in its place, or is masked" is set up as a
 chain of unit contracts rather than checked on the whole array, where a bounded check of the
 2x2 array did not get past cycle 58 of the 280 it needed (section Depth, run time and what is
-left open). Of the six links, the router, injector and sequencer links are proved, the
-staging link is proved for its read answers only, the ejector link is not decided, and the
-ingress link is not written. Each link follows one tracked item, chosen by free constants,
+left open). Of the six links, the ingress, router, injector and sequencer links are proved,
+the staging link is proved for its read answers only, and the ejector link is not decided.
+Each link follows one tracked item, chosen by free constants,
 through one unit. A job assumes at the unit's inputs what the unit upstream guarantees, and
 asserts at its outputs what the unit downstream assumes. Every assumption of a job is also a
 concurrent assertion that runs in every top-level test, and an assumption about what a
@@ -1822,8 +1822,9 @@ below says which ones are.
 =========  ===========  =========================================  ================  ===============
 Link       Unit         Contract                                   Job               Status
 =========  ===========  =========================================  ================  ===============
-ingress    ``euf_ing``  a tracked beat goes to its staging word    none              not written
-                        position
+ingress    ``euf_ing``  a tracked sample goes to its bit in its    ``sample_ing``    proved
+                        staging word write, or its group's LATE,
+                        or an abort of its frame
 staging    ``euf_stg``  a cell write goes to exactly one read in   ``sample_stg``    read answers
                         its round, a counted drop or a flush;                        proved, the
                         every read is answered once, in order                        cell part not
@@ -1961,6 +1962,38 @@ Injector (``sample_inj<t>``)
   the payload flits picked, staged and sent, and the tracked payload bit) until its tail has
   left the decision stage. The injector's own helpers of the credit jobs are included.
 
+Ingress (``sample_ing``)
+  The harness ``euf_fml_sample_ing`` runs the ingress of tile 0 with every input free: the
+  stream (tvalid, tdata and tlast in every cycle), the configurations and the staging pointer.
+  The port clock and the unit clock are one clock, as with the unit's gate open. The job has
+  no environment assumption. The checker ``euf_ing_track_chk`` follows the port beats through
+  the unit's three input stages to the header decision, which it takes from the unit
+  (``h_accept``), and keeps its own frame position (channel and beat), lateness judgement and
+  expected outputs. It picks a frame by ``trk_pick`` at its header and tracks one sample of it,
+  chosen by free constants: antenna a, polarization q, time t, channel c and bit s. At 8+8 the
+  sample sits in beat 2t + a / 4 of its channel at bit 16(2(a mod 4) + q) + s, at 4+4 in beat t
+  at bit 8(2a + q) + s. It asserts:
+
+  * ``a_ing_write``: a staging write comes exactly one cycle after the fourth beat of a word
+    that is not dropped, with the group, timestamp tag, cell and word of the frame position;
+  * ``a_ing_announce``: a group is announced exactly one cycle after its first beat is
+    decided (unless that beat ends a short frame), with its group number;
+  * ``a_ing_late``: LATE comes two cycles after the first beat of a group that is older than
+    the pointer, and the rest of that group is dropped;
+  * ``a_ing_length`` and ``a_ing_abort``: a short or long frame raises the length error, and
+    a short frame or a link timeout in a frame aborts the write in progress;
+  * ``a_ing_accept``: an accepted header is a beat outside a frame with the sync word and the
+    tile's port number;
+  * ``a_ing_sample``: the write that carries the tracked sample's word holds the sample's bit
+    at bit 128(beat mod 4) + its bit in the beat;
+  * ``a_ing_sample_open``: the tracked sample leaves the open state only with that write, with
+    its group's LATE or with an abort of its frame.
+
+  The header checks themselves (timestamp against the round, gap, duplicate) are the unit's
+  decision here and are checked in simulation by the scoreboard and the error tests. The
+  helpers tie the checker's stages, frame state, position and lateness to the unit's
+  registers, and hold the tracked bit in the packing register until its word is written.
+
 Staging read answers (``sample_stg``)
   The harness ``euf_fml_sample_stg`` runs the staging of tile 0 with every input free, except
   that reads keep three idle cycles between them (``a_env_read_spacing``). The RAM is the
@@ -2065,9 +2098,10 @@ Upstream of the ejector the links compose as follows.
 So the ejector's ``a_env_cell_once`` is proved but for one step: that a round reads each
 channel offset j once. That holds when the active schedule table is a permutation, and
 simulation checks it with ``a_read_in_slot_order`` and ``a_active_is_permutation`` of
-``euf_inj_chk`` (the latter holds unless a table that is not a permutation was activated). From the ingress port to the staging's read the chain has no proof (the
-ingress link and the cell part of the staging link), so there the property rests on the SVA
-twins and the scoreboard.
+``euf_inj_chk`` (the latter holds unless a table that is not a permutation was activated).
+From the ingress port to the staging's write the ingress job proves the link. From the
+staging's write to its read the chain has no proof (the cell part of the staging link), so
+there the property rests on the SVA twins and the scoreboard.
 
 ================  =====  ========  ===========================================  =============
 Job               Depth  Time      Result                                       Test bugs
@@ -2076,6 +2110,7 @@ sample_seq        4      437 s     PASS, proved unbounded by k-induction        
 sample_once       1      1,700 s   not decided: the base case passes, and the   F2, FS2, FS3
                                    induction step had no answer when the
                                    limit stopped it
+sample_ing        4      13 s      PASS, proved unbounded by k-induction        FS13
 sample_stg        4      5 s       PASS, proved unbounded by k-induction        FS6
 sample_inj0       12     76 s      PASS, proved unbounded by k-induction        FS4
 sample_inj1       12     57 s      PASS, proved unbounded by k-induction        FS7
@@ -2102,6 +2137,11 @@ links jobs, and smaller depths were not tried for the injector. Cover runs of
 ``sample_rtr00`` and ``sample_inj0`` by hand (mode cover, outside ``make formal``) reach
 ``c_rtr_exit`` (the marked flit leaving) at cycle 4 and ``c_inj_payload`` (the tracked payload
 flit leaving) at cycle 6, so the tracked item does reach the outputs in both jobs.
+
+The ingress job was run the same way (13 s, one core, load average about 17). A cover run of
+it by hand at depth 24 reaches ``c_ing_sample`` (the tracked sample's word written) at step 9,
+``c_ing_sample_late`` (the sample dropped with its group's LATE) at step 7 and
+``c_ing_sample_abort`` (the sample dropped with an abort of its frame) at step 6.
 
 The ejector job was run twice to its end, each time with a limit of 1,700 s. With the
 checker's assertions clocked and depth 2, the base case passed within a minute and the
@@ -2485,9 +2525,8 @@ its place in ``make formal``. The drain job's runs are below.
   contracts.
 
 Left open on the whole array: the drain property beyond the first steps (no round closing in
-the array), and the sample property from the ingress port to the staging's read, whose unit
-links (the ingress and the cell part of the staging) are not written, and at the ejector, whose
-job is not decided (section Sample once by unit contracts). "At least once" is not
+the array), and the sample property from the staging's write to its read, whose unit link
+(the cell part of the staging) is not proved, and at the ejector, whose job is not decided (section Sample once by unit contracts). "At least once" is not
 claimed by the sample contracts: a block that is never released is not flagged by them, and
 release within the drain bound is the drain jobs' property.
 
@@ -2508,6 +2547,16 @@ top_silent, top_xeng_stall_reads, top_target1, top_target2, top_mode_walk_wide,
 top_mode_44_8_16_1k, top_mode_stall, top_mode_88_16_16_1k and top_window_reads). The whole
 ``make test`` was not run with them. On a copy with FS4 applied, top_e2e_2x2's bench flags
 ``a_inj_payload``.
+
+The ingress checker (``euf_ing_track_chk``) is bound into every ``euf_ing`` through the same
+two file lists and runs on the port clock. In simulation it tracks one sample of one frame at a
+time, drawn at random at the frame's header within the frame's format and channel count, and
+tracks again once that sample is written or dropped. On the RTL of this release, with it bound,
+smoke_2x2 (84 checks), smoke_4x4 (84), top_e2e_2x2 (116) and top_e2e (356) passed (seed 1).
+On a copy with FS13 applied, top_e2e_2x2 fails ``a_ing_sample`` once (tile 3) beside
+``a_sample_value`` of the sample checker and two scoreboard failures. smoke_2x2 passes on that
+copy, because the smoke bench drives no ingress beat, so there the checker sees only an idle
+port. The checker tracks one sample per frame at each port, a few per run.
 
 In simulation the router checker cannot mark a flit, and many flits legitimately carry the same
 content: tone data from the bench's ``rfi_tone`` hook gives every sample of a channel one value,
@@ -2637,6 +2686,8 @@ FS9   sample_inj3   as FS4                                                      
 FS10  sample_rtr10  as FS5                                                       caught
 FS11  sample_rtr01  as FS5                                                       caught
 FS12  sample_rtr11  as FS5                                                       caught
+FS13  sample_ing    the ingress swaps the two halves of the staging word it        caught
+                    writes
 ====  ============  ===========================================================  ==============
 
 F1, F3 and F4 were run by ``dv/formal/mutants.sh`` as bounded checks of 16 steps (16 cycles, as
@@ -2668,7 +2719,8 @@ fails ``trk_held_once`` at step 5 (70 s), as a VN1 flit loses its mark in the re
 FS6 fails ``a_stg_answer`` at step 5 (10 s). FS7 to FS9 fail ``trk_pay_kept`` at step 4 (6 to 7 s),
 and FS10 to FS12 fail ``trk_read`` at step 5 (62 to 66 s), the marked VN1 flit's read register
 losing its mark. The times include reading and preparing the
-design, and the machine ran other work beside them.
+design, and the machine ran other work beside them. FS13 was run the same way as a bounded
+check of 16 cycles and fails ``a_ing_sample`` at step 9 (21 s).
 
 After the DRAIN assumption was removed, F1, F3, F4 and F5 were run again, one row at a time, each
 by ``dv/formal/mutants.sh`` on a copy of the tree holding that row only. All four were caught:
