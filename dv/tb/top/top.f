@@ -28,6 +28,7 @@ dv/checkers/euf_ejc_track_chk.sv
 dv/checkers/euf_rtr_track_chk.sv
 dv/checkers/euf_inj_track_chk.sv
 dv/checkers/euf_ing_track_chk.sv
+dv/checkers/euf_stg_track_chk.sv
 dv/tb/top/euf_tb_pkg.sv
 dv/model/euf_ref_model.sv
 dv/tb/top/euf_scoreboard.sv

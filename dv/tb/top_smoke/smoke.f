@@ -25,4 +25,5 @@ dv/checkers/euf_ejc_track_chk.sv
 dv/checkers/euf_rtr_track_chk.sv
 dv/checkers/euf_inj_track_chk.sv
 dv/checkers/euf_ing_track_chk.sv
+dv/checkers/euf_stg_track_chk.sv
 dv/tb/top_smoke/tb_smoke.sv
