@@ -170,8 +170,9 @@ module euf_stg_track_chk (
   wire value_beat = trk_word_reg ? second_match_reg : hit_answer;
 
 `ifndef EUF_FORMAL
+  // The bit is drawn while nothing is tracked, so it is stable at the write that arms.
   always @(posedge clk) begin
-    if (arm) trk_bit <= 9'($urandom_range(WORD_W - 1));
+    if (!armed_reg && !arm) trk_bit <= 9'($urandom_range(WORD_W - 1));
   end
 `endif
 
