@@ -1825,10 +1825,10 @@ Link       Unit         Contract                                   Job          
 ingress    ``euf_ing``  a tracked sample goes to its bit in its    ``sample_ing``    proved
                         staging word write, or its group's LATE,
                         or an abort of its frame
-staging    ``euf_stg``  a cell write goes to exactly one read in   ``sample_stg``    read answers
-                        its round, a counted drop or a flush;                        proved, the
-                        every read is answered once, in order                        cell part not
-                                                                                     written
+staging    ``euf_stg``  a cell write goes to exactly one read in   ``sample_stg``,   read answers
+                        its round, a counted drop or a flush;      ``sample_stg      proved, the
+                        every read is answered once, in order      _cell``           cell part not
+                                                                                     decided
 injector   ``euf_inj``  a cell read from the staging goes into     ``sample_inj0``   proved at every
                         the flits of its packet, with the head     to ``3``          tile
                         fields that route it
@@ -2000,9 +2000,41 @@ Staging read answers (``sample_stg``)
   tracked-word model with its address and data left free, since no check reads the data. It asserts
   ``a_stg_answer``: each read is answered in the second cycle after its request, a hit as a
   first word and a last word in the next cycle and a miss as one beat marked last, and no beat
-  comes otherwise. The part of the staging contract that follows a written cell to its read or
-  its drop is not written, so the staging's slots, maps, refill and flushes are not covered by
-  a proof.
+  comes otherwise.
+
+Staging cells (``sample_stg_cell``)
+  The harness ``euf_fml_sample_stg_cell`` runs the staging of tile 0 (8 KB) with the
+  tracked-word RAM model, whose kept address is taken equal to the address that the tracked
+  word is written to. The inputs are free but for the assumptions of the checker
+  ``euf_stg_track_chk``, which describe the ingress word stream and the round starts:
+
+  * ``a_env_word_spacing``: words at least four cycles apart;
+  * ``a_env_word_order`` and ``a_env_cell_order``: word 1 right after word 0 of its cell, and a
+    cell right after the one before it in its group, with nothing else written between;
+  * ``a_env_first_announced``: the first word of a group three cycles after its announcement,
+    with no other announcement between;
+  * ``a_env_abort_alone``: no abort with a write;
+  * ``a_env_announce_between``: an announcement only between groups (after an abort or after
+    the last word of a group);
+  * ``a_env_start_at_pointer``: a round starts on the group that the pointer held in the cycle
+    before;
+  * ``a_env_read_spacing``: reads three idle cycles apart.
+
+  The checker tracks one word that the staging takes, picked by ``trk_pick``, and one bit of it
+  (a free constant). Once a round of its group has started after the write, it follows every
+  read of its cell to its answer, until the same word is taken again. It asserts:
+
+  * ``a_stg_cell_place``: a hit answer to a read of the tracked cell carries the tracked bit, in
+    the first beat for word 0 and in the second for word 1;
+  * ``a_stg_cell_once``: the tracked cell is answered as a hit at most once.
+
+  The helpers follow the slot table, its registered view and selects, the writer and the
+  refill, the freed positions of a release (distinct, one per read, none of them a cell not yet
+  read), the write buffer, and the tracked word in its slot's map or its refill's positions,
+  at a position no other live cell maps to, in the youngest buffered write to its address or
+  in the RAM. The job proves neither that the word is read nor that a lost word is counted,
+  only that it is never read twice or wrong. Drops and flushes are left to the scoreboard and
+  the staging tests.
 
 The assumptions of the sample jobs and where each is asserted:
 
@@ -2050,8 +2082,18 @@ VN1 destinations            VN1 requests and responses address tiles of   not pr
 (sample_inj)                the array                                     ``a_v1_req_in_array``,
                                                                           ``a_v1_rsp_in_array``
 ``a_env_read_spacing``      reads three idle cycles apart                 ``a_inj_read_spacing``
-(sample_stg)                                                              (``sample_inj<t>``,
-                                                                          ``euf_inj_track_chk``)
+(sample_stg,                                                              (``sample_inj<t>``,
+sample_stg_cell)                                                          ``euf_inj_track_chk``)
+word stream                 ``a_env_word_spacing``,                       not proved: they follow
+(sample_stg_cell)           ``a_env_word_order``, ``a_env_cell_order``,   from the write timing
+                            ``a_env_first_announced``,                    that ``a_ing_write`` and
+                            ``a_env_abort_alone`` and                     ``a_ing_announce``
+                            ``a_env_announce_between``                    (sample_ing) fix, by our
+                                                                          reasoning only, and no
+                                                                          job asserts them;
+                                                                          ``euf_stg_track_chk``
+``a_env_start_at_pointer``  a round starts on the group that the pointer  not proved;
+(sample_stg_cell)           held in the cycle before                      ``euf_stg_track_chk``
 round fits, flit order      as in the drain jobs                          ``a_round_fits``,
 (sample_once)                                                             ``a_head_on_closed_vc``,
                                                                           ``a_payload_on_open_vc``,
@@ -2077,6 +2119,16 @@ under assumptions that the ejector job states and that simulation checks.
 
 Upstream of the ejector the links compose as follows.
 
+* Ingress to staging. The ingress job proves that the tracked sample is written in its bit of
+  the word write with its group, tag, cell and word, or is dropped with its group's LATE or an
+  abort of its frame. The staging cell job takes any word that the staging accepts as its
+  tracked word, so it covers the write that carries the sample. It assumes the word stream of
+  the ingress (order, spacing, announcements), which by our reasoning follows from the write
+  timing that ``a_ing_write`` and ``a_ing_announce`` fix, but no job asserts it, and
+  ``euf_stg_track_chk`` checks it in the top-level tests.
+* Staging cell to read. Once ``sample_stg_cell`` is decided, the tracked word comes back on at
+  most one hit answer, in its place. That it comes back at all, or is counted as dropped, is
+  not proved.
 * Staging to injector. The injector jobs assume that the staging answers each open read once,
   in order, and ``sample_stg`` proves more: each read is answered two cycles after it, given the
   read spacing that the injector jobs prove (``a_inj_read_spacing``). Neither property depends
@@ -2112,6 +2164,9 @@ sample_once       1      1,700 s   not decided: the base case passes, and the   
                                    limit stopped it
 sample_ing        4      13 s      PASS, proved unbounded by k-induction        FS13
 sample_stg        4      5 s       PASS, proved unbounded by k-induction        FS6
+sample_stg_cell   2      1,340 s   not decided: the base case passes, and the   FS14
+                                   induction step had no answer when it was
+                                   stopped
 sample_inj0       12     76 s      PASS, proved unbounded by k-induction        FS4
 sample_inj1       12     57 s      PASS, proved unbounded by k-induction        FS7
 sample_inj2       12     57 s      PASS, proved unbounded by k-induction        FS8
@@ -2155,6 +2210,27 @@ cover run of the job, but the job is not decided, and ``make formal`` fails on i
 own, taken as proved by the tracked part) is the next step. Its layout half alone, at depth 2
 with the assertions clocked, had not finished after 9 minutes when it was stopped, and it was
 not run with the assertions immediate.
+
+The staging cell job is not decided. A cover run of its harness at depth 30 left
+``c_stg_cell_read`` (a hit answer to a read of the tracked cell) unreached, because a slot is
+released only once its group is complete, and the 32 words of a group at one word per four
+cycles take 125 cycles. ``dv/formal/cover/sample_stg_cell_read.sby`` runs the same harness
+inside a wrapper that narrows the inputs (no reset after the first cycle, one group and
+timestamp, no abort, flush or halt), which only removes behaviour, and reaches the cover at
+step 131 in 305 s: the tracked word is the first of its group, written at cycle 4, the group
+closes at cycle 128, its round starts and its cell is read at cycle 129 and the hit answer
+comes at cycle 131. The same cover without the narrowing was still in the solver at step 125
+after five minutes and was stopped. The proof was then tried in two ways, by hand and each
+stopped:
+
+* k-induction at depth 2 (smtbmc with yices, the form in ``make formal``): the base case
+  passed in 7 s, and the induction step had no answer after 1,350 s;
+* PDR (abc pdr), with the undefined bits of out-of-range selects made free values, which only
+  adds behaviour: frame 6 after 315 s. An earlier PDR run without that step ended in an error
+  on those bits.
+
+``make formal`` fails on the job. The next step would be a split like that of the drain jobs,
+with the slot table helpers in a job of their own.
 
 Drain bound (``dv/formal/drain_*.sby``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2552,11 +2628,25 @@ The ingress checker (``euf_ing_track_chk``) is bound into every ``euf_ing`` thro
 two file lists and runs on the port clock. In simulation it tracks one sample of one frame at a
 time, drawn at random at the frame's header within the frame's format and channel count, and
 tracks again once that sample is written or dropped. On the RTL of this release, with it bound,
-smoke_2x2 (84 checks), smoke_4x4 (84), top_e2e_2x2 (116) and top_e2e (356) passed (seed 1).
-On a copy with FS13 applied, top_e2e_2x2 fails ``a_ing_sample`` once (tile 3) beside
+smoke_2x2 (84 checks), smoke_4x4 (84), top_e2e_2x2 (116), top_e2e (356), top_hdr_short
+(1,163) and top_hdr_long (1,163) passed (seed 1). On a copy with FS13 applied, top_e2e_2x2 fails ``a_ing_sample`` once (tile 3) beside
 ``a_sample_value`` of the sample checker and two scoreboard failures. smoke_2x2 passes on that
 copy, because the smoke bench drives no ingress beat, so there the checker sees only an idle
 port. The checker tracks one sample per frame at each port, a few per run.
+
+The staging cell checker (``euf_stg_track_chk``) is bound into every ``euf_tile`` through the
+same two file lists and runs on the tile's clock, which is never gated, since the pointer
+moves while the staging clock is off. It asserts the two properties of the staging cell job
+and its eight assumptions. In simulation it tracks one word at a time, picked at random among
+the words that the staging takes, with a bit drawn while nothing is tracked, and tracks again
+once the word has been read or 511 cycles have passed. Its first form drew the bit at the
+write that armed it, so it recorded the bit drawn before, and ``a_stg_cell_place`` failed 329
+times in top_e2e_2x2 while the scoreboard passed. With the draw moved before the write, these
+passed (seed 1) with both new checkers bound: smoke_2x2 (84 checks), smoke_4x4 (84),
+top_e2e_2x2 (116), top_errors (116), top_dead (62) and top_reset (100). No assumption of the
+staging cell job failed in them. On a copy with FS14 applied, top_e2e_2x2 fails
+``a_stg_cell_place`` 351 times beside ``a_sample_value`` and two scoreboard failures, so the
+checker does follow words to their hit reads in simulation.
 
 In simulation the router checker cannot mark a flit, and many flits legitimately carry the same
 content: tone data from the bench's ``rfi_tone`` hook gives every sample of a channel one value,
@@ -2688,6 +2778,8 @@ FS11  sample_rtr01  as FS5                                                      
 FS12  sample_rtr11  as FS5                                                       caught
 FS13  sample_ing    the ingress swaps the two halves of the staging word it        caught
                     writes
+FS14  sample_stg    the staging's RAM port rotates the write data by one bit       caught by a
+      _cell                                                                        helper
 ====  ============  ===========================================================  ==============
 
 F1, F3 and F4 were run by ``dv/formal/mutants.sh`` as bounded checks of 16 steps (16 cycles, as
@@ -2720,7 +2812,11 @@ FS6 fails ``a_stg_answer`` at step 5 (10 s). FS7 to FS9 fail ``trk_pay_kept`` at
 and FS10 to FS12 fail ``trk_read`` at step 5 (62 to 66 s), the marked VN1 flit's read register
 losing its mark. The times include reading and preparing the
 design, and the machine ran other work beside them. FS13 was run the same way as a bounded
-check of 16 cycles and fails ``a_ing_sample`` at step 9 (21 s).
+check of 16 cycles and fails ``a_ing_sample`` at step 9 (21 s). FS14 was run the same way as a
+bounded check of 12 cycles and fails the helper ``h_trk_ram`` (the tracked bit in the RAM word)
+at step 6 (64 s). A read of the word, where ``a_stg_cell_place`` would see the fault, needs
+about 130 cycles (section Sample once by unit contracts), so the property itself is not shown
+failing on it, and since the job is not decided the helper is not proved either.
 
 After the DRAIN assumption was removed, F1, F3, F4 and F5 were run again, one row at a time, each
 by ``dv/formal/mutants.sh`` on a copy of the tree holding that row only. All four were caught:
@@ -2765,12 +2861,16 @@ Known issues
   ``make formal`` fails on it. The whole-array drain bound is composed from the unit contracts
   and the order job, with the assumptions of the unit jobs checked only in simulation (section
   Whole-array drain bound).
-* The sample property is proved only for its last link, the sequencer (section Sample once by
-  unit contracts). The ejector link, sample_once, is not decided: its base case passes and its
-  induction step had no answer within 1,700 s in two attempts, so ``make formal`` fails on it.
-  The ingress, staging, injector and router links are not written, so from the ingress port to
-  the sequencer's ring the property rests on the SVA twins and the scoreboard, and
-  ``a_env_cell_once``, which the ejector link assumes, is checked only in simulation.
+* The sample property is proved by unit contracts for the ingress, injector, router and
+  sequencer links and for the staging's read answers (section Sample once by unit contracts).
+  Two links are not decided, so ``make formal`` fails on both. The ejector link, sample_once:
+  its base case passes and its induction step had no answer within 1,700 s in two attempts.
+  The staging's cell link, sample_stg_cell: its cover is reached at step 131, its base case
+  passes, its induction step had no answer after 1,350 s and PDR reached frame 6 in 315 s.
+  From the staging's write to its read and at the ejector the property rests on the SVA twins
+  and the scoreboard. That a round reads each channel offset once, the one step of
+  ``a_env_cell_once`` that no job proves, and the ingress word stream and round starts that
+  the staging cell job assumes are checked only in simulation.
 * top_rfi_latency fails. Its two 4+4 runs expect the header 6 cycles after the release, but a
   4+4 header waits for min(S, 6) flits of its block, and the interface specification (section
   RFI flagging and requantization, Timing) gives 5 + min(S, 6) cycles, 9 at the test's S = 4.
