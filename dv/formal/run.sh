@@ -17,7 +17,7 @@ work=$(cd "$work" && pwd)
 if [ $# -eq 0 ]; then
     set -- "$here"/*.sby
 fi
-[ -e "$1" ] || { echo "formal: no job found"; exit 1; }
+[ -e "$1" ] || [ "$1" = "--one" ] || { echo "formal: no job found"; exit 1; }
 
 # ONE JOB
 # A bounded job (mode bmc) must state its depth on a line "# bounded: ...", and passes only as
@@ -54,20 +54,14 @@ run_one() {
 }
 
 # ALL JOBS
+# A job starts as soon as any running job ends, so a long job holds one slot only.
+if [ "${1:-}" = "--one" ]; then
+    run_one "$2" >> "$work/results.tsv"
+    exit 0
+fi
 results="$work/results.tsv"
 : > "$results"
-for f in "$@"; do echo "$f"; done | {
-    running=0
-    while read -r f; do
-        run_one "$f" >> "$results" &
-        running=$((running + 1))
-        if [ "$running" -ge "$jobs" ]; then
-            wait
-            running=0
-        fi
-    done
-    wait
-}
+printf '%s\n' "$@" | xargs -P "$jobs" -n 1 "$here/run.sh" "$work" --one
 
 sort "$results"
 total=$(grep -cE "	(PASS|FAIL)	" "$results")
