@@ -1,7 +1,10 @@
 // Bound checker of a tracked staging cell write: its word comes back on at most one hit read.
 `include "euf_defs.vh"
 
-module euf_stg_track_chk (
+module euf_stg_track_chk #(
+    // The ingress job asserts the word stream that the staging job assumes.
+    parameter bit ENV_ASSERT = 1'b0
+) (
     input logic                       clk,
     input logic                       rst_n,
     input logic                       ing_wr_valid,
@@ -231,14 +234,32 @@ module euf_stg_track_chk (
   wire once_bad = hit_answer && hit_seen_reg;
 
 `ifdef EUF_FORMAL
+  if (ENV_ASSERT) begin : gen_stream_proved
+    always @(*) begin
+      if (rst_n) begin
+        a_env_word_spacing : assert (!env_spacing_bad);
+        a_env_word_order : assert (!env_word_bad);
+        a_env_cell_order : assert (!env_cell_bad);
+        a_env_first_announced : assert (!env_first_bad);
+        a_env_abort_alone : assert (!env_abort_bad);
+        a_env_announce_between : assert (!env_announce_bad);
+      end
+    end
+  end else begin : gen_stream_assumed
+    always @(*) begin
+      if (rst_n) begin
+        a_env_word_spacing : assume (!env_spacing_bad);
+        a_env_word_order : assume (!env_word_bad);
+        a_env_cell_order : assume (!env_cell_bad);
+        a_env_first_announced : assume (!env_first_bad);
+        a_env_abort_alone : assume (!env_abort_bad);
+        a_env_announce_between : assume (!env_announce_bad);
+      end
+    end
+  end
+
   always @(*) begin
     if (rst_n) begin
-      a_env_word_spacing : assume (!env_spacing_bad);
-      a_env_word_order : assume (!env_word_bad);
-      a_env_cell_order : assume (!env_cell_bad);
-      a_env_first_announced : assume (!env_first_bad);
-      a_env_abort_alone : assume (!env_abort_bad);
-      a_env_announce_between : assume (!env_announce_bad);
       a_env_start_at_pointer : assume (!env_start_bad);
       a_env_read_spacing : assume (!env_read_bad);
       a_stg_cell_place : assert (!place_bad);

@@ -149,6 +149,41 @@ module euf_fml_sample_ing (
       .fml_sub(trk_sub)
   );
 
+  // STAGING WORD STREAM
+  // The word stream that the staging cell job assumes, asserted here on the unit's outputs.
+  // The checker's reads and round starts are tied off, so it tracks nothing.
+  euf_stg_track_chk #(
+      .ENV_ASSERT(1'b1)
+  ) u_stream (
+      .clk(clk),
+      .rst_n(rst_n_reg),
+      .ing_wr_valid(ing_wr_valid),
+      .ing_wr_data(ing_wr_data),
+      .ing_wr_group(ing_wr_group),
+      .ing_wr_tag(ing_wr_tag),
+      .ing_wr_cell(ing_wr_cell),
+      .ing_wr_word(ing_wr_word),
+      .ing_wr_abort(ing_wr_abort),
+      .ing_nx_valid(ing_nx_valid),
+      .ing_nx_group(ing_nx_group),
+      .ptr_ts(ptr_ts),
+      .ptr_group(ptr_group),
+      .rnd_start(1'b0),
+      .rnd_ts('0),
+      .rnd_group('0),
+      .stg_rd_req(1'b0),
+      .stg_rd_group('0),
+      .stg_rd_ts('0),
+      .stg_rd_cell('0),
+      .stg_rsp_valid(1'b0),
+      .stg_rsp_hit(1'b0),
+      .stg_rsp_last(1'b0),
+      .stg_rsp_data('0),
+      .taken(1'b0),
+      .fml_pick(1'b0),
+      .fml_bit('0)
+  );
+
   // HELPERS
   // Each is an assertion of this job. The checker's beats and frame follow the unit's input
   // stages and frame state, and the tracked bit waits in the packing register for its word.
@@ -167,6 +202,44 @@ module euf_fml_sample_ing (
   wire trk_waiting = u_chk.trk_frame_reg && (u_chk.trk_state_reg == 2'd1)
       && (u_chk.chan_reg == trk_chan) && (u_chk.beat_reg[2] == u_chk.trk_beat[2])
       && (u_chk.beat_reg[1:0] > u_chk.trk_beat[1:0]);
+
+  // The word stream follows the checker's position: the last word written is the word before
+  // the one in progress, a group boundary follows the last word of a group, and the first word
+  // of a group waits for its announcement to age.
+  wire [CELL_W:0] cur_word = {u_chk.chan_reg[CELL_W-1:0], u_chk.beat_reg[2]};
+  wire [`EUF_GROUP_W-1:0] cur_group = u_chk.chan_reg[`EUF_CHAN_W-1:CELL_W];
+  wire in_group = chk_frame && !u_chk.late_judged_reg && (cur_word != '0);
+  wire [CELL_W:0] exp_word = {u_chk.exp_cell_reg, u_chk.exp_word_reg};
+  wire [CELL_W:0] last_word = {u_stream.last_cell_reg, u_stream.last_word_reg};
+  wire first_wait = chk_frame && !u_chk.late_judged_reg && (cur_word == '0)
+      && (u_chk.beat_reg[1:0] != 2'd0);
+
+  always @(*) begin
+    if (live) begin
+      h_stream_hist : assert ((!u_chk.exp_wr_reg || u_chk.beat_reg[1:0] == 2'd0)
+          && (!u_stream.wr_hist_reg[0] || u_chk.beat_reg[1:0] <= 2'd1)
+          && (!u_stream.wr_hist_reg[1] || u_chk.beat_reg[1:0] <= 2'd2));
+      h_stream_age : assert (!u_stream.nx_open_reg || u_stream.nx_age_reg != 2'd0);
+      if (u_stream.last_valid_reg && !u_chk.exp_wr_reg) begin
+        h_stream_last : assert (u_stream.last_group_reg == u_chk.exp_group_reg
+            && u_stream.last_tag_reg == u_chk.exp_tag_reg && last_word == exp_word);
+      end
+      if (in_group) begin
+        h_stream_pos : assert (u_chk.exp_group_reg == cur_group
+            && u_chk.exp_tag_reg == u_chk.frame_ts_reg[`EUF_STG_TAG_W-1:0]
+            && exp_word == cur_word - 1'b1 && (u_stream.last_valid_reg || u_chk.exp_wr_reg));
+      end
+      if (u_stream.last_valid_reg && !u_chk.exp_wr_reg && !in_group && !ing_wr_abort) begin
+        h_stream_boundary : assert (last_word == '1);
+      end
+      if (first_wait) begin
+        h_stream_announce : assert (ing_nx_valid ? (u_chk.beat_reg[1:0] <= 2'd2
+            && ing_nx_group == cur_group) : (u_stream.nx_open_reg
+            && u_stream.nx_group_reg == cur_group
+            && {1'b0, u_stream.nx_age_reg} + 3'd1 >= {1'b0, u_chk.beat_reg[1:0]}));
+      end
+    end
+  end
 
   for (genvar k = 0; k < 3; k++) begin : gen_stage
     always @(*) begin
