@@ -264,7 +264,9 @@ module euf_stg_track_chk #(
       a_env_read_spacing : assume (!env_read_bad);
       a_stg_cell_place : assert (!place_bad);
       a_stg_cell_once : assert (!once_bad);
-      c_stg_cell_read : cover (value_beat);
+      if (!ENV_ASSERT) begin
+        c_stg_cell_read : cover (value_beat);
+      end
     end
   end
 `else
