@@ -1380,8 +1380,9 @@ run in Verilator.
 Formal proofs
 -------------
 
-``make formal`` runs every job file in ``dv/formal`` in parallel, one per core at most, and
-passes only if each job ends PASS. An undecided proof, an error or a job that runs past
+``make formal`` runs every job file in ``dv/formal`` in parallel, one per core at most or
+``FORMAL_JOBS`` at once, starting each job as soon as a slot is free, and passes only if each
+job ends PASS. An undecided proof, an error or a job that runs past
 ``FORMAL_TIMEOUT`` (1,800 s by default) fails. A bounded job must state its depth on a
 ``# bounded:`` line of its file and passes only as a completed check of that depth. The
 results go to ``build/formal/results.tsv``.
@@ -1989,10 +1990,15 @@ Ingress (``sample_ing``)
   * ``a_ing_sample_open``: the tracked sample leaves the open state only with that write, with
     its group's LATE or with an abort of its frame.
 
-  The header checks themselves (timestamp against the round, gap, duplicate) are the unit's
-  decision here and are checked in simulation by the scoreboard and the error tests. The
-  helpers tie the checker's stages, frame state, position and lateness to the unit's
-  registers, and hold the tracked bit in the packing register until its word is written.
+  The harness also binds the staging cell checker to the unit's outputs with its reads and
+  round starts tied off and ``ENV_ASSERT`` set, so the six word-stream assumptions of the
+  staging cell job (``a_env_word_spacing`` to ``a_env_announce_between``) are assertions of
+  this job. The header checks themselves (timestamp against the round, gap, duplicate) are the
+  unit's decision here and are checked in simulation by the scoreboard and the error tests.
+  The helpers tie the checker's stages, frame state, position and lateness to the unit's
+  registers, hold the tracked bit in the packing register until its word is written, and tie
+  the word stream's history (last word, write spacing, announcement age) to the checker's
+  position.
 
 Staging read answers (``sample_stg``)
   The harness ``euf_fml_sample_stg`` runs the staging of tile 0 with every input free, except
@@ -2084,14 +2090,11 @@ VN1 destinations            VN1 requests and responses address tiles of   not pr
 ``a_env_read_spacing``      reads three idle cycles apart                 ``a_inj_read_spacing``
 (sample_stg,                                                              (``sample_inj<t>``,
 sample_stg_cell)                                                          ``euf_inj_track_chk``)
-word stream                 ``a_env_word_spacing``,                       not proved: they follow
-(sample_stg_cell)           ``a_env_word_order``, ``a_env_cell_order``,   from the write timing
-                            ``a_env_first_announced``,                    that ``a_ing_write`` and
-                            ``a_env_abort_alone`` and                     ``a_ing_announce``
-                            ``a_env_announce_between``                    (sample_ing) fix, by our
-                                                                          reasoning only, and no
-                                                                          job asserts them;
-                                                                          ``euf_stg_track_chk``
+word stream                 ``a_env_word_spacing``,                       the same six assertions
+(sample_stg_cell)           ``a_env_word_order``, ``a_env_cell_order``,   (sample_ing);
+                            ``a_env_first_announced``,                    ``euf_stg_track_chk``
+                            ``a_env_abort_alone`` and
+                            ``a_env_announce_between``
 ``a_env_start_at_pointer``  a round starts on the group that the pointer  not proved;
 (sample_stg_cell)           held in the cycle before                      ``euf_stg_track_chk``
 round fits, flit order      as in the drain jobs                          ``a_round_fits``,
@@ -2123,9 +2126,10 @@ Upstream of the ejector the links compose as follows.
   the word write with its group, tag, cell and word, or is dropped with its group's LATE or an
   abort of its frame. The staging cell job takes any word that the staging accepts as its
   tracked word, so it covers the write that carries the sample. It assumes the word stream of
-  the ingress (order, spacing, announcements), which by our reasoning follows from the write
-  timing that ``a_ing_write`` and ``a_ing_announce`` fix, but no job asserts it, and
-  ``euf_stg_track_chk`` checks it in the top-level tests.
+  the ingress (order, spacing, announcements), and the ingress job asserts the same six
+  properties on the unit's outputs, from the same checker code. Both sides register their
+  outputs, so the two compose by induction over the cycles. The ingress job has no
+  assumption, so this link rests on no other job.
 * Staging cell to read. Once ``sample_stg_cell`` is decided, the tracked word comes back on at
   most one hit answer, in its place. That it comes back at all, or is counted as dropped, is
   not proved.
@@ -2219,7 +2223,9 @@ inside a wrapper that narrows the inputs (no reset after the first cycle, one gr
 timestamp, no abort, flush or halt), which only removes behaviour, and reaches the cover at
 step 131 in 305 s: the tracked word is the first of its group, written at cycle 4, the group
 closes at cycle 128, its round starts and its cell is read at cycle 129 and the hit answer
-comes at cycle 131. The same cover without the narrowing was still in the solver at step 125
+comes at cycle 131. That job file sits in a folder of its own, so ``make formal`` does not run
+it, and is run by hand (``sby -f sample_stg_cell_read.sby`` in ``dv/formal/cover``). It checks
+no step before 131, to save time. The same cover without the narrowing was still in the solver at step 125
 after five minutes and was stopped. The proof was then tried in two ways, by hand and each
 stopped:
 
@@ -2643,8 +2649,10 @@ once the word has been read or 511 cycles have passed. Its first form drew the b
 write that armed it, so it recorded the bit drawn before, and ``a_stg_cell_place`` failed 329
 times in top_e2e_2x2 while the scoreboard passed. With the draw moved before the write, these
 passed (seed 1) with both new checkers bound: smoke_2x2 (84 checks), smoke_4x4 (84),
-top_e2e_2x2 (116), top_errors (116), top_dead (62) and top_reset (100). No assumption of the
-staging cell job failed in them. On a copy with FS14 applied, top_e2e_2x2 fails
+top_e2e_2x2 (116), top_errors (116), top_dead (62), top_reset (100), top_late_groups (1,137)
+and top_e2e (356). No assumption of the staging cell job failed in them. smoke_2x2 and
+top_e2e_2x2 passed again once the checker took its ``ENV_ASSERT`` parameter, which changes
+nothing in simulation. On a copy with FS14 applied, top_e2e_2x2 fails
 ``a_stg_cell_place`` 351 times beside ``a_sample_value`` and two scoreboard failures, so the
 checker does follow words to their hit reads in simulation.
 
@@ -2812,7 +2820,8 @@ FS6 fails ``a_stg_answer`` at step 5 (10 s). FS7 to FS9 fail ``trk_pay_kept`` at
 and FS10 to FS12 fail ``trk_read`` at step 5 (62 to 66 s), the marked VN1 flit's read register
 losing its mark. The times include reading and preparing the
 design, and the machine ran other work beside them. FS13 was run the same way as a bounded
-check of 16 cycles and fails ``a_ing_sample`` at step 9 (21 s). FS14 was run the same way as a
+check of 16 cycles and fails ``a_ing_sample`` at step 9 (21 s), and again at step 9 (212 s, on
+three cores shared with other runs) once the job asserted the word stream as well. FS14 was run the same way as a
 bounded check of 12 cycles and fails the helper ``h_trk_ram`` (the tracked bit in the RAM word)
 at step 6 (64 s). A read of the word, where ``a_stg_cell_place`` would see the fault, needs
 about 130 cycles (section Sample once by unit contracts), so the property itself is not shown
@@ -2869,8 +2878,8 @@ Known issues
   passes, its induction step had no answer after 1,350 s and PDR reached frame 6 in 315 s.
   From the staging's write to its read and at the ejector the property rests on the SVA twins
   and the scoreboard. That a round reads each channel offset once, the one step of
-  ``a_env_cell_once`` that no job proves, and the ingress word stream and round starts that
-  the staging cell job assumes are checked only in simulation.
+  ``a_env_cell_once`` that no job proves, and the round starts that the staging cell job
+  assumes (``a_env_start_at_pointer``) are checked only in simulation.
 * top_rfi_latency fails. Its two 4+4 runs expect the header 6 cycles after the release, but a
   4+4 header waits for min(S, 6) flits of its block, and the interface specification (section
   RFI flagging and requantization, Timing) gives 5 + min(S, 6) cycles, 9 at the test's S = 4.
