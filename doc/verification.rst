@@ -1387,6 +1387,14 @@ job ends PASS. An undecided proof, an error or a job that runs past
 ``# bounded:`` line of its file and passes only as a completed check of that depth. The
 results go to ``build/formal/results.tsv``.
 
+One full run on the RTL of this release (``FORMAL_JOBS=3 make formal``, three jobs at once,
+held to three cores of this machine while other work ran beside it) took 4,569 s. 40 of its
+43 jobs passed. Three failed. drain_seq and sample_stg_cell were stopped by
+``FORMAL_TIMEOUT`` at 1,800 s with no answer from the induction step. sample_once ended after
+8 s on a counterexample to induction at the helper ``h_full_unreleased`` of its harness, with
+the base case passing, where runs on older RTL had waited 1,700 s for the induction step. We
+did not analyse that counterexample. The README lists the times of the other jobs in that run.
+
 Every job proves properties of ``euf_top`` at 2x2 with 8 KB staging (``STG_BYTES`` = 8192,
 the smallest the specification allows), 1,024 channels and 256-bit flits, with the RAMs as
 their simulation models. The harness ``dv/formal/euf_formal_top.sv`` wraps the array, and a
@@ -2221,7 +2229,7 @@ released only once its group is complete, and the 32 words of a group at one wor
 cycles take 125 cycles. ``dv/formal/cover/sample_stg_cell_read.sby`` runs the same harness
 inside a wrapper that narrows the inputs (no reset after the first cycle, one group and
 timestamp, no abort, flush or halt), which only removes behaviour, and reaches the cover at
-step 131 in 305 s: the tracked word is the first of its group, written at cycle 4, the group
+step 131 in 305 s (357 s in a second run, on three cores shared with other runs): the tracked word is the first of its group, written at cycle 4, the group
 closes at cycle 128, its round starts and its cell is read at cycle 129 and the hit answer
 comes at cycle 131. That job file sits in a folder of its own, so ``make formal`` does not run
 it, and is run by hand (``sby -f sample_stg_cell_read.sby`` in ``dv/formal/cover``). It checks
@@ -2873,9 +2881,12 @@ Known issues
 * The sample property is proved by unit contracts for the ingress, injector, router and
   sequencer links and for the staging's read answers (section Sample once by unit contracts).
   Two links are not decided, so ``make formal`` fails on both. The ejector link, sample_once:
-  its base case passes and its induction step had no answer within 1,700 s in two attempts.
+  its base case passes, and on the RTL of this release its induction step fails at once on
+  the helper ``h_full_unreleased`` (on older RTL it had no answer within 1,700 s in two
+  attempts).
   The staging's cell link, sample_stg_cell: its cover is reached at step 131, its base case
-  passes, its induction step had no answer after 1,350 s and PDR reached frame 6 in 315 s.
+  passes, its induction step had no answer after 1,350 s by hand and 1,800 s in ``make
+  formal``, and PDR reached frame 6 in 315 s.
   From the staging's write to its read and at the ejector the property rests on the SVA twins
   and the scoreboard. That a round reads each channel offset once, the one step of
   ``a_env_cell_once`` that no job proves, and the round starts that the staging cell job

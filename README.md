@@ -169,10 +169,10 @@ the full tables. Every figure below is of the RTL of this release.
 | mutants | 39 deliberate test bugs: 38 killed by their tests and 1 (M02) waived as proved equivalent, in the two-core CI run on the RTL of this release; M15 left the table with the staging fixes, its line gone | `make mutants` |
 | functional coverage | 88 of 88 bins hit over the 130 logs of the two-core CI run on the RTL of this release (`doc/verification.rst`, section Functional coverage) | `make fcov` |
 | line and branch coverage | 100% of lines and branches in every unit with the exclusions, over 129 of the 130 tests then in the suite, all run in Verilator on the RTL of this release (table below) | `make coverage` |
-| formal, order | proved unbounded by k-induction on the RTL of this release in 278 s (same notification vector at every tile in every decision phase, same active configuration and round) | `make formal` |
-| formal, credits | proved by units and links on the 2x2 build: the link contract at every injector, ejector, tile target and router (16 jobs, k-induction, 1 to 64 s each on the RTL of this release); flit conservation inside each router (4 jobs) not decided | `make formal` |
+| formal, order | proved unbounded by k-induction on the RTL of this release (same notification vector at every tile in every decision phase, same active configuration and round), 1,350 s in the full `make formal` run of Known issues | `make formal` |
+| formal, credits | proved by units and links on the 2x2 build by k-induction: the link contract at every injector, ejector, tile target and router and at the control block (17 jobs, 5 to 386 s each), and flit conservation inside each router (4 jobs, 72 to 239 s), in the full `make formal` run of Known issues | `make formal` |
 | formal, drain bound | the ejector's release bound proved unbounded on one tile's egress side by five k-induction jobs with DRAIN free in every cycle and every other assumption asserted in every top-level test; the sequencer's own bound (drain_seq) not decided; the whole-array bound composed in `doc/verification.rst` | `make formal` |
-| formal, sample once | unit contracts: the sequencer link proved unbounded (147 s on this release's RTL); the ejector link not decided within 1,700 s; the ingress, staging, injector and router links not written; the SVA twin and the contract checkers run in every top-level test | `make formal` |
+| formal, sample once | unit contracts, one tracked item per unit, proved unbounded by k-induction in the full `make formal` run of Known issues: the ingress link with the word stream that the staging assumes (15 s), the staging's read answers (4 s), the injector link at every tile (56 to 107 s), the router link at every router (231 to 415 s) and the sequencer link (355 s); the staging's cell link (sample_stg_cell) and the ejector link (sample_once) not decided; the contract checkers run in every top-level test | `make formal` |
 | protocol models | the barrier model passes its six scenarios and the router model passes with the hold of buffered heads, and the rejected rules of both show their counterexamples | `make model` |
 
 The line and branch figures come from one `make coverage` run on the RTL of this release, with
@@ -214,16 +214,19 @@ logic is not measured by these figures.
   and 96 minutes in all (5,749 s) with the mutants, 38 killed and M02 waived. The full-size tests and the mutants' own lint and builds dominate. This is the
   second attempt at that aim, after the builds were made once per bench and the top bench made
   cheaper, and the miss stands at this figure.
-- `make formal` fails, and it is not part of CI. Six of its 30 jobs are not decided: the four
-  router flit-count jobs (induction at depth 2 ran past six minutes, a bounded check reached 8
-  cycles in 140 s), the sequencer's drain bound drain_seq (PDR reached frame 44 in 1,800 s) and
-  the ejector link of the sample chain (no answer from the induction step within 1,700 s, base
-  case passes). The ingress, staging, injector and router links of the sample chain have no job,
-  so from the ingress port to the ejector the sample property rests on the SVA twins and the
-  scoreboard. No job proves the receiver side of VN1 VC1 at the local output. The deliberate
-  test bug FS2 of the ejector link is shown caught only by a run with the bit-level engine by
-  hand. The unit proofs run at FLIT_W = 64 on the 2x2 build, with reduced environments
-  that `doc/verification.rst` lists.
+- `make formal` fails, and it is not part of CI. One run with `FORMAL_JOBS=3` (three jobs at
+  once on three cores, beside other work) took 4,569 s, and 40 of its 43 jobs passed. Three
+  are not decided: the sequencer's drain bound drain_seq (stopped at 1,800 s, PDR reached frame
+  44 in an earlier run), the staging's cell link sample_stg_cell (stopped at 1,800 s, base case
+  passes, PDR reached frame 6 in 315 s by hand, its cover reached at step 131) and the
+  ejector link sample_once (its induction step fails at once on the helper
+  h_full_unreleased on the RTL of this release, base case passes, not analysed). From the
+  staging's write to its read and at the ejector the sample property rests on the checkers and
+  the scoreboard. No job proves the receiver side of VN1 VC1 at the local output, and none
+  proves that the round starts at the pointer, which the staging cell job assumes. The
+  deliberate test bug FS2 of the ejector link is shown caught only by a run with the bit-level
+  engine by hand, and FS14 of the staging cell link only by a helper. The unit proofs run at
+  FLIT_W = 64 on the 2x2 build, with reduced environments that `doc/verification.rst` lists.
 - The 4x4 array is synthesized but not laid out, so its margin after layout is not known. The
   2x2 synthesis of the same RTL misses the clock by up to 33.9 ps on 23 staging endpoints with
   ideal clocks, which the layout repairs there, and the synthesis figures of this flow have
