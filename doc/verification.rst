@@ -2205,7 +2205,9 @@ links jobs, and smaller depths were not tried for the injector. Cover runs of
 ``c_rtr_exit`` (the marked flit leaving) at cycle 4 and ``c_inj_payload`` (the tracked payload
 flit leaving) at cycle 6, so the tracked item does reach the outputs in both jobs.
 
-The ingress job was run the same way (13 s, one core, load average about 17). A cover run of
+The ingress job was run the same way (13 s, one core, load average about 17) before it took
+the word-stream assertions, and with them it passed in 15 s in the full run (section Formal
+proofs). A cover run of
 it by hand at depth 24 reaches ``c_ing_sample`` (the tracked sample's word written) at step 9,
 ``c_ing_sample_late`` (the sample dropped with its group's LATE) at step 7 and
 ``c_ing_sample_abort`` (the sample dropped with an abort of its frame) at step 6.
