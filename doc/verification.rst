@@ -1663,11 +1663,20 @@ in the 2x2 run ``euf_rtr``).
 Formal proofs
 -------------
 
-``make formal`` runs every job file in ``dv/formal`` in parallel, one per core at most, and
-passes only if each job ends PASS. An undecided proof, an error or a job that runs past
+``make formal`` runs every job file in ``dv/formal`` in parallel, one per core at most or
+``FORMAL_JOBS`` at once, starting each job as soon as a slot is free, and passes only if each
+job ends PASS. An undecided proof, an error or a job that runs past
 ``FORMAL_TIMEOUT`` (1,800 s by default) fails. A bounded job must state its depth on a
 ``# bounded:`` line of its file and passes only as a completed check of that depth. The
 results go to ``build/formal/results.tsv``.
+
+One full run on the RTL of this release (``FORMAL_JOBS=3 make formal``, three jobs at once,
+held to three cores of this machine while other work ran beside it) took 4,569 s. 40 of its
+43 jobs passed. Three failed. drain_seq and sample_stg_cell were stopped by
+``FORMAL_TIMEOUT`` at 1,800 s with no answer from the induction step. sample_once ended after
+8 s on a counterexample to induction at the helper ``h_full_unreleased`` of its harness, with
+the base case passing, where runs on older RTL had waited 1,700 s for the induction step. We
+did not analyse that counterexample. The README lists the times of the other jobs in that run.
 
 Every job proves properties of ``euf_top`` at 2x2 with 8 KB staging (``STG_BYTES`` = 8192,
 the smallest the specification allows), 1,024 channels and 256-bit flits, with the RAMs as
@@ -2093,9 +2102,9 @@ Sample once by unit contracts (``dv/formal/sample_*.sby``)
 The property "every sample appears exactly once in its place, or is masked" is set up as a
 chain of unit contracts rather than checked on the whole array, where a bounded check of the
 2x2 array did not get past cycle 58 of the 280 it needed (section Depth, run time and what is
-left open). Of the six links, the router, injector and sequencer links are proved, the
-staging link is proved for its read answers only, the ejector link is not decided, and the
-ingress link is not written. Each link follows one tracked item, chosen by free constants,
+left open). Of the six links, the ingress, router, injector and sequencer links are proved,
+the staging link is proved for its read answers only, and the ejector link is not decided.
+Each link follows one tracked item, chosen by free constants,
 through one unit. A job assumes at the unit's inputs what the unit upstream guarantees, and
 asserts at its outputs what the unit downstream assumes. Every assumption of a job is also a
 concurrent assertion that runs in every top-level test, and an assumption about what a
@@ -2105,12 +2114,13 @@ below says which ones are.
 =========  ===========  =========================================  ================  ===============
 Link       Unit         Contract                                   Job               Status
 =========  ===========  =========================================  ================  ===============
-ingress    ``euf_ing``  a tracked beat goes to its staging word    none              not written
-                        position
-staging    ``euf_stg``  a cell write goes to exactly one read in   ``sample_stg``    read answers
-                        its round, a counted drop or a flush;                        proved, the
-                        every read is answered once, in order                        cell part not
-                                                                                     written
+ingress    ``euf_ing``  a tracked sample goes to its bit in its    ``sample_ing``    proved
+                        staging word write, or its group's LATE,
+                        or an abort of its frame
+staging    ``euf_stg``  a cell write goes to exactly one read in   ``sample_stg``,   read answers
+                        its round, a counted drop or a flush;      ``sample_stg      proved, the
+                        every read is answered once, in order      _cell``           cell part not
+                                                                                     decided
 injector   ``euf_inj``  a cell read from the staging goes into     ``sample_inj0``   proved at every
                         the flits of its packet, with the head     to ``3``          tile
                         fields that route it
@@ -2244,15 +2254,84 @@ Injector (``sample_inj<t>``)
   the payload flits picked, staged and sent, and the tracked payload bit) until its tail has
   left the decision stage. The injector's own helpers of the credit jobs are included.
 
+Ingress (``sample_ing``)
+  The harness ``euf_fml_sample_ing`` runs the ingress of tile 0 with every input free: the
+  stream (tvalid, tdata and tlast in every cycle), the configurations and the staging pointer.
+  The port clock and the unit clock are one clock, as with the unit's gate open. The job has
+  no environment assumption. The checker ``euf_ing_track_chk`` follows the port beats through
+  the unit's three input stages to the header decision, which it takes from the unit
+  (``h_accept``), and keeps its own frame position (channel and beat), lateness judgement and
+  expected outputs. It picks a frame by ``trk_pick`` at its header and tracks one sample of it,
+  chosen by free constants: antenna a, polarization q, time t, channel c and bit s. At 8+8 the
+  sample sits in beat 2t + a / 4 of its channel at bit 16(2(a mod 4) + q) + s, at 4+4 in beat t
+  at bit 8(2a + q) + s. It asserts:
+
+  * ``a_ing_write``: a staging write comes exactly one cycle after the fourth beat of a word
+    that is not dropped, with the group, timestamp tag, cell and word of the frame position;
+  * ``a_ing_announce``: a group is announced exactly one cycle after its first beat is
+    decided (unless that beat ends a short frame), with its group number;
+  * ``a_ing_late``: LATE comes two cycles after the first beat of a group that is older than
+    the pointer, and the rest of that group is dropped;
+  * ``a_ing_length`` and ``a_ing_abort``: a short or long frame raises the length error, and
+    a short frame or a link timeout in a frame aborts the write in progress;
+  * ``a_ing_accept``: an accepted header is a beat outside a frame with the sync word and the
+    tile's port number;
+  * ``a_ing_sample``: the write that carries the tracked sample's word holds the sample's bit
+    at bit 128(beat mod 4) + its bit in the beat;
+  * ``a_ing_sample_open``: the tracked sample leaves the open state only with that write, with
+    its group's LATE or with an abort of its frame.
+
+  The harness also binds the staging cell checker to the unit's outputs with its reads and
+  round starts tied off and ``ENV_ASSERT`` set, so the six word-stream assumptions of the
+  staging cell job (``a_env_word_spacing`` to ``a_env_announce_between``) are assertions of
+  this job. The header checks themselves (timestamp against the round, gap, duplicate) are the
+  unit's decision here and are checked in simulation by the scoreboard and the error tests.
+  The helpers tie the checker's stages, frame state, position and lateness to the unit's
+  registers, hold the tracked bit in the packing register until its word is written, and tie
+  the word stream's history (last word, write spacing, announcement age) to the checker's
+  position.
+
 Staging read answers (``sample_stg``)
   The harness ``euf_fml_sample_stg`` runs the staging of tile 0 with every input free, except
   that reads keep three idle cycles between them (``a_env_read_spacing``). The RAM is the
   tracked-word model with its address and data left free, since no check reads the data. It asserts
   ``a_stg_answer``: each read is answered in the second cycle after its request, a hit as a
   first word and a last word in the next cycle and a miss as one beat marked last, and no beat
-  comes otherwise. The part of the staging contract that follows a written cell to its read or
-  its drop is not written, so the staging's slots, maps, refill and flushes are not covered by
-  a proof.
+  comes otherwise.
+
+Staging cells (``sample_stg_cell``)
+  The harness ``euf_fml_sample_stg_cell`` runs the staging of tile 0 (8 KB) with the
+  tracked-word RAM model, whose kept address is taken equal to the address that the tracked
+  word is written to. The inputs are free but for the assumptions of the checker
+  ``euf_stg_track_chk``, which describe the ingress word stream and the round starts:
+
+  * ``a_env_word_spacing``: words at least four cycles apart;
+  * ``a_env_word_order`` and ``a_env_cell_order``: word 1 right after word 0 of its cell, and a
+    cell right after the one before it in its group, with nothing else written between;
+  * ``a_env_first_announced``: the first word of a group three cycles after its announcement,
+    with no other announcement between;
+  * ``a_env_abort_alone``: no abort with a write;
+  * ``a_env_announce_between``: an announcement only between groups (after an abort or after
+    the last word of a group);
+  * ``a_env_start_at_pointer``: a round starts on the group that the pointer held in the cycle
+    before;
+  * ``a_env_read_spacing``: reads three idle cycles apart.
+
+  The checker tracks one word that the staging takes, picked by ``trk_pick``, and one bit of it
+  (a free constant). Once a round of its group has started after the write, it follows every
+  read of its cell to its answer, until the same word is taken again. It asserts:
+
+  * ``a_stg_cell_place``: a hit answer to a read of the tracked cell carries the tracked bit, in
+    the first beat for word 0 and in the second for word 1;
+  * ``a_stg_cell_once``: the tracked cell is answered as a hit at most once.
+
+  The helpers follow the slot table, its registered view and selects, the writer and the
+  refill, the freed positions of a release (distinct, one per read, none of them a cell not yet
+  read), the write buffer, and the tracked word in its slot's map or its refill's positions,
+  at a position no other live cell maps to, in the youngest buffered write to its address or
+  in the RAM. The job proves neither that the word is read nor that a lost word is counted,
+  only that it is never read twice or wrong. Drops and flushes are left to the scoreboard and
+  the staging tests.
 
 The assumptions of the sample jobs and where each is asserted:
 
@@ -2300,8 +2379,15 @@ VN1 destinations            VN1 requests and responses address tiles of   not pr
 (sample_inj)                the array                                     ``a_v1_req_in_array``,
                                                                           ``a_v1_rsp_in_array``
 ``a_env_read_spacing``      reads three idle cycles apart                 ``a_inj_read_spacing``
-(sample_stg)                                                              (``sample_inj<t>``,
-                                                                          ``euf_inj_track_chk``)
+(sample_stg,                                                              (``sample_inj<t>``,
+sample_stg_cell)                                                          ``euf_inj_track_chk``)
+word stream                 ``a_env_word_spacing``,                       the same six assertions
+(sample_stg_cell)           ``a_env_word_order``, ``a_env_cell_order``,   (sample_ing);
+                            ``a_env_first_announced``,                    ``euf_stg_track_chk``
+                            ``a_env_abort_alone`` and
+                            ``a_env_announce_between``
+``a_env_start_at_pointer``  a round starts on the group that the pointer  not proved;
+(sample_stg_cell)           held in the cycle before                      ``euf_stg_track_chk``
 round fits, flit order      as in the drain jobs                          ``a_round_fits``,
 (sample_once)                                                             ``a_head_on_closed_vc``,
                                                                           ``a_payload_on_open_vc``,
@@ -2327,6 +2413,17 @@ under assumptions that the ejector job states and that simulation checks.
 
 Upstream of the ejector the links compose as follows.
 
+* Ingress to staging. The ingress job proves that the tracked sample is written in its bit of
+  the word write with its group, tag, cell and word, or is dropped with its group's LATE or an
+  abort of its frame. The staging cell job takes any word that the staging accepts as its
+  tracked word, so it covers the write that carries the sample. It assumes the word stream of
+  the ingress (order, spacing, announcements), and the ingress job asserts the same six
+  properties on the unit's outputs, from the same checker code. Both sides register their
+  outputs, so the two compose by induction over the cycles. The ingress job has no
+  assumption, so this link rests on no other job.
+* Staging cell to read. Once ``sample_stg_cell`` is decided, the tracked word comes back on at
+  most one hit answer, in its place. That it comes back at all, or is counted as dropped, is
+  not proved.
 * Staging to injector. The injector jobs assume that the staging answers each open read once,
   in order, and ``sample_stg`` proves more: each read is answered two cycles after it, given the
   read spacing that the injector jobs prove (``a_inj_read_spacing``). Neither property depends
@@ -2348,9 +2445,10 @@ Upstream of the ejector the links compose as follows.
 So the ejector's ``a_env_cell_once`` is proved but for one step: that a round reads each
 channel offset j once. That holds when the active schedule table is a permutation, and
 simulation checks it with ``a_read_in_slot_order`` and ``a_active_is_permutation`` of
-``euf_inj_chk`` (the latter holds unless a table that is not a permutation was activated). From the ingress port to the staging's read the chain has no proof (the
-ingress link and the cell part of the staging link), so there the property rests on the SVA
-twins and the scoreboard.
+``euf_inj_chk`` (the latter holds unless a table that is not a permutation was activated).
+From the ingress port to the staging's write the ingress job proves the link. From the
+staging's write to its read the chain has no proof (the cell part of the staging link), so
+there the property rests on the SVA twins and the scoreboard.
 
 ================  =====  ========  ===========================================  =============
 Job               Depth  Time      Result                                       Test bugs
@@ -2359,7 +2457,11 @@ sample_seq        4      437 s     PASS, proved unbounded by k-induction        
 sample_once       1      1,700 s   not decided: the base case passes, and the   F2, FS2, FS3
                                    induction step had no answer when the
                                    limit stopped it
+sample_ing        4      13 s      PASS, proved unbounded by k-induction        FS13
 sample_stg        4      5 s       PASS, proved unbounded by k-induction        FS6
+sample_stg_cell   2      1,340 s   not decided: the base case passes, and the   FS14
+                                   induction step had no answer when it was
+                                   stopped
 sample_inj0       12     76 s      PASS, proved unbounded by k-induction        FS4
 sample_inj1       12     57 s      PASS, proved unbounded by k-induction        FS7
 sample_inj2       12     57 s      PASS, proved unbounded by k-induction        FS8
@@ -2386,6 +2488,13 @@ links jobs, and smaller depths were not tried for the injector. Cover runs of
 ``c_rtr_exit`` (the marked flit leaving) at cycle 4 and ``c_inj_payload`` (the tracked payload
 flit leaving) at cycle 6, so the tracked item does reach the outputs in both jobs.
 
+The ingress job was run the same way (13 s, one core, load average about 17) before it took
+the word-stream assertions, and with them it passed in 15 s in the full run (section Formal
+proofs). A cover run of
+it by hand at depth 24 reaches ``c_ing_sample`` (the tracked sample's word written) at step 9,
+``c_ing_sample_late`` (the sample dropped with its group's LATE) at step 7 and
+``c_ing_sample_abort`` (the sample dropped with an abort of its frame) at step 6.
+
 The ejector job was run twice to its end, each time with a limit of 1,700 s. With the
 checker's assertions clocked and depth 2, the base case passed within a minute and the
 induction step was still waiting for the solver when the limit stopped it. With the assertions
@@ -2398,6 +2507,29 @@ cover run of the job, but the job is not decided, and ``make formal`` fails on i
 own, taken as proved by the tracked part) is the next step. Its layout half alone, at depth 2
 with the assertions clocked, had not finished after 9 minutes when it was stopped, and it was
 not run with the assertions immediate.
+
+The staging cell job is not decided. A cover run of its harness at depth 30 left
+``c_stg_cell_read`` (a hit answer to a read of the tracked cell) unreached, because a slot is
+released only once its group is complete, and the 32 words of a group at one word per four
+cycles take 125 cycles. ``dv/formal/cover/sample_stg_cell_read.sby`` runs the same harness
+inside a wrapper that narrows the inputs (no reset after the first cycle, one group and
+timestamp, no abort, flush or halt), which only removes behaviour, and reaches the cover at
+step 131 in 305 s (357 s in a second run, on three cores shared with other runs): the tracked word is the first of its group, written at cycle 4, the group
+closes at cycle 128, its round starts and its cell is read at cycle 129 and the hit answer
+comes at cycle 131. That job file sits in a folder of its own, so ``make formal`` does not run
+it, and is run by hand (``sby -f sample_stg_cell_read.sby`` in ``dv/formal/cover``). It checks
+no step before 131, to save time. The same cover without the narrowing was still in the solver at step 125
+after five minutes and was stopped. The proof was then tried in two ways, by hand and each
+stopped:
+
+* k-induction at depth 2 (smtbmc with yices, the form in ``make formal``): the base case
+  passed in 7 s, and the induction step had no answer after 1,350 s;
+* PDR (abc pdr), with the undefined bits of out-of-range selects made free values, which only
+  adds behaviour: frame 6 after 315 s. An earlier PDR run without that step ended in an error
+  on those bits.
+
+``make formal`` fails on the job. The next step would be a split like that of the drain jobs,
+with the slot table helpers in a job of their own.
 
 Drain bound (``dv/formal/drain_*.sby``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2768,9 +2900,8 @@ its place in ``make formal``. The drain job's runs are below.
   contracts.
 
 Left open on the whole array: the drain property beyond the first steps (no round closing in
-the array), and the sample property from the ingress port to the staging's read, whose unit
-links (the ingress and the cell part of the staging) are not written, and at the ejector, whose
-job is not decided (section Sample once by unit contracts). "At least once" is not
+the array), and the sample property from the staging's write to its read, whose unit link
+(the cell part of the staging) is not proved, and at the ejector, whose job is not decided (section Sample once by unit contracts). "At least once" is not
 claimed by the sample contracts: a block that is never released is not flagged by them, and
 release within the drain bound is the drain jobs' property.
 
@@ -2791,6 +2922,32 @@ top_silent, top_xeng_stall_reads, top_target1, top_target2, top_mode_walk_wide,
 top_mode_44_8_16_1k, top_mode_stall, top_mode_88_16_16_1k and top_window_reads). The whole
 ``make test`` was not run with them. On a copy with FS4 applied, top_e2e_2x2's bench flags
 ``a_inj_payload``.
+
+The ingress checker (``euf_ing_track_chk``) is bound into every ``euf_ing`` through the same
+two file lists and runs on the port clock. In simulation it tracks one sample of one frame at a
+time, drawn at random at the frame's header within the frame's format and channel count, and
+tracks again once that sample is written or dropped. On the RTL of this release, with it bound,
+smoke_2x2 (84 checks), smoke_4x4 (84), top_e2e_2x2 (116), top_e2e (356), top_hdr_short
+(1,163) and top_hdr_long (1,163) passed (seed 1). On a copy with FS13 applied, top_e2e_2x2 fails ``a_ing_sample`` once (tile 3) beside
+``a_sample_value`` of the sample checker and two scoreboard failures. smoke_2x2 passes on that
+copy, because the smoke bench drives no ingress beat, so there the checker sees only an idle
+port. The checker tracks one sample per frame at each port, a few per run.
+
+The staging cell checker (``euf_stg_track_chk``) is bound into every ``euf_tile`` through the
+same two file lists and runs on the tile's clock, which is never gated, since the pointer
+moves while the staging clock is off. It asserts the two properties of the staging cell job
+and its eight assumptions. In simulation it tracks one word at a time, picked at random among
+the words that the staging takes, with a bit drawn while nothing is tracked, and tracks again
+once the word has been read or 511 cycles have passed. Its first form drew the bit at the
+write that armed it, so it recorded the bit drawn before, and ``a_stg_cell_place`` failed 329
+times in top_e2e_2x2 while the scoreboard passed. With the draw moved before the write, these
+passed (seed 1) with both new checkers bound: smoke_2x2 (84 checks), smoke_4x4 (84),
+top_e2e_2x2 (116), top_errors (116), top_dead (62), top_reset (100), top_late_groups (1,137)
+and top_e2e (356). No assumption of the staging cell job failed in them. smoke_2x2 and
+top_e2e_2x2 passed again once the checker took its ``ENV_ASSERT`` parameter, which changes
+nothing in simulation. On a copy with FS14 applied, top_e2e_2x2 fails
+``a_stg_cell_place`` 351 times beside ``a_sample_value`` and two scoreboard failures, so the
+checker does follow words to their hit reads in simulation.
 
 In simulation the router checker cannot mark a flit, and many flits legitimately carry the same
 content: tone data from the bench's ``rfi_tone`` hook gives every sample of a channel one value,
@@ -2920,6 +3077,10 @@ FS9   sample_inj3   as FS4                                                      
 FS10  sample_rtr10  as FS5                                                       caught
 FS11  sample_rtr01  as FS5                                                       caught
 FS12  sample_rtr11  as FS5                                                       caught
+FS13  sample_ing    the ingress swaps the two halves of the staging word it        caught
+                    writes
+FS14  sample_stg    the staging's RAM port rotates the write data by one bit       caught by a
+      _cell                                                                        helper
 ====  ============  ===========================================================  ==============
 
 F1, F3 and F4 were run by ``dv/formal/mutants.sh`` as bounded checks of 16 steps (16 cycles, as
@@ -2951,7 +3112,13 @@ fails ``trk_held_once`` at step 5 (70 s), as a VN1 flit loses its mark in the re
 FS6 fails ``a_stg_answer`` at step 5 (10 s). FS7 to FS9 fail ``trk_pay_kept`` at step 4 (6 to 7 s),
 and FS10 to FS12 fail ``trk_read`` at step 5 (62 to 66 s), the marked VN1 flit's read register
 losing its mark. The times include reading and preparing the
-design, and the machine ran other work beside them.
+design, and the machine ran other work beside them. FS13 was run the same way as a bounded
+check of 16 cycles and fails ``a_ing_sample`` at step 9 (21 s), and again at step 9 (212 s, on
+three cores shared with other runs) once the job asserted the word stream as well. FS14 was run the same way as a
+bounded check of 12 cycles and fails the helper ``h_trk_ram`` (the tracked bit in the RAM word)
+at step 6 (64 s). A read of the word, where ``a_stg_cell_place`` would see the fault, needs
+about 130 cycles (section Sample once by unit contracts), so the property itself is not shown
+failing on it, and since the job is not decided the helper is not proved either.
 
 After the DRAIN assumption was removed, F1, F3, F4 and F5 were run again, one row at a time, each
 by ``dv/formal/mutants.sh`` on a copy of the tree holding that row only. All four were caught:
@@ -2996,12 +3163,19 @@ Known issues
   ``make formal`` fails on it. The whole-array drain bound is composed from the unit contracts
   and the order job, with the assumptions of the unit jobs checked only in simulation (section
   Whole-array drain bound).
-* The sample property is proved only for its last link, the sequencer (section Sample once by
-  unit contracts). The ejector link, sample_once, is not decided: its base case passes and its
-  induction step had no answer within 1,700 s in two attempts, so ``make formal`` fails on it.
-  The ingress, staging, injector and router links are not written, so from the ingress port to
-  the sequencer's ring the property rests on the SVA twins and the scoreboard, and
-  ``a_env_cell_once``, which the ejector link assumes, is checked only in simulation.
+* The sample property is proved by unit contracts for the ingress, injector, router and
+  sequencer links and for the staging's read answers (section Sample once by unit contracts).
+  Two links are not decided, so ``make formal`` fails on both. The ejector link, sample_once:
+  its base case passes, and on the RTL of this release its induction step fails at once on
+  the helper ``h_full_unreleased`` (on older RTL it had no answer within 1,700 s in two
+  attempts).
+  The staging's cell link, sample_stg_cell: its cover is reached at step 131, its base case
+  passes, its induction step had no answer after 1,350 s by hand and 1,800 s in ``make
+  formal``, and PDR reached frame 6 in 315 s.
+  From the staging's write to its read and at the ejector the property rests on the SVA twins
+  and the scoreboard. That a round reads each channel offset once, the one step of
+  ``a_env_cell_once`` that no job proves, and the round starts that the staging cell job
+  assumes (``a_env_start_at_pointer``) are checked only in simulation.
 
 Not yet covered
 ---------------
