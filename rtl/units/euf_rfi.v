@@ -240,11 +240,15 @@ module euf_rfi #(
   // ejector allocates an entry only after every block of its old round is released, and a
   // release drops the kept bit of that block's cells.
   // A kept cell's sum is registered with its entry, in one-hot form as well, and added one cycle
-  // later, so that the accumulator read and write take no decoder. A release in that cycle sees
-  // the pending sum through a bypass.
+  // later. Every entry has its own adder, so the sum fans out to no other entry and each enable
+  // is one register bit. The upper half of each sum is formed for both carries of the lower
+  // half. A release in that cycle sees the pending sum through a bypass.
   // The allocation's clear is registered and acts one cycle late, to keep the ejector's room
   // check off the accumulator enables. An add in that cycle then starts the entry afresh, and a
   // release reads the entry as cleared, so the sums match an immediate clear.
+  localparam LOW_W = ACC_W / 2;
+  localparam HIGH_W = ACC_W - LOW_W;
+
   reg [ACC_W-1:0] acc_reg[0:ENTRIES-1];
   reg add_valid_reg;
   reg [ENTRY_W-1:0] add_entry_reg;
@@ -257,18 +261,24 @@ module euf_rfi #(
   wire [ENTRY_W-1:0] add_entry = {pd_idx, pd_blk[SEL_W-1:0]};
   wire [ACC_W-1:0] add_power = {{(ACC_W - CELL_SUM_W) {1'b0}}, add_power_reg};
 
-  // accumulator read by the one-hot entry
-  reg [ACC_W-1:0] add_stored;
-  integer e;
-  always @(*) begin
-    add_stored = {ACC_W{1'b0}};
-    for (e = 0; e < ENTRIES; e = e + 1) begin
-      add_stored = add_stored | (acc_reg[e] & {ACC_W{add_hot_reg[e]}});
+  // accumulator adders
+  wire [ACC_W-1:0] acc_view[0:ENTRIES-1];  // the entry after its pending add, before a clear
+
+  genvar a;
+  generate
+    for (a = 0; a < ENTRIES; a = a + 1) begin : g_acc
+      wire [ACC_W-1:0] stored = acc_reg[a];
+      wire [LOW_W:0] low = {1'b0, stored[LOW_W-1:0]} + {1'b0, add_power[LOW_W-1:0]};
+      wire [HIGH_W-1:0] high = stored[ACC_W-1:LOW_W] + add_power[ACC_W-1:LOW_W];
+      wire [HIGH_W-1:0] high_carry = stored[ACC_W-1:LOW_W] + add_power[ACC_W-1:LOW_W] +
+          {{(HIGH_W - 1) {1'b0}}, 1'b1};
+      wire [ACC_W-1:0] sum = {low[LOW_W] ? high_carry : high, low[LOW_W-1:0]};
+
+      assign acc_view[a] = add_hot_reg[a] ? sum : stored;
     end
-  end
+  endgenerate
 
-  wire [ACC_W-1:0] add_result = add_stored + add_power;
-
+  integer e;
   always @(posedge clk) begin
     if (!rst_n) begin
       add_valid_reg   <= 1'b0;
@@ -306,7 +316,7 @@ module euf_rfi #(
         if (clear_valid_reg && (clear_idx_reg == e[ENTRY_W-1:SEL_W])) begin
           acc_reg[e] <= add_hot_reg[e] ? add_power : {ACC_W{1'b0}};
         end else if (add_hot_reg[e]) begin
-          acc_reg[e] <= add_result;
+          acc_reg[e] <= acc_view[e];
         end
       end
     end
@@ -425,16 +435,16 @@ module euf_rfi #(
   reg [COUNT_W-1:0] d1_count_reg;
   reg [ACC_W-SHIFT-1:0] d1_units_reg;  // block power in threshold units
 
-  // A pending add of the released entry is taken from the accumulator's own adder, so the
-  // release adds nothing after its read. An entry whose late clear is due reads as zero, as it
-  // would have after an immediate clear.
+  // A pending add of the released entry is taken from the entry's own adder, so the release
+  // adds nothing after its read. An entry whose late clear is due reads as zero, as it would
+  // have after an immediate clear.
   wire [ENTRY_W-1:0] rel_entry = {rel_idx, rel_blk[SEL_W-1:0]};
   wire rel_cleared = clear_valid_reg & (clear_idx_reg == rel_idx);
   wire rel_live = ({1'b0, rel_blk} < BLOCKS_C) & ~rel_cleared;
   wire rel_pending = add_valid_reg & (add_entry_reg == rel_entry);
-  wire [ACC_W-1:0] rel_stored = rel_live ? acc_reg[rel_entry] : {ACC_W{1'b0}};
+  wire [ACC_W-1:0] rel_view = acc_view[rel_entry];
   /* verilator lint_off UNUSEDSIGNAL */  // power below one threshold unit
-  wire [ACC_W-1:0] rel_power = rel_pending ? (rel_live ? add_result : add_power) : rel_stored;
+  wire [ACC_W-1:0] rel_power = rel_live ? rel_view : (rel_pending ? add_power : {ACC_W{1'b0}});
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
