@@ -68,7 +68,9 @@ module euf_requant #(
   assign s_ready = mul_ready;
 
   // MULTIPLY STAGE
-  // The multipliers see zero operands outside rq beats, and the products load on rq beats only.
+  // The gain operand is zero outside rq beats, which holds every partial product at zero, and
+  // the products load on rq beats only. The data operand is not gated, because a gate there puts
+  // the rq bit on all 256 data bits ahead of the tree.
   // Each product is summed with its rounding bias in carry-save form, because a full
   // carry-propagate adder after the multiplier misses the clock. Only the fraction bits are added
   // here. Their carry and the integer bits of the sum and carry vectors go to the round stage,
@@ -76,7 +78,7 @@ module euf_requant #(
   // is negative and the gain is not zero, and the sign is known before the product.
   wire rq_load = mul_load & s_rq;
   wire pass_load = mul_load & ~s_rq;
-  wire [FLIT_W-1:0] mul_data = s_rq ? s_data[FLIT_W-1:0] : {FLIT_W{1'b0}};
+  wire [FLIT_W-1:0] mul_data = s_data[FLIT_W-1:0];
   wire [GAIN_W-1:0] mul_gain = s_rq ? s_gain : {GAIN_W{1'b0}};
   wire gain_zero = (mul_gain == {GAIN_W{1'b0}});
 
