@@ -609,11 +609,12 @@ They never meet on one entry. A release kills every cell of its block that is no
 so the last addition to an entry lands no later than the release of its last block, and the
 ejector allocates the entry again only after that release.
 
-The addition is registered with its entry in one-hot form, so the accumulator read and the
-enables need no decoder. The clear is registered as well and acts in the cycle after the
-allocation, to keep the ejector's room check off the 26-bit enables. In that cycle an addition
-to the entry writes its sum alone and a release reads the entry as zero, so every sum and every
-decision is the one that an immediate clear gives.
+The addition is registered with its entry in one-hot form, and every accumulator has its own
+adder, so no sum fans out to the other entries and each enable is one register bit. The upper
+13 bits of each sum are formed for both carries of the lower 13. The clear is registered as
+well and acts in the cycle after the allocation, to keep the ejector's room check off the
+26-bit enables. In that cycle an addition to the entry writes its sum alone and a release reads
+the entry as zero, so every sum and every decision is the one that an immediate clear gives.
 
 Channel table
 ~~~~~~~~~~~~~
@@ -845,8 +846,9 @@ power detector     The tree input is the flit ANDed with its valid bit, which is
                    rounds with detect set, and the tree registers load only with a valid
                    flit. Each accumulator is enabled only for its own clear or addition. The
                    table RAM is enabled only for a release or an RFI_ENTRY access.
-requantizer        The multipliers see zero operands outside rq beats. The product registers
-                   load only on rq beats and the pass register only on other beats.
+requantizer        The gain operand of the multipliers is zero outside rq beats, which holds
+                   every partial product at zero. The product registers load only on rq
+                   beats and the pass register only on other beats.
 ingress            Input and precheck registers load only with a beat, and the packing
                    registers only with a kept beat of an accepted frame, so dropped frames and
                    ports that are not sources leave them still.
