@@ -188,18 +188,18 @@ the full tables. Every figure below is of the RTL of this release.
 
 | check | result | target |
 | --- | --- | --- |
-| tests | 133 unit and top-level tests, none a known failure. The two-core CI run (Known issues) ran 130 of them and all passed but top_gap_step, whose expectation has since been corrected to the interface specification; the corrected test and the three tests added after that run (stg_gap_read0, stg_gap_read0_small, top_gap_step_after) passed in runs of their own | `make test` |
+| tests | 187 unit and top-level tests, none a known failure: the 133 of release 1.0 and 54 for RFI flagging and requantization (the detector and requantizer benches, 38 top-level tests and one ejector bench test). Every RFI test passed in runs of their own on the RTL of this release | `make test` |
 | mutants | 52 deliberate test bugs, after M15 and M61 left the table: 46 killed by their tests, M02 and M56 waived as proved equivalent and M57 to M59 proved equivalent beyond the limit of two waivers (Known issues), in one run with two jobs on the RTL with the RFI changes (1,971 s); M18 survived that run and is killed by the test added for it, ejc_dec_early, in a run of its own | `make mutants` |
-| functional coverage | 88 of 88 bins hit over the 130 logs of the two-core CI run on the RTL of this release (`doc/verification.rst`, section Functional coverage) | `make fcov` |
-| line and branch coverage | 100% of lines and branches in every unit with the exclusions, over 129 of the 130 tests then in the suite, all run in Verilator on the RTL of this release (table below) | `make coverage` |
+| functional coverage | 88 of 88 bins of release 1.0 over the 130 logs of its two-core CI run; of the 17 RFI bins, 15 hit over the logs of 24 RFI top-level tests, and 2 never hit (Known issues) | `make fcov` |
+| line and branch coverage | release 1.0: 100% of lines and branches in every unit with the exclusions, over 129 of its 130 tests, all run in Verilator (table below). This release: euf_rfi and euf_requant 100% of lines and branches with one exclusion in their unit benches, and euf_ejc and euf_seq 100% over 45 RFI tests, on the RTL before the last timing change of euf_rfi; the whole suite was not run again | `make coverage` |
 | formal, order | proved unbounded by k-induction on the RTL of this release (same notification vector at every tile in every decision phase, same active configuration and round), 1,350 s in the full `make formal` run of Known issues | `make formal` |
 | formal, credits | proved by units and links on the 2x2 build by k-induction: the link contract at every injector, ejector, tile target and router and at the control block (17 jobs, 5 to 386 s each), and flit conservation inside each router (4 jobs, 72 to 239 s), in the full `make formal` run of Known issues | `make formal` |
 | formal, drain bound | the ejector's release bound proved unbounded on one tile's egress side by five k-induction jobs with DRAIN free in every cycle and every other assumption asserted in every top-level test; the sequencer's own bound (drain_seq) not decided; the whole-array bound composed in `doc/verification.rst` | `make formal` |
 | formal, sample once | unit contracts, one tracked item per unit, proved unbounded by k-induction in the full `make formal` run of Known issues: the ingress link with the word stream that the staging assumes (15 s), the staging's read answers (4 s), the injector link at every tile (56 to 107 s), the router link at every router (231 to 415 s) and the sequencer link (355 s); the staging's cell link (sample_stg_cell) and the ejector link (sample_once) not decided; the contract checkers run in every top-level test | `make formal` |
 | protocol models | the barrier model passes its six scenarios and the router model passes with the hold of buffered heads, and the rejected rules of both show their counterexamples | `make model` |
 
-The line and branch figures come from one `make coverage` run on the RTL of this release, with
-five jobs, in 52 minutes beside other work on this machine. Of its 130 tests, 129 passed in
+The line and branch figures of the table come from one `make coverage` run on the RTL of
+release 1.0, with five jobs, in 52 minutes beside other work on this machine. Of its 130 tests, 129 passed in
 Verilator. top_gap_step failed there on its old expectation, which has since been corrected
 to the interface specification. stg_gap_read0 and top_gap_step_after were added after the run.
 The three `look_take_reg` arms of the staging, which only a random start state reaches, are
@@ -238,7 +238,9 @@ logic is not measured by these figures.
   second attempt at that aim, after the builds were made once per bench and the top bench made
   cheaper, and the miss stands at this figure.
 - `make formal` fails, and it is not part of CI. One run with `FORMAL_JOBS=3` (three jobs at
-  once on three cores, beside other work) took 4,569 s, and 40 of its 43 jobs passed. Three
+  once on three cores, beside other work) took 4,569 s, and 40 of its 43 jobs passed. The aim
+  of 15 minutes on eight cores is missed: three undecided jobs alone run to their 1,800 s
+  limit, and no run on eight free cores was made. Three
   are not decided: the sequencer's drain bound drain_seq (stopped at 1,800 s, PDR reached frame
   44 in an earlier run), the staging's cell link sample_stg_cell (stopped at 1,800 s, base case
   passes, PDR reached frame 6 in 315 s by hand, its cover reached at step 131) and the
@@ -254,6 +256,15 @@ logic is not measured by these figures.
   2x2 synthesis of the same RTL misses the clock by up to 33.9 ps on 23 staging endpoints with
   ideal clocks, which the layout repairs there, and the synthesis figures of this flow have
   moved by more than 150 ps between runs of similar RTL.
+- Two RFI cover bins were never hit at the top level: a block released in the PREADY cycle of
+  an RFI_ENTRY write, and a table write held by a release of the same entry. top_rfi_table_race
+  aims its writes at releases but placed none in that cycle, and the detector bench test
+  rfi_table drives the same-entry case directly but has no cover bins.
+- Line and branch coverage of this release was measured on subsets only: the RFI unit benches
+  and the RFI top-level tests, the latest on the RTL before the last timing change of the power
+  detector (`doc/verification.rst`, section Coverage). The whole suite was not run again in
+  Verilator, and the RFI target tests, top_rfi_latency and its 8- and 16-source runs and
+  top_rfi_random never ran for coverage.
 - Input budgets count from the clock port, so the layout puts chains of hold buffers behind the
   inputs (37,519 hold buffers in the 2x2 layout).
 - The staging reads of a release wait while every injector entry holds an unsent cell, which
