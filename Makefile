@@ -121,10 +121,14 @@ $(BUILD)/test/builds.tsv: FORCE
 
 # FUNCTIONAL COVERAGE
 # Merges the cover lines of the logs that make test left, so run that first. It fails on a
-# missing log or when no log holds a cover line.
+# missing log or when no log holds a cover line. FCOV_LOGS takes the logs of another run (those
+# of make coverage are in $(COV_DIR)/tests), and FCOV_TESTS names a subset for a partial table.
+FCOV_LOGS ?= $(BUILD)/test
+FCOV_TESTS ?= $(TESTS)
+
 fcov:
 	@mkdir -p $(BUILD)/fcov
-	@python3 dv/scripts/fcov.py --logs $(BUILD)/test --out $(BUILD)/fcov/bins.rst $(TESTS)
+	@python3 dv/scripts/fcov.py --logs $(FCOV_LOGS) --out $(BUILD)/fcov/bins.rst $(FCOV_TESTS)
 
 # SYNTHESIS
 # The full-size array at the slow corner of the ASAP7 platform, outside CI. The settings are
@@ -237,7 +241,8 @@ gates-sim: $(GATE_NETLIST)
 	  || { echo "no module $(DESIGN_NAME) in $(GATE_NETLIST)"; exit 1; }
 	@{ grep -v '^-f rtl/euf_top.f' dv/tb/top/top.f | grep -v '^dv/tb/top/tb_top.sv'; \
 	  printf '%s\n' $(GATE_RTL_FILES) $(abspath $(GATES_DIR))/euf_top.v $(GATE_CELL_MODELS) \
-	  dv/gates/fakeram7_256x256.v dv/gates/fakeram7_64x256.v dv/gates/euf_gate_watch.sv \
+	  dv/gates/fakeram7_256x256.v dv/gates/fakeram7_64x256.v dv/gates/fakeram7_2048x39.v \
+	  dv/gates/euf_gate_watch.sv \
 	  $(abspath $(GATES_DIR))/$(DESIGN_NAME)_routed.v dv/tb/top/tb_top.sv; } > $(GATES_DIR)/gates.f
 	@echo "gate-level test, log in $(GATES_DIR)/sim.log"
 	@$(SIM) $(SIM_FLAGS) $(GATE_SIM_FLAGS) -f $(GATES_DIR)/gates.f --top tb_top --seed $(GATE_SEED) \
@@ -245,18 +250,20 @@ gates-sim: $(GATE_NETLIST)
 	@dv/scripts/gate_summary.sh $(GATES_DIR)/sim.log $(GATES_DIR)/sim.rc
 
 # MUTANTS
-# Each deliberate test bug runs on its own copy of the tree; the rows run in parallel.
+# Each deliberate test bug runs on its own copy of the tree; MUTANT_JOBS rows run in parallel,
+# and the equivalence jobs of the proved rows run after them with as many jobs.
 MUTANT_IDS := $(shell grep -v '^\#' dv/mutants/mutants.tsv | tail -n +2 | cut -f1)
+MUTANT_JOBS ?= $(shell nproc)
 
 mutants:
 	@mkdir -p $(BUILD)/mutants
 	@printf 'id\tresult\ttest\n' > $(BUILD)/mutants/results.tsv
-	@echo $(MUTANT_IDS) | tr ' ' '\n' | xargs -P $(shell nproc) -I{} sh -c \
+	@echo $(MUTANT_IDS) | tr ' ' '\n' | xargs -P $(MUTANT_JOBS) -I{} sh -c \
 	  'MUTANT_IDS={} dv/mutants/run.sh | tail -n +2' >> $(BUILD)/mutants/results.tsv
 	@{ head -n 1 $(BUILD)/mutants/results.tsv; tail -n +2 $(BUILD)/mutants/results.tsv | sort; } \
 	  > $(BUILD)/mutants/sorted.tsv && mv $(BUILD)/mutants/sorted.tsv $(BUILD)/mutants/results.tsv
 	@cat $(BUILD)/mutants/results.tsv
-	@dv/mutants/prove.sh > $(BUILD)/mutants/proofs.tsv
+	@PROOF_JOBS=$(MUTANT_JOBS) dv/mutants/prove.sh > $(BUILD)/mutants/proofs.tsv
 	@cat $(BUILD)/mutants/proofs.tsv
 	@dv/mutants/summary.sh $(BUILD)/mutants/results.tsv $(BUILD)/mutants/proofs.tsv
 
@@ -270,7 +277,7 @@ COV_JOBS ?= 4
 COV_SCRIPT = python3 dv/scripts/coverage.py --tests $(COV_DIR)/tests.tsv --out $(COV_DIR) \
   --known "$(KNOWN_FAIL)" $(if $(COV_ONLY),--only "$(COV_ONLY)")
 
-coverage: $(COV_DIR)/tests.tsv $(NUMPY_CASES)
+coverage: $(COV_DIR)/tests.tsv $(NUMPY_CASES) $(RFI_NUMPY_CASES)
 	$(COV_SCRIPT) --jobs $(COV_JOBS)
 
 coverage-report: $(COV_DIR)/tests.tsv

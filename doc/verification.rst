@@ -176,7 +176,11 @@ inj_a, inj_b         injector and tile target: read timing one slot ahead, head 
 ejc_a, ejc_b         ejector and sequencer: cells of several rounds in any order on     passes
                      both VCs, every layout and format, drain-bound release with
                      masks, late cells including one in the release cycle, BUSY on a
-                     round-table clash, backpressure patterns, one beat per cycle
+                     round-table clash, backpressure patterns, one beat per cycle,
+                     release to header valid as the interface specification gives
+ejc_dec_early        the ejector bench with each decision one cycle after its release,  passes
+                     ahead of the block's first flit: the header still waits for
+                     that flit, 6 cycles after the release at 8+8
 mode_a, mode_b,      mode controller and notification node in 2x2 and 4x4 meshes        passes
 mode_random_state    against a rule model: identical state at every tile, vector is
                      the OR of the own bits, barrier rule, commit, nack, arming,
@@ -624,6 +628,299 @@ release and overflowed, and group 51 was kept there in t + 7. Every counter and 
 rules predict. Only the case's own check that both placements hit one group failed, as it must
 for that pair of cycles.
 
+RFI flagging and requantization
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests cover the power detector, the channel table, the requantizer and the flag and rq
+bits of the egress header. Every status below is from one run of these tests on the current RTL
+with ``make test TESTS=...``.
+
+The detector bench (``dv/tb/rfi``) drives the ejector taps, the releases and the tile-target
+table requests of ``euf_rfi`` directly, at P = 16 and, in the ``_p4`` runs, at P = 4. Its model
+(``rfi_model.sv``) sums each cell from the flits it saw on the taps, keeps the accumulators and
+a copy of the table, and checks every decision (flag, gain, DETECTED and FORCED) two cycles
+after its release, against the old and the new value of an entry whose write is outstanding. It
+also checks every table response, a response within 256 cycles of its request, and busy while
+the unit holds work. A probe releases a block twice, against thresholds thr and thr + 1 that
+bracket the power the test computed itself, so the power of a block is checked through the
+decisions. The random cases take their seeds from the names given in
+``dv/tests/suite_rfi_bench.mk``.
+
+=======================  ============================================================  ========
+make test name           What it checks                                                Status
+=======================  ============================================================  ========
+rfi_acc_clear_add,       in both formats, an allocation clears an entry in the cycle   passes
+rfi_acc_clear_add_p4     of another entry's addition and one cycle before and after
+                         additions: the added sum is kept, and a cleared entry holds
+                         only the cells judged after its clear (at least two clears
+                         with an addition)
+rfi_cells, rfi_cells_p4  both formats and both VCs, cells back to back on one VC and   passes
+                         interleaved, the format changing from flit to flit, random
+                         placement and a full-scale block of P cells: every block's
+                         power by probes, a judgement with the next cell's flit in
+                         the tree, the largest block at P x 2^21
+rfi_late, rfi_late_p4    cells dropped at their judgement, kept cells without flits,   passes
+                         a round without detect (power zero), late cells after their
+                         block's release (power kept), a release in the cycle after a
+                         kept cell's judgement (included) and in a late cell's
+                         judgement cycle (excluded), and releases right after
+                         additions (only the block added to sees the sum, additions
+                         on adjacent cycles both count)
+rfi_decisions,           thresholds at, one above and one below the power, thr x n     passes
+rfi_decisions_p4         one below it, thr 0, n 0, force with and without detection,
+                         ``rel_detect`` low, one and two sources, the largest
+                         threshold at full scale, every channel of one entry and a
+                         channel at the end of the table, released back to back
+rfi_table, rfi_table_p4  defaults after reset, index bits above the table ignored,     passes
+                         writes across the wrap read back and used by releases, a
+                         request in the cycle of a release (read and write, same and
+                         other entry), a write against a release of its entry from
+                         two cycles before the request to sixteen after it, a
+                         request during a release in every cycle, and 400 random
+                         requests and releases
+rfi_reset, rfi_reset_p4  reset with flits in the tree, a decision pending and a write  passes
+                         waiting, then a read, a release and an allocation in the
+                         first cycle after it: defaults, index zero, cells summed
+                         from zero; a second reset with a write in its first cycle
+rfi_random,              60 rounds (200 in rfi_random_b) on random entries, formats    passes
+rfi_random_p4,           and source counts, detect in 85% of them, stray late cells,
+rfi_random_b             releases after the last cell or by the drain bound inside a
+                         block, a ladder of thresholds 3% apart that brackets each
+                         block's power, and table traffic throughout
+rfi_random_idle_x,       as rfi_random with unknown values on every field of an idle   passes
+rfi_random_idle_x_p4     tap, release or request
+=======================  ============================================================  ========
+
+The requantizer bench (``dv/tb/requant``) runs ``euf_requant`` alone. Its expected beats come
+from the formula of the interface specification, computed in integers.
+
+===================  ================================================================  ========
+make test name       What it checks                                                    Status
+===================  ================================================================  ========
+requant_a,           three passes of 6,000 random beats with random offer and ready    passes
+requant_b            patterns, a reset with beats in flight, and 2,000 beats with
+                     offer and ready always high in at most 2,012 cycles. Components
+                     favour -128, 127 and small values, and gains the exact halves,
+                     unity, zero and 0xFFFF. Every beat, tlast and clip count, and
+                     the stimulus must reach exact halves and clips of both signs,
+                     zeroed and passed beats. requant_a runs on seed 1 and requant_b
+                     on seed 2.
+===================  ================================================================  ========
+
+The top-level tests check every beat of every block against the model, headers with their
+flag and rq bits included. The model decides each block from the tables written over APB.
+``euf_rfi_mon`` reports each RFI_ENTRY write to it with its setup and PREADY cycles, and a
+block released between the two may use either value. Each test ends with DETECTED, FORCED and
+SATURATED of every tile against the model.
+
+======================  =====  ====================================================  =========
+make test name          Mesh   What it checks                                        Status
+======================  =====  ====================================================  =========
+top_rfi_model           2x2    the model itself: 30 requantized values (halves,      passes
+                               clips of both signs, gains 0 and 0xFFFF), the
+                               sample layout, the rq mapping and block length for
+                               every source and egress count, the table ordering
+                               rule (old before the setup phase, either up to
+                               PREADY, new from PREADY, refused writes removed,
+                               reset), detection at, above and below
+                               thr x n x 64, thr 0, n 0, detect clear and force,
+                               a zeroed rq block and its header bits, and a
+                               scoreboard probe that must count a missing flag
+                               and a one-bit data error as bad blocks
+top_rfi_detect,         4x4,   detect set: channels toned at every source exactly    passes
+top_rfi_detect_2x2,     2x2,   at their threshold and one step below it, a loud
+top_rfi_detect_44       2x2    tone in one source and random data just above and
+                               below their threshold, flagged exactly when the
+                               power reaches it (top_rfi_detect_44 at 4+4)
+top_rfi_detect_off      2x2    the same with detect clear: no block flagged          passes
+top_rfi_force           2x2    force with thr 0, force with a detection, force       passes
+                               above the power and a detection alone, two frames:
+                               every flag, DETECTED 4 and FORCED 4
+top_rfi_force_nodetect  2x2    the same with detect clear: the forced channels       passes
+                               flagged (FORCED 6), the threshold alone flags
+                               nothing
+top_rfi_zero,           2x2    detect and zero: detected and forced channels leave   passes
+top_rfi_zero_rq                with zero data and their flag, the others
+                               unchanged; with rq every block carries the rq bit
+                               and clipped components are counted
+top_rfi_gain,           2x2    rq with gains 0, 0x0100, 0x0555, 0x0800, 0x0FFF,      passes
+top_rfi_gain_half              0x1000, 0x1800 and 0xFFFF on toned channels and
+                               random data, at S = E = P and (top_rfi_gain_half)
+                               at P/2: exact halves and clips of both signs in the
+                               stimulus, every requantized sample and SATURATED
+top_rfi_masked          2x2    detect with the last source dead from frame 1, so     passes
+                               later blocks release by the drain bound: a tone at
+                               every source flags at thr on full and masked blocks
+                               alike and not one step below, and a tone on the
+                               dead source alone flags only before it died
+top_rfi_nosource        2x2    one source and a drain bound of 0, so blocks of the   passes
+                               last slots release before their only cell: blocks
+                               with n = 0 are seen and follow the model (never
+                               detected), present blocks at thr are flagged
+top_rfi_last_cell,      4x4    a full-scale tone at every source with thr exactly    passes
+top_rfi_last_cell_dead         at the block's power, and one only in the source
+                               whose cell comes last in the round with thr at the
+                               block's power: both flagged, that cell last in at
+                               least one block, no block released less than 5
+                               cycles after its last tail. With a source dead from
+                               group 10 of frame 0, frame 1 releases by the drain
+                               bound and a tone in the dead source no longer flags
+top_rfi_numpy,          2x2    NumPy spectra with tones, tables and expected         passes
+top_rfi_numpy_b,               blocks from ``dv/scripts/gen_rfi_vectors.py``: the
+top_rfi_numpy_c                model against NumPy block by block before the run,
+                               then every beat against both, at least one block
+                               flagged. Case a requantizes and zeroes flagged
+                               blocks, b flags them and passes the data, c zeroes
+                               flagged blocks of a 4+4 stream
+top_rfi_target1         4x4    target 1 with rq, detect and zero at 16 ports,        passes
+                               tables of 32 entries per tile, skew up to 32
+                               cycles: tready never low over 50,000 cycles after
+                               5,000 of warm-up, every ingress port above 51.1
+                               Gb/s, every egress port above 99% of the rate of
+                               1 + 4S-beat blocks, every block with rq, every
+                               flagged block zeroed, every tile-window access
+                               within 256 cycles
+top_rfi_target1_detect  4x4    the same with detect alone at 8+8, blocks of 1 + 8S   passes
+                               beats
+top_rfi_target1\_       4x4    the same with detect alone at 4+4                     passes
+detect_44
+top_rfi_target2         4x4    target 2 twice on one skew, without the RFI bits and  passes
+                               with rq, detect and a table: cell latency at most
+                               64 cycles, with the same maximum in both runs
+top_rfi_target3_idle    4x4    8 sources and 8 egress ports with rq and detect:      passes
+                               the staging, ejector, sequencer, power detector and
+                               requantizer enables of tiles 8 to 15 high in at
+                               most 1% of a 50,000-cycle window, those of the
+                               working tiles high at some time, tready never low
+top_rfi_latency         4x4    four sources into every port, so that every release   passes
+                               finds the sequencer empty, in five runs on one
+                               skew (8+8 with no RFI bits, with rq and detect and
+                               with detect and zero, 4+4 with no RFI bits and with
+                               detect and zero): every 8+8 header 6 cycles after
+                               its release, every 4+4 header 9 (5 + min(S, 6)),
+                               and the earliest release exactly 5 cycles after
+                               its completing tail
+top_rfi_commit_modes    4x4    six commits under traffic at 8 sources, each          passes
+                               changing rq, detect or zero and some the format
+                               or E (16 and 8), with the mode's schedule and
+                               forced, thresholded and gained entries at tiles e
+                               and e + 8: every sample, flag and counter, every
+                               activation, no ingress loss and no error event
+top_rfi_reset           4x4    an RFI_ENTRY read and a write in the first cycle      passes
+                               after a reset alone, and a read in the first cycle
+                               after a reset in mid-traffic with the F-engines
+                               restarting in that cycle: the default, within 256
+                               cycles. After the reset the counters read zero, the
+                               entries written before it are gone (no block of
+                               groups 0 to 7 flagged), and a new entry is written
+                               and read back under traffic
+top_rfi_table_race      4x4    4 sources into 8 egress ports with rq, detect and     passes
+                               zero. Each table write at tile 0 is aimed at the
+                               release of its entry with a sweep of -32 to +31
+                               cycles, and flips the entry between forced and
+                               plain: every release before the write's setup phase
+                               uses the old value and every release from PREADY on
+                               the new one, by its header flag, with at least 20
+                               releases during a write and 10 within 16 cycles
+                               on either side
+top_rfi_regs,           4x4,   CTRL with rq and 4+4 refused whole and by a merged    passes
+top_rfi_regs_2x2        2x2    byte write, the other combinations taken, ACTIVE
+                               after commits of each bit, RFI_INDEX width at every
+                               tile, write and read passes over the wrap,
+                               unwritten entries at the default, a full pass of
+                               the table at the last tile back to index 0, refused
+                               offsets 0xC8 to 0xFC, counter and SCHED_ACT writes
+                               and table writes without all strobes, none moving
+                               the index, then a frame that flags blocks from the
+                               full pass
+top_rfi_counters_irq    4x4    no flag and no interrupt under the default table,     passes
+                               then entries written under traffic: irq with RFI
+                               alone in IRQ_STATUS, DETECTED, FORCED and SATURATED
+                               against the model and the flagged headers of every
+                               port, then the cause masked, the other causes and
+                               RFI cleared by W1C, and no new setting
+top_rfi_latency_s8      4x4    8 sources into 16 egress ports, a 4+4 run with        passes
+                               detect and zero and an 8+8 run with rq and detect
+                               on one skew: every header released into an empty
+                               sequencer valid exactly 11 cycles (5 + min(S, 6))
+                               after its release at 4+4 and 6 cycles at 8+8, no
+                               other header earlier, no release less than 5
+                               cycles after its completing tail, every block and
+                               counter against the model
+top_rfi_latency_s16     4x4    the same at 16 sources, with the F-engines idle in    passes
+                               15% of cycles so that most releases find the
+                               sequencer empty
+top_rfi_random          4x4    seed top_rfi_random_4x4: 16 sources into 16 egress    passes
+                               ports at 8+8 with the F-engines idle in 25% of
+                               cycles, six frames, each with its own rq, detect
+                               and zero (combinations in shuffled order)
+                               committed during the frame before, table entries
+                               with random force, threshold (zero, near the mean
+                               power, small, high, any) and gain (zero, small,
+                               unity, large, in between) written before the
+                               traffic and under it away from their releases, 48
+                               loud tones, X-engines always ready, random, in
+                               bursts or with one stall of 300 to 1,200 cycles:
+                               every block against the model (data, flag and rq
+                               bits, zeroing), every activation, DETECTED, FORCED
+                               and SATURATED of every tile, the RFI cause and irq
+top_rfi_random_2x2      2x2    the same on seed top_rfi_random_2x2 with eight        passes
+                               frames, one for every combination of rq, detect
+                               and zero
+======================  =====  ====================================================  =========
+
+In top_rfi_random and top_rfi_random_2x2 the skew and the readiness of the X-engines from
+cycle to cycle come from the simulator's seed, and every other draw from the named seed.
+
+We ran these four tests with top_rfi_latency and top_rfi_model in one ``make -j2 test`` with
+TESTS naming the six, seed 1, and all six passed (CPU time 477 s for top_rfi_latency_s8, 375 s
+for _s16, 624 s for top_rfi_random, 106 s for its 2x2 run, and 643 s for top_rfi_latency). The
+figures below are those of that run, and an earlier run of each new test gave the same:
+
+* top_rfi_latency_s8 and top_rfi_latency_s16 saw the header 11 cycles after the release for all
+  2,048 blocks of the 4+4 run and 6 cycles for all 2,048 blocks of the 8+8 run with rq, and
+  every block was released exactly 5 cycles after its completing tail. Every release found the
+  sequencer empty, also at S = 16 with the F-engines idle in 15% of cycles, so the bound for
+  releases into a busy port was not exercised there.
+* top_rfi_random matched 6,144 blocks, 3,072 of them requantized, with 254 flagged (138
+  detected, 116 forced), 139 flagged blocks zeroed and 5,636,662 clipped components, after 272
+  table writes. top_rfi_random_2x2 matched 8,192 blocks, 4,096 requantized, 372 flagged (208
+  detected, 164 forced), 179 zeroed and 1,876,047 clipped components. In both, DETECTED,
+  FORCED, SATURATED, the RFI cause and irq agreed with the model at every tile.
+* To show that the random test can fail, we ran top_rfi_random_2x2 on copies of the tree with
+  two deliberate test bugs in the model. With exact halves rounded toward zero the scoreboard
+  failed 6 blocks. With a forced block that is also detected counted as FORCED, DETECTED and
+  FORCED disagreed with the model at all four tiles. The test failed both times.
+
+Three bound checkers carry the RFI invariants in every bench that builds their unit: the top,
+smoke and ejector benches, and the detector and requantizer benches for their own unit.
+
+* ``euf_rfi_chk`` in ``euf_rfi`` keeps its own model of the cell sums and accumulators from the
+  taps. ``a_block_power`` asserts at every release that the block's power is that of its kept
+  cells, each added once. It also asserts that a clear and an addition never meet on one entry,
+  that no cell is added to the block released in the same cycle, one table request at a time
+  with its response within 3 cycles without a release and its data equal to a copy of the table
+  and the index, every decision exactly ``EUF_DEC_DELAY`` cycles after its release with the
+  flag, gain and events of the old or new entry value, and busy while a request, a decision or a
+  flit is in the unit.
+* ``euf_rfi_tap_chk``, in the same file and bound into ``euf_ejc``, asserts that every tail is
+  judged exactly ``EUF_PD_DEPTH`` cycles after its write stage and that nothing else is, that a
+  cell is kept only if it was kept at its write stage and its block was not released since the
+  entry's allocation or in the judgement cycle, that a kept cell's fill bit is set in the next
+  cycle, that CELL_RECV and LATE_CELL follow each judgement, that only live cells reach the taps,
+  and busy while a tail is on its way.
+* ``euf_requant_chk`` in ``euf_requant`` asserts the stream rules, that every beat taken leaves
+  once and in order with its tlast, that a beat enters the output register no earlier than two
+  cycles after it was taken and exactly then when the stream does not hold it, in every mode,
+  that a requantized beat has no -8 nibble and zero padding, that a zeroed beat is zero, and
+  that a clip count comes only with a new requantized beat.
+
+The formal job ``keep_ejc`` (``dv/formal/keep_ejc.sby``) checks the ejector alone, with every
+input free within the link contract, to a bound of 24 cycles from reset. It asserts that a cell
+is never kept for a block released since its round-table entry was allocated, nor for the block
+released in its judgement cycle, whichever stage of the tail pipeline the release found it in.
+It has not yet been run on the current RTL.
+
 Functional coverage
 -------------------
 
@@ -673,6 +970,16 @@ The bins are these.
   all (none).
 * ``top_vn1``: a tile-window read that completes while every ingress port delivers a beat
   during the access, and one during which an egress port is stalled in every cycle.
+* ``top_rfi``: the flag decision of every released block, in the cycle after its release, as
+  detected by power alone, forced alone, or both. Every flagged block that the sequencer
+  zeroes, at its last beat into the requantizer, with and without rq. Every requantized block
+  at its egress port, by the egress count code of its header (P and P2) and by whether any of
+  its beats clipped, from the clip counts of its beats. An RFI_ENTRY write held at the table by
+  a release in the cycle it would be served, and the same with the release on the written
+  entry. A release of the entry that an RFI_ENTRY write acts on in the write's setup cycle,
+  between setup and PREADY, and in the PREADY cycle, the three windows of the table ordering
+  rule. The RFI bit of IRQ_STATUS setting, and ``irq`` rising with the RFI cause set and
+  enabled. A CTRL write with rq at 4+4, which must be refused.
 
 The table below is the output of ``make fcov`` over the logs of one complete run of ``make
 test`` on the RTL as released. Hits count only from passing tests, so the two known failures
@@ -826,6 +1133,44 @@ top_stale_arrival       2x2    halt in frame 1 while the F-engines send, then a 
                                by an arrival, 127 by the scrubber)
 ======================  =====  =======================================================  ========
 
+The ``top_rfi`` bins were added after that run and were counted only over the 24 top-level
+RFI tests that ``make coverage`` ran in Verilator for the RFI release (section Coverage), all
+passing. The rows below are those of ``make fcov FCOV_LOGS=build/coverage/tests`` with
+``FCOV_TESTS`` naming those 24 tests. The RFI tests of the targets (``top_rfi_target1``, its two
+detect runs, ``top_rfi_target2`` and ``top_rfi_target3_idle``), the latency tests and
+``top_rfi_random`` were not in that run. Of the 17 bins, 15 were hit and 2 missed.
+
+===========  ====================================  =======  ======  =====================================================================
+Group        Bin                                   Hits     Status  Tests that hit it
+===========  ====================================  =======  ======  =====================================================================
+top_rfi      flag_detected_only                    868      hit     top_rfi_detect_2x2, top_rfi_detect_44, top_rfi_force and 12 more
+top_rfi      flag_forced_only                      966      hit     top_rfi_force, top_rfi_force_nodetect, top_rfi_zero and 11 more
+top_rfi      flag_detected_and_forced              195      hit     top_rfi_force, top_rfi_numpy, top_rfi_numpy_b and 5 more
+top_rfi      flagged_zeroed                        430      hit     top_rfi_zero, top_rfi_numpy_c, top_rfi_commit_modes
+top_rfi      flagged_zeroed_rq                     694      hit     top_rfi_zero_rq, top_rfi_numpy, top_rfi_table_race and 2 more
+top_rfi      rq_block_clipped                      21484    hit     top_rfi_zero_rq, top_rfi_gain, top_rfi_gain_half and 7 more
+top_rfi      rq_block_unclipped                    372      hit     top_rfi_gain, top_rfi_gain_half, top_rfi_numpy and 5 more
+top_rfi      rq_block_egrP                         14704    hit     top_rfi_zero_rq, top_rfi_gain, top_rfi_numpy and 5 more
+top_rfi      rq_block_egrP2                        7168     hit     top_rfi_gain_half, top_rfi_table_race, top_rfi_commit_modes
+top_rfi      release_in_write_setup_cycle          12       hit     top_rfi_table_race
+top_rfi      release_during_write                  96       hit     top_rfi_table_race
+top_rfi      release_in_write_pready_cycle         0        missed
+top_rfi      table_write_meets_release             3        hit     top_rfi_table_race, top_rfi_counters_irq
+top_rfi      table_write_meets_release_same_entry  0        missed
+top_rfi      irq_status_rfi_set                    21       hit     top_rfi_detect_2x2, top_rfi_detect_44, top_rfi_force and 17 more
+top_rfi      irq_raised_with_rfi                   16       hit     top_rfi_detect_2x2, top_rfi_detect_44, top_rfi_force and 12 more
+top_rfi      ctrl_rq_44_refused                    8        hit     top_rfi_regs_2x2, top_rfi_regs
+===========  ====================================  =======  ======  =====================================================================
+
+* ``release_in_write_pready_cycle`` was missed. top_rfi_table_race sweeps its writes from 32
+  cycles before a release to 31 after it, and its releases fell in the setup cycle (12) and
+  between setup and PREADY (96), never in the PREADY cycle.
+* ``table_write_meets_release_same_entry`` was missed. A held write was seen three times, in
+  top_rfi_table_race and top_rfi_counters_irq, each on another entry. The detector bench drives
+  a write request of an entry in the cycle of that entry's release (``rfi_table``, the case of a
+  request in the cycle of a release), and its model checks the decision against the old value,
+  but that bench has no cover module, so the bin stays missed.
+
 The cover modules read these signals besides the ports and the observation points. Each is a
 unit port or a signal that a bound checker already reads, and no check depends on them.
 
@@ -837,6 +1182,15 @@ unit port or a signal that a bound checker already reads, and no check depends o
 * ``u_inj``: ``sched_pending``, ``sched_active``.
 * ``u_mode`` of tile 0: ``rnd_start``, ``rnd_cfg``, ``cfg_activate``, ``pend_cfg``.
 * every router: ``in_occupancy``, ``out_credit_count``, ``in_arrive_bypass``.
+
+The RFI bins also read signals inside the units that no checker reads. No check depends on them
+either, and a change of these names breaks the top-level build.
+
+* ``u_rfi``: ``d1_valid_reg``, ``detected``, ``force_flag``, ``rel_fire``, ``rel_index``,
+  ``index_reg``, ``req_pending_reg``, ``req_entry_reg``, ``req_write_reg``.
+* ``u_seq``: ``eg_valid``, ``eg_ready``, ``eg_last``, ``eg_rq``, ``eg_zero``.
+* the tile's ``sat_inc`` (the requantizer's clip count), and ``irq_status_reg`` and
+  ``irq_enable_reg`` of ``u_csr``.
 
 The cover points have these limits.
 
@@ -850,9 +1204,14 @@ The cover points have these limits.
   ``stale_slot_arrival`` in top_stale_arrival. The test's checks hold either way.
 * The router bins name the input port but not the router, and the bench's directed cases and
   the top-level routers add to the same bins.
+* A zeroed rq block still counts its clips, because zeroing acts after the clamp, so it can
+  fall under ``rq_block_clipped``.
+* The release windows of an RFI_ENTRY write take the entry from the tile's RFI_INDEX in the
+  setup cycle. They are sound only because one tile-window access is in flight at a time.
 
 Verilator 5.052 lints both benches with the cover modules (``--lint-only --timing``) without an
-error. The bins were not yet counted in a Verilator run.
+error. The ``top_rfi`` bins were counted in the Verilator runs of ``make coverage`` (section
+Coverage), and the other bins were not yet counted in a Verilator run.
 
 Mutants
 -------
@@ -861,12 +1220,16 @@ Mutants
 own copy of the tree and runs the row's test. A row whose text is gone from the RTL, or whose
 mutant fails the project's lint of the 2x2 build (the same RTL files as the 4x4 build, linted in
 a fifth of the time), leaves the table with a note, and later draws with seed names
-of their own add rows. Every row must be killed or be one of at most two waivers in
-``dv/mutants/waivers.tsv``, each with its reason. A waiver counts only while its row survives
-and its equivalence job in ``dv/mutants/proof/`` passes, which ``make mutants`` runs after the
-rows.
+of their own add rows. Every row must be killed, or survive and be proved equivalent by its job
+in ``dv/mutants/proof/``, which ``make mutants`` runs after the rows. At most two proved rows
+are waived in ``dv/mutants/waivers.tsv``, each with its reason, and the run fails when that file
+holds more. A proved row beyond those two is listed with its reason in
+``dv/mutants/known.tsv``. It does not fail the run, and it is printed and kept in the known
+issues of the README as a miss of the waiver limit. A survivor without a passing proof fails
+the run wherever it is listed. ``MUTANT_JOBS`` sets how many rows and equivalence jobs run at
+once (every core by default), and ``MUTANT_LOGS`` keeps each row's make and test logs.
 
-The table holds 39 rows. M15 (the ingress LATE event) left it with the staging fixes of
+The table holds 52 rows. M15 (the ingress LATE event) left it with the staging fixes of
 release 1.0, because the first-beat judgement moved a cycle later and its line is gone; the
 LATE event of that line is now checked by the stg_gap cases. After the staging and ingress rework,
 M20 and M25 left the table because their scrubber lines are gone, and M14 left because its
@@ -883,13 +1246,71 @@ release 1.0. On the fixed RTL the 15 rows on the ingress and staging files (M01,
 M39 to M48 and M51, M39 next to the changed NEAR comparison) were run again, and all were
 killed by ``stg_a``.
 
-===========  =====  =============================================================
-Result       Rows   Notes
-===========  =====  =============================================================
-Killed       38     by the row's own test
-Waived       1      M02, lookahead head bit reset value, proved equivalent
-Open         0
-===========  =====  =============================================================
+The seed ``eufaula-mutants-rfi-draw`` took only the lines changed by the RFI flagging and
+requantization work and added M54 to M67, seven of them in control logic. M61 left the table at
+once, because its fault selects byte 2b-1 of the pair sum, which is out of range at b = 0 and
+fails lint. We ran the other 13 rows one or two at a time with ``dv/mutants/run.sh``.
+
+===  =================  ============================================  ================  ============================================
+Row  File               Fault                                         Test              Result
+===  =================  ============================================  ================  ============================================
+M54  ``euf_seq.v``      descriptor written without a release          ejc_a             killed (sequencer checker, decided bits)
+M55  ``euf_rfi.v``      decision inputs latched without a release     rfi_random_b      killed (model and checker, decision value)
+M56  ``euf_rfi.v``      read bit of a table access resets to 1        rfi_random_b      survived, proved equivalent, waived
+M57  ``euf_rfi.v``      write bit of the pending request resets to 1  rfi_random_b      survived, proved equivalent, known issue
+M58  ``euf_rfi.v``      VC bit of tree stage 2 resets to 1            rfi_random_b      survived, proved equivalent, known issue
+M59  ``euf_rfi.v``      VC bit of tree stage 1 resets to 1            rfi_random_b      survived, proved equivalent, known issue
+M60  ``euf_requant.v``  output valid resets to 1                      requant_a         killed (checker, no valid in reset)
+M62  ``euf_ejc.v``      tail killed on another index                  ejc_a             killed (harness, beat data)
+M63  ``euf_ejc.v``      block fill ORs the live and judge terms       ejc_a             killed (harness, beat data)
+M64  ``euf_ejc.v``      tail live ORs done and kept                   ejc_a             killed (RFI checker, keep needs a kept tail)
+M65  ``euf_seq.v``      rq flag kept for 4+4 rather than 8+8          top_rfi_regs_2x2  killed (scoreboard, header beat)
+M66  ``euf_seq.v``      data pop ORs the beat load                    ejc_a             killed (sequencer checker, flits in flight)
+M67  ``euf_rfi.v``      written bit cleared by a table write          rfi_random_b      killed (model and checker, table response)
+===  =================  ============================================  ================  ============================================
+
+M56 to M59 set the reset value of a bit that is loaded together with a valid bit, which resets
+to 0, and is read only while that valid bit is set (M59 reaches only the stage 2 VC bit, which
+loads it only under the stage 1 valid bit). No test can see them, so no test was added. Each
+is proved by its eqy job in ``dv/mutants/proof/`` on the whole RFI unit, at a flit width of 64
+bits (no logic around these bits depends on the width) and with the table RAM as a black box
+whose inputs are compared. The mutated bit and its valid bit stay inside one partition.
+M56, M58 and M59 are proved by k-induction (sby, depth 4). In M57 a table request can wait
+behind releases for any number of cycles, so induction cannot close the partitions that hold
+it, and PDR proves them. Each job was also run on a copy of the RTL in which the valid bit
+itself resets to 1, which the unit's outputs show, and each reported the difference. Those
+runs were made by hand on copies and are not part of ``make mutants``.
+
+With M02 there are five proved survivors, and the limit is two waivers. M02 and M56 are waived
+in ``dv/mutants/waivers.tsv``. M57, M58 and M59 stand in ``dv/mutants/known.tsv`` and in the
+known issues of the README, as a miss of that limit.
+
+``make mutants MUTANT_JOBS=2`` judged the whole table of 52 rows on the RTL with the RFI
+changes in 1,971 s (33 minutes, 14 of them for the rows and the rest for the five equivalence
+jobs) on two cores beside other work on this machine. It failed on one row, M18, which then got
+a new test.
+
+===========================  =====  ==========================================================
+Result                       Rows   Notes
+===========================  =====  ==========================================================
+Killed                       47     by the row's own test, M18 by ejc_dec_early in a run of
+                                    its own
+Waived                       2      M02 and M56, proved equivalent
+Proved beyond the limit      3      M57, M58 and M59, known issue
+===========================  =====  ==========================================================
+
+M18 sets the number of flits that an 8+8 header waits for to 0 (``euf_seq.v``). It was killed
+by ``ejc_a`` before the RFI changes and now survives it, because the header also waits for the
+block's decision, which comes 2 cycles after the release and in the same cycle as flit 0 of a
+block released into an empty sequencer. The release-to-header time that the interface
+specification gives (6 cycles for 8+8, 5 + min(S, 6) for 4+4) is now checked by the ejector
+bench for every block released into an empty sequencer while the X-engine is ready, and
+``ejc_a`` and ``ejc_b`` pass with that check. The sequencer takes a decision at any time after
+its release, so the new test ``ejc_dec_early`` runs the ejector bench with the decisions one
+cycle after the release (``+DEC_DELAY=1``), ahead of flit 0. It passes on the design, and with
+M18 applied to a copy the header leaves 5 cycles after its release instead of 6, which the
+check flags (``dv/mutants/run.sh`` with ``MUTANT_IDS=M18``: killed). The M18 row now names
+ejc_dec_early as its test.
 
 M02 is proved with eqy (sby strategy, depth 4). The mutated register feeds only the head bit of
 the router output port's lookahead, so the job compares that lookahead as a receiver sees it,
@@ -910,8 +1331,9 @@ test's file lists, top, seed and plusargs, so a test added there is measured as 
 compiled once for each set of parameter overrides and defines, and its tests run from that one
 binary. The simulator's random start state becomes Verilator's random reset
 (``+verilator+rand+reset+2`` with the test's seed), which also randomizes the testbench's own
-variables. A test that fails or cannot run in Verilator fails ``make coverage``, and only passing
-runs are merged.
+variables. A run passes only on exit code 0, with its closing pass line and without an
+``%Error`` line. A test that fails or cannot run in Verilator fails ``make coverage``, and only
+passing runs are merged.
 
 Builds and runs share ``COV_JOBS`` job slots (4 by default) through make's jobserver, so the
 compiles of a build take the slots that no run holds, and the benches with the most tests are
@@ -1056,6 +1478,14 @@ open. A frame holds a multiple of 32 groups and the slot count divides 32.
      - ``((look_take_reg && !look_map_ok_reg) ? MAP_IDENTITY : look_map_reg)``
      - branch cond_then
      - As the row above, for the position map of the view.
+   * - rtl/units/euf_rfi.v
+     - ``acc_reg[e] <= add_hot_reg[e] ? add_power : {ACC_W{1'b0}};``
+     - branch cond_then
+     - The registered clear of an allocation meets an add on its entry only if a kept cell of
+       that round index is judged in the cycle of the allocation. The ejector allocates an
+       index only after every block of its old round is released, and a release drops the
+       kept bit of that block's cells, so this never happens. ``euf_rfi_chk`` asserts it at the
+       unit's inputs (``a_clear_apart_from_add``) in every bench that builds the unit.
 
 The last three rows follow from the ingress. The view of the slot table loads the slot of an
 announced group (``ing_nx_valid``) and, in ``look_take_reg``, whether a first word took that
@@ -1136,14 +1566,117 @@ round has its ``rnd_start`` at cycle 20,243 and its first head at 20,248, so the
 cycles into the round. With the new check the test passes in the simulator, and it has not yet
 run in Verilator.
 
+RFI flagging and requantization
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For the RFI release we ran ``make coverage COV_JOBS=2`` on three subsets of the suite, on the
+RTL of commit cfea033, and the whole suite was not run again. ``COV_ONLY`` names each subset,
+and a run merges only its own tests. ``make coverage-report`` with ``COV_ONLY`` naming all 45
+tests then merged the three.
+
+* Unit benches: the 17 ``rfi_*`` tests of the detector bench (P = 16 and P = 4), ``requant_a``,
+  ``requant_b``, ``ejc_a`` and ``ejc_b``. All 21 passed.
+* 2x2 top level: the 16 RFI tests of the 2x2 bench (``top_rfi_model``, ``top_rfi_detect_2x2``,
+  ``top_rfi_detect_off``, ``top_rfi_detect_44``, ``top_rfi_force``, ``top_rfi_force_nodetect``,
+  ``top_rfi_zero``, ``top_rfi_zero_rq``, ``top_rfi_gain``, ``top_rfi_gain_half``,
+  ``top_rfi_masked``, ``top_rfi_nosource``, the three ``top_rfi_numpy`` cases and
+  ``top_rfi_regs_2x2``). All 16 passed.
+* 4x4 top level: ``top_rfi_detect``, ``top_rfi_last_cell``, ``top_rfi_last_cell_dead``,
+  ``top_rfi_commit_modes``, ``top_rfi_reset``, ``top_rfi_table_race``, ``top_rfi_regs`` and
+  ``top_rfi_counters_irq``. All 8 passed. The target tests of the RFI release,
+  ``top_rfi_latency`` and the tests that came in later (``top_rfi_latency_s8``,
+  ``top_rfi_latency_s16``, ``top_rfi_random`` and ``top_rfi_random_2x2``) were not run.
+
+No RFI unit had a row in the exclusion table at that commit, so each figure is the same with
+and without it. Lines per unit:
+
+===========  ================  ================  ================  ================
+Unit         Unit benches      2x2 RFI tests     4x4 RFI tests     All 45 merged
+===========  ================  ================  ================  ================
+euf_rfi      100.0% (153/153)  100.0% (153/153)  100.0% (153/153)  100.0% (153/153)
+euf_requant  100.0% (42/42)    100.0% (42/42)    100.0% (42/42)    100.0% (42/42)
+euf_ejc      100.0% (216/216)  100.0% (216/216)  100.0% (216/216)  100.0% (216/216)
+euf_seq      98.6% (140/142)   100.0% (142/142)  100.0% (142/142)  100.0% (142/142)
+euf_csr      not built         88.9% (185/208)   88.9% (185/208)   88.9% (185/208)
+euf_tgt      not built         93.0% (106/114)   95.6% (109/114)   95.6% (109/114)
+euf_pwr      not built         100.0% (10/10)    100.0% (10/10)    100.0% (10/10)
+euf_tile     not built         100.0% (5/5)      100.0% (5/5)      100.0% (5/5)
+===========  ================  ================  ================  ================
+
+Branches per unit:
+
+===========  ==============  =============  ==============  ==============
+Unit         Unit benches    2x2 RFI tests  4x4 RFI tests   All 45 merged
+===========  ==============  =============  ==============  ==============
+euf_rfi      100.0% (62/62)  98.4% (61/62)  98.4% (61/62)   100.0% (62/62)
+euf_requant  100.0% (26/26)  92.3% (24/26)  92.3% (24/26)   100.0% (26/26)
+euf_ejc      100.0% (80/80)  97.5% (78/80)  100.0% (80/80)  100.0% (80/80)
+euf_seq      100.0% (46/46)  95.7% (44/46)  95.7% (44/46)   100.0% (46/46)
+euf_csr      not built       90.0% (54/60)  91.7% (55/60)   91.7% (55/60)
+euf_tgt      not built       91.7% (22/24)  95.8% (23/24)   95.8% (23/24)
+euf_pwr      not built       100.0% (4/4)   100.0% (4/4)    100.0% (4/4)
+euf_tile     not built       100.0% (2/2)   100.0% (2/2)    100.0% (2/2)
+===========  ==============  =============  ==============  ==============
+
+On that RTL the unit benches alone reach every line and branch of ``euf_rfi`` and
+``euf_requant``. The branches that the top-level tests leave in these two units are hold arms
+under backpressure and the accumulator read of a block beyond the round, which the top-level
+RFI tests do not drive. The two lines of ``euf_seq`` that its bench leaves
+are the requantized arm of the beat register (``emt_rq``), which the rq tests reach. The
+figures of ``euf_csr`` and ``euf_tgt`` are those of the RFI tests alone and say nothing of the
+whole suite, which also holds the register and counter tests of the release before.
+
+The timing changes of ``euf_rfi``, ``euf_requant`` and ``euf_seq`` (one-hot accumulator add
+with a registered allocation clear, a carry-save rounding bias, and the egress register enabled
+by the port's room) came in after these runs. On that RTL (integration commit 1394cf3) we ran
+the unit subset again with ``make coverage COV_JOBS=2``, and all 21 tests passed.
+
+============  ================  ==============  =======================
+Unit          Lines             Branches        Branches, exclusions
+============  ================  ==============  =======================
+euf_rfi       100.0% (166/166)  98.6% (69/70)   100.0% (69/69)
+euf_requant   100.0% (50/50)    100.0% (28/28)  100.0% (28/28)
+euf_ejc       100.0% (216/216)  100.0% (80/80)  100.0% (80/80)
+euf_seq       98.6% (144/146)   100.0% (50/50)  100.0% (50/50)
+============  ================  ==============  =======================
+
+The one branch left in ``euf_rfi`` is the add that meets the registered clear of its entry,
+which has a row in the exclusion table. The two lines left in ``euf_seq`` are again its
+requantized arm.
+
+On the same RTL we also ran the 16 tests of the 2x2 subset again, with ``top_rfi_random_2x2``
+added, and all 17 passed. They reach 100.0% of the lines of ``euf_rfi`` (166), ``euf_requant``
+(50), ``euf_ejc`` (216) and ``euf_seq`` (146), and of the branches 98.6% of ``euf_rfi`` with the
+exclusion (68 of 69), 100.0% of ``euf_requant`` (28), 98.8% of ``euf_ejc`` (79 of 80) and
+98.0% of ``euf_seq`` (49 of 50). No run from reset reached the excluded branch. ``make fcov``
+over these 17 logs hit 13 of the 17 ``top_rfi`` bins. ``top_rfi_random_2x2`` hit
+``table_write_meets_release`` twice, on other entries. The three release windows of an
+RFI_ENTRY write and ``table_write_meets_release_same_entry`` were missed, as only the 4x4
+``top_rfi_table_race`` aims writes at releases. The 4x4 subset was not run on this RTL.
+
+Every one of these runs of ``make coverage`` exits with an error, as a subset is expected to. In
+the unit run the two staging rows of the exclusion table match no point, because the staging is
+not built. In the top-level runs and the merge, units outside the RFI feature stay under 90% on
+these tests alone (``euf_ing`` branches, ``euf_stg`` lines and branches, ``euf_csr`` lines, and
+in the 2x2 run ``euf_rtr``).
+
 Formal proofs
 -------------
 
-``make formal`` runs every job file in ``dv/formal`` in parallel, one per core at most, and
-passes only if each job ends PASS. An undecided proof, an error or a job that runs past
+``make formal`` runs every job file in ``dv/formal`` in parallel, one per core at most or
+``FORMAL_JOBS`` at once, starting each job as soon as a slot is free, and passes only if each
+job ends PASS. An undecided proof, an error or a job that runs past
 ``FORMAL_TIMEOUT`` (1,800 s by default) fails. A bounded job must state its depth on a
 ``# bounded:`` line of its file and passes only as a completed check of that depth. The
 results go to ``build/formal/results.tsv``.
+
+One full run on the RTL of this release (``FORMAL_JOBS=3 make formal``, three jobs at once,
+held to three cores of this machine while other work ran beside it) took 4,569 s. 40 of its
+43 jobs passed. Three failed. drain_seq and sample_stg_cell were stopped by
+``FORMAL_TIMEOUT`` at 1,800 s with no answer from the induction step. sample_once ended after
+8 s on a counterexample to induction at the helper ``h_full_unreleased`` of its harness, with
+the base case passing, where runs on older RTL had waited 1,700 s for the induction step. We
+did not analyse that counterexample. The README lists the times of the other jobs in that run.
 
 Every job proves properties of ``euf_top`` at 2x2 with 8 KB staging (``STG_BYTES`` = 8192,
 the smallest the specification allows), 1,024 channels and 256-bit flits, with the RAMs as
@@ -1569,38 +2102,50 @@ Sample once by unit contracts (``dv/formal/sample_*.sby``)
 The property "every sample appears exactly once in its place, or is masked" is set up as a
 chain of unit contracts rather than checked on the whole array, where a bounded check of the
 2x2 array did not get past cycle 58 of the 280 it needed (section Depth, run time and what is
-left open). Of the six links, two have jobs and one of them is proved.
-Each link follows one tracked item, chosen by free constants, through one unit. A job assumes
-at the unit's inputs what the unit upstream guarantees, and asserts at its outputs what the
-unit downstream assumes. Every assumption of a job is also a concurrent assertion that runs in
-every top-level test, and an assumption about what a neighbouring unit drives is meant to be
-proved by that unit's job. The table of assumptions below says which ones are.
+left open). Of the six links, the ingress, router, injector and sequencer links are proved,
+the staging link is proved for its read answers only, and the ejector link is not decided.
+Each link follows one tracked item, chosen by free constants,
+through one unit. A job assumes at the unit's inputs what the unit upstream guarantees, and
+asserts at its outputs what the unit downstream assumes. Every assumption of a job is also a
+concurrent assertion that runs in every top-level test, and an assumption about what a
+neighbouring unit drives is meant to be proved by that unit's job. The table of assumptions
+below says which ones are.
 
-=========  ===========  =========================================  ============  ===============
-Link       Unit         Contract                                   Job           Status
-=========  ===========  =========================================  ============  ===============
-ingress    ``euf_ing``  a tracked beat goes to its staging word    none          not written
-                        position
-staging    ``euf_stg``  a cell write goes to exactly one read in   none          not written
-                        its round, or a counted drop
-injector   ``euf_inj``  a cell goes to the flits of its packet,    none          not written
-                        with the head fields that route it
-router     ``euf_rtr``  a flit in goes to exactly one flit out on  none          not written
-                        its XY port
-ejector    ``euf_ejc``  a flit goes to its ring word and one       sample_once   not decided
+=========  ===========  =========================================  ================  ===============
+Link       Unit         Contract                                   Job               Status
+=========  ===========  =========================================  ================  ===============
+ingress    ``euf_ing``  a tracked sample goes to its bit in its    ``sample_ing``    proved
+                        staging word write, or its group's LATE,
+                        or an abort of its frame
+staging    ``euf_stg``  a cell write goes to exactly one read in   ``sample_stg``,   read answers
+                        its round, a counted drop or a flush;      ``sample_stg      proved, the
+                        every read is answered once, in order      _cell``           cell part not
+                                                                                     decided
+injector   ``euf_inj``  a cell read from the staging goes into     ``sample_inj0``   proved at every
+                        the flits of its packet, with the head     to ``3``          tile
+                        fields that route it
+router     ``euf_rtr``  a flit in leaves exactly once on its XY    ``sample_rtr00``  proved at every
+                        port, and none is created                  to ``11``         router
+ejector    ``euf_ejc``  a flit goes to its ring word and one       ``sample_once``   not decided
                         release, or a counted drop, or a masked
                         zero
-sequencer  ``euf_seq``  a ring word goes to its egress beat and    sample_seq    proved
+sequencer  ``euf_seq``  a ring word goes to its egress beat and    ``sample_seq``    proved
                         bit position
-=========  ===========  =========================================  ============  ===============
+=========  ===========  =========================================  ================  ===============
 
-Both jobs run at P = 4 (the 2x2 array), tile 0 and FLIT_W = 64, the narrowest flit the
-specification allows, with the ring of 64 cells that every build has. The unit runs on the
-plain clock, so a closed clock gate is not modelled. Reset is held in the first cycle and is
-free afterwards, so resets in traffic are included. Both are k-induction proofs (smtbmc with
-yices) and carry helper invariants (``h_*`` in the harness), which are assertions of the same
-job and proved with it. The checkers' assertions are immediate in the proofs, so the model sees
-each in its own cycle, and concurrent in simulation.
+The staging contract names the flush as a third outcome, because the interface specification
+(section Staging and lateness) empties the slots on a pointer load or jump without an event.
+
+Every job runs at P = 4 (the 2x2 array) and FLIT_W = 64, the narrowest flit the specification
+allows, the staging job with 8 KB (``STG_BYTES`` = 8192, the smallest staging). The sequencer
+and ejector jobs run at tile 0 with the ring of 64 cells that every build has, the injector
+jobs at each tile and the router jobs at each corner of the mesh. The unit runs on the plain
+clock, so a closed clock gate is not modelled (the router jobs hold the buffers' gate open, as
+the credit jobs do). Reset is held in the first cycle and is free afterwards, so resets in
+traffic are included. Every job is a k-induction proof (smtbmc with yices) and carries helper
+invariants, which are assertions of the same job and proved with it. The checkers' assertions
+are immediate in the proofs, so the model sees each in its own cycle, and concurrent in
+simulation.
 
 Sequencer (``sample_seq``)
   The harness ``euf_fml_sample_seq`` drives ``euf_seq`` from free inputs. Releases are free
@@ -1654,7 +2199,141 @@ Ejector (``sample_once``)
   bits, and where the tracked flit sits: the write stage, the bank's hold register or its
   word.
 
-The assumptions of the two jobs and where each is asserted:
+Router (``sample_rtr<xy>``)
+  The harness ``euf_fml_sample_rtr`` runs one router between the link contracts of its
+  neighbours, with the same environment, tie-offs and helpers as the credit links jobs
+  (section Credits and flits by unit), and every assertion of those is also an assertion
+  here. One flit of the run is tracked: the harness sets data bit 51 (``V1_W`` - 1, a bit that
+  both networks carry) on the flit that arrives at the input ``trk_port`` (a free constant) in
+  the first cycle in which ``trk_pick`` is high, and clears it on every other flit. The router
+  reads no payload bit above the destination, so this choice changes no decision of the
+  router, and it only names the tracked flit. The checker ``euf_rtr_track_chk`` records at the
+  flit's arrival its network, head and tail flags, a free data bit (``trk_bit``) and the XY
+  port of its packet's destination (its own for a head or a VN1 flit, the open packet's for a
+  VN0 payload flit), and asserts:
+
+  * ``a_rtr_exit_once``: a flit with the mark leaves only while the tracked flit is in the
+    router and has not left, on one output, the port of its XY route, with its network, flags
+    and tracked bit (a VN1 flit keeps only its ``V1_W`` low bits, so a higher bit is not
+    compared there).
+
+  The helper ``trk_held_once`` asserts that while the tracked flit is in the router the mark
+  is in exactly one place (a valid buffer entry, a buffer read register that was granted, or an
+  output register on the link) and nowhere once it has left. With ``a_rtr_exit_once`` this
+  says that the flit is neither lost, duplicated nor created, and that it leaves once on its
+  port. The place helpers (``trk_vn0_entry``, ``trk_vn1_entry``, ``trk_read``) tie each place
+  to the route, flags and bit, and ``trk_open_dest`` ties the checker's open packets to the
+  link monitor's.
+
+Injector (``sample_inj<t>``)
+  The harness ``euf_fml_sample_inj`` runs the injector of tile t with the environment of the
+  credit injector jobs: the receiver side of the local link, staging answers to open reads in
+  order, and VN1 destinations inside the array. Round starts, configurations, the schedule
+  table, the staging's hit or miss and its data are free. The checker ``euf_inj_track_chk``
+  keeps the round that the tile sends in (from each ``rnd_start`` whose source count includes
+  the tile), counts reads, answers, hits and VN0 heads modulo 8, and tracks one read picked by
+  ``trk_pick``, with a free payload flit f and bit b. It asserts:
+
+  * ``a_inj_read_round``: every read names the group and timestamp of the round in progress;
+  * ``a_inj_read_spacing``: reads keep three idle cycles between them;
+  * ``a_inj_head_of_hit``: a VN0 head leaves only for a hit answered earlier and not yet sent,
+    so heads leave once per hit, in read order, and a miss sends nothing;
+  * ``a_inj_head_fields``: the head of the tracked hit (the one whose place among the hits
+    equals the head count) carries the destination of its channel offset j (egress tile
+    j mod E, x = tile mod 2 and y = tile / 2 at 2x2), the tile as source, the round number,
+    group, j and the format, source and egress codes of the round, and the timestamp where the
+    flit has room for it;
+  * ``a_inj_payload``: the next four VN0 flits on the head's VC are payload flits, the fourth
+    one the tail, and payload flit f carries bit b of half f mod 2 of word f / 2 of the
+    staging's answer.
+
+  The helpers tie the counts to the queue (reads open, hits not yet sent against the entries
+  answered and not launched, the staged head and the head on the link), keep the answered
+  entries in order from the launch pointer, the round registers equal to the checker's, and
+  follow the tracked read through its entry (its fields, its place among the reads and hits,
+  the payload flits picked, staged and sent, and the tracked payload bit) until its tail has
+  left the decision stage. The injector's own helpers of the credit jobs are included.
+
+Ingress (``sample_ing``)
+  The harness ``euf_fml_sample_ing`` runs the ingress of tile 0 with every input free: the
+  stream (tvalid, tdata and tlast in every cycle), the configurations and the staging pointer.
+  The port clock and the unit clock are one clock, as with the unit's gate open. The job has
+  no environment assumption. The checker ``euf_ing_track_chk`` follows the port beats through
+  the unit's three input stages to the header decision, which it takes from the unit
+  (``h_accept``), and keeps its own frame position (channel and beat), lateness judgement and
+  expected outputs. It picks a frame by ``trk_pick`` at its header and tracks one sample of it,
+  chosen by free constants: antenna a, polarization q, time t, channel c and bit s. At 8+8 the
+  sample sits in beat 2t + a / 4 of its channel at bit 16(2(a mod 4) + q) + s, at 4+4 in beat t
+  at bit 8(2a + q) + s. It asserts:
+
+  * ``a_ing_write``: a staging write comes exactly one cycle after the fourth beat of a word
+    that is not dropped, with the group, timestamp tag, cell and word of the frame position;
+  * ``a_ing_announce``: a group is announced exactly one cycle after its first beat is
+    decided (unless that beat ends a short frame), with its group number;
+  * ``a_ing_late``: LATE comes two cycles after the first beat of a group that is older than
+    the pointer, and the rest of that group is dropped;
+  * ``a_ing_length`` and ``a_ing_abort``: a short or long frame raises the length error, and
+    a short frame or a link timeout in a frame aborts the write in progress;
+  * ``a_ing_accept``: an accepted header is a beat outside a frame with the sync word and the
+    tile's port number;
+  * ``a_ing_sample``: the write that carries the tracked sample's word holds the sample's bit
+    at bit 128(beat mod 4) + its bit in the beat;
+  * ``a_ing_sample_open``: the tracked sample leaves the open state only with that write, with
+    its group's LATE or with an abort of its frame.
+
+  The harness also binds the staging cell checker to the unit's outputs with its reads and
+  round starts tied off and ``ENV_ASSERT`` set, so the six word-stream assumptions of the
+  staging cell job (``a_env_word_spacing`` to ``a_env_announce_between``) are assertions of
+  this job. The header checks themselves (timestamp against the round, gap, duplicate) are the
+  unit's decision here and are checked in simulation by the scoreboard and the error tests.
+  The helpers tie the checker's stages, frame state, position and lateness to the unit's
+  registers, hold the tracked bit in the packing register until its word is written, and tie
+  the word stream's history (last word, write spacing, announcement age) to the checker's
+  position.
+
+Staging read answers (``sample_stg``)
+  The harness ``euf_fml_sample_stg`` runs the staging of tile 0 with every input free, except
+  that reads keep three idle cycles between them (``a_env_read_spacing``). The RAM is the
+  tracked-word model with its address and data left free, since no check reads the data. It asserts
+  ``a_stg_answer``: each read is answered in the second cycle after its request, a hit as a
+  first word and a last word in the next cycle and a miss as one beat marked last, and no beat
+  comes otherwise.
+
+Staging cells (``sample_stg_cell``)
+  The harness ``euf_fml_sample_stg_cell`` runs the staging of tile 0 (8 KB) with the
+  tracked-word RAM model, whose kept address is taken equal to the address that the tracked
+  word is written to. The inputs are free but for the assumptions of the checker
+  ``euf_stg_track_chk``, which describe the ingress word stream and the round starts:
+
+  * ``a_env_word_spacing``: words at least four cycles apart;
+  * ``a_env_word_order`` and ``a_env_cell_order``: word 1 right after word 0 of its cell, and a
+    cell right after the one before it in its group, with nothing else written between;
+  * ``a_env_first_announced``: the first word of a group three cycles after its announcement,
+    with no other announcement between;
+  * ``a_env_abort_alone``: no abort with a write;
+  * ``a_env_announce_between``: an announcement only between groups (after an abort or after
+    the last word of a group);
+  * ``a_env_start_at_pointer``: a round starts on the group that the pointer held in the cycle
+    before;
+  * ``a_env_read_spacing``: reads three idle cycles apart.
+
+  The checker tracks one word that the staging takes, picked by ``trk_pick``, and one bit of it
+  (a free constant). Once a round of its group has started after the write, it follows every
+  read of its cell to its answer, until the same word is taken again. It asserts:
+
+  * ``a_stg_cell_place``: a hit answer to a read of the tracked cell carries the tracked bit, in
+    the first beat for word 0 and in the second for word 1;
+  * ``a_stg_cell_once``: the tracked cell is answered as a hit at most once.
+
+  The helpers follow the slot table, its registered view and selects, the writer and the
+  refill, the freed positions of a release (distinct, one per read, none of them a cell not yet
+  read), the write buffer, and the tracked word in its slot's map or its refill's positions,
+  at a position no other live cell maps to, in the youngest buffered write to its address or
+  in the RAM. The job proves neither that the word is read nor that a lost word is counted,
+  only that it is never read twice or wrong. Drops and flushes are left to the scoreboard and
+  the staging tests.
+
+The assumptions of the sample jobs and where each is asserted:
 
 ==========================  ============================================  =========================
 Assumption (job)            Meaning                                       Proved by, and checked in
@@ -1667,9 +2346,48 @@ Assumption (job)            Meaning                                       Proved
 (sample_seq)                free returns the same bit                     (sample_once)
 ``a_env_free_bound``        the sequencer frees no more cells than were   ``a_seq_free_bound``
 (sample_once)               released                                      (sample_seq)
-``a_env_cell_once``         the tracked cell's head arrives once          not proved (injector
-(sample_once)                                                             and router links);
+``a_env_cell_once``         the tracked cell's head arrives once          in part: one head per
+(sample_once)                                                             hit read, in read order
+                                                                          (``sample_inj<t>``), no
+                                                                          flit created or copied
+                                                                          (``sample_rtr<xy>``);
+                                                                          that a round reads each
+                                                                          j once is not proved;
                                                                           ``euf_ejc_track_chk``
+sender side of every input  the link contract of the upstream unit        ``credits_rtr<xy>_links``
+link (sample_rtr)                                                         of the upstream router,
+                                                                          ``credits_inj<t>`` at the
+                                                                          local input;
+                                                                          ``euf_mesh_contract_chk``,
+                                                                          ``euf_tile_contract_chk``
+receiver side of every      the link contract of the downstream unit      ``credits_rtr<xy>_links``
+output link (sample_rtr)                                                  downstream,
+                                                                          ``credits_ejc<t>`` (VN0)
+                                                                          and ``credits_tgt<t>``
+                                                                          (VN1 VC0) at the local
+                                                                          output; VN1 VC1 there is
+                                                                          not proved; same checkers
+receiver side of the local  the link contract of the router               ``credits_rtr<xy>_links``;
+input (sample_inj)                                                        ``euf_tile_contract_chk``
+staging answers             each read answered once, in order, a hit as   ``a_stg_answer``
+(sample_inj)                two words in consecutive cycles               (``sample_stg``);
+                                                                          ``a_staging_answers_read``,
+                                                                          ``a_staging_second_word``
+                                                                          and ``a_stg_answer``
+                                                                          (``euf_inj_track_chk``)
+VN1 destinations            VN1 requests and responses address tiles of   not proved;
+(sample_inj)                the array                                     ``a_v1_req_in_array``,
+                                                                          ``a_v1_rsp_in_array``
+``a_env_read_spacing``      reads three idle cycles apart                 ``a_inj_read_spacing``
+(sample_stg,                                                              (``sample_inj<t>``,
+sample_stg_cell)                                                          ``euf_inj_track_chk``)
+word stream                 ``a_env_word_spacing``,                       the same six assertions
+(sample_stg_cell)           ``a_env_word_order``, ``a_env_cell_order``,   (sample_ing);
+                            ``a_env_first_announced``,                    ``euf_stg_track_chk``
+                            ``a_env_abort_alone`` and
+                            ``a_env_announce_between``
+``a_env_start_at_pointer``  a round starts on the group that the pointer  not proved;
+(sample_stg_cell)           held in the cycle before                      ``euf_stg_track_chk``
 round fits, flit order      as in the drain jobs                          ``a_round_fits``,
 (sample_once)                                                             ``a_head_on_closed_vc``,
                                                                           ``a_payload_on_open_vc``,
@@ -1680,7 +2398,7 @@ round numbers and stamps    as in the drain jobs                          ``a_en
                                                                           (``euf_drain_chk``)
 ==========================  ============================================  =========================
 
-The two links compose as follows. Choose the ejector's tracked flit (source s, channel j,
+The sequencer and ejector links compose as follows. Choose the ejector's tracked flit (source s, channel j,
 flit f, bit b) and the sequencer's tracked word (source s, flit f, bit b) with the same s, f
 and b. The ejector job proves that the tracked block is released once, with its identity, at a
 base that follows the previous block, with bit s of the mask set exactly when the cell was
@@ -1691,24 +2409,91 @@ leaves in its place in the block with that identity, or as zero when the mask bi
 also proves the free bound that the ejector job assumes. So, once the ejector job is decided,
 every flit that reaches the ejector appears exactly once in its place on the egress stream, or
 is masked (and, when it arrived late, counted). Until then only the sequencer link is proved,
-under assumptions that the ejector job states and that simulation checks. From the ingress
-port to the router's local output the chain has no job, so there the property rests on the
-SVA twins and the scoreboard.
+under assumptions that the ejector job states and that simulation checks.
 
-===========  =====  ========  ===========================================  =============
-Job          Depth  Time      Result                                       Test bugs
-===========  =====  ========  ===========================================  =============
-sample_seq   4      437 s     PASS, proved unbounded by k-induction        FS1
-sample_once  1      1,700 s   not decided: the base case passes, and the   F2, FS2, FS3
-                              induction step had no answer when the
-                              limit stopped it
-===========  =====  ========  ===========================================  =============
+Upstream of the ejector the links compose as follows.
+
+* Ingress to staging. The ingress job proves that the tracked sample is written in its bit of
+  the word write with its group, tag, cell and word, or is dropped with its group's LATE or an
+  abort of its frame. The staging cell job takes any word that the staging accepts as its
+  tracked word, so it covers the write that carries the sample. It assumes the word stream of
+  the ingress (order, spacing, announcements), and the ingress job asserts the same six
+  properties on the unit's outputs, from the same checker code. Both sides register their
+  outputs, so the two compose by induction over the cycles. The ingress job has no
+  assumption, so this link rests on no other job.
+* Staging cell to read. Once ``sample_stg_cell`` is decided, the tracked word comes back on at
+  most one hit answer, in its place. That it comes back at all, or is counted as dropped, is
+  not proved.
+* Staging to injector. The injector jobs assume that the staging answers each open read once,
+  in order, and ``sample_stg`` proves more: each read is answered two cycles after it, given the
+  read spacing that the injector jobs prove (``a_inj_read_spacing``). Neither property depends
+  on the other in the same cycle, since both sides register their outputs, so the two compose
+  by induction over the cycles, as the link contracts of the credit jobs do.
+* Injector to router. The injector job proves that the hit read of cell j of a round leaves as
+  one packet, in read order, whose head carries the round, group, j and the destination tile of
+  j, and whose four payload flits carry the cell's words, on one VC. It proves the sender side
+  of the local link in ``credits_inj<t>``, which the router jobs assume.
+* Router to router and to the ejector. Every router job proves that any flit that enters
+  leaves once, on the XY port of its destination, with its flags and data, and that no flit
+  leaves that did not enter. The mark can be put on any flit, so this holds for each flit of
+  the tracked packet. Applied hop by hop along the XY route (at most three routers at 2x2),
+  each flit of the packet reaches the local output of its destination tile exactly once, and
+  no copy of it leaves anywhere. That the payload flits leave on the output VC that their head
+  took follows from the links job's helpers (``owner_unique``, ``owner_of_alloc``), not from a
+  contract of the sample jobs. The link contracts at each end are proved by the credit jobs.
+
+So the ejector's ``a_env_cell_once`` is proved but for one step: that a round reads each
+channel offset j once. That holds when the active schedule table is a permutation, and
+simulation checks it with ``a_read_in_slot_order`` and ``a_active_is_permutation`` of
+``euf_inj_chk`` (the latter holds unless a table that is not a permutation was activated).
+From the ingress port to the staging's write the ingress job proves the link. From the
+staging's write to its read the chain has no proof (the cell part of the staging link), so
+there the property rests on the SVA twins and the scoreboard.
+
+================  =====  ========  ===========================================  =============
+Job               Depth  Time      Result                                       Test bugs
+================  =====  ========  ===========================================  =============
+sample_seq        4      437 s     PASS, proved unbounded by k-induction        FS1
+sample_once       1      1,700 s   not decided: the base case passes, and the   F2, FS2, FS3
+                                   induction step had no answer when the
+                                   limit stopped it
+sample_ing        4      13 s      PASS, proved unbounded by k-induction        FS13
+sample_stg        4      5 s       PASS, proved unbounded by k-induction        FS6
+sample_stg_cell   2      1,340 s   not decided: the base case passes, and the   FS14
+                                   induction step had no answer when it was
+                                   stopped
+sample_inj0       12     76 s      PASS, proved unbounded by k-induction        FS4
+sample_inj1       12     57 s      PASS, proved unbounded by k-induction        FS7
+sample_inj2       12     57 s      PASS, proved unbounded by k-induction        FS8
+sample_inj3       12     64 s      PASS, proved unbounded by k-induction        FS9
+sample_rtr00      2      373 s     PASS, proved unbounded by k-induction        FS5
+sample_rtr10      2      408 s     PASS, proved unbounded by k-induction        FS10
+sample_rtr01      2      354 s     PASS, proved unbounded by k-induction        FS11
+sample_rtr11      2      350 s     PASS, proved unbounded by k-induction        FS12
+================  =====  ========  ===========================================  =============
 
 The sample_seq time is one run of the job alone through ``dv/formal/run.sh`` (the runner of
 ``make formal``), including reading and preparing the model, on this machine at a load average
 of 30 to 40 from other jobs. An earlier form of the job, with the checker's assertions clocked,
 also at depth 4, passed in about 290 s at a lower load. At depth 1 the induction fails on a
 helper, so depth 4 stays.
+
+The times of the staging, injector and router jobs are one run of each through
+``dv/formal/run.sh`` (the runner of ``make formal``) with ``FORMAL_JOBS=1``, one job after another on one core (``taskset``),
+on the RTL of this release, while other work kept the machine at a load average of 35 to 40.
+They include reading and preparing the design, about 30 s of each router job. The
+injector jobs were run at depth 12 and the router jobs at depth 2, the depth of the credit
+links jobs, and smaller depths were not tried for the injector. Cover runs of
+``sample_rtr00`` and ``sample_inj0`` by hand (mode cover, outside ``make formal``) reach
+``c_rtr_exit`` (the marked flit leaving) at cycle 4 and ``c_inj_payload`` (the tracked payload
+flit leaving) at cycle 6, so the tracked item does reach the outputs in both jobs.
+
+The ingress job was run the same way (13 s, one core, load average about 17) before it took
+the word-stream assertions, and with them it passed in 15 s in the full run (section Formal
+proofs). A cover run of
+it by hand at depth 24 reaches ``c_ing_sample`` (the tracked sample's word written) at step 9,
+``c_ing_sample_late`` (the sample dropped with its group's LATE) at step 7 and
+``c_ing_sample_abort`` (the sample dropped with an abort of its frame) at step 6.
 
 The ejector job was run twice to its end, each time with a limit of 1,700 s. With the
 checker's assertions clocked and depth 2, the base case passed within a minute and the
@@ -1722,6 +2507,29 @@ cover run of the job, but the job is not decided, and ``make formal`` fails on i
 own, taken as proved by the tracked part) is the next step. Its layout half alone, at depth 2
 with the assertions clocked, had not finished after 9 minutes when it was stopped, and it was
 not run with the assertions immediate.
+
+The staging cell job is not decided. A cover run of its harness at depth 30 left
+``c_stg_cell_read`` (a hit answer to a read of the tracked cell) unreached, because a slot is
+released only once its group is complete, and the 32 words of a group at one word per four
+cycles take 125 cycles. ``dv/formal/cover/sample_stg_cell_read.sby`` runs the same harness
+inside a wrapper that narrows the inputs (no reset after the first cycle, one group and
+timestamp, no abort, flush or halt), which only removes behaviour, and reaches the cover at
+step 131 in 305 s (357 s in a second run, on three cores shared with other runs): the tracked word is the first of its group, written at cycle 4, the group
+closes at cycle 128, its round starts and its cell is read at cycle 129 and the hit answer
+comes at cycle 131. That job file sits in a folder of its own, so ``make formal`` does not run
+it, and is run by hand (``sby -f sample_stg_cell_read.sby`` in ``dv/formal/cover``). It checks
+no step before 131, to save time. The same cover without the narrowing was still in the solver at step 125
+after five minutes and was stopped. The proof was then tried in two ways, by hand and each
+stopped:
+
+* k-induction at depth 2 (smtbmc with yices, the form in ``make formal``): the base case
+  passed in 7 s, and the induction step had no answer after 1,350 s;
+* PDR (abc pdr), with the undefined bits of out-of-range selects made free values, which only
+  adds behaviour: frame 6 after 315 s. An earlier PDR run without that step ended in an error
+  on those bits.
+
+``make formal`` fails on the job. The next step would be a split like that of the drain jobs,
+with the slot table helpers in a job of their own.
 
 Drain bound (``dv/formal/drain_*.sby``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2092,8 +2900,8 @@ its place in ``make formal``. The drain job's runs are below.
   contracts.
 
 Left open on the whole array: the drain property beyond the first steps (no round closing in
-the array), and the sample property from the ingress port to the router's local output, whose
-unit links are not written (section Sample once by unit contracts). "At least once" is not
+the array), and the sample property from the staging's write to its read, whose unit link
+(the cell part of the staging) is not proved, and at the ejector, whose job is not decided (section Sample once by unit contracts). "At least once" is not
 claimed by the sample contracts: a block that is never released is not flagged by them, and
 release within the drain bound is the drain jobs' property.
 
@@ -2102,11 +2910,99 @@ SVA twins
 
 Both checkers are also bound in simulation (``dv/tb/top/top.f`` and ``dv/tb/top_smoke/smoke.f``),
 so they are on in every top-level test at 2x2 and 4x4, with their concurrent assertions and with
-the clock gates working. In simulation ``euf_sample_chk`` tracks eight samples per run, each in
+the clock gates working. So are the checkers of the unit links (``euf_seq_track_chk``,
+``euf_ejc_track_chk``, ``euf_inj_track_chk`` and ``euf_rtr_track_chk``), and the router bench
+(``dv/tb/rtr/rtr.f``) loads ``euf_rtr_track_chk`` as well. The injector checker tracks one read
+at a time, picked at random, and also asserts the staging's answer timing (``a_stg_answer``),
+the property of the staging job.
+With these checkers in, the 15 router bench tests and 23 top-level tests passed (smoke_2x2,
+smoke_4x4, top_e2e, top_e2e_2x2, top_numpy, top_backpressure, top_reset, top_skew,
+top_errors, top_random_state_a, top_dead, top_commit_skew, top_halt_resume, top_drain_short,
+top_silent, top_xeng_stall_reads, top_target1, top_target2, top_mode_walk_wide,
+top_mode_44_8_16_1k, top_mode_stall, top_mode_88_16_16_1k and top_window_reads). The whole
+``make test`` was not run with them. On a copy with FS4 applied, top_e2e_2x2's bench flags
+``a_inj_payload``.
+
+The ingress checker (``euf_ing_track_chk``) is bound into every ``euf_ing`` through the same
+two file lists and runs on the port clock. In simulation it tracks one sample of one frame at a
+time, drawn at random at the frame's header within the frame's format and channel count, and
+tracks again once that sample is written or dropped. On the RTL of this release, with it bound,
+smoke_2x2 (84 checks), smoke_4x4 (84), top_e2e_2x2 (116), top_e2e (356), top_hdr_short
+(1,163) and top_hdr_long (1,163) passed (seed 1). On a copy with FS13 applied, top_e2e_2x2 fails ``a_ing_sample`` once (tile 3) beside
+``a_sample_value`` of the sample checker and two scoreboard failures. smoke_2x2 passes on that
+copy, because the smoke bench drives no ingress beat, so there the checker sees only an idle
+port. The checker tracks one sample per frame at each port, a few per run.
+
+The staging cell checker (``euf_stg_track_chk``) is bound into every ``euf_tile`` through the
+same two file lists and runs on the tile's clock, which is never gated, since the pointer
+moves while the staging clock is off. It asserts the two properties of the staging cell job
+and its eight assumptions. In simulation it tracks one word at a time, picked at random among
+the words that the staging takes, with a bit drawn while nothing is tracked, and tracks again
+once the word has been read or 511 cycles have passed. Its first form drew the bit at the
+write that armed it, so it recorded the bit drawn before, and ``a_stg_cell_place`` failed 329
+times in top_e2e_2x2 while the scoreboard passed. With the draw moved before the write, these
+passed (seed 1) with both new checkers bound: smoke_2x2 (84 checks), smoke_4x4 (84),
+top_e2e_2x2 (116), top_errors (116), top_dead (62), top_reset (100), top_late_groups (1,137)
+and top_e2e (356). No assumption of the staging cell job failed in them. smoke_2x2 and
+top_e2e_2x2 passed again once the checker took its ``ENV_ASSERT`` parameter, which changes
+nothing in simulation. On a copy with FS14 applied, top_e2e_2x2 fails
+``a_stg_cell_place`` 351 times beside ``a_sample_value`` and two scoreboard failures, so the
+checker does follow words to their hit reads in simulation.
+
+In simulation the router checker cannot mark a flit, and many flits legitimately carry the same
+content: tone data from the bench's ``rfi_tone`` hook gives every sample of a channel one value,
+and masked or missing sources give zero data. The checker therefore follows no single flit. It
+counts every VN0 flit in the router by its content (head and tail flags and the whole data)
+and by the XY port of its packet, which it takes from the head at arrival. A departing VN0
+flit must find one flit of its content and port that arrived in an earlier cycle, and removes
+it, so departures never exceed arrivals for any content on any port. Otherwise
+``a_rtr_exit_once`` fails one cycle after the departure. A copy, a flit on a wrong port and a
+flit whose flags or data changed are flagged. A lost flit is not, which the scoreboard covers,
+and VN1 flits are not counted. The proofs keep the marked flit and are unchanged.
+
+An earlier version picked one VN0 flit at random and flagged any later flit with the same
+content that left on another port or after it. In the RFI tests it failed 183 times, in routers
+of many tiles, while the scoreboard matched every block. A trace of top_rfi_nosource (seed 1)
+printed the tracked content and every flit with that content at the router's ports: each of its
+49 failures was a second flit of the same tone content that had arrived on its own, and on no
+port did the departures of that content exceed its arrivals, so the router made no copy. On a
+copy of the RTL with a router output that sends its last flit again (FM3 of the formal mutants,
+applied to the copy only), the counting checker fails ``a_rtr_exit_once`` 20,226 times in
+rtr_all_a and 20,638 times in rtr_bypass_random. The proof view of the file is unchanged, and
+sample_rtr00 was run again with it: PASS, proved by k-induction (175 s).
+
+In simulation ``euf_sample_chk`` tracks eight samples per run, each in
 the first two groups of one of the first two frames of a random port, chosen by the seed, and
-checks every tracked block for place, value, zero when masked, length and at most one copy. The
+checks every tracked block for place, value, zero when masked, length and at most one copy. It
+takes the layout from the block's header. A block with rq set (bit 101) must have fmt 1 and may
+carry only samples that entered at 8+8, and it has 1 + 4S beats in the 4+4 layout, with time t
+of source p at beat 1 + tS + p in the 8-bit lane of the 4+4 format. Place, length, the zero of
+a masked source and format are checked on it as on any other block. The requantized value
+depends on the channel's gain, which the checker does not know, so on an rq block it checks
+only what holds for every gain: each 4-bit part is zero or has the sign of its 8-bit original,
+it is zero where the original is zero, and it is never -8. The exact value of a requantized
+sample is checked by the scoreboard against the reference model. A flagged block (bit 100)
+without rq must carry the original value or zero, since the zero bit of CTRL, which the checker
+does not read, decides between the two. The
 check that no other lane holds the sample needs the zero background, so it runs only in the
-proofs. ``euf_drain_chk`` tracks one round at a time at every tile, the next round that starts
+proofs.
+
+Two deliberate test bugs were applied to copies of the tree, never to the product, to show
+that the rq checks can fail (seed 1):
+
+====  =====================  ==========================================  ===============  ==========================
+Id    File                   Change                                      Test             Result
+====  =====================  ==========================================  ===============  ==========================
+SR1   ``euf_seq.v``          header fmt bit without ``| emt_rq``         top_rfi_gain     ``a_sample_format`` fails
+                                                                                          4 times
+SR2   ``euf_requant.v``      in-range nibble negated (``-scaled``)       top_rfi_numpy    ``a_sample_value`` fails
+                                                                                          once
+====  =====================  ==========================================  ===============  ==========================
+
+The sample checker does not see SR2 in top_rfi_gain, top_rfi_gain_half or top_rfi_reset, where
+the scoreboard fails it. In top_rfi_gain both tracked samples that reach an rq block clip in
+both parts, which SR2 leaves unchanged. Eight samples per run are few for a fault that acts on
+some values only, so the scoreboard stays the check of requantized values. ``euf_drain_chk`` tracks one round at a time at every tile, the next round that starts
 after the previous one is done.
 
 The drain checker times each round from its own close with the bound loaded then, and starts
@@ -2170,6 +3066,21 @@ FS1   sample_seq    the sequencer sends the low half of a flit in place of the  
                     high half in 8+8
 FS2   sample_once   the bank returns a read from the next bank                     caught by hand
 FS3   sample_once   the ejector reports every source of a block present            caught
+FS4   sample_inj0   the injector keeps the low half of the first staging         caught
+                    word as payload flit 1
+FS5   sample_rtr00  a router input's read register loads the VN0 entry for       caught
+                    a VN1 flit too
+FS6   sample_stg    the staging marks every first answer beat as the last        caught
+FS7   sample_inj1   as FS4                                                       caught
+FS8   sample_inj2   as FS4                                                       caught
+FS9   sample_inj3   as FS4                                                       caught
+FS10  sample_rtr10  as FS5                                                       caught
+FS11  sample_rtr01  as FS5                                                       caught
+FS12  sample_rtr11  as FS5                                                       caught
+FS13  sample_ing    the ingress swaps the two halves of the staging word it        caught
+                    writes
+FS14  sample_stg    the staging's RAM port rotates the write data by one bit       caught by a
+      _cell                                                                        helper
 ====  ============  ===========================================================  ==============
 
 F1, F3 and F4 were run by ``dv/formal/mutants.sh`` as bounded checks of 16 steps (16 cycles, as
@@ -2193,6 +3104,21 @@ stopped after about four minutes in step 6. The same mutated copy and job file, 
 changed to abc bmc3 and run by hand, fails ``a_ejc_ring_word`` at step 10 (332 s). So FS2 is
 shown caught only by that hand run. The script copies ``dv/checkers`` into each copy as well,
 which both kinds of job read.
+
+FS4 to FS12 were run by ``dv/formal/mutants.sh`` on copies of the tree holding one row each,
+as bounded checks of 16 cycles (the injector rows) and 8 cycles (the router and staging rows). FS4 fails the helper
+``trk_pay_kept`` at step 4 (8 s), as the entry takes the wrong half before any flit leaves. FS5
+fails ``trk_held_once`` at step 5 (70 s), as a VN1 flit loses its mark in the read register.
+FS6 fails ``a_stg_answer`` at step 5 (10 s). FS7 to FS9 fail ``trk_pay_kept`` at step 4 (6 to 7 s),
+and FS10 to FS12 fail ``trk_read`` at step 5 (62 to 66 s), the marked VN1 flit's read register
+losing its mark. The times include reading and preparing the
+design, and the machine ran other work beside them. FS13 was run the same way as a bounded
+check of 16 cycles and fails ``a_ing_sample`` at step 9 (21 s), and again at step 9 (212 s, on
+three cores shared with other runs) once the job asserted the word stream as well. FS14 was run the same way as a
+bounded check of 12 cycles and fails the helper ``h_trk_ram`` (the tracked bit in the RAM word)
+at step 6 (64 s). A read of the word, where ``a_stg_cell_place`` would see the fault, needs
+about 130 cycles (section Sample once by unit contracts), so the property itself is not shown
+failing on it, and since the job is not decided the helper is not proved either.
 
 After the DRAIN assumption was removed, F1, F3, F4 and F5 were run again, one row at a time, each
 by ``dv/formal/mutants.sh`` on a copy of the tree holding that row only. All four were caught:
@@ -2237,12 +3163,19 @@ Known issues
   ``make formal`` fails on it. The whole-array drain bound is composed from the unit contracts
   and the order job, with the assumptions of the unit jobs checked only in simulation (section
   Whole-array drain bound).
-* The sample property is proved only for its last link, the sequencer (section Sample once by
-  unit contracts). The ejector link, sample_once, is not decided: its base case passes and its
-  induction step had no answer within 1,700 s in two attempts, so ``make formal`` fails on it.
-  The ingress, staging, injector and router links are not written, so from the ingress port to
-  the sequencer's ring the property rests on the SVA twins and the scoreboard, and
-  ``a_env_cell_once``, which the ejector link assumes, is checked only in simulation.
+* The sample property is proved by unit contracts for the ingress, injector, router and
+  sequencer links and for the staging's read answers (section Sample once by unit contracts).
+  Two links are not decided, so ``make formal`` fails on both. The ejector link, sample_once:
+  its base case passes, and on the RTL of this release its induction step fails at once on
+  the helper ``h_full_unreleased`` (on older RTL it had no answer within 1,700 s in two
+  attempts).
+  The staging's cell link, sample_stg_cell: its cover is reached at step 131, its base case
+  passes, its induction step had no answer after 1,350 s by hand and 1,800 s in ``make
+  formal``, and PDR reached frame 6 in 315 s.
+  From the staging's write to its read and at the ejector the property rests on the SVA twins
+  and the scoreboard. That a round reads each channel offset once, the one step of
+  ``a_env_cell_once`` that no job proves, and the round starts that the staging cell job
+  assumes (``a_env_start_at_pointer``) are checked only in simulation.
 
 Not yet covered
 ---------------

@@ -53,6 +53,24 @@ module euf_fml_ejc #(
   wire [4:0] masked_inc;
   wire obs_tail;
   wire [15:0] obs_tag;
+  // power detector taps and release fields, unused here
+  wire rel_rq;
+  wire rel_detect;
+  wire rel_zero;
+  wire [3:0] rel_idx;
+  wire [2:0] rel_blk;
+  wire pd_valid;
+  wire pd_vc;
+  wire pd_first;
+  wire pd_fmt;
+  wire [FLIT_W-1:0] pd_data;
+  wire pd_done;
+  wire pd_keep;
+  wire pd_done_vc;
+  wire [3:0] pd_idx;
+  wire [2:0] pd_blk;
+  wire pd_alloc;
+  wire [3:0] pd_alloc_idx;
 
   euf_ejc #(
       .P(P),
@@ -84,6 +102,11 @@ module euf_fml_ejc #(
       .rel_mask(rel_mask),
       .rel_ts(rel_ts),
       .rel_chan(rel_chan),
+      .rel_idx(rel_idx),
+      .rel_blk(rel_blk),
+      .rel_rq(rel_rq),
+      .rel_detect(rel_detect),
+      .rel_zero(rel_zero),
       .rd_valid(rd_valid),
       .rd_ready(rd_ready),
       .rd_cell(rd_cell),
@@ -91,6 +114,18 @@ module euf_fml_ejc #(
       .rd_data(rd_data),
       .free_valid(free_valid),
       .free_cells(free_cells),
+      .pd_valid(pd_valid),
+      .pd_vc(pd_vc),
+      .pd_first(pd_first),
+      .pd_fmt(pd_fmt),
+      .pd_data(pd_data),
+      .pd_done(pd_done),
+      .pd_keep(pd_keep),
+      .pd_done_vc(pd_done_vc),
+      .pd_idx(pd_idx),
+      .pd_blk(pd_blk),
+      .pd_alloc(pd_alloc),
+      .pd_alloc_idx(pd_alloc_idx),
       .ev_cell_recv(ev_cell_recv),
       .ev_late_cell(ev_late_cell),
       .masked_inc(masked_inc),
@@ -145,5 +180,31 @@ module euf_fml_ejc #(
       end
     end
   end
+
+`ifdef EUF_FML_KEEP
+  // KEPT CELLS
+  // A cell is never kept for a block released since its round table entry was allocated, nor
+  // for the block released in the cycle of its fill decision, whichever stage of the tail
+  // pipeline the release found it in.
+  reg [7:0] released_reg[0:15];
+  integer r;
+
+  always @(posedge clk) begin
+    if (!rst_n_reg) begin
+      for (r = 0; r < 16; r = r + 1) released_reg[r] <= 8'd0;
+    end else begin
+      if (u_ejc.release_fire) released_reg[u_ejc.hd_idx_reg][u_ejc.rel_blk_reg] <= 1'b1;
+      if (u_ejc.alloc) released_reg[u_ejc.start_idx] <= 8'd0;
+    end
+  end
+
+  always @(*) begin
+    if (live && rst_n_reg) begin
+      keep_unreleased : assert (!(pd_done && pd_keep) || !released_reg[pd_idx][pd_blk]);
+      keep_not_releasing : assert (!(pd_done && pd_keep && u_ejc.release_fire
+          && (pd_idx == rel_idx) && (pd_blk == rel_blk)));
+    end
+  end
+`endif
 
 endmodule

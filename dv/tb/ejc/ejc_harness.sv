@@ -1,4 +1,4 @@
-// One egress tile's ejector and sequencer with its cell sender, X-engine model and scoreboard.
+// One egress tile's ejector, sequencer and requantizer with its cell sender, X-engine model and scoreboard.
 `include "euf_defs.vh"
 
 module ejc_harness
@@ -27,6 +27,14 @@ module ejc_harness
   localparam int VnDepth = `EUF_VN0_DEPTH;
   localparam int MeshX = (P == 4) ? 2 : 4;
   localparam int ReadAheadCycles = 12;
+  localparam logic [31:0] EntryDefault = `EUF_RT_DEFAULT;
+  localparam int DecLineW = 4;
+
+  int dec_delay = `EUF_DEC_DELAY;  // cycles from a release to its decision
+  initial begin
+    void'($value$plusargs("DEC_DELAY=%d", dec_delay));
+    if (dec_delay < 1 || dec_delay > DecLineW) $fatal(1, "DEC_DELAY %0d out of 1 to %0d", dec_delay, DecLineW);
+  end
 
   typedef struct {
     int rabs;
@@ -71,6 +79,16 @@ module ejc_harness
   logic m_axis_tvalid;
   logic m_axis_tready;
   logic m_axis_tlast;
+  logic [DecLineW-1:0] dec_line;
+  logic eg_valid;
+  logic eg_ready;
+  logic [FLIT_W-1:0] eg_data;
+  logic eg_last;
+  logic eg_rq;
+  logic eg_zero;
+  logic [`EUF_RT_GAIN_W-1:0] eg_gain;
+  logic [`EUF_SAT_W-1:0] sat_inc;
+  logic requant_busy;
 
   euf_ejc #(
       .P(P),
@@ -131,6 +149,11 @@ module ejc_harness
       .rel_mask(rel_mask),
       .rel_ts(rel_ts),
       .rel_chan(rel_chan),
+      .rel_rq(1'b0),
+      .rel_zero(1'b0),
+      .dec_valid(dec_line[dec_delay-1]),
+      .dec_flag(1'b0),
+      .dec_gain(EntryDefault[`EUF_RT_GAIN_LSB+:`EUF_RT_GAIN_W]),
       .rd_valid(rd_valid),
       .rd_ready(rd_ready),
       .rd_cell(rd_cell),
@@ -138,11 +161,42 @@ module ejc_harness
       .rd_data(rd_data),
       .free_valid(free_valid),
       .free_cells(free_cells),
+      .eg_valid(eg_valid),
+      .eg_ready(eg_ready),
+      .eg_data(eg_data),
+      .eg_last(eg_last),
+      .eg_rq(eg_rq),
+      .eg_zero(eg_zero),
+      .eg_gain(eg_gain),
+      .busy(seq_busy)
+  );
+
+  // Decisions of unflagged blocks at unity gain, at the decision delay of the channel table.
+  // +DEC_DELAY=1 brings them a cycle early, ahead of the block's first flit, which the
+  // sequencer's contract allows and which leaves the header waiting for that flit alone.
+  always_ff @(posedge clk) begin
+    if (!rst_n) dec_line <= '0;
+    else dec_line <= {dec_line[DecLineW-2:0], rel_valid && rel_ready};
+  end
+
+  euf_requant #(
+      .FLIT_W(FLIT_W)
+  ) u_requant (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(eg_valid),
+      .s_ready(eg_ready),
+      .s_data(eg_data),
+      .s_last(eg_last),
+      .s_rq(eg_rq),
+      .s_zero(eg_zero),
+      .s_gain(eg_gain),
       .m_axis_tdata(m_axis_tdata),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
       .m_axis_tlast(m_axis_tlast),
-      .busy(seq_busy)
+      .sat_inc(sat_inc),
+      .busy(requant_busy)
   );
 
   int cycle = 0;
@@ -511,6 +565,12 @@ module ejc_harness
   bit next_queued = 0;
   int rel_cycles[$];
 
+  // A block released into an empty sequencer, timed while the X-engine stays ready
+  int hdr_release = -1;
+  int hdr_delay = 0;
+  bit hdr_ready = 0;
+  int hdr_timed = 0;
+
   always @(posedge clk) begin
     cycle++;
     if (rst_n) begin
@@ -525,6 +585,30 @@ module ejc_harness
         check(0, $sformatf("output bubble at cycle %0d", cycle));
       end
       next_queued = 0;
+
+      // RELEASE TO HEADER
+      // The interface specification fixes the time from a release to the header valid when no
+      // earlier block is being sent and the X-engine is ready.
+      if (hdr_release >= 0) begin
+        hdr_ready = hdr_ready && m_axis_tready;
+        if (m_axis_tvalid) begin
+          if (hdr_ready) begin
+            hdr_timed++;
+            check(cycle - hdr_release == hdr_delay, $sformatf(
+                  "header valid %0d cycles after its release at cycle %0d, expected %0d",
+                  cycle - hdr_release, hdr_release, hdr_delay));
+          end
+          hdr_release = -1;
+        end
+      end
+      if (rel_valid && rel_ready && hdr_release < 0 && in_block == 0 && rel_cycles.size() == 0 &&
+          !m_axis_tvalid) begin
+        automatic int srcs = P >> ((rel_src_code > 2) ? 2 : int'(rel_src_code));
+        hdr_release = cycle;
+        hdr_ready = m_axis_tready;
+        hdr_delay = rel_fmt ? 5 + ((srcs < 6) ? srcs : 6) : 6;
+      end
+
       if (rel_valid && rel_ready) begin
         rel_cycles.push_back(cycle);
         rel_count++;
@@ -569,21 +653,24 @@ module ejc_harness
       in_block = 0;
       next_queued = 0;
       rel_cycles.delete();
+      hdr_release = -1;
     end
   end
 
   function automatic bit idle();
     return exp_q.size() == 0 && pool.size() == 0 && late_store.size() == 0 &&
         release_store.size() == 0 && timed_cell.size() == 0 && !vc_busy[0] &&
-        !vc_busy[1] && !ejc_busy && !seq_busy;
+        !vc_busy[1] && !ejc_busy && !seq_busy && !requant_busy;
   endfunction
 
-  // The tail is still a few cycles from the fill bitmap when it leaves the sender.
+  // The tail is still a few cycles from the fill bitmap when it leaves the sender, three more
+  // than the write stage because the fill waits for the power tree.
   function automatic bit round_delivered(int rabs);
-    return !ontime_left.exists(rabs) || (ontime_left[rabs] == 0 && cycle - delivered_at[rabs] >= 4);
+    return !ontime_left.exists(rabs) || (ontime_left[rabs] == 0 && cycle - delivered_at[rabs] >= 7);
   endfunction
 
   task automatic final_checks(string name);
+    $display("%s: %0d headers timed from their release", name, hdr_timed);
     check(exp_q.size() == 0, $sformatf("%s: %0d expected beats never came", name, exp_q.size()));
     check(got_recv == exp_recv, $sformatf(
           "%s: cells received %0d, expected %0d", name, got_recv, exp_recv));

@@ -195,6 +195,8 @@ module tb_top;
   logic [           P-1:0] obs_en_inj;
   logic [           P-1:0] obs_en_ejc;
   logic [           P-1:0] obs_en_seq;
+  logic [           P-1:0] obs_en_rfi;
+  logic [           P-1:0] obs_en_rq;
   // Each wide bus is carried at a bound of its own and zero-extended to the monitor's width only
   // where it is compared. Wires of the monitor's width, updated whenever a bus changed, took
   // about an eighth of a full-size run.
@@ -216,6 +218,8 @@ module tb_top;
   assign obs_en_inj = '0;
   assign obs_en_ejc = '0;
   assign obs_en_seq = '0;
+  assign obs_en_rfi = '0;
+  assign obs_en_rq = '0;
 `else
   for (genvar t = 0; t < P; t++) begin : gen_power_obs
     assign obs_hop[t*`EUF_NPORT+:`EUF_NPORT] = u_dut.gen_tile[t].u_tile.u_rtr.obs_hop;
@@ -226,6 +230,8 @@ module tb_top;
     assign obs_en_inj[t] = u_dut.gen_tile[t].u_tile.u_pwr.obs_en_inj;
     assign obs_en_ejc[t] = u_dut.gen_tile[t].u_tile.u_pwr.obs_en_ejc;
     assign obs_en_seq[t] = u_dut.gen_tile[t].u_tile.u_pwr.obs_en_seq;
+    assign obs_en_rfi[t] = u_dut.gen_tile[t].u_tile.u_pwr.obs_en_rfi;
+    assign obs_en_rq[t] = u_dut.gen_tile[t].u_tile.u_pwr.obs_en_rq;
 
     // The wide buses are sampled only for the tiles a test watches. A bus wider than its bound
     // stops the run, so that no bit escapes the count.
@@ -274,7 +280,9 @@ module tb_top;
       .en_stg(obs_en_stg),
       .en_inj(obs_en_inj),
       .en_ejc(obs_en_ejc),
-      .en_seq(obs_en_seq)
+      .en_seq(obs_en_seq),
+      .en_rfi(obs_en_rfi),
+      .en_rq (obs_en_rq)
   );
 
   // FUNCTIONAL COVERAGE
@@ -325,6 +333,62 @@ module tb_top;
       $fatal(1, "watchdog: test %s hung at cycle %0d", test_name, cycle);
     end
   end
+
+  // RFI RELEASES AND TABLE WRITES
+  logic [   P-1:0] obs_rel_fire;
+  logic [P*64-1:0] obs_rel_ts;
+  logic [P*13-1:0] obs_rel_chan;
+  logic            obs_rnd_start;
+  logic [     7:0] obs_rnd_num;
+  logic [    63:0] obs_rnd_ts;
+  logic [     8:0] obs_rnd_group;
+
+`ifdef EUF_TB_IDEAL
+  assign obs_rel_fire = '0;
+  assign obs_rel_ts = '0;
+  assign obs_rel_chan = '0;
+  assign obs_rnd_start = 1'b0;
+  assign obs_rnd_num = '0;
+  assign obs_rnd_ts = '0;
+  assign obs_rnd_group = '0;
+  initial euf_scoreboard::release_watch = 1'b0;
+`else
+  assign obs_rnd_start = u_dut.gen_tile[0].u_tile.rnd_start;
+  assign obs_rnd_num = u_dut.gen_tile[0].u_tile.rnd_num;
+  assign obs_rnd_ts = u_dut.gen_tile[0].u_tile.rnd_ts;
+  assign obs_rnd_group = u_dut.gen_tile[0].u_tile.rnd_group;
+  for (genvar t = 0; t < P; t++) begin : gen_rel_obs
+    assign obs_rel_fire[t] = u_dut.gen_tile[t].u_tile.rel_valid
+        & u_dut.gen_tile[t].u_tile.rel_ready;
+    assign obs_rel_ts[t*64+:64] = u_dut.gen_tile[t].u_tile.rel_ts;
+    assign obs_rel_chan[t*13+:13] = u_dut.gen_tile[t].u_tile.rel_chan;
+  end
+`endif
+
+  euf_rfi_mon #(
+      .P(P)
+  ) u_rfi_mon (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cycle      (cycle),
+      .rel_fire   (obs_rel_fire),
+      .rel_ts     (obs_rel_ts),
+      .rel_chan   (obs_rel_chan),
+      .rnd_start  (obs_rnd_start),
+      .rnd_num    (obs_rnd_num),
+      .rnd_ts     (obs_rnd_ts),
+      .rnd_group  (obs_rnd_group),
+      .ejc_tail   (obs_ejc_tail),
+      .ejc_tag    (obs_ejc_tag),
+      .apb_psel   (apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite (apb_pwrite),
+      .apb_paddr  (apb_paddr),
+      .apb_pwdata (apb_pwdata),
+      .apb_pstrb  (apb_pstrb),
+      .apb_pready (apb_pready),
+      .apb_pslverr(apb_pslverr)
+  );
 
   // RESET BEHAVIOUR AT THE PORTS
   // Ready must be low while rst_n is low. After it rises tready stays low for two cycles and

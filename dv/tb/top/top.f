@@ -15,6 +15,8 @@ dv/checkers/euf_pwr_chk.sv
 dv/checkers/euf_rtr_chk.sv
 dv/checkers/euf_rtr_cov.sv
 dv/checkers/euf_seq_chk.sv
+dv/checkers/euf_rfi_chk.sv
+dv/checkers/euf_requant_chk.sv
 dv/checkers/euf_stg_chk.sv
 dv/checkers/euf_tgt_chk.sv
 dv/checkers/euf_top_chk.sv
@@ -23,6 +25,10 @@ dv/checkers/euf_drain_chk.sv
 dv/checkers/euf_sample_chk.sv
 dv/checkers/euf_seq_track_chk.sv
 dv/checkers/euf_ejc_track_chk.sv
+dv/checkers/euf_rtr_track_chk.sv
+dv/checkers/euf_inj_track_chk.sv
+dv/checkers/euf_ing_track_chk.sv
+dv/checkers/euf_stg_track_chk.sv
 dv/tb/top/euf_tb_pkg.sv
 dv/model/euf_ref_model.sv
 dv/tb/top/euf_scoreboard.sv
@@ -31,5 +37,6 @@ dv/tb/top/euf_xeng_bfm.sv
 dv/tb/top/euf_apb_bfm.sv
 dv/tb/top/euf_top_mon.sv
 dv/tb/top/euf_power_mon.sv
+dv/tb/top/euf_rfi_mon.sv
 dv/tb/top/euf_cov_top.sv
 dv/tb/top/tb_top.sv

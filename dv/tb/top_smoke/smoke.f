@@ -5,6 +5,8 @@ dv/checkers/euf_csr_chk.sv
 dv/checkers/euf_pwr_chk.sv
 dv/checkers/euf_ejc_chk.sv
 dv/checkers/euf_seq_chk.sv
+dv/checkers/euf_rfi_chk.sv
+dv/checkers/euf_requant_chk.sv
 dv/checkers/euf_inj_chk.sv
 dv/checkers/euf_tgt_chk.sv
 dv/checkers/euf_mode_chk.sv
@@ -20,4 +22,8 @@ dv/checkers/euf_drain_chk.sv
 dv/checkers/euf_sample_chk.sv
 dv/checkers/euf_seq_track_chk.sv
 dv/checkers/euf_ejc_track_chk.sv
+dv/checkers/euf_rtr_track_chk.sv
+dv/checkers/euf_inj_track_chk.sv
+dv/checkers/euf_ing_track_chk.sv
+dv/checkers/euf_stg_track_chk.sv
 dv/tb/top_smoke/tb_smoke.sv

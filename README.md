@@ -1,13 +1,14 @@
 # Eufaula-CT
 
-Release 1.0 (ID register 0x45554610).
+Release 1.1 (ID register 0x45554611).
 
 Eufaula-CT is a 16-port corner-turn cell fabric for the correlator ASIC of a large-N radio
 array. It takes channelized samples from 16 F-engine links in time order and delivers them to
 16 X-engine links in channel order, for 128 dual-polarization antennas at 8+8 bits over 200 MHz
 or 4+4 bits over 400 MHz. A 4x4 mesh of tiles moves the samples in cells under a deterministic
 all-to-all schedule, and a one-bit-per-tile notification mesh gives every tile the same global
-order.
+order. Every egress can flag channels hit by RFI, zero the flagged blocks and requantize 8+8
+samples to 4+4.
 
 ```
             APB4 ──► euf_csr ──── configuration bus ─────────────┐
@@ -17,6 +18,7 @@ order.
    X-engine 0 ◄── │ ing  stg   │   │            │                │
                   │ inj  rtr   │   └─────▲──────┘                │
                   │ ejc  seq   │         │                       │
+                  │ rfi  rq    │         │                       │
                   │ mode ntf   │   ┌─────▼──────┐                │
                   └─────▲──────┘   │ tile 5     │  4 x 4 mesh ◄──┘
                         │          └────────────┘
@@ -35,6 +37,8 @@ Each tile holds one ingress and one egress port:
 | euf_mode | slot and round counters, barrier decision, release pointer, commit and halt |
 | euf_ejc | 8 KB reorder ring, in-order release, drain bound and masking |
 | euf_seq | egress blocks: header and time-major antenna vectors under backpressure |
+| euf_rfi | block power on the ejector's write side, channel table, RFI flag and gain of each block at its release |
+| euf_requant | 8+8 to 4+4 requantization (gain, rounding, clamp) and zeroing of flagged blocks in the egress path |
 | euf_pwr | clock enables of the tile's units from the running mode and their occupancy |
 | euf_tgt | tile register window and statistics counters |
 | euf_csr | APB4 registers, commit and halt control, interrupt |
@@ -44,7 +48,7 @@ Each tile holds one ingress and one egress port:
 | port | width | use |
 | --- | --- | --- |
 | `s_axis_*` | 16 x 128-bit AXI4-Stream | F-engine links, 8 antennas x 2 pol per port, spectra in channel order behind a 64-bit timestamp header |
-| `m_axis_*` | 16 x 128-bit AXI4-Stream | X-engine links, per channel block one header beat (channel, timestamp, 16-bit source-valid mask) then T time samples of 128 antennas x 2 pol |
+| `m_axis_*` | 16 x 128-bit AXI4-Stream | X-engine links, per channel block one header beat (channel, timestamp, 16-bit source-valid mask, RFI flag and rq bits) then T time samples of 128 antennas x 2 pol |
 | `s_apb_*`, `irq` | APB4, 32 bits, one level interrupt | configuration, commit and halt, statistics, tile windows |
 | `clk`, `rst_n`, `test_en` | 1 each | one 425 MHz clock, synchronous reset, clock-gate override |
 
@@ -56,6 +60,8 @@ same round boundary at every tile:
 - 16, 8 or 4 active sources;
 - 16 or 8 egress ports;
 - 1,024 to 8,192 channels per spectrum, in steps of 512;
+- RFI detection, zeroing of flagged blocks and requantization to 4+4 (the rq, detect and zero
+  bits of CTRL; rq needs 8+8 input);
 - the 16-slot schedule table of every tile, loaded through a shadow copy.
 
 `doc/interface.rst` specifies every port, format, register, error case and ordering rule.
@@ -76,10 +82,15 @@ same round boundary at every tile:
   every tile the same round-done vector, commit and halt.
 - A reorder buffer per egress that releases in channel order, or after the programmable drain
   bound with the missing sources zero-filled and masked.
+- RFI flagging per channel at every egress: the power of each block over its valid sources
+  against a per-channel threshold, or a forced flag, from a channel table of 1,024 entries per
+  tile at 4x4 (4,096 at 2x2) in an SRAM macro. Flagged blocks can be zeroed. 8+8 blocks can be
+  requantized to 4+4 with a per-channel 4.12 gain, rounding half away from zero and a clamp to
+  +/-7, which halves the egress rate. The header carries the flag and rq bits.
 - Clock enables per unit from the running mode and occupancy, router buffer gating and operand
   isolation of idle datapaths.
-- Statistics (cells, flit-hops, bypassed flit-hops, late, dropped, masked) per tile through
-  the tile windows, and one interrupt.
+- Statistics (cells, flit-hops, bypassed flit-hops, late, dropped, masked, RFI detected,
+  forced and clipped components) per tile through the tile windows, and one interrupt.
 
 ## Documents
 
@@ -137,6 +148,18 @@ the previous release.
 | 3, idle tiles | staging, ejector and sequencer enables of idle tiles low in at least 99% of cycles in 8-source mode | enables of tiles 8 to 15 high in 0 of 50,000 cycles (ejector, sequencer) and 1 of 50,000 (staging: the one edge that brings its pointer-jump judgement up to date as the pointer leaves the loaded frame), no RAM input or wide register of theirs moved | top_target3_idle |
 | 4, skew | 4,096 cycles absorbed without loss | 4,096 cycles between ports 0 to 7 and 8 to 15 at full rate, 0 of 3,072 groups lost; one group past the window loses exactly group 0 of each late port, counted once as LATE | top_target4_skew, top_skew_past |
 
+With the RFI units of this release the same targets were measured again with rq, detect and
+zero set (`make test`, the tests named, 4x4, 50,000 cycles after 5,000 of warm-up):
+
+| target | with | measured | test |
+| --- | --- | --- | --- |
+| 1, throughput | rq, detect and zero at 16 ports, 8+8 in, 4+4 out | tready low in 0 cycles, 51.20 Gb/s in per port, 25.97 Gb/s out (26.00 for blocks of 1 + 4S beats), 0 blocks lost, 8,192 blocks matched, 1,199 flagged and zeroed | top_rfi_target1 |
+| 1, throughput | detect alone, 8+8 | tready low in 0 cycles, 51.20 Gb/s in and 51.59 Gb/s out per port, 0 blocks lost | top_rfi_target1_detect |
+| 1, throughput | detect alone, 4+4 | tready low in 0 cycles, 51.20 Gb/s in and 51.59 Gb/s out per port, 0 blocks lost | top_rfi_target1_detect_44 |
+| 2, cell latency | rq and detect, and without the RFI bits on the same skew | 15 cycles worst and 7.8 mean in both runs | top_rfi_target2 |
+| 2, egress latency | release to header valid into an idle port, as the specification states | 6 cycles at 8+8 with and without rq, 9 at 4+4 with 4 sources, 11 at 4+4 with 8 and 16 sources, every block | top_rfi_latency, top_rfi_latency_s8, top_rfi_latency_s16 |
+| 3, idle tiles | 8 sources, 8 egress ports, rq and detect | staging, ejector, sequencer, power detector and requantizer enables of tiles 8 to 15 high in 1, 0, 0, 0 and 0 of 50,000 cycles | top_rfi_target3_idle |
+
 The reference schedule (`sw/euf_ref_sched.h`, made by `sw/gen_ref_sched.py`) is the reset value
 of every schedule table at 4x4. The rotation schedule also meets targets 1 and 2. The
 8-source, 8-egress mode runs on a variant schedule made by the same generator.
@@ -165,18 +188,18 @@ the full tables. Every figure below is of the RTL of this release.
 
 | check | result | target |
 | --- | --- | --- |
-| tests | 133 unit and top-level tests, none a known failure. The two-core CI run (Known issues) ran 130 of them and all passed but top_gap_step, whose expectation has since been corrected to the interface specification; the corrected test and the three tests added after that run (stg_gap_read0, stg_gap_read0_small, top_gap_step_after) passed in runs of their own | `make test` |
-| mutants | 39 deliberate test bugs: 38 killed by their tests and 1 (M02) waived as proved equivalent, in the two-core CI run on the RTL of this release; M15 left the table with the staging fixes, its line gone | `make mutants` |
-| functional coverage | 88 of 88 bins hit over the 130 logs of the two-core CI run on the RTL of this release (`doc/verification.rst`, section Functional coverage) | `make fcov` |
-| line and branch coverage | 100% of lines and branches in every unit with the exclusions, over 129 of the 130 tests then in the suite, all run in Verilator on the RTL of this release (table below) | `make coverage` |
-| formal, order | proved unbounded by k-induction on the RTL of this release in 278 s (same notification vector at every tile in every decision phase, same active configuration and round) | `make formal` |
-| formal, credits | proved by units and links on the 2x2 build: the link contract at every injector, ejector, tile target and router (16 jobs, k-induction, 1 to 64 s each on the RTL of this release); flit conservation inside each router (4 jobs) not decided | `make formal` |
+| tests | 187 unit and top-level tests, none a known failure: the 133 of release 1.0 and 54 for RFI flagging and requantization (the detector and requantizer benches, 38 top-level tests and one ejector bench test). Every RFI test passed in runs of their own on the RTL of this release | `make test` |
+| mutants | 52 deliberate test bugs, after M15 and M61 left the table: 46 killed by their tests, M02 and M56 waived as proved equivalent and M57 to M59 proved equivalent beyond the limit of two waivers (Known issues), in one run with two jobs on the RTL with the RFI changes (1,971 s); M18 survived that run and is killed by the test added for it, ejc_dec_early, in a run of its own | `make mutants` |
+| functional coverage | 88 of 88 bins of release 1.0 over the 130 logs of its two-core CI run; of the 17 RFI bins, 15 hit over the logs of 24 RFI top-level tests, and 2 never hit (Known issues) | `make fcov` |
+| line and branch coverage | release 1.0: 100% of lines and branches in every unit with the exclusions, over 129 of its 130 tests, all run in Verilator (table below). This release: euf_rfi and euf_requant 100% of lines and branches with one exclusion in their unit benches, and euf_ejc and euf_seq 100% over 45 RFI tests, on the RTL before the last timing change of euf_rfi; the whole suite was not run again | `make coverage` |
+| formal, order | proved unbounded by k-induction on the RTL of this release (same notification vector at every tile in every decision phase, same active configuration and round), 1,350 s in the full `make formal` run of Known issues | `make formal` |
+| formal, credits | proved by units and links on the 2x2 build by k-induction: the link contract at every injector, ejector, tile target and router and at the control block (17 jobs, 5 to 386 s each), and flit conservation inside each router (4 jobs, 72 to 239 s), in the full `make formal` run of Known issues | `make formal` |
 | formal, drain bound | the ejector's release bound proved unbounded on one tile's egress side by five k-induction jobs with DRAIN free in every cycle and every other assumption asserted in every top-level test; the sequencer's own bound (drain_seq) not decided; the whole-array bound composed in `doc/verification.rst` | `make formal` |
-| formal, sample once | unit contracts: the sequencer link proved unbounded (147 s on this release's RTL); the ejector link not decided within 1,700 s; the ingress, staging, injector and router links not written; the SVA twin and the contract checkers run in every top-level test | `make formal` |
+| formal, sample once | unit contracts, one tracked item per unit, proved unbounded by k-induction in the full `make formal` run of Known issues: the ingress link with the word stream that the staging assumes (15 s), the staging's read answers (4 s), the injector link at every tile (56 to 107 s), the router link at every router (231 to 415 s) and the sequencer link (355 s); the staging's cell link (sample_stg_cell) and the ejector link (sample_once) not decided; the contract checkers run in every top-level test | `make formal` |
 | protocol models | the barrier model passes its six scenarios and the router model passes with the hold of buffered heads, and the rejected rules of both show their counterexamples | `make model` |
 
-The line and branch figures come from one `make coverage` run on the RTL of this release, with
-five jobs, in 52 minutes beside other work on this machine. Of its 130 tests, 129 passed in
+The line and branch figures of the table come from one `make coverage` run on the RTL of
+release 1.0, with five jobs, in 52 minutes beside other work on this machine. Of its 130 tests, 129 passed in
 Verilator. top_gap_step failed there on its old expectation, which has since been corrected
 to the interface specification. stg_gap_read0 and top_gap_step_after were added after the run.
 The three `look_take_reg` arms of the staging, which only a random start state reaches, are
@@ -214,20 +237,34 @@ logic is not measured by these figures.
   and 96 minutes in all (5,749 s) with the mutants, 38 killed and M02 waived. The full-size tests and the mutants' own lint and builds dominate. This is the
   second attempt at that aim, after the builds were made once per bench and the top bench made
   cheaper, and the miss stands at this figure.
-- `make formal` fails, and it is not part of CI. Six of its 30 jobs are not decided: the four
-  router flit-count jobs (induction at depth 2 ran past six minutes, a bounded check reached 8
-  cycles in 140 s), the sequencer's drain bound drain_seq (PDR reached frame 44 in 1,800 s) and
-  the ejector link of the sample chain (no answer from the induction step within 1,700 s, base
-  case passes). The ingress, staging, injector and router links of the sample chain have no job,
-  so from the ingress port to the ejector the sample property rests on the SVA twins and the
-  scoreboard. No job proves the receiver side of VN1 VC1 at the local output. The deliberate
-  test bug FS2 of the ejector link is shown caught only by a run with the bit-level engine by
-  hand. The unit proofs run at FLIT_W = 64 on the 2x2 build, with reduced environments
-  that `doc/verification.rst` lists.
+- `make formal` fails, and it is not part of CI. One run with `FORMAL_JOBS=3` (three jobs at
+  once on three cores, beside other work) took 4,569 s, and 40 of its 43 jobs passed. The aim
+  of 15 minutes on eight cores is missed: three undecided jobs alone run to their 1,800 s
+  limit, and no run on eight free cores was made. Three
+  are not decided: the sequencer's drain bound drain_seq (stopped at 1,800 s, PDR reached frame
+  44 in an earlier run), the staging's cell link sample_stg_cell (stopped at 1,800 s, base case
+  passes, PDR reached frame 6 in 315 s by hand, its cover reached at step 131) and the
+  ejector link sample_once (its induction step fails at once on the helper
+  h_full_unreleased on the RTL of this release, base case passes, not analysed). From the
+  staging's write to its read and at the ejector the sample property rests on the checkers and
+  the scoreboard. No job proves the receiver side of VN1 VC1 at the local output, and none
+  proves that the round starts at the pointer, which the staging cell job assumes. The
+  deliberate test bug FS2 of the ejector link is shown caught only by a run with the bit-level
+  engine by hand, and FS14 of the staging cell link only by a helper. The unit proofs run at
+  FLIT_W = 64 on the 2x2 build, with reduced environments that `doc/verification.rst` lists.
 - The 4x4 array is synthesized but not laid out, so its margin after layout is not known. The
   2x2 synthesis of the same RTL misses the clock by up to 33.9 ps on 23 staging endpoints with
   ideal clocks, which the layout repairs there, and the synthesis figures of this flow have
   moved by more than 150 ps between runs of similar RTL.
+- Two RFI cover bins were never hit at the top level: a block released in the PREADY cycle of
+  an RFI_ENTRY write, and a table write held by a release of the same entry. top_rfi_table_race
+  aims its writes at releases but placed none in that cycle, and the detector bench test
+  rfi_table drives the same-entry case directly but has no cover bins.
+- Line and branch coverage of this release was measured on subsets only: the RFI unit benches
+  and the RFI top-level tests, the latest on the RTL before the last timing change of the power
+  detector (`doc/verification.rst`, section Coverage). The whole suite was not run again in
+  Verilator, and the RFI target tests, top_rfi_latency and its 8- and 16-source runs and
+  top_rfi_random never ran for coverage.
 - Input budgets count from the clock port, so the layout puts chains of hold buffers behind the
   inputs (37,519 hold buffers in the 2x2 layout).
 - The staging reads of a release wait while every injector entry holds an unsent cell, which
@@ -249,6 +286,10 @@ logic is not measured by these figures.
   it. Its proof helpers count the blocks of tile 0 only.
 - Mutant M48 is caught only by the staging checker's view assertion, and M41 only with a
   reset of one cycle.
+- Five mutants survive their tests and are proved equivalent, against a limit of two waivers:
+  M02 and the reset values M56 to M59 of the RFI unit. Each sets the reset value of a bit that
+  is read only while a valid bit that resets to 0 is set, so no test can kill it. M02 and M56
+  are waived, and M57, M58 and M59 are listed in `dv/mutants/known.tsv` as this miss.
 - At 2x2 with half the egress ports and all sources the ejector holds rounds back (about 270
   cycles per round), as the specification expects for that combination.
 - `make model` takes about ten minutes in all, although each single run stays under five.
