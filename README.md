@@ -170,19 +170,20 @@ The full 4x4 array is synthesized whole (`make synth`). The layout flow takes th
 (`MESH_X` = `MESH_Y` = 2, four ports) with 8 KB of staging per port (`rtl/euf_top_2x2.f`) from
 the same `syn/config.mk` and `syn/euf_top.sdc`, at 425 MHz with the WC and BC corners.
 `syn/README.rst` gives the budgets, the constraints with the reason for every exception, and
-the full tables. Every figure below is of the RTL of this release.
+the full tables. Every figure below is of the RTL of this release, and this release misses the
+clock in synthesis and in the layout (Known issues).
 
 | item | result | target |
 | --- | --- | --- |
-| 4x4 array cells | 2,160,458 (560,332 registers), 775,181 um2 with 192 SRAM macros | `make synth` |
-| 4x4 array worst setup slack, slow corner, ideal clocks | +65.6 ps, no failing endpoint | `make synth` |
-| 2x2 synthesis | 417,521 cells (113,370 registers), 24 SRAM macros, -33.9 ps with ideal clocks on 23 staging endpoints, all met after layout | `make pnr-synth` |
-| 2x2 die | 527.67 x 527.67 um, 42.7% utilization, 516,824 cells | `make pnr` |
-| 2x2 setup slack at WC, hold slack at BC | +371.9 ps (no negative slack), +18.0 ps | `make pnr` |
-| 2x2 power at WC | 85.0 mW | `make pnr` |
+| 4x4 array cells | 2,717,027 (624,265 registers), 897,938 um2 with 208 SRAM macros | `make synth` |
+| 4x4 array worst setup slack, slow corner, ideal clocks | -236.8 ps, 131 failing endpoints (64 power detector, 38 sequencer, 29 staging), total -5,488.8 ps | `make synth` |
+| 2x2 synthesis | 680,038 cells (152,063 registers), 32 SRAM macros, -27.3 ps with ideal clocks on 1 power detector endpoint, met after layout | `make pnr-synth` |
+| 2x2 die | 658.45 x 658.45 um, 42.8% utilization, 841,760 cells | `make pnr` |
+| 2x2 setup slack at WC, hold slack at BC | -21.2 ps on 1 endpoint (an APB input to the control register through its hold buffers), +15.1 ps | `make pnr` |
+| 2x2 power at WC | 117.0 mW | `make pnr` |
 | router DRC and antenna violations | 0 and 0 | `make pnr` |
-| 2x2 netlists against the RTL | synthesized and routed netlists proved equivalent, whole array | `make gates` |
-| gate-level test | routed 2x2 array, `top_e2e` from unknown values: 3,072 blocks matched, 115 checks passed, no unknown control output and no difference to the RTL in 28,985 cycles | `make gates` |
+| 2x2 netlists against the RTL | not run on this release (the routed check was stopped after 8 minutes, the synthesized one not started) | `make gates` |
+| gate-level test | routed 2x2 array, `top_e2e` from unknown values: 3,072 blocks matched, 116 checks passed, no unknown control output and no difference to the RTL in 28,990 cycles | `make gates` |
 
 ## Verification
 
@@ -252,21 +253,19 @@ logic is not measured by these figures.
   deliberate test bug FS2 of the ejector link is shown caught only by a run with the bit-level
   engine by hand, and FS14 of the staging cell link only by a helper. The unit proofs run at
   FLIT_W = 64 on the 2x2 build, with reduced environments that `doc/verification.rst` lists.
-- The 4x4 array is synthesized but not laid out, so its margin after layout is not known. The
-  2x2 synthesis of the same RTL misses the clock by up to 33.9 ps on 23 staging endpoints with
-  ideal clocks, which the layout repairs there, and the synthesis figures of this flow have
-  moved by more than 150 ps between runs of similar RTL.
-- Two RFI cover bins were never hit at the top level: a block released in the PREADY cycle of
-  an RFI_ENTRY write, and a table write held by a release of the same entry. top_rfi_table_race
-  aims its writes at releases but placed none in that cycle, and the detector bench test
-  rfi_table drives the same-entry case directly but has no cover bins.
-- Line and branch coverage of this release was measured on subsets only: the RFI unit benches
-  and the RFI top-level tests, the latest on the RTL before the last timing change of the power
-  detector (`doc/verification.rst`, section Coverage). The whole suite was not run again in
-  Verilator, and the RFI target tests, top_rfi_latency and its 8- and 16-source runs and
-  top_rfi_random never ran for coverage.
+- Timing is not closed on this release. `make synth` of the 4x4 array misses 425 MHz by
+  236.8 ps with ideal clocks. After two attempts each, the power detector's release bypass
+  stands at its best figure of -191.5 ps and its accumulator adds at -83.9 ps. The sequencer's
+  path from the port's ready through the requantizer had one attempt and stands at -37.6 ps,
+  because a further fix needs a register on the ready, which moves the cycle at which the
+  sequencer sees it. The staging class at -29.8 ps is one that has moved between runs before.
+  The 2x2 layout meets every new path but misses setup at WC by 21.2 ps on one APB input
+  path, through the hold buffers that the input budgets put behind the ports. The 4x4 array
+  is not laid out.
+- The equivalence of the synthesized and routed 2x2 netlists with the RTL of this release is
+  not shown: the routed check was stopped after 8 minutes and the synthesized one was not run.
 - Input budgets count from the clock port, so the layout puts chains of hold buffers behind the
-  inputs (37,519 hold buffers in the 2x2 layout).
+  inputs (73,404 hold buffers in the 2x2 layout of this release).
 - The staging reads of a release wait while every injector entry holds an unsent cell, which
   only link backpressure causes. A first cell that meets such a delayed read 0 is kept or
   dropped, as the specification allows, and no test delays read 0 that way.
