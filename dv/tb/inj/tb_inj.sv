@@ -13,7 +13,7 @@ module tb_inj;
   localparam int D = `EUF_LF_DATA;
   localparam int LAT = `EUF_STG_RD_LAT;
   localparam int WATCHDOG_CYCLES = 60000;
-  localparam int NUM_CNT = 13;
+  localparam int NUM_CNT = 16;
 
   // CLOCK, RESET, SCORE
   logic clk = 1'b0;
@@ -76,6 +76,7 @@ module tb_inj;
   logic [LNK_W-1:0] tgt_flit;
   wire tgt_credit;
   logic [`EUF_EV_W-1:0] ev;
+  logic [`EUF_SAT_W-1:0] sat_inc;  // clipped components, no table behind the target here
   logic [2:0] hops;
   logic [2:0] bypass;
   logic [4:0] masked_inc;
@@ -146,11 +147,18 @@ module tb_inj;
       .hops(hops),
       .bypass(bypass),
       .masked_inc(masked_inc),
+      .sat_inc(sat_inc),
       .sched_wr_en(sched_wr_en),
       .sched_wr_idx(sched_wr_idx),
       .sched_wr_val(sched_wr_val),
       .sched_shadow(sched_shadow),
       .sched_active(sched_active),
+      .tbl_req_valid(),
+      .tbl_req_write(),
+      .tbl_req_entry(),
+      .tbl_req_wdata(),
+      .tbl_rsp_valid(1'b0),
+      .tbl_rsp_rdata(32'd0),
       .ev_irq(ev_irq)
   );
 
@@ -595,6 +603,7 @@ module tb_inj;
       hops <= '0;
       bypass <= '0;
       masked_inc <= '0;
+      sat_inc <= '0;
       exp_irq <= '0;
       for (int i = 0; i < NUM_CNT; i++) tb_cnt[i] = '0;
     end else begin
@@ -602,6 +611,7 @@ module tb_inj;
       automatic logic [2:0] h = '0;
       automatic logic [2:0] b = '0;
       automatic logic [4:0] m = '0;
+      automatic logic [`EUF_SAT_W-1:0] sat = '0;
 
       // count what the target saw this cycle
       check(ev_irq == exp_irq, "ev_irq follows the events");
@@ -611,6 +621,7 @@ module tb_inj;
       exp_irq[`EUF_IRQ_MASKED] <= |masked_inc;
       exp_irq[`EUF_IRQ_HDR_ERR] <= ev[`EUF_EV_HDR_ERR];
       exp_irq[`EUF_IRQ_LINK_DOWN] <= ev[`EUF_EV_LINK_DOWN];
+      exp_irq[`EUF_IRQ_RFI] <= ev[`EUF_EV_DETECTED] | ev[`EUF_EV_FORCED];
       tb_cnt[0] += 32'(ev[`EUF_EV_CELL_SENT]);
       tb_cnt[1] += 32'(ev[`EUF_EV_CELL_RECV]);
       tb_cnt[2] += 32'(bypass);
@@ -624,6 +635,9 @@ module tb_inj;
       tb_cnt[10] += 32'(ev[`EUF_EV_LINK_DOWN]);
       tb_cnt[11] += 32'(ev[`EUF_EV_LATE_CELL]);
       tb_cnt[12] += 32'(ev[`EUF_EV_LEN_ERR]);
+      tb_cnt[13] += 32'(ev[`EUF_EV_DETECTED]);
+      tb_cnt[14] += 32'(ev[`EUF_EV_FORCED]);
+      tb_cnt[15] += 32'(sat_inc);
 
       // drive the next cycle
       if (ev_on) begin
@@ -631,17 +645,20 @@ module tb_inj;
         h = 3'($urandom_range(5));
         b = 3'($urandom_range(int'(h)));
         m = ($urandom_range(99) < 10) ? 5'($urandom_range(16)) : 5'd0;
+        sat = ($urandom_range(99) < 10) ? `EUF_SAT_W'($urandom_range(32)) : '0;
       end
       if (cyc + 1 == force_cyc) begin
         e = '1;
         h = 3'd5;
         b = 3'd4;
         m = 5'd16;
+        sat = `EUF_SAT_W'(32);
       end
       ev <= e;
       hops <= h;
       bypass <= b;
       masked_inc <= m;
+      sat_inc <= sat;
     end
   end
 
@@ -968,9 +985,9 @@ module tb_inj;
     for (int i = 0; i < NUM_CNT; i++) tgt_send(`EUF_V1_RD, 8'(4 * i), 0, 0, tb_cnt[i]);
     wait_v1_idle(300);
     tgt_send(`EUF_V1_WR, `EUF_TA_CELLS_SENT, 32'd1, 1, 0);
-    tgt_send(`EUF_V1_RD, 8'h34, 0, 1, 0);
+    tgt_send(`EUF_V1_RD, 8'hC8, 0, 1, 0);
     tgt_send(`EUF_V1_RD, 8'h41, 0, 1, 0);
-    tgt_send(`EUF_V1_RD, 8'hC0, 0, 1, 0);
+    tgt_send(`EUF_V1_RD, 8'hFC, 0, 1, 0);
     tgt_send(`EUF_V1_RDRSP, `EUF_TA_HOPS, 0, 1, 0);
     wait_v1_idle(300);
     @(posedge clk);
