@@ -452,7 +452,7 @@
 
     // Bad addresses
     bad_addresses = '{16'h0002, 16'h0040, 16'h0FFC, u_apb.tile_addr(P, 8'h00),
-                      u_apb.tile_addr(0, 8'h34), u_apb.tile_addr(P - 1, 8'hC0)};
+                      u_apb.tile_addr(0, 8'hC8), u_apb.tile_addr(P - 1, 8'hFC)};
     foreach (bad_addresses[i]) begin
       read_refused(bad_addresses[i], "bad address");
       u_apb.write_refused(bad_addresses[i], 32'hFFFF_FFFF, "bad address");

@@ -189,7 +189,7 @@ clock in synthesis and in the layout (Known issues).
 
 | check | result | target |
 | --- | --- | --- |
-| tests | 187 unit and top-level tests, none a known failure: the 133 of release 1.0 and 54 for RFI flagging and requantization (the detector and requantizer benches, 38 top-level tests and one ejector bench test). Every RFI test passed in runs of their own on the RTL of this release | `make test` |
+| tests | 187 unit and top-level tests, none a known failure: the 133 of release 1.0 and 54 since (17 detector bench tests, 2 requantizer bench tests, 34 top-level RFI tests and one ejector bench test). Every RFI test passed in runs of their own on the RTL of this release | `make test` |
 | mutants | 52 deliberate test bugs, after M15 and M61 left the table: 46 killed by their tests, M02 and M56 waived as proved equivalent and M57 to M59 proved equivalent beyond the limit of two waivers (Known issues), in one run with two jobs on the RTL with the RFI changes (1,971 s); M18 survived that run and is killed by the test added for it, ejc_dec_early, in a run of its own | `make mutants` |
 | functional coverage | 88 of 88 bins of release 1.0 over the 130 logs of its two-core CI run; of the 17 RFI bins, 15 hit over the logs of 24 RFI top-level tests, and 2 never hit (Known issues) | `make fcov` |
 | line and branch coverage | release 1.0: 100% of lines and branches in every unit with the exclusions, over 129 of its 130 tests, all run in Verilator (table below). This release: euf_rfi and euf_requant 100% of lines and branches with one exclusion in their unit benches, and euf_ejc and euf_seq 100% over 45 RFI tests, on the RTL before the last timing change of euf_rfi; the whole suite was not run again | `make coverage` |
@@ -232,12 +232,16 @@ logic is not measured by these figures.
 
 ## Known issues
 
-- CI on a machine of two cores within 90 minutes is not shown. A `.ci/run` on a fresh clone
-  with an empty HOME, pinned to two cores of this machine while other work ran beside it, took
-  76 minutes for lint, test and elab (130 tests, all but the one then a known failure passing)
-  and 96 minutes in all (5,749 s) with the mutants, 38 killed and M02 waived. The full-size tests and the mutants' own lint and builds dominate. This is the
-  second attempt at that aim, after the builds were made once per bench and the top bench made
-  cheaper, and the miss stands at this figure.
+- CI within 90 minutes is not shown for this release, on two cores or on eight. A `.ci/run` of
+  this release on a fresh clone with an empty HOME, on this machine's eight cores with other
+  work beside it for part of the run, took 86 minutes for lint, test and elab, with 184 of the
+  187 tests passing. The three that failed (inj_a, inj_b and top_apb_refusals) still expected
+  the release 1.0 window map, in which the RFI counters and table registers were refused; they
+  were corrected to the interface specification and passed in runs of their own. make stopped
+  there, so the mutants were not timed in that run (the last full run of the mutants took
+  1,971 s on two cores). The RFI tests and the checkers added for the sample proofs make every
+  top-level run longer, and the whole CI is expected near 100 minutes on eight cores. On two
+  cores it is far over the limit, as it was for release 1.0 (96 minutes then).
 - `make formal` fails, and it is not part of CI. One run with `FORMAL_JOBS=3` (three jobs at
   once on three cores, beside other work) took 4,569 s, and 40 of its 43 jobs passed. The aim
   of 15 minutes on eight cores is missed: three undecided jobs alone run to their 1,800 s
