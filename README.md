@@ -170,25 +170,26 @@ The full 4x4 array is synthesized whole (`make synth`). The layout flow takes th
 (`MESH_X` = `MESH_Y` = 2, four ports) with 8 KB of staging per port (`rtl/euf_top_2x2.f`) from
 the same `syn/config.mk` and `syn/euf_top.sdc`, at 425 MHz with the WC and BC corners.
 `syn/README.rst` gives the budgets, the constraints with the reason for every exception, and
-the full tables. Every figure below is of the RTL of this release.
+the full tables. Every figure below is of the RTL of this release, and this release misses the
+clock in synthesis and in the layout (Known issues).
 
 | item | result | target |
 | --- | --- | --- |
-| 4x4 array cells | 2,160,458 (560,332 registers), 775,181 um2 with 192 SRAM macros | `make synth` |
-| 4x4 array worst setup slack, slow corner, ideal clocks | +65.6 ps, no failing endpoint | `make synth` |
-| 2x2 synthesis | 417,521 cells (113,370 registers), 24 SRAM macros, -33.9 ps with ideal clocks on 23 staging endpoints, all met after layout | `make pnr-synth` |
-| 2x2 die | 527.67 x 527.67 um, 42.7% utilization, 516,824 cells | `make pnr` |
-| 2x2 setup slack at WC, hold slack at BC | +371.9 ps (no negative slack), +18.0 ps | `make pnr` |
-| 2x2 power at WC | 85.0 mW | `make pnr` |
+| 4x4 array cells | 2,717,027 (624,265 registers), 897,938 um2 with 208 SRAM macros | `make synth` |
+| 4x4 array worst setup slack, slow corner, ideal clocks | -236.8 ps, 131 failing endpoints (64 power detector, 38 sequencer, 29 staging), total -5,488.8 ps | `make synth` |
+| 2x2 synthesis | 680,038 cells (152,063 registers), 32 SRAM macros, -27.3 ps with ideal clocks on 1 power detector endpoint, met after layout | `make pnr-synth` |
+| 2x2 die | 658.45 x 658.45 um, 42.8% utilization, 841,760 cells | `make pnr` |
+| 2x2 setup slack at WC, hold slack at BC | -21.2 ps on 1 endpoint (an APB input to the control register through its hold buffers), +15.1 ps | `make pnr` |
+| 2x2 power at WC | 117.0 mW | `make pnr` |
 | router DRC and antenna violations | 0 and 0 | `make pnr` |
-| 2x2 netlists against the RTL | synthesized and routed netlists proved equivalent, whole array | `make gates` |
-| gate-level test | routed 2x2 array, `top_e2e` from unknown values: 3,072 blocks matched, 115 checks passed, no unknown control output and no difference to the RTL in 28,985 cycles | `make gates` |
+| 2x2 netlists against the RTL | not run on this release (the routed check was stopped after 8 minutes, the synthesized one not started) | `make gates` |
+| gate-level test | routed 2x2 array, `top_e2e` from unknown values: 3,072 blocks matched, 116 checks passed, no unknown control output and no difference to the RTL in 28,990 cycles | `make gates` |
 
 ## Verification
 
 | check | result | target |
 | --- | --- | --- |
-| tests | 187 unit and top-level tests, none a known failure: the 133 of release 1.0 and 54 for RFI flagging and requantization (the detector and requantizer benches, 38 top-level tests and one ejector bench test). Every RFI test passed in runs of their own on the RTL of this release | `make test` |
+| tests | 187 unit and top-level tests, none a known failure: the 133 of release 1.0 and 54 since (17 detector bench tests, 2 requantizer bench tests, 34 top-level RFI tests and one ejector bench test). Every RFI test passed in runs of their own on the RTL of this release | `make test` |
 | mutants | 52 deliberate test bugs, after M15 and M61 left the table: 46 killed by their tests, M02 and M56 waived as proved equivalent and M57 to M59 proved equivalent beyond the limit of two waivers (Known issues), in one run with two jobs on the RTL with the RFI changes (1,971 s); M18 survived that run and is killed by the test added for it, ejc_dec_early, in a run of its own | `make mutants` |
 | functional coverage | 88 of 88 bins of release 1.0 over the 130 logs of its two-core CI run; of the 17 RFI bins, 15 hit over the logs of 24 RFI top-level tests, and 2 never hit (Known issues) | `make fcov` |
 | line and branch coverage | release 1.0: 100% of lines and branches in every unit with the exclusions, over 129 of its 130 tests, all run in Verilator (table below). This release: euf_rfi and euf_requant 100% of lines and branches with one exclusion in their unit benches, and euf_ejc and euf_seq 100% over 45 RFI tests, on the RTL before the last timing change of euf_rfi; the whole suite was not run again | `make coverage` |
@@ -231,12 +232,16 @@ logic is not measured by these figures.
 
 ## Known issues
 
-- CI on a machine of two cores within 90 minutes is not shown. A `.ci/run` on a fresh clone
-  with an empty HOME, pinned to two cores of this machine while other work ran beside it, took
-  76 minutes for lint, test and elab (130 tests, all but the one then a known failure passing)
-  and 96 minutes in all (5,749 s) with the mutants, 38 killed and M02 waived. The full-size tests and the mutants' own lint and builds dominate. This is the
-  second attempt at that aim, after the builds were made once per bench and the top bench made
-  cheaper, and the miss stands at this figure.
+- CI within 90 minutes is not shown for this release, on two cores or on eight. A `.ci/run` of
+  this release on a fresh clone with an empty HOME, on this machine's eight cores with other
+  work beside it for part of the run, took 86 minutes for lint, test and elab, with 184 of the
+  187 tests passing. The three that failed (inj_a, inj_b and top_apb_refusals) still expected
+  the release 1.0 window map, in which the RFI counters and table registers were refused; they
+  were corrected to the interface specification and passed in runs of their own. make stopped
+  there, so the mutants were not timed in that run (the last full run of the mutants took
+  1,971 s on two cores). The RFI tests and the checkers added for the sample proofs make every
+  top-level run longer, and the whole CI is expected near 100 minutes on eight cores. On two
+  cores it is far over the limit, as it was for release 1.0 (96 minutes then).
 - `make formal` fails, and it is not part of CI. One run with `FORMAL_JOBS=3` (three jobs at
   once on three cores, beside other work) took 4,569 s, and 40 of its 43 jobs passed. The aim
   of 15 minutes on eight cores is missed: three undecided jobs alone run to their 1,800 s
@@ -252,21 +257,19 @@ logic is not measured by these figures.
   deliberate test bug FS2 of the ejector link is shown caught only by a run with the bit-level
   engine by hand, and FS14 of the staging cell link only by a helper. The unit proofs run at
   FLIT_W = 64 on the 2x2 build, with reduced environments that `doc/verification.rst` lists.
-- The 4x4 array is synthesized but not laid out, so its margin after layout is not known. The
-  2x2 synthesis of the same RTL misses the clock by up to 33.9 ps on 23 staging endpoints with
-  ideal clocks, which the layout repairs there, and the synthesis figures of this flow have
-  moved by more than 150 ps between runs of similar RTL.
-- Two RFI cover bins were never hit at the top level: a block released in the PREADY cycle of
-  an RFI_ENTRY write, and a table write held by a release of the same entry. top_rfi_table_race
-  aims its writes at releases but placed none in that cycle, and the detector bench test
-  rfi_table drives the same-entry case directly but has no cover bins.
-- Line and branch coverage of this release was measured on subsets only: the RFI unit benches
-  and the RFI top-level tests, the latest on the RTL before the last timing change of the power
-  detector (`doc/verification.rst`, section Coverage). The whole suite was not run again in
-  Verilator, and the RFI target tests, top_rfi_latency and its 8- and 16-source runs and
-  top_rfi_random never ran for coverage.
+- Timing is not closed on this release. `make synth` of the 4x4 array misses 425 MHz by
+  236.8 ps with ideal clocks. After two attempts each, the power detector's release bypass
+  stands at its best figure of -191.5 ps and its accumulator adds at -83.9 ps. The sequencer's
+  path from the port's ready through the requantizer had one attempt and stands at -37.6 ps,
+  because a further fix needs a register on the ready, which moves the cycle at which the
+  sequencer sees it. The staging class at -29.8 ps is one that has moved between runs before.
+  The 2x2 layout meets every new path but misses setup at WC by 21.2 ps on one APB input
+  path, through the hold buffers that the input budgets put behind the ports. The 4x4 array
+  is not laid out.
+- The equivalence of the synthesized and routed 2x2 netlists with the RTL of this release is
+  not shown: the routed check was stopped after 8 minutes and the synthesized one was not run.
 - Input budgets count from the clock port, so the layout puts chains of hold buffers behind the
-  inputs (37,519 hold buffers in the 2x2 layout).
+  inputs (73,404 hold buffers in the 2x2 layout of this release).
 - The staging reads of a release wait while every injector entry holds an unsent cell, which
   only link backpressure causes. A first cell that meets such a delayed read 0 is kept or
   dropped, as the specification allows, and no test delays read 0 that way.
