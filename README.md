@@ -190,7 +190,7 @@ clock in synthesis and in the layout (Known issues).
 | check | result | target |
 | --- | --- | --- |
 | tests | 187 unit and top-level tests, none a known failure: the 133 of release 1.0 and 54 since (17 detector bench tests, 2 requantizer bench tests, 34 top-level RFI tests and one ejector bench test). Every RFI test passed in runs of their own on the RTL of this release | `make test` |
-| mutants | 52 deliberate test bugs, after M15 and M61 left the table: 46 killed by their tests, M02 and M56 waived as proved equivalent and M57 to M59 proved equivalent beyond the limit of two waivers (Known issues), in one run with two jobs on the RTL with the RFI changes (1,971 s); M18 survived that run and is killed by the test added for it, ejc_dec_early, in a run of its own | `make mutants` |
+| mutants | 52 deliberate test bugs, after M15 and M61 left the table: 47 killed by their tests, M02 and M56 waived as proved equivalent, and M57 to M59 proved equivalent beyond the limit of two waivers (Known issues), in one run on the final tree of this release with eight jobs (21 minutes). M18, which had survived after the RFI change, is killed by the test added for it, ejc_dec_early | `make mutants` |
 | functional coverage | 88 of 88 bins of release 1.0 over the 130 logs of its two-core CI run; of the 17 RFI bins, 15 hit over the logs of 24 RFI top-level tests, and 2 never hit (Known issues) | `make fcov` |
 | line and branch coverage | release 1.0: 100% of lines and branches in every unit with the exclusions, over 129 of its 130 tests, all run in Verilator (table below). This release: euf_rfi and euf_requant 100% of lines and branches with one exclusion in their unit benches, and euf_ejc and euf_seq 100% over 45 RFI tests, on the RTL before the last timing change of euf_rfi; the whole suite was not run again | `make coverage` |
 | formal, order | proved unbounded by k-induction on the RTL of this release (same notification vector at every tile in every decision phase, same active configuration and round), 1,350 s in the full `make formal` run of Known issues | `make formal` |
@@ -238,10 +238,11 @@ logic is not measured by these figures.
   187 tests passing. The three that failed (inj_a, inj_b and top_apb_refusals) still expected
   the release 1.0 window map, in which the RFI counters and table registers were refused; they
   were corrected to the interface specification and passed in runs of their own. make stopped
-  there, so the mutants were not timed in that run (the last full run of the mutants took
-  1,971 s on two cores). The RFI tests and the checkers added for the sample proofs make every
-  top-level run longer, and the whole CI is expected near 100 minutes on eight cores. On two
-  cores it is far over the limit, as it was for release 1.0 (96 minutes then).
+  there, and `make mutants` on the final tree then took 21 minutes on the same eight cores, so
+  the whole CI comes to about 107 minutes there. The RFI datapath and the checkers added for
+  the sample proofs make every top-level run longer (top_e2e took 170 s of simulator time
+  against 75 s on the release 1.0 RTL, side by side). On two cores the CI is far over the
+  limit, as it was for release 1.0 (96 minutes then).
 - `make formal` fails, and it is not part of CI. One run with `FORMAL_JOBS=3` (three jobs at
   once on three cores, beside other work) took 4,569 s, and 40 of its 43 jobs passed. The aim
   of 15 minutes on eight cores is missed: three undecided jobs alone run to their 1,800 s
