@@ -947,3 +947,404 @@ rel_valid, rel_ready           the ejector offers its oldest block to the sequen
                                the sequencer has room for it. The block (rel_ts, rel_chan)
                                is released in a cycle with both high
 =============================  ===========================================================
+
+Beamformer port (release 1.2)
+-----------------------------
+
+This section specifies release 1.2, and the current RTL (release 1.1, ID 0x45554611) does not
+have the port. In release 1.2 the ID register reads 0x45554612.
+
+Release 1.2 adds a seventeenth egress port for a beamformer. It carries copies of selected
+channels, which the routers make where the path of a cell to its X-engine and the path to the
+beamformer tile part, so an injector never sends a cell twice. The X-engine ports see no
+change. The beamformer port is lossy by design. A beamformer that stalls loses only its own
+blocks, each counted once, and never holds back a round, a cell or an X-engine block.
+
+Parameter and port
+~~~~~~~~~~~~~~~~~~
+
+==========  ==================  ===============================================================
+Parameter   Default             Meaning
+==========  ==================  ===============================================================
+BF_TILE     5 at 4x4, 1 at 2x2  tile whose router and ejector drive the beamformer port
+==========  ==================  ===============================================================
+
+BF_TILE must be below P/2, so that it is one of the tiles in use in the mode with P/2 sources
+and P/2 egress ports, and the idle tiles of that mode carry no copies (Design review, row B-5).
+The figures of this section are those of the defaults.
+
+=====================  =====  ======  =========================================================
+Port                   Dir    Width   Meaning
+=====================  =====  ======  =========================================================
+m_axis_bf_tdata        out    128     beamformer data
+m_axis_bf_tvalid       out    1       beamformer valid
+m_axis_bf_tready       in     1       beamformer ready (backpressure)
+m_axis_bf_tlast        out    1       last beat of a block
+=====================  =====  ======  =========================================================
+
+The port is synchronous to ``clk`` and follows the AXI4-Stream rules of the X-engine ports. It
+holds ``m_axis_bf_tdata`` and ``m_axis_bf_tlast`` stable while ``m_axis_bf_tvalid`` is high and
+``m_axis_bf_tready`` is low.
+
+Block format
+~~~~~~~~~~~~
+
+A beamformer block has the layout of an X-engine block without rq (section Egress block). It is
+one header beat and then 8S data beats, time-major and then by source, with ``m_axis_bf_tlast``
+on the last. S and the format are those of the block's round. The data beats are the beats of the
+ingress frames, placed as in section Sample mapping without rq, and a missing source gives zero
+beats and a clear mask bit. RFI flagging, zeroing and requantization act on the X-engine ports
+only, so a beamformer block is never flagged, zeroed or requantized, whatever the rq, detect and
+zero bits of its round.
+
+The header is that of section Egress block with these fields:
+
+=========  ======  ==================================  ==================================
+Bits       Field   Beamformer port                     X-engine ports
+=========  ======  ==================================  ==================================
+96         fmt     format of the round                 as in section Egress block
+100        flag    0                                   as in section Egress block
+101        rq      0                                   as in section Egress block
+102        bf      1                                   0
+111:103    0       zero                                zero
+=========  ======  ==================================  ==================================
+
+Bit 102 was already zero in release 1.1, so the X-engine blocks are unchanged bit for bit. A
+beamformer block is always 1 + 8S beats long, with S given by scode.
+
+Blocks leave the port in round order, which is ascending channel order within a frame and frame
+order. There is at most one block per round.
+
+Selection
+~~~~~~~~~
+
+Channel c of a frame is selected when all of these hold in the configuration of the round that
+carries it:
+
+* BF_EN is set;
+* BF_LO <= c <= BF_HI;
+* c mod L = BF_OFFSET, with the comb spacing L = 32 x 2^BF_STRIDE (32, 64, 128 or 256 channels).
+
+Because L is at least 32 and a group holds 16 channels, a round carries at most one selected
+channel. In group g it is the channel at offset j = BF_OFFSET mod 16, present when
+g mod (L / 16) = BF_OFFSET div 16 and 16g + j lies in the range. Two consecutive groups never
+both hold one, so while the pointer steps group by group the port gets at most one block per two
+rounds. A skipped group, a frame jump or a commit that changes the selection can bring two
+selected rounds back to back, and the beamformer ejector's ring absorbs them.
+
+A range that reaches past channel N - 1 is legal and selects nothing beyond the band, so one
+range serves every channel count. We chose a comb rather than a contiguous run because a
+beamformer usually wants the whole band at a coarse spacing, and a run of channels would put up
+to 16 blocks for one port into one round.
+
+Selection registers
+~~~~~~~~~~~~~~~~~~~
+
+The selection has two shadow registers and two read-only copies of the active selection among the
+central registers. The central register space of release 1.2 runs from 0x000 to 0x04C, and the
+refusal of an address outside it (section Registers) moves with it.
+
+=======  ============  ======  ==========  ===================================================
+Offset   Name          Access  Reset       Fields
+=======  ============  ======  ==========  ===================================================
+0x040    BF_SEL        RW      0x00000000  [0] BF_EN, [2:1] BF_STRIDE, [15:8] BF_OFFSET
+                                           (shadow)
+0x044    BF_RANGE      RW      0x1FFF0000  [12:0] BF_LO, [28:16] BF_HI (shadow)
+0x048    BF_SEL_ACT    RO      0x00000000  active selection, BF_SEL layout
+0x04C    BF_RANGE_ACT  RO      0x1FFF0000  active range, BF_RANGE layout
+=======  ============  ======  ==========  ===================================================
+
+The reset range is the whole band (channels 0 to 8,191), so software that sets BF_EN and a
+comb gets the full band without writing BF_RANGE. Bits outside the fields read zero and are
+ignored on write. PSTRB selects the bytes written, as for CTRL, and the merged word is checked
+before it is stored. These accesses are refused with PSLVERR, read zero and change nothing:
+
+* a BF_SEL write whose merged BF_OFFSET is L or more for its merged BF_STRIDE;
+* a BF_RANGE write whose merged BF_LO is above its merged BF_HI;
+* a write to BF_SEL or BF_RANGE while STATUS.pending is set;
+* a write to BF_SEL_ACT or BF_RANGE_ACT.
+
+Each check uses the fields of one register, so a single full-word write can move the comb or the
+range anywhere. A register written byte by byte can meet a refusal on the way (a range moved
+wholly above its old BF_HI, for example), so software writes whole words. The shadow registers
+read back what was last accepted, and no commit is needed to read them. BF_SEL_ACT and
+BF_RANGE_ACT change at an activation, in the same cycle as ACTIVE.
+
+Selection in the committed configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+BF_SEL and BF_RANGE belong to the configuration of section Configuration, with a shadow, a
+pending and an active copy. The commit window copies them into pending with the rest of the
+shadow, NACK discards them with it, and the activation makes them active at the same round
+boundary at every tile. Every round carries the selection that was active at its start. The
+injector marks the cells of the selected channel, and the beamformer ejector takes its slot,
+from that selection only.
+
+A change of the selection is no change of the data layout, so it never makes a tile set NACK.
+Like any commit it becomes active at the first round boundary with the pointer at or past
+(START_TS, 0), and software that wants it at once writes a START_TS at or behind the pointer.
+
+Slots and drops
+~~~~~~~~~~~~~~~
+
+The beamformer ejector at BF_TILE holds a ring of 64 cells, which is 4 blocks at S = 16, 8 at
+S = 8 and 16 at S = 4, and a round table of 16 entries, entry r mod 16 for round r. In the cycle
+of every round start (``rnd_start``) it applies this rule to the new round r.
+
+* A round without a selected channel takes nothing and counts nothing.
+* A round with a selected channel takes a slot of S cells when the ring has S free cells and
+  entry r mod 16 holds no unreleased beamformer block. Its block then leaves the port, complete
+  or masked as below.
+* Otherwise the round takes no slot. Its block is dropped whole, BF_DROPPED counts one in that
+  cycle, and the interrupt cause BF_DROP is set. Every copy of round r is discarded when it
+  arrives, without a count.
+
+Ring cells and entries freed up to the cycle before ``rnd_start`` count for the slot. The order
+of a free in the ``rnd_start`` cycle itself and the slot decision is free, so either outcome is
+correct there.
+
+Each entry is tagged with the round that took it, and a copy is written only into the block of its
+own round. A copy of a round that took no slot is discarded even when an older round's block,
+unreleased, holds entry r mod 16, so a drop never corrupts another block (Design review, row B-1).
+
+Nothing but ring room and a held entry refuses a slot. X-engine backpressure, BUSY, the drain
+bound and commits never drop a beamformer block by themselves. With ``m_axis_bf_tready`` always
+high and the drain bound in the range that keeps full rate (section Configuration), no block is
+dropped at any selection, in every mode and across commits.
+
+Every round with a selected channel ends either as one block on the port or as one count in
+BF_DROPPED. Once the port has drained, the rounds started with a selected channel since
+reset therefore equal BF_BLOCKS + BF_DROPPED.
+
+Release and masking
+~~~~~~~~~~~~~~~~~~~
+
+The rules of section Ejection and the drain bound hold for the beamformer ejector, with one block
+per round.
+
+* Blocks release in round order.
+* A block is complete when the copy of every active source has arrived whole.
+* Once its round has closed and the drain bound in force at the close has passed, a block
+  releases incomplete. Missing sources give zero beats and a clear mask bit.
+* The release bound of that section holds, with the four-block queue of the beamformer
+  sequencer and ``m_axis_bf_tready`` in place of the X-engine's ready.
+* A copy is judged 4 cycles after its tail leaves the router for the beamformer ejector
+  (``u_bf_ejc.obs_tail``), as a cell is in section Detection and flags. A block released 5 or
+  more cycles after that tail includes the copy, and one released earlier masks it.
+
+The two ejectors judge their own cells. A cell that reaches its X-engine in time can have a copy
+that misses the beamformer block, or the reverse, so the masks of one channel on the two ports
+can differ. A copy that arrives after its block was released is discarded. BF_MASKED counts the
+masked sources of every released beamformer block. Copies never count in CELLS_RECV, LATE_CELL
+or MASKED, which keep counting for the X-engine port of the tile alone, and a masked beamformer
+block does not raise the MASKED cause.
+
+The beamformer ejector never sets BUSY or a done bit, so its stall stops neither rounds nor the
+X-engine ports. The header timing of section Timing holds for a beamformer block as for an
+X-engine block of the same format without rq, counted from its release to the beamformer
+sequencer (``bf_rel_valid`` and ``bf_rel_ready`` high).
+
+Commits with cells in flight
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Cells keep the kind they were injected with, and every beamformer block keeps the layout and
+selection of its own round.
+
+* A commit that changes the selection takes effect for the cells of the first round under it.
+  A block of an earlier round is completed by the copies of its own cells.
+* A commit that sets BF_EN finds the beamformer units clocked from the end of its nack window, so
+  its first round takes a slot like any other.
+* A commit that clears BF_EN stops new slots. Blocks already held leave normally.
+* A commit that changes the format, the source count or the egress count drops nothing on the
+  beamformer port (Design review, row B-4).
+* The rq, detect and zero bits have no effect on the beamformer port.
+
+Network
+~~~~~~~
+
+The head flit carries a kind in bits 34:33, which were zero in release 1.1.
+
+======  ===================================  ===================================================
+Kind    Meaning                              Set by
+======  ===================================  ===================================================
+0       normal                               the injector, or a fork on the branch to the cell's
+                                             own destination
+1       normal with a beamformer copy        the injector, on every cell of the round's selected
+                                             channel
+2       beamformer only, destination         a fork, on the branch to the beamformer
+        BF_TILE
+3       never sent
+======  ===================================  ===================================================
+
+A router that forks a cell of kind 1 sends it on as kind 0 toward its destination and as kind 2
+with dx and dy of BF_TILE toward the beamformer, every other field unchanged. A cell of kind 1
+that does not fork keeps its kind. The lookahead carries the kind of its packet in bits 12:11,
+zero for VN1, and port code 5 names the beamformer output, which exists only at BF_TILE.
+
+A lookahead of kind 1 whose two outputs differ at the receiving router takes no bypass, so every
+flit of that cell is buffered there. Each branch can bypass at the routers after the fork, and
+the conditions of section Router bypass hold for the beamformer output as for the others. Flits
+keep their order within a branch, and the order of the two branches of one cell is free.
+
+The router of BF_TILE has six outputs. A flit-hop is one flit leaving any output, the beamformer
+output included, and a forked flit makes one flit-hop on each of its two outputs. HOPS and BYPASS
+count them in that way, and the share of VN0 flit-hops that bypass is formed as in section
+Registers.
+
+Counters and interrupt
+~~~~~~~~~~~~~~~~~~~~~~
+
+The tile window gains four read-only counters, 32 bits wide and wrapping like the others.
+An access to an offset from 0xD8 to 0xFF is refused with PSLVERR, and a write is refused outside
+0x40 to 0x7F, 0xC0 and 0xC4 as before.
+
+=======  ============  ======  =============================================================
+Offset   Name          Access  Meaning
+=======  ============  ======  =============================================================
+0xC8     FORKS         RO      cells that forked at the tile's router, one per cell, counted
+                               when the head is written into its input VC
+0xCC     BF_BLOCKS     RO      blocks sent on the beamformer port, counted at the handshake of
+                               the beat with ``m_axis_bf_tlast``
+0xD0     BF_DROPPED    RO      beamformer blocks dropped at their round start
+0xD4     BF_MASKED     RO      masked sources in released beamformer blocks
+=======  ============  ======  =============================================================
+
+Every tile counts FORKS. BF_BLOCKS, BF_DROPPED and BF_MASKED count at BF_TILE and read zero at
+every other tile, so the same list of offsets can be read from every tile.
+
+=====  ===========  ======================================================
+Bit    Cause        Set when
+=====  ===========  ======================================================
+9      BF_DROP      a beamformer block was dropped at its round start
+=====  ===========  ======================================================
+
+IRQ_STATUS and IRQ_ENABLE gain bit 9, and the rules of section Registers hold for it.
+
+Reset
+~~~~~
+
+================  ==========================================================================
+Unit              State after reset
+================  ==========================================================================
+router            both read positions of every VN0 VC at rest, no fork pending, the
+                  beamformer output at BF_TILE empty with all its credits home
+bf ejector        ring empty, round table empty, no round tag held
+bf sequencer      idle, no beat offered
+mode              active selection equal to the register reset values (BF_EN clear)
+control           BF_SEL and BF_RANGE at their reset values, BF_DROP clear
+tile target       FORKS, BF_BLOCKS, BF_DROPPED and BF_MASKED zero
+================  ==========================================================================
+
+``m_axis_bf_tvalid`` is low from the first cycle in which ``rst_n`` is low, as the ready outputs
+are, so no beat is offered while the logic behind the port is in reset. A block in progress then
+ends without ``m_axis_bf_tlast``, and the beamformer must discard it. Every copy and every
+beamformer block in flight is lost without a count. After reset BF_EN is clear, so no block is
+offered until a commit has set it and a selected round has released. The first read of a new
+register or counter after reset returns its reset value, and the first write is taken normally,
+also in the first cycle in which ``s_apb_pready`` is high.
+
+Error cases
+~~~~~~~~~~~
+
+=================================  ==================================================  =========================
+Case                               Outcome                                             Counter or status
+=================================  ==================================================  =========================
+no ring room or entry held at the  block dropped whole, its copies discarded           BF_DROPPED, BF_DROP
+start of a selected round
+copy after its block's release     discarded, its source masked                        BF_MASKED
+copy of a round with no slot       discarded, never written into another block         none
+BF_SEL write with BF_OFFSET of L   refused, BF_SEL keeps its value                     PSLVERR
+or more
+BF_RANGE write with BF_LO above    refused, BF_RANGE keeps its value                   PSLVERR
+BF_HI
+write to BF_SEL_ACT or             refused                                             PSLVERR
+BF_RANGE_ACT
+=================================  ==================================================  =========================
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+==================================================  =============================================
+Case                                                Outcome
+==================================================  =============================================
+BF_SEL or BF_RANGE write while a commit is pending  refused with PSLVERR, the shadow keeps its
+                                                    value, and the commit uses the selection
+                                                    copied in its commit window
+BF_SEL or BF_RANGE write, then CMD.commit           the write is in the shadow when its PREADY
+                                                    returns, so the commit takes it
+BF_SEL or BF_RANGE write after a refused or         accepted, and it goes to the next commit
+applied commit
+slot decision and a ring free or block release in   the order is free, so the round takes a slot
+the ``rnd_start`` cycle                             or is dropped
+BF_DROPPED read and a drop in the same cycle        the read returns the value before the drop,
+                                                    and the drop is kept. Seen from the APB, a
+                                                    drop before the setup phase is included, a
+                                                    drop after PREADY is not, and one in between
+                                                    may be either
+BF_BLOCKS, BF_MASKED or FORKS read and an           the same rule as for BF_DROPPED
+increment in the same cycle
+BF_DROP and its IRQ_STATUS clear in one cycle       the cause stays set
+reads of ACTIVE, BF_SEL_ACT and BF_RANGE_ACT        each read returns the active value of its own
+around an activation                                cycle, so reads on either side of an
+                                                    activation can mix the old and the new
+                                                    configuration, and STATUS.applied tells
+                                                    which
+copies from several inputs for the beamformer       served in round-robin order, the order is
+output                                              free
+copy of round r and an unreleased block of an       the copy is discarded
+older round in entry r mod 16
+copy and the release of its block                   the copy is in the block if the release comes
+                                                    5 or more cycles after its tail, otherwise it
+                                                    is masked
+the two branches of a forked cell                   each keeps its flit order, and the order
+                                                    between the branches is free
+commit that changes the selection with cells in     every cell keeps its kind, every block its
+flight                                              round's selection
+commit that changes the layout with beamformer      every block keeps its round's layout, nothing
+blocks held                                         is dropped
+round started in the activation window              runs under the new selection
+X-engine stall with the beamformer running          rounds stop by BUSY, and beamformer blocks
+                                                    already held still leave
+beamformer stall with the X-engine ports running    only beamformer blocks are dropped, and the
+                                                    X-engine ports keep their rate
+halt or run clear with beamformer blocks held       the held blocks leave, and since no round
+                                                    starts, no block is dropped
+==================================================  =============================================
+
+Targets
+~~~~~~~
+
+These hold at 4x4 with the densest selection (L = 32 over the whole band, BF_LO = 0 and
+BF_HI = N - 1) in both formats:
+
+* target 1 on all 16 X-engine ports and on the beamformer port with a beamformer that never
+  stalls, ``s_axis_tready`` never low and nothing lost over 50,000 cycles after warm-up;
+* target 2 for every cell and every copy, at most 64 cycles from head injection to last-flit
+  ejection, and at most 8 cycles for a notification;
+* target 3, at least 70% of VN0 flit-hops on the bypass, and in 8-source mode the enables of the
+  idle tiles low as before;
+* a beamformer that stalls for any time loses only beamformer blocks, each counted once in
+  BF_DROPPED, and the X-engine ports still meet target 1.
+
+Observation points
+~~~~~~~~~~~~~~~~~~
+
+The testbench will measure the port at these signals of ``euf_tile``, in addition to those of
+section Observation points. They are at BF_TILE unless the row says every tile.
+
+=============================  ===========================================================
+Signal                         Meaning
+=============================  ===========================================================
+u_rtr.obs_hop[5:0]             as in section Observation points, bit 5 the beamformer output
+u_rtr.obs_bypass[5:0]          as in section Observation points, bit 5 the beamformer output
+u_rtr.obs_fork                 the head of a forking cell is written into its input VC
+                               (every tile)
+u_bf_ejc.obs_tail              a VN0 tail flit leaves the router for the beamformer ejector
+u_bf_ejc.obs_tag[15:0]         its tag, as for ``u_ejc.obs_tag``
+bf_slot, bf_drop               at ``rnd_start``, the beamformer ejector took a slot for the
+                               round, or dropped its block
+bf_rel_valid, bf_rel_ready     the beamformer ejector offers its oldest block, and the
+                               beamformer sequencer has room for it
+u_pwr.obs_en_bf_ejc            clock enable of the beamformer ejector, before test_en
+u_pwr.obs_en_bf_seq            the same for the beamformer sequencer
+=============================  ===========================================================
