@@ -920,3 +920,220 @@ reference schedule  no link carries two     a Latin square (rows and slots are
                     cells of one slot       permutations of 0 to 15) checked under XY
                                             routing, made by sw/gen_ref_sched.py
 ==================  ======================  ===============================================
+
+Beamformer port (release 1.2)
+-----------------------------
+
+This section specifies release 1.2, and the current RTL (release 1.1, ID 0x45554611) does not
+have the port. The interface specification gives what the port, the registers and the counters
+show (section Beamformer port).
+
+The routers make the copies. A cell of the selected channel is injected once, as before, and the
+router where its path to the X-engine and its path to BF_TILE part sends it on both. A second
+ejector and a second sequencer at BF_TILE collect the copies into blocks and drive the port. Both
+run in a beamformer mode that never reports to the barrier, so nothing on the correlator path
+waits for the beamformer.
+
+Selected channel of a round
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+euf_mode forms the selection of the next round during the slot, from the pointer's group, once
+for the active and once for the armed pending configuration. The decision picks the one that the
+round starts under, since a round started in the activation window runs under the new
+configuration, and registers it with ``rnd_cfg``. L is a power of two and at least 32, so no
+divide is needed.
+
+* The round has a selected channel when the low 1 + BF_STRIDE bits of g equal BF_OFFSET div 16
+  (which is below L / 16), and 16g + j lies from BF_LO to BF_HI.
+* Its offset in the group is j = BF_OFFSET mod 16.
+
+The range test takes two 13-bit comparators. Every tile forms the same two outputs
+(``rnd_bf_valid``, ``rnd_bf_j``) in the same cycle, so the injectors and the beamformer ejector
+agree on the selection of every round without a message.
+
+Kinds and lookaheads
+~~~~~~~~~~~~~~~~~~~~
+
+The injector writes kind 1 into the head of a cell whose channel offset equals ``rnd_bf_j`` in a
+round with ``rnd_bf_valid``, and kind 0 into every other head. A beamformer-only cell (kind 2) is
+never injected. It comes into being at a fork.
+
+Routes are computed one hop ahead, so a bypassing head must tell the next router whether it forks
+there. The lookahead therefore carries the kind, the injector's lookahead included (Design review,
+row B-2). The output toward BF_TILE is a constant of every router, since BF_TILE and the router's
+own position are constants of the build, so the second route of a kind 1 packet costs one
+three-bit compare with the first. When both are the same output the cell goes on as one, kind
+unchanged. When they differ the router forks. A cell whose own destination is BF_TILE forks at
+that router between the local output and the beamformer output.
+
+A lookahead of kind 1 whose two outputs differ does not bid for the bypass. Its head is written
+into the input VC, and the rule that the rest of a buffered cell follows through the buffer keeps
+every later flit there too. A branch leaves from the buffer with a lookahead of its own, built at
+its grant like that of any buffered flit, so it can bypass at the next router.
+
+Fork in the input VC
+~~~~~~~~~~~~~~~~~~~~
+
+VN0 is virtual cut-through and a 6-flit VC holds a whole cell, so a forked cell sits in one input
+VC and both outputs read it from there. Each VN0 VC has two branch states, each with its own read
+position, output, downstream VC and credits. A cell that does not fork uses the first branch only
+and marks the second done.
+
+* Each branch bids in SA-I and SA-O on its own, and a branch head gets its downstream VC by the
+  rule of buffered heads.
+* The input keeps one read register, so it reads one branch's flit per cycle. A forked cell
+  therefore takes ten reads. On a tie between the two branches of one VC the branch toward the
+  cell's own destination goes first, to keep the correlator's latency.
+* An entry is freed, and its credit sent upstream, when both branches have read it. The credit
+  rule of one pulse per freed entry holds.
+* The output register takes the head of the beamformer branch with kind 2 and the coordinates of
+  BF_TILE, and the head of the other branch with kind 0. A registered branch bit drives these few
+  bits, so the 256-bit path keeps one multiplexer.
+* FORKS counts the cell when its head is written with two differing outputs.
+
+A branch that waits for its output holds the VC until it has read the whole cell, while the other
+branch can leave. The upstream router sees a VC that frees later than usual and uses the other
+VC in the meantime.
+
+Sixth output
+~~~~~~~~~~~~
+
+The router of BF_TILE has a sixth output, port code 5, to the beamformer ejector. Copies cannot
+share the local output, which already carries 62.5% for the X-engine port. The sixth output takes
+VN0 flits only, has two VN0 VCs downstream with the credits of an ejector, its own SA-O and
+lookahead arbiters, and a bypass like the other outputs. Its output register loads only with a
+valid flit. The other tiles keep five outputs. The crossbar of BF_TILE grows by one 256-bit
+output multiplexer, and every input of that router can request six outputs.
+
+Deadlock freedom
+~~~~~~~~~~~~~~~~
+
+Both branches of a cell follow the XY path from its source to their own destination, since the
+two paths share every hop up to the fork. A branch toward BF_TILE that leaves a cell moving in Y
+continues in Y, because the paths could not have shared a Y hop otherwise. The channel
+dependencies are therefore a subset of those of XY routing, which are acyclic. A forked cell
+holds its input VC until both downstream VCs have taken it, and those drain because both sinks
+always take their flits. The X-engine ejector has its cells reserved by the barrier, and the
+beamformer ejector has either a slot taken at round start or discards the copy.
+
+Beamformer ejector and sequencer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+BF_TILE holds a second instance of euf_ejc and of euf_seq with a beamformer parameter set. The
+ejector keeps its ring of 64 cells in four one-port banks, its bank rule and its tail pipeline
+of section Power detector and requantizer. The beamformer mode changes these points (Design
+review, rows B-1 and B-3).
+
+=============================  ===============================================================
+Point                          Beamformer mode
+=============================  ===============================================================
+allocation at round start      only for a round with ``rnd_bf_valid``, S cells as block 0 with
+                               ``rnd_bf_j`` recorded, when S cells are free and entry
+                               r mod 16 holds no unreleased block, or else a drop event
+round table entry              base, layout, timestamp, group, offset, drain timer, the round
+                               number as its tag and an accept bit
+copy accepted                  its round equals the entry's tag, the entry accepts copies, the
+                               block is unreleased and its source is below S. Any channel
+                               offset is taken, since there is no egress filter
+BUSY and done                  never set
+counters                       BF_MASKED at release and BF_DROPPED at a drop, nothing into
+                               CELLS_RECV, LATE_CELL or MASKED
+power taps                     tied off, since no power detector sits beside it
+sequencer decision             fixed (decided, no flag, unity gain), with rq held clear and the
+                               header bf bit set
+sequencer output               two plain register stages in place of the requantizer, so the
+                               beat timing equals that of an X-engine port without rq
+=============================  ===============================================================
+
+The tag has to act as the full round number, because a stalled beamformer can hold a block in
+its entry for any number of rounds. A head carries only the low 8 bits of its round, so the
+entry keeps those 8 bits and an accept bit instead of a wide number. The accept bit is set at the
+allocation. A round start whose number has the same low 8 bits as the tag of its still held entry
+(the round 256, 512 or more rounds later) clears it, and only that one entry needs the 8-bit
+compare. An entry that accepts copies therefore belongs to the newest round with its 8-bit
+number, and the copies of any later round with that number are discarded. This holds while every copy
+arrives within 256 rounds of its round's start, which the bounded latency of the network gives by
+a wide margin, and the ejector checker will assert it. Unlike a 32-bit tag it has no wrap. A
+round close is taken by an entry only when its tag is the closing round and the entry is still
+open.
+
+Every round records its own layout in its entry, as the X-engine ejector does, so a commit that
+changes the format, the source count or the egress count needs no empty ring and drops nothing
+(Design review, row B-4). A commit that changes the selection acts through ``rnd_bf_valid`` and
+``rnd_bf_j`` from the first round under it, while cells in flight keep the kind they were
+injected with.
+
+Units
+~~~~~
+
+===================  ===========================================================================
+Unit                 Change
+===================  ===========================================================================
+euf_inj              kind in the head and the lookahead, from the round's selected offset
+euf_rtr              kind in the lookahead, the constant route toward BF_TILE, the fork with two
+                     branch states per VN0 VC, the sixth output at BF_TILE, FORKS, hop and
+                     bypass counts over six outputs
+euf_ejc, euf_seq     a beamformer mode, instanced once more at BF_TILE
+euf_mode             the selection in the shadow, pending and active configuration (37 more
+                     bits in the configuration word), ``rnd_bf_valid`` and ``rnd_bf_j``
+euf_csr              BF_SEL, BF_RANGE and their active copies, their checks, the BF_DROP cause,
+                     the central space up to 0x04C
+euf_tgt              FORKS at every tile, BF_BLOCKS, BF_DROPPED and BF_MASKED at BF_TILE
+euf_pwr              enables of the beamformer ejector and sequencer
+euf_tile, euf_top    the port, the BF_TILE parameter and the second instances
+===================  ===========================================================================
+
+Power
+~~~~~
+
+The beamformer ejector and sequencer have gated clocks of their own. Their membership is BF_EN of
+the active or the armed pending configuration at BF_TILE, so a commit that sets BF_EN finds them
+running before its first round (Design review, row B-5). Beyond membership they are clocked on
+the work terms of the X-engine ejector and sequencer (section Power), with a flit at the sixth
+output in place of one at the local output, so a ring that drains after BF_EN is cleared keeps
+its clock until it is empty. At the other tiles the units do not exist.
+
+In 8-source, 8-egress mode BF_TILE is in use, and no XY path between tiles 0 to 7 passes tiles 8
+to 15, so the idle tiles carry no copies and keep their enables low. The router of BF_TILE is on
+the free clock as every router is, and its per-input buffer gates see the copies like any flit.
+
+Budgets
+~~~~~~~
+
+The figures are for BF_TILE = 5 at 4x4, derived by arithmetic. Nothing here was measured.
+
+=======================  =======================  =========================================
+Item                     Figure                   Arithmetic
+=======================  =======================  =========================================
+beamformer port          47% at S = 16            1 + 8S = 129 beats per two rounds of
+                                                  136 cycles
+copies                   S per selected round     one per source, and one per slot into
+                                                  BF_TILE, since each slot sends each
+                                                  egress one cell
+worst link               94% in a selected        the link from tile 9 into BF_TILE, 16
+                         round, 62.5% in the      cells and the copies of the 8 sources in
+                         next                     rows 2 and 3, 120 flits in 128 cycles
+worst link over two      74%                      200 flits in 272 cycles at the data's
+rounds                                            pace
+local output of BF_TILE  62.5%                    unchanged
+sixth output             62.5% in a selected      16 copies of 5 flits in 128 cycles, 80
+                         round, 29% over two      flits in 272 cycles over two rounds
+                         rounds
+beamformer ring          8 KB                     64 cells, 4 blocks at S = 16
+forks                    at most one per cell     one fork splits the two paths for good
+fork input reads         10 per forked cell       one read register, both branches read
+                                                  every flit
+copy latency             12 + h cycles with       (h + 1) + 4 bypassed, 2 more for the
+                         every hop after the      buffered fork router and 5 for a branch
+                         fork bypassed            read second, 16 at h = 4
+forked cell latency      7 + h cycles with        (h + 1) + 4 bypassed and 2 more for the
+                         every other hop          buffered fork router, since its branch
+                         bypassed                 goes first, 13 at h = 6
+=======================  =======================  =========================================
+
+The worst link is close to full in a selected round, and cells behind the copies wait longer
+there. The round after it carries no copies while the pointer steps group by group, and rounds
+are paced at 136 cycles by the data, so the link has room over the two rounds. The farthest
+source lies 4 hops from BF_TILE, so the bound on copy latency leaves most of the 64 cycles of
+target 2 for contention. The targets of the feature are stated in the interface specification
+(section Beamformer port, Targets).
