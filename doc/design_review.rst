@@ -520,3 +520,81 @@ five faults below. The status of each test is in the test plan of the Verificati
        (clears in the cycle of another entry's addition, and one cycle before and after
        it), top_rfi_target1_detect and top_rfi_target1_detect_44 (full load with detect
        in 8+8 and 4+4, every header flag against the model), top_rfi_target1
+
+The rows below specify release 1.2, and the current RTL (release 1.1, ID 0x45554611) does not
+have the beamformer port. Replication of selected channels to a beamformer port changes the
+network, so its plan was reviewed in the same way before design work, by a reviewer who had no
+part in it and who worked cases through the new section against the interface specification and
+the microarchitecture. The review found the five faults below, and both documents carry every fix
+(section Beamformer port). No RTL and no test of the port exist yet, so every test in the table is
+planned and not yet written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - B-1
+     - A stalled beamformer at S = 4 on the 2x2 array. The blocks of rounds r to r + 6
+       filled the sequencer queue and freed their round-table entries but not their ring
+       cells, and rounds up to r + 22 held eight more. Round r + 24 then found room in the
+       ring and took the entry of round r + 8, whose block it overwrote. At 4x4 and S = 8,
+       round r + 24 took no slot, but its copies were written into the complete block of
+       round r + 8, which left with the samples of r + 24 under the header of r + 8.
+     - high (uncounted corruption)
+     - A round takes a slot only when the ring has room and its entry is free. Every entry
+       is tagged with its round, and a copy of another round is discarded. The tag keeps the
+       8 round bits of the head and an accept bit that a later round with the same 8 bits
+       clears, so it stands for the full round number without a wrap.
+     - Planned, not yet written. A beamformer stall of several thousand cycles at S = 4 on
+       the 2x2 array and at S = 8 and S = 16 on the 4x4 array, then release. Every block that
+       reaches the port matches the reference model, and every missing one is counted once
+       in BF_DROPPED. One stall in it lasts more than 256 rounds, for the accept bit.
+   * - B-2
+     - A head that bypassed router R reached router R + 1, where it should fork. R had
+       computed the route at R + 1 from a lookahead that carried no kind, so R + 1 let it
+       bypass on one output and no copy was made. With 98% of flit-hops on the bypass, most
+       copies were lost.
+     - high
+     - The lookahead carries the kind, the injector's included. The router computes both
+       next outputs from it, and a lookahead whose two outputs differ is refused the bypass.
+     - Planned, not yet written. A router bench case with a forking cell against a free
+       output in every cycle of its approach, both branches delivered whole. At the top level without
+       contention, every selected block reaches the port with a full mask.
+   * - B-3
+     - The second ejector, reused as it stood, added its BUSY to the vector, so a stalled
+       beamformer stopped every round. With a beamformer that never stalls, its sequencer
+       waited for an RFI decision that never came. Its egress filter dropped the copies of
+       other egress ports' channels as LATE_CELL, at E = 8 offsets of 8 or more indexed past
+       the cells of the block, and rq would have switched it to the requantized layout.
+     - high (hang)
+     - A beamformer mode of the ejector and the sequencer, with no BUSY or done bit, a fixed
+       decision (no flag, unity gain), rq off, no egress filter and one block per round at
+       block index 0, with the channel offset recorded at round start.
+     - Planned, not yet written. A full-load test with the beamformer on and never stalling
+       at E = 16 and at E = 8, with rq and detect set on the X-engine ports, and a beamformer
+       stall test in which the X-engine ports keep target 1.
+   * - B-4
+     - A format commit at L = 32 with a beamformer that never stalls. The last selected block
+       before the commit was still in the ring about 300 cycles into its round when the next
+       selected round started, so the drop rule of the plan lost one block at every commit
+       that changed the layout.
+     - medium
+     - Rounds record their own layout, as the X-engine ejector already does. The beamformer
+       ejector keeps the layout per round and drops nothing at a commit.
+     - Planned, not yet written. Commits of the format, the source count, the egress count
+       and the selection under traffic with the beamformer on. With a beamformer that never
+       stalls, no beamformer block is lost.
+   * - B-5
+     - BF_TILE = 3 at 2x2 lay outside the tiles in use at S = E = P/2, so the copies kept the
+       units of an otherwise idle tile clocked. Enables taken from the active configuration
+       alone missed the first allocation after a commit that sets BF_EN.
+     - low
+     - BF_TILE = 1 at 2x2. The enables follow BF_EN of the active or armed pending
+       configuration and the occupancy of the beamformer units.
+     - Planned, not yet written. The idle-tile enable measurement with the beamformer on in
+       8-source mode, and a commit that sets BF_EN followed at once by a selected round.
