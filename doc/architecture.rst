@@ -931,7 +931,7 @@ show (section Beamformer port).
 The routers make the copies. A cell of the selected channel is injected once, as before, and the
 router where its path to the X-engine and its path to BF_TILE part sends it on both. A second
 ejector and a second sequencer at BF_TILE collect the copies into blocks and drive the port. Both
-run in a beamformer mode that never reports to the barrier, so nothing on the correlator path
+run in a beamformer mode that reports nothing to the barrier, so nothing on the correlator path
 waits for the beamformer.
 
 Selected channel of a round
@@ -947,28 +947,28 @@ divide is needed.
   (which is below L / 16), and 16g + j lies from BF_LO to BF_HI.
 * Its offset in the group is j = BF_OFFSET mod 16.
 
-The range test takes two 13-bit comparators. Every tile forms the same two outputs
+The range test takes two 13-bit comparators. All tiles form the same two outputs
 (``rnd_bf_valid``, ``rnd_bf_j``) in the same cycle, so the injectors and the beamformer ejector
-agree on the selection of every round without a message.
+agree on each round's selection without a message.
 
 Kinds and lookaheads
 ~~~~~~~~~~~~~~~~~~~~
 
 The injector writes kind 1 into the head of a cell whose channel offset equals ``rnd_bf_j`` in a
-round with ``rnd_bf_valid``, and kind 0 into every other head. A beamformer-only cell (kind 2) is
+round with ``rnd_bf_valid``, and kind 0 into the others. A beamformer-only cell (kind 2) is
 never injected. It comes into being at a fork.
 
 Routes are computed one hop ahead, so a bypassing head must tell the next router whether it forks
 there. The lookahead therefore carries the kind, the injector's lookahead included (Design review,
-row B-2). The output toward BF_TILE is a constant of every router, since BF_TILE and the router's
-own position are constants of the build, so the second route of a kind 1 packet costs one
+row B-2). The output toward BF_TILE is a constant of each router, since BF_TILE and the router's
+position are fixed in the build, so the second route of a kind 1 packet costs one
 three-bit compare with the first. When both are the same output the cell goes on as one, kind
-unchanged. When they differ the router forks. A cell whose own destination is BF_TILE forks at
+unchanged. When they differ the router forks. A cell whose destination is BF_TILE forks at
 that router between the local output and the beamformer output.
 
 A lookahead of kind 1 whose two outputs differ does not bid for the bypass. Its head is written
 into the input VC, and the rule that the rest of a buffered cell follows through the buffer keeps
-every later flit there too. A branch leaves from the buffer with a lookahead of its own, built at
+the later flits there too. A branch leaves from the buffer with a lookahead of its own, built at
 its grant like that of any buffered flit, so it can bypass at the next router.
 
 Fork in the input VC
@@ -979,11 +979,11 @@ VC and both outputs read it from there. Each VN0 VC has two branch states, each 
 position, output, downstream VC and credits. A cell that does not fork uses the first branch only
 and marks the second done.
 
-* Each branch bids in SA-I and SA-O on its own, and a branch head gets its downstream VC by the
+* Each branch bids in SA-I and SA-O separately, and a branch head gets its downstream VC by the
   rule of buffered heads.
 * The input keeps one read register, so it reads one branch's flit per cycle. A forked cell
   therefore takes ten reads. On a tie between the two branches of one VC the branch toward the
-  cell's own destination goes first, to keep the correlator's latency.
+  cell's destination goes first, to keep the correlator's latency.
 * An entry is freed, and its credit sent upstream, when both branches have read it. The credit
   rule of one pulse per freed entry holds.
 * The output register takes the head of the beamformer branch with kind 2 and the coordinates of
@@ -1000,21 +1000,21 @@ Sixth output
 
 The router of BF_TILE has a sixth output, port code 5, to the beamformer ejector. Copies cannot
 share the local output, which already carries 62.5% for the X-engine port. The sixth output takes
-VN0 flits only, has two VN0 VCs downstream with the credits of an ejector, its own SA-O and
-lookahead arbiters, and a bypass like the other outputs. Its output register loads only with a
+VN0 flits only, has two VN0 VCs downstream with the credits of an ejector, an SA-O and a
+lookahead arbiter, and a bypass like the other outputs. Its output register loads only with a
 valid flit. The other tiles keep five outputs. The crossbar of BF_TILE grows by one 256-bit
-output multiplexer, and every input of that router can request six outputs.
+output multiplexer, and each input of that router can request six outputs.
 
 Deadlock freedom
 ~~~~~~~~~~~~~~~~
 
-Both branches of a cell follow the XY path from its source to their own destination, since the
-two paths share every hop up to the fork. A branch toward BF_TILE that leaves a cell moving in Y
-continues in Y, because the paths could not have shared a Y hop otherwise. The channel
-dependencies are therefore a subset of those of XY routing, which are acyclic. A forked cell
-holds its input VC until both downstream VCs have taken it, and those drain because both sinks
-always take their flits. The X-engine ejector has its cells reserved by the barrier, and the
-beamformer ejector has either a slot taken at round start or discards the copy.
+Both branches of a cell follow the XY path from the cell's source to the branch's destination,
+since the two paths share all hops up to the fork. A branch toward BF_TILE that leaves a cell
+moving in Y continues in Y, because the paths could not have shared a Y hop otherwise. The channel
+dependencies are therefore a subset of those of XY routing, which are acyclic. A forked cell holds
+its input VC until both downstream VCs have taken it, and those drain because both sinks always
+take their flits. The X-engine ejector has its cells reserved by the barrier, and the beamformer
+ejector has either a slot taken at round start or discards the copy.
 
 Beamformer ejector and sequencer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1045,19 +1045,18 @@ sequencer output               two plain register stages in place of the requant
                                beat timing equals that of an X-engine port without rq
 =============================  ===============================================================
 
-The tag has to act as the full round number, because a stalled beamformer can hold a block in
-its entry for any number of rounds. A head carries only the low 8 bits of its round, so the
-entry keeps those 8 bits and an accept bit instead of a wide number. The accept bit is set at the
+The tag has to act as the full round number, because a stalled beamformer can hold a block in its
+entry for any number of rounds. A head carries only the low 8 bits of its round, so the entry
+keeps those 8 bits and an accept bit instead of a wide number. The accept bit is set at the
 allocation. A round start whose number has the same low 8 bits as the tag of its still held entry
 (the round 256, 512 or more rounds later) clears it, and only that one entry needs the 8-bit
-compare. An entry that accepts copies therefore belongs to the newest round with its 8-bit
-number, and the copies of any later round with that number are discarded. This holds while every copy
+compare. An entry that accepts copies therefore belongs to the newest round with its 8-bit number,
+and the copies of any later round with that number are discarded. This holds while each copy
 arrives within 256 rounds of its round's start, which the bounded latency of the network gives by
-a wide margin, and the ejector checker will assert it. Unlike a 32-bit tag it has no wrap. A
-round close is taken by an entry only when its tag is the closing round and the entry is still
-open.
+a wide margin, and the ejector checker will assert it. Unlike a 32-bit tag it has no wrap. A round
+close is taken by an entry only when its tag is the closing round and the entry is still open.
 
-Every round records its own layout in its entry, as the X-engine ejector does, so a commit that
+Each round records its layout in its entry, as the X-engine ejector does, so a commit that
 changes the format, the source count or the egress count needs no empty ring and drops nothing
 (Design review, row B-4). A commit that changes the selection acts through ``rnd_bf_valid`` and
 ``rnd_bf_j`` from the first round under it, while cells in flight keep the kind they were
@@ -1086,16 +1085,16 @@ euf_tile, euf_top    the port, the BF_TILE parameter and the second instances
 Power
 ~~~~~
 
-The beamformer ejector and sequencer have gated clocks of their own. Their membership is BF_EN of
-the active or the armed pending configuration at BF_TILE, so a commit that sets BF_EN finds them
-running before its first round (Design review, row B-5). Beyond membership they are clocked on
-the work terms of the X-engine ejector and sequencer (section Power), with a flit at the sixth
-output in place of one at the local output, so a ring that drains after BF_EN is cleared keeps
-its clock until it is empty. At the other tiles the units do not exist.
+The beamformer ejector and sequencer are clock gated like the X-engine units. Their membership is
+BF_EN of the active or the armed pending configuration at BF_TILE, so a commit that sets BF_EN
+finds them running before its first round (Design review, row B-5). Beyond membership they are
+clocked on the work terms of the X-engine ejector and sequencer (section Power), with a flit at
+the sixth output in place of one at the local output, so a ring that drains after BF_EN is cleared
+keeps its clock until it is empty. At the other tiles the units do not exist.
 
 In 8-source, 8-egress mode BF_TILE is in use, and no XY path between tiles 0 to 7 passes tiles 8
 to 15, so the idle tiles carry no copies and keep their enables low. The router of BF_TILE is on
-the free clock as every router is, and its per-input buffer gates see the copies like any flit.
+the free clock like the other routers, and its per-input buffer gates see the copies like any flit.
 
 Budgets
 ~~~~~~~
@@ -1122,7 +1121,7 @@ sixth output             62.5% in a selected      16 copies of 5 flits in 128 cy
 beamformer ring          8 KB                     64 cells, 4 blocks at S = 16
 forks                    at most one per cell     one fork splits the two paths for good
 fork input reads         10 per forked cell       one read register, both branches read
-                                                  every flit
+                                                  each flit
 copy latency             12 + h cycles with       (h + 1) + 4 bypassed, 2 more for the
                          every hop after the      buffered fork router and 5 for a branch
                          fork bypassed            read second, 16 at h = 4

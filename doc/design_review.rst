@@ -525,8 +525,8 @@ The rows below specify release 1.2, and the current RTL (release 1.1, ID 0x45554
 have the beamformer port. Replication of selected channels to a beamformer port changes the
 network, so its plan was reviewed in the same way before design work, by a reviewer who had no
 part in it and who worked cases through the new section against the interface specification and
-the microarchitecture. The review found the five faults below, and both documents carry every fix
-(section Beamformer port). No RTL and no test of the port exist yet, so every test in the table is
+the microarchitecture. The review found the five faults below, and both documents carry the fixes
+(section Beamformer port). No RTL and no test of the port exist yet, so each test in the table is
 planned and not yet written.
 
 .. list-table::
@@ -546,13 +546,13 @@ planned and not yet written.
        round r + 24 took no slot, but its copies were written into the complete block of
        round r + 8, which left with the samples of r + 24 under the header of r + 8.
      - high (uncounted corruption)
-     - A round takes a slot only when the ring has room and its entry is free. Every entry
+     - A round takes a slot only when the ring has room and its entry is free. Each entry
        is tagged with its round, and a copy of another round is discarded. The tag keeps the
        8 round bits of the head and an accept bit that a later round with the same 8 bits
        clears, so it stands for the full round number without a wrap.
      - Planned, not yet written. A beamformer stall of several thousand cycles at S = 4 on
-       the 2x2 array and at S = 8 and S = 16 on the 4x4 array, then release. Every block that
-       reaches the port matches the reference model, and every missing one is counted once
+       the 2x2 array and at S = 8 and S = 16 on the 4x4 array, then release. Each block that
+       reaches the port matches the reference model, and each missing one is counted once
        in BF_DROPPED. One stall in it lasts more than 256 rounds, for the accept bit.
    * - B-2
      - A head that bypassed router R reached router R + 1, where it should fork. R had
@@ -562,8 +562,8 @@ planned and not yet written.
      - high
      - The lookahead carries the kind, the injector's included. The router computes both
        next outputs from it, and a lookahead whose two outputs differ is refused the bypass.
-     - Planned, not yet written. A router bench case with a forking cell against a free
-       output in every cycle of its approach, both branches delivered whole. At the top level without
+     - Planned, not yet written. A router bench case with a forking cell against a free output in
+       every cycle of its approach, both branches delivered whole. At the top level without
        contention, every selected block reaches the port with a full mask.
    * - B-3
      - The second ejector, reused as it stood, added its BUSY to the vector, so a stalled
@@ -581,7 +581,7 @@ planned and not yet written.
    * - B-4
      - A format commit at L = 32 with a beamformer that never stalls. The last selected block
        before the commit was still in the ring about 300 cycles into its round when the next
-       selected round started, so the drop rule of the plan lost one block at every commit
+       selected round started, so the drop rule of the plan lost one block at each commit
        that changed the layout.
      - medium
      - Rounds record their own layout, as the X-engine ejector already does. The beamformer

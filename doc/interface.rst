@@ -956,7 +956,7 @@ have the port. In release 1.2 the ID register reads 0x45554612.
 
 Release 1.2 adds a seventeenth egress port for a beamformer. It carries copies of selected
 channels, which the routers make where the path of a cell to its X-engine and the path to the
-beamformer tile part, so an injector never sends a cell twice. The X-engine ports see no
+beamformer tile part, so an injector sends each cell once. The X-engine ports see no
 change. The beamformer port is lossy by design. A beamformer that stalls loses only its own
 blocks, each counted once, and never holds back a round, a cell or an X-engine block.
 
@@ -1027,13 +1027,13 @@ carries it:
 
 Because L is at least 32 and a group holds 16 channels, a round carries at most one selected
 channel. In group g it is the channel at offset j = BF_OFFSET mod 16, present when
-g mod (L / 16) = BF_OFFSET div 16 and 16g + j lies in the range. Two consecutive groups never
+g mod (L / 16) = BF_OFFSET div 16 and 16g + j lies in the range. No two consecutive groups
 both hold one, so while the pointer steps group by group the port gets at most one block per two
 rounds. A skipped group, a frame jump or a commit that changes the selection can bring two
 selected rounds back to back, and the beamformer ejector's ring absorbs them.
 
 A range that reaches past channel N - 1 is legal and selects nothing beyond the band, so one
-range serves every channel count. We chose a comb rather than a contiguous run because a
+range serves all channel counts. We chose a comb rather than a contiguous run because a
 beamformer usually wants the whole band at a coarse spacing, and a run of channels would put up
 to 16 blocks for one port into one round.
 
@@ -1076,11 +1076,11 @@ Selection in the committed configuration
 BF_SEL and BF_RANGE belong to the configuration of section Configuration, with a shadow, a
 pending and an active copy. The commit window copies them into pending with the rest of the
 shadow, NACK discards them with it, and the activation makes them active at the same round
-boundary at every tile. Every round carries the selection that was active at its start. The
+boundary at all tiles. Each round carries the selection that was active at its start. The
 injector marks the cells of the selected channel, and the beamformer ejector takes its slot,
 from that selection only.
 
-A change of the selection is no change of the data layout, so it never makes a tile set NACK.
+A change of the selection is no change of the data layout, so no tile sets NACK for it.
 Like any commit it becomes active at the first round boundary with the pointer at or past
 (START_TS, 0), and software that wants it at once writes a START_TS at or behind the pointer.
 
@@ -1089,15 +1089,15 @@ Slots and drops
 
 The beamformer ejector at BF_TILE holds a ring of 64 cells, which is 4 blocks at S = 16, 8 at
 S = 8 and 16 at S = 4, and a round table of 16 entries, entry r mod 16 for round r. In the cycle
-of every round start (``rnd_start``) it applies this rule to the new round r.
+of each round start (``rnd_start``) it applies this rule to the new round r.
 
 * A round without a selected channel takes nothing and counts nothing.
 * A round with a selected channel takes a slot of S cells when the ring has S free cells and
   entry r mod 16 holds no unreleased beamformer block. Its block then leaves the port, complete
   or masked as below.
-* Otherwise the round takes no slot. Its block is dropped whole, BF_DROPPED counts one in that
-  cycle, and the interrupt cause BF_DROP is set. Every copy of round r is discarded when it
-  arrives, without a count.
+* Otherwise the round takes no slot. Its block is dropped whole, BF_DROPPED counts one, and the
+  interrupt cause BF_DROP is set. All copies of round r are discarded when
+  they arrive, without a count.
 
 Ring cells and entries freed up to the cycle before ``rnd_start`` count for the slot. The order
 of a free in the ``rnd_start`` cycle itself and the slot decision is free, so either outcome is
@@ -1108,11 +1108,11 @@ own round. A copy of a round that took no slot is discarded even when an older r
 unreleased, holds entry r mod 16, so a drop never corrupts another block (Design review, row B-1).
 
 Nothing but ring room and a held entry refuses a slot. X-engine backpressure, BUSY, the drain
-bound and commits never drop a beamformer block by themselves. With ``m_axis_bf_tready`` always
+bound and commits do not drop a beamformer block by themselves. With ``m_axis_bf_tready`` always
 high and the drain bound in the range that keeps full rate (section Configuration), no block is
-dropped at any selection, in every mode and across commits.
+dropped at any selection, in any mode and across commits.
 
-Every round with a selected channel ends either as one block on the port or as one count in
+Each round with a selected channel ends either as one block on the port or as one count in
 BF_DROPPED. Once the port has drained, the rounds started with a selected channel since
 reset therefore equal BF_BLOCKS + BF_DROPPED.
 
@@ -1132,10 +1132,10 @@ per round.
   (``u_bf_ejc.obs_tail``), as a cell is in section Detection and flags. A block released 5 or
   more cycles after that tail includes the copy, and one released earlier masks it.
 
-The two ejectors judge their own cells. A cell that reaches its X-engine in time can have a copy
+The two ejectors judge cells separately. A cell that reaches its X-engine in time can have a copy
 that misses the beamformer block, or the reverse, so the masks of one channel on the two ports
 can differ. A copy that arrives after its block was released is discarded. BF_MASKED counts the
-masked sources of every released beamformer block. Copies never count in CELLS_RECV, LATE_CELL
+masked sources of each released beamformer block. Copies do not count in CELLS_RECV, LATE_CELL
 or MASKED, which keep counting for the X-engine port of the tile alone, and a masked beamformer
 block does not raise the MASKED cause.
 
@@ -1147,11 +1147,11 @@ sequencer (``bf_rel_valid`` and ``bf_rel_ready`` high).
 Commits with cells in flight
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Cells keep the kind they were injected with, and every beamformer block keeps the layout and
-selection of its own round.
+Cells keep the kind they were injected with, and each beamformer block keeps the layout and
+selection of its round.
 
 * A commit that changes the selection takes effect for the cells of the first round under it.
-  A block of an earlier round is completed by the copies of its own cells.
+  A block of an earlier round is completed by the copies of its cells.
 * A commit that sets BF_EN finds the beamformer units clocked from the end of its nack window, so
   its first round takes a slot like any other.
 * A commit that clears BF_EN stops new slots. Blocks already held leave normally.
@@ -1168,8 +1168,8 @@ The head flit carries a kind in bits 34:33, which were zero in release 1.1.
 Kind    Meaning                              Set by
 ======  ===================================  ===================================================
 0       normal                               the injector, or a fork on the branch to the cell's
-                                             own destination
-1       normal with a beamformer copy        the injector, on every cell of the round's selected
+                                             destination
+1       normal with a beamformer copy        the injector, on the cells of the round's selected
                                              channel
 2       beamformer only, destination         a fork, on the branch to the beamformer
         BF_TILE
@@ -1177,12 +1177,12 @@ Kind    Meaning                              Set by
 ======  ===================================  ===================================================
 
 A router that forks a cell of kind 1 sends it on as kind 0 toward its destination and as kind 2
-with dx and dy of BF_TILE toward the beamformer, every other field unchanged. A cell of kind 1
+with dx and dy of BF_TILE toward the beamformer, with the other fields unchanged. A cell of kind 1
 that does not fork keeps its kind. The lookahead carries the kind of its packet in bits 12:11,
 zero for VN1, and port code 5 names the beamformer output, which exists only at BF_TILE.
 
-A lookahead of kind 1 whose two outputs differ at the receiving router takes no bypass, so every
-flit of that cell is buffered there. Each branch can bypass at the routers after the fork, and
+A lookahead of kind 1 whose two outputs differ at the receiving router takes no bypass, so all
+flits of that cell are buffered there. Each branch can bypass at the routers after the fork, and
 the conditions of section Router bypass hold for the beamformer output as for the others. Flits
 keep their order within a branch, and the order of the two branches of one cell is free.
 
@@ -1209,8 +1209,8 @@ Offset   Name          Access  Meaning
 0xD4     BF_MASKED     RO      masked sources in released beamformer blocks
 =======  ============  ======  =============================================================
 
-Every tile counts FORKS. BF_BLOCKS, BF_DROPPED and BF_MASKED count at BF_TILE and read zero at
-every other tile, so the same list of offsets can be read from every tile.
+All tiles count FORKS. BF_BLOCKS, BF_DROPPED and BF_MASKED count at BF_TILE and read zero at
+the other tiles, so software can read one list of offsets at any tile.
 
 =====  ===========  ======================================================
 Bit    Cause        Set when
@@ -1237,8 +1237,8 @@ tile target       FORKS, BF_BLOCKS, BF_DROPPED and BF_MASKED zero
 
 ``m_axis_bf_tvalid`` is low from the first cycle in which ``rst_n`` is low, as the ready outputs
 are, so no beat is offered while the logic behind the port is in reset. A block in progress then
-ends without ``m_axis_bf_tlast``, and the beamformer must discard it. Every copy and every
-beamformer block in flight is lost without a count. After reset BF_EN is clear, so no block is
+ends without ``m_axis_bf_tlast``, and the beamformer must discard it. The copies and
+beamformer blocks in flight are lost without a count. After reset BF_EN is clear, so no block is
 offered until a commit has set it and a selected round has released. The first read of a new
 register or counter after reset returns its reset value, and the first write is taken normally,
 also in the first cycle in which ``s_apb_pready`` is high.
@@ -1298,9 +1298,9 @@ copy and the release of its block                   the copy is in the block if 
                                                     is masked
 the two branches of a forked cell                   each keeps its flit order, and the order
                                                     between the branches is free
-commit that changes the selection with cells in     every cell keeps its kind, every block its
+commit that changes the selection with cells in     cells keep their kind, and blocks their
 flight                                              round's selection
-commit that changes the layout with beamformer      every block keeps its round's layout, nothing
+commit that changes the layout with beamformer      blocks keep their round's layout, and nothing
 blocks held                                         is dropped
 round started in the activation window              runs under the new selection
 X-engine stall with the beamformer running          rounds stop by BUSY, and beamformer blocks
@@ -1319,7 +1319,7 @@ BF_HI = N - 1) in both formats:
 
 * target 1 on all 16 X-engine ports and on the beamformer port with a beamformer that never
   stalls, ``s_axis_tready`` never low and nothing lost over 50,000 cycles after warm-up;
-* target 2 for every cell and every copy, at most 64 cycles from head injection to last-flit
+* target 2 for all cells and copies, at most 64 cycles from head injection to last-flit
   ejection, and at most 8 cycles for a notification;
 * target 3, at least 70% of VN0 flit-hops on the bypass, and in 8-source mode the enables of the
   idle tiles low as before;
@@ -1330,7 +1330,7 @@ Observation points
 ~~~~~~~~~~~~~~~~~~
 
 The testbench will measure the port at these signals of ``euf_tile``, in addition to those of
-section Observation points. They are at BF_TILE unless the row says every tile.
+section Observation points. They are at BF_TILE unless the row says all tiles.
 
 =============================  ===========================================================
 Signal                         Meaning
@@ -1338,7 +1338,7 @@ Signal                         Meaning
 u_rtr.obs_hop[5:0]             as in section Observation points, bit 5 the beamformer output
 u_rtr.obs_bypass[5:0]          as in section Observation points, bit 5 the beamformer output
 u_rtr.obs_fork                 the head of a forking cell is written into its input VC
-                               (every tile)
+                               (all tiles)
 u_bf_ejc.obs_tail              a VN0 tail flit leaves the router for the beamformer ejector
 u_bf_ejc.obs_tag[15:0]         its tag, as for ``u_ejc.obs_tag``
 bf_slot, bf_drop               at ``rnd_start``, the beamformer ejector took a slot for the
