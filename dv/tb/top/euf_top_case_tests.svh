@@ -93,8 +93,9 @@
 
   task automatic start_case(euf_ref_model::cfg_t c, int drain, int lto, bit [31:0] irq_enable,
                             int frames);
-    if (P != 16) $fatal(1, "test %s needs the 4x4 array", test_name);
-    if (!use_ref_sched) $fatal(1, "test %s runs with +SCHED=ref", test_name);
+    // The 2x2 forms run on the reset schedule, since the reference exists at 4x4 only.
+    if (P != 16 && P != 4) $fatal(1, "test %s runs on the 4x4 or the 2x2 array", test_name);
+    if (P == 16 && !use_ref_sched) $fatal(1, "test %s runs with +SCHED=ref", test_name);
     watchdog_limit = longint'(frames + 4) * FrameCycles + 60000;
     reset_dut();
     start_run(c, drain, lto);
@@ -122,7 +123,7 @@
   task automatic test_dead_midcell();
     localparam int Frames = 4;
     localparam int LinkTimeout = 512;
-    localparam int DeadPort = 10;
+    localparam int DeadPort = (P == 16) ? 10 : 2;
     localparam int DieBeat = 1 + 128 * 20 + 8 * 6 + 3;
     longint last_beat;
     longint round_at;
@@ -194,8 +195,8 @@
   // other ports idle for that frame too, so the streams stay aligned and the fault alone decides
   // what is lost. Where port 6 loses data but not time, the others go on and the pointer waits
   // for port 6 until the staging forces the rounds.
-  localparam int HdrPort = 6;
-  localparam int HdrShortPort = 11;
+  localparam int HdrPort = (P == 16) ? 6 : 1;
+  localparam int HdrShortPort = (P == 16) ? 11 : 3;
 
   task automatic test_header(string kind);
     localparam int Frames = 3;
@@ -597,7 +598,7 @@
   task automatic test_late_groups();
     localparam int Frames = 3;
     localparam int LinkTimeout = 512;
-    localparam int LatePort = 9;
+    localparam int LatePort = (P == 16) ? 9 : 1;
     localparam int LateGroups = 5;
     localparam int Start = 1000;
     localparam int Lag = 748;
@@ -640,7 +641,7 @@
           $sformatf("ingress tready low in %0d cycles", u_mon.ready_low_cycles));
     check(feng_header_cycle[LatePort].size() > 0 && feng_header_cycle[0].size() > 0 &&
           feng_header_cycle[LatePort][0] - feng_header_cycle[0][0] == Lag,
-          "port 9 header exactly 748 cycles behind port 0");
+          $sformatf("port %0d header exactly %0d cycles behind port 0", LatePort, Lag));
     $display("late groups: port %0d lost groups 0 to %0d, %0d masked cells at tile 0", LatePort,
              LateGroups - 1, euf_ref_model::masked_cells[0]);
   endtask

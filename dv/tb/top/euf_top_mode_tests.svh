@@ -21,6 +21,19 @@
     return (c.sources == P / 2 && c.egress == P / 2) ? variant_table() : reference_table();
   endfunction
 
+  // The reset schedule is the reference at 4x4 and the rotation at 2x2, where the mode tables
+  // are the rotation as well.
+  function automatic sched_table_t reset_table();
+    sched_table_t layout;
+    if (P == 16) return reference_table();
+    for (int t = 0; t < 16; t++) for (int k = 0; k < 16; k++) layout[t][k] = (t + k) % 16;
+    return layout;
+  endfunction
+
+  function automatic sched_table_t array_mode_table(euf_ref_model::cfg_t c);
+    return (P == 16) ? mode_table(c) : reset_table();
+  endfunction
+
   // The reference with its slots taken in another order. Each slot of the reference puts at
   // most one cell on a link, so any order of the slots keeps that.
   function automatic sched_table_t slots_permuted(sched_table_t layout, int order[16]);
@@ -444,7 +457,7 @@
     int window;
     bit lossy;
     real in_rate, out_rate, out_expected;
-    if (P != 16) $fatal(1, "the mode tests run on the 4x4 array");
+    if (P != 16 && P != 4) $fatal(1, "the mode tests run on the 4x4 or the 2x2 array");
     cfg = make_cfg(fmt, (sources == P) ? 0 : ((sources == P / 2) ? 1 : 2), (egress == P) ? 0 : 1,
                    channels, StartTs);
     check(cfg.sources == sources && cfg.egress == egress, "mode arguments");
@@ -455,11 +468,11 @@
     watchdog_limit = longint'(frames) * frame_cycles + 60000;
     mode_watch = 1'b1;
     reset_dut();
-    shadow_copy = reference_table();
-    write_shadow_table(mode_table(cfg));
+    shadow_copy = reset_table();
+    write_shadow_table(array_mode_table(cfg));
     start_run(cfg, 96, 65535);
     expected_cfgs.push_back(cfg_word(cfg, 96, 65535));
-    expect_table(mode_table(cfg), 1'b1, "active tables of the mode");
+    expect_table(array_mode_table(cfg), 1'b1, "active tables of the mode");
     clear_plan();
     plan_streams(P, StartTs, frames, fmt, channels);
     random_skew(32);
@@ -536,7 +549,7 @@
     int order[16];
     string fields[5];
     fields = '{"format", "sources", "egress", "channels", "schedule"};
-    if (P != 16) $fatal(1, "the mode tests run on the 4x4 array");
+    if (P != 16 && P != 4) $fatal(1, "the mode tests run on the 4x4 or the 2x2 array");
 
     // The walk, redrawn with the next state until every field changes at least once
     walk_state = seed_of_name(seed_name);
@@ -546,7 +559,7 @@
       tables.delete();
       changed_fields = '0;
       c = make_cfg(1'b0, 0, 0, 1024, StartTs);
-      layout = reference_table();
+      layout = reset_table();
       for (int k = 0; k < 16; k++) order[k] = k;
       segment.push_back(c);
       tables.push_back(layout);
@@ -570,7 +583,7 @@
           order[swap_a] = order[swap_b];
           order[swap_b] = entry;
         end
-        layout = slots_permuted(mode_table(c), order);
+        layout = slots_permuted(array_mode_table(c), order);
         c.start_ts = segment[i-1].start_ts + longint'(tsamples(segment[i-1].fmt));
         segment.push_back(c);
         tables.push_back(layout);
@@ -675,7 +688,7 @@
     bit [31:0] value;
     longint go_cycle;
     longint change_cycle;
-    if (P != 16) $fatal(1, "the mode tests run on the 4x4 array");
+    if (P != 16 && P != 4) $fatal(1, "the mode tests run on the 4x4 or the 2x2 array");
     cfg = make_cfg(1'b0, 1, 0, Channels, StartTs);
     next = make_cfg(1'b1, 1, 1, Channels, frame_ts(1));
     segment.push_back(cfg);
@@ -684,7 +697,7 @@
     mode_watch = 1'b1;
     reset_dut();
     start_run(cfg, 96, 65535);
-    shadow_copy = reference_table();
+    shadow_copy = reset_table();
     expected_cfgs.push_back(cfg_word(cfg, 96, 65535));
     clear_plan();
     for (int p = 0; p < P; p++) begin
@@ -697,8 +710,8 @@
     euf_ref_model::hold_from_plan(P);
     euf_ref_model::predict_sequence(segment);
     $display("model: %0d blocks predicted", euf_ref_model::predicted_blocks);
-    sched_old = reference_table();
-    sched_new = mode_table(next);
+    sched_old = reset_table();
+    sched_new = array_mode_table(next);
     sched_monitor_clear();
     sched_watch = 1'b1;
     u_mon.count_ready = 1'b1;
@@ -706,7 +719,7 @@
     go_cycle = cycle;
 
     wait_until(go_cycle + 1000);
-    write_shadow_table(mode_table(next));
+    write_shadow_table(array_mode_table(next));
     u_apb.configure(1'b1, next.fmt, 1, 1, next.channels, next.start_ts, 96, 65535);
     u_apb.request_commit();
 
@@ -727,7 +740,7 @@
     wait_traffic();
     sched_watch = 1'b0;
     for (int t = 0; t < P; t++) sched_classify(t);
-    check_table_switch(1, next, reference_table(), mode_table(next));
+    check_table_switch(1, next, reset_table(), array_mode_table(next));
     check(u_mon.ready_low_cycles == 0,
           $sformatf("ingress tready low in %0d cycles", u_mon.ready_low_cycles));
     check_counters(1'b1, 1'b1);

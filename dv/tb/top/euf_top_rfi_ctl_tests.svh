@@ -1284,7 +1284,8 @@
     plan_streams(P, StartTs, Frames, cfg.fmt, Channels);
     random_skew(32);
     euf_tb_pkg::rfi_tone(3, 16 * 20 + 3, 100);
-    euf_tb_pkg::rfi_tone(12, 16 * 21 + 12, 100);
+    // Source 12 has no port at 2x2, so the second tone moves to source 1 there.
+    euf_tb_pkg::rfi_tone((P == 16) ? 12 : 1, 16 * 21 + ((P == 16) ? 12 : 1), 100);
     predict_from_plan(cfg);
     ctl_egress_clear();
     feng_go = 1'b1;
