@@ -7,7 +7,7 @@ RTL_F := rtl/euf_top.f
 INC := +incdir+rtl/include
 SEED ?= 1
 
-.PHONY: all lint test test-runs sim-builds test-times test-order fcov elab formal formal-mutants model mutants synth pnr-synth pnr gates gates-equiv gates-equiv-synth gates-equiv-routed gates-sim coverage coverage-report clean tools-check tool-versions
+.PHONY: all lint test regress test-runs sim-builds test-times test-order fcov elab formal formal-mutants model mutants synth pnr-synth pnr gates gates-equiv gates-equiv-synth gates-equiv-routed gates-sim coverage coverage-report clean tools-check tool-versions
 all: lint test elab
 
 tool-versions:
@@ -39,6 +39,19 @@ elab:
 # Each entry names a bench file list, its top and its options. A test passes only when the
 # simulator exits 0 and the bench printed its closing "N passed, 0 failed" line.
 include dv/tests/suite.mk
+
+# TIERS
+# make test runs the CI tier, every test of the suite but those of REGRESS_ONLY, and make regress
+# runs the whole suite (TIER=regress). TIER=regress also gives test-times, test-order and fcov the
+# tests of make regress. Tests named on the command line (make test TESTS=...) all run.
+TIER ?= test
+ifeq ($(origin TESTS),command line)
+RUN_TESTS := $(TESTS)
+else ifeq ($(TIER),regress)
+RUN_TESTS := $(TESTS)
+else
+RUN_TESTS := $(filter-out $(REGRESS_ONLY),$(TESTS))
+endif
 
 # BENCH BUILDS
 # The build options of an entry (parameters, macros, random start state) are split from its
@@ -87,8 +100,12 @@ test:
 	@$(MAKE) --no-print-directory sim-builds; built=$$?; \
 	  $(MAKE) --no-print-directory SIM_BUILT=1 test-runs && exit $$built
 
-test-runs: $(TEST_ORDER:%=$(BUILD)/test/%.rc)
-	@dv/scripts/summary.sh $(BUILD)/test "$(TESTS)" "$(KNOWN_FAIL)"
+regress:
+	@$(MAKE) --no-print-directory TIER=regress test
+
+test-runs: $(addprefix $(BUILD)/test/,$(addsuffix .rc,$(filter $(RUN_TESTS),$(TEST_ORDER))))
+	@dv/scripts/summary.sh $(BUILD)/test "$(RUN_TESTS)" "$(KNOWN_FAIL)" \
+	  "$(filter-out $(RUN_TESTS),$(TESTS))"
 
 # A test run alone makes its build first. The build is an order-only prerequisite, so that the
 # tests of a build made earlier run again.
@@ -102,8 +119,10 @@ $(BUILD)/test/%.rc: FORCE | $$(if $$(SIM_BUILT),,$$(if $$(SIM_CACHED_$$*),$(BUIL
 	  > $(BUILD)/test/$*.log 2>&1; echo $$? > $(BUILD)/test/$*.rc
 
 # TEST TIMES
-# Build and run times of the last make test, by test, as a table for the documents and as the
-# order file. Both fail on a test without a time, and TIMES_PARTIAL=1 lists such tests instead.
+# Build and run times of the last make test (or, with TIER=regress, make regress), by test, as a
+# table for the documents and as the order file. Both fail on a test of the tier without a time,
+# and TIMES_PARTIAL=1 lists such tests instead. The order file keeps the old time of every test
+# outside the run, so that make test-order after make test loses no time of make regress.
 test-times: $(BUILD)/test/builds.tsv
 	@python3 dv/scripts/test_times.py --build $(BUILD) --builds $< --rst $(BUILD)/test_times.rst \
 	  $(if $(TIMES_PARTIAL),--partial)
@@ -111,20 +130,21 @@ test-times: $(BUILD)/test/builds.tsv
 
 test-order: $(BUILD)/test/builds.tsv
 	@python3 dv/scripts/test_times.py --build $(BUILD) --builds $< --order $(TEST_TIMES) \
-	  $(if $(TIMES_PARTIAL),--partial)
+	  --keep $(if $(TIMES_PARTIAL),--partial)
 
 $(BUILD)/test/builds.tsv: FORCE
 	@mkdir -p $(@D)
 	@: > $@
-	@$(foreach t,$(TESTS),printf '%s\t%s\t%s\n' '$(t)' '$(if $(SIM_CACHED_$(t)),$(SIM_BUILD_OF_$(t)))' \
+	@$(foreach t,$(RUN_TESTS),printf '%s\t%s\t%s\n' '$(t)' '$(if $(SIM_CACHED_$(t)),$(SIM_BUILD_OF_$(t)))' \
 	  '$(BENCH_$(t)) $(TOP_$(t)) $(call sim_build_options,$(ARGS_$(t)))' >> $@;)
 
 # FUNCTIONAL COVERAGE
-# Merges the cover lines of the logs that make test left, so run that first. It fails on a
-# missing log or when no log holds a cover line. FCOV_LOGS takes the logs of another run (those
-# of make coverage are in $(COV_DIR)/tests), and FCOV_TESTS names a subset for a partial table.
+# Merges the cover lines of the logs that make test (or make regress, with TIER=regress) left,
+# so run that first. It fails on a missing log or when no log holds a cover line. FCOV_LOGS
+# takes the logs of another run (those of make coverage, which runs the whole suite, are in
+# $(COV_DIR)/tests and want TIER=regress), and FCOV_TESTS names a subset for a partial table.
 FCOV_LOGS ?= $(BUILD)/test
-FCOV_TESTS ?= $(TESTS)
+FCOV_TESTS ?= $(RUN_TESTS)
 
 fcov:
 	@mkdir -p $(BUILD)/fcov

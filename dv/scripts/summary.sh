@@ -4,6 +4,7 @@ set -u
 dir=$1
 tests=$2
 known=$3
+left=${4:-}
 pass=0
 fail=0
 known_seen=0
@@ -26,5 +27,9 @@ for t in $tests; do
   fi
 done
 echo "known issues: $known_seen"
+left_count=$(echo $left | wc -w)
+if [ "$left_count" -gt 0 ]; then
+  echo "not run here: $left_count tests of make regress only"
+fi
 echo "$pass passed, $fail failed"
 [ "$fail" -eq 0 ]

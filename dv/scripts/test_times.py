@@ -21,6 +21,7 @@ parser.add_argument("--builds", help="table of test, build name and build option
 parser.add_argument("--rst")
 parser.add_argument("--order")
 parser.add_argument("--partial", action="store_true", help="list tests without a time instead of failing")
+parser.add_argument("--keep", action="store_true", help="keep the old times of the tests outside this run")
 args = parser.parse_args()
 
 rows = []
@@ -43,13 +44,25 @@ if missing and not args.partial:
     sys.exit(1)
 
 if args.order:
+    kept = []
+    if args.keep:
+        measured = {test for test, _, _ in rows}
+        try:
+            lines = [line for line in open(args.order).read().split("\n") if line and not line.startswith("#")]
+        except OSError:
+            lines = []
+        for line in lines[1:]:
+            test, seconds = line.split("\t")[:2]
+            if test not in measured:
+                kept.append((test, float(seconds)))
+    order = [(test, run[1]) for test, _, _, run in table] + kept
     with open(args.order, "w") as out:
-        out.write("# Written by make test-order from the CPU times of make test.\n")
+        out.write("# Written by make test-order from the CPU times of make test and make regress.\n")
         if missing:
             out.write(f"# {len(missing)} tests of the suite had no time and are not listed.\n")
         out.write("test\trun_cpu_s\n")
-        for test, _, _, run in sorted(table, key=lambda row: -row[3][1]):
-            out.write(f"{test}\t{run[1]:.1f}\n")
+        for test, seconds in sorted(order, key=lambda row: -row[1]):
+            out.write(f"{test}\t{seconds:.1f}\n")
 
 if args.rst:
     header = ("Test", "Bench and build options", "Compile (s)", "Run (s)")

@@ -3,6 +3,9 @@
 TESTS :=
 # Tests that fail and stay in the suite, each with its line in the README's known issues.
 KNOWN_FAIL :=
+# Tests that run in make regress only, each beside its 2x2 form in dv/tests/suite_2x2.mk, with
+# the reason in the regress-only table of the verification notes.
+REGRESS_ONLY :=
 
 # ROUTER
 TESTS += rtr_all_a rtr_all_b rtr_all_c
