@@ -750,7 +750,7 @@
     logic [CfgW-1:0] expected_cfgs[$];
     longint total_cycles;
     bit [31:0] status;
-    if (P != 16) $fatal(1, "test %s needs the 4x4 array", test_name);
+    if (P != 16 && P != 4) $fatal(1, "test %s runs on the 4x4 or the 2x2 array", test_name);
     segment.push_back(ctl_cfg(1'b0, 1, 0, 1'b0, 1'b1, 1'b0));
     segment.push_back(ctl_cfg(1'b0, 1, 1, 1'b1, 1'b1, 1'b1));
     segment.push_back(ctl_cfg(1'b1, 1, 1, 1'b0, 1'b1, 1'b1));
@@ -769,8 +769,8 @@
     mode_watch = 1'b1;
     reset_dut();
     ctl_forget();
-    shadow_copy = reference_table();
-    write_shadow_table(mode_table(segment[0]));
+    shadow_copy = reset_table();
+    write_shadow_table(array_mode_table(segment[0]));
     ctl_start_run(segment[0]);
     expected_cfgs.push_back(ctl_cfg_word(segment[0], 96, 65535));
     clear_plan();
@@ -792,7 +792,7 @@
       for (int p = 0; p < segment[0].sources; p++)
         check(feng_frames[p] < i,
               $sformatf("port %0d finished frame %0d before commit %0d was written", p, i - 1, i));
-      write_shadow_table(mode_table(segment[i]));
+      write_shadow_table(array_mode_table(segment[i]));
       ctl_commit(segment[i], 3 * frame_cycles_of(segment[i-1].channels));
       expected_cfgs.push_back(ctl_cfg_word(segment[i], 96, 65535));
     end
