@@ -122,7 +122,7 @@ $(BUILD)/test/%.rc: FORCE | $$(if $$(SIM_BUILT),,$$(if $$(SIM_CACHED_$$*),$(BUIL
 # Build and run times of the last make test (or, with TIER=regress, make regress), by test, as a
 # table for the documents and as the order file. Both fail on a test of the tier without a time,
 # and TIMES_PARTIAL=1 lists such tests instead. The order file keeps the old time of every test
-# outside the run, so that make test-order after make test loses no time of make regress.
+# without a new one, so that make test-order after make test loses no time of make regress.
 test-times: $(BUILD)/test/builds.tsv
 	@python3 dv/scripts/test_times.py --build $(BUILD) --builds $< --rst $(BUILD)/test_times.rst \
 	  $(if $(TIMES_PARTIAL),--partial)

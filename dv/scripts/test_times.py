@@ -21,7 +21,7 @@ parser.add_argument("--builds", help="table of test, build name and build option
 parser.add_argument("--rst")
 parser.add_argument("--order")
 parser.add_argument("--partial", action="store_true", help="list tests without a time instead of failing")
-parser.add_argument("--keep", action="store_true", help="keep the old times of the tests outside this run")
+parser.add_argument("--keep", action="store_true", help="keep the old time of every test without a new one")
 args = parser.parse_args()
 
 rows = []
@@ -46,7 +46,7 @@ if missing and not args.partial:
 if args.order:
     kept = []
     if args.keep:
-        measured = {test for test, _, _ in rows}
+        measured = {test for test, _, _, _ in table}
         try:
             lines = [line for line in open(args.order).read().split("\n") if line and not line.startswith("#")]
         except OSError:
@@ -58,8 +58,9 @@ if args.order:
     order = [(test, run[1]) for test, _, _, run in table] + kept
     with open(args.order, "w") as out:
         out.write("# Written by make test-order from the CPU times of make test and make regress.\n")
-        if missing:
-            out.write(f"# {len(missing)} tests of the suite had no time and are not listed.\n")
+        unlisted = [test for test in missing if test not in {row[0] for row in kept}]
+        if unlisted:
+            out.write(f"# {len(unlisted)} tests of the suite had no time and are not listed.\n")
         out.write("test\trun_cpu_s\n")
         for test, seconds in sorted(order, key=lambda row: -row[1]):
             out.write(f"{test}\t{seconds:.1f}\n")
