@@ -55,15 +55,18 @@ The bench (``dv/tb/top``) is module based, with tasks and bus functional models.
 * A cycle watchdog ends a hung test with ``$fatal``.
 
 The mesh size is a compile define (``EUF_TB_MESH_X`` and ``EUF_TB_MESH_Y``, 4 by default). Tests
-that do not need 16 ports run at 2x2. Every test ends with a ``result: N passed, M failed`` line
+that do not need 16 ports run at 2x2, and a 4x4 test whose purpose the 2x2 array shows has a 2x2
+form in ``make test`` (section Test tiers). Every test ends with a ``result: N passed, M failed`` line
 and with ``$fatal`` when anything failed.
 
 Test plan
 ---------
 
-Every test below runs in ``make test``, under the name in the first column. A test passes only
-when the simulator exits 0 and the bench prints its closing pass line with no failure. The
-statuses are from ``make test`` on the current RTL.
+Every test below runs in ``make regress``, under the name in the first column, and every one but
+those of the regress-only table (section Test tiers) runs in ``make test`` as well. A test passes
+only when the simulator exits 0 and the bench prints its closing pass line with no failure. The
+statuses are from ``make test`` on the current RTL, and those of the 2x2 forms from one run of
+each on the current tree (``make test TESTS=...``, seed 1).
 
 Router bench (``dv/tb/rtr``):
 
@@ -313,6 +316,22 @@ top_mode_stall          4x4    8 sources, 8+8 into 16 egress ports, then a commi
                                stall (cycle 8,930 in 8,415 to 11,415): nothing
                                lost, tready never low, every sample and counter,
                                the new table from the round of the change
+top_mode_88_16_16_1k\_  2x2    each of the six tests above at 2x2 with the same      passes
+2x2, and the other             format, channels and frames, and the sources and
+five mode tests with           egress ports of the same codes (16, 8 and 4 sources
+``_2x2``                       are 4, 2 and 1, 16 and 8 egress ports are 4 and 2),
+                               on the rotation, which is the reset schedule and
+                               every mode table at 2x2: every check of the 4x4
+                               form. At 2 sources into 2 egress ports the egress
+                               runs at 54.40 Gb/s, its full rate, and 4 sources
+                               into 2 ports delivered 163 of 256 groups with 385
+                               source groups lost, all counted as OVERFLOW
+top_mode_walk_a_2x2,    2x2    the walks of the same seeds at 2x2, each schedule     passes
+top_mode_walk_b_2x2            change two slots of the rotation swapped
+top_mode_stall_2x2      2x2    top_mode_stall at 2x2: 2 sources into 4 egress        passes
+                               ports, then a commit to 4+4 and 2 egress ports,
+                               which lands in the stall (cycle 8,906 in 8,392 to
+                               11,392)
 top_sched_reload        4x4    new tables (the reference in another slot order)      passes
                                written into every shadow under full load; a commit
                                with one table not a permutation and the egress
@@ -388,6 +407,16 @@ top_skew_past          ports 8 to 15 start 4,232 cycles behind, and ports 0 to 7
 top_late_groups        every port down before the start, port 9 starts 748 cycles      passes
                        after the others: its groups 0 to 4 are late, each counted
                        once and masked, then the pointer waits for it
+top_dead_midcell_2x2,  the cases above but top_xeng_stall_reads, top_xeng_stall_long   passes
+top_hdr_backward_2x2,  and top_target4_skew, each at 2x2 on the reset schedule with
+top_hdr_dup_2x2,       every check of its 4x4 form. Port 2 dies (irq 517 cycles after
+top_hdr_gap_2x2,       its last beat), port 1 breaks its stream in the header cases
+top_hdr_flip_2x2,      and port 3 is the second port of hdr_short, 4 sources become 2
+top_hdr_short_2x2,     in commit_halve (4 cells in flight at the activation), ports 2
+top_hdr_long_2x2,      and 3 start 4,232 cycles behind in skew_past, and port 1 is
+top_commit_halve_2x2,  the late port of late_groups
+top_skew_past_2x2,
+top_late_groups_2x2
 =====================  ==============================================================  ========
 
 Target 3 and the clock gates are measured at 4x4 by these tests.
@@ -429,6 +458,7 @@ top_power_wake          4x4    8 sources and 8 egress ports at full load: once  
                                as written
 top_test_en             4x4    top_e2e with ``test_en`` held high, every clock gate  passes
                                open: the same egress data
+top_test_en_2x2         2x2    the same at 2x2                                       passes
 ======================  =====  ====================================================  =========
 
 The target 3 tests have these limits.
@@ -806,6 +836,10 @@ top_rfi_commit_modes    4x4    six commits under traffic at 8 sources, each     
                                forced, thresholded and gained entries at tiles e
                                and e + 8: every sample, flag and counter, every
                                activation, no ingress loss and no error event
+top_rfi_commit_modes\_  2x2    the same six commits at 2x2 (2 sources, E of 4 and    passes
+2x2                            2) on the rotation tables, entries at tiles e and
+                               e + 2: 7,168 blocks, 198 flagged (119 detected, 79
+                               forced), 120 zeroed
 top_rfi_reset           4x4    an RFI_ENTRY read and a write in the first cycle      passes
                                after a reset alone, and a read in the first cycle
                                after a reset in mid-traffic with the F-engines
@@ -839,6 +873,8 @@ top_rfi_counters_irq    4x4    no flag and no interrupt under the default table,
                                against the model and the flagged headers of every
                                port, then the cause masked, the other causes and
                                RFI cleared by W1C, and no new setting
+top_rfi_counters_irq\_  2x2    the same at 2x2, with the second tone at source 1     passes
+2x2                            (22 blocks flagged, 20 detected and 2 forced)
 top_rfi_latency_s8      4x4    8 sources into 16 egress ports, a 4+4 run with        passes
                                detect and zero and an 8+8 run with rq and detect
                                on one skew: every header released into an empty
@@ -3198,6 +3234,132 @@ one another, and no result of the design comes from it. The bench also builds an
 Verilator 5 (``--binary --timing --assert``, with ``--unroll-count 1 --unroll-stmts 1`` to keep
 the test tasks from being unrolled into one very large function).
 
+Test tiers
+----------
+
+``make test`` is the CI tier. It runs every unit bench test, every top-level test at the
+smallest array that shows its purpose, and the measurement of every target at 4x4 with its
+full 50,000-cycle window (targets 1 to 4 and the RFI targets). ``make regress`` runs every test
+of the suite, outside CI, and is run in full on the final tree before each release. Both use
+the same builds, the same longest-first order, the same summary and the same known issues.
+
+``TESTS`` in ``dv/tests/suite*.mk`` is the whole suite, and ``REGRESS_ONLY`` names the tests that
+run in ``make regress`` alone. ``make test`` runs ``TESTS`` without them, and its summary gives
+the number left to ``make regress``. ``TIER=regress`` gives ``make test-times``, ``make
+test-order`` and ``make fcov`` the tests of ``make regress``, and ``make coverage`` always takes
+the whole suite. Tests named on the command line (``make test TESTS=...``) all run, whatever
+their tier. ``make test-order`` keeps the old time of every test it did not run, so the order
+file holds the times of both tiers.
+
+We went through the 61 top-level tests that run at 4x4, with their tasks and the interface
+specification. A 4x4 test runs in ``make regress`` alone only where a 2x2 form of the same task
+runs in ``make test``. Each 2x2 form keeps every check of its 4x4 form, and its arguments differ
+only where the 2x2 array requires it: source and egress counts of the same mode codes, the ports
+that a case names, and the schedule, because the reference schedule exists only at 4x4. The
+reset schedule at 2x2 is the rotation, and the mode tables there are the rotation as well. Each
+2x2 form passed in one run on the current tree (test plan tables above).
+
+================================  ===============================  ================================================
+Test (make regress only)          2x2 form in make test            Reason
+================================  ===============================  ================================================
+top_e2e                           top_e2e_2x2                      the sample mapping and every check are the same
+                                                                   for P sources, and 16 sources at full load run
+                                                                   in the target tests of make test
+top_test_en                       top_test_en_2x2                  the clock gates are per tile and unit, and an
+                                                                   open gate changes no data at any array size
+top_dead_midcell                  top_dead_midcell_2x2             a death in mid-cell, the link timeout and the
+                                                                   masks are judged per source at the ingress and
+                                                                   the ejector
+top_hdr_backward, top_hdr_dup,    top_hdr_backward_2x2 and the     headers are judged per port by the ingress, and
+top_hdr_gap, top_hdr_flip,        others with ``_2x2``             the pointer waits for every source alike
+top_hdr_short, top_hdr_long
+top_commit_halve                  top_commit_halve_2x2             the commit from P to P/2 sources with cells in
+                                                                   flight takes the same codes at 2x2 (4 to 2)
+top_skew_past, top_late_groups    top_skew_past_2x2,               the staging window and lateness are per port
+                                  top_late_groups_2x2
+top_mode_88_16_16_1k and the      the same names with ``_2x2``     the modes are codes of P (P, P/2 and P/4
+other five mode tests                                              sources, P and P/2 egress ports), and every
+                                                                   check of the test is made at 2x2 as well
+top_mode_walk_a, top_mode_walk_b  top_mode_walk_a_2x2,             commits under traffic, their activation at
+                                  top_mode_walk_b_2x2              every tile and the table switch do not depend on
+                                                                   the array size
+top_mode_stall                    top_mode_stall_2x2               a commit that lands in an X-engine stall
+top_rfi_detect                    top_rfi_detect_2x2               detection is per block at the egress tile
+top_rfi_regs                      top_rfi_regs_2x2                 the register map and the table of every tile
+top_rfi_random                    top_rfi_random_2x2               the same random walk of rq, detect and zero,
+                                                                   with eight frames at 2x2
+top_rfi_counters_irq              top_rfi_counters_irq_2x2         counters and the interrupt per tile; the second
+                                                                   tone moves from source 12 to source 1
+top_rfi_commit_modes              top_rfi_commit_modes_2x2         commits of rq, detect, zero, format and E
+                                                                   under traffic at P/2 sources, with the table
+                                                                   entries of tiles e and e + P/2
+================================  ===============================  ================================================
+
+These 4x4 tests stay in ``make test``, each for its reason:
+
+* Target measurements at 4x4 with their full windows: top_target1_ref, top_target1_44_ref,
+  top_target2_ref, top_target3_bypass, top_target3_bypass_44, top_target3_idle,
+  top_target4_skew, top_rfi_target1, top_rfi_target1_detect, top_rfi_target1_detect_44,
+  top_rfi_target2 and top_rfi_target3_idle, and top_target1, top_target1_44 and top_target2,
+  which measure targets 1 and 2 with the rotation schedule on the 4x4 mesh.
+* The reference schedule or another 4x4 table as such: top_sched_reload, top_sched_reset,
+  top_sched_reset_short, top_recycle (its recycling schedule at 8 egress ports), and
+  top_rfi_last_cell and top_rfi_last_cell_dead (the tile whose slot 15 of the 4x4 reset
+  schedule holds a channel offset).
+* Idle tiles 8 to 15 of the 8-source modes: top_power_wake and top_staging_wake.
+* The longest VN1 paths and the full tile count within the 256-cycle tile-window bound:
+  top_window_reads, top_window_reads_44, top_xeng_stall_reads, top_xeng_stall_long and
+  top_rfi_reset (a table read at the farthest tile in the first cycle after reset).
+* 16 sources as such: top_xeng_pause and top_dead_full (full load on the reference schedule,
+  with their recovery and round figures at 16 sources), top_random_state_full (a random start
+  state of the whole 4x4 array, whose inner routers have four neighbours), top_rfi_latency
+  (4 sources into 16 egress ports, so that every release finds the sequencer empty) and
+  top_rfi_latency_s8 and top_rfi_latency_s16 (the header delay 5 + min(S, 6) at S above 6).
+* top_rfi_table_race, whose release count and sweep are written for 8 egress ports. We did not
+  make a 2x2 form of it.
+
+The CPU time of the two tiers is estimated below in CPU seconds of the simulator runs, from three
+kinds of figure. Measured are the 130 times of ``dv/tests/times.tsv`` from the two-core CI run of
+release 1.0 (section CI on two cores), the five RFI tests whose times the section RFI flagging and
+requantization gives (top_rfi_latency, top_rfi_latency_s8, top_rfi_latency_s16, top_rfi_random and
+top_rfi_random_2x2), and our single runs of the 22 new 2x2 forms and of top_rfi_counters_irq and
+top_rfi_commit_modes at 4x4. The 28 top-level tests and 22 unit bench tests that have no time at
+all are estimated: a target 1 test at 230 s (the mean of the four target 1 tests in the file),
+top_rfi_target2 as two target 2 runs (271 s), top_rfi_target3_idle as top_target3_idle (211 s),
+another 4x4 test at 121 s (the median of the 34 other 4x4 tests), a 2x2 top-level test at 19 s (the
+median of the 32 in the file) and a unit bench test at 1.5 s.
+
+==========================  ==============  ==============  ==============
+Part                        Old make test   New make test   make regress
+==========================  ==============  ==============  ==============
+Tests                       187             183             209
+Measured (s)                10,461          7,128           11,184
+Estimated (s)               2,251           2,010           2,251
+Total (s)                   12,712          9,138           13,435
+On two cores (min)          106             76              112
+==========================  ==============  ==============  ==============
+
+The new ``make test`` takes about 28% less CPU than the old one. The 35 4x4 tests that stay in it
+take about 7,100 s of its 9,100, of which the 15 target measurements take about 3,000. With lint,
+elab and ``make mutants`` (each mutant row lints the 4x4 array, about 50 CPU seconds) the whole
+``.ci/run`` would still take about 100 minutes on two cores by this estimate, past the aim of 90.
+The times of the file were taken on a loaded machine, and single runs here vary by about a third
+with the load (top_mode_88_16_16_1k took 70 s against 101 s in the file, top_hdr_dup 151 s against
+99 s), so the estimate is rough, and no tier was run whole to measure it.
+
+Weaknesses of the split:
+
+* The header, death, commit, skew and mode cases run at full load on the reference schedule
+  only in ``make regress``. In ``make test`` they run on the rotation of the 2x2 array, whose
+  mesh has no router with more than two neighbours and no path longer than two hops.
+* The variant schedule of 8 sources and 8 egress ports is committed in ``make test`` only by
+  top_target3_idle and top_rfi_target3_idle, and under a commit walk only in ``make regress``.
+* Of the 4x4 forms of the tasks changed for 2x2, we ran top_hdr_dup, top_mode_88_16_16_1k,
+  top_mode_stall, top_rfi_counters_irq and top_rfi_commit_modes again after the change, and all
+  passed (top_mode_stall with its change at cycle 8,930 as before). The change keeps every value
+  at 4x4, and the other 4x4 forms were not run again on this tree.
+* ``make regress`` was not run in full on this tree.
+
 Build and run times
 -------------------
 
@@ -3212,8 +3374,9 @@ first test starts, and a test run alone (``make build/test/NAME.rc``, as the mut
 makes its own build first.
 
 Tests start longest first, by the CPU times of ``dv/tests/times.tsv``. ``make test-order``
-writes that file from the times of the last ``make test``, and ``make test-times`` prints the
-same times as the table below. A test without a time takes the longest time of a test of its
+writes that file from the times of the last ``make test`` (``TIER=regress`` for ``make
+regress``) and keeps the old times of the tests it did not run, and ``make test-times`` prints
+the same times as the table below. A test without a time takes the longest time of a test of its
 build, and a test whose build has no time at all starts ahead of the others, so that a new full
 size test is not left to the end of the run.
 

@@ -115,6 +115,7 @@ make -j$(nproc) -k lint test elab && make mutants
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the 4x4 and 2x2 builds |
 | `make test` | unit benches and top-level tests in the simulator, with assertions on; each bench is built once per set of build options and its tests run from that build, longest first |
+| `make regress` | every test of the suite, the 4x4 forms of the tests that `make test` runs at 2x2 included (outside CI; Verification, section Test tiers) |
 | `make test-times` | build and run times of the last `make test`, by test (outside CI) |
 | `make test-order` | writes `dv/tests/times.tsv`, the longest-first order of `make test`, from those times (outside CI) |
 | `make elab` | synthesis lint of the whole design: no latch outside the clock gate, no loop, no undriven or multiply driven net |
