@@ -3354,6 +3354,14 @@ Weaknesses of the split:
   mesh has no router with more than two neighbours and no path longer than two hops.
 * The variant schedule of 8 sources and 8 egress ports is committed in ``make test`` only by
   top_target3_idle and top_rfi_target3_idle, and under a commit walk only in ``make regress``.
+  At 2x2 every mode table is the rotation, so top_mode_stall_2x2 and top_rfi_commit_modes_2x2
+  commit no new table, and their check of the table switch sees the same table on both sides.
+* By the cover lines of one run of each, the 2x2 forms hit fewer functional cover bins than their
+  4x4 forms (11 of 27 for top_hdr_dup, 27 of 47 for top_rfi_commit_modes). Missing at 2x2 are
+  the lookahead refusals at the router inputs (``rtr_bypass``), a VN1 flit beside VN0 traffic
+  (``rtr_vn1``) and, in the mode stall and the RFI commit walk, the schedule reload with cells
+  in flight (``top_commit``). We did not run ``make fcov`` over a whole ``make test``, so it is
+  not shown that the 4x4 tests left in it hit these bins.
 * Of the 4x4 forms of the tasks changed for 2x2, we ran top_hdr_dup, top_mode_88_16_16_1k,
   top_mode_stall, top_rfi_counters_irq and top_rfi_commit_modes again after the change, and all
   passed (top_mode_stall with its change at cycle 8,930 as before). The change keeps every value
