@@ -3319,15 +3319,16 @@ These 4x4 tests stay in ``make test``, each for its reason:
   make a 2x2 form of it.
 
 The CPU time of the two tiers is estimated below in CPU seconds of the simulator runs, from three
-kinds of figure. Measured are the 130 times of ``dv/tests/times.tsv`` from the two-core CI run of
-release 1.0 (section CI on two cores), the five RFI tests whose times the section RFI flagging and
-requantization gives (top_rfi_latency, top_rfi_latency_s8, top_rfi_latency_s16, top_rfi_random and
-top_rfi_random_2x2), and our single runs of the 22 new 2x2 forms and of top_rfi_counters_irq and
-top_rfi_commit_modes at 4x4. The 28 top-level tests and 22 unit bench tests that have no time at
-all are estimated: a target 1 test at 230 s (the mean of the four target 1 tests in the file),
-top_rfi_target2 as two target 2 runs (271 s), top_rfi_target3_idle as top_target3_idle (211 s),
-another 4x4 test at 121 s (the median of the 34 other 4x4 tests), a 2x2 top-level test at 19 s (the
-median of the 32 in the file) and a unit bench test at 1.5 s.
+kinds of figure. Measured are the 130 times of the two-core CI run of release 1.0 (section CI on
+two cores), as ``dv/tests/times.tsv`` held them before the tiers, the five RFI tests whose times
+the section RFI flagging and requantization gives (top_rfi_latency, top_rfi_latency_s8,
+top_rfi_latency_s16, top_rfi_random and top_rfi_random_2x2), and our single runs of the 22 new 2x2
+forms and of top_rfi_counters_irq and top_rfi_commit_modes at 4x4. The 28 top-level tests and 22
+unit bench tests that have no time at all are estimated: a target 1 test at 230 s (the mean of the
+four target 1 tests in the file), top_rfi_target2 as two target 2 runs (271 s),
+top_rfi_target3_idle as top_target3_idle (211 s), another 4x4 test at 121 s (the median of the 34
+other 4x4 tests), a 2x2 top-level test at 19 s (the median of the 32 in the file) and a unit bench
+test at 1.5 s.
 
 ==========================  ==============  ==============  ==============
 Part                        Old make test   New make test   make regress
@@ -3362,10 +3363,11 @@ Weaknesses of the split:
   (``rtr_vn1``) and, in the mode stall and the RFI commit walk, the schedule reload with cells
   in flight (``top_commit``). We did not run ``make fcov`` over a whole ``make test``, so it is
   not shown that the 4x4 tests left in it hit these bins.
-* Of the 4x4 forms of the tasks changed for 2x2, we ran top_hdr_dup, top_mode_88_16_16_1k,
-  top_mode_stall, top_rfi_counters_irq and top_rfi_commit_modes again after the change, and all
-  passed (top_mode_stall with its change at cycle 8,930 as before). The change keeps every value
-  at 4x4, and the other 4x4 forms were not run again on this tree.
+* We ran the 21 4x4 forms of the tasks changed for 2x2 again after the change, one run each
+  (``make test TESTS=...``), and all passed (top_mode_stall with its change at cycle 8,930 as
+  before). Their times in ``dv/tests/times.tsv`` are from these runs. top_e2e, top_test_en,
+  top_rfi_detect, top_rfi_regs and top_rfi_random, whose tasks did not change, were not run
+  again.
 * ``make regress`` was not run in full on this tree.
 
 Build and run times
