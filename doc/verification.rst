@@ -3293,6 +3293,15 @@ top_rfi_counters_irq              top_rfi_counters_irq_2x2         counters and 
 top_rfi_commit_modes              top_rfi_commit_modes_2x2         commits of rq, detect, zero, format and E
                                                                    under traffic at P/2 sources, with the table
                                                                    entries of tiles e and e + P/2
+top_target1, top_target1_44,      top_target1_ref,                 targets 1 and 2 are measured on the reference
+top_target2                       top_target1_44_ref,              schedule, and the rotation schedule is the reset
+                                  top_target2_ref at 4x4           schedule of every 2x2 test
+top_window_reads_44               top_window_reads at 4x4          the cells of a round take the same links in both
+                                                                   formats, so the 4+4 reads cross the same VN1
+                                                                   paths as the 8+8 reads
+top_random_state_full             top_random_state_a,              a start from random state, run at 2x2 from two
+                                  top_random_state_b,              draws, and for a router with all five ports in
+                                  rtr_random_state                 the router bench
 ================================  ===============================  ================================================
 
 These 4x4 tests stay in ``make test``, each for its reason:
@@ -3300,19 +3309,17 @@ These 4x4 tests stay in ``make test``, each for its reason:
 * Target measurements at 4x4 with their full windows: top_target1_ref, top_target1_44_ref,
   top_target2_ref, top_target3_bypass, top_target3_bypass_44, top_target3_idle,
   top_target4_skew, top_rfi_target1, top_rfi_target1_detect, top_rfi_target1_detect_44,
-  top_rfi_target2 and top_rfi_target3_idle, and top_target1, top_target1_44 and top_target2,
-  which measure targets 1 and 2 with the rotation schedule on the 4x4 mesh.
+  top_rfi_target2 and top_rfi_target3_idle.
 * The reference schedule or another 4x4 table as such: top_sched_reload, top_sched_reset,
   top_sched_reset_short, top_recycle (its recycling schedule at 8 egress ports), and
   top_rfi_last_cell and top_rfi_last_cell_dead (the tile whose slot 15 of the 4x4 reset
   schedule holds a channel offset).
 * Idle tiles 8 to 15 of the 8-source modes: top_power_wake and top_staging_wake.
 * The longest VN1 paths and the full tile count within the 256-cycle tile-window bound:
-  top_window_reads, top_window_reads_44, top_xeng_stall_reads, top_xeng_stall_long and
+  top_window_reads, top_xeng_stall_reads, top_xeng_stall_long and
   top_rfi_reset (a table read at the farthest tile in the first cycle after reset).
 * 16 sources as such: top_xeng_pause and top_dead_full (full load on the reference schedule,
-  with their recovery and round figures at 16 sources), top_random_state_full (a random start
-  state of the whole 4x4 array, whose inner routers have four neighbours), top_rfi_latency
+  with their recovery and round figures at 16 sources), top_rfi_latency
   (4 sources into 16 egress ports, so that every release finds the sequencer empty) and
   top_rfi_latency_s8 and top_rfi_latency_s16 (the header delay 5 + min(S, 6) at S above 6).
 * top_rfi_table_race, whose release count and sweep are written for 8 egress ports. We did not

@@ -54,3 +54,10 @@ $(foreach t,$(RFI_2X2_TESTS),$(eval BENCH_$(t) := dv/tb/top/top.f)$(eval TOP_$(t
 ARGS_top_rfi_counters_irq_2x2 := $(MESH_2X2) +TEST=rfi_counters_irq
 ARGS_top_rfi_commit_modes_2x2 := $(MESH_2X2) +TEST=rfi_commit_modes
 REGRESS_ONLY += top_rfi_detect top_rfi_regs top_rfi_random top_rfi_counters_irq top_rfi_commit_modes
+
+# COVERED AT 4X4 IN MAKE TEST
+# Targets 1 and 2 are measured on the reference schedule in make test, and the rotation schedule
+# is the reset schedule of every 2x2 test. The 4+4 window reads cross the same VN1 paths as the
+# 8+8 ones of top_window_reads, and the random start state runs at 2x2 in top_random_state_a and
+# top_random_state_b.
+REGRESS_ONLY += top_target1 top_target1_44 top_target2 top_window_reads_44 top_random_state_full
