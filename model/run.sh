@@ -1,5 +1,5 @@
 #!/bin/sh
-# Model-check the barrier and router protocols. Exits nonzero on any error,
+# Model-check the barrier, router and forking router protocols. Exits nonzero on any error,
 # failed property or run that does not finish within its time limit.
 # MODEL_ONLY=prefix runs only the runs whose names start with it.
 set -u
@@ -88,5 +88,16 @@ expect_fail barrier_busy_pend barrier.m "ejector ring overrun" S0=2 E0=1 CS=2 CE
 check router_vc router_vc.m
 expect_fail router_vc_weak router_vc.m "out of order" WEAK_BYPASS=true
 expect_fail router_vc_no_hold router_vc.m "not free" NO_HOLD=true
+
+# FORKING ROUTER
+check router_fork router_fork.m NV=1
+check router_fork_vc2 router_fork.m NF=2 D=3 D2=3
+
+# FORKING ROUTER, rules the plan rejects or that the fork must keep
+expect_fail router_fork_free_one router_fork.m "flit lost, duplicated or out of order" NV=1 FREE_ON_ONE=true
+expect_fail router_fork_bypass router_fork.m "cell lost on a branch" NV=1 FORK_BYPASS=true
+expect_fail router_fork_weak router_fork.m "does not fork" NV=1 WEAK_BYPASS=true
+expect_fail router_fork_no_hold router_fork.m "not free" NV=1 NO_HOLD=true
+expect_fail router_fork_bf_stall router_fork.m "liveness property" NV=1 STALL_BF=true
 
 exit $status
