@@ -1,13 +1,16 @@
 Protocol models
 ===============
 
-Two Murphi models check the ordering protocol of the fabric before and beside the RTL.
-``make model`` runs them through ``model/run.sh``, outside CI. The script translates
-each model, compiles the verifier with ``-O2 -mcx16``, runs it, and fails on any error,
-failed property or run past its time limit (280 s). It also runs three variants with a
-rule the design review rejected and one without the router's hold of buffered heads, and
-fails unless each of them shows its counterexample, so the checks are known to be able to
-fail. ``MODEL_ONLY`` limits a run to the checks whose names start with its value.
+Three Murphi models check the ordering protocol of the fabric before and beside the RTL.
+The forking router model checks the replication of selected channels to the beamformer
+port, which is later work with no RTL yet. ``make model`` runs them through
+``model/run.sh``, outside CI. The script translates each model, compiles the verifier with
+``-O2 -mcx16``, runs it, and fails on any error, failed property or run past its time limit
+(280 s). It also runs variants with a rule that the design review or the plan rejected, or
+without a rule that the router keeps, and fails unless each of them shows its
+counterexample, so the checks are known to be able to fail. ``MODEL_ONLY`` limits a run to
+the checks whose names start with its value, and ``MODEL_THREADS`` sets the verifier's
+threads (0, the default, lets it choose).
 
 Barrier model
 -------------
@@ -106,17 +109,85 @@ each must show its counterexample.
   bypass rule. It shows review row 2.
 - router_vc_no_hold sets NO_HOLD, which removes the hold of buffered heads.
 
+Forking router model
+--------------------
+
+``model/router_fork.m`` follows one VN0 input VC of a router that forks cells toward the
+beamformer port, cycle by cycle, with both of its outputs. It reuses the structure and the
+rules of the router input VC model, so the two can be read side by side. We wrote it as a
+new file because the router input VC model checks the router as built and its results stay
+valid as they are, and because a second output multiplies the downstream state.
+Output 0 is the cell's own route and output 1 the route toward BF_TILE.
+
+- Upstream sends cells of five flits into the 6-flit input VC, a head only into an empty VC.
+  For each head it chooses whether the cell forks here. A forking cell leaves on both
+  outputs, any other cell on output 0.
+- The forked cell sits in the one input VC. Each output keeps its own branch state: a read
+  position, the VC allocated at that output, its credits, its SA-I request, its hold and its
+  switch traversal.
+- The input has one read register. SA-I picks one flit of the VC per cycle, for one branch,
+  or for both when their read positions are at the same flit. Each output then grants on
+  its own, and a branch that loses asks again.
+- A place is freed in the cycle in which the last branch reads its flit, and its credit
+  goes upstream in the next cycle, as for a single read.
+- The head lookahead of a forking cell is refused the bypass, so the head is written. Its
+  payload lookaheads are not told that the cell forks. They are refused by the rule for a
+  cell that is already buffered. A cell that does not fork bypasses on output 0 under the
+  rules of the router input VC model.
+- At each output the other inputs are one abstract requester, as in the router input VC
+  model. They contend with buffered flits and lookaheads, and with heads that take a free
+  VC, on both outputs in the same cycle.
+- The sinks behind both outputs drain at any rate up to one flit per downstream VC and
+  cycle, and return credits a cycle later. The other inputs release their VCs at any time.
+
+It checks that each branch delivers the flits of its cells in order, none lost or
+duplicated, that the input VC frees every flit's place exactly once and in order (one
+credit per cell flit, at most one credit per cycle, input credits conserved), the VC and
+credit rules at both outputs as in the router input VC model, and that the router always
+drains, meaning that from every state both branches can deliver every cell sent.
+
+Two passing runs cover two sizes. router_fork has the full cell and VC sizes with one
+downstream VC per output. router_fork_vc2 has two downstream VCs per output, so VC
+allocation chooses between VCs at each output, with cells of two flits (head and tail)
+and 3-flit VCs. Two downstream VCs at the full cell size did not finish in five minutes.
+
+Five runs use a copy of the model with one constant changed, and each must show its
+counterexample.
+
+- router_fork_free_one sets FREE_ON_ONE, which frees a place when either branch has read
+  it.
+- router_fork_bypass sets FORK_BYPASS, which lets the head lookahead of a forking cell bid
+  for output 0 as if the cell did not fork. This is the rule of review row B-2.
+- router_fork_weak sets WEAK_BYPASS, which drops the conditions on the flit's own VC from
+  the bypass rule, as router_vc_weak does.
+- router_fork_no_hold sets NO_HOLD, which removes the hold of buffered heads.
+- router_fork_bf_stall sets STALL_BF, which stops the sink behind output 1, and asks only
+  whether the input VC and output 0 still drain.
+
 Results
 -------
 
 Each barrier row is from one run of ``make model`` on this machine (8 threads), which took 10
-minutes in all. The barrier runs differ only in their scenario constants. The three router rows
-are from a later run of ``MODEL_ONLY=router MODEL_THREADS=2 make model`` (rumur 2025.02.02),
+minutes in all. The barrier runs differ only in their scenario constants. The three router_vc
+rows are from a later run of ``MODEL_ONLY=router MODEL_THREADS=2 make model`` (rumur 2025.02.02),
 after the router model gained the second downstream VC and the hold, on a machine shared with
 other jobs. The barrier model was not changed. For this release its eight runs were repeated
 with ``MODEL_ONLY=barrier MODEL_THREADS=4`` on a shared machine, and each gave the result of
 its row again (every scenario passes, the two rejected rules show their counterexamples), in
 38 to 192 s a run.
+
+The forking router rows are from one run of ``MODEL_ONLY=router_fork MODEL_THREADS=1
+model/run.sh`` on one core of a machine shared with other jobs (rumur 2025.02.02). Before it,
+``MODEL_ONLY=router MODEL_THREADS=1 make model`` on the same core gave the router_vc row again
+(56,558 states, 63 s) and both router_vc variants showed their counterexamples. A whole
+``make model`` with one thread on that core, which our own model runs shared at the time,
+did not finish barrier_faults or barrier_shrink_dead within 280 s, so the barrier model needs
+several threads to stay within its limit. That run was stopped there, and the other barrier
+runs were not repeated with one thread. A last ``MODEL_ONLY=router MODEL_THREADS=1 make
+model`` on the same core, with the model as committed, gave every router_vc and forking
+router result again (router_vc 53 s, router_fork 39 s, router_fork_vc2 191 s). Over these
+three runs router_fork_vc2 took 184 to 214 s, so on a loaded core it is the run closest to
+the limit. Its verifier spends about 40% of its time on the liveness property.
 
 .. list-table::
    :header-rows: 1
@@ -181,10 +252,45 @@ its row again (every scenario passes, the two rejected rules show their countere
      - 350
      - under 1 s
      - head allocated into a VC that is not free, as expected
+   * - router_fork
+     - fork rules of the plan, 5-flit cells, one downstream VC per output
+     - 79,250
+     - 56 s
+     - pass
+   * - router_fork_vc2
+     - fork rules of the plan, 2-flit cells, two downstream VCs per output
+     - 315,430
+     - 214 s
+     - pass
+   * - router_fork_free_one
+     - place freed when either branch has read it
+     - 2,090
+     - 8 s
+     - flit lost on the slower branch, as expected
+   * - router_fork_bypass
+     - forking head lookahead bids for output 0
+     - 11,613
+     - 10 s
+     - copy lost (cell never seen on output 1), as expected
+   * - router_fork_weak
+     - bypass rule without the conditions on the own VC
+     - 519
+     - 6 s
+     - payload flit of a forking cell bypasses, as expected
+   * - router_fork_no_hold
+     - buffered heads not held after a lookahead head took a VC
+     - 155
+     - 6 s
+     - head allocated into a VC that is not free, as expected
+   * - router_fork_bf_stall
+     - sink behind output 1 stopped
+     - 24,532
+     - 21 s
+     - input VC never drains (liveness), as expected
 
 Times include translating and compiling the verifier, about 40 s per barrier run. The
 barrier runs together take about ten minutes, so ``make model`` as a whole is past the
-five-minute mark, while every single run stays well under it.
+five-minute mark, while every single run stays under it.
 
 Without the hold, the router allocates a VC twice in four cycles. Another input's buffered
 head takes VC0, so the modelled head's lookahead loses and its head is written to the buffer.
@@ -198,6 +304,34 @@ input's buffered flit, so that flit is written to the buffer. In the same cycle 
 second payload flit's lookahead finds no buffered request yet and wins, so the second
 payload flit leaves one cycle ahead of the first. With the rule as built, the second
 payload flit's lookahead sees its VC being written and does not bid.
+
+With the rules of the plan the forking router passes at both sizes. Each branch delivers
+its cells whole and in order, every place is freed once, and the router always drains. The
+variants show why each rule is needed.
+
+- Freeing a place at the first read loses a flit in five cycles. The forking head is
+  written, and both branches read it in one cycle. The first payload flit is written and
+  picked for both branches. Output 1 loses to a buffered flit of another input, output 0
+  reads the flit, and its place is freed. Branch 1 now points at the second payload flit,
+  which it sends in place of the first.
+- A forking head lookahead that bids for the bypass loses the whole copy with no contention
+  at all. The head wins output 0 and bypasses, and the payload flits follow it on the
+  bypass. Nothing is written into the VC, so output 1 never sees the cell, and the next head
+  finds that cell still owed. This is review row B-2 within one router.
+- The payload lookaheads of a forking cell need not know that it forks. In
+  router_fork_weak upstream leaves a gap after the head, which is written, read by both
+  branches in one cycle and freed. The first payload lookahead then finds the VC empty and
+  not being written, and without the condition on a cell that is already buffered it
+  bypasses on output 0 alone. With the rule as built it does not bid.
+- The hold is needed per output. The shortest case is that of router_vc_no_hold at one
+  output with one downstream VC, on a cell that does not fork. router_fork and
+  router_fork_vc2 pass with the hold for forking heads too, whose branches are held only at
+  the output where a lookahead head took a VC.
+- A sink that stops behind one branch stops the whole input VC. A cell that does not fork
+  leaves, then a forking cell fills the stopped VC behind output 1. The next forking cell
+  gets its VC at output 0 and streams there, but branch 1 never gets a VC, so no place is
+  freed and the next cell cannot enter. The beamformer ejector must therefore always sink
+  (by its slot at round start or by discarding), as the plan requires.
 
 What the models leave out
 -------------------------
@@ -237,6 +371,23 @@ What the models leave out
   modelled input.
 - In the router model a returned credit can be used in the cycle it arrives, which
   is one cycle earlier than in the RTL. This only adds behaviour.
+- The forking router model has one input VC, and the other inputs are abstract as in the
+  router input VC model. The input's other VCs, which wait while SA-I picks the forking
+  VC, VN1 and the forks of other inputs are not modelled.
+- At the full cell size each output has one downstream VC. With two downstream VCs a cell
+  has one payload flit, the branches are at most two flits apart, and the two-credit rule
+  of payload lookaheads always holds in a VC that a head could take. Two VCs at five flits
+  did not finish in five minutes.
+- Every cell goes out on output 0. A cell that leaves on output 1 alone (a beamformer-only
+  cell at a later router) is not modelled, because such a cell is an ordinary one there.
+- Upstream decides per cell whether it forks. The route computation, the kind field and
+  the lookaheads that each branch sends to its next router are not modelled, and the
+  sixth output of the router of BF_TILE is output 1 like any other.
+- Which branch SA-I picks, when both can go with different flits, is chosen freely in
+  every cycle. Progress is checked as reachability of an empty router, so a branch that
+  an unfair arbiter starves forever would not be reported.
+- The sinks drain between cycles. As in the router input VC model, a returned credit can
+  be used in the cycle it arrives, which only adds behaviour.
 
 Decisions the specification must state
 --------------------------------------
@@ -263,3 +414,61 @@ The models needed these rules, which the plan did not state or stated otherwise.
   enters the network when the round closes. The drain bound counts from the close.
 - Only one commit may be outstanding. The control block raises no commit while any
   tile holds a pending configuration.
+
+The forking router model needed these rules, which the plan leaves open.
+
+- The input VC has one read register. SA-I picks one flit of a VC per cycle, for one
+  branch or, when both read positions are at that flit, for both. Each output grants on
+  its own. While the branches are apart, a forked cell takes up to ten reads, one per
+  cycle, and the input's other VCs are not picked in those cycles.
+- When both branches could go with different flits, the model leaves the choice free, so
+  any arbiter, round-robin for one, meets these checks.
+- A place is freed in the cycle of its last read, and its credit goes upstream in the next
+  cycle. A read by both branches in one cycle frees the place once. At most one place is
+  freed per cycle, because at most one flit is read.
+- Each branch gets its downstream VC at its own output when its head is granted there, and
+  its tail releases that VC as it crosses. Until a branch has its VC its read position stays
+  at the head, so the other branch can run ahead by the whole cell.
+- The hold of buffered heads acts per output. A forking head picked for both outputs is
+  held only at the output where a lookahead head took a VC in the cycle before.
+- Only the head lookahead is refused on account of the fork. The payload lookaheads of a
+  forking cell are refused by the rule for a cell that is already buffered, so the router
+  does not need the kind of a payload lookahead.
+
+Router bench tests from the counterexamples
+--------------------------------------------
+
+Each counterexample of the forking router model must become a router bench test. The
+forking router is not built yet, so none of these tests exists.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Counterexample
+     - What the test must show
+   * - rtr_fork_free_late
+     - router_fork_free_one
+     - A forking cell whose branch toward BF_TILE loses the first payload flit to a buffered
+       flit of another input while the other branch reads it. The late branch delivers
+       every flit in order, and each credit goes upstream only after the second read.
+   * - rtr_fork_free_path
+     - router_fork_bypass
+     - A forking cell against free outputs in every cycle of its approach (review row B-2).
+       No flit of the cell bypasses the fork router, and both branches are delivered whole.
+   * - rtr_fork_payload_la
+     - router_fork_weak
+     - A forking cell with a gap after the head, so that the head is read by both branches
+       and freed before the first payload lookahead. Every payload flit is buffered and
+       reaches both outputs.
+   * - rtr_fork_hold
+     - router_fork_no_hold
+     - The head of a forking cell picked for both outputs while a lookahead head of another
+       input takes the last free VC at one of them. That branch waits for a free VC, and the
+       other branch leaves. The counterexample is on a cell that does not fork, so the test
+       extends it to a fork.
+   * - rtr_fork_bf_stall
+     - router_fork_bf_stall
+     - The sink behind the beamformer output stopped while forking cells arrive. Once its
+       downstream VCs hold a cell each, the next forking cell holds the input VC, and once
+       the sink drains again every cell leaves whole and in order on both outputs.
