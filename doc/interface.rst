@@ -1186,6 +1186,23 @@ flits of that cell are buffered there. Each branch can bypass at the routers aft
 the conditions of section Router bypass hold for the beamformer output as for the others. Flits
 keep their order within a branch, and the order of the two branches of one cell is free.
 
+The forked cell stays in its one input VC, and each branch reads it with a read position of its
+own. These rules come from the protocol model of the forking router (Protocol models, section
+Forking router model), which showed a lost flit or a lost copy wherever one of them was left out:
+
+* A flit's place in the input VC is freed in the cycle of its last read by either branch, with
+  one credit upstream in the next cycle. A place read by one branch only is still held.
+* The input reads one flit per cycle, and serves both branches in that cycle only when both
+  stand at the same flit. While the branches are apart a forked cell takes up to ten reads, and
+  the other VC of that input waits in those cycles. Which branch reads first is free.
+* Each branch takes a downstream VC of its own when its head wins the output, and frees it with
+  its own tail, so one branch can run a whole cell ahead of the other.
+* A buffered head holds its output's VC allocation as in section Router bypass, per output.
+* Only the head's lookahead carries the fork. A payload lookahead of a forking cell is refused
+  the bypass because its cell is buffered.
+* The beamformer output must always drain. A stopped sink behind it holds the whole input VC,
+  and the X-engine branch with it, so the beamformer ejector takes or discards every copy.
+
 The router of BF_TILE has six outputs. A flit-hop is one flit leaving any output, the beamformer
 output included, and a forked flit makes one flit-hop on each of its two outputs. HOPS and BYPASS
 count them in that way, and the share of VN0 flit-hops that bypass is formed as in section
