@@ -3401,6 +3401,39 @@ The time of a run includes the code that the simulator generates for the parts o
 that the test reaches. The build step itself is short beside it, a few seconds of CPU for the
 top bench, so building once saves little of a test's time. Most of the time is simulation.
 
+Simulator choice
+~~~~~~~~~~~~~~~~
+
+We timed two top-level tests at 4x4 in the event-driven simulator that ``make test`` uses, in
+the simulator's compiled mode (its Verilator-style interface) and in Verilator 5.052 itself, with
+one thread and with ``--threads 2``. The three compiled builds take the options of ``make
+coverage`` less its coverage (``-O1``, ``--assert``, ``--timing``, unique X values). Each run
+passed its test with the same closing line. The machine carried the other work of this change
+throughout (load average 15 to 28 on 8 cores), so a figure can be a third high against a quiet
+core, and the figures of one column that ran back to back under one load compare best.
+
+==============================  ========================  ============  ===================
+Simulator                       Build                     top_e2e (s)   top_rfi_target1 (s)
+==============================  ========================  ============  ===================
+event-driven, as in make test   2 s from the cache        61, 88        129
+compiled mode                   7 s                       166           742
+Verilator, one thread           268 s + 295 s C++ (4)     46, 66        165
+Verilator, ``--threads 2``      536 s + 1,159 s C++ (2)   124           481
+==============================  ========================  ============  ===================
+
+The run figures are CPU seconds of the run alone, the build figures wall time, with the number
+of C++ jobs in parentheses. The second top_e2e figure of the event-driven simulator and of
+Verilator with one thread, and the figure with two threads, ran back to back under one load. The
+runs with two threads had two cores of their own, and their CPU seconds are those of both.
+
+Verilator runs top_e2e about a quarter faster than the event-driven simulator and
+top_rfi_target1 about a quarter slower, and a build of the top bench costs it 10 to 28 minutes,
+against seconds. The suite has two top bench builds (4x4 and 2x2), and their Verilator builds
+alone would take longer than the CPU that Verilator saves in the 4x4 tests of ``make test``. Two
+threads gave no gain on two cores, and the compiled mode of the simulator is several times
+slower. Every bench of ``make test`` and ``make regress`` therefore stays on the event-driven
+simulator, and Verilator keeps running the whole suite in ``make coverage``, so both stay working.
+
 Top bench
 ~~~~~~~~~
 
