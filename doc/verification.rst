@@ -181,9 +181,9 @@ ejc_a, ejc_b         ejector and sequencer: cells of several rounds in any order
                      masks, late cells including one in the release cycle, BUSY on a
                      round-table clash, backpressure patterns, one beat per cycle,
                      release to header valid as the interface specification gives
-ejc_dec_early        the ejector bench with each decision one cycle after its release,  passes
-                     ahead of the block's first flit: the header still waits for
-                     that flit, 6 cycles after the release at 8+8
+ejc_dec_early        the ejector bench with each decision one cycle after its          passes
+                     release, ahead of the block's first flit: the header still
+                     waits for that flit, 6 cycles after the release at 8+8
 mode_a, mode_b,      mode controller and notification node in 2x2 and 4x4 meshes        passes
 mode_random_state    against a rule model: identical state at every tile, vector is
                      the OR of the own bits, barrier rule, commit, nack, arming,
