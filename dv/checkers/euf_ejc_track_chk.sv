@@ -43,7 +43,6 @@ module euf_ejc_track_chk #(
 `endif
 );
 
-  localparam int LNK_W = `EUF_LF_CTRL_W + FLIT_W;
   localparam int BIT_W = $clog2(FLIT_W);
   localparam int LOG2P = $clog2(P);
   localparam int LOG2X = LOG2P / 2;
@@ -131,11 +130,11 @@ module euf_ejc_track_chk #(
   wire in_vc = ej_flit[`EUF_LF_VC];
   wire in_head = ej_flit[`EUF_LF_HEAD];
   wire in_tail = ej_flit[`EUF_LF_TAIL];
-  wire [FLIT_W-1:0] in_data = ej_flit[LNK_W-1:`EUF_LF_DATA];
-  wire [3:0] head_src = ({2'b00, in_data[`EUF_HF_SY_LSB+:`EUF_XY_W]} << LOG2X)
-      | {2'b00, in_data[`EUF_HF_SX_LSB+:`EUF_XY_W]};
-  wire [`EUF_RND_W-1:0] head_rnd = in_data[`EUF_HF_RND_LSB+:`EUF_RND_W];
-  wire [3:0] head_j = in_data[`EUF_HF_J_LSB+:4];
+  // Head fields and the tracked bit are read from the link in place, without a payload copy.
+  wire [3:0] head_src = ({2'b00, ej_flit[`EUF_LF_DATA+`EUF_HF_SY_LSB+:`EUF_XY_W]} << LOG2X)
+      | {2'b00, ej_flit[`EUF_LF_DATA+`EUF_HF_SX_LSB+:`EUF_XY_W]};
+  wire [`EUF_RND_W-1:0] head_rnd = ej_flit[`EUF_LF_DATA+`EUF_HF_RND_LSB+:`EUF_RND_W];
+  wire [3:0] head_j = ej_flit[`EUF_LF_DATA+`EUF_HF_J_LSB+:4];
 
   // TRACKED STATE
   logic armed_reg;
@@ -241,7 +240,7 @@ module euf_ejc_track_chk #(
           vc_count_reg[in_vc] <= vc_count_reg[in_vc] + 1'b1;
           if (trk_payload && (vc_count_reg[in_vc] == trk_flit)) begin
             seen_reg <= 1'b1;
-            value_reg <= in_data[trk_bit];
+            value_reg <= ej_flit[`EUF_LF_DATA+trk_bit];
           end
         end
       end

@@ -41,6 +41,7 @@ module euf_rtr_chk #(
   localparam int LA_W = `EUF_LA_W;
   localparam int LNK_W = `EUF_LF_CTRL_W + FLIT_W;
   localparam int NCHK = NPORT * CR_W;
+  localparam int CTRL_W = `EUF_LF_CTRL_W;
 
   function automatic int depth(int vcid);
     return (vcid < 2) ? `EUF_VN0_DEPTH : `EUF_VN1_DEPTH;
@@ -64,6 +65,21 @@ module euf_rtr_chk #(
       default: return `EUF_PORT_L;
     endcase
   endfunction
+
+  // LINK CONTROL VIEWS
+  // The control bits and the head destination of each link, apart from its payload, so that the
+  // blocks below that read no payload do not run again on a payload change.
+  logic [NPORT*CTRL_W-1:0] in_ctrl;
+  logic [NPORT*CTRL_W-1:0] out_ctrl;
+  logic [NPORT*`EUF_XY_W-1:0] out_dx;
+  logic [NPORT*`EUF_XY_W-1:0] out_dy;
+
+  for (genvar p = 0; p < NPORT; p++) begin : gen_view
+    assign in_ctrl[p*CTRL_W+:CTRL_W] = in_flit[p*LNK_W+:CTRL_W];
+    assign out_ctrl[p*CTRL_W+:CTRL_W] = out_flit[p*LNK_W+:CTRL_W];
+    assign out_dx[p*`EUF_XY_W+:`EUF_XY_W] = out_flit[p*LNK_W+`EUF_LF_DATA+`EUF_HF_DX_LSB+:`EUF_XY_W];
+    assign out_dy[p*`EUF_XY_W+:`EUF_XY_W] = out_flit[p*LNK_W+`EUF_LF_DATA+`EUF_HF_DY_LSB+:`EUF_XY_W];
+  end
 
   // SHADOW STATE
   int in_held[NPORT][CR_W];  // flits written minus credits returned
@@ -99,19 +115,19 @@ module euf_rtr_chk #(
     bad_vn1_single = '0;
     hops = 0;
     for (int p = 0; p < NPORT; p++) begin
-      logic [LNK_W-1:0] fi;
-      logic [LNK_W-1:0] fo;
+      logic [CTRL_W-1:0] fi;
+      logic [CTRL_W-1:0] fo;
       logic [LA_W-1:0] la_now;
       int ki;
       int ko;
       int dx;
       int dy;
-      fi = in_flit[p*LNK_W+:LNK_W];
-      fo = out_flit[p*LNK_W+:LNK_W];
+      fi = in_ctrl[p*CTRL_W+:CTRL_W];
+      fo = out_ctrl[p*CTRL_W+:CTRL_W];
       ki = {fi[`EUF_LF_VN], fi[`EUF_LF_VC]};
       ko = {fo[`EUF_LF_VN], fo[`EUF_LF_VC]};
-      dx = fo[`EUF_LF_DATA+`EUF_HF_DX_LSB+:`EUF_XY_W];
-      dy = fo[`EUF_LF_DATA+`EUF_HF_DY_LSB+:`EUF_XY_W];
+      dx = out_dx[p*`EUF_XY_W+:`EUF_XY_W];
+      dy = out_dy[p*`EUF_XY_W+:`EUF_XY_W];
       la_now = out_la[p*LA_W+:LA_W];
       for (int k = 0; k < CR_W; k++) begin
         int held_now;
@@ -195,10 +211,10 @@ module euf_rtr_chk #(
       end
     end else begin
       for (int p = 0; p < NPORT; p++) begin
-        logic [LNK_W-1:0] fi;
-        logic [LNK_W-1:0] fo;
-        fi = in_flit[p*LNK_W+:LNK_W];
-        fo = out_flit[p*LNK_W+:LNK_W];
+        logic [CTRL_W-1:0] fi;
+        logic [CTRL_W-1:0] fo;
+        fi = in_ctrl[p*CTRL_W+:CTRL_W];
+        fo = out_ctrl[p*CTRL_W+:CTRL_W];
         la_prev[p] <= out_la[p*LA_W+:LA_W];
         for (int k = 0; k < CR_W; k++) begin
           in_held[p][k] <= in_held[p][k] - int'(in_credit[p*CR_W+k])
@@ -290,8 +306,8 @@ module euf_rtr_chk #(
     bad_stray   = '0;
     bypass_hops = 0;
     for (int o = 0; o < NPORT; o++) begin
-      logic [LNK_W-1:0] fo;
-      fo = out_flit[o*LNK_W+:LNK_W];
+      logic [CTRL_W-1:0] fo;
+      fo = out_ctrl[o*CTRL_W+:CTRL_W];
       if (fo[`EUF_LF_VALID] != dep_valid_sh[o]) begin
         bad_stray[o] = 1'b1;
       end else if (fo[`EUF_LF_VALID]) begin
@@ -303,7 +319,7 @@ module euf_rtr_chk #(
           logic [LNK_W-1:0] got;
           e = q[dep_in_sh[o]][dep_vc_sh[o]][0];
           want = e.flit;
-          got = fo;
+          got = out_flit[o*LNK_W+:LNK_W];
           want[`EUF_LF_VC] = 1'b0;
           got[`EUF_LF_VC] = 1'b0;
           if (want != got) bad_order[o] = 1'b1;
@@ -333,17 +349,15 @@ module euf_rtr_chk #(
     end else begin
       cycle <= cycle + 1;
       for (int o = 0; o < NPORT; o++) begin
-        logic [LNK_W-1:0] fo;
-        fo = out_flit[o*LNK_W+:LNK_W];
-        if (fo[`EUF_LF_VALID] && dep_valid_sh[o] && q[dep_in_sh[o]][dep_vc_sh[o]].size() != 0) begin
+        if (out_ctrl[o*CTRL_W+`EUF_LF_VALID] && dep_valid_sh[o]
+            && q[dep_in_sh[o]][dep_vc_sh[o]].size() != 0) begin
           void'(q[dep_in_sh[o]][dep_vc_sh[o]].pop_front());
         end
       end
       for (int p = 0; p < NPORT; p++) begin
-        logic [LNK_W-1:0] fi;
-        fi = in_flit[p*LNK_W+:LNK_W];
-        if (fi[`EUF_LF_VALID]) begin
-          q[p][{fi[`EUF_LF_VN], fi[`EUF_LF_VC]}].push_back('{flit: fi, arrived: cycle});
+        if (in_ctrl[p*CTRL_W+`EUF_LF_VALID]) begin
+          q[p][{in_ctrl[p*CTRL_W+`EUF_LF_VN], in_ctrl[p*CTRL_W+`EUF_LF_VC]}].push_back(
+              '{flit: in_flit[p*LNK_W+:LNK_W], arrived: cycle});
         end
         if (in_grant[p]) br_vcid[p] <= in_sel_vcid[p*2+:2];
       end
@@ -389,9 +403,9 @@ module euf_rtr_chk #(
   always_comb begin
     bad_bypass = '0;
     for (int p = 0; p < NPORT; p++) begin
-      logic [LNK_W-1:0] fi;
+      logic [CTRL_W-1:0] fi;
       int k;
-      fi = in_flit[p*LNK_W+:LNK_W];
+      fi = in_ctrl[p*CTRL_W+:CTRL_W];
       k  = {fi[`EUF_LF_VN], fi[`EUF_LF_VC]};
       if (in_arrive_bypass[p]) begin
         if (!empty_prev[p][k] || written_prev[p][k]) bad_bypass[p] = 1'b1;
@@ -409,8 +423,8 @@ module euf_rtr_chk #(
       end
     end else begin
       for (int p = 0; p < NPORT; p++) begin
-        logic [LNK_W-1:0] fi;
-        fi = in_flit[p*LNK_W+:LNK_W];
+        logic [CTRL_W-1:0] fi;
+        fi = in_ctrl[p*CTRL_W+:CTRL_W];
         for (int k = 0; k < CR_W; k++) begin
           empty_prev[p][k] <= (in_occupancy[(p*CR_W+k)*OCC_W+:OCC_W] == '0);
           written_prev[p][k] <= fi[`EUF_LF_VALID] && !in_arrive_bypass[p]
@@ -433,7 +447,7 @@ module euf_rtr_chk #(
   always_comb begin
     for (int p = 0; p < NPORT; p++) begin
       buf_needed[p] = (in_occupancy[p*CR_W*OCC_W+:CR_W*OCC_W] != '0)
-          || in_flit[p*LNK_W+`EUF_LF_VALID] || in_la[p*LA_W+`EUF_LA_VALID];
+          || in_ctrl[p*CTRL_W+`EUF_LF_VALID] || in_la[p*LA_W+`EUF_LA_VALID];
     end
   end
 
@@ -484,7 +498,7 @@ module euf_rtr_chk #(
     wire bypass_in = gen_in[p].u_in.bypass_reg;
     wire sel_valid = gen_in[p].u_in.sel_valid_reg;
     wire [1:0] sel_vcid = gen_in[p].u_in.sel_vcid_reg;
-    wire [LNK_W-1:0] fi = in_flit[p*LNK_W+:LNK_W];
+    wire [CTRL_W-1:0] fi = in_ctrl[p*CTRL_W+:CTRL_W];
     wire [1:0] vcid = {fi[`EUF_LF_VN], fi[`EUF_LF_VC]};
     wire [1:0] cell_buf = {gen_in[p].u_in.gen_vn0[1].cell_buf_reg,
                            gen_in[p].u_in.gen_vn0[0].cell_buf_reg};
@@ -539,8 +553,8 @@ module euf_rtr_chk #(
       left[n] = '0;
       held[n] = '0;
       for (int p = 0; p < NPORT; p++) begin
-        arrived[n] += 8'(in_flit[p*LNK_W+`EUF_LF_VALID] && in_flit[p*LNK_W+`EUF_LF_VN] == n[0]);
-        left[n] += 8'(out_flit[p*LNK_W+`EUF_LF_VALID] && out_flit[p*LNK_W+`EUF_LF_VN] == n[0]);
+        arrived[n] += 8'(in_ctrl[p*CTRL_W+`EUF_LF_VALID] && in_ctrl[p*CTRL_W+`EUF_LF_VN] == n[0]);
+        left[n] += 8'(out_ctrl[p*CTRL_W+`EUF_LF_VALID] && out_ctrl[p*CTRL_W+`EUF_LF_VN] == n[0]);
         held[n] += 8'(read_held[n][p]);
         held[n] += 8'(in_occupancy[(p*CR_W+2*n)*OCC_W+:OCC_W]);
         held[n] += 8'(in_occupancy[(p*CR_W+2*n+1)*OCC_W+:OCC_W]);
@@ -571,7 +585,7 @@ module euf_rtr_chk #(
   for (genvar o = 0; o < NPORT; o++) begin : gen_source
     logic [NPORT-1:0] source_reg;
     wire [NPORT-1:0] select = gen_out[o].u_out.xbar_reg | gen_out[o].u_out.bypass_reg;
-    wire out_valid = out_flit[o*LNK_W+`EUF_LF_VALID];
+    wire out_valid = out_ctrl[o*CTRL_W+`EUF_LF_VALID];
 
     always_ff @(posedge clk) begin
       if (!rst_n) source_reg <= '0;
@@ -591,12 +605,12 @@ module euf_rtr_chk #(
       logic [4:0] input_left;
       logic [4:0] input_held;
       logic [4:0] input_next_reg;
-      wire input_arrived = in_flit[p*LNK_W+`EUF_LF_VALID] && in_flit[p*LNK_W+`EUF_LF_VN] == n;
+      wire input_arrived = in_ctrl[p*CTRL_W+`EUF_LF_VALID] && in_ctrl[p*CTRL_W+`EUF_LF_VN] == n;
 
       always_comb begin
         input_left = '0;
         for (int o = 0; o < NPORT; o++) begin
-          input_left += 5'(out_flit[o*LNK_W+`EUF_LF_VALID] && out_flit[o*LNK_W+`EUF_LF_VN] == n
+          input_left += 5'(out_ctrl[o*CTRL_W+`EUF_LF_VALID] && out_ctrl[o*CTRL_W+`EUF_LF_VN] == n
               && source_all[o*NPORT+p]);
         end
         input_held = input_left + 5'(read_held[n][p])

@@ -98,8 +98,8 @@ module euf_rtr_cov #(
       end
     end else begin
       for (int p = 0; p < NPORT; p++) begin
-        logic [LNK_W-1:0] fi;
-        fi = in_flit[p*LNK_W+:LNK_W];
+        logic [`EUF_LF_CTRL_W-1:0] fi;
+        fi = in_flit[p*LNK_W+:`EUF_LF_CTRL_W];
         for (int k = 0; k < CR_W; k++) begin
           empty_prev[p][k] <= (in_occupancy[(p*CR_W+k)*OCC_W+:OCC_W] == '0);
           written_prev[p][k] <= fi[`EUF_LF_VALID] && !in_arrive_bypass[p]
@@ -145,9 +145,9 @@ module euf_rtr_cov #(
   always @(posedge clk) begin
     if (live) begin
       for (int p = 0; p < NPORT; p++) begin
-        logic [LNK_W-1:0] fi;
+        logic [`EUF_LF_CTRL_W-1:0] fi;
         int k;
-        fi = in_flit[p*LNK_W+:LNK_W];
+        fi = in_flit[p*LNK_W+:`EUF_LF_CTRL_W];
         k  = {fi[`EUF_LF_VN], fi[`EUF_LF_VC]};
         if (fi[`EUF_LF_VALID] === 1'b1) begin
           if (in_arrive_bypass[p]) sample_outcome = 0;

@@ -178,9 +178,10 @@ module euf_rtr_track_chk #(
       held.delete();
     end else begin
       // departures
+      // The valid and network bits are read in place, so an idle port copies no flit.
       for (int p = 0; p < NPORT; p++) begin
-        link = out_flit[p*LNK_W+:LNK_W];
-        if (link[`EUF_LF_VALID] && !link[`EUF_LF_VN]) begin
+        if (out_flit[p*LNK_W+`EUF_LF_VALID] && !out_flit[p*LNK_W+`EUF_LF_VN]) begin
+          link = out_flit[p*LNK_W+:LNK_W];
           key = key_of(3'(p), link);
           if (!held.exists(key)) begin
             bad = 1'b1;
@@ -194,8 +195,8 @@ module euf_rtr_track_chk #(
 
       // arrivals
       for (int p = 0; p < NPORT; p++) begin
-        link = in_flit[p*LNK_W+:LNK_W];
-        if (link[`EUF_LF_VALID] && !link[`EUF_LF_VN]) begin
+        if (in_flit[p*LNK_W+`EUF_LF_VALID] && !in_flit[p*LNK_W+`EUF_LF_VN]) begin
+          link = in_flit[p*LNK_W+:LNK_W];
           dest = link[`EUF_LF_HEAD] ? link[CTRL_W+:4] : open_dest_reg[p][link[`EUF_LF_VC]];
           key = key_of(route_at(dest), link);
           held[key] = held.exists(key) ? held[key] + 1 : 1;

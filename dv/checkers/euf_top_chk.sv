@@ -206,7 +206,8 @@ module euf_top_chk #(
   else $error("%m: phase did not advance by one");
 
   // CREDITS ON EVERY MESH LINK
-  // Link from tile a out of port d into tile b at the opposite port.
+  // Link from tile a out of port d into tile b at the opposite port. The link checkers read the
+  // control bits of a flit only, so they take no payload and wake on no payload change.
   for (genvar a = 0; a < P; a++) begin : gen_link_tile
     for (genvar d = 0; d < 4; d++) begin : gen_link_dir
       localparam int AX = a % MESH_X;
@@ -217,13 +218,13 @@ module euf_top_chk #(
       localparam int OPP = (d + 2) % 4;
       if (BX >= 0 && BX < MESH_X && BY >= 0 && BY < MESH_Y) begin : gen_link
         euf_link_chk #(
-            .FLIT_W(FLIT_W),
+            .FLIT_W(0),
             .SEND_W(CNT_W),
             .RECV_W(OCC_W)
         ) u_link_chk (
             .clk               (clk),
             .rst_n             (rst_n),
-            .flit              (gen_tile[a].u_tile.u_rtr.out_flit[d*LNK_W+:LNK_W]),
+            .flit              (gen_tile[a].u_tile.u_rtr.out_flit[d*LNK_W+:`EUF_LF_CTRL_W]),
             .la                (gen_tile[a].u_tile.u_rtr.out_la[d*LA_W+:LA_W]),
             .credit            (gen_tile[B].u_tile.u_rtr.in_credit[OPP*CR_W+:CR_W]),
             .sender_credits    (gen_tile[a].u_tile.u_rtr.out_credit_count[d*CR_W*CNT_W+:CR_W*CNT_W]),
@@ -271,13 +272,13 @@ module euf_top_chk #(
     assign sink_occupancy[3*OCC_W+:OCC_W] = '0;
 
     euf_link_chk #(
-        .FLIT_W(FLIT_W),
+        .FLIT_W(0),
         .SEND_W(CNT_W),
         .RECV_W(OCC_W)
     ) u_inject_chk (
         .clk               (clk),
         .rst_n             (rst_n),
-        .flit              (gen_tile[t].u_tile.u_inj.loc_flit),
+        .flit              (gen_tile[t].u_tile.u_inj.loc_flit[`EUF_LF_CTRL_W-1:0]),
         .la                (gen_tile[t].u_tile.u_inj.loc_la),
         .credit            (gen_tile[t].u_tile.u_rtr.in_credit[PORT_L*CR_W+:CR_W]),
         .sender_credits    (inj_credits),
@@ -293,13 +294,13 @@ module euf_top_chk #(
     );
 
     euf_link_chk #(
-        .FLIT_W(FLIT_W),
+        .FLIT_W(0),
         .SEND_W(CNT_W),
         .RECV_W(OCC_W)
     ) u_eject_chk (
         .clk               (clk),
         .rst_n             (rst_n),
-        .flit              (gen_tile[t].u_tile.u_rtr.out_flit[PORT_L*LNK_W+:LNK_W]),
+        .flit              (gen_tile[t].u_tile.u_rtr.out_flit[PORT_L*LNK_W+:`EUF_LF_CTRL_W]),
         .la                (gen_tile[t].u_tile.u_rtr.out_la[PORT_L*LA_W+:LA_W]),
         .credit            (sink_credit),
         .sender_credits    (gen_tile[t].u_tile.u_rtr.out_credit_count[PORT_L*CR_W*CNT_W+:CR_W*CNT_W]),
