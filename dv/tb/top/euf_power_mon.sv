@@ -82,15 +82,15 @@ module euf_power_mon #(
     end
   endfunction
 
-  function automatic logic enable_now(int u, int t);
+  function automatic logic [P-1:0] enables_of(int u);
     case (u)
-      UnitIng: return en_ing[t];
-      UnitStg: return en_stg[t];
-      UnitInj: return en_inj[t];
-      UnitEjc: return en_ejc[t];
-      UnitSeq: return en_seq[t];
-      UnitRfi: return en_rfi[t];
-      default: return en_rq[t];
+      UnitIng: return en_ing;
+      UnitStg: return en_stg;
+      UnitInj: return en_inj;
+      UnitEjc: return en_ejc;
+      UnitSeq: return en_seq;
+      UnitRfi: return en_rfi;
+      default: return en_rq;
     endcase
   endfunction
 
@@ -122,7 +122,9 @@ module euf_power_mon #(
       clear_totals();
     end else begin
       // HOPS AND BYPASSES
+      // A tile whose hop and bypass bits are all known zero has nothing to count.
       for (int t = 0; t < P; t++) begin
+        if (hop[t*NPORT+:NPORT] === '0 && bypass[t*NPORT+:NPORT] === '0) continue;
         for (int o = 0; o < NPORT; o++) begin
           logic h, b;
           h = hop[t*NPORT+o];
@@ -152,10 +154,16 @@ module euf_power_mon #(
       // ENABLES IN THE WINDOW
       if (measure) begin
         window_cycles++;
-        for (int t = 0; t < P; t++) begin
-          for (int u = 0; u < Units; u++) begin
-            if (enable_now(u, t) !== 1'b0) enable_high[u][t]++;
+        for (int u = 0; u < Units; u++) begin
+          logic [P-1:0] en;
+          en = enables_of(u);
+          if (en === '0) continue;
+          for (int t = 0; t < P; t++) begin
+            if (en[t] !== 1'b0) enable_high[u][t]++;
           end
+        end
+        for (int t = 0; t < P; t++) begin
+          if (buf_en[t*NPORT+:NPORT] === '0) continue;
           for (int o = 0; o < NPORT; o++) begin
             if (buf_en[t*NPORT+o] !== 1'b0) buf_enable_high[t][o]++;
           end

@@ -43,27 +43,32 @@ module euf_rfi_mon #(
 
   always @(posedge clk) begin
     if (rnd_start === 1'b1) round_of[{rnd_ts, 16'(rnd_group)}] = int'(rnd_num);
-    for (int t = 0; t < P; t++) begin
-      if (ejc_tail[t] === 1'b1) begin
-        tail_key = {8'(t), ejc_tag[t*16+8+:8], 4'(0), ejc_tag[t*16+:4], 4'(0)};
-        tail_source[tail_key] = int'(ejc_tag[t*16+4+:4]);
-        tail_cycle[tail_key] = cycle;
+    // tiles are visited only in cycles with a tail or a release
+    if ((|ejc_tail) === 1'b1) begin
+      for (int t = 0; t < P; t++) begin
+        if (ejc_tail[t] === 1'b1) begin
+          tail_key = {8'(t), ejc_tag[t*16+8+:8], 4'(0), ejc_tag[t*16+:4], 4'(0)};
+          tail_source[tail_key] = int'(ejc_tag[t*16+4+:4]);
+          tail_cycle[tail_key] = cycle;
+        end
       end
     end
-    for (int t = 0; t < P; t++) begin
-      if (rel_fire[t] === 1'b1) begin
-        euf_scoreboard::release_seen(t, rel_ts[t*64+:64], int'(rel_chan[t*13+:13]), cycle);
-        block_key = {16'(t), rel_ts[t*64+:64], 16'(rel_chan[t*13+:13])};
-        if (round_of.exists({rel_ts[t*64+:64], 16'(rel_chan[t*13+4+:9])})) begin
-          tail_key = {8'(t), 8'(round_of[{rel_ts[t*64+:64], 16'(rel_chan[t*13+4+:9])}]), 4'(0),
-                      rel_chan[t*13+:4], 4'(0)};
-          if (tail_source.exists(tail_key)) begin
-            last_source[block_key] = tail_source[tail_key];
-            tail_to_release[block_key] = cycle - tail_cycle[tail_key];
-            if (cycle - tail_cycle[tail_key] < gap_min)
-              gap_min = int'(cycle - tail_cycle[tail_key]);
-            tail_source.delete(tail_key);
-            tail_cycle.delete(tail_key);
+    if ((|rel_fire) === 1'b1) begin
+      for (int t = 0; t < P; t++) begin
+        if (rel_fire[t] === 1'b1) begin
+          euf_scoreboard::release_seen(t, rel_ts[t*64+:64], int'(rel_chan[t*13+:13]), cycle);
+          block_key = {16'(t), rel_ts[t*64+:64], 16'(rel_chan[t*13+:13])};
+          if (round_of.exists({rel_ts[t*64+:64], 16'(rel_chan[t*13+4+:9])})) begin
+            tail_key = {8'(t), 8'(round_of[{rel_ts[t*64+:64], 16'(rel_chan[t*13+4+:9])}]), 4'(0),
+                        rel_chan[t*13+:4], 4'(0)};
+            if (tail_source.exists(tail_key)) begin
+              last_source[block_key] = tail_source[tail_key];
+              tail_to_release[block_key] = cycle - tail_cycle[tail_key];
+              if (cycle - tail_cycle[tail_key] < gap_min)
+                gap_min = int'(cycle - tail_cycle[tail_key]);
+              tail_source.delete(tail_key);
+              tail_cycle.delete(tail_key);
+            end
           end
         end
       end

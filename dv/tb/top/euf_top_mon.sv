@@ -77,28 +77,32 @@ module euf_top_mon #(
       ready_run = 0;
     end else begin
       // HEAD TO TAIL
-      for (int t = 0; t < P; t++) begin
-        if (inj_head[t] === 1'b1) begin
-          if (head_cycle.exists(inj_tag[t*16+:16])) reused_tags++;
-          head_cycle[inj_tag[t*16+:16]] = cycle;
+      if ((|inj_head) === 1'b1) begin
+        for (int t = 0; t < P; t++) begin
+          if (inj_head[t] === 1'b1) begin
+            if (head_cycle.exists(inj_tag[t*16+:16])) reused_tags++;
+            head_cycle[inj_tag[t*16+:16]] = cycle;
+          end
         end
       end
-      for (int t = 0; t < P; t++) begin
-        if (ejc_tail[t] === 1'b1) begin
-          bit [15:0] tag;
-          int latency;
-          tag = ejc_tag[t*16+:16];
-          if (!head_cycle.exists(tag)) begin
-            orphan_tails++;
-            if (orphan_tails <= 5) $display("%0t tail with tag %04h at tile %0d has no head", $time, tag, t);
-          end else begin
-            latency = int'(cycle - head_cycle[tag]);
-            head_cycle.delete(tag);
-            if (measure_latency) begin
-              if (latency > latency_max) latency_max = latency;
-              latency_sum += longint'(latency);
-              latency_count++;
-              histogram[(latency / 8 < Buckets - 1) ? latency / 8 : Buckets - 1]++;
+      if ((|ejc_tail) === 1'b1) begin
+        for (int t = 0; t < P; t++) begin
+          if (ejc_tail[t] === 1'b1) begin
+            bit [15:0] tag;
+            int latency;
+            tag = ejc_tag[t*16+:16];
+            if (!head_cycle.exists(tag)) begin
+              orphan_tails++;
+              if (orphan_tails <= 5) $display("%0t tail with tag %04h at tile %0d has no head", $time, tag, t);
+            end else begin
+              latency = int'(cycle - head_cycle[tag]);
+              head_cycle.delete(tag);
+              if (measure_latency) begin
+                if (latency > latency_max) latency_max = latency;
+                latency_sum += longint'(latency);
+                latency_count++;
+                histogram[(latency / 8 < Buckets - 1) ? latency / 8 : Buckets - 1]++;
+              end
             end
           end
         end
