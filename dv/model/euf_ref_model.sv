@@ -168,30 +168,45 @@ package euf_ref_model;
     return list;
   endfunction
 
-  // Power of the present sources' samples.
-  function automatic longint block_power(block_t b);
-    longint sum;
+  // Power of the present sources' samples, and the clipped components of their requantization
+  // under a gain, in one pass over the block's ingress beats.
+  function automatic void block_stats(block_t b, bit [15:0] gain, bit want_power, bit want_clips,
+                                      output longint power, output int clips);
     bit [127:0] v;
+    bit clipped;
     int x;
-    sum = 0;
+    power = 0;
+    clips = 0;
     for (int s = 0; s < b.cfg.sources; s++) begin
       if (!b.mask[s]) continue;
       for (int k = 1; k <= 8; k++) begin
         v = data_beat(s, b.ts, b.cfg.fmt, 8 * b.chan + k);
-        if (b.cfg.fmt) begin
+        if (want_power && b.cfg.fmt) begin
           for (int i = 0; i < 32; i++) begin
             x = int'($signed(v[4*i+:4]));
-            sum += longint'(x * x);
+            power += longint'(x * x);
           end
-        end else begin
+        end else if (want_power) begin
           for (int i = 0; i < 16; i++) begin
             x = int'($signed(v[8*i+:8]));
-            sum += longint'(x * x);
+            power += longint'(x * x);
+          end
+        end
+        if (want_clips) begin
+          for (int i = 0; i < 16; i++) begin
+            void'(requant(int'($signed(v[8*i+:8])), int'(gain), clipped));
+            clips += clipped ? 1 : 0;
           end
         end
       end
     end
-    return sum;
+  endfunction
+
+  function automatic longint block_power(block_t b);
+    longint power;
+    int clips;
+    block_stats(b, 16'd0, 1'b1, 1'b0, power, clips);
+    return power;
   endfunction
 
   function automatic longint power_of(cfg_t c, longint unsigned ts, int chan, bit [15:0] mask);
@@ -227,35 +242,30 @@ package euf_ref_model;
 
   // Clipped components of a requantized block, zeroed or not.
   function automatic int block_saturated(block_t b, bit [15:0] gain);
-    int n;
-    bit clipped;
-    bit [127:0] v;
-    n = 0;
+    longint power;
+    int clips;
     if (!b.cfg.rq) return 0;
-    for (int s = 0; s < b.cfg.sources; s++) begin
-      if (!b.mask[s]) continue;
-      for (int k = 1; k <= 8; k++) begin
-        v = data_beat(s, b.ts, b.cfg.fmt, 8 * b.chan + k);
-        for (int i = 0; i < 16; i++) begin
-          void'(requant(int'($signed(v[8*i+:8])), int'(gain), clipped));
-          n += clipped ? 1 : 0;
-        end
-      end
-    end
-    return n;
+    block_stats(b, gain, 1'b0, 1'b1, power, clips);
+    return clips;
   endfunction
 
   // The block as it leaves under one table entry: flag, detection and clip count.
   function automatic block_t rfi_decided(block_t b, bit [31:0] entry);
     longint thr;
+    longint power;
     int n;
+    int clips;
+    bit want_power;
     b.rfi_entry = entry;
     n = $countones(b.mask);
     thr = longint'(entry[30:16]);
-    b.rfi_detected = b.cfg.detect && thr != 0 && n != 0 &&
-                     block_power(b) >= thr * longint'(n) * RfiThrUnit;
+    want_power = b.cfg.detect && thr != 0 && n != 0;
+    power = 0;
+    clips = 0;
+    if (want_power || b.cfg.rq) block_stats(b, entry[15:0], want_power, b.cfg.rq, power, clips);
+    b.rfi_detected = want_power && power >= thr * longint'(n) * RfiThrUnit;
     b.rfi_flag = b.rfi_detected || entry[31];
-    b.rfi_saturated = block_saturated(b, entry[15:0]);
+    b.rfi_saturated = clips;
     return b;
   endfunction
 
