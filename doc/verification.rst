@@ -3252,6 +3252,108 @@ from run to run, and each figure is a single run. The 4+4 path of the model was 
 ``top_target1_44``, whose log after the changes is identical to that of the run below. Its two
 times were taken under different loads and are not compared.
 
+Checker cost
+~~~~~~~~~~~~
+
+We measured what the bound checkers, the monitors and the reference model cost in a full-size
+test. Each figure below is the CPU time of one run of the test as ``make build/test/NAME.rc``
+makes it (the build step into an empty cache, then the run), taken from a scratch copy of the
+tree outside the repository and pinned to one core with ``taskset -c 2`` or ``taskset -c 3``.
+Other jobs kept the machine at a load average of 19 to 28 on 8 cores throughout. Two runs of
+the same bench, one on each core at the same time, differed by up to 14%, and runs of the
+unchanged bench of ``top_e2e`` spread from 63 to 100 s, so only differences well past that
+spread are read.
+
+The checkers were left out by deleting their bind statements in the scratch copy. Every bench
+below ran the whole of ``top_e2e`` to the same end time and passed.
+
+=============================================================  ==================
+Bench (``top_e2e``, 4x4)                                       Run CPU (s)
+=============================================================  ==================
+every checker bound (the product)                              63 to 100 (8 runs)
+no bound checker (29 bind statements left out)                 12, 13
+only the sample checker                                        12
+only the drain checker                                         11
+only the link contracts                                        15
+only the two RFI checkers                                      17
+only the six tracking checkers                                 42
+only one tracking checker (each of the six in turn)            12 to 15
+only the 15 unit checkers (router, staging, ejector and more)  37
+only the router checker                                        19
+only the router coverage                                       14
+scoreboard that takes every beat without the model             67
+=============================================================  ==================
+
+The bound checkers take about four fifths of a ``top_e2e`` run. The router checker is the
+largest single one, and the tracking checkers together are the largest group. The sample and
+drain checkers cost nothing that we could see, and neither did the model: a scoreboard that
+took every beat unchecked gave the same time (that bench checks nothing, and it passed only
+because ``top_e2e`` has no RFI counts). The RFI monitor was not measured alone.
+
+The costs do not add. The six tracking checkers cost 29 s together and 0 to 3 s each alone. A
+run from an empty cache includes the code that the simulator generates for the parts of the
+bench that the test reaches. Four runs of the product bench in turn, each from the cache that
+the runs before it had filled, took 84, 70, 49 and 20 s, so most of a run from an empty cache
+goes into that code, and we take the checkers' share to be mostly their code. Those four runs
+shared the cores with other runs of ours.
+
+The changes, with every assertion, check and scoreboard comparison as before:
+
+* The router checker reads the control bits and the head destination of its ten links through
+  narrow views, so its combinational blocks no longer run again on every payload change, and
+  no block copies a whole flit except to queue or compare it. The router coverage copies the
+  control bits only.
+* The 80 link checkers of the top checker take the control bits of a flit without its
+  payload, which they never read.
+* The router tracking checker copies a flit only when it is valid, and the ejector tracking
+  checker reads its head fields and tracked bit from the link in place.
+* The RFI and cell monitors visit the tiles only in cycles with a head, tail or release, and
+  the power monitor skips tiles and units whose bits are all known zero.
+* The model computes the power and the clip count of a block in one pass over its ingress
+  beats instead of two.
+
+The same pairs of runs before and after the changes, each pair started together with one run
+on each core:
+
+=====================  =======================  ======================
+Test                   Before, run CPU (s)      After, run CPU (s)
+=====================  =======================  ======================
+``top_e2e`` (4x4)      73.8, 65.5               66.2, 73.7
+``top_rfi_target1``    169.0                    173.8
+``top_e2e_2x2``        21.1, 18.3               19.4, 22.5
+=====================  =======================  ======================
+
+The changes make no difference that these runs can show. They take work out of every cycle,
+but a run from an empty cache is mostly the code that the simulator generates, and they leave
+that code nearly as large. From a warm cache (the third of three runs in one cache, before and
+after side by side on the two cores) ``top_e2e`` took 23.1 s before and 21.6 s after, and
+``top_e2e_2x2`` 5.9 s and 5.8 s, which is also within the spread. What the checkers cost in
+CI therefore lies in the code generated for them, which these changes do not reduce.
+
+Each changed checker still fails a test on the fault that it is there for. Every fault was
+planted in a scratch copy of the RTL (these are deliberate test bugs, not part of the product):
+
+=============================================  ======================  ===============================================
+Fault in the scratch copy                      Test                    Result
+=============================================  ======================  ===============================================
+router output data, top payload bit inverted   ``top_e2e_2x2``         fails: ``a_flit_order`` (router checker),
+                                                                       ``a_rtr_exit_once`` (router tracking checker)
+router output control, VC bit inverted         ``top_e2e_2x2``         fails: ``a_credit_conserved`` and
+                                                                       ``a_la_then_flit`` (link checkers)
+ejector ring write data inverted               ``top_e2e_2x2``         fails: ``a_ejc_ring_word`` (ejector tracking
+                                                                       checker), ``a_sample_value``, scoreboard
+ejector tail tag, bit 0 inverted               ``top_e2e_2x2``         fails: 5,760 tails without a head (cell monitor)
+router ``obs_hop`` counts VN1 flits            ``top_target3_bypass``  fails: HOPS and BYPASS against the power
+                                                                       monitor, ``a_obs_bypass``
+requantizer clip count held at zero            ``top_rfi_random_2x2``  fails: SATURATED 0 against the model's count
+RFI detection never asserted                   ``top_rfi_random_2x2``  fails: ``a_decision_value``, scoreboard
+=============================================  ======================  ===============================================
+
+After the changes ``top_e2e``, ``top_e2e_2x2``, ``top_rfi_target1``, ``top_random_state_a``,
+``top_dead_full``, ``top_rfi_random``, ``top_rfi_random_2x2``, ``top_xeng_stall_reads``,
+``top_commit_halve`` and ``top_target3_bypass`` passed under ``make``. The top bench was not
+built in Verilator after the changes.
+
 Times by test
 ~~~~~~~~~~~~~
 
