@@ -74,13 +74,12 @@ module euf_requant #(
   // Each product is summed with its rounding bias in carry-save form, because a full
   // carry-propagate adder after the multiplier misses the clock. Only the fraction bits are added
   // here. Their carry and the integer bits of the sum and carry vectors go to the round stage,
-  // which adds them. The gain is unsigned, so a product is negative exactly when its component
-  // is negative and the gain is not zero, and the sign is known before the product.
+  // which adds them. The bias follows the component's sign alone. A zero gain gives a zero
+  // product, which either bias rounds to zero, so the bias need not wait for a test of the gain.
   wire rq_load = mul_load & s_rq;
   wire pass_load = mul_load & ~s_rq;
   wire [FLIT_W-1:0] mul_data = s_data[FLIT_W-1:0];
   wire [GAIN_W-1:0] mul_gain = s_rq ? s_gain : {GAIN_W{1'b0}};
-  wire gain_zero = (mul_gain == {GAIN_W{1'b0}});
 
   reg [COMPS*SCALED_W-1:0] sum_reg;
   reg [COMPS*SCALED_W-1:0] carry_reg;
@@ -92,7 +91,7 @@ module euf_requant #(
   generate
     for (k = 0; k < COMPS; k = k + 1) begin : g_mul
       wire [COMP_W-1:0] comp = mul_data[k*COMP_W+:COMP_W];
-      wire negative = comp[COMP_W-1] & ~gain_zero;
+      wire negative = comp[COMP_W-1];
       wire [PROD_W-1:0] gain_wide = {{(PROD_W - GAIN_W) {1'b0}}, mul_gain};
       wire [PROD_W-1:0] row[0:COMP_W];
 
