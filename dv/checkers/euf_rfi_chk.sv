@@ -25,7 +25,7 @@ module euf_rfi_chk #(
     input logic [     `EUF_CHAN_W-1:0] rel_chan,
     input logic [               P-1:0] rel_mask,
     input logic                        rel_detect,
-    input logic [`EUF_RFI_POWER_W-1:0] rel_power,
+    input logic [`EUF_RFI_POWER_W-1:0] block_power,
     input logic                        dec_valid,
     input logic                        dec_flag,
     input logic [                15:0] dec_gain,
@@ -124,15 +124,19 @@ module euf_rfi_chk #(
     return (int'(blk) < Blocks) ? acc[idx][blk] : 0;
   endfunction
 
-  // Every kept cell's sum is in its block's power once, and nothing else is. The model's values
-  // reach the assertions through signals, so that they are read as sampled.
+  // Every kept cell's sum is in its block's power once, and nothing else is. The unit reads the
+  // power in the cycle after the release, and it must be the power that the block had when it
+  // was released. A block past the round's accumulators has none. The model's values reach the
+  // assertions through signals, so that they are read as sampled.
   longint model_power;
+  longint released_power;
   always_comb model_power = acc_of(rel_idx, rel_blk);
+  always_ff @(posedge clk) if (rel_fire) released_power <= model_power;
 
   a_block_power :
   assert property (@(posedge clk) disable iff (chk_off)
-      rel_fire |-> (longint'(rel_power) == model_power))
-  else $error("%m: block power %0d, expected %0d", $sampled(rel_power), $sampled(model_power));
+      rel_fire |=> (longint'(block_power) == released_power))
+  else $error("%m: block power %0d, expected %0d", $sampled(block_power), $sampled(released_power));
 
   a_clear_apart_from_add :
   assert property (@(posedge clk) disable iff (chk_off)
@@ -469,7 +473,7 @@ bind euf_rfi euf_rfi_chk #(
     .rel_chan(rel_chan),
     .rel_mask(rel_mask),
     .rel_detect(rel_detect),
-    .rel_power(rel_power),
+    .block_power(block_power),
     .dec_valid(dec_valid),
     .dec_flag(dec_flag),
     .dec_gain(dec_gain),

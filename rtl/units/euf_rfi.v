@@ -239,52 +239,61 @@ module euf_rfi #(
   // Entry {idx, blk}. An allocation and an addition never meet on one entry, because the
   // ejector allocates an entry only after every block of its old round is released, and a
   // release drops the kept bit of that block's cells.
-  // A kept cell's sum is registered with its entry, in one-hot form as well, and added one cycle
-  // later. Every entry has its own adder, so the sum fans out to no other entry and each enable
-  // is one register bit. The upper half of each sum is formed for both carries of the lower
-  // half. A release in that cycle sees the pending sum through a bypass.
+  // A kept cell's sum is registered with its entry in one-hot form and added one cycle later.
+  // Every entry has its own adder, so each enable is one register bit. The sum is held in one
+  // copy per round index, and each copy feeds only the adders of its own blocks, which keeps
+  // the fan-out of the sum low. The upper half of each sum is formed for both carries of the
+  // lower half.
   // The allocation's clear is registered and acts one cycle late, to keep the ejector's room
-  // check off the accumulator enables. An add in that cycle then starts the entry afresh, and a
-  // release reads the entry as cleared, so the sums match an immediate clear.
+  // check off the accumulator enables. An add in that cycle then starts the entry afresh, so the
+  // sums match an immediate clear.
   localparam LOW_W = ACC_W / 2;
   localparam HIGH_W = ACC_W - LOW_W;
 
   reg [ACC_W-1:0] acc_reg[0:ENTRIES-1];
   reg add_valid_reg;
-  reg [ENTRY_W-1:0] add_entry_reg;
-  reg [ENTRIES-1:0] add_hot_reg;  // add_entry_reg decoded, zero without a pending add
-  reg [CELL_SUM_W-1:0] add_power_reg;
+  reg [ENTRIES-1:0] add_hot_reg;  // entry of the pending add, zero without one
+  reg [CELL_SUM_W-1:0] add_power_reg[0:ROUNDS-1];
   reg clear_valid_reg;
   reg [RIDX_W-1:0] clear_idx_reg;
 
   wire add_valid = pd_done & pd_keep & ({1'b0, pd_blk} < BLOCKS_C);
   wire [ENTRY_W-1:0] add_entry = {pd_idx, pd_blk[SEL_W-1:0]};
-  wire [ACC_W-1:0] add_power = {{(ACC_W - CELL_SUM_W) {1'b0}}, add_power_reg};
+  wire [CELL_SUM_W-1:0] add_sum = cell_sum_reg[pd_done_vc];
 
-  // accumulator adders
-  wire [ACC_W-1:0] acc_view[0:ENTRIES-1];  // the entry after its pending add, before a clear
+  // accumulator adders and release selects
+  wire [ACC_W-1:0] acc_add[0:ENTRIES-1];  // the pending sum of the entry's round index
+  wire [ACC_W-1:0] acc_sum[0:ENTRIES-1];
+  wire [ENTRIES-1:0] rel_hot;
 
   genvar a;
   generate
     for (a = 0; a < ENTRIES; a = a + 1) begin : g_acc
-      wire [ACC_W-1:0] stored = acc_reg[a];
-      wire [LOW_W:0] low = {1'b0, stored[LOW_W-1:0]} + {1'b0, add_power[LOW_W-1:0]};
-      wire [HIGH_W-1:0] high = stored[ACC_W-1:LOW_W] + add_power[ACC_W-1:LOW_W];
-      wire [HIGH_W-1:0] high_carry = stored[ACC_W-1:LOW_W] + add_power[ACC_W-1:LOW_W] +
-          {{(HIGH_W - 1) {1'b0}}, 1'b1};
-      wire [ACC_W-1:0] sum = {low[LOW_W] ? high_carry : high, low[LOW_W-1:0]};
+      localparam integer ENTRY_IDX_I = a >> SEL_W;
+      localparam integer ENTRY_BLK_I = a % BLOCKS;
+      localparam [RIDX_W-1:0] ENTRY_IDX = ENTRY_IDX_I[RIDX_W-1:0];
+      localparam [BLK_W-1:0] ENTRY_BLK = ENTRY_BLK_I[BLK_W-1:0];
 
-      assign acc_view[a] = add_hot_reg[a] ? sum : stored;
+      wire [ACC_W-1:0] stored = acc_reg[a];
+      wire [ACC_W-1:0] power = {{(ACC_W - CELL_SUM_W) {1'b0}}, add_power_reg[ENTRY_IDX]};
+
+      wire [LOW_W:0] low = {1'b0, stored[LOW_W-1:0]} + {1'b0, power[LOW_W-1:0]};
+      wire [HIGH_W-1:0] high = stored[ACC_W-1:LOW_W] + power[ACC_W-1:LOW_W];
+      wire [HIGH_W-1:0] high_carry = stored[ACC_W-1:LOW_W] + power[ACC_W-1:LOW_W] +
+          {{(HIGH_W - 1) {1'b0}}, 1'b1};
+
+      assign acc_add[a] = power;
+      assign acc_sum[a] = {low[LOW_W] ? high_carry : high, low[LOW_W-1:0]};
+      assign rel_hot[a] = rel_fire & (rel_idx == ENTRY_IDX) & (rel_blk == ENTRY_BLK);
     end
   endgenerate
 
   integer e;
+  integer r;
   always @(posedge clk) begin
     if (!rst_n) begin
       add_valid_reg   <= 1'b0;
-      add_entry_reg   <= {ENTRY_W{1'b0}};
       add_hot_reg     <= {ENTRIES{1'b0}};
-      add_power_reg   <= {CELL_SUM_W{1'b0}};
       clear_valid_reg <= 1'b0;
       clear_idx_reg   <= {RIDX_W{1'b0}};
     end else begin
@@ -292,14 +301,18 @@ module euf_rfi #(
       for (e = 0; e < ENTRIES; e = e + 1) begin
         add_hot_reg[e] <= add_valid & (add_entry == e[ENTRY_W-1:0]);
       end
-      if (add_valid) begin
-        add_entry_reg <= add_entry;
-        add_power_reg <= cell_sum_reg[pd_done_vc];
-      end
 
       clear_valid_reg <= pd_alloc;
       if (pd_alloc) begin
         clear_idx_reg <= pd_alloc_idx;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (r = 0; r < ROUNDS; r = r + 1) begin
+      if (add_valid && (pd_idx == r[RIDX_W-1:0])) begin
+        add_power_reg[r] <= add_sum;
       end
     end
   end
@@ -314,9 +327,9 @@ module euf_rfi #(
     end else begin
       for (e = 0; e < ENTRIES; e = e + 1) begin
         if (clear_valid_reg && (clear_idx_reg == e[ENTRY_W-1:SEL_W])) begin
-          acc_reg[e] <= add_hot_reg[e] ? add_power : {ACC_W{1'b0}};
+          acc_reg[e] <= add_hot_reg[e] ? acc_add[e] : {ACC_W{1'b0}};
         end else if (add_hot_reg[e]) begin
-          acc_reg[e] <= acc_view[e];
+          acc_reg[e] <= acc_sum[e];
         end
       end
     end
@@ -427,52 +440,63 @@ module euf_rfi #(
   assign tbl_rsp_rdata = rsp_rdata_reg;
 
   // DECISION
-  // Cycle one latches the block's power, source count and written bit while the RAM reads the
-  // entry, cycle two compares, and the result leaves from registers.
+  // Cycle one latches the released entry in one-hot form, the table index and the source count
+  // while the RAM reads the table entry. Cycle two reads the accumulator and the written bit,
+  // forms thr x n and compares, and the result leaves from registers.
+  // The accumulator is read in the cycle after the release, when the add of every cell judged
+  // before the release has landed and no later add of the block can be kept, so the read needs
+  // no bypass. A clear due in the release cycle has acted by then, and one due in the next cycle
+  // acts after the read. The select compares the whole block index, so a block at or past the
+  // round's accumulators selects none and reads zero. The written bit cannot change in the
+  // release cycle, because the release holds the table port.
   reg d1_valid_reg;
   reg d1_detect_reg;
-  reg d1_written_reg;
+  reg [IDX_W-1:0] d1_index_reg;
   reg [COUNT_W-1:0] d1_count_reg;
-  reg [ACC_W-SHIFT-1:0] d1_units_reg;  // block power in threshold units
-
-  // A pending add of the released entry is taken from the entry's own adder, so the release
-  // adds nothing after its read. An entry whose late clear is due reads as zero, as it would
-  // have after an immediate clear.
-  wire [ENTRY_W-1:0] rel_entry = {rel_idx, rel_blk[SEL_W-1:0]};
-  wire rel_cleared = clear_valid_reg & (clear_idx_reg == rel_idx);
-  wire rel_live = ({1'b0, rel_blk} < BLOCKS_C) & ~rel_cleared;
-  wire rel_pending = add_valid_reg & (add_entry_reg == rel_entry);
-  wire [ACC_W-1:0] rel_view = acc_view[rel_entry];
-  /* verilator lint_off UNUSEDSIGNAL */  // power below one threshold unit
-  wire [ACC_W-1:0] rel_power = rel_live ? rel_view : (rel_pending ? add_power : {ACC_W{1'b0}});
-  /* verilator lint_on UNUSEDSIGNAL */
+  reg [ENTRIES-1:0] d1_hot_reg;  // released entry, zero past the accumulators
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      d1_valid_reg   <= 1'b0;
-      d1_detect_reg  <= 1'b0;
-      d1_written_reg <= 1'b0;
-      d1_count_reg   <= {COUNT_W{1'b0}};
-      d1_units_reg   <= {(ACC_W - SHIFT) {1'b0}};
+      d1_valid_reg  <= 1'b0;
+      d1_detect_reg <= 1'b0;
+      d1_index_reg  <= {IDX_W{1'b0}};
+      d1_count_reg  <= {COUNT_W{1'b0}};
+      d1_hot_reg    <= {ENTRIES{1'b0}};
     end else begin
       d1_valid_reg <= rel_fire;
+      d1_hot_reg   <= rel_hot;
       if (rel_fire) begin
-        d1_detect_reg  <= rel_detect;
-        d1_written_reg <= written_reg[rel_index];
-        d1_count_reg   <= count_ones(rel_mask);
-        d1_units_reg   <= rel_power[ACC_W-1:SHIFT];
+        d1_detect_reg <= rel_detect;
+        d1_index_reg  <= rel_index;
+        d1_count_reg  <= count_ones(rel_mask);
       end
     end
   end
 
-  // Pw >= thr x n x 64 holds exactly when Pw / 64, rounded down, reaches thr x n.
-  wire [31:0] entry = d1_written_reg ? ram_rdata : DEFAULT;
-  wire [THR_W-1:0] thr = entry[`EUF_RT_THR_LSB+:THR_W];
-  wire force_flag = entry[`EUF_RT_FORCE_BIT];
-  wire [GAIN_W-1:0] gain = entry[`EUF_RT_GAIN_LSB+:GAIN_W];
+  wire written = written_reg[d1_index_reg];
+
+  // block power
+  /* verilator lint_off UNUSEDSIGNAL */  // power below one threshold unit
+  reg [ACC_W-1:0] block_power;
+  /* verilator lint_on UNUSEDSIGNAL */
+  always @(*) begin
+    block_power = {ACC_W{1'b0}};
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      block_power = block_power | (acc_reg[e] & {ACC_W{d1_hot_reg[e]}});
+    end
+  end
+
+  // Pw >= thr x n x 64 holds exactly when Pw / 64, rounded down, reaches thr x n. The written
+  // bit gates the result rather than the RAM data, to keep it off the product.
+  wire [ACC_W-SHIFT-1:0] block_units = block_power[ACC_W-1:SHIFT];
+  wire [THR_W-1:0] thr = ram_rdata[`EUF_RT_THR_LSB+:THR_W];
+  wire force_flag = written & ram_rdata[`EUF_RT_FORCE_BIT];
+  wire [GAIN_W-1:0] gain = written ? ram_rdata[`EUF_RT_GAIN_LSB+:GAIN_W] :
+      DEFAULT[`EUF_RT_GAIN_LSB+:GAIN_W];
   wire [THR_W+COUNT_W-1:0] limit = thr * d1_count_reg;
-  wire detected = d1_detect_reg & (thr != {THR_W{1'b0}}) & (d1_count_reg != {COUNT_W{1'b0}}) &
-      ({{(THR_W + COUNT_W) {1'b0}}, d1_units_reg} >= {{(ACC_W - SHIFT) {1'b0}}, limit});
+  wire detected = d1_detect_reg & written & (thr != {THR_W{1'b0}}) &
+      (d1_count_reg != {COUNT_W{1'b0}}) &
+      ({{(THR_W + COUNT_W) {1'b0}}, block_units} >= {{(ACC_W - SHIFT) {1'b0}}, limit});
 
   reg dec_valid_reg;
   reg dec_flag_reg;
