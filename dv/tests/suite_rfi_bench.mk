@@ -13,3 +13,10 @@ TESTS += rfi_random_idle_x rfi_random_idle_x_p4
 $(foreach t,rfi_random_idle_x rfi_random_idle_x_p4,$(eval BENCH_$(t) := dv/tb/rfi/rfi.f)$(eval TOP_$(t) := tb_rfi))
 ARGS_rfi_random_idle_x := +TEST=random +IDLE_X +SEED_NAME=rfi_random_idle_x
 ARGS_rfi_random_idle_x_p4 := -G P=4 +TEST=random +IDLE_X +SEED_NAME=rfi_random_idle_x_p4
+
+# A release of a block past the accumulators while an add of the block with the same low index
+# bits is pending. Only P = 16 has such blocks.
+TESTS += rfi_past_block
+BENCH_rfi_past_block := dv/tb/rfi/rfi.f
+TOP_rfi_past_block := tb_rfi
+ARGS_rfi_past_block := +TEST=past_block +SEED_NAME=rfi_past_block

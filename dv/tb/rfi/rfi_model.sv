@@ -100,6 +100,10 @@ module rfi_model
   int n_add_zero_cells = 0;  // kept cells without flits
   int n_drop = 0;  // cells with pd_keep low
   int n_alloc_add = 0;  // clear and add in one cycle
+  int n_rel_past = 0;  // releases of a block past the accumulators
+  int n_rel_past_add = 0;  // of those, with an add of the same entry decided in the cycle before
+  int last_add_cycle = -1000;
+  int last_add_idx;
   int n_next_in_tree = 0;  // next cell's flit in the tree at a cell's decision
   int n_rsp = 0;
   int n_busy_checks = 0;
@@ -258,11 +262,17 @@ module rfi_model
       logic [31:0] cur;
       addr = int'(rel_chan) >> ChanShift;
       if (addr >= Depth) bench_error($sformatf("channel %0d past the table", rel_chan));
-      if (rel_blk >= Blocks) bench_error($sformatf("block %0d past %0d blocks", rel_blk, Blocks));
       cur = entry_value(addr);
       e.rel_cycle = c;
       e.due = c + DecDelay;
-      e.power = acc[rel_idx][rel_blk];
+      // A block past the round's accumulators has no power.
+      if (rel_blk >= Blocks) begin
+        e.power = 0;
+        n_rel_past++;
+        if (last_add_cycle == c - 1 && last_add_idx == rel_idx) n_rel_past_add++;
+      end else begin
+        e.power = acc[rel_idx][rel_blk];
+      end
       e.n = popcount16(16'(rel_mask));
       decide(cur, e.power, e.n, rel_detect, e.flag[0], e.gain[0], e.detected[0], e.forced[0]);
       e.ncand = 1;
@@ -324,6 +334,8 @@ module rfi_model
       for (int b = 0; b < MaxBlocks; b++) acc[pd_alloc_idx][b] = 0;
     end
     if (add_now) begin
+      last_add_cycle = c;
+      last_add_idx   = add_idx;
       acc[add_idx][add_blk] += add_power;
       if (acc[add_idx][add_blk] > max_acc) max_acc = acc[add_idx][add_blk];
       n_adds++;

@@ -709,3 +709,47 @@ task automatic t_random();
         u_model.n_dec
         ));
 endtask
+
+// RELEASE OF A BLOCK PAST THE ACCUMULATORS
+// A block at or past 32 / P has no accumulator and reads a power of zero, also while an add of
+// the block with the same low bits of its index is pending. Each past block is released in the
+// cycle after a kept cell of that other block was decided, against a threshold that the cell's
+// power meets, and the other block is released in the next cycle against the same threshold.
+task automatic t_past_block();
+  cell_t vcs[2][$];
+  int a;
+  int r;
+  int releases = 0;
+  if (Blocks >= MaxBlocks) begin
+    check(0, $sformatf("no block past the %0d accumulators of a round at P = %0d", Blocks, P));
+    return;
+  end
+  tbl_write(80, make_entry(0, 1000, 16'h8080));
+  tbl_wait();
+  for (int past = Blocks; past < MaxBlocks; past++) begin
+    for (int v = 0; v < 2; v++) begin
+      int blk = past % Blocks;
+      int idx = 4 + past;
+      cell_t kept = make_cell(1'(v), 0, 1, 1, idx, blk, AmpZero);
+      if (!flits_of_power(0, 64000, kept.d)) u_tap.bench_error("cell power does not fit");
+      a = next_cycle() + 2;
+      u_tap.put_alloc(a, idx);
+      vcs[0].delete();
+      vcs[1].delete();
+      vcs[v].push_back(kept);
+      void'(play_pattern(a + 2, (v == 1) ? "11111" : "00000", vcs));
+      r = vcs[v][0].done + 1;
+      u_rel.put_rel(r, idx, past, chan_of(80), mask_of(1), 1'b1);
+      u_rel.put_rel(r + 1, idx, blk, chan_of(80), mask_of(1), 1'b1);
+      releases++;
+      settle();
+      check(u_model.acc[idx][blk] == 64000, $sformatf(
+            "bench power of entry %0d block %0d: %0d", idx, blk, u_model.acc[idx][blk]));
+    end
+  end
+  check(u_model.n_rel_past_add == releases, $sformatf(
+        "%0d of %0d releases past the accumulators met a pending add of their entry",
+        u_model.n_rel_past_add,
+        releases
+        ));
+endtask

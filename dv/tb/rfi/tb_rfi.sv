@@ -197,6 +197,8 @@ module tb_rfi;
     $display(
         "release with a request %0d, with a write of its entry %0d, in its response cycle %0d, after it %0d",
         u_model.n_rel_with_req, u_model.n_race_old, u_model.n_race_rsp, u_model.n_race_new);
+    $display("releases past the accumulators %0d (with a pending add of their entry %0d)",
+             u_model.n_rel_past, u_model.n_rel_past_add);
     $display("busy checks %0d", u_model.n_busy_checks);
     $display("tb_rfi %s P=%0d: %0d passed, %0d failed", test_name, P, pass, fail);
   endtask
@@ -574,6 +576,7 @@ module tb_rfi;
       "table": t_table();
       "reset": t_reset();
       "random": t_random();
+      "past_block": t_past_block();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     check_idle(test_name);
