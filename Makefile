@@ -7,7 +7,7 @@ RTL_F := rtl/euf_top.f
 INC := +incdir+rtl/include
 SEED ?= 1
 
-.PHONY: all lint test test-runs sim-builds test-times test-order fcov elab formal formal-mutants model mutants synth pnr-synth pnr gates gates-equiv gates-equiv-synth gates-equiv-routed gates-sim coverage coverage-report clean tools-check tool-versions
+.PHONY: all lint test test-runs sim-builds test-times test-order fcov elab formal formal-mutants model mutants synth synth-unit pnr-synth pnr gates gates-equiv gates-equiv-synth gates-equiv-routed gates-sim coverage coverage-report clean tools-check tool-versions
 all: lint test elab
 
 tool-versions:
@@ -149,6 +149,27 @@ synth:
 	@$(SYNTH_SUMMARY) $(SYNTH_DIR) > $(SYNTH_DIR)/summary.txt \
 	  || { cat $(SYNTH_DIR)/summary.txt; exit 1; }
 	@cat $(SYNTH_DIR)/summary.txt
+
+# UNIT SYNTHESIS
+# One unit, SYNTH_UNIT with the parameters SYNTH_UNIT_PARAMS (name and value pairs), under the
+# constraints of the array, outside CI. Every port takes the budget of an array port and the
+# reset is timed as an input, so a path from a port is an estimate.
+SYNTH_UNIT ?= euf_rfi
+SYNTH_UNIT_PARAMS ?= P 16
+SYNTH_UNIT_DIR = $(BUILD)/synth_unit/$(subst $(space),_,$(strip $(SYNTH_UNIT) $(SYNTH_UNIT_PARAMS)))
+
+synth-unit:
+	@mkdir -p $(SYNTH_UNIT_DIR)
+	@echo "synthesis of $(SYNTH_UNIT) ($(SYNTH_UNIT_PARAMS)), log in $(SYNTH_UNIT_DIR)/synth.log"
+	@SYN_TOP=$(SYNTH_UNIT) SYN_SOURCES="$(VERILOG_FILES)" SYN_INCLUDES="$(VERILOG_INCLUDE_DIRS)" \
+	  SYN_PARAMS="$(SYNTH_UNIT_PARAMS)" SYN_LIBS="$(EUF_WC_CELL_LIBS)" \
+	  SYN_MACRO_LIBS="$(ADDITIONAL_LIBS)" SYN_TECH_LEF="$(EUF_TECH_LEF)" SYN_SDC="$(SDC_FILE)" \
+	  SYN_DONT_USE="$(EUF_DONT_USE)" SYN_THREADS=$(SYNTH_THREADS) SYN_OUT=$(SYNTH_UNIT_DIR) \
+	  $(SYNTH) > $(SYNTH_UNIT_DIR)/synth.log 2>&1 \
+	  || { tail -n 20 $(SYNTH_UNIT_DIR)/synth.log; exit 1; }
+	@$(SYNTH_SUMMARY) $(SYNTH_UNIT_DIR) > $(SYNTH_UNIT_DIR)/summary.txt \
+	  || { cat $(SYNTH_UNIT_DIR)/summary.txt; exit 1; }
+	@cat $(SYNTH_UNIT_DIR)/summary.txt
 
 # LAYOUT SYNTHESIS
 # The 2x2 array for the layout flow, by the same script, settings and constraints as make synth,
