@@ -574,14 +574,14 @@ sum first holds the tail flit. In that one cycle:
 * the kept cell's sum leaves for the accumulators with its entry and block (``pd_done``,
   ``pd_keep``).
 
-The accumulator write lands one cycle later, because the sum is registered with its entry first
-to keep the entry decode and the read select off the late tap inputs. A release in that cycle
-adds the registered sum through a bypass, so the first release that can include the cell has
-both its mask bit and its power. Before the judgement a release of the cell's block kills the
-cell wherever it is (in assembly, at the write stage or in any stage of the tail pipeline), and
-in the judgement cycle itself the release clears ``pd_keep``. A killed cell is neither filled
-nor added and counts LATE_CELL. Counting from the tail at the local output (``obs_tail``) in
-cycle T:
+The accumulator write lands one cycle later, because the sum is registered with its entry first to
+keep the entry decode off the late tap inputs. A release reads its accumulator in the cycle after
+the release (section Decision), by which time that write has landed, so the first release that can
+include the cell has both its mask bit and its power. Before the judgement a release of the cell's
+block kills the cell wherever it is (in assembly, at the write stage or in any stage of the tail
+pipeline), and in the judgement cycle itself the release clears ``pd_keep``. A killed cell is
+neither filled nor added and counts LATE_CELL. Counting from the tail at the local output
+(``obs_tail``) in cycle T:
 
 ======  ==============================================  ======================================
 Cycle   Ejector                                         Power detector
@@ -592,7 +592,8 @@ T + 2   tail pipeline stage 1                           pair sums registered, ha
 T + 3   tail pipeline stage 2                           half sums registered, cell sum add
 T + 4   judgement: fill bit, event, ``pd_done``         cell sum holds the tail, sum and entry
                                                         registered
-T + 5   earliest release that includes the cell         accumulator write, release bypass
+T + 5   earliest release that includes the cell         accumulator write
+T + 6                                                   accumulator read of a release in T + 5
 ======  ==============================================  ======================================
 
 The tail pipeline runs with detect set or clear, so a block that its last cell completes is
@@ -610,11 +611,13 @@ so the last addition to an entry lands no later than the release of its last blo
 ejector allocates the entry again only after that release.
 
 The addition is registered with its entry in one-hot form, and every accumulator has its own
-adder, so no sum fans out to the other entries and each enable is one register bit. The upper
-13 bits of each sum are formed for both carries of the lower 13. The clear is registered as
-well and acts in the cycle after the allocation, to keep the ejector's room check off the
-26-bit enables. In that cycle an addition to the entry writes its sum alone and a release reads
-the entry as zero, so every sum and every decision is the one that an immediate clear gives.
+adder, so each enable is one register bit. The cell sum is registered in one copy per round
+index, loaded only for an addition to that index, and each copy feeds only the 32 / P adders of
+its own index, which keeps the fan-out of the sum low. The upper 13 bits of each sum are formed
+for both carries of the lower 13. The clear is registered as well and acts in the cycle after
+the allocation, to keep the ejector's room check off the 26-bit enables. In that cycle an
+addition to the entry writes its sum alone, so every sum is the one that an immediate clear
+gives.
 
 Channel table
 ~~~~~~~~~~~~~
@@ -642,19 +645,29 @@ The decision of a block takes ``EUF_DEC_DELAY`` (2) cycles from its release in c
 ======  ===========================================================================
 Cycle   Work
 ======  ===========================================================================
-R       table read of the block's entry, and registers take the written bit, the
-        popcount n of the mask and the block power divided by 64 (accumulator plus
-        a pending addition)
-R + 1   entry or default, thr x n, compare with the power, force
+R       table read of the block's entry, and registers take the block's accumulator
+        in one-hot form, the table index and the popcount n of the mask
+R + 1   accumulator and written bit read, entry or default, thr x n, compare with
+        the power, force
 R + 2   flag and gain registered and sent to the sequencer, DETECTED or FORCED pulse
 ======  ===========================================================================
 
-Pw >= thr x n x 64 holds exactly when the power divided by 64 and rounded down reaches thr x n,
-so the comparison drops the six low bits of the power. The sequencer's block queue holds a
-decided bit, the flag and the gain per block. Decisions arrive in release order, so each fills
-the oldest queued block without one. A decision is in the queue from cycle R + 3, and the
-block's first flit reaches the sequencer's FIFO in R + 3 at the earliest, so the decision never
-holds a header back.
+The accumulator is read in R + 1 and not in R, so the read has no adder in front of it. In
+R + 1 every addition of a cell judged up to R - 1 has landed, and a cell of the block judged in
+R is not kept (section Judgement of a cell), so the read gives exactly the power of the cells in
+the block's mask. A clear from an allocation in R - 1 has acted by then, and one from an
+allocation in R acts after the read. The select compares the whole block index, so a release
+of a block at or past 32 / P, which the ejector never makes, selects no accumulator and reads a
+power of zero. The written bit is also read in R + 1, from the registered table index. It
+cannot change in R, because the release holds the table port in that cycle.
+
+Pw >= thr x n x 64 holds exactly when the power divided by 64 and rounded down reaches thr x n, so
+the comparison drops the six low bits of the power. The written bit gates the result of the
+comparison, not the threshold, so that it stays off the product. The sequencer's block queue holds a
+decided bit, the flag and the gain per block. Decisions arrive in release order, so each fills the
+oldest queued block without one. A decision is in the queue from cycle R + 3, and the block's first
+flit reaches the sequencer's FIFO in R + 3 at the earliest, so the decision never holds a header
+back.
 
 Requantizer
 ~~~~~~~~~~~
@@ -668,11 +681,12 @@ data beat. The header carries the flag, the rq bit and fmt 1. rq is kept only fo
 Stage               Work
 ==================  ============================================================================
 multiply            32 products of a signed 8-bit component and the unsigned 16-bit gain, 24
-                    bits each, with the rounding bias (2^11 for a positive product, 2^11 - 1
+                    bits each, with the rounding bias (2^11 for a positive component, 2^11 - 1
                     for a negative one) as a ninth row of a carry-save tree. The 12 fraction
                     bits of the sum and carry vectors are added here, and their integer bits
                     and the fraction carry are registered only on rq beats. Any other beat is
-                    registered unchanged beside them.
+                    registered unchanged beside them. A zero gain gives a zero product, which
+                    either bias rounds to zero, so the bias needs no test of the gain.
 round and clamp     add the integer bits and the fraction carry, which gives the biased product
                     shifted right by 12 arithmetically, clamp to -7 to +7, pack component k
                     into nibble k, and count the clipped components. The packed beat, the
