@@ -493,10 +493,36 @@ module euf_rfi #(
   wire force_flag = written & ram_rdata[`EUF_RT_FORCE_BIT];
   wire [GAIN_W-1:0] gain = written ? ram_rdata[`EUF_RT_GAIN_LSB+:GAIN_W] :
       DEFAULT[`EUF_RT_GAIN_LSB+:GAIN_W];
-  wire [THR_W+COUNT_W-1:0] limit = thr * d1_count_reg;
+
+  // COMPARE
+  // The power less thr x n is summed in carry-save form, one negated row thr << k for every bit
+  // k of n, and only its sign is propagated, because a multiplier and a comparator in series
+  // left this stage at the limit of the clock in the array. Each negated row lacks a one, and
+  // the carry vector starts with the count of rows to supply them.
+  localparam CMP_W = ACC_W - SHIFT + 1;  // the power in threshold units and a sign
+  localparam integer ROW_ONES_I = COUNT_W;
+  localparam [CMP_W-1:0] ROW_ONES = ROW_ONES_I[CMP_W-1:0];
+
+  wire [CMP_W-1:0] cmp_sum  [0:COUNT_W];
+  wire [CMP_W-1:0] cmp_carry[0:COUNT_W];
+  assign cmp_sum[0]   = {1'b0, block_units};
+  assign cmp_carry[0] = ROW_ONES;
+
+  genvar k;
+  generate
+    for (k = 0; k < COUNT_W; k = k + 1) begin : g_cmp
+      wire [THR_W-1:0] part = thr & {THR_W{d1_count_reg[k]}};
+      wire [CMP_W-1:0] row = ~({{(CMP_W - THR_W) {1'b0}}, part} << k);
+
+      assign cmp_sum[k+1] = cmp_sum[k] ^ cmp_carry[k] ^ row;
+      assign cmp_carry[k+1] = ((cmp_sum[k] & cmp_carry[k]) | (cmp_sum[k] & row) |
+          (cmp_carry[k] & row)) << 1;
+    end
+  endgenerate
+
+  wire [CMP_W-1:0] difference = cmp_sum[COUNT_W] + cmp_carry[COUNT_W];
   wire detected = d1_detect_reg & written & (thr != {THR_W{1'b0}}) &
-      (d1_count_reg != {COUNT_W{1'b0}}) &
-      ({{(THR_W + COUNT_W) {1'b0}}, block_units} >= {{(ACC_W - SHIFT) {1'b0}}, limit});
+      (d1_count_reg != {COUNT_W{1'b0}}) & ~difference[CMP_W-1];
 
   reg dec_valid_reg;
   reg dec_flag_reg;
