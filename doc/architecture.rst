@@ -665,10 +665,10 @@ Pw >= thr x n x 64 holds exactly when the power divided by 64 and rounded down r
 the comparison drops the six low bits of the power. The power less thr x n is summed in carry-save
 form, one negated row of thr << k for every bit k of n, and only its sign is propagated, so no
 multiplier and comparator stand in series. The written bit gates the result of the comparison, not
-the threshold, so that it stays off the product. The sequencer's block queue holds a decided bit,
-the flag and the gain per block. Decisions arrive in release order, so each fills the oldest queued
-block without one. A decision is in the queue from cycle R + 3, and the block's first flit reaches
-the sequencer's FIFO in R + 3 at the earliest, so the decision never holds a header back.
+the threshold, so that it stays off the carry-save rows. The sequencer's block queue holds a decided
+bit, the flag and the gain per block. Decisions arrive in release order, so each fills the oldest
+queued block without one. A decision is in the queue from cycle R + 3, and the block's first flit
+reaches the sequencer's FIFO in R + 3 at the earliest, so the decision never holds a header back.
 
 Requantizer
 ~~~~~~~~~~~

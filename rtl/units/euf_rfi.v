@@ -487,7 +487,7 @@ module euf_rfi #(
   end
 
   // Pw >= thr x n x 64 holds exactly when Pw / 64, rounded down, reaches thr x n. The written
-  // bit gates the result rather than the RAM data, to keep it off the product.
+  // bit gates the result rather than the RAM data, to keep it off the compare rows.
   wire [ACC_W-SHIFT-1:0] block_units = block_power[ACC_W-1:SHIFT];
   wire [THR_W-1:0] thr = ram_rdata[`EUF_RT_THR_LSB+:THR_W];
   wire force_flag = written & ram_rdata[`EUF_RT_FORCE_BIT];
