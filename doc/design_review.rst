@@ -462,8 +462,12 @@ five faults below. The status of each test is in the test plan of the Verificati
      - high
      - The ejector judges a cell when its sum reaches the accumulators, EUF_PD_DEPTH
        cycles after its tail's write stage. Its fill bit, mask bit and LATE_CELL
-       judgement take effect in that cycle, and a release one cycle later sees the
-       addition through a bypass, so completion, mask and power cover the same cells.
+       judgement take effect in that cycle, and the detector reads a released block's
+       power in the cycle after the release, when every earlier addition has landed, so
+       completion, mask and power cover the same cells. (The first build read it in the
+       release cycle through a bypass of the pending addition, which missed the clock
+       and could take the addition of another block with the same low index bits,
+       rfi_past_block.)
      - top_rfi_last_cell (a full-scale tone at every source with thr exactly at the
        block's power, and one only in the source whose cell is last in the round with
        thr at the block's power: both flagged, that cell last in at least one block, no

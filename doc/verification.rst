@@ -719,6 +719,11 @@ rfi_random_b             releases after the last cell or by the drain bound insi
                          block's power, and table traffic throughout
 rfi_random_idle_x,       as rfi_random with unknown values on every field of an idle   passes
 rfi_random_idle_x_p4     tap, release or request
+rfi_past_block           at P = 16, releases of blocks at and past the accumulator     passes
+                         blocks of their round while an addition to another block
+                         with the same low index bits is pending: such a block reads
+                         zero power (failed on the detector before its release read
+                         moved to the cycle after the release)
 =======================  ============================================================  ========
 
 The requantizer bench (``dv/tb/requant``) runs ``euf_requant`` alone. Its expected beats come
