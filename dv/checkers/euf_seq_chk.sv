@@ -41,7 +41,15 @@ module euf_seq_chk #(
     input logic                      emt_hdr,
     input logic [               2:0] emt_time,
     input logic [               3:0] emt_src,
-    input logic                      emt_half
+    input logic                      emt_half,
+    input logic                      beat_valid,
+    input logic                      beat_load,
+    input logic [          EG_W-1:0] beat_data,
+    input logic                      beat_last,
+    input logic                      beat_rq,
+    input logic                      beat_zero,
+    input logic [`EUF_RT_GAIN_W-1:0] beat_gain,
+    input logic [               1:0] skid_valid
 );
 
   // CHECKS LIVE
@@ -226,7 +234,7 @@ module euf_seq_chk #(
   ))));
 
   // RELEASE TO HEADER
-  // An 8+8 block, rq or not, released into an empty sequencer has its header in the beat register
+  // An 8+8 block, rq or not, released into an empty sequencer has its header at the skid output
   // exactly four cycles later when its first read is granted at once. The requantizer's two
   // stages make it six at the egress port. A 4+4 header waits for more flits.
   wire seq_empty = (queued == 0) && (data_count == 0) && !r1_valid_reg && !eg_valid;
@@ -236,11 +244,76 @@ module euf_seq_chk #(
       (rel_valid && rel_ready && rel_fmt == `EUF_FMT_8B && seq_empty) ##1 (rd_ready || !rd_valid) |=>
       !eg_valid ##1 !eg_valid ##1 (eg_valid && beat_in_block == 0));
 
-  // CELL FREE
-  // The cells go back one cycle after the last beat entered the beat register.
-  a_free_with_last :
+  // SKID BUFFER
+  // Every beat that the emitter loads leaves at the port side in the same order, once, and the
+  // buffer holds at most two. The emitter's load depends only on the buffer's own state, and it
+  // is refused only when both entries are full.
+  localparam int SkidDepth = 2;
+  localparam int SkidW = EG_W + 3 + `EUF_RT_GAIN_W;
+
+  logic [SkidW-1:0] skid_model[$];
+  logic [SkidW-1:0] skid_head;
+  int               skid_count;
+
+  always_comb begin
+    skid_count = skid_model.size();
+    skid_head  = (skid_count > 0) ? skid_model[0] : '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      skid_model.delete();
+    end else begin
+      if (eg_valid && eg_ready && skid_model.size() > 0) void'(skid_model.pop_front());
+      if (beat_load) skid_model.push_back({beat_data, beat_last, beat_rq, beat_zero, beat_gain});
+    end
+  end
+
+  a_skid_valid :
   assert property (@(posedge clk) disable iff (chk_off)
-      free_valid |-> (eg_valid && eg_last && int'(free_cells) == block_srcs));
+      (eg_valid == (skid_count > 0)) && (skid_count <= SkidDepth)
+      && (int'(skid_valid[0]) + int'(skid_valid[1]) == skid_count));
+
+  a_skid_order :
+  assert property (@(posedge clk) disable iff (chk_off)
+      eg_valid |-> ({eg_data, eg_last, eg_rq, eg_zero, eg_gain} == skid_head));
+
+  a_skid_room :
+  assert property (@(posedge clk) disable iff (chk_off)
+      beat_valid |-> (beat_load == (skid_count < SkidDepth)));
+
+  a_skid_drain :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (skid_count == SkidDepth && eg_ready) |=> (skid_count < SkidDepth));
+
+  // CELL FREE
+  // The cells go back one cycle after the last beat entered the skid buffer, so before that beat
+  // leaves, or in the cycle it leaves. Their count is the source count of the block's header.
+  int free_model[$];
+  int free_pending;
+  int free_oldest;
+
+  always_comb begin
+    free_pending = free_model.size() + int'(free_valid);
+    free_oldest  = (free_model.size() > 0) ? free_model[0] : int'(free_cells);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_model.delete();
+    end else begin
+      if (free_valid) free_model.push_back(int'(free_cells));
+      if (eg_valid && eg_ready && eg_last && free_model.size() + int'(free_valid) > 0)
+        void'(free_model.pop_front());
+    end
+  end
+
+  a_free_with_last :
+  assert property (@(posedge clk) disable iff (chk_off) free_valid |-> $past(beat_load && beat_last));
+
+  a_free_before_last :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (eg_valid && eg_ready && eg_last) |-> ((free_pending > 0) && (free_oldest == block_srcs)));
 
 endmodule
 
@@ -284,5 +357,13 @@ bind euf_seq euf_seq_chk #(
     .emt_hdr(emt_hdr_reg),
     .emt_time(emt_time_reg),
     .emt_src(emt_src_reg),
-    .emt_half(emt_half_reg)
+    .emt_half(emt_half_reg),
+    .beat_valid(beat_valid),
+    .beat_load(beat_load),
+    .beat_data(beat_data),
+    .beat_last(beat_last),
+    .beat_rq(beat_rq),
+    .beat_zero(beat_zero),
+    .beat_gain(beat_gain),
+    .skid_valid(skid_valid_reg)
 );

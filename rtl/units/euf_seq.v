@@ -218,12 +218,12 @@ module euf_seq #(
   reg  [         3:0] emt_src_reg;
   reg                 emt_half_reg;
   reg  [  BEAT_W-1:0] hold_reg                                                   [0:MAX_SRCS-1];
-  reg                 eg_valid_reg;
-  reg                 eg_last_reg;
-  reg  [    EG_W-1:0] eg_data_reg;
-  reg                 eg_rq_reg;
-  reg                 eg_zero_reg;
-  reg  [  GAIN_W-1:0] eg_gain_reg;
+  reg  [    EG_W-1:0] skid_data_reg                                              [         0:1];
+  reg  [  GAIN_W-1:0] skid_gain_reg                                              [         0:1];
+  reg  [         1:0] skid_last_reg;
+  reg  [         1:0] skid_rq_reg;
+  reg  [         1:0] skid_zero_reg;
+  reg  [         1:0] skid_valid_reg;
   reg                 free_valid_reg;
   reg  [         4:0] free_cells_reg;
 
@@ -303,8 +303,8 @@ module euf_seq #(
       (emt_odd_time | data_rd_valid);
   wire whole_flit = emt_fmt4 | emt_rq | emt_half_reg;
   wire beat_last = ~emt_hdr_reg & emt_time_last & emt_src_last & whole_flit;
-  wire eg_room = ~eg_valid_reg | eg_ready;
-  wire beat_load = beat_valid & eg_room;
+  wire skid_room;
+  wire beat_load = beat_valid & skid_room;
   wire data_beat_load = beat_load & ~emt_hdr_reg;
   wire block_done = beat_load & beat_last;
 
@@ -360,25 +360,19 @@ module euf_seq #(
     end
   end
 
-  // BEAT REGISTER
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      eg_valid_reg <= 1'b0;
-      eg_last_reg  <= 1'b0;
-      eg_rq_reg    <= 1'b0;
-      eg_zero_reg  <= 1'b0;
-    end else if (beat_load) begin
-      eg_valid_reg <= 1'b1;
-      eg_last_reg  <= beat_last;
-      eg_rq_reg    <= ~emt_hdr_reg & emt_rq;
-      eg_zero_reg  <= ~emt_hdr_reg & desc_flag_reg[emt_slot] & desc_zero_reg[emt_slot];
-    end else if (eg_ready) begin
-      eg_valid_reg <= 1'b0;
-    end
-  end
+  // SKID BUFFER
+  // The port's ready reaches this unit through the requantizer and arrives late, so the beats
+  // go into two entries that are written from registered state alone. The emitter sees only
+  // whether an entry is free, and the ready moves the read side, which keeps one beat per cycle
+  // while the ready stays high.
+  localparam SKID_DEPTH = 2;
 
-  // The port's ready arrives late, through the requantizer, so the room alone enables the egress
-  // register and the beat's valid only selects between the new beat and the held one.
+  reg skid_wr_reg;  // entry of the next beat
+  reg skid_rd_reg;  // entry at the output
+
+  assign skid_room = ~(&skid_valid_reg);
+  wire skid_pop = eg_valid & eg_ready;
+
   reg [EG_W-1:0] beat_data;
   always @* begin
     if (emt_hdr_reg) begin
@@ -390,18 +384,55 @@ module euf_seq #(
     end
   end
 
-  wire [  EG_W-1:0] eg_data_next = beat_valid ? beat_data : eg_data_reg;
-  wire [GAIN_W-1:0] eg_gain_next = beat_valid ? desc_gain_reg[emt_slot] : eg_gain_reg;
+  wire beat_rq = ~emt_hdr_reg & emt_rq;
+  wire beat_zero = ~emt_hdr_reg & desc_flag_reg[emt_slot] & desc_zero_reg[emt_slot];
+  wire [GAIN_W-1:0] beat_gain = desc_gain_reg[emt_slot];
+
+  // The entry to be written is always free while there is room, so it is enabled by the room
+  // alone and the beat's valid selects between the new beat and the held one.
+  genvar entry;
+  generate
+    for (entry = 0; entry < SKID_DEPTH; entry = entry + 1) begin : g_skid
+      wire entry_write = skid_room & (skid_wr_reg == entry);
+
+      always @(posedge clk) begin
+        if (entry_write) begin
+          skid_data_reg[entry] <= beat_valid ? beat_data : skid_data_reg[entry];
+          skid_gain_reg[entry] <= beat_valid ? beat_gain : skid_gain_reg[entry];
+          skid_last_reg[entry] <= beat_valid ? beat_last : skid_last_reg[entry];
+          skid_rq_reg[entry]   <= beat_valid ? beat_rq : skid_rq_reg[entry];
+          skid_zero_reg[entry] <= beat_valid ? beat_zero : skid_zero_reg[entry];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          skid_valid_reg[entry] <= 1'b0;
+        end else if (beat_load && (skid_wr_reg == entry)) begin
+          skid_valid_reg[entry] <= 1'b1;
+        end else if (skid_pop && (skid_rd_reg == entry)) begin
+          skid_valid_reg[entry] <= 1'b0;
+        end
+      end
+    end
+  endgenerate
 
   always @(posedge clk) begin
-    if (eg_room) begin
-      eg_data_reg <= eg_data_next;
-      eg_gain_reg <= eg_gain_next;
+    if (!rst_n) begin
+      skid_wr_reg <= 1'b0;
+      skid_rd_reg <= 1'b0;
+    end else begin
+      if (beat_load) begin
+        skid_wr_reg <= ~skid_wr_reg;
+      end
+      if (skid_pop) begin
+        skid_rd_reg <= ~skid_rd_reg;
+      end
     end
   end
 
   // CELL FREE
-  // The block's cells go back to the ring once its last beat is in the beat register.
+  // The block's cells go back to the ring once its last beat is in the skid buffer.
   always @(posedge clk) begin
     if (!rst_n) begin
       free_valid_reg <= 1'b0;
@@ -414,12 +445,12 @@ module euf_seq #(
 
   assign free_valid = free_valid_reg;
   assign free_cells = free_cells_reg;
-  assign eg_valid = eg_valid_reg;
-  assign eg_last = eg_last_reg;
-  assign eg_data = eg_data_reg;
-  assign eg_rq = eg_rq_reg;
-  assign eg_zero = eg_zero_reg;
-  assign eg_gain = eg_gain_reg;
+  assign eg_valid = skid_valid_reg[skid_rd_reg];
+  assign eg_last = skid_last_reg[skid_rd_reg];
+  assign eg_data = skid_data_reg[skid_rd_reg];
+  assign eg_rq = skid_rq_reg[skid_rd_reg];
+  assign eg_zero = skid_zero_reg[skid_rd_reg];
+  assign eg_gain = skid_gain_reg[skid_rd_reg];
 
   // OBSERVATION
   // The flit FIFO is seen at its write data and its head entry.
@@ -439,12 +470,12 @@ module euf_seq #(
   end
 
   // verilator lint_off UNUSEDSIGNAL
-  wire [EG_W+MAX_SRCS*BEAT_W+DESC_DEPTH*(`EUF_TS_W+`EUF_CHAN_W+P)+2*FLIT_W-1:0] obs_wide = {
-    eg_data_reg, obs_hold, obs_desc, r1_data, data_rd_data
+  wire [2*EG_W+MAX_SRCS*BEAT_W+DESC_DEPTH*(`EUF_TS_W+`EUF_CHAN_W+P)+2*FLIT_W-1:0] obs_wide = {
+    skid_data_reg[1], skid_data_reg[0], obs_hold, obs_desc, r1_data, data_rd_data
   };
   // verilator lint_on UNUSEDSIGNAL
 
-  assign busy = emt_has | (data_count != {DCNT_W{1'b0}}) | r1_valid_reg | eg_valid_reg |
+  assign busy = emt_has | (data_count != {DCNT_W{1'b0}}) | r1_valid_reg | (|skid_valid_reg) |
       free_valid_reg;
 
 endmodule
