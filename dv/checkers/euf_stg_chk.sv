@@ -84,7 +84,13 @@ module euf_stg_chk #(
     input logic [          SLOTS-1:0] rel_sel,
     input logic [          SLOTS-1:0] v_sel,
     input logic [          SLOTS-1:0] start_sel,
-    input logic [          SLOTS-1:0] scrub_sel
+    input logic [          SLOTS-1:0] scrub_sel,
+    input logic                       v_start,
+    input logic [         SLOT_W-1:0] view_slot,
+    input logic                       view_start,
+    input logic                       scrub_start,
+    input logic                       scrub_keep,
+    input logic [                1:0] scrub_state
 );
 
   // CHECKS LIVE
@@ -316,6 +322,26 @@ module euf_stg_chk #(
     $error("a_select");
   end
 
+  // Start terms registered one edge ahead
+  // A start and a scrub free that meets a round start take the slot of the start from the
+  // pointer of the cycle before, registered beside the view and the scrubber's age stage.
+  a_start_slot_match :
+  assert property (@(posedge clk) disable iff (chk_off)
+      start_hit |-> (v_start == (rnd_slot == v_slot)) && (view_start == (rnd_slot == view_slot)))
+  else begin
+    errors++;
+    $error("a_start_slot_match");
+  end
+
+  a_scrub_start_match :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (rnd_start && scrub_keep && (scrub_state == SL_FILL || scrub_state == SL_CLOSED))
+      |-> (scrub_start == (rnd_slot == scrub_slot)))
+  else begin
+    errors++;
+    $error("a_scrub_start_match");
+  end
+
   a_start_ready_busy :
   assert property (@(posedge clk) disable iff (chk_off) start_ready |-> busy)
   else begin
@@ -539,5 +565,11 @@ bind euf_stg euf_stg_chk #(
     .rel_sel        (u_slots.rel_sel_reg),
     .v_sel          (u_slots.v_sel_reg),
     .start_sel      (u_slots.start_sel_reg),
-    .scrub_sel      (u_slots.scrub_sel_reg)
+    .scrub_sel      (u_slots.scrub_sel_reg),
+    .v_start        (u_slots.v_start_reg),
+    .view_slot      (u_slots.view_slot),
+    .view_start     (u_slots.view_start),
+    .scrub_start    (u_slots.scrub_start),
+    .scrub_keep     (u_slots.scrub_age_keep_reg),
+    .scrub_state    (u_slots.scrub_age_state_reg)
 );

@@ -225,7 +225,9 @@ module euf_stg #(
   // WRITER SLOT VIEW
   // The slot table keeps a registered view of the slot of the announced group (v_*), which the
   // first cell decides from.
-  wire [SLOT_W-1:0] v_slot;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [SLOT_W-1:0] v_slot;  // for the checker and the bench, since a start takes v_start
+  // verilator lint_on UNUSEDSIGNAL
   wire [1:0] v_state;
   wire [MAP_W-1:0] v_map;
   wire v_map_ok;
@@ -233,6 +235,7 @@ module euf_stg #(
   wire v_older;  // against the pointer of the cycle before, for the checker
   // verilator lint_on UNUSEDSIGNAL
   wire v_older_now;
+  wire v_start;
   reg v_live_reg;  // announced, first cell not yet taken
   reg v_void_reg;  // the announced group was judged before a flush
 
@@ -253,7 +256,7 @@ module euf_stg #(
 
   // The slot a round starts on this cycle counts as releasing, so a group arriving into it
   // takes the refill path and finds read 0 not yet made.
-  wire w_start = start_hit && (start_slot == v_slot);
+  wire w_start = start_hit && v_start;
   wire [1:0] w_state = w_start ? SL_RELEASE : v_state;
   wire w_held = (w_state == SL_FILL) || (w_state == SL_CLOSED);
   // The age is taken against the pointer in force in this cycle. The slot table registers it
@@ -401,6 +404,7 @@ module euf_stg #(
       .v_map_ok      (v_map_ok),
       .v_older       (v_older),
       .v_older_now   (v_older_now),
+      .v_start       (v_start),
       .scrub_free    (scrub_free),
       .rq_release    (rq_release),
       .rq_hit        (rq_hit),

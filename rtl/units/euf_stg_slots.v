@@ -69,6 +69,7 @@ module euf_stg_slots #(
     output wire                                        v_map_ok,
     output wire                                        v_older,
     output wire                                        v_older_now,
+    output wire                                        v_start,
     output wire                                        scrub_free,
     output wire                                        rq_release,
     output wire                                        rq_hit,
@@ -125,6 +126,7 @@ module euf_stg_slots #(
   // slot is looked up then, and its copy follows every later update of that slot, so the first
   // cell decides from flops. The copy is complete two cycles after the announcement and its
   // age one cycle later, taken against the pointer of the cycle before.
+  wire [SLOT_W-1:0] q_slot = ptr_group[SLOT_W-1:0];
   wire [TAG_W-1:0] ptr_tag_t4 = ptr_tag + 16'd4;
   wire [TAG_W-1:0] ptr_tag_t8 = ptr_tag + 16'd8;
   reg [SLOT_W-1:0] v_slot_reg;
@@ -136,6 +138,7 @@ module euf_stg_slots #(
   reg v_older_reg;
   reg v_older_load_reg;  // age against the pending START_TS, used after a load
   reg v_at_ptr_reg;  // the view's group is the pointer's, so a step passes it
+  reg v_start_reg;  // the view's slot is the slot at the pointer of the cycle before
   reg v_older_t4_reg;  // age against the next frame at T = 4, group 0
   reg v_older_t8_reg;  // age against the next frame at T = 8, group 0
   reg [1:0] ptr_t32_reg;  // pointer tag bits 3:2 at the last edge
@@ -176,6 +179,10 @@ module euf_stg_slots #(
   // slot that any other update changes between the read and the free is passed over until its
   // next visit. The free yields to any other late event in its cycle so that ev_late counts
   // each group. A stale first cell is always taken, so w_first stands for w_take below.
+  // A round starts on the slot that the pointer held in the cycle before, so the start term
+  // compares the age slot with the pointer's slot one edge ahead. The scrubber frees only an
+  // occupied slot, which keeps the staging clocked, so that edge was clocked wherever the term
+  // counts.
   wire [SLOTS-1:0] one_slot = {{(SLOTS - 1) {1'b0}}, 1'b1};
   wire [SLOTS-1:0] slot_changed = (w_take ? (one_slot << w_slot) : {SLOTS{1'b0}})
       | ((w_commit || w_abort) ? (one_slot << wr_slot) : {SLOTS{1'b0}})
@@ -191,6 +198,7 @@ module euf_stg_slots #(
   reg [1:0] scrub_age_state_reg;
   reg scrub_age_older_reg;
   reg scrub_age_keep_reg;
+  reg scrub_start_reg;  // the age slot is the slot at the pointer of the cycle before
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -214,10 +222,11 @@ module euf_stg_slots #(
     scrub_age_older_reg <= older(
         scrub_rd_tag_reg, scrub_rd_ghi_reg, scrub_rd_slot_reg, ptr_tag, ptr_group
     );
+    scrub_start_reg <= (scrub_rd_slot_reg == q_slot);
   end
 
   wire scrub_own = wr_act && (wr_slot == scrub_age_slot_reg);
-  wire scrub_start = rnd_start && (start_slot == scrub_age_slot_reg);
+  wire scrub_start = rnd_start && scrub_start_reg;
   wire scrub_hit = scrub_age_keep_reg && ((scrub_age_state_reg == SL_CLOSED)
       || ((scrub_age_state_reg == SL_FILL) && !scrub_own)) && scrub_age_older_reg && !scrub_start;
   wire scrub_block = ing_wr_late || (w_first && w_stale)
@@ -253,7 +262,6 @@ module euf_stg_slots #(
   // the order of the slot update (flush, release end, scrub, start, take, abort, close).
   // The tag of every slot is compared with the pointer's once (ptr_tag_eq), for the slot at
   // the pointer here and for the barrier bits below.
-  wire [SLOT_W-1:0] q_slot = ptr_group[SLOT_W-1:0];
   wire [GHI_W-1:0] q_ghi = ptr_group[GROUP_W-1:SLOT_W];
   reg [SLOTS-1:0] ptr_tag_eq;
   reg [SLOTS-1:0] ptr_tag_match;
@@ -351,6 +359,7 @@ module euf_stg_slots #(
   reg look_end_reg;
   reg look_keep_reg;
   reg look_complete_reg;
+  reg look_start_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -374,6 +383,7 @@ module euf_stg_slots #(
       look_end_reg <= nx_end;
       look_keep_reg <= end_keep;
       look_complete_reg <= rd_complete;
+      look_start_reg <= (nx_slot == q_slot);
     end
   end
 
@@ -470,6 +480,7 @@ module euf_stg_slots #(
       : (look_take_reg || look_map_ok_reg);
 
   wire [SLOT_W-1:0] view_slot = look_valid_reg ? look_slot_reg : v_slot_reg;
+  wire view_start = look_valid_reg ? look_start_reg : v_start_reg;
   reg [1:0] view_state;
   reg [TAG_W-1:0] view_tag;
   reg [GHI_W-1:0] view_ghi;
@@ -513,7 +524,7 @@ module euf_stg_slots #(
     end
 
     // Start and scrub
-    if (do_start && (start_slot == view_slot)) begin
+    if (do_start && view_start) begin
       view_state = SL_RELEASE;
     end
     if (scrub_free && (scrub_age_slot_reg == view_slot)) begin
@@ -550,6 +561,7 @@ module euf_stg_slots #(
       v_older_reg <= 1'b0;
       v_older_load_reg <= 1'b0;
       v_at_ptr_reg <= 1'b0;
+      v_start_reg <= 1'b0;
       v_older_t4_reg <= 1'b0;
       v_older_t8_reg <= 1'b0;
       ptr_t32_reg <= 2'b00;
@@ -564,6 +576,7 @@ module euf_stg_slots #(
       v_older_reg <= older(v_tag_reg, v_ghi_reg, v_slot_reg, ptr_tag, ptr_group);
       v_older_load_reg <= older(v_tag_reg, v_ghi_reg, v_slot_reg, pend_tag, {GROUP_W{1'b0}});
       v_at_ptr_reg <= (v_tag_reg == ptr_tag) && ({v_ghi_reg, v_slot_reg} == ptr_group);
+      v_start_reg <= (view_slot == q_slot);
       v_older_t4_reg <= older(v_tag_reg, v_ghi_reg, v_slot_reg, ptr_tag_t4, {GROUP_W{1'b0}});
       v_older_t8_reg <= older(v_tag_reg, v_ghi_reg, v_slot_reg, ptr_tag_t8, {GROUP_W{1'b0}});
       ptr_t32_reg <= ptr_tag[3:2];
@@ -634,5 +647,6 @@ module euf_stg_slots #(
   assign v_map = v_map_reg;
   assign v_map_ok = v_map_ok_reg;
   assign v_older = v_older_reg;
+  assign v_start = v_start_reg;
 
 endmodule
