@@ -540,7 +540,7 @@ bind euf_stg euf_stg_chk #(
     .v_ghi          (u_slots.v_ghi_reg),
     .v_map          (v_map),
     .v_map_ok       (v_map_ok),
-    .v_older        (v_older),
+    .v_older        (u_slots.v_older_reg),
     .w_first        (w_first),
     .w_held         (w_held),
     .w_stale        (w_stale),

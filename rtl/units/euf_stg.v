@@ -231,9 +231,6 @@ module euf_stg #(
   wire [1:0] v_state;
   wire [MAP_W-1:0] v_map;
   wire v_map_ok;
-  // verilator lint_off UNUSEDSIGNAL
-  wire v_older;  // against the pointer of the cycle before, for the checker
-  // verilator lint_on UNUSEDSIGNAL
   wire v_older_now;
   wire v_start;
   reg v_live_reg;  // announced, first cell not yet taken
@@ -402,7 +399,6 @@ module euf_stg #(
       .v_state       (v_state),
       .v_map         (v_map),
       .v_map_ok      (v_map_ok),
-      .v_older       (v_older),
       .v_older_now   (v_older_now),
       .v_start       (v_start),
       .scrub_free    (scrub_free),

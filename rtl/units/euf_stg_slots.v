@@ -67,7 +67,6 @@ module euf_stg_slots #(
     output wire [                                 1:0] v_state,
     output wire [`EUF_GROUP_CELLS*`EUF_CELL_IDX_W-1:0] v_map,
     output wire                                        v_map_ok,
-    output wire                                        v_older,
     output wire                                        v_older_now,
     output wire                                        v_start,
     output wire                                        scrub_free,
@@ -646,7 +645,6 @@ module euf_stg_slots #(
   assign v_state = v_state_reg;
   assign v_map = v_map_reg;
   assign v_map_ok = v_map_ok_reg;
-  assign v_older = v_older_reg;
   assign v_start = v_start_reg;
 
 endmodule
