@@ -446,5 +446,6 @@ module tb_top;
   end
 
   `include "euf_top_tests.svh"
+  `include "euf_top_egress_tests.svh"
 
 endmodule
