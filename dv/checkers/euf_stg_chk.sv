@@ -307,9 +307,8 @@ module euf_stg_chk #(
   // One-hot selects of the slot update
   // The checker samples on the staging's own gated clock. The start select is written at every
   // edge from the pointer, which moves on while the clock is off, so it is compared where a
-  // start uses it. The first edge after the clock was off can meet a round start (the commit
-  // window clocks an idle staging once), and there the select names the slot of the last
-  // clocked edge. a_start_ready_busy shows that no start can use it then: start_ready comes
+  // start uses it. The first edge after the clock was off can meet a round start, and there
+  // the select names the slot of the last clocked edge. a_start_ready_busy shows that no start can use it then: start_ready comes
   // from the same edge as the select, and while it is set busy holds the clock on (the power
   // checker's a_stg_pending), so the edge before every start is clocked.
   a_select :

@@ -750,14 +750,13 @@ module euf_tile #(
   // unit in the cycle they arrive. A beat on the ingress stream lands in the input register on
   // the free clock and wakes the ingress from there.
   // The staging keeps its jump judgement current by itself, because it is busy in every cycle
-  // in which the judgement changes. The commit window still clocks it, which the judgement no
-  // longer needs.
+  // in which the judgement changes, so a commit window does not wake it.
   // The power detector follows the ejector's taps and releases rather than the egress
   // membership alone, because an ejector that drains after a commit still fills and releases
   // blocks. A table request wakes it through the power control, in the request's own cycle.
   wire ing_wake = ing_busy | cfg_activate;
   wire stg_wake = stg_busy | ing_wr_valid | ing_nx_valid | ing_wr_abort | ing_wr_late | ev_late
-      | ev_overflow | stg_rd_req | commit_win;
+      | ev_overflow | stg_rd_req;
   wire inj_wake = inj_busy | ev_cell_sent;
   wire ejc_wake = ejc_busy | to_ejc;
   wire seq_wake = seq_busy | rel_valid | dec_valid;
