@@ -1,12 +1,14 @@
 #!/bin/sh
 # Prove each mutant of waivers.tsv and known.tsv equivalent to the design with its equivalence
 # job in proof/, or the rows named as arguments instead. Prints one line per row: proved, or
-# failed when the job is missing, errs or finds a difference.
+# failed when the job is missing, errs or finds a difference. PROOF_JOBS sets the jobs of each
+# equivalence run. Without it a run started by make takes the slots of that make.
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 table=$here/mutants.tsv
-jobs=${PROOF_JOBS:-4}
+jobs=${PROOF_JOBS:-}
+times=${MUTANT_TIMES:-}
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
@@ -32,26 +34,20 @@ echo "$ids" | while read -r id; do
         (cd "$root" && tar -cf - rtl dv/mutants/proof) | (cd "$work/$id/$side" && tar -xf -)
     done
     # The row goes in as run.sh applies it, on the occurrence of its text nearest the drawn line.
-    if ! MUT_OLD="$old" MUT_NEW="$new" MUT_LINE="$line" python3 - "$work/$id/gate/$file" <<'PY'
-import os, sys
-path = sys.argv[1]
-old = os.environ["MUT_OLD"]
-drawn = int(os.environ["MUT_LINE"])
-lines = open(path).read().split("\n")
-hits = [i for i, text in enumerate(lines) if text.strip() == old]
-if not hits:
-    sys.exit(1)
-index = min(hits, key=lambda n: abs(n + 1 - drawn))
-lines[index] = lines[index].replace(old, os.environ["MUT_NEW"], 1)
-open(path, "w").write("\n".join(lines))
-PY
-    then
+    if [ "$(python3 "$here/apply.py" "$work/$id/gate/$file" "$old" "$new" "$line")" = "0" ]; then
         printf '%s\tfailed (line gone)\n' "$id"
         continue
     fi
     cp "$here/proof/$id.eqy" "$work/$id/job.eqy"
-    (cd "$work/$id" && eqy -j "$jobs" -f job.eqy > eqy.log 2>&1)
-    if [ $? -eq 0 ] && grep -q "DONE (PASS, rc=0)" "$work/$id/eqy.log"; then
+    started=$(date +%s.%N)
+    (cd "$work/$id" && eqy ${jobs:+-j "$jobs"} -f job.eqy > eqy.log 2>&1)
+    rc=$?
+    if [ -n "$times" ]; then
+        mkdir -p "$times"
+        printf 'proof\t%s\t%s\n' "$id" "$(echo "$started $(date +%s.%N)" | awk '{ printf "%.1f", $2 - $1 }')" \
+            > "$times/$id.proof.tsv"
+    fi
+    if [ $rc -eq 0 ] && grep -q "DONE (PASS, rc=0)" "$work/$id/eqy.log"; then
         printf '%s\tproved\n' "$id"
     else
         printf '%s\tfailed (see the equivalence log)\n' "$id"
