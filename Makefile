@@ -250,22 +250,43 @@ gates-sim: $(GATE_NETLIST)
 	@dv/scripts/gate_summary.sh $(GATES_DIR)/sim.log $(GATES_DIR)/sim.rc
 
 # MUTANTS
-# Each deliberate test bug runs on its own copy of the tree; MUTANT_JOBS rows run in parallel,
-# and the equivalence jobs of the proved rows run after them with as many jobs.
-MUTANT_IDS := $(shell grep -v '^\#' dv/mutants/mutants.tsv | tail -n +2 | cut -f1)
+# Each deliberate test bug runs on its own copy of the tree, and the equivalence jobs of the
+# proved rows run beside the rows. Every row and every job is a target of its own, so they take
+# the job slots of the make that runs them. In one make with make test they fill the slots
+# that the tests leave idle. A make without a job limit runs them in MUTANT_JOBS slots, and
+# MUTANT_JOBS given on the command line always sets the slots. The equivalence jobs start first,
+# because each takes longer than any row.
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_IDS := $(shell grep -v '^\#' $(MUTANT_TABLE) | tail -n +2 | cut -f1)
+MUTANT_PROOFS := $(shell tail -q -n +2 dv/mutants/waivers.tsv dv/mutants/known.tsv | cut -f1)
 MUTANT_JOBS ?= $(shell nproc)
+MUTANT_DIR := $(BUILD)/mutants
+mutant_slots = $(if $(or $(filter command line,$(origin MUTANT_JOBS)),$(if $(filter --jobserver-auth=%,$(MAKEFLAGS)),,yes)),-j$(MUTANT_JOBS))
 
+.PHONY: mutant-runs mutant-tests
 mutants:
-	@mkdir -p $(BUILD)/mutants
-	@printf 'id\tresult\ttest\n' > $(BUILD)/mutants/results.tsv
-	@echo $(MUTANT_IDS) | tr ' ' '\n' | xargs -P $(MUTANT_JOBS) -I{} sh -c \
-	  'MUTANT_IDS={} dv/mutants/run.sh | tail -n +2' >> $(BUILD)/mutants/results.tsv
-	@{ head -n 1 $(BUILD)/mutants/results.tsv; tail -n +2 $(BUILD)/mutants/results.tsv | sort; } \
-	  > $(BUILD)/mutants/sorted.tsv && mv $(BUILD)/mutants/sorted.tsv $(BUILD)/mutants/results.tsv
-	@cat $(BUILD)/mutants/results.tsv
-	@PROOF_JOBS=$(MUTANT_JOBS) dv/mutants/prove.sh > $(BUILD)/mutants/proofs.tsv
-	@cat $(BUILD)/mutants/proofs.tsv
-	@dv/mutants/summary.sh $(BUILD)/mutants/results.tsv $(BUILD)/mutants/proofs.tsv
+	@rm -rf $(MUTANT_DIR)
+	@mkdir -p $(MUTANT_DIR)/row $(MUTANT_DIR)/proof $(MUTANT_DIR)/times
+	@date +%s > $(MUTANT_DIR)/start
+	+@$(MAKE) --no-print-directory $(mutant_slots) mutant-runs
+	@dv/mutants/collect.sh $(MUTANT_DIR) "$(MUTANT_IDS)" "$(MUTANT_PROOFS)"
+	@cat $(MUTANT_DIR)/results.tsv $(MUTANT_DIR)/proofs.tsv
+	@dv/mutants/times.py $(MUTANT_DIR)
+	@dv/mutants/summary.sh $(MUTANT_DIR)/results.tsv $(MUTANT_DIR)/proofs.tsv
+
+mutant-runs: $(MUTANT_PROOFS:%=$(MUTANT_DIR)/proof/%.tsv) $(MUTANT_IDS:%=$(MUTANT_DIR)/row/%.tsv)
+
+$(MUTANT_DIR)/proof/%.tsv: FORCE
+	+@MUTANT_TIMES=$(MUTANT_DIR)/times dv/mutants/prove.sh $* | tail -n +2 > $@.part && mv $@.part $@
+
+$(MUTANT_DIR)/row/%.tsv: FORCE
+	+@MUTANT_IDS=$* MUTANT_TIMES=$(MUTANT_DIR)/times dv/mutants/run.sh | tail -n +2 > $@.part \
+	  && mv $@.part $@
+
+# Every test with its bench files and build, for dv/mutants/pick.py.
+mutant-tests:
+	@$(foreach t,$(TESTS),printf '%s\t%s\t%s\n' '$(t)' '$(BENCH_$(t))' \
+	  '$(if $(SIM_CACHED_$(t)),$(SIM_BUILD_OF_$(t)))';)
 
 # COVERAGE
 # Line and branch coverage of every test of the suite under Verilator, outside CI. Each bench
