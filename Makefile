@@ -263,7 +263,7 @@ MUTANT_JOBS ?= $(shell nproc)
 MUTANT_DIR := $(BUILD)/mutants
 mutant_slots = $(if $(or $(filter command line,$(origin MUTANT_JOBS)),$(if $(filter --jobserver-auth=%,$(MAKEFLAGS)),,yes)),-j$(MUTANT_JOBS))
 
-.PHONY: mutant-runs mutant-tests
+.PHONY: mutant-runs mutant-tests mutant-picks mutant-picks-write
 mutants:
 	@rm -rf $(MUTANT_DIR)
 	@mkdir -p $(MUTANT_DIR)/row $(MUTANT_DIR)/proof $(MUTANT_DIR)/times
@@ -282,6 +282,14 @@ $(MUTANT_DIR)/proof/%.tsv: FORCE
 $(MUTANT_DIR)/row/%.tsv: FORCE
 	+@MUTANT_IDS=$* MUTANT_TIMES=$(MUTANT_DIR)/times dv/mutants/run.sh | tail -n +2 > $@.part \
 	  && mv $@.part $@
+
+# The fastest killing test of each row, into dv/mutants/picks.tsv (MUTANT_PICK takes the rows and
+# options of pick.py). mutant-picks-write then sets the test column of the table from that file.
+mutant-picks:
+	@python3 dv/mutants/pick.py $(MUTANT_PICK)
+
+mutant-picks-write:
+	@python3 dv/mutants/pick.py --write
 
 # Every test with its bench files and build, for dv/mutants/pick.py.
 mutant-tests:
