@@ -1217,17 +1217,27 @@ Mutants
 -------
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` (deliberate test bugs) to its
-own copy of the tree and runs the row's test. A row whose text is gone from the RTL, or whose
+own copy of the tree and runs the row's test. The copy holds what a build needs (the make files,
+the tool settings, ``rtl``, ``dv`` and ``syn``). A row whose text is gone from the RTL, or whose
 mutant fails the project's lint of the 2x2 build (the same RTL files as the 4x4 build, linted in
 a fifth of the time), leaves the table with a note, and later draws with seed names
 of their own add rows. Every row must be killed, or survive and be proved equivalent by its job
-in ``dv/mutants/proof/``, which ``make mutants`` runs after the rows. At most two proved rows
+in ``dv/mutants/proof/``. At most two proved rows
 are waived in ``dv/mutants/waivers.tsv``, each with its reason, and the run fails when that file
 holds more. A proved row beyond those two is listed with its reason in
 ``dv/mutants/known.tsv``. It does not fail the run, and it is printed and kept in the known
 issues of the README as a miss of the waiver limit. A survivor without a passing proof fails
-the run wherever it is listed. ``MUTANT_JOBS`` sets how many rows and equivalence jobs run at
-once (every core by default), and ``MUTANT_LOGS`` keeps each row's make and test logs.
+the run wherever it is listed, and so does a row or a job that left no result.
+
+Every row and every equivalence job is a make target of its own, and the equivalence jobs hand
+their partitions to make as well, so the whole run shares the job slots of the make that starts
+it. Started in one make with the tests (``make -j8 -k lint test elab mutants``), the rows and
+jobs take the slots that the tests leave idle. A make without a job limit runs them in
+``MUTANT_JOBS`` slots (every core by default), and ``MUTANT_JOBS`` given on the command line
+always gives them slots of their own. The equivalence jobs start first, because each takes
+longer than any row. ``MUTANT_LOGS`` keeps each row's make and test logs. The run ends with its
+wall time and the job time of each step (copy, lint and test of the rows, by test, and each
+equivalence job).
 
 The table holds 52 rows. M15 (the ingress LATE event) left it with the staging fixes of
 release 1.0, because the first-beat judgement moved a cycle later and its line is gone; the
@@ -1252,7 +1262,7 @@ once, because its fault selects byte 2b-1 of the pair sum, which is out of range
 fails lint. We ran the other 13 rows one or two at a time with ``dv/mutants/run.sh``.
 
 ===  =================  ============================================  ================  ============================================
-Row  File               Fault                                         Test              Result
+Row  File               Fault                                         Test then         Result
 ===  =================  ============================================  ================  ============================================
 M54  ``euf_seq.v``      descriptor written without a release          ejc_a             killed (sequencer checker, decided bits)
 M55  ``euf_rfi.v``      decision inputs latched without a release     rfi_random_b      killed (model and checker, decision value)
@@ -1321,6 +1331,137 @@ because it passed a partition in which sby found a difference.
 
 Note that a row whose line moved is applied to the occurrence of its text nearest the drawn
 line.
+
+The test of each row
+~~~~~~~~~~~~~~~~~~~~
+
+Each row now runs against the fastest test that kills it. ``make mutant-picks``
+(``dv/mutants/pick.py``) applies a row to a copy of the tree and runs it against every test
+whose bench holds the mutated file, the unit benches first, in the order of their times on the
+design. Top-level tests are tried only when no unit bench test kills the row: ``smoke_2x2``,
+then the row's own test and any named in ``MUTANT_PICK``. A test counts as killing the row
+exactly as in ``make mutants`` (an assertion, a check or the cycle watchdog of the bench, with a
+built bench and no wall-clock time-out). Each run is recorded in ``dv/mutants/picks.tsv`` with
+the CPU time of the bench build and the run and the first failing line. A test still running six
+times longer than the best kill so far (plus 20 s) is stopped there, and is marked as a
+time-out, not a kill. ``make mutant-picks-write`` then sets the test column of ``mutants.tsv``
+and changes nothing else. A row keeps its test unless another killing test is faster by more
+than 1 s and by more than a quarter, because runs of one test beside other work differed by up
+to about 1 s. We did not try the five proved rows (M02, M56 to M59), which no test can kill, and
+they keep their tests. For M65 no unit bench test kills the row (the ejector bench ties the
+requantizer and detector inputs of its sequencer off), and of the top-level tests we tried
+``smoke_2x2`` and the 2x2 RFI tests ``top_rfi_regs_2x2``, ``top_rfi_model``,
+``top_rfi_zero_rq``, ``top_rfi_gain``, ``top_rfi_detect_2x2`` and ``top_rfi_numpy``. Four of
+them kill it, ``top_rfi_regs_2x2`` by its register check and the other three through the
+sequencer's tracking checker, and ``top_rfi_numpy`` was the fastest (its vectors take another
+0.8 s to make). The CPU times below come from those runs on two cores shared with other work, so
+they are good to about 1 s. 26 rows moved to a faster test, 15 of them from ``stg_a`` or
+``rtr_all_a`` to a directed case of the same bench.
+
+===  =======  ================  =====  =========================  =====  ============================
+Row  Unit     Test before       CPU s  Test now                   CPU s  Failing check
+===  =======  ================  =====  =========================  =====  ============================
+M01  stg      stg_a             5.1    stg_small                  3.5    check, tb_stg
+M02  rtr      rtr_all_a         -      rtr_all_a                  -      not tried, proved equivalent
+M03  top      smoke_2x2         2.1    smoke_2x2                  2.1    assertion, euf_csr_chk
+M04  mode     mode_a            1.5    mode_a                     1.5    check, tb_mode_env
+M06  top      smoke_2x2         2.1    smoke_2x2                  2.1    check, tb_smoke
+M07  rtr      rtr_all_a         2.5    rtr_all_a                  2.5    assertion, euf_rtr_chk
+M08  top      smoke_2x2         2.5    smoke_2x2                  2.5    check, tb_smoke
+M09  stg      stg_a             4.2    stg_hunt_header            0.5    check, tb_stg
+M11  stg      stg_a             6.3    stg_gap_jump               0.5    assertion, euf_stg_chk
+M12  mode     mode_a            0.9    mode_a                     0.9    check, tb_mode_env
+M17  rtr      rtr_all_a         5.2    rtr_la_nocredit            0.5    assertion, euf_common_chk
+M18  ejc      ejc_dec_early     2.3    ejc_dec_early              2.3    assertion, euf_seq_chk
+M21  ejc      ejc_a             2.2    ejc_a                      2.2    check, ejc_harness
+M22  ejc      ejc_a             3.4    ejc_b                      1.8    assertion, euf_ejc_chk
+M26  inj      inj_a             0.3    inj_a                      0.3    check, tb_inj
+M28  ejc      ejc_a             2.8    ejc_b                      1.6    check, ejc_harness
+M30  ejc      ejc_a             2.3    ejc_a                      2.3    assertion, euf_ejc_chk
+M31  stg      stg_a             7.9    stg_gap_flush_first_small  0.4    assertion, euf_stg_chk
+M32  rtr      rtr_all_a         3.4    rtr_la_swap                1.0    assertion, euf_rtr_chk
+M33  inj      inj_a             0.3    inj_a                      0.3    check, tb_inj
+M34  top      smoke_2x2         2.7    smoke_2x2                  2.7    check, tb_smoke
+M35  inj      inj_a             0.5    inj_a                      0.5    check, tb_inj
+M36  inj      inj_a             0.6    inj_a                      0.6    check, tb_inj
+M37  top      smoke_2x2         3.1    smoke_2x2                  3.1    check, tb_smoke
+M39  stg      stg_a             5.9    stg_small                  3.6    check, tb_stg
+M40  stg      stg_a             4.9    stg_take_next              0.4    check, tb_stg
+M41  stg      stg_a             5.5    stg_small                  2.7    assertion, euf_stg_chk
+M42  stg      stg_a             6.5    stg_gap_flush_first_small  0.4    assertion, euf_stg_chk
+M43  stg      stg_a             9.4    stg_gap_flush_first_small  0.4    assertion, euf_stg_chk
+M44  stg      stg_a             4.7    stg_gap_flush_first_small  0.5    assertion, euf_stg_chk
+M45  stg      stg_a             6.6    stg_gap_step_small         0.4    check, tb_stg
+M46  stg      stg_a             6.3    stg_gap_flush_first_small  0.6    assertion, euf_stg_chk
+M47  stg      stg_a             5.0    stg_small                  2.7    check, tb_stg
+M48  stg      stg_a             4.7    stg_a                      4.7    assertion, euf_stg_chk
+M49  rtr      rtr_all_a         5.5    rtr_la_local               0.5    check, tb_rtr
+M50  rtr      rtr_all_a         4.6    rtr_la_local               0.6    check, tb_rtr
+M51  stg      stg_a             3.2    stg_a                      3.2    check, tb_stg
+M52  rtr      rtr_all_a         2.2    rtr_la_local               0.9    bench watchdog
+M53  rtr      rtr_all_a         1.8    rtr_la_reset               0.6    assertion, euf_rtr_chk
+M54  ejc      ejc_a             4.8    ejc_a                      4.8    assertion, euf_seq_chk
+M55  rfi      rfi_random_b      1.3    rfi_random_b               1.3    check, rfi_model
+M56  rfi      rfi_random_b      -      rfi_random_b               -      not tried, proved equivalent
+M57  rfi      rfi_random_b      -      rfi_random_b               -      not tried, proved equivalent
+M58  rfi      rfi_random_b      -      rfi_random_b               -      not tried, proved equivalent
+M59  rfi      rfi_random_b      -      rfi_random_b               -      not tried, proved equivalent
+M60  requant  requant_a         1.2    requant_a                  1.2    assertion, euf_requant_chk
+M62  ejc      ejc_a             4.3    ejc_b                      1.8    check, ejc_harness
+M63  ejc      ejc_a             4.0    ejc_dec_early              2.0    check, ejc_harness
+M64  ejc      ejc_a             3.5    ejc_dec_early              1.9    assertion, euf_rfi_chk
+M65  top      top_rfi_regs_2x2  61.2   top_rfi_numpy              31.5   assertion, euf_seq_track_chk
+M66  ejc      ejc_a             6.8    ejc_b                      3.5    assertion, euf_seq_chk
+M67  rfi      rfi_random_b      1.0    rfi_random_b               1.0    check, rfi_model
+===  =======  ================  =====  =========================  =====  ============================
+
+
+Run time
+~~~~~~~~
+
+We ran ``make mutants MUTANT_JOBS=2`` under ``taskset -c 6,7`` on the tree before these changes
+(with step timers added to a copy of its scripts) and on the final tree. The two cores were
+shared with other work in both runs: a process of another tree pinned to core 7 during the rows
+of the first run, and a synthesis and a layout run pinned to both cores from the first run's
+second equivalence job on and through the whole second run. The figures are therefore upper
+bounds, and the equivalence jobs suffered most. The first run was stopped during its third
+equivalence job (M57), after 37 minutes, to free the cores. The second run had not finished when
+these notes were written (its first four rows were killed or, for M02, survived as before), so
+neither whole time is known. Job time is the wall time of a row or job while it held its slot.
+In the first run each equivalence job ran alone with two jobs of its own, in the second each
+took one slot, beside the next job.
+
+========================  ==================================  ==================================
+Step                      Before                              After
+========================  ==================================  ==================================
+Rows, wall                708 s, before the proofs            4 rows done after 46 minutes
+Rows, copies              3 s of job time                     0.4 to 0.7 s a row (4 rows)
+Rows, lint                1,023 s of job time                 19 to 31 s a row (4 rows)
+Rows, tests               344 s of job time                   3 to 9 s a row (4 rows)
+Equivalence job M02       298 s                               712 s, proved
+Equivalence job M56       636 s                               1,152 s, proved
+Equivalence job M57       stopped after 590 s                 1,814 s, proved
+Equivalence job M58       not run                             1,285 s, proved
+Equivalence job M59       not run                             over 240 s, not finished
+Whole run, wall           over 2,232 s, not finished          over 2,770 s, not finished
+========================  ==================================  ==================================
+
+The tests of the rows took 344 s of job time in the first run, of which ``stg_a`` took 151 s
+for 15 rows, ``rtr_all_a`` 50 s for 8, ``ejc_a`` 46 s for 9 and ``top_rfi_regs_2x2`` 43 s for
+M65 alone. In the runs of ``make mutant-picks`` the 47 rows that a test kills took 229 s of CPU
+for the build and run of their old tests and 107 s for their new ones (the table above). The
+lint of the 2x2 build is now the largest step of a row (11 to 15 s in the first rows of the
+first run), and the five equivalence jobs take most of the run. Neither was changed: the lint
+decides whether a mutant builds, and every equivalence job runs whole, as before. The
+simulator's build of a bench took under 3 s of CPU in each row, so we did not share its cache
+between the copies, which would risk a mutant running on a build of the unchanged RTL.
+
+On two cores the rows and jobs only fill each other's gaps, so the gain there is the faster
+tests. In CI the gain should be larger: with ``make -j"$(nproc)" -k lint test elab mutants`` the
+rows and the partitions of the equivalence jobs take the slots that the long top-level tests
+leave idle, rather than starting after the last test. We have not run that line. We checked
+that the mutants take no job limit of their own under a make with one, and that the
+equivalence runs of the run above joined the slots of its make.
 
 Coverage
 --------
