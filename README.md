@@ -108,7 +108,7 @@ same round boundary at every tile:
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make -j$(nproc) -k lint test elab && make mutants
+make -j$(nproc) -k lint test elab mutants
 ```
 
 | target | what it does |
