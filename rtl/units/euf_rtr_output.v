@@ -231,9 +231,6 @@ module euf_rtr_output #(
       la_valid_reg <= 1'b0;
       la_vn_reg <= 1'b0;
       la_vc_reg <= 1'b0;
-      la_head_reg <= 1'b0;
-      la_port_reg <= `EUF_PORT_L;
-      la_dest_reg <= {DEST_W{1'b0}};
     end else begin
       alloc_reg  <= (alloc_next | take_bypass[1:0]) & ~tail_crossed;
       xbar_reg   <= grant;
@@ -244,18 +241,26 @@ module euf_rtr_output #(
       la_took_vc_reg <= any_bypass & ~bypass_vn & bypass_head;
       la_valid_reg   <= any_take;
       if (any_grant) begin
-        la_vn_reg   <= grant_vn;
-        la_vc_reg   <= grant_vc;
-        la_head_reg <= grant_head;
-        la_port_reg <= (PORT_ID == `EUF_PORT_L) ? `EUF_PORT_L : grant_la_port;
-        la_dest_reg <= grant_dest;
+        la_vn_reg <= grant_vn;
+        la_vc_reg <= grant_vc;
       end else if (any_bypass) begin
-        la_vn_reg   <= bypass_vn;
-        la_vc_reg   <= bypass_grant_vc;
-        la_head_reg <= bypass_head;
-        la_port_reg <= (PORT_ID == `EUF_PORT_L) ? `EUF_PORT_L : bypass_next_port;
-        la_dest_reg <= bypass_dest;
+        la_vn_reg <= bypass_vn;
+        la_vc_reg <= bypass_grant_vc;
       end
+    end
+  end
+
+  // The head, route and destination are read only with la_valid_reg, so they have no reset.
+  // The VN and VC keep theirs because the link checkers decode them without the valid bit.
+  always @(posedge clk) begin
+    if (any_grant) begin
+      la_head_reg <= grant_head;
+      la_port_reg <= (PORT_ID == `EUF_PORT_L) ? `EUF_PORT_L : grant_la_port;
+      la_dest_reg <= grant_dest;
+    end else if (any_bypass) begin
+      la_head_reg <= bypass_head;
+      la_port_reg <= (PORT_ID == `EUF_PORT_L) ? `EUF_PORT_L : bypass_next_port;
+      la_dest_reg <= bypass_dest;
     end
   end
 
