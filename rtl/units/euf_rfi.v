@@ -140,20 +140,16 @@ module euf_rfi #(
   always @(posedge clk) begin
     if (!rst_n) begin
       s1_valid_reg <= 1'b0;
-      s1_vc_reg    <= 1'b0;
-      s1_first_reg <= 1'b0;
     end else begin
       s1_valid_reg <= pd_valid;
-      if (pd_valid) begin
-        s1_vc_reg    <= pd_vc;
-        s1_first_reg <= pd_first;
-      end
     end
   end
 
   always @(posedge clk) begin
     if (pd_valid) begin
-      s1_pair_reg <= pair_power;
+      s1_vc_reg    <= pd_vc;
+      s1_first_reg <= pd_first;
+      s1_pair_reg  <= pair_power;
     end
   end
 
@@ -185,20 +181,16 @@ module euf_rfi #(
   always @(posedge clk) begin
     if (!rst_n) begin
       s2_valid_reg <= 1'b0;
-      s2_vc_reg    <= 1'b0;
-      s2_first_reg <= 1'b0;
     end else begin
       s2_valid_reg <= s1_valid_reg;
-      if (s1_valid_reg) begin
-        s2_vc_reg    <= s1_vc_reg;
-        s2_first_reg <= s1_first_reg;
-      end
     end
   end
 
   always @(posedge clk) begin
     if (s1_valid_reg) begin
-      s2_half_reg <= half_power;
+      s2_vc_reg    <= s1_vc_reg;
+      s2_first_reg <= s1_first_reg;
+      s2_half_reg  <= half_power;
     end
   end
 
@@ -376,15 +368,9 @@ module euf_rfi #(
       written_reg     <= {DEPTH{1'b0}};
       index_reg       <= {IDX_W{1'b0}};
       req_pending_reg <= 1'b0;
-      req_write_reg   <= 1'b0;
-      req_entry_reg   <= 1'b0;
-      req_wdata_reg   <= 32'd0;
     end else begin
       if (tbl_req_valid) begin
         req_pending_reg <= 1'b1;
-        req_write_reg   <= tbl_req_write;
-        req_entry_reg   <= tbl_req_entry;
-        req_wdata_reg   <= tbl_req_wdata;
       end else if (req_serve) begin
         req_pending_reg <= 1'b0;
       end
@@ -400,6 +386,15 @@ module euf_rfi #(
     end
   end
 
+  // The request fields are read only while req_pending_reg is set, so they have no reset.
+  always @(posedge clk) begin
+    if (tbl_req_valid) begin
+      req_write_reg <= tbl_req_write;
+      req_entry_reg <= tbl_req_entry;
+      req_wdata_reg <= tbl_req_wdata;
+    end
+  end
+
   // TABLE RESPONSE
   // One cycle for the RAM, one for the response register.
   reg access_valid_reg;
@@ -411,21 +406,12 @@ module euf_rfi #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      access_valid_reg   <= 1'b0;
-      access_read_reg    <= 1'b0;
-      access_written_reg <= 1'b0;
-      access_index_reg   <= {IDX_W{1'b0}};
-      rsp_valid_reg      <= 1'b0;
-      rsp_rdata_reg      <= 32'd0;
+      access_valid_reg <= 1'b0;
+      rsp_valid_reg    <= 1'b0;
+      rsp_rdata_reg    <= 32'd0;
     end else begin
       access_valid_reg <= req_serve;
-      if (req_serve) begin
-        access_read_reg    <= req_entry_reg & ~req_write_reg;
-        access_written_reg <= written_reg[index_reg];
-        access_index_reg   <= (req_entry_reg | req_write_reg) ? {IDX_W{1'b0}} : index_reg;
-      end
-
-      rsp_valid_reg <= access_valid_reg;
+      rsp_valid_reg    <= access_valid_reg;
       if (access_valid_reg) begin
         if (access_read_reg) begin
           rsp_rdata_reg <= access_written_reg ? ram_rdata : DEFAULT;
@@ -433,6 +419,14 @@ module euf_rfi #(
           rsp_rdata_reg <= {{(32 - IDX_W) {1'b0}}, access_index_reg};
         end
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (req_serve) begin
+      access_read_reg    <= req_entry_reg & ~req_write_reg;
+      access_written_reg <= written_reg[index_reg];
+      access_index_reg   <= (req_entry_reg | req_write_reg) ? {IDX_W{1'b0}} : index_reg;
     end
   end
 
@@ -457,19 +451,19 @@ module euf_rfi #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      d1_valid_reg  <= 1'b0;
-      d1_detect_reg <= 1'b0;
-      d1_index_reg  <= {IDX_W{1'b0}};
-      d1_count_reg  <= {COUNT_W{1'b0}};
-      d1_hot_reg    <= {ENTRIES{1'b0}};
+      d1_valid_reg <= 1'b0;
+      d1_hot_reg   <= {ENTRIES{1'b0}};
     end else begin
       d1_valid_reg <= rel_fire;
       d1_hot_reg   <= rel_hot;
-      if (rel_fire) begin
-        d1_detect_reg <= rel_detect;
-        d1_index_reg  <= rel_index;
-        d1_count_reg  <= count_ones(rel_mask);
-      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rel_fire) begin
+      d1_detect_reg <= rel_detect;
+      d1_index_reg  <= rel_index;
+      d1_count_reg  <= count_ones(rel_mask);
     end
   end
 
