@@ -145,16 +145,19 @@ module euf_requant #(
   always @(posedge clk) begin
     if (!rst_n) begin
       mul_valid_reg <= 1'b0;
-      mul_last_reg  <= 1'b0;
-      mul_rq_reg    <= 1'b0;
-      mul_zero_reg  <= 1'b0;
     end else if (mul_load) begin
       mul_valid_reg <= 1'b1;
-      mul_last_reg  <= s_last;
-      mul_rq_reg    <= s_rq;
-      mul_zero_reg  <= s_zero;
     end else if (out_ready) begin
       mul_valid_reg <= 1'b0;
+    end
+  end
+
+  // The beat's flags are read only with mul_valid_reg, so they have no reset.
+  always @(posedge clk) begin
+    if (mul_load) begin
+      mul_last_reg <= s_last;
+      mul_rq_reg   <= s_rq;
+      mul_zero_reg <= s_zero;
     end
   end
 
