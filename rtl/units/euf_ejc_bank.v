@@ -51,22 +51,19 @@ module euf_ejc_bank #(
     if (!rst_n) begin
       rd_bank_reg  <= 2'd0;
       w2_valid_reg <= 1'b0;
-      w2_bank_reg  <= 2'd0;
-      w2_cell_reg  <= {CELL_W{1'b0}};
     end else begin
       if (rd_go) begin
         rd_bank_reg <= rd_bank;
       end
       w2_valid_reg <= wr_hold;
-      if (wr_hold) begin
-        w2_bank_reg <= wr_bank;
-        w2_cell_reg <= wr_cell;
-      end
     end
   end
 
+  // The held write is read only with w2_valid_reg, so it has no reset.
   always @(posedge clk) begin
     if (wr_hold) begin
+      w2_bank_reg <= wr_bank;
+      w2_cell_reg <= wr_cell;
       w2_data_reg <= wr_data;
     end
   end
