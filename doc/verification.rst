@@ -1265,7 +1265,7 @@ issues of the README as a miss of the waiver limit. A survivor without a passing
 the run wherever it is listed. ``MUTANT_JOBS`` sets how many rows and equivalence jobs run at
 once (every core by default), and ``MUTANT_LOGS`` keeps each row's make and test logs.
 
-The table holds 52 rows. M15 (the ingress LATE event) left it with the staging fixes of
+The table holds 47 live rows. M15 (the ingress LATE event) left it with the staging fixes of
 release 1.0, because the first-beat judgement moved a cycle later and its line is gone; the
 LATE event of that line is now checked by the stg_gap cases. After the staging and ingress rework,
 M20 and M25 left the table because their scrubber lines are gone, and M14 left because its
@@ -1292,10 +1292,10 @@ Row  File               Fault                                         Test      
 ===  =================  ============================================  ================  ============================================
 M54  ``euf_seq.v``      descriptor written without a release          ejc_a             killed (sequencer checker, decided bits)
 M55  ``euf_rfi.v``      decision inputs latched without a release     rfi_random_b      killed (model and checker, decision value)
-M56  ``euf_rfi.v``      read bit of a table access resets to 1        rfi_random_b      survived, proved equivalent, waived
-M57  ``euf_rfi.v``      write bit of the pending request resets to 1  rfi_random_b      survived, proved equivalent, known issue
-M58  ``euf_rfi.v``      VC bit of tree stage 2 resets to 1            rfi_random_b      survived, proved equivalent, known issue
-M59  ``euf_rfi.v``      VC bit of tree stage 1 resets to 1            rfi_random_b      survived, proved equivalent, known issue
+M56  ``euf_rfi.v``      read bit of a table access resets to 1        rfi_random_b      survived, proved equivalent, line now gone
+M57  ``euf_rfi.v``      write bit of the pending request resets to 1  rfi_random_b      survived, proved equivalent, line now gone
+M58  ``euf_rfi.v``      VC bit of tree stage 2 resets to 1            rfi_random_b      survived, proved equivalent, line now gone
+M59  ``euf_rfi.v``      VC bit of tree stage 1 resets to 1            rfi_random_b      survived, proved equivalent, line now gone
 M60  ``euf_requant.v``  output valid resets to 1                      requant_a         killed (checker, no valid in reset)
 M62  ``euf_ejc.v``      tail killed on another index                  ejc_a             killed (harness, beat data)
 M63  ``euf_ejc.v``      block fill ORs the live and judge terms       ejc_a             killed (harness, beat data)
@@ -1305,26 +1305,50 @@ M66  ``euf_seq.v``      data pop ORs the beat load                    ejc_a     
 M67  ``euf_rfi.v``      written bit cleared by a table write          rfi_random_b      killed (model and checker, table response)
 ===  =================  ============================================  ================  ============================================
 
-M56 to M59 set the reset value of a bit that is loaded together with a valid bit, which resets
-to 0, and is read only while that valid bit is set (M59 reaches only the stage 2 VC bit, which
-loads it only under the stage 1 valid bit). No test can see them, so no test was added. Each
-is proved by its eqy job in ``dv/mutants/proof/`` on the whole RFI unit, at a flit width of 64
-bits (no logic around these bits depends on the width) and with the table RAM as a black box
-whose inputs are compared. The mutated bit and its valid bit stay inside one partition.
-M56, M58 and M59 are proved by k-induction (sby, depth 4). In M57 a table request can wait
-behind releases for any number of cycles, so induction cannot close the partitions that hold
-it, and PDR proves them. Each job was also run on a copy of the RTL in which the valid bit
-itself resets to 1, which the unit's outputs show, and each reported the difference. Those
-runs were made by hand on copies and are not part of ``make mutants``.
+M02 (the lookahead head bit of a router output) and M56 to M59 survived every test, because
+each set the reset value of a bit that is loaded together with a valid bit, which resets to 0,
+and is read only while that valid bit is set. Each was proved equivalent by an eqy job, and with
+five proved survivors against a limit of two waivers, three stood as a known issue. Such bits
+are datapath fields, and only control state needs a reset, so these fields and the others of
+the same kind below now have no reset and are loaded as before. The five reset lines are gone,
+so the rows left the table with a note, and their waivers, known-issue entries and equivalence
+jobs went with them. No row is waived now.
 
-With M02 there are five proved survivors, and the limit is two waivers. M02 and M56 are waived
-in ``dv/mutants/waivers.tsv``. M57, M58 and M59 stand in ``dv/mutants/known.tsv`` and in the
-known issues of the README, as a miss of that limit.
+====================  =================================================================  ====================
+Unit                  Fields without reset                                               Valid bit
+====================  =================================================================  ====================
+``euf_rtr_output.v``  ``la_head_reg``, ``la_port_reg``, ``la_dest_reg``                  ``la_valid_reg``
+``euf_rfi.v``         ``s1_vc_reg``, ``s1_first_reg``                                    ``s1_valid_reg``
+``euf_rfi.v``         ``s2_vc_reg``, ``s2_first_reg``                                    ``s2_valid_reg``
+``euf_rfi.v``         ``req_write_reg``, ``req_entry_reg``, ``req_wdata_reg``            ``req_pending_reg``
+``euf_rfi.v``         ``access_read_reg``, ``access_written_reg``, ``access_index_reg``  ``access_valid_reg``
+``euf_rfi.v``         ``d1_detect_reg``, ``d1_index_reg``, ``d1_count_reg``              ``d1_valid_reg``
+``euf_requant.v``     ``mul_last_reg``, ``mul_rq_reg``, ``mul_zero_reg``                 ``mul_valid_reg``
+``euf_ejc_bank.v``    ``w2_bank_reg``, ``w2_cell_reg``                                   ``w2_valid_reg``
+====================  =================================================================  ====================
 
-``make mutants MUTANT_JOBS=2`` judged the whole table of 52 rows on the RTL with the RFI
-changes in 1,971 s (33 minutes, 14 of them for the rows and the rest for the five equivalence
-jobs) on two cores beside other work on this machine. It failed on one row, M18, which then got
-a new test.
+Each field is loaded only in a cycle that sets its valid bit, and every reader in the RTL, the
+checkers and the formal helpers is qualified by that bit. The simulator starts these fields at
+X, and the tests below pass from that start. The lookahead VN and VC bits keep their reset,
+because the link and flit-count checkers decode the VC from them without the valid bit. The RFI
+response data keeps its reset too, because it leaves the unit.
+
+With these changes every test of the router, RFI, requantizer, injector and ejector benches
+passes, and so do top_e2e_2x2, top_random_state_a, top_random_state_b, top_rfi_random_2x2,
+top_reset, top_rfi_target1, mode_random_state, stg_random_state, top_target3_bypass,
+top_target3_idle and top_power_wake, ``make lint`` and ``make elab``. The formal jobs whose
+helpers read the changed router fields (``credits_rtr00_flits``, ``credits_rtr00_links`` and
+``sample_rtr00``) still prove unbounded. ``sample_once``, whose helpers read the held write of
+the ejector banks, still fails as before, on the same counterexample to induction at
+``h_full_unreleased`` with the base case passing.
+``dv/mutants/run.sh`` on the old table found the five lines gone and killed the rows on the
+changed files (M17, M49, M53, M55, M60 and M67) with their own tests. Neither ``make test``
+nor ``make mutants`` was run on the whole tree after this change.
+
+Before the fields above lost their reset, ``make mutants MUTANT_JOBS=2`` judged the whole
+table of 52 rows on the RTL with the RFI changes in 1,971 s (33 minutes, 14 of them for the
+rows and the rest for the five equivalence jobs) on two cores beside other work on this
+machine. It failed on one row, M18, which then got a new test.
 
 ===========================  =====  ==========================================================
 Result                       Rows   Notes
@@ -1334,6 +1358,8 @@ Killed                       47     by the row's own test, M18 by ejc_dec_early 
 Waived                       2      M02 and M56, proved equivalent
 Proved beyond the limit      3      M57, M58 and M59, known issue
 ===========================  =====  ==========================================================
+
+The 47 live rows are the 47 rows killed in that run.
 
 M18 sets the number of flits that an 8+8 header waits for to 0 (``euf_seq.v``). It was killed
 by ``ejc_a`` before the RFI changes and now survives it, because the header also waits for the
@@ -1347,13 +1373,6 @@ cycle after the release (``+DEC_DELAY=1``), ahead of flit 0. It passes on the de
 M18 applied to a copy the header leaves 5 cycles after its release instead of 6, which the
 check flags (``dv/mutants/run.sh`` with ``MUTANT_IDS=M18``: killed). The M18 row now names
 ejc_dec_early as its test.
-
-M02 is proved with eqy (sby strategy, depth 4). The mutated register feeds only the head bit of
-the router output port's lookahead, so the job compares that lookahead as a receiver sees it,
-with every field masked by the valid bit, at a flit width of 64 bits (no lookahead logic depends
-on the width). The same job finds a difference when the head bit of a valid lookahead is forced
-on the bypass path, so the mask hides only the reset value. eqy's sat strategy is not used
-because it passed a partition in which sby found a difference.
 
 Note that a row whose line moved is applied to the occurrence of its text nearest the drawn
 line.
