@@ -291,10 +291,6 @@ logic is not measured by these figures.
   it. Its proof helpers count the blocks of tile 0 only.
 - Mutant M48 is caught only by the staging checker's view assertion, and M41 only with a
   reset of one cycle.
-- Five mutants survive their tests and are proved equivalent, against a limit of two waivers:
-  M02 and the reset values M56 to M59 of the RFI unit. Each sets the reset value of a bit that
-  is read only while a valid bit that resets to 0 is set, so no test can kill it. M02 and M56
-  are waived, and M57, M58 and M59 are listed in `dv/mutants/known.tsv` as this miss.
 - At 2x2 with half the egress ports and all sources the ejector holds rounds back (about 270
   cycles per round), as the specification expects for that combination.
 - `make model` takes about ten minutes in all, although each single run stays under five.
