@@ -119,12 +119,13 @@ make -j$(nproc) -k lint test elab mutants
 | `make test-times` | build and run times of the last `make test`, by test (outside CI) |
 | `make test-order` | writes `dv/tests/times.tsv`, the longest-first order of `make test`, from those times (outside CI) |
 | `make elab` | synthesis lint of the whole design: no latch outside the clock gate, no loop, no undriven or multiply driven net |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on its own copy of the tree |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on its own copy of the tree against its fastest killing test; in one make with `make test` they take the job slots that the tests leave idle |
 | `make fcov` | the functional coverage bins merged over the logs of `make test` (outside CI) |
-| `make coverage` | every test of `make test` again in Verilator with line and branch coverage, figures per unit (outside CI) |
+| `make coverage` | every test of the suite again in Verilator with line and branch coverage, figures per unit (outside CI) |
 | `make formal` | the SymbiYosys jobs on the 2x2 array (outside CI) |
 | `make model` | the Murphi protocol models (outside CI, needs the `rumur` package) |
 | `make synth` | synthesis of the full 4x4 array at the slow corner of ASAP7 (outside CI, 10 to 16 minutes, 7 GB) |
+| `make synth-unit` | synthesis of one unit (`SYNTH_UNIT`, `SYNTH_UNIT_PARAMS`) under the array's constraints, for a first look at its paths (outside CI) |
 | `make pnr-synth` | synthesis of the 2x2 array with 8 KB of staging for the layout, with the stages that equivalence checking needs (outside CI) |
 | `make pnr` | synthesis and layout of the 2x2 array with 8 KB of staging to GDS at the WC and BC corners (outside CI, about 30 minutes on four cores) |
 | `make gates` | equivalence of the synthesized and routed 2x2 netlists with the RTL, and the end-to-end test at 2x2 on the routed netlist from unknown values (outside CI, after `make pnr`, about 11 minutes) |
