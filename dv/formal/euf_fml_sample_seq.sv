@@ -157,6 +157,7 @@ module euf_fml_sample_seq #(
   // Positions are counted in flits from the start of the block under emission: the reader's,
   // the emitter's and the tracked flit's. The FIFO holds the flits between the first two.
   localparam LOG2P = $clog2(P);
+  localparam [8:0] MAX_BEAT = 8 * P;  // last beat of the longest block
 
   function automatic [4:0] srcs_of(input [1:0] code);
     srcs_of = 5'd1 << (code[1] ? LOG2P - 2 : LOG2P - code[0]);
@@ -245,8 +246,45 @@ module euf_fml_sample_seq #(
   wire trk_in_fifo = trk_queued && trk_read && !trk_in_r1 && (trk_flits >= emit_flits);
   wire [8:0] even_beat = 9'd1 + {trk_flit, 1'b0} * trk_srcs + tsrc;
   wire on_trk = trk_queued && (trk_off == 3'd0) && !u_seq.emt_hdr_reg;
-  wire out_header = u_seq.eg_valid_reg && !u_chk.out_in_block_reg;
-  wire [2:0] headers_expect = u_seq.emt_ptr_reg + {2'b00, !u_seq.emt_hdr_reg} - {2'b00, out_header};
+
+  // SKID BUFFER
+  // The read entry holds the beat at the port (front) and the other entry the one behind it
+  // (back). They are the last beats loaded, so their places follow from the emitter's: with the
+  // emitter at a header they are the tail of the block before, and with the emitter at beat 1
+  // and both entries full the front is that tail's last beat and the back the new header.
+  wire skid_rd = u_seq.skid_rd_reg;
+  wire [1:0] skid_count = {1'b0, u_seq.skid_valid_reg[0]} + {1'b0, u_seq.skid_valid_reg[1]};
+  wire [8:0] skid_count9 = {7'd0, skid_count};
+  wire [1:0] skid_prev = u_seq.emt_hdr_reg ? skid_count : ((emit_beat < skid_count9) ? 2'd1 : 2'd0);
+  wire back_valid = (skid_count == 2'd2);
+  wire [EG_W-1:0] back_data = u_seq.skid_data_reg[~skid_rd];
+  wire back_last = u_seq.skid_last_reg[~skid_rd];
+  wire back_rq = u_seq.skid_rq_reg[~skid_rd];
+  wire back_zero = u_seq.skid_zero_reg[~skid_rd];
+  wire [`EUF_RT_GAIN_W-1:0] back_gain = u_seq.skid_gain_reg[~skid_rd];
+  wire header_in_skid = !u_seq.emt_hdr_reg && (emit_beat <= skid_count9);
+  wire front_header = eg_valid && !u_seq.emt_hdr_reg && (emit_beat == skid_count9);
+  wire back_header = back_valid && (skid_prev == 2'd1);
+  wire [2:0] headers_expect = u_seq.emt_ptr_reg + {2'b00, !u_seq.emt_hdr_reg} - {2'b00, header_in_skid};
+
+  // tracked beats in the buffer
+  wire [2:0] prev_ptr = u_seq.emt_ptr_reg - 3'd1;
+  wire front_trk = eg_valid && u_chk.armed_reg
+      && (u_chk.trk_order_reg == ((skid_prev != 2'd0) ? prev_ptr : u_seq.emt_ptr_reg));
+  wire [8:0] front_index = (skid_prev != 2'd0) ? (u_chk.last_beat + 9'd1 - {7'd0, skid_prev})
+      : (emit_beat - skid_count9);
+  wire back_trk = back_valid && u_chk.armed_reg
+      && (u_chk.trk_order_reg == ((skid_prev == 2'd2) ? prev_ptr : u_seq.emt_ptr_reg));
+  wire [8:0] back_index = (skid_prev == 2'd2) ? u_chk.last_beat : (emit_beat - 9'd1);
+  wire trk_zero_out = u_chk.trk_flag_reg && u_chk.trk_zero_reg;
+  wire front_ok = (front_index == 9'd0) ? (eg_data == u_chk.expected_header)
+      : ((eg_rq == u_chk.trk_rq_reg) && (eg_zero == trk_zero_out)
+          && (!u_chk.trk_rq_reg || (eg_gain == u_chk.trk_gain_reg))
+          && ((front_index != u_chk.target) || (eg_data[u_chk.place_bit] == expected)));
+  wire back_ok = (back_index == 9'd0) ? (back_data == u_chk.expected_header)
+      : ((back_rq == u_chk.trk_rq_reg) && (back_zero == trk_zero_out)
+          && (!u_chk.trk_rq_reg || (back_gain == u_chk.trk_gain_reg))
+          && ((back_index != u_chk.target) || (back_data[u_chk.place_bit] == expected)));
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -270,17 +308,25 @@ module euf_fml_sample_seq #(
       // checker counts against the pointers
       h_taken : assert (u_chk.taken_reg == u_seq.wr_ptr_reg);
       h_headers : assert (u_chk.headers_reg == headers_expect);
-      h_header_pending : assert (!out_header || (!u_seq.emt_hdr_reg && (emit_beat == 9'd1)));
-      h_beat : assert (u_chk.out_in_block_reg ? (u_seq.emt_hdr_reg ? (u_seq.eg_valid_reg && u_seq.eg_last_reg)
-          : ({u_chk.out_beat_reg} + u_seq.eg_valid_reg == emit_beat)) : (u_seq.emt_hdr_reg ? !u_seq.eg_valid_reg : out_header));
-      h_beat_idle : assert (u_chk.out_in_block_reg || (u_chk.out_beat_reg == 9'd0));
-      h_last_pending : assert (!(u_seq.eg_valid_reg && u_seq.eg_last_reg) || u_seq.emt_hdr_reg);
+      h_beat : assert (u_chk.out_in_block_reg
+          ? ((skid_prev != 2'd0) || (!u_seq.emt_hdr_reg && (u_chk.out_beat_reg + skid_count9 == emit_beat)))
+          : ((skid_prev == 2'd0) && (u_seq.emt_hdr_reg ? (skid_count == 2'd0) : (skid_count9 == emit_beat))));
+      h_beat_idle : assert (u_chk.out_in_block_reg
+          ? ((u_chk.out_beat_reg != 9'd0) && (u_chk.out_beat_reg <= MAX_BEAT + 9'd1 - {7'd0, skid_prev}))
+          : (u_chk.out_beat_reg == 9'd0));
+      // skid buffer
+      h_skid_ptrs : assert ((u_seq.skid_wr_reg == (skid_rd ^ (skid_count == 2'd1)))
+          && (u_seq.skid_valid_reg[skid_rd] == (skid_count != 2'd0)));
+      h_skid_last : assert ((!eg_valid || (eg_last == (skid_prev == 2'd1)))
+          && (!back_valid || (back_last == (skid_prev == 2'd2))));
+      h_header_kind : assert ((!front_header || (!eg_rq && !eg_zero)) && (!back_header || (!back_rq && !back_zero)));
       // tracked block
       h_trk_queued : assert (!u_chk.armed_reg || u_chk.blk_open_reg || trk_queued);
       h_trk_ahead : assert (!u_chk.armed_reg || u_chk.blk_open_reg || ((u_chk.trk_order_reg - u_chk.headers_reg) < (u_chk.taken_reg - u_chk.headers_reg)));
       h_trk_open : assert (!u_chk.blk_open_reg || (u_chk.armed_reg && (u_chk.headers_reg == u_chk.trk_order_reg + 3'd1)
-          && (u_seq.emt_hdr_reg ? ((u_seq.emt_ptr_reg == u_chk.trk_order_reg + 3'd1) && (u_chk.out_beat_reg == u_chk.last_beat))
-          : (u_seq.emt_ptr_reg == u_chk.trk_order_reg))));
+          && ((skid_prev != 2'd0) ? ((u_seq.emt_ptr_reg == u_chk.trk_order_reg + 3'd1)
+              && (u_chk.out_beat_reg + {7'd0, skid_prev} - 9'd1 == u_chk.last_beat))
+          : (!u_seq.emt_hdr_reg && (u_seq.emt_ptr_reg == u_chk.trk_order_reg)))));
       h_trk_behind : assert (!u_chk.armed_reg || trk_queued || ((q_len == 3'd0 ? u_chk.next_base_reg
           : u_seq.desc_base_reg[emt_slot]) == u_chk.trk_cell_reg - trk_src + trk_srcs));
       h_trk_src : assert (!u_chk.armed_reg || (tsrc < trk_srcs));
@@ -295,11 +341,8 @@ module euf_fml_sample_seq #(
               && (u_seq.desc_gain_reg[trk_slot] == u_chk.trk_gain_reg)))));
       h_trk_decided_open : assert (!u_chk.armed_reg || trk_queued || u_chk.trk_decided_reg);
       h_trk_rq_fmt : assert (!u_chk.armed_reg || !(u_chk.trk_rq_reg && u_chk.trk_fmt_reg));
-      h_header_kind : assert (!out_header || (!u_seq.eg_rq_reg && !u_seq.eg_zero_reg));
-      h_trk_beat_mode : assert (!(u_chk.blk_open_reg && u_seq.eg_valid_reg) || ((u_seq.eg_rq_reg == u_chk.trk_rq_reg)
-          && (u_seq.eg_zero_reg == (u_chk.trk_flag_reg && u_chk.trk_zero_reg))
-          && (!u_chk.trk_rq_reg || (u_seq.eg_gain_reg == u_chk.trk_gain_reg))));
-      h_trk_header_out : assert (!(trk_queued && out_header && (trk_off == 3'd0)) || (u_seq.eg_data_reg == u_chk.expected_header));
+      h_trk_front : assert (!front_trk || front_ok);
+      h_trk_back : assert (!back_trk || back_ok);
       // tracked read and data
       h_hit : assert (!u_chk.rd_hit_reg || (trk_queued && trk_present && trk_in_r1 && !u_seq.r1_zero_reg && !u_chk.got_reg));
       h_got : assert (!trk_queued || !trk_present || ((u_chk.got_reg || u_chk.rd_hit_reg) == trk_read));
@@ -309,8 +352,6 @@ module euf_fml_sample_seq #(
           && (u_seq.u_data.mem_reg[trk_fifo_idx][trk_bit] == expected)));
       h_hold_data : assert (!(on_trk && u_chk.trk_fmt_reg && u_chk.half && (emit_beat > even_beat) && (emit_beat <= u_chk.target))
           || (u_seq.hold_reg[trk_src][u_chk.beat_bit] == expected));
-      h_out_data : assert (!(u_chk.blk_open_reg && u_seq.eg_valid_reg && (u_chk.out_beat_reg == u_chk.target))
-          || (u_seq.eg_data_reg[u_chk.place_bit] == expected));
     end
   end
 
