@@ -1719,6 +1719,15 @@ held to three cores of this machine while other work ran beside it) took 4,569 s
 the base case passing, where runs on older RTL had waited 1,700 s for the induction step. We
 did not analyse that counterexample. The README lists the times of the other jobs in that run.
 
+After the sequencer's egress register became a two-entry skid buffer, we ran the sequencer's
+jobs again, each alone through ``dv/formal/run.sh`` on two cores. sample_seq passed, proved
+unbounded (263 s), drain_seq_flits passed (2 s), and drain_seq was again stopped by
+``FORMAL_TIMEOUT`` at 1,800 s undecided (sections Sample once by unit contracts and Sequencer
+bound). Every other job file, those of
+``dv/formal/cover`` and ``dv/formal/long`` included, was read and prepared only (its script up
+to ``prep``) to find names that the RTL no longer has. All of them build except
+``long/drain_bound_top`` (section Whole-array run). No other job was run again.
+
 Every job proves properties of ``euf_top`` at 2x2 with 8 KB staging (``STG_BYTES`` = 8192,
 the smallest the specification allows), 1,024 channels and 256-bit flits, with the RAMs as
 their simulation models. The harness ``dv/formal/euf_formal_top.sv`` wraps the array, and a
@@ -2208,7 +2217,11 @@ Sequencer (``sample_seq``)
   one to one, so a word sent twice or to another place fails the check of the position it
   lands in. The helpers tie the checker's block and beat counts to the queue pointers, the
   reader, flit FIFO and emitter positions to one another, and follow the tracked bit through
-  the read stage, the FIFO entry, the 4+4 hold register and the output register.
+  the read stage, the FIFO entry, the 4+4 hold register and the two entries of the egress skid
+  buffer. The beats in the buffer are the last ones the emitter loaded, so the helpers place
+  them from the emitter's position: with the emitter at a header they are the tail of the block
+  before, and with the emitter at beat 1 and both entries full the entry at the port holds that
+  tail's last beat and the other the new header.
 
 Ejector (``sample_once``)
   The harness ``euf_fml_sample_ejc`` drives ``euf_ejc`` with its bank. Link flits, round
@@ -2494,7 +2507,7 @@ there the property rests on the SVA twins and the scoreboard.
 ================  =====  ========  ===========================================  =============
 Job               Depth  Time      Result                                       Test bugs
 ================  =====  ========  ===========================================  =============
-sample_seq        4      437 s     PASS, proved unbounded by k-induction        FS1
+sample_seq        4      263 s     PASS, proved unbounded by k-induction        FS1
 sample_once       1      1,700 s   not decided: the base case passes, and the   F2, FS2, FS3
                                    induction step had no answer when the
                                    limit stopped it
@@ -2514,10 +2527,15 @@ sample_rtr11      2      350 s     PASS, proved unbounded by k-induction        
 ================  =====  ========  ===========================================  =============
 
 The sample_seq time is one run of the job alone through ``dv/formal/run.sh`` (the runner of
-``make formal``), including reading and preparing the model, on this machine at a load average
-of 30 to 40 from other jobs. An earlier form of the job, with the checker's assertions clocked,
-also at depth 4, passed in about 290 s at a lower load. At depth 1 the induction fails on a
-helper, so depth 4 stays.
+``make formal``) on two cores (``taskset``), including reading and preparing the model, on the
+RTL with the sequencer's two-entry egress skid buffer, at a load average of about 8 from other
+work. The first two runs of the new helpers failed the induction step on ``h_beat_idle``,
+because the checker's beat count could wrap from the free start state of the induction step,
+so the helper now bounds that count by the last beat of the longest block. Before the skid buffer the job passed in
+437 s at a load of 30 to 40, and an earlier form with the checker's assertions clocked in
+about 290 s. At depth 1 the induction failed on a helper on that RTL, so depth 4 stays, and
+smaller depths were not tried on the new one. A cover run of the job (mode cover, depth 16, by
+hand) reaches ``c_seq_place``, the tracked bit leaving at the port, at step 6.
 
 The times of the staging, injector and router jobs are one run of each through
 ``dv/formal/run.sh`` (the runner of ``make formal``) with ``FORMAL_JOBS=1``, one job after another on one core (``taskset``),
@@ -2777,6 +2795,12 @@ after the drain checker lost its DRAIN environment assertion and its busy input,
 only change to its files. It again ran out its 1,800 s undecided, at frame 36 under a load of
 about 40. The bound stays checked by its concurrent twin in every top-level test.
 
+After the sequencer's egress register became a two-entry skid buffer, both jobs were run again
+through ``dv/formal/run.sh``, each alone on two cores. Their files name no egress register, so
+they are unchanged. drain_seq_flits passed, proved unbounded at depth 2 (2 s). drain_seq ran
+once, beside other runs on the same two cores, and ``FORMAL_TIMEOUT`` stopped it at 1,800 s
+with no answer after PDR had reached frame 46, so it fails as before.
+
 Each helper also runs in every top-level test as a concurrent assertion of ``euf_seq_chk``
 (``a_queue_pointers``, ``a_reader_idle``, ``a_reader_source``, ``a_emitter_position``,
 ``a_emitter_half`` and ``a_flits_in_flight``), at the size of the test.
@@ -2845,7 +2869,9 @@ one checker per egress tile (harness ``euf_fml_drain_top``), is kept in ``dv/for
 below (section Depth, run time and what is left open) are its best. It runs alone with
 ``FORMAL="sby -f" dv/formal/run.sh build/formal_long dv/formal/long/drain_bound_top.sby``. It was
 not run again after the move. Its harness has since lost the checker's busy input along with the
-DRAIN environment assertion, and it was not run after that either.
+DRAIN environment assertion, and it was not run after that either. On the RTL of this release
+it does not build, because its file list lacks ``euf_rfi.v`` and ``euf_requant.v``. It is
+outside ``make formal`` and was left as it is.
 
 Environment of the array jobs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3101,8 +3127,9 @@ F2    sample_once   the ejector releases blocks with channel offset j xor 4     
 F3    drain_timers  the ejector loads the drain timer from the pending            caught
                     configuration instead of the active one
 F4    drain_bound   the ejector releases only complete blocks, never on expiry     caught
-F5    drain_seq     the sequencer's output register loads a beat only when        caught
-                    empty, so a ready X-engine gets a beat every second cycle
+F6    drain_seq     the sequencer's skid buffer takes a beat only when both      caught
+                    entries are empty, so a ready X-engine gets a beat every
+                    second cycle
 FS1   sample_seq    the sequencer sends the low half of a flit in place of the     caught
                     high half in 8+8
 FS2   sample_once   the bank returns a read from the next bank                     caught by hand
@@ -3130,18 +3157,27 @@ timer invariant ``h_entry_timer_bound`` at step 3 (20 s and 21 s), and F4 fails
 ``a_release_after_drain`` at step 10 (30 s). F1 and F3 are caught by a helper, because the bound
 job assumes the timer invariants that the timer job proves. After the checker took the
 round-order rule, F4 was run again in the same way and failed ``a_release_after_drain`` at step
-10 (12 s). F5 runs as a bounded check of 60 cycles, because a full sequencer needs more than
+10 (12 s). F6 runs as a bounded check of 60 cycles, because a full sequencer needs more than
 1 + 8P + 8 = 41 cycles to show the fault. Run by ``dv/formal/mutants.sh`` on a copy holding that
-row only, it failed ``a_sequencer_frees`` at step 48 (39 s). The bounded run uses the job's
-smtbmc engine for bounded checks, and the flit helpers stay assumptions there.
+row only, it failed ``a_sequencer_frees`` at step 48 (5 s, on two cores). The bounded run uses
+the job's smtbmc engine for bounded checks, and the flit helpers stay assumptions there. As a
+control, the same bounded check of the unmutated drain_seq ran by hand on a copy of the tree
+passed steps 0 to 55 (about 9 minutes) and was stopped by hand in step 56, so the bound holds
+at step 48 without the fault.
+
+F6 takes the place of F5, which left the table because its line, the room of the sequencer's
+old egress register (``wire eg_room = ~eg_valid_reg | eg_ready;``), is gone with the skid
+buffer. F5 was the same fault on that register: a beat loaded only when the register was
+empty. Its row stays in ``dv/formal/mutants.tsv`` as a comment line.
 
 F2 was written for the whole-array sample job and now runs against the ejector link, which kept
 the job name sample_once. The sample rows were run by ``dv/formal/mutants.sh`` on copies of the
 tree holding one row each, one or two at a time, on the machine with other jobs running. F2
 fails ``a_ejc_place`` at step 4 (18 s), FS1 fails ``a_seq_place`` at step 7 (46 s) and FS3 fails
-``a_ejc_mask`` at step 4 (22 s). FS2 needs a complete cell, its release and a read, about ten
-cycles, and the script's run (the job's smtbmc engine as a bounded check of 30 steps) was
-stopped after about four minutes in step 6. The same mutated copy and job file, with the engine
+``a_ejc_mask`` at step 4 (22 s). With the sample_seq helpers for the skid buffer, FS1 was run
+again the same way and fails ``a_seq_place`` at step 7 (5 s, on two cores). FS2 needs a
+complete cell, its release and a read, about ten cycles, and the script's run (the job's
+smtbmc engine as a bounded check of 30 steps) was stopped after about four minutes in step 6. The same mutated copy and job file, with the engine
 changed to abc bmc3 and run by hand, fails ``a_ejc_ring_word`` at step 10 (332 s). So FS2 is
 shown caught only by that hand run. The script copies ``dv/checkers`` into each copy as well,
 which both kinds of job read.
@@ -3172,6 +3208,8 @@ F3    drain_timers  ``h_trk_timer``                                     3       
 F4    drain_bound   ``a_release_after_drain``                           10      15 s
 F5    drain_seq     ``a_sequencer_frees``                               48      12 s
 ====  ============  ==================================================  ======  =====
+
+F5 has since left the table, and F6 takes its place (see above).
 
 The same two faults F1 and F2 were applied to copies of
 the tree and run in simulation with the SVA twins (seed 1):
