@@ -526,8 +526,10 @@ holds two time samples, so the emitter uses the low half at the even time and ho
 halves of all sources (16 x 128 bits) for the odd time. Both formats thus make one bank read per
 two egress beats. The header waits for one flit at 8+8 and up to six at 4+4, so the bank
 collisions of the first pass do not show on the stream. It also waits for the block's flag and
-gain (section Power detector and requantizer). The cells of a block return to the ring once its
-last beat is in the beat register, which feeds the requantizer.
+gain (section Power detector and requantizer). The beats leave through a two-entry skid buffer,
+which the emitter fills from registered state alone, so the port's ready, which arrives late
+through the requantizer, moves only the buffer's read side and two valid bits. The cells of a
+block return to the ring once its last beat is in that buffer.
 
 X-engine backpressure stops the sequencer, fills the ring, raises BUSY and so stops new rounds.
 The staging then fills and the ingress drops on overflow, while VN1 keeps working.

@@ -1680,7 +1680,7 @@ open. A frame holds a multiple of 32 groups and the slot count divides 32.
      - branch cond_then
      - As the row above, for the position map of the view.
    * - rtl/units/euf_rfi.v
-     - ``acc_reg[e] <= add_hot_reg[e] ? add_power : {ACC_W{1'b0}};``
+     - ``acc_reg[e] <= add_hot_reg[e] ? acc_add[e] : {ACC_W{1'b0}};``
      - branch cond_then
      - The registered clear of an allocation meets an add on its entry only if a kept cell of
        that round index is judged in the cycle of the allocation. The ejector allocates an
