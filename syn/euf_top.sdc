@@ -7,11 +7,28 @@
 # hold by its own margin (HOLD_SLACK_MARGIN).
 set clock_period 2353
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty -setup 50 [get_clocks clk]
-set_clock_uncertainty -hold 0 [get_clocks clk]
+
+# CHIP CLOCK
+# The ports are timed against the clock at the flops of the chip around the array, which see
+# it one clock tree after the clock port, as the flops of the array do. Its latency is the latest
+# arrival of the array's own tree in the 2x2 layout, at the slow corner for the inputs, whose
+# setup binds there, and at the fast corner for the outputs, whose hold binds there. The two
+# virtual clocks carry it as source latency because the layout drops the network latency of a
+# virtual clock once clocks are propagated. Until the tree is built, clk takes the input figure
+# as ideal latency, so that every port keeps its budget there too.
+set tree_latency_slow 728
+set tree_latency_fast 472
+create_clock -name chip_in_clk -period $clock_period
+create_clock -name chip_out_clk -period $clock_period
+set_clock_latency -source $tree_latency_slow [get_clocks chip_in_clk]
+set_clock_latency -source $tree_latency_fast [get_clocks chip_out_clk]
+set_clock_latency $tree_latency_slow [get_clocks clk]
+
+set_clock_uncertainty -setup 50 [all_clocks]
+set_clock_uncertainty -hold 0 [all_clocks]
 
 # PORT BUDGETS
-# Every port is timed against clk with the budgets of syn/README.rst, section Budgets.
+# Every port is timed against the chip clock with the budgets of syn/README.rst, section Budgets.
 set input_max [expr {round(0.30 * $clock_period)}]
 set input_min [expr {round(0.05 * $clock_period)}]
 set output_max [expr {round(0.30 * $clock_period)}]
@@ -19,10 +36,10 @@ set output_min -50
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -clock clk -max $input_max $data_inputs
-set_input_delay -clock clk -min $input_min $data_inputs
-set_output_delay -clock clk -max $output_max [all_outputs]
-set_output_delay -clock clk -min $output_min [all_outputs]
+set_input_delay -clock chip_in_clk -max $input_max $data_inputs
+set_input_delay -clock chip_in_clk -min $input_min $data_inputs
+set_output_delay -clock chip_out_clk -max $output_max [all_outputs]
+set_output_delay -clock chip_out_clk -min $output_min [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
