@@ -111,6 +111,29 @@ def parse_route_log(logs):
     return violations, nets, pins
 
 
+HOLD_REPAIR_LOGS = {
+    "4_1_cts.log": "after the clock tree",
+    "5_1_grt.log": "after global routing",
+}
+
+
+def parse_hold_buffers(logs):
+    counts = {}
+    for name in HOLD_REPAIR_LOGS:
+        path = f"{logs}/{name}"
+        found = []
+        for line in read_lines(path):
+            match = re.search(r"Inserted ([0-9]+) hold buffers", line)
+            if match:
+                found.append(int(match.group(1)))
+            elif "No hold violations found" in line:
+                found.append(0)
+        if len(found) != 1:
+            raise ReportError(f"{path}: {len(found)} hold repair results, expected one")
+        counts[name] = found[0]
+    return counts
+
+
 def main():
     if len(sys.argv) != 4:
         print("usage: summary.py REPORTS LOGS RESULTS", file=sys.stderr)
@@ -121,6 +144,7 @@ def main():
         power = parse_power(reports)
         drc = parse_drc(reports)
         logged, nets, pins = parse_route_log(logs)
+        hold_buffers = parse_hold_buffers(logs)
         if logged != drc:
             raise ReportError(f"the DRC report lists {drc} violations and the router's log {logged}")
         read_lines(f"{results}/6_final.v")
@@ -140,6 +164,8 @@ def main():
     print(f"cells                       {figure('cells'):.0f} ({figure('cell_area_um2'):.0f} um2), "
           f"{figure('tap_cells'):.0f} of them tap cells")
     print(f"macros                      {figure('macros'):.0f}")
+    steps = ", ".join(f"{count} {HOLD_REPAIR_LOGS[name]}" for name, count in hold_buffers.items())
+    print(f"hold buffers                {sum(hold_buffers.values())} ({steps})")
     print(f"setup WNS at WC             {figure('setup_worst_slack_wc_ps'):.1f} ps")
     print(f"setup TNS at WC             {figure('setup_total_negative_slack_wc_ps'):.1f} ps")
     print(f"hold WNS at BC              {figure('hold_worst_slack_bc_ps'):.1f} ps")
