@@ -7,7 +7,7 @@ RTL_F := rtl/euf_top.f
 INC := +incdir+rtl/include
 SEED ?= 1
 
-.PHONY: all lint test test-runs sim-builds test-times test-order fcov elab formal formal-mutants model mutants synth pnr-synth pnr gates gates-equiv gates-equiv-synth gates-equiv-routed gates-sim coverage coverage-report clean tools-check tool-versions
+.PHONY: all lint test regress test-runs sim-builds test-times test-order fcov elab formal formal-mutants model mutants synth synth-unit pnr-synth pnr gates gates-equiv gates-equiv-synth gates-equiv-routed gates-sim coverage coverage-report clean tools-check tool-versions
 all: lint test elab
 
 tool-versions:
@@ -39,6 +39,19 @@ elab:
 # Each entry names a bench file list, its top and its options. A test passes only when the
 # simulator exits 0 and the bench printed its closing "N passed, 0 failed" line.
 include dv/tests/suite.mk
+
+# TIERS
+# make test runs the CI tier, every test of the suite but those of REGRESS_ONLY, and make regress
+# runs the whole suite (TIER=regress). TIER=regress also gives test-times, test-order and fcov the
+# tests of make regress. Tests named on the command line (make test TESTS=...) all run.
+TIER ?= test
+ifeq ($(origin TESTS),command line)
+RUN_TESTS := $(TESTS)
+else ifeq ($(TIER),regress)
+RUN_TESTS := $(TESTS)
+else
+RUN_TESTS := $(filter-out $(REGRESS_ONLY),$(TESTS))
+endif
 
 # BENCH BUILDS
 # The build options of an entry (parameters, macros, random start state) are split from its
@@ -87,8 +100,12 @@ test:
 	@$(MAKE) --no-print-directory sim-builds; built=$$?; \
 	  $(MAKE) --no-print-directory SIM_BUILT=1 test-runs && exit $$built
 
-test-runs: $(TEST_ORDER:%=$(BUILD)/test/%.rc)
-	@dv/scripts/summary.sh $(BUILD)/test "$(TESTS)" "$(KNOWN_FAIL)"
+regress:
+	@$(MAKE) --no-print-directory TIER=regress test
+
+test-runs: $(addprefix $(BUILD)/test/,$(addsuffix .rc,$(filter $(RUN_TESTS),$(TEST_ORDER))))
+	@dv/scripts/summary.sh $(BUILD)/test "$(RUN_TESTS)" "$(KNOWN_FAIL)" \
+	  "$(filter-out $(RUN_TESTS),$(TESTS))"
 
 # A test run alone makes its build first. The build is an order-only prerequisite, so that the
 # tests of a build made earlier run again.
@@ -102,8 +119,10 @@ $(BUILD)/test/%.rc: FORCE | $$(if $$(SIM_BUILT),,$$(if $$(SIM_CACHED_$$*),$(BUIL
 	  > $(BUILD)/test/$*.log 2>&1; echo $$? > $(BUILD)/test/$*.rc
 
 # TEST TIMES
-# Build and run times of the last make test, by test, as a table for the documents and as the
-# order file. Both fail on a test without a time, and TIMES_PARTIAL=1 lists such tests instead.
+# Build and run times of the last make test (or, with TIER=regress, make regress), by test, as a
+# table for the documents and as the order file. Both fail on a test of the tier without a time,
+# and TIMES_PARTIAL=1 lists such tests instead. The order file keeps the old time of every test
+# without a new one, so that make test-order after make test loses no time of make regress.
 test-times: $(BUILD)/test/builds.tsv
 	@python3 dv/scripts/test_times.py --build $(BUILD) --builds $< --rst $(BUILD)/test_times.rst \
 	  $(if $(TIMES_PARTIAL),--partial)
@@ -111,20 +130,21 @@ test-times: $(BUILD)/test/builds.tsv
 
 test-order: $(BUILD)/test/builds.tsv
 	@python3 dv/scripts/test_times.py --build $(BUILD) --builds $< --order $(TEST_TIMES) \
-	  $(if $(TIMES_PARTIAL),--partial)
+	  --keep $(if $(TIMES_PARTIAL),--partial)
 
 $(BUILD)/test/builds.tsv: FORCE
 	@mkdir -p $(@D)
 	@: > $@
-	@$(foreach t,$(TESTS),printf '%s\t%s\t%s\n' '$(t)' '$(if $(SIM_CACHED_$(t)),$(SIM_BUILD_OF_$(t)))' \
+	@$(foreach t,$(RUN_TESTS),printf '%s\t%s\t%s\n' '$(t)' '$(if $(SIM_CACHED_$(t)),$(SIM_BUILD_OF_$(t)))' \
 	  '$(BENCH_$(t)) $(TOP_$(t)) $(call sim_build_options,$(ARGS_$(t)))' >> $@;)
 
 # FUNCTIONAL COVERAGE
-# Merges the cover lines of the logs that make test left, so run that first. It fails on a
-# missing log or when no log holds a cover line. FCOV_LOGS takes the logs of another run (those
-# of make coverage are in $(COV_DIR)/tests), and FCOV_TESTS names a subset for a partial table.
+# Merges the cover lines of the logs that make test (or make regress, with TIER=regress) left,
+# so run that first. It fails on a missing log or when no log holds a cover line. FCOV_LOGS
+# takes the logs of another run (those of make coverage, which runs the whole suite, are in
+# $(COV_DIR)/tests and want TIER=regress), and FCOV_TESTS names a subset for a partial table.
 FCOV_LOGS ?= $(BUILD)/test
-FCOV_TESTS ?= $(TESTS)
+FCOV_TESTS ?= $(RUN_TESTS)
 
 fcov:
 	@mkdir -p $(BUILD)/fcov
@@ -149,6 +169,27 @@ synth:
 	@$(SYNTH_SUMMARY) $(SYNTH_DIR) > $(SYNTH_DIR)/summary.txt \
 	  || { cat $(SYNTH_DIR)/summary.txt; exit 1; }
 	@cat $(SYNTH_DIR)/summary.txt
+
+# UNIT SYNTHESIS
+# One unit, SYNTH_UNIT with the parameters SYNTH_UNIT_PARAMS (name and value pairs), under the
+# constraints of the array, outside CI. Every port takes the budget of an array port and the
+# reset is timed as an input, so a path from a port is an estimate.
+SYNTH_UNIT ?= euf_rfi
+SYNTH_UNIT_PARAMS ?= P 16
+SYNTH_UNIT_DIR = $(BUILD)/synth_unit/$(subst $(space),_,$(strip $(SYNTH_UNIT) $(SYNTH_UNIT_PARAMS)))
+
+synth-unit:
+	@mkdir -p $(SYNTH_UNIT_DIR)
+	@echo "synthesis of $(SYNTH_UNIT) ($(SYNTH_UNIT_PARAMS)), log in $(SYNTH_UNIT_DIR)/synth.log"
+	@SYN_TOP=$(SYNTH_UNIT) SYN_SOURCES="$(VERILOG_FILES)" SYN_INCLUDES="$(VERILOG_INCLUDE_DIRS)" \
+	  SYN_PARAMS="$(SYNTH_UNIT_PARAMS)" SYN_LIBS="$(EUF_WC_CELL_LIBS)" \
+	  SYN_MACRO_LIBS="$(ADDITIONAL_LIBS)" SYN_TECH_LEF="$(EUF_TECH_LEF)" SYN_SDC="$(SDC_FILE)" \
+	  SYN_DONT_USE="$(EUF_DONT_USE)" SYN_THREADS=$(SYNTH_THREADS) SYN_OUT=$(SYNTH_UNIT_DIR) \
+	  $(SYNTH) > $(SYNTH_UNIT_DIR)/synth.log 2>&1 \
+	  || { tail -n 20 $(SYNTH_UNIT_DIR)/synth.log; exit 1; }
+	@$(SYNTH_SUMMARY) $(SYNTH_UNIT_DIR) > $(SYNTH_UNIT_DIR)/summary.txt \
+	  || { cat $(SYNTH_UNIT_DIR)/summary.txt; exit 1; }
+	@cat $(SYNTH_UNIT_DIR)/summary.txt
 
 # LAYOUT SYNTHESIS
 # The 2x2 array for the layout flow, by the same script, settings and constraints as make synth,
@@ -250,22 +291,51 @@ gates-sim: $(GATE_NETLIST)
 	@dv/scripts/gate_summary.sh $(GATES_DIR)/sim.log $(GATES_DIR)/sim.rc
 
 # MUTANTS
-# Each deliberate test bug runs on its own copy of the tree; MUTANT_JOBS rows run in parallel,
-# and the equivalence jobs of the proved rows run after them with as many jobs.
-MUTANT_IDS := $(shell grep -v '^\#' dv/mutants/mutants.tsv | tail -n +2 | cut -f1)
+# Each deliberate test bug runs on its own copy of the tree, and the equivalence jobs of the
+# proved rows run beside the rows. Every row and every job is a target of its own, so they take
+# the job slots of the make that runs them. In one make with make test they fill the slots
+# that the tests leave idle. A make without a job limit runs them in MUTANT_JOBS slots, and
+# MUTANT_JOBS given on the command line always sets the slots. The equivalence jobs start first,
+# because each takes longer than any row.
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_IDS := $(shell grep -v '^\#' $(MUTANT_TABLE) | tail -n +2 | cut -f1)
+MUTANT_PROOFS := $(shell tail -q -n +2 dv/mutants/waivers.tsv dv/mutants/known.tsv | cut -f1)
 MUTANT_JOBS ?= $(shell nproc)
+MUTANT_DIR := $(BUILD)/mutants
+mutant_slots = $(if $(or $(filter command line,$(origin MUTANT_JOBS)),$(if $(filter --jobserver-auth=%,$(MAKEFLAGS)),,yes)),-j$(MUTANT_JOBS))
 
+.PHONY: mutant-runs mutant-tests mutant-picks mutant-picks-write
 mutants:
-	@mkdir -p $(BUILD)/mutants
-	@printf 'id\tresult\ttest\n' > $(BUILD)/mutants/results.tsv
-	@echo $(MUTANT_IDS) | tr ' ' '\n' | xargs -P $(MUTANT_JOBS) -I{} sh -c \
-	  'MUTANT_IDS={} dv/mutants/run.sh | tail -n +2' >> $(BUILD)/mutants/results.tsv
-	@{ head -n 1 $(BUILD)/mutants/results.tsv; tail -n +2 $(BUILD)/mutants/results.tsv | sort; } \
-	  > $(BUILD)/mutants/sorted.tsv && mv $(BUILD)/mutants/sorted.tsv $(BUILD)/mutants/results.tsv
-	@cat $(BUILD)/mutants/results.tsv
-	@PROOF_JOBS=$(MUTANT_JOBS) dv/mutants/prove.sh > $(BUILD)/mutants/proofs.tsv
-	@cat $(BUILD)/mutants/proofs.tsv
-	@dv/mutants/summary.sh $(BUILD)/mutants/results.tsv $(BUILD)/mutants/proofs.tsv
+	@rm -rf $(MUTANT_DIR)
+	@mkdir -p $(MUTANT_DIR)/row $(MUTANT_DIR)/proof $(MUTANT_DIR)/times
+	@date +%s > $(MUTANT_DIR)/start
+	+@$(MAKE) --no-print-directory $(mutant_slots) mutant-runs
+	@dv/mutants/collect.sh $(MUTANT_DIR) "$(MUTANT_IDS)" "$(MUTANT_PROOFS)"
+	@cat $(MUTANT_DIR)/results.tsv $(MUTANT_DIR)/proofs.tsv
+	@dv/mutants/times.py $(MUTANT_DIR)
+	@dv/mutants/summary.sh $(MUTANT_DIR)/results.tsv $(MUTANT_DIR)/proofs.tsv
+
+mutant-runs: $(MUTANT_PROOFS:%=$(MUTANT_DIR)/proof/%.tsv) $(MUTANT_IDS:%=$(MUTANT_DIR)/row/%.tsv)
+
+$(MUTANT_DIR)/proof/%.tsv: FORCE
+	+@MUTANT_TIMES=$(MUTANT_DIR)/times dv/mutants/prove.sh $* | tail -n +2 > $@.part && mv $@.part $@
+
+$(MUTANT_DIR)/row/%.tsv: FORCE
+	+@MUTANT_IDS=$* MUTANT_TIMES=$(MUTANT_DIR)/times dv/mutants/run.sh | tail -n +2 > $@.part \
+	  && mv $@.part $@
+
+# The fastest killing test of each row, into dv/mutants/picks.tsv (MUTANT_PICK takes the rows and
+# options of pick.py). mutant-picks-write then sets the test column of the table from that file.
+mutant-picks:
+	@python3 dv/mutants/pick.py $(MUTANT_PICK)
+
+mutant-picks-write:
+	@python3 dv/mutants/pick.py --write
+
+# Every test with its bench files and build, for dv/mutants/pick.py.
+mutant-tests:
+	@$(foreach t,$(TESTS),printf '%s\t%s\t%s\n' '$(t)' '$(BENCH_$(t))' \
+	  '$(if $(SIM_CACHED_$(t)),$(SIM_BUILD_OF_$(t)))';)
 
 # COVERAGE
 # Line and branch coverage of every test of the suite under Verilator, outside CI. Each bench

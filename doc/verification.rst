@@ -55,15 +55,18 @@ The bench (``dv/tb/top``) is module based, with tasks and bus functional models.
 * A cycle watchdog ends a hung test with ``$fatal``.
 
 The mesh size is a compile define (``EUF_TB_MESH_X`` and ``EUF_TB_MESH_Y``, 4 by default). Tests
-that do not need 16 ports run at 2x2. Every test ends with a ``result: N passed, M failed`` line
+that do not need 16 ports run at 2x2, and a 4x4 test whose purpose the 2x2 array shows has a 2x2
+form in ``make test`` (section Test tiers). Every test ends with a ``result: N passed, M failed`` line
 and with ``$fatal`` when anything failed.
 
 Test plan
 ---------
 
-Every test below runs in ``make test``, under the name in the first column. A test passes only
-when the simulator exits 0 and the bench prints its closing pass line with no failure. The
-statuses are from ``make test`` on the current RTL.
+Every test below runs in ``make regress``, under the name in the first column, and every one but
+those of the regress-only table (section Test tiers) runs in ``make test`` as well. A test passes
+only when the simulator exits 0 and the bench prints its closing pass line with no failure. The
+statuses are from ``make test`` on the current RTL, and those of the 2x2 forms from one run of
+each on the current tree (``make test TESTS=...``, seed 1).
 
 Router bench (``dv/tb/rtr``):
 
@@ -178,9 +181,9 @@ ejc_a, ejc_b         ejector and sequencer: cells of several rounds in any order
                      masks, late cells including one in the release cycle, BUSY on a
                      round-table clash, backpressure patterns, one beat per cycle,
                      release to header valid as the interface specification gives
-ejc_dec_early        the ejector bench with each decision one cycle after its release,  passes
-                     ahead of the block's first flit: the header still waits for
-                     that flit, 6 cycles after the release at 8+8
+ejc_dec_early        the ejector bench with each decision one cycle after its          passes
+                     release, ahead of the block's first flit: the header still
+                     waits for that flit, 6 cycles after the release at 8+8
 mode_a, mode_b,      mode controller and notification node in 2x2 and 4x4 meshes        passes
 mode_random_state    against a rule model: identical state at every tile, vector is
                      the OR of the own bits, barrier rule, commit, nack, arming,
@@ -313,6 +316,22 @@ top_mode_stall          4x4    8 sources, 8+8 into 16 egress ports, then a commi
                                stall (cycle 8,930 in 8,415 to 11,415): nothing
                                lost, tready never low, every sample and counter,
                                the new table from the round of the change
+top_mode_88_16_16_1k\_  2x2    each of the six tests above at 2x2 with the same      passes
+2x2, and the other             format, channels and frames, and the sources and
+five mode tests with           egress ports of the same codes (16, 8 and 4 sources
+``_2x2``                       are 4, 2 and 1, 16 and 8 egress ports are 4 and 2),
+                               on the rotation, which is the reset schedule and
+                               every mode table at 2x2: every check of the 4x4
+                               form. At 2 sources into 2 egress ports the egress
+                               runs at 54.40 Gb/s, its full rate, and 4 sources
+                               into 2 ports delivered 163 of 256 groups with 385
+                               source groups lost, all counted as OVERFLOW
+top_mode_walk_a_2x2,    2x2    the walks of the same seeds at 2x2, each schedule     passes
+top_mode_walk_b_2x2            change two slots of the rotation swapped
+top_mode_stall_2x2      2x2    top_mode_stall at 2x2: 2 sources into 4 egress        passes
+                               ports, then a commit to 4+4 and 2 egress ports,
+                               which lands in the stall (cycle 8,906 in 8,392 to
+                               11,392)
 top_sched_reload        4x4    new tables (the reference in another slot order)      passes
                                written into every shadow under full load; a commit
                                with one table not a permutation and the egress
@@ -388,6 +407,16 @@ top_skew_past          ports 8 to 15 start 4,232 cycles behind, and ports 0 to 7
 top_late_groups        every port down before the start, port 9 starts 748 cycles      passes
                        after the others: its groups 0 to 4 are late, each counted
                        once and masked, then the pointer waits for it
+top_dead_midcell_2x2,  the cases above but top_xeng_stall_reads, top_xeng_stall_long   passes
+top_hdr_backward_2x2,  and top_target4_skew, each at 2x2 on the reset schedule with
+top_hdr_dup_2x2,       every check of its 4x4 form. Port 2 dies (irq 517 cycles after
+top_hdr_gap_2x2,       its last beat), port 1 breaks its stream in the header cases
+top_hdr_flip_2x2,      and port 3 is the second port of hdr_short, 4 sources become 2
+top_hdr_short_2x2,     in commit_halve (4 cells in flight at the activation), ports 2
+top_hdr_long_2x2,      and 3 start 4,232 cycles behind in skew_past, and port 1 is
+top_commit_halve_2x2,  the late port of late_groups
+top_skew_past_2x2,
+top_late_groups_2x2
 =====================  ==============================================================  ========
 
 Target 3 and the clock gates are measured at 4x4 by these tests.
@@ -429,6 +458,7 @@ top_power_wake          4x4    8 sources and 8 egress ports at full load: once  
                                as written
 top_test_en             4x4    top_e2e with ``test_en`` held high, every clock gate  passes
                                open: the same egress data
+top_test_en_2x2         2x2    the same at 2x2                                       passes
 ======================  =====  ====================================================  =========
 
 The target 3 tests have these limits.
@@ -689,6 +719,11 @@ rfi_random_b             releases after the last cell or by the drain bound insi
                          block's power, and table traffic throughout
 rfi_random_idle_x,       as rfi_random with unknown values on every field of an idle   passes
 rfi_random_idle_x_p4     tap, release or request
+rfi_past_block           at P = 16, releases of blocks at and past the accumulator     passes
+                         blocks of their round while an addition to another block
+                         with the same low index bits is pending: such a block reads
+                         zero power (failed on the detector before its release read
+                         moved to the cycle after the release)
 =======================  ============================================================  ========
 
 The requantizer bench (``dv/tb/requant``) runs ``euf_requant`` alone. Its expected beats come
@@ -806,6 +841,10 @@ top_rfi_commit_modes    4x4    six commits under traffic at 8 sources, each     
                                forced, thresholded and gained entries at tiles e
                                and e + 8: every sample, flag and counter, every
                                activation, no ingress loss and no error event
+top_rfi_commit_modes\_  2x2    the same six commits at 2x2 (2 sources, E of 4 and    passes
+2x2                            2) on the rotation tables, entries at tiles e and
+                               e + 2: 7,168 blocks, 198 flagged (119 detected, 79
+                               forced), 120 zeroed
 top_rfi_reset           4x4    an RFI_ENTRY read and a write in the first cycle      passes
                                after a reset alone, and a read in the first cycle
                                after a reset in mid-traffic with the F-engines
@@ -839,6 +878,8 @@ top_rfi_counters_irq    4x4    no flag and no interrupt under the default table,
                                against the model and the flagged headers of every
                                port, then the cause masked, the other causes and
                                RFI cleared by W1C, and no new setting
+top_rfi_counters_irq\_  2x2    the same at 2x2, with the second tone at source 1     passes
+2x2                            (22 blocks flagged, 20 detected and 2 forced)
 top_rfi_latency_s8      4x4    8 sources into 16 egress ports, a 4+4 run with        passes
                                detect and zero and an 8+8 run with rq and detect
                                on one skew: every header released into an empty
@@ -1217,17 +1258,27 @@ Mutants
 -------
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` (deliberate test bugs) to its
-own copy of the tree and runs the row's test. A row whose text is gone from the RTL, or whose
+own copy of the tree and runs the row's test. The copy holds what a build needs (the make files,
+the tool settings, ``rtl``, ``dv`` and ``syn``). A row whose text is gone from the RTL, or whose
 mutant fails the project's lint of the 2x2 build (the same RTL files as the 4x4 build, linted in
 a fifth of the time), leaves the table with a note, and later draws with seed names
 of their own add rows. Every row must be killed, or survive and be proved equivalent by its job
-in ``dv/mutants/proof/``, which ``make mutants`` runs after the rows. At most two proved rows
+in ``dv/mutants/proof/``. At most two proved rows
 are waived in ``dv/mutants/waivers.tsv``, each with its reason, and the run fails when that file
 holds more. A proved row beyond those two is listed with its reason in
 ``dv/mutants/known.tsv``. It does not fail the run, and it is printed and kept in the known
 issues of the README as a miss of the waiver limit. A survivor without a passing proof fails
-the run wherever it is listed. ``MUTANT_JOBS`` sets how many rows and equivalence jobs run at
-once (every core by default), and ``MUTANT_LOGS`` keeps each row's make and test logs.
+the run wherever it is listed, and so does a row or a job that left no result.
+
+Every row and every equivalence job is a make target of its own, and the equivalence jobs hand
+their partitions to make as well, so the whole run shares the job slots of the make that starts
+it. Started in one make with the tests (``make -j8 -k lint test elab mutants``), the rows and
+jobs take the slots that the tests leave idle. A make without a job limit runs them in
+``MUTANT_JOBS`` slots (every core by default), and ``MUTANT_JOBS`` given on the command line
+always gives them slots of their own. The equivalence jobs start first, because each takes
+longer than any row. ``MUTANT_LOGS`` keeps each row's make and test logs. The run ends with its
+wall time and the job time of each step (copy, lint and test of the rows, by test, and each
+equivalence job).
 
 The table holds 52 rows. M15 (the ingress LATE event) left it with the staging fixes of
 release 1.0, because the first-beat judgement moved a cycle later and its line is gone; the
@@ -1252,7 +1303,7 @@ once, because its fault selects byte 2b-1 of the pair sum, which is out of range
 fails lint. We ran the other 13 rows one or two at a time with ``dv/mutants/run.sh``.
 
 ===  =================  ============================================  ================  ============================================
-Row  File               Fault                                         Test              Result
+Row  File               Fault                                         Test then         Result
 ===  =================  ============================================  ================  ============================================
 M54  ``euf_seq.v``      descriptor written without a release          ejc_a             killed (sequencer checker, decided bits)
 M55  ``euf_rfi.v``      decision inputs latched without a release     rfi_random_b      killed (model and checker, decision value)
@@ -1321,6 +1372,137 @@ because it passed a partition in which sby found a difference.
 
 Note that a row whose line moved is applied to the occurrence of its text nearest the drawn
 line.
+
+The test of each row
+~~~~~~~~~~~~~~~~~~~~
+
+Each row now runs against the fastest test that kills it. ``make mutant-picks``
+(``dv/mutants/pick.py``) applies a row to a copy of the tree and runs it against every test
+whose bench holds the mutated file, the unit benches first, in the order of their times on the
+design. Top-level tests are tried only when no unit bench test kills the row: ``smoke_2x2``,
+then the row's own test and any named in ``MUTANT_PICK``. A test counts as killing the row
+exactly as in ``make mutants`` (an assertion, a check or the cycle watchdog of the bench, with a
+built bench and no wall-clock time-out). Each run is recorded in ``dv/mutants/picks.tsv`` with
+the CPU time of the bench build and the run and the first failing line. A test still running six
+times longer than the best kill so far (plus 20 s) is stopped there, and is marked as a
+time-out, not a kill. ``make mutant-picks-write`` then sets the test column of ``mutants.tsv``
+and changes nothing else. A row keeps its test unless another killing test is faster by more
+than 1 s and by more than a quarter, because runs of one test beside other work differed by up
+to about 1 s. We did not try the five proved rows (M02, M56 to M59), which no test can kill, and
+they keep their tests. For M65 no unit bench test kills the row (the ejector bench ties the
+requantizer and detector inputs of its sequencer off), and of the top-level tests we tried
+``smoke_2x2`` and the 2x2 RFI tests ``top_rfi_regs_2x2``, ``top_rfi_model``,
+``top_rfi_zero_rq``, ``top_rfi_gain``, ``top_rfi_detect_2x2`` and ``top_rfi_numpy``. Four of
+them kill it, ``top_rfi_regs_2x2`` by its register check and the other three through the
+sequencer's tracking checker, and ``top_rfi_numpy`` was the fastest (its vectors take another
+0.8 s to make). The CPU times below come from those runs on two cores shared with other work, so
+they are good to about 1 s. 26 rows moved to a faster test, 15 of them from ``stg_a`` or
+``rtr_all_a`` to a directed case of the same bench.
+
+===  =======  ================  =====  =========================  =====  ============================
+Row  Unit     Test before       CPU s  Test now                   CPU s  Failing check
+===  =======  ================  =====  =========================  =====  ============================
+M01  stg      stg_a             5.1    stg_small                  3.5    check, tb_stg
+M02  rtr      rtr_all_a         -      rtr_all_a                  -      not tried, proved equivalent
+M03  top      smoke_2x2         2.1    smoke_2x2                  2.1    assertion, euf_csr_chk
+M04  mode     mode_a            1.5    mode_a                     1.5    check, tb_mode_env
+M06  top      smoke_2x2         2.1    smoke_2x2                  2.1    check, tb_smoke
+M07  rtr      rtr_all_a         2.5    rtr_all_a                  2.5    assertion, euf_rtr_chk
+M08  top      smoke_2x2         2.5    smoke_2x2                  2.5    check, tb_smoke
+M09  stg      stg_a             4.2    stg_hunt_header            0.5    check, tb_stg
+M11  stg      stg_a             6.3    stg_gap_jump               0.5    assertion, euf_stg_chk
+M12  mode     mode_a            0.9    mode_a                     0.9    check, tb_mode_env
+M17  rtr      rtr_all_a         5.2    rtr_la_nocredit            0.5    assertion, euf_common_chk
+M18  ejc      ejc_dec_early     2.3    ejc_dec_early              2.3    assertion, euf_seq_chk
+M21  ejc      ejc_a             2.2    ejc_a                      2.2    check, ejc_harness
+M22  ejc      ejc_a             3.4    ejc_b                      1.8    assertion, euf_ejc_chk
+M26  inj      inj_a             0.3    inj_a                      0.3    check, tb_inj
+M28  ejc      ejc_a             2.8    ejc_b                      1.6    check, ejc_harness
+M30  ejc      ejc_a             2.3    ejc_a                      2.3    assertion, euf_ejc_chk
+M31  stg      stg_a             7.9    stg_gap_flush_first_small  0.4    assertion, euf_stg_chk
+M32  rtr      rtr_all_a         3.4    rtr_la_swap                1.0    assertion, euf_rtr_chk
+M33  inj      inj_a             0.3    inj_a                      0.3    check, tb_inj
+M34  top      smoke_2x2         2.7    smoke_2x2                  2.7    check, tb_smoke
+M35  inj      inj_a             0.5    inj_a                      0.5    check, tb_inj
+M36  inj      inj_a             0.6    inj_a                      0.6    check, tb_inj
+M37  top      smoke_2x2         3.1    smoke_2x2                  3.1    check, tb_smoke
+M39  stg      stg_a             5.9    stg_small                  3.6    check, tb_stg
+M40  stg      stg_a             4.9    stg_take_next              0.4    check, tb_stg
+M41  stg      stg_a             5.5    stg_small                  2.7    assertion, euf_stg_chk
+M42  stg      stg_a             6.5    stg_gap_flush_first_small  0.4    assertion, euf_stg_chk
+M43  stg      stg_a             9.4    stg_gap_flush_first_small  0.4    assertion, euf_stg_chk
+M44  stg      stg_a             4.7    stg_gap_flush_first_small  0.5    assertion, euf_stg_chk
+M45  stg      stg_a             6.6    stg_gap_step_small         0.4    check, tb_stg
+M46  stg      stg_a             6.3    stg_gap_flush_first_small  0.6    assertion, euf_stg_chk
+M47  stg      stg_a             5.0    stg_small                  2.7    check, tb_stg
+M48  stg      stg_a             4.7    stg_a                      4.7    assertion, euf_stg_chk
+M49  rtr      rtr_all_a         5.5    rtr_la_local               0.5    check, tb_rtr
+M50  rtr      rtr_all_a         4.6    rtr_la_local               0.6    check, tb_rtr
+M51  stg      stg_a             3.2    stg_a                      3.2    check, tb_stg
+M52  rtr      rtr_all_a         2.2    rtr_la_local               0.9    bench watchdog
+M53  rtr      rtr_all_a         1.8    rtr_la_reset               0.6    assertion, euf_rtr_chk
+M54  ejc      ejc_a             4.8    ejc_a                      4.8    assertion, euf_seq_chk
+M55  rfi      rfi_random_b      1.3    rfi_random_b               1.3    check, rfi_model
+M56  rfi      rfi_random_b      -      rfi_random_b               -      not tried, proved equivalent
+M57  rfi      rfi_random_b      -      rfi_random_b               -      not tried, proved equivalent
+M58  rfi      rfi_random_b      -      rfi_random_b               -      not tried, proved equivalent
+M59  rfi      rfi_random_b      -      rfi_random_b               -      not tried, proved equivalent
+M60  requant  requant_a         1.2    requant_a                  1.2    assertion, euf_requant_chk
+M62  ejc      ejc_a             4.3    ejc_b                      1.8    check, ejc_harness
+M63  ejc      ejc_a             4.0    ejc_dec_early              2.0    check, ejc_harness
+M64  ejc      ejc_a             3.5    ejc_dec_early              1.9    assertion, euf_rfi_chk
+M65  top      top_rfi_regs_2x2  61.2   top_rfi_numpy              31.5   assertion, euf_seq_track_chk
+M66  ejc      ejc_a             6.8    ejc_b                      3.5    assertion, euf_seq_chk
+M67  rfi      rfi_random_b      1.0    rfi_random_b               1.0    check, rfi_model
+===  =======  ================  =====  =========================  =====  ============================
+
+
+Run time
+~~~~~~~~
+
+We ran ``make mutants MUTANT_JOBS=2`` under ``taskset -c 6,7`` on the tree before these changes
+(with step timers added to a copy of its scripts) and on the final tree. The two cores were
+shared with other work in both runs: a process of another tree pinned to core 7 during the rows
+of the first run, and a synthesis and a layout run pinned to both cores from the first run's
+second equivalence job on and through the whole second run. The figures are therefore upper
+bounds, and the equivalence jobs suffered most. The first run was stopped during its third
+equivalence job (M57), after 37 minutes, to free the cores. The second run had not finished when
+these notes were written (its first four rows were killed or, for M02, survived as before), so
+neither whole time is known. Job time is the wall time of a row or job while it held its slot.
+In the first run each equivalence job ran alone with two jobs of its own, in the second each
+took one slot, beside the next job.
+
+========================  ==================================  ==================================
+Step                      Before                              After
+========================  ==================================  ==================================
+Rows, wall                708 s, before the proofs            4 rows done after 46 minutes
+Rows, copies              3 s of job time                     0.4 to 0.7 s a row (4 rows)
+Rows, lint                1,023 s of job time                 19 to 31 s a row (4 rows)
+Rows, tests               344 s of job time                   3 to 9 s a row (4 rows)
+Equivalence job M02       298 s                               712 s, proved
+Equivalence job M56       636 s                               1,152 s, proved
+Equivalence job M57       stopped after 590 s                 1,814 s, proved
+Equivalence job M58       not run                             1,285 s, proved
+Equivalence job M59       not run                             over 240 s, not finished
+Whole run, wall           over 2,232 s, not finished          over 2,770 s, not finished
+========================  ==================================  ==================================
+
+The tests of the rows took 344 s of job time in the first run, of which ``stg_a`` took 151 s
+for 15 rows, ``rtr_all_a`` 50 s for 8, ``ejc_a`` 46 s for 9 and ``top_rfi_regs_2x2`` 43 s for
+M65 alone. In the runs of ``make mutant-picks`` the 47 rows that a test kills took 229 s of CPU
+for the build and run of their old tests and 107 s for their new ones (the table above). The
+lint of the 2x2 build is now the largest step of a row (11 to 15 s in the first rows of the
+first run), and the five equivalence jobs take most of the run. Neither was changed: the lint
+decides whether a mutant builds, and every equivalence job runs whole, as before. The
+simulator's build of a bench took under 3 s of CPU in each row, so we did not share its cache
+between the copies, which would risk a mutant running on a build of the unchanged RTL.
+
+On two cores the rows and jobs only fill each other's gaps, so the gain there is the faster
+tests. In CI the gain should be larger: with ``make -j"$(nproc)" -k lint test elab mutants`` the
+rows and the partitions of the equivalence jobs take the slots that the long top-level tests
+leave idle, rather than starting after the last test. We have not run that line. We checked
+that the mutants take no job limit of their own under a make with one, and that the
+equivalence runs of the run above joined the slots of its make.
 
 Coverage
 --------
@@ -3198,6 +3380,149 @@ one another, and no result of the design comes from it. The bench also builds an
 Verilator 5 (``--binary --timing --assert``, with ``--unroll-count 1 --unroll-stmts 1`` to keep
 the test tasks from being unrolled into one very large function).
 
+Test tiers
+----------
+
+``make test`` is the CI tier. It runs every unit bench test, every top-level test at the
+smallest array that shows its purpose, and the measurement of every target at 4x4 with its
+full 50,000-cycle window (targets 1 to 4 and the RFI targets). ``make regress`` runs every test
+of the suite, outside CI, and is run in full on the final tree before each release. Both use
+the same builds, the same longest-first order, the same summary and the same known issues.
+
+``TESTS`` in ``dv/tests/suite*.mk`` is the whole suite, and ``REGRESS_ONLY`` names the tests that
+run in ``make regress`` alone. ``make test`` runs ``TESTS`` without them, and its summary gives
+the number left to ``make regress``. ``TIER=regress`` gives ``make test-times``, ``make
+test-order`` and ``make fcov`` the tests of ``make regress``, and ``make coverage`` always takes
+the whole suite. Tests named on the command line (``make test TESTS=...``) all run, whatever
+their tier. ``make test-order`` keeps the old time of every test it did not run, so the order
+file holds the times of both tiers.
+
+We went through the 61 top-level tests that run at 4x4, with their tasks and the interface
+specification. A 4x4 test runs in ``make regress`` alone only where a 2x2 form of the same task
+runs in ``make test``. Each 2x2 form keeps every check of its 4x4 form, and its arguments differ
+only where the 2x2 array requires it: source and egress counts of the same mode codes, the ports
+that a case names, and the schedule, because the reference schedule exists only at 4x4. The
+reset schedule at 2x2 is the rotation, and the mode tables there are the rotation as well. Each
+2x2 form passed in one run on the current tree (test plan tables above).
+
+================================  ===============================  ================================================
+Test (make regress only)          2x2 form in make test            Reason
+================================  ===============================  ================================================
+top_e2e                           top_e2e_2x2                      the sample mapping and every check are the same
+                                                                   for P sources, and 16 sources at full load run
+                                                                   in the target tests of make test
+top_test_en                       top_test_en_2x2                  the clock gates are per tile and unit, and an
+                                                                   open gate changes no data at any array size
+top_dead_midcell                  top_dead_midcell_2x2             a death in mid-cell, the link timeout and the
+                                                                   masks are judged per source at the ingress and
+                                                                   the ejector
+top_hdr_backward, top_hdr_dup,    top_hdr_backward_2x2 and the     headers are judged per port by the ingress, and
+top_hdr_gap, top_hdr_flip,        others with ``_2x2``             the pointer waits for every source alike
+top_hdr_short, top_hdr_long
+top_commit_halve                  top_commit_halve_2x2             the commit from P to P/2 sources with cells in
+                                                                   flight takes the same codes at 2x2 (4 to 2)
+top_skew_past, top_late_groups    top_skew_past_2x2,               the staging window and lateness are per port
+                                  top_late_groups_2x2
+top_mode_88_16_16_1k and the      the same names with ``_2x2``     the modes are codes of P (P, P/2 and P/4
+other five mode tests                                              sources, P and P/2 egress ports), and every
+                                                                   check of the test is made at 2x2 as well
+top_mode_walk_a, top_mode_walk_b  top_mode_walk_a_2x2,             commits under traffic, their activation at
+                                  top_mode_walk_b_2x2              every tile and the table switch do not depend on
+                                                                   the array size
+top_mode_stall                    top_mode_stall_2x2               a commit that lands in an X-engine stall
+top_rfi_detect                    top_rfi_detect_2x2               detection is per block at the egress tile
+top_rfi_regs                      top_rfi_regs_2x2                 the register map and the table of every tile
+top_rfi_random                    top_rfi_random_2x2               the same random walk of rq, detect and zero,
+                                                                   with eight frames at 2x2
+top_rfi_counters_irq              top_rfi_counters_irq_2x2         counters and the interrupt per tile; the second
+                                                                   tone moves from source 12 to source 1
+top_rfi_commit_modes              top_rfi_commit_modes_2x2         commits of rq, detect, zero, format and E
+                                                                   under traffic at P/2 sources, with the table
+                                                                   entries of tiles e and e + P/2
+top_target1, top_target1_44,      top_target1_ref,                 targets 1 and 2 are measured on the reference
+top_target2                       top_target1_44_ref,              schedule, and the rotation schedule is the reset
+                                  top_target2_ref at 4x4           schedule of every 2x2 test
+top_window_reads_44               top_window_reads at 4x4          the cells of a round take the same links in both
+                                                                   formats, so the 4+4 reads cross the same VN1
+                                                                   paths as the 8+8 reads
+top_random_state_full             top_random_state_a,              a start from random state, run at 2x2 from two
+                                  top_random_state_b,              draws, and for a router with all five ports in
+                                  rtr_random_state                 the router bench
+================================  ===============================  ================================================
+
+These 4x4 tests stay in ``make test``, each for its reason:
+
+* Target measurements at 4x4 with their full windows: top_target1_ref, top_target1_44_ref,
+  top_target2_ref, top_target3_bypass, top_target3_bypass_44, top_target3_idle,
+  top_target4_skew, top_rfi_target1, top_rfi_target1_detect, top_rfi_target1_detect_44,
+  top_rfi_target2 and top_rfi_target3_idle.
+* The reference schedule or another 4x4 table as such: top_sched_reload, top_sched_reset,
+  top_sched_reset_short, top_recycle (its recycling schedule at 8 egress ports), and
+  top_rfi_last_cell and top_rfi_last_cell_dead (the tile whose slot 15 of the 4x4 reset
+  schedule holds a channel offset).
+* Idle tiles 8 to 15 of the 8-source modes: top_power_wake and top_staging_wake.
+* The longest VN1 paths and the full tile count within the 256-cycle tile-window bound:
+  top_window_reads, top_xeng_stall_reads, top_xeng_stall_long and
+  top_rfi_reset (a table read at the farthest tile in the first cycle after reset).
+* 16 sources as such: top_xeng_pause and top_dead_full (full load on the reference schedule,
+  with their recovery and round figures at 16 sources), top_rfi_latency
+  (4 sources into 16 egress ports, so that every release finds the sequencer empty) and
+  top_rfi_latency_s8 and top_rfi_latency_s16 (the header delay 5 + min(S, 6) at S above 6).
+* top_rfi_table_race, whose release count and sweep are written for 8 egress ports. We did not
+  make a 2x2 form of it.
+
+The CPU time of the two tiers is estimated below in CPU seconds of the simulator runs, from three
+kinds of figure. Measured are the 130 times of the two-core CI run of release 1.0 (section CI on
+two cores), as ``dv/tests/times.tsv`` held them before the tiers, the five RFI tests whose times
+the section RFI flagging and requantization gives (top_rfi_latency, top_rfi_latency_s8,
+top_rfi_latency_s16, top_rfi_random and top_rfi_random_2x2), and our single runs of the 22 new 2x2
+forms and of top_rfi_counters_irq and top_rfi_commit_modes at 4x4. The 28 top-level tests and 22
+unit bench tests that have no time at all are estimated: a target 1 test at 230 s (the mean of the
+four target 1 tests in the file), top_rfi_target2 as two target 2 runs (271 s),
+top_rfi_target3_idle as top_target3_idle (211 s), another 4x4 test at 121 s (the median of the 34
+other 4x4 tests), a 2x2 top-level test at 19 s (the median of the 32 in the file) and a unit bench
+test at 1.5 s.
+
+==========================  ==============  ==============  ==============
+Part                        Old make test   New make test   make regress
+==========================  ==============  ==============  ==============
+Tests                       187             183             209
+Measured (s)                10,461          7,128           11,184
+Estimated (s)               2,251           2,010           2,251
+Total (s)                   12,712          9,138           13,435
+On two cores (min)          106             76              112
+==========================  ==============  ==============  ==============
+
+The new ``make test`` takes about 28% less CPU than the old one. The 35 4x4 tests that stay in it
+take about 7,100 s of its 9,100, of which the 15 target measurements take about 3,000. With lint,
+elab and ``make mutants`` (each mutant row lints the 4x4 array, about 50 CPU seconds) the whole
+``.ci/run`` would still take about 100 minutes on two cores by this estimate, past the aim of 90.
+The times of the file were taken on a loaded machine, and single runs here vary by about a third
+with the load (top_mode_88_16_16_1k took 70 s against 101 s in the file, top_hdr_dup 151 s against
+99 s), so the estimate is rough, and no tier was run whole to measure it.
+
+Weaknesses of the split:
+
+* The header, death, commit, skew and mode cases run at full load on the reference schedule
+  only in ``make regress``. In ``make test`` they run on the rotation of the 2x2 array, whose
+  mesh has no router with more than two neighbours and no path longer than two hops.
+* The variant schedule of 8 sources and 8 egress ports is committed in ``make test`` only by
+  top_target3_idle and top_rfi_target3_idle, and under a commit walk only in ``make regress``.
+  At 2x2 every mode table is the rotation, so top_mode_stall_2x2 and top_rfi_commit_modes_2x2
+  commit no new table, and their check of the table switch sees the same table on both sides.
+* By the cover lines of one run of each, the 2x2 forms hit fewer functional cover bins than their
+  4x4 forms (11 of 27 for top_hdr_dup, 27 of 47 for top_rfi_commit_modes). Missing at 2x2 are
+  the lookahead refusals at the router inputs (``rtr_bypass``), a VN1 flit beside VN0 traffic
+  (``rtr_vn1``) and, in the mode stall and the RFI commit walk, the schedule reload with cells
+  in flight (``top_commit``). We did not run ``make fcov`` over a whole ``make test``, so it is
+  not shown that the 4x4 tests left in it hit these bins.
+* We ran the 21 4x4 forms of the tasks changed for 2x2 again after the change, one run each
+  (``make test TESTS=...``), and all passed (top_mode_stall with its change at cycle 8,930 as
+  before). Their times in ``dv/tests/times.tsv`` are from these runs. top_e2e, top_test_en,
+  top_rfi_detect, top_rfi_regs and top_rfi_random, whose tasks did not change, were not run
+  again.
+* ``make regress`` was not run in full on this tree.
+
 Build and run times
 -------------------
 
@@ -3212,14 +3537,48 @@ first test starts, and a test run alone (``make build/test/NAME.rc``, as the mut
 makes its own build first.
 
 Tests start longest first, by the CPU times of ``dv/tests/times.tsv``. ``make test-order``
-writes that file from the times of the last ``make test``, and ``make test-times`` prints the
-same times as the table below. A test without a time takes the longest time of a test of its
+writes that file from the times of the last ``make test`` (``TIER=regress`` for ``make
+regress``) and keeps the old times of the tests it did not run, and ``make test-times`` prints
+the same times as the table below. A test without a time takes the longest time of a test of its
 build, and a test whose build has no time at all starts ahead of the others, so that a new full
 size test is not left to the end of the run.
 
 The time of a run includes the code that the simulator generates for the parts of the bench
 that the test reaches. The build step itself is short beside it, a few seconds of CPU for the
 top bench, so building once saves little of a test's time. Most of the time is simulation.
+
+Simulator choice
+~~~~~~~~~~~~~~~~
+
+We timed two top-level tests at 4x4 in the event-driven simulator that ``make test`` uses, in
+the simulator's compiled mode (its Verilator-style interface) and in Verilator 5.052 itself, with
+one thread and with ``--threads 2``. The three compiled builds take the options of ``make
+coverage`` less its coverage (``-O1``, ``--assert``, ``--timing``, unique X values). Each run
+passed its test with the same closing line. The machine carried the other work of this change
+throughout (load average 15 to 28 on 8 cores), so a figure can be a third high against a quiet
+core, and the figures of one column that ran back to back under one load compare best.
+
+==============================  ========================  ============  ===================
+Simulator                       Build                     top_e2e (s)   top_rfi_target1 (s)
+==============================  ========================  ============  ===================
+event-driven, as in make test   2 s from the cache        61, 88        129
+compiled mode                   7 s                       166           742
+Verilator, one thread           268 s + 295 s C++ (4)     46, 66        165
+Verilator, ``--threads 2``      536 s + 1,159 s C++ (2)   124           481
+==============================  ========================  ============  ===================
+
+The run figures are CPU seconds of the run alone, the build figures wall time, with the number
+of C++ jobs in parentheses. The second top_e2e figure of the event-driven simulator and of
+Verilator with one thread, and the figure with two threads, ran back to back under one load. The
+runs with two threads had two cores of their own, and their CPU seconds are those of both.
+
+Verilator runs top_e2e about a quarter faster than the event-driven simulator and
+top_rfi_target1 about a quarter slower, and a build of the top bench costs it 10 to 28 minutes,
+against seconds. The suite has two top bench builds (4x4 and 2x2), and their Verilator builds
+alone would take longer than the CPU that Verilator saves in the 4x4 tests of ``make test``. Two
+threads gave no gain on two cores, and the compiled mode of the simulator is several times
+slower. Every bench of ``make test`` and ``make regress`` therefore stays on the event-driven
+simulator, and Verilator keeps running the whole suite in ``make coverage``, so both stay working.
 
 Top bench
 ~~~~~~~~~
@@ -3251,6 +3610,108 @@ The figures are CPU seconds of the simulator. Timing on this machine varies by s
 from run to run, and each figure is a single run. The 4+4 path of the model was compared on
 ``top_target1_44``, whose log after the changes is identical to that of the run below. Its two
 times were taken under different loads and are not compared.
+
+Checker cost
+~~~~~~~~~~~~
+
+We measured what the bound checkers, the monitors and the reference model cost in a full-size
+test. Each figure below is the CPU time of one run of the test as ``make build/test/NAME.rc``
+makes it (the build step into an empty cache, then the run), taken from a scratch copy of the
+tree outside the repository and pinned to one core with ``taskset -c 2`` or ``taskset -c 3``.
+Other jobs kept the machine at a load average of 19 to 28 on 8 cores throughout. Two runs of
+the same bench, one on each core at the same time, differed by up to 14%, and runs of the
+unchanged bench of ``top_e2e`` spread from 63 to 100 s, so only differences well past that
+spread are read.
+
+The checkers were left out by deleting their bind statements in the scratch copy. Every bench
+below ran the whole of ``top_e2e`` to the same end time and passed.
+
+=============================================================  ==================
+Bench (``top_e2e``, 4x4)                                       Run CPU (s)
+=============================================================  ==================
+every checker bound (the product)                              63 to 100 (8 runs)
+no bound checker (29 bind statements left out)                 12, 13
+only the sample checker                                        12
+only the drain checker                                         11
+only the link contracts                                        15
+only the two RFI checkers                                      17
+only the six tracking checkers                                 42
+only one tracking checker (each of the six in turn)            12 to 15
+only the 15 unit checkers (router, staging, ejector and more)  37
+only the router checker                                        19
+only the router coverage                                       14
+scoreboard that takes every beat without the model             67
+=============================================================  ==================
+
+The bound checkers take about four fifths of a ``top_e2e`` run. The router checker is the
+largest single one, and the tracking checkers together are the largest group. The sample and
+drain checkers cost nothing that we could see, and neither did the model: a scoreboard that
+took every beat unchecked gave the same time (that bench checks nothing, and it passed only
+because ``top_e2e`` has no RFI counts). The RFI monitor was not measured alone.
+
+The costs do not add. The six tracking checkers cost 29 s together and 0 to 3 s each alone. A
+run from an empty cache includes the code that the simulator generates for the parts of the
+bench that the test reaches. Four runs of the product bench in turn, each from the cache that
+the runs before it had filled, took 84, 70, 49 and 20 s, so most of a run from an empty cache
+goes into that code, and we take the checkers' share to be mostly their code. Those four runs
+shared the cores with other runs of ours.
+
+The changes, with every assertion, check and scoreboard comparison as before:
+
+* The router checker reads the control bits and the head destination of its ten links through
+  narrow views, so its combinational blocks no longer run again on every payload change, and
+  no block copies a whole flit except to queue or compare it. The router coverage copies the
+  control bits only.
+* The 80 link checkers of the top checker take the control bits of a flit without its
+  payload, which they never read.
+* The router tracking checker copies a flit only when it is valid, and the ejector tracking
+  checker reads its head fields and tracked bit from the link in place.
+* The RFI and cell monitors visit the tiles only in cycles with a head, tail or release, and
+  the power monitor skips tiles and units whose bits are all known zero.
+* The model computes the power and the clip count of a block in one pass over its ingress
+  beats instead of two.
+
+The same pairs of runs before and after the changes, each pair started together with one run
+on each core:
+
+=====================  =======================  ======================
+Test                   Before, run CPU (s)      After, run CPU (s)
+=====================  =======================  ======================
+``top_e2e`` (4x4)      73.8, 65.5               66.2, 73.7
+``top_rfi_target1``    169.0                    173.8
+``top_e2e_2x2``        21.1, 18.3               19.4, 22.5
+=====================  =======================  ======================
+
+The changes make no difference that these runs can show. They take work out of every cycle,
+but a run from an empty cache is mostly the code that the simulator generates, and they leave
+that code nearly as large. From a warm cache (the third of three runs in one cache, before and
+after side by side on the two cores) ``top_e2e`` took 23.1 s before and 21.6 s after, and
+``top_e2e_2x2`` 5.9 s and 5.8 s, which is also within the spread. What the checkers cost in
+CI therefore lies in the code generated for them, which these changes do not reduce.
+
+Each changed checker still fails a test on the fault that it is there for. Every fault was
+planted in a scratch copy of the RTL (these are deliberate test bugs, not part of the product):
+
+=============================================  ======================  ===============================================
+Fault in the scratch copy                      Test                    Result
+=============================================  ======================  ===============================================
+router output data, top payload bit inverted   ``top_e2e_2x2``         fails: ``a_flit_order`` (router checker),
+                                                                       ``a_rtr_exit_once`` (router tracking checker)
+router output control, VC bit inverted         ``top_e2e_2x2``         fails: ``a_credit_conserved`` and
+                                                                       ``a_la_then_flit`` (link checkers)
+ejector ring write data inverted               ``top_e2e_2x2``         fails: ``a_ejc_ring_word`` (ejector tracking
+                                                                       checker), ``a_sample_value``, scoreboard
+ejector tail tag, bit 0 inverted               ``top_e2e_2x2``         fails: 5,760 tails without a head (cell monitor)
+router ``obs_hop`` counts VN1 flits            ``top_target3_bypass``  fails: HOPS and BYPASS against the power
+                                                                       monitor, ``a_obs_bypass``
+requantizer clip count held at zero            ``top_rfi_random_2x2``  fails: SATURATED 0 against the model's count
+RFI detection never asserted                   ``top_rfi_random_2x2``  fails: ``a_decision_value``, scoreboard
+=============================================  ======================  ===============================================
+
+After the changes ``top_e2e``, ``top_e2e_2x2``, ``top_rfi_target1``, ``top_random_state_a``,
+``top_dead_full``, ``top_rfi_random``, ``top_rfi_random_2x2``, ``top_xeng_stall_reads``,
+``top_commit_halve`` and ``top_target3_bypass`` passed under ``make``. The top bench was not
+built in Verilator after the changes.
 
 Times by test
 ~~~~~~~~~~~~~
