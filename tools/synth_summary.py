@@ -110,6 +110,8 @@ def parse_paths(folder, name="paths.rpt"):
             continue
         if re.match(rf"\s+{NUMBER}\s+{NUMBER}\s+[v^]\s+.*\(input port\)|\s+{NUMBER}\s+{NUMBER}\s+\S+\s+(input|output) (delay|external delay)", line):
             continue
+        if re.match(rf"\s+{NUMBER}\s+{NUMBER}\s+clock latency$", line):
+            continue
         if re.match(rf"\s+{NUMBER}\s+{NUMBER}\s+(input delay and latency|output external delay)$", line):
             current["from_port"] = True
             continue
