@@ -37,7 +37,10 @@ SYNTH_SUMMARY := tools/synth_summary.py
 # LAYOUT
 # The stock flow runs every step in the layout tool, which takes OpenROAD's commands. Where the
 # tool is missing, the flow fails at its first step rather than fall back to OpenROAD.
-PNR_FLOW_TOOL := OPENROAD_EXE=$(or $(shell command -v laypnr),/missing/laypnr)
+# PNR_ALIGN_VIRTUAL_CLOCKS=1 has laypnr replace the source latency of the port clocks at every
+# step by the arrival of clk at the registers, at each corner, so the port budgets follow the
+# tree that this run builds (syn/README.rst, section Budgets).
+PNR_FLOW_TOOL := OPENROAD_EXE=$(or $(shell command -v laypnr),/missing/laypnr) PNR_ALIGN_VIRTUAL_CLOCKS=1
 
 # EQUIVALENCE
 # EQUIV runs tools/equiv.sh with the EQ_ settings in its environment; it passes on exit 0 only.
