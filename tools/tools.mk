@@ -37,10 +37,15 @@ SYNTH_SUMMARY := tools/synth_summary.py
 # LAYOUT
 # The stock flow runs every step in the layout tool, which takes OpenROAD's commands. Where the
 # tool is missing, the flow fails at its first step rather than fall back to OpenROAD.
-# PNR_ALIGN_VIRTUAL_CLOCKS=1 has laypnr replace the source latency of the port clocks at every
-# step by the arrival of clk at the registers, at each corner, so the port budgets follow the
-# tree that this run builds (syn/README.rst, section Budgets).
-PNR_FLOW_TOOL := OPENROAD_EXE=$(or $(shell command -v laypnr),/missing/laypnr) PNR_ALIGN_VIRTUAL_CLOCKS=1
+# Every step that loads the design first sources tools/pnr_align.tcl, which has the tool time
+# the port clocks from the arrival of clk at the registers, so the port budgets follow the tree
+# that this run builds (syn/README.rst, section Budgets). The tool's own flow variable for it
+# (PNR_ALIGN_VIRTUAL_CLOCKS) is not read by the stock flow's scripts.
+PNR_ALIGN_HOOK := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/pnr_align.tcl
+PNR_ALIGN_STEPS := FLOORPLAN MACRO_PLACE TAPCELL PDN GLOBAL_PLACE_SKIP_IO IO_PLACEMENT GLOBAL_PLACE \
+  RESIZE DETAIL_PLACE REPAIR_TIMING_POST_PLACE CTS GLOBAL_ROUTE DETAIL_ROUTE FILLCELL FINAL_REPORT
+PNR_FLOW_TOOL := OPENROAD_EXE=$(or $(shell command -v laypnr),/missing/laypnr) \
+  $(foreach step,$(PNR_ALIGN_STEPS),PRE_$(step)_TCL=$(PNR_ALIGN_HOOK))
 
 # EQUIVALENCE
 # EQUIV runs tools/equiv.sh with the EQ_ settings in its environment; it passes on exit 0 only.
