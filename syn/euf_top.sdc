@@ -15,7 +15,9 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # setup binds there, and at the fast corner for the outputs, whose hold binds there. The two
 # virtual clocks carry it as source latency because the layout drops the network latency of a
 # virtual clock once clocks are propagated. Until the tree is built, clk takes the input figure
-# as ideal latency, so that every port keeps its budget there too.
+# as ideal latency, so that every port keeps its budget there too. The layout replaces both
+# source latencies at every step by the arrival of its own tree at the registers, so these
+# two figures hold for synthesis and the open tools only.
 set tree_latency_slow 728
 set tree_latency_fast 472
 create_clock -name chip_in_clk -period $clock_period
