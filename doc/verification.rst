@@ -254,6 +254,9 @@ top_errors              2x2    a flipped sync bit and a duplicate frame per port
 top_skew                2x2    port 1 starts 3,000 cycles late, nothing lost         passes
 top_dead                2x2    port 3 stops in mid-frame, its cells masked           passes
 top_backpressure        2x2    X-engine random, burst and 2,000-cycle stalls         passes
+top_egress_toggle_2x2,  2x2    X-engine ready high in every second cycle, 8+8 and    passes
+top_egress_toggle_44    2x2    4+4: a beat in every ready cycle inside a block
+_2x2                           (16,384 per port), every block matched
 top_random_state_a, _b  2x2    e2e from a random start state of every register       passes
 top_commit_dead         2x2    a dead source, then a commit that halves the sources  passes
 top_silent              2x2    silent links past the timeout: the pointer stays at   passes
@@ -3863,3 +3866,41 @@ The mutants then took 20 minutes (38 killed, M02 waived as proved), so the whole
 5,749 s, about 96 minutes, against the aim of 90. The times of every test of that run are in ``dv/tests/times.tsv`` (``make
 test-order``), so later runs start the full-size tests first. The 4x4 tests took 101 to 367 CPU
 seconds each in it, and the mode and target tests are the longest.
+
+CI with the test tiers
+~~~~~~~~~~~~~~~~~~~~~~
+
+Release 1.1 ran lint, test and elab in 86 minutes on eight cores beside other work, and its
+mutants took 21 more, with five equivalence jobs of 300 to 1,800 s each among them. The CI of
+release 1.0 had already taken 96 minutes on two cores, before the RFI tests doubled the time of
+a top-level run. Four steps brought it down, each measured as the sections above give:
+
+* The simulator. Every bench stays on the event-driven simulator (section Simulator choice).
+  Verilator's builds of the top bench cost more than it saves.
+* The checkers. Their per-cycle work is smaller, with no measurable change in run time,
+  because most of a cold run's time is the code that the simulator generates for the bound
+  checkers (section Checker cost).
+* The tiers. ``make test`` runs 181 tests against 187 before, and the 4x4 array only where the
+  purpose needs it (section Test tiers), about a third less CPU by the estimate there.
+* The mutants. Each row runs against its fastest killing test, and the rows run in the same
+  make as the tests, in the slots that the tests leave idle. The five proved rows left the
+  table with their lines, so no equivalence job runs in CI any more (section Mutants).
+
+We then ran ``.ci/run`` twice on a fresh clone of main, with ``env -i`` so that only ``PATH``,
+``CI=true`` and an empty ``HOME`` reached it. Both runs passed: lint, 181 of 181 tests with no
+known failure, elab, and 47 of 47 mutant rows killed.
+
+=========================  ========  =========================================  ========
+Run                        Commit    Cores                                      Time
+=========================  ========  =========================================  ========
+two cores                  c5468c2   ``taskset -c 0,1`` (``nproc`` gave 2)      3,450 s
+eight cores                1faf4c5   ``taskset -c 0-7``                         1,235 s
+=========================  ========  =========================================  ========
+
+In the two-core run the other six cores carried a layout, a synthesis, a formal job and the 31
+regress-only tests for its first 45 minutes, and were idle for the rest. Every mutant row had
+finished 20 minutes into the run, between the long 4x4 tests. No test took more than 254 CPU
+seconds (top_rfi_latency, at 4x4), and no 2x2 top-level test more than 63.
+The eight-core run had the machine to itself. Its commit adds the port budgets and the layout
+settings to that of the two-core run, which change no file that CI reads but ``tools/tools.mk``,
+whose new layout variables CI does not use.

@@ -130,14 +130,17 @@ make -j$(nproc) -k lint test elab mutants
 | `make pnr` | synthesis and layout of the 2x2 array with 8 KB of staging to GDS at the WC and BC corners (outside CI, about 30 minutes on four cores) |
 | `make gates` | equivalence of the synthesized and routed 2x2 netlists with the RTL, and the end-to-end test at 2x2 on the routed netlist from unknown values (outside CI, after `make pnr`, about 11 minutes) |
 
+`.ci/run` on a fresh clone with an empty `HOME` passed in 57.5 minutes on two cores (`taskset -c
+0,1`, commit c5468c2) and in 20.6 minutes on eight (commit 1faf4c5), each run once
+(`doc/verification.rst`, section CI with the test tiers).
+
 ## Measured results
 
-Each figure comes from `make test` (the test named) on the 4x4 array at 425 MHz simulated
-time. The throughput, bypass, idle-tile and skew figures were measured again on the RTL of
-this release (top_target1, top_target1_44, top_target3_bypass, top_target3_bypass_44,
-top_target3_idle, top_target4_skew and top_skew_past, same figures as before but the staging
-enable). The latency and notification figures and the reference-schedule throughput are from
-the previous release.
+Each figure comes from the test named, on the 4x4 array at 425 MHz simulated time, on the RTL
+of this tree with the timing fixes (commit c5468c2): the target tests of `make test` in the
+two-core CI run of section Build and test, and the rotation-schedule and skew-past runs, which `make
+regress` holds, in a run of the 31 regress-only tests on the same commit. Every figure is the
+same as on the RTL of release 1.1 but the bypass count, which moved by a few hundred flit-hops.
 
 | target | requirement | measured | test |
 | --- | --- | --- | --- |
@@ -145,13 +148,13 @@ the previous release.
 | 1, throughput, 4+4 | as above | as above | top_target1_44_ref |
 | 1, rotation schedule | as above | as above | top_target1, top_target1_44 |
 | 2, cell latency | at most 64 cycles at full load | 15 cycles worst, 7.8 mean over 43,857 cells (rotation schedule: 55 worst, 15.3 mean) | top_target2_ref, top_target2 |
-| 2, notification | at most 8 cycles | 8 cycles by construction; every tile took the OR of every tile's own bits in all 4,986 windows checked | top_target2_ref |
-| 3, bypass | at least 70% of VN0 flit-hops at full load | 98.1% (1,637,267 of 1,668,434 VN0 flit-hops over 50,000 cycles), in 8+8 and 4+4 | top_target3_bypass, top_target3_bypass_44 |
+| 2, notification | at most 8 cycles | 8 cycles by construction; every tile took the OR of every tile's own bits in all 4,987 windows checked | top_target2_ref |
+| 3, bypass | at least 70% of VN0 flit-hops at full load | 98.1% (1,637,612 of 1,668,776 VN0 flit-hops over 50,000 cycles), in 8+8 and 4+4 | top_target3_bypass, top_target3_bypass_44 |
 | 3, idle tiles | staging, ejector and sequencer enables of idle tiles low in at least 99% of cycles in 8-source mode | enables of tiles 8 to 15 high in 0 of 50,000 cycles (ejector, sequencer) and 1 of 50,000 (staging: the one edge that brings its pointer-jump judgement up to date as the pointer leaves the loaded frame), no RAM input or wide register of theirs moved | top_target3_idle |
 | 4, skew | 4,096 cycles absorbed without loss | 4,096 cycles between ports 0 to 7 and 8 to 15 at full rate, 0 of 3,072 groups lost; one group past the window loses exactly group 0 of each late port, counted once as LATE | top_target4_skew, top_skew_past |
 
-With the RFI units of this release the same targets were measured again with rq, detect and
-zero set (`make test`, the tests named, 4x4, 50,000 cycles after 5,000 of warm-up):
+With the RFI units the same targets were measured with rq, detect and zero set (`make test`,
+the tests named, 4x4, 50,000 cycles after 5,000 of warm-up, same run and commit):
 
 | target | with | measured | test |
 | --- | --- | --- | --- |
@@ -170,36 +173,41 @@ of every schedule table at 4x4. The rotation schedule also meets targets 1 and 2
 
 The full 4x4 array is synthesized whole (`make synth`). The layout flow takes the 2x2 array
 (`MESH_X` = `MESH_Y` = 2, four ports) with 8 KB of staging per port (`rtl/euf_top_2x2.f`) from
-the same `syn/config.mk` and `syn/euf_top.sdc`, at 425 MHz with the WC and BC corners.
-`syn/README.rst` gives the budgets, the constraints with the reason for every exception, and
-the full tables. Every figure below is of the RTL of this release, and this release misses the
-clock in synthesis and in the layout (Known issues).
+the same `syn/config.mk` and `syn/euf_top.sdc`, at 425 MHz with the WC and BC corners. The ports
+are budgeted against the clock as the chip around the array delivers it, one clock tree after
+the clock port, and the layout times them from the arrival of its own tree. `syn/README.rst`
+gives the budgets, the constraints with the reason for every exception, and the full tables.
+
+The figures below are of the RTL after the timing fixes of the power detector, the requantizer,
+the sequencer's egress ready and the staging (commit 1908fc0), with the port budgets of this
+tree. The datapath fields that lost their reset after that commit were not synthesized or laid
+out. The clock is still missed in synthesis and the layout misses hold at BC (Known issues).
 
 | item | result | target |
 | --- | --- | --- |
-| 4x4 array cells | 2,717,027 (624,265 registers), 897,938 um2 with 208 SRAM macros | `make synth` |
-| 4x4 array worst setup slack, slow corner, ideal clocks | -236.8 ps, 131 failing endpoints (64 power detector, 38 sequencer, 29 staging), total -5,488.8 ps | `make synth` |
-| 2x2 synthesis | 680,038 cells (152,063 registers), 32 SRAM macros, -27.3 ps with ideal clocks on 1 power detector endpoint, met after layout | `make pnr-synth` |
-| 2x2 die | 658.45 x 658.45 um, 42.8% utilization, 841,760 cells | `make pnr` |
-| 2x2 setup slack at WC, hold slack at BC | -21.2 ps on 1 endpoint (an APB input to the control register through its hold buffers), +15.1 ps | `make pnr` |
-| 2x2 power at WC | 117.0 mW | `make pnr` |
+| 4x4 array cells | 2,748,461 (634,305 registers), 902,699 um2 with 208 SRAM macros | `make synth` |
+| 4x4 array worst setup slack, slow corner, ideal clocks | -46.6 ps, 1,298 failing endpoints, all in the staging (1,296 macro write-data bits of tile 5, 2 view-map bits of tile 14), total -54,963.5 ps; no failing endpoint in the power detector, the requantizer or the sequencer | `make synth` |
+| 2x2 synthesis | 678,127 cells (154,954 registers), 32 SRAM macros, +284.1 ps with ideal clocks | `make pnr-synth` |
+| 2x2 die | 659.35 x 659.35 um, 42.1% utilization, 802,606 cells, 34,826 hold buffers | `make pnr` |
+| 2x2 setup slack at WC, hold slack at BC | +56.1 ps, -188.6 ps on 5 outputs (`s_axis_tready[0..3]` and `s_apb_pready`, which `rst_n` gates in the top) and +15.2 ps on every register | `make pnr` |
+| 2x2 power at WC | 118.0 mW | `make pnr` |
 | router DRC and antenna violations | 0 and 0 | `make pnr` |
-| 2x2 netlists against the RTL | not run on this release (the routed check was stopped after 8 minutes, the synthesized one not started) | `make gates` |
-| gate-level test | routed 2x2 array, `top_e2e` from unknown values: 3,072 blocks matched, 116 checks passed, no unknown control output and no difference to the RTL in 28,990 cycles | `make gates` |
+| 2x2 netlists against the RTL | not run on this RTL | `make gates` |
+| gate-level test | not run on this RTL. On the RTL of release 1.1: routed 2x2 array, `top_e2e` from unknown values, 3,072 blocks matched, 116 checks passed, no unknown control output and no difference to the RTL in 28,990 cycles | `make gates` |
 
 ## Verification
 
 | check | result | target |
 | --- | --- | --- |
-| tests | 187 unit and top-level tests, none a known failure: the 133 of release 1.0 and 54 since (17 detector bench tests, 2 requantizer bench tests, 34 top-level RFI tests and one ejector bench test). Every RFI test passed in runs of their own on the RTL of this release | `make test` |
-| mutants | 52 deliberate test bugs, after M15 and M61 left the table: 47 killed by their tests, M02 and M56 waived as proved equivalent, and M57 to M59 proved equivalent beyond the limit of two waivers (Known issues), in one run on the final tree of this release with eight jobs (21 minutes). M18, which had survived after the RFI change, is killed by the test added for it, ejc_dec_early | `make mutants` |
+| tests | `make test` runs 181 unit and top-level tests: every unit bench test, the top-level tests at the smallest array that shows their purpose, and every target at 4x4 with its full window. All 181 passed in the two-core CI run of section Build and test (commit c5468c2). `make regress` adds the 31 tests that run only there, 212 in all, and those 31 passed in a run of their own on the same commit. None is a known failure | `make test`, `make regress` |
+| mutants | 47 deliberate test bugs, all killed by their tests, each now run against its fastest killing test (a unit bench for 41 of them, a 2x2 top-level test for the other 6), in the two-core CI run of section Build and test. M02 and M56 to M59, which had survived as proved equivalent, left the table because their lines are gone: they set the reset value of datapath fields, which have no reset now. No row is waived | `make mutants` |
 | functional coverage | 88 of 88 bins of release 1.0 over the 130 logs of its two-core CI run; of the 17 RFI bins, 15 hit over the logs of 24 RFI top-level tests, and 2 never hit (Known issues) | `make fcov` |
 | line and branch coverage | release 1.0: 100% of lines and branches in every unit with the exclusions, over 129 of its 130 tests, all run in Verilator (table below). This release: euf_rfi and euf_requant 100% of lines and branches with one exclusion in their unit benches, and euf_ejc and euf_seq 100% over 45 RFI tests, on the RTL before the last timing change of euf_rfi; the whole suite was not run again | `make coverage` |
 | formal, order | proved unbounded by k-induction on the RTL of this release (same notification vector at every tile in every decision phase, same active configuration and round), 1,350 s in the full `make formal` run of Known issues | `make formal` |
 | formal, credits | proved by units and links on the 2x2 build by k-induction: the link contract at every injector, ejector, tile target and router and at the control block (17 jobs, 5 to 386 s each), and flit conservation inside each router (4 jobs, 72 to 239 s), in the full `make formal` run of Known issues | `make formal` |
 | formal, drain bound | the ejector's release bound proved unbounded on one tile's egress side by five k-induction jobs with DRAIN free in every cycle and every other assumption asserted in every top-level test; the sequencer's own bound (drain_seq) not decided; the whole-array bound composed in `doc/verification.rst` | `make formal` |
-| formal, sample once | unit contracts, one tracked item per unit, proved unbounded by k-induction in the full `make formal` run of Known issues: the ingress link with the word stream that the staging assumes (15 s), the staging's read answers (4 s), the injector link at every tile (56 to 107 s), the router link at every router (231 to 415 s) and the sequencer link (355 s); the staging's cell link (sample_stg_cell) and the ejector link (sample_once) not decided; the contract checkers run in every top-level test | `make formal` |
-| protocol models | the barrier model passes its six scenarios and the router model passes with the hold of buffered heads, and the rejected rules of both show their counterexamples | `make model` |
+| formal, sample once | unit contracts, one tracked item per unit, proved unbounded by k-induction in the full `make formal` run of Known issues: the ingress link with the word stream that the staging assumes (15 s), the staging's read answers (4 s), the injector link at every tile (56 to 107 s), the router link at every router (231 to 415 s) and the sequencer link (355 s, proved again in 263 s on the sequencer with the egress skid buffer); the staging's cell link (sample_stg_cell) and the ejector link (sample_once) not decided; the contract checkers run in every top-level test | `make formal` |
+| protocol models | the barrier model passes its six scenarios and the router model passes with the hold of buffered heads. The forking router of the beamformer port passes with one and with two downstream VCs an output (79,250 and 315,430 states). The rejected rules of all three show their counterexamples | `make model` |
 
 The line and branch figures of the table come from one `make coverage` run on the RTL of
 release 1.0, with five jobs, in 52 minutes beside other work on this machine. Of its 130 tests, 129 passed in
@@ -234,23 +242,12 @@ logic is not measured by these figures.
 
 ## Known issues
 
-- CI within 90 minutes is not shown for this release, on two cores or on eight. A `.ci/run` of
-  this release on a fresh clone with an empty HOME, on this machine's eight cores with other
-  work beside it for part of the run, took 86 minutes for lint, test and elab, with 184 of the
-  187 tests passing. The three that failed (inj_a, inj_b and top_apb_refusals) still expected
-  the release 1.0 window map, in which the RFI counters and table registers were refused; they
-  were corrected to the interface specification and passed in runs of their own. make stopped
-  there, and `make mutants` on the final tree then took 21 minutes on the same eight cores, so
-  the whole CI comes to about 107 minutes there. The RFI datapath and the checkers added for
-  the sample proofs make every top-level run longer (top_e2e took 170 s of simulator time
-  against 75 s on the release 1.0 RTL, side by side). On two cores the CI is far over the
-  limit, as it was for release 1.0 (96 minutes then).
 - `make formal` fails, and it is not part of CI. One run with `FORMAL_JOBS=3` (three jobs at
   once on three cores, beside other work) took 4,569 s, and 40 of its 43 jobs passed. The aim
   of 15 minutes on eight cores is missed: three undecided jobs alone run to their 1,800 s
   limit, and no run on eight free cores was made. Three
   are not decided: the sequencer's drain bound drain_seq (stopped at 1,800 s, PDR reached frame
-  44 in an earlier run), the staging's cell link sample_stg_cell (stopped at 1,800 s, base case
+  46 in a run of its own on the RTL with the sequencer's skid buffer), the staging's cell link sample_stg_cell (stopped at 1,800 s, base case
   passes, PDR reached frame 6 in 315 s by hand, its cover reached at step 131) and the
   ejector link sample_once (its induction step fails at once on the helper
   h_full_unreleased on the RTL of this release, base case passes, not analysed). From the
@@ -260,19 +257,29 @@ logic is not measured by these figures.
   deliberate test bug FS2 of the ejector link is shown caught only by a run with the bit-level
   engine by hand, and FS14 of the staging cell link only by a helper. The unit proofs run at
   FLIT_W = 64 on the 2x2 build, with reduced environments that `doc/verification.rst` lists.
-- Timing is not closed on this release. `make synth` of the 4x4 array misses 425 MHz by
-  236.8 ps with ideal clocks. After two attempts each, the power detector's release bypass
-  stands at its best figure of -191.5 ps and its accumulator adds at -83.9 ps. The sequencer's
-  path from the port's ready through the requantizer had one attempt and stands at -37.6 ps,
-  because a further fix needs a register on the ready, which moves the cycle at which the
-  sequencer sees it. The staging class at -29.8 ps is one that has moved between runs before.
-  The 2x2 layout meets every new path but misses setup at WC by 21.2 ps on one APB input
-  path, through the hold buffers that the input budgets put behind the ports. The 4x4 array
-  is not laid out.
-- The equivalence of the synthesized and routed 2x2 netlists with the RTL of this release is
-  not shown: the routed check was stopped after 8 minutes and the synthesized one was not run.
-- Input budgets count from the clock port, so the layout puts chains of hold buffers behind the
-  inputs (73,404 hold buffers in the 2x2 layout of this release).
+  After the timing fixes only the sequencer link (sample_seq, proved again in 263 s with its
+  helpers rewritten for the skid buffer), drain_seq_flits, four router and one ejector job were
+  run again; `make formal` as a whole and `make formal-mutants` were not.
+- Timing is not closed. `make synth` of the 4x4 array (commit 1908fc0) misses 425 MHz by
+  46.6 ps with ideal clocks on 1,298 endpoints, all in the staging: 1,296 write-data bits of the
+  staging macro in tile 5, ten levels from the release register `rel_act_reg`, and two view-map
+  bits in tile 14 (-5.9 ps). That class had no endpoint within 235 ps in earlier runs and fails
+  in one tile only, so it moves between runs, and it needs an RTL fix with margin. The power
+  detector's release read, accumulator adds and decision compare, the requantizer and the
+  sequencer's egress ready were fixed in the RTL and have no failing endpoint. The 2x2 layout
+  with the new port budgets routes with no DRC or antenna violation and meets setup at WC
+  (+56.1 ps) and hold on every register, but misses hold at BC by 188.6 ps on five outputs
+  (`s_axis_tready[0..3]` and `s_apb_pready`), which `rst_n` gates in the top so that no port
+  accepts a transfer in reset. The layout flow times both corners in one mode, with one latency
+  range of the port clocks that spans both, and that range cannot meet setup and hold on a
+  path from an input port to an output port. Timed at each corner alone, the same routed
+  design passes (an analysis, not a `make pnr` result). The 4x4 array is not laid out. These
+  runs came before the datapath fields lost their reset.
+- The equivalence of the synthesized and routed 2x2 netlists with the RTL is not shown on this
+  RTL, and the gate-level test was not run on it.
+- The layout still adds 34,826 hold buffers (10,160 in the layout whose port clocks took the
+  latencies of the SDC, before they followed the tree), most of them on the outputs, against
+  the spread of the port clocks' latency range over the two corners.
 - The staging reads of a release wait while every injector entry holds an unsent cell, which
   only link backpressure causes. A first cell that meets such a delayed read 0 is kept or
   dropped, as the specification allows, and no test delays read 0 that way.
@@ -294,4 +301,25 @@ logic is not measured by these figures.
   reset of one cycle.
 - At 2x2 with half the egress ports and all sources the ejector holds rounds back (about 270
   cycles per round), as the specification expects for that combination.
-- `make model` takes about ten minutes in all, although each single run stays under five.
+- `make model` takes about ten minutes in all, although each single run stays under five. The
+  two-VC run of the forking router model takes up to 214 s on one loaded core, close to that
+  limit, and the barrier runs do not finish within five minutes on one thread.
+- The beamformer port of release 1.2 is specified (`doc/interface.rst`, section Beamformer
+  port) and its forking router is model-checked (`doc/models.rst`), but it is not built: the
+  RTL has no `m_axis_bf` port, and the tests of review rows B-1 to B-5 are not written.
+- The 2x2 forms that `make test` runs in place of 4x4 tests hit fewer cover bins than their
+  4x4 forms (the router's lookahead refusals, a VN1 flit beside VN0 traffic, a schedule reload
+  with cells in flight), and every mode table at 2x2 is the rotation, so the 2x2 mode tests
+  commit no new table. `make fcov` was not run over the new tier, and `make regress` keeps the
+  4x4 forms.
+- Two RFI cover bins, release_in_write_pready_cycle and table_write_meets_release_same_entry,
+  were never hit (`doc/verification.rst`, section Functional coverage). The detector bench
+  drives both cases, but it has no cover module.
+- The datapath fields that lost their reset were checked by reading every reader of them, not
+  by a tool. The four-state simulation starts them unknown, and a reader that was missed and
+  that only an `if` condition reads would not show.
+- The staging's start-slot matches are registered one edge ahead, which is exact only if that
+  edge was clocked. Assertions (a_start_slot_match, a_scrub_start_match) check it in every
+  test, and no proof covers it.
+- The ready-toggle egress tests would also pass with a one-entry skid buffer. Full rate under
+  a ready that stays high rests on the checker's a_skid_room and the target 1 tests.
