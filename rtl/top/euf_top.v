@@ -281,23 +281,19 @@ module euf_top #(
   endgenerate
 
   // READY IN RESET
-  // The units see reset through the pipeline, so both ready outputs are also held low from the
-  // first cycle of a reset until the third cycle after it. A reset of one cycle would otherwise
-  // reach the tiles two cycles after the ports had opened again and drop what they took.
-  localparam [1:0] OPEN_CYCLE = 2'd2;
-  reg [1:0] open_count_reg;
+  // Both ready outputs come from registers, so no output depends on an input in the same cycle.
+  // A port closes in the cycle after the first edge that samples rst_n low, one edge before
+  // the units see reset through their pipeline. It opens again in the cycle after the second
+  // edge that samples rst_n high, when the units have left reset.
+  reg ports_arm_reg;  // rst_n at the last edge
+  reg ports_open_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      open_count_reg <= 2'd0;
-    end else if (open_count_reg != OPEN_CYCLE) begin
-      open_count_reg <= open_count_reg + 2'd1;
-    end
+    ports_arm_reg  <= rst_n;
+    ports_open_reg <= rst_n && ports_arm_reg;
   end
 
-  wire ports_open = rst_n && (open_count_reg == OPEN_CYCLE);
-
-  assign s_axis_tready = tile_tready & {P{ports_open}};
-  assign s_apb_pready  = csr_pready & ports_open;
+  assign s_axis_tready = tile_tready & {P{ports_open_reg}};
+  assign s_apb_pready  = csr_pready & ports_open_reg;
 
 endmodule
