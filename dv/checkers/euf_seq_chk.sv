@@ -278,6 +278,11 @@ module euf_seq_chk #(
   assert property (@(posedge clk) disable iff (chk_off)
       eg_valid |-> ({eg_data, eg_last, eg_rq, eg_zero, eg_gain} == skid_head));
 
+  // The requantizer's multiplier is isolated by a zero gain outside rq beats.
+  a_gain_isolated :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (eg_valid && !eg_rq) |-> (eg_gain == '0));
+
   a_skid_room :
   assert property (@(posedge clk) disable iff (chk_off)
       beat_valid |-> (beat_load == (skid_count < SkidDepth)));

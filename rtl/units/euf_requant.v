@@ -68,9 +68,9 @@ module euf_requant #(
   assign s_ready = mul_ready;
 
   // MULTIPLY STAGE
-  // The gain operand is zero outside rq beats, which holds every partial product at zero, and
-  // the products load on rq beats only. The data operand is not gated, because a gate there puts
-  // the rq bit on all 256 data bits ahead of the tree.
+  // The sequencer sends a zero gain outside rq beats, which holds every partial product at zero,
+  // and the products load on rq beats only. The data operand is not gated, because a gate there
+  // puts the rq bit on all 256 data bits ahead of the tree.
   // Each product is summed with its rounding bias in carry-save form, because a full
   // carry-propagate adder after the multiplier misses the clock. Only the fraction bits are added
   // here. Their carry and the integer bits of the sum and carry vectors go to the round stage,
@@ -79,7 +79,7 @@ module euf_requant #(
   wire rq_load = mul_load & s_rq;
   wire pass_load = mul_load & ~s_rq;
   wire [FLIT_W-1:0] mul_data = s_data[FLIT_W-1:0];
-  wire [GAIN_W-1:0] mul_gain = s_rq ? s_gain : {GAIN_W{1'b0}};
+  wire [GAIN_W-1:0] mul_gain = s_gain;
 
   reg [COMPS*SCALED_W-1:0] sum_reg;
   reg [COMPS*SCALED_W-1:0] carry_reg;

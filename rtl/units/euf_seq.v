@@ -386,7 +386,10 @@ module euf_seq #(
 
   wire beat_rq = ~emt_hdr_reg & emt_rq;
   wire beat_zero = ~emt_hdr_reg & desc_flag_reg[emt_slot] & desc_zero_reg[emt_slot];
-  wire [GAIN_W-1:0] beat_gain = desc_gain_reg[emt_slot];
+  // The gain is zero outside rq beats, which isolates the requantizer's multiplier. It is gated
+  // here, ahead of the skid buffer, to keep the gate off the path from the buffer's read select
+  // through the gain's fan-out into the multiplier.
+  wire [GAIN_W-1:0] beat_gain = beat_rq ? desc_gain_reg[emt_slot] : {GAIN_W{1'b0}};
 
   // The entry to be written is always free while there is room, so it is enabled by the room
   // alone and the beat's valid selects between the new beat and the held one.
