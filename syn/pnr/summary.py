@@ -128,9 +128,10 @@ def parse_hold_buffers(logs):
                 found.append(int(match.group(1)))
             elif "No hold violations found" in line:
                 found.append(0)
-        if len(found) != 1:
-            raise ReportError(f"{path}: {len(found)} hold repair results, expected one")
-        counts[name] = found[0]
+        # A step can repair hold more than once, for example again after a setup repair.
+        if not found:
+            raise ReportError(f"{path}: no hold repair result")
+        counts[name] = sum(found)
     return counts
 
 
