@@ -852,7 +852,10 @@ and a RAM is enabled only for a real access, with its other inputs held at zero.
 Datapath           Isolation
 =================  ============================================================================
 staging SRAM       Enabled only for a read or a buffered write, with address and write data at
-                   zero otherwise. The write buffer loads only with an ingress word.
+                   zero otherwise. The write data is the buffer head whenever a write is
+                   buffered, also in a read cycle that holds the write back, so it is gated by
+                   the buffer's valid flop and not by the read decision. The write buffer loads
+                   only with an ingress word.
 ejector banks      Each bank is enabled only for its own write or read, with address and write
                    data at zero otherwise. The payload stage and the held write load only
                    with a flit.

@@ -70,11 +70,14 @@ module euf_stg_port #(
   wire [WORD_W-1:0] ram_rdata;
 
   // The address and write data sit at zero between accesses, so the macro inputs move only
-  // for a real access.
+  // for a real access. The write data is gated by the buffer's valid flop, not by the write
+  // enable, because the enable waits for the read decision and that path missed the clock at
+  // the fan-out of the write data. A write held back by a read therefore shows its data during
+  // that read, which the macro ignores.
   wire ram_en = ram_read || buf_pop;
   wire ram_we = buf_pop;
   wire [ADDR_W-1:0] ram_addr = ram_en ? ram_addr_sel : {ADDR_W{1'b0}};
-  wire [WORD_W-1:0] ram_wdata = ram_we ? buf_data[WORD_W-1:0] : {WORD_W{1'b0}};
+  wire [WORD_W-1:0] ram_wdata = buf_valid ? buf_data[WORD_W-1:0] : {WORD_W{1'b0}};
 
   euf_ram_sp #(
       .DEPTH(DEPTH),

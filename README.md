@@ -264,7 +264,10 @@ logic is not measured by these figures.
   46.6 ps with ideal clocks on 1,298 endpoints, all in the staging: 1,296 write-data bits of the
   staging macro in tile 5, ten levels from the release register `rel_act_reg`, and two view-map
   bits in tile 14 (-5.9 ps). That class had no endpoint within 235 ps in earlier runs and fails
-  in one tile only, so it moves between runs, and it needs an RTL fix with margin. The power
+  in one tile only, so it moves between runs. The macro write data is now gated by the write
+  buffer's valid flop instead of the read decision (`syn/README.rst`, section Staging macro
+  write data), which takes the class out of the 235 ps window of `make synth-unit` of the
+  staging, but `make synth` was not run on that RTL. The power
   detector's release read, accumulator adds and decision compare, the requantizer and the
   sequencer's egress ready were fixed in the RTL and have no failing endpoint. The 2x2 layout
   with the new port budgets routes with no DRC or antenna violation and meets setup at WC
