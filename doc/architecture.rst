@@ -891,10 +891,12 @@ Reset
 
 There is one clock and one synchronous active-low reset. The input is registered through a
 two-stage pipeline, in a separate copy of equal depth for each tile and for the control block,
-so all leave reset in the same cycle. The raw input also holds s_axis_tready and PREADY low from
-the first cycle of a reset, and the interface specification gives the cycle in which each rises
-afterwards. Every enable of euf_pwr is forced on in reset, so the gated units see
-their reset. All control state is reset, and the RAM contents are not.
+so all leave reset in the same cycle. At the top, two registers hold s_axis_tready and PREADY
+low from the cycle after the first edge that samples the reset, one edge before the reset
+leaves the pipelines, until the units run again. The ready outputs take no path from rst_n, so
+every output of the block comes from registers, and the interface specification (section
+Reset) gives the cycle in which each port closes and opens. Every enable of euf_pwr is forced
+on in reset, so the gated units see their reset. All control state is reset, and the RAM contents are not.
 
 Budgets
 -------

@@ -79,10 +79,40 @@ Reset
 
 There is one clock and one reset. The reset input is registered through a two-stage pipeline of
 equal depth to every tile and to the control block, so every tile leaves reset in the same cycle.
-``s_axis_tready`` and ``s_apb_pready`` are low from the first cycle in which ``rst_n`` is low.
-After ``rst_n`` rises, ``s_axis_tready`` is high from the third cycle in which ``rst_n`` is
-sampled high and ``s_apb_pready`` from the fourth. A beat or an APB access offered in the first
-cycle in which ready is high is taken normally.
+Every output of the block is driven by registers alone, with no input port in its logic, so no
+path runs from an input port to an output port. The ready outputs close from a registered copy
+of ``rst_n`` for that reason.
+
+We count the cycles of a reset from two clock edges. Edge L is the first edge that samples
+``rst_n`` low, and edge H the first edge after it that samples ``rst_n`` high. Cycle L is the
+cycle that ends at edge L, cycle L+1 the one that follows it, and likewise from H. A handshake
+seen in a cycle completes at the edge that ends it. A reset of one cycle has H = L+1, and the
+same table holds for it.
+
+=================  ====================  ==================================================
+Port               Low in cycles         Afterwards
+=================  ====================  ==================================================
+``s_axis_tready``  L+1 to H+1            high from H+2 on every port
+``s_apb_pready``   L+1 to H+2            from H+3 as section Registers gives, so high
+                                         unless a tile-window access waits for its response
+``m_axis_tvalid``  L+3 to H+2            low until the first block released after reset
+=================  ====================  ==================================================
+
+The tiles and the control block are in reset at edges L+2 to H+1, the edges at which their
+pipelined reset is low. Both ready outputs are low in every cycle that ends at one of these
+edges, and in cycle L+1 as well, so no port accepts a transfer while the logic behind it is in
+reset. The last beat or access before a reset completes at edge L, two edges before the units
+are in reset, and is taken normally before the reset discards it with everything else in
+flight. After the reset the first beat completes at edge H+2 and the first access at edge H+3 or
+later, and the units run again from edge H+2. The egress runs as usual through cycle L+2, so a
+beat offered until then can still be taken, and the block it belongs to ends without
+``m_axis_tlast``.
+
+A beat or an APB access can be offered in cycle H, the first cycle after the reset ends. The
+beat waits and is taken at edge H+2. A central register access set up in cycle H completes in
+cycle H+3 after two wait states, a read with the reset value of the register and a write taken
+normally. A tile-window access set up in cycle H starts at edge H+2 and completes within the
+bound of section Registers.
 
 Reset returns every unit to its idle state.
 
@@ -1252,9 +1282,11 @@ control           BF_SEL and BF_RANGE at their reset values, BF_DROP clear
 tile target       FORKS, BF_BLOCKS, BF_DROPPED and BF_MASKED zero
 ================  ==========================================================================
 
-``m_axis_bf_tvalid`` is low from the first cycle in which ``rst_n`` is low, as the ready outputs
-are, so no beat is offered while the logic behind the port is in reset. A block in progress then
-ends without ``m_axis_bf_tlast``, and the beamformer must discard it. The copies and
+``m_axis_bf_tvalid`` comes from a register of the bf sequencer, which sees the reset through the
+tile's pipeline, so it follows the row of ``m_axis_tvalid`` in section Reset. It is low from
+cycle L+3 to H+2, and a beat offered until cycle L+2 was loaded while the logic behind the port
+ran and can still be taken. A block in progress then ends without ``m_axis_bf_tlast``, and the
+beamformer must discard it. The copies and
 beamformer blocks in flight are lost without a count. After reset BF_EN is clear, so no block is
 offered until a commit has set it and a selected round has released. The first read of a new
 register or counter after reset returns its reset value, and the first write is taken normally,
