@@ -48,6 +48,11 @@ report_checks -path_count 10 > $out/paths.rpt
 report_checks -path_count 100000 -slack_max 100 -format end > $out/near.rpt
 report_estimate > $out/estimate.rpt
 
+# PORT TO PORT
+# One line for each output that an input reaches with no register between them.
+report_checks -from [all_inputs] -to [all_outputs] -path_count 1000000 -format end \
+  > $out/port_paths.rpt
+
 # MARGIN
 # Every endpoint within a tenth of the shortest clock period, and the full path into the worst
 # endpoint of each unit among them. The unit is the instance below the tile or the top, else the

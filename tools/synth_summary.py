@@ -83,6 +83,14 @@ def parse_ends(folder, name, may_be_empty=False):
     return ends
 
 
+def parse_port_paths(folder):
+    """Paths from an input port to an output port, one line per output; an empty report fails."""
+    name = "port_paths.rpt"
+    if not [line for line in read_lines(folder, name) if line.strip()]:
+        raise ReportError(f"{name}: empty")
+    return parse_ends(folder, name, may_be_empty=True)
+
+
 def parse_paths(folder, name="paths.rpt"):
     paths = []
     current = None
@@ -187,6 +195,7 @@ def main():
         paths = parse_paths(folder)
         period, spare = parse_estimate(folder)
         margin, margin_ends, unit_paths = parse_margin(folder, period)
+        port_paths = parse_port_paths(folder)
         read_lines(folder, "estimate.rpt")
         if len(ends) != 10 or len(paths) != 10:
             raise ReportError(f"expected ten worst paths, found {len(ends)} ends and {len(paths)} paths")
@@ -214,6 +223,9 @@ def main():
         f"{unit} {slack:.1f}" for unit, slack in sorted(worst_by_unit.items(), key=lambda item: item[1]))
         or "none") + " ps (units with an endpoint under 100 ps)")
     print(f"slack by layout estimate    {spare} ps")
+    print(f"input-to-output paths       {len(port_paths)} (outputs reached from an input port)")
+    for end, slack, start in port_paths:
+        print(f"  {start}  ->  {end}  {slack:.1f} ps")
     counts = collections.Counter(unit_of(end) for end, _, _ in margin_ends)
     print(f"endpoints within {margin:.0f} ps      {len(margin_ends)}" + (" (" + ", ".join(
         f"{unit} {count}" for unit, count in counts.most_common()) + ")" if margin_ends else ""))
