@@ -48,7 +48,15 @@ puts $out [format "setup_total_negative_slack_wc_ps %.1f" [total_negative_slack 
 puts $out [format "hold_worst_slack_bc_ps %.1f" [worst_slack -min -corner BC]]
 puts $out [format "setup_worst_slack_bc_ps %.1f" [worst_slack -max -corner BC]]
 puts $out [format "hold_worst_slack_wc_ps %.1f" [worst_slack -min -corner WC]]
+
+# PORT TO PORT
+# Outputs that an input reaches with no register between them, one path end each.
+set port_ends [find_timing_paths -path_delay max -corner WC -from [all_inputs] -to [all_outputs] \
+  -group_path_count 1000000 -endpoint_path_count 1]
+puts $out "port_paths_wc [llength $port_ends]"
 close $out
+report_checks -path_delay max -corner WC -from [all_inputs] -to [all_outputs] \
+  -group_path_count 1000000 -format end > $::env(REPORTS_DIR)/port_paths_wc.rpt
 
 report_power -corner WC > $::env(REPORTS_DIR)/power_wc.rpt
 report_checks -path_delay max -corner WC -group_path_count 10 -format end \

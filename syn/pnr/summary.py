@@ -17,6 +17,7 @@ SIGNOFF_KEYS = {
     "hold_worst_slack_bc_ps": 1,
     "setup_worst_slack_bc_ps": 1,
     "hold_worst_slack_wc_ps": 1,
+    "port_paths_wc": 1,
 }
 
 
@@ -50,6 +51,32 @@ def parse_signoff(reports):
     if missing:
         raise ReportError(f"{path}: missing {', '.join(missing)}")
     return values
+
+
+def parse_port_paths(reports):
+    """Output ports that an input port reaches, from the end-format path report at WC."""
+    path = f"{reports}/port_paths_wc.rpt"
+    lines = [line.strip() for line in read_lines(path)]
+    text = [line for line in lines if line]
+    if text == ["No paths found."]:
+        return []
+    ends = []
+    rules = [
+        r"(max_delay/setup) group \S+",
+        r"Required\s+Actual",
+        r"Endpoint\s+Delay\s+Delay\s+Slack",
+        r"-+",
+    ]
+    for number, line in enumerate(lines, 1):
+        if not line or any(re.fullmatch(rule, line) for rule in rules):
+            continue
+        match = re.fullmatch(rf"(\S+) \(output\)\s+{NUMBER}\s+{NUMBER}\s+{NUMBER} \((MET|VIOLATED)\)", line)
+        if not match:
+            unread(path, number, line)
+        ends.append((match.group(1), float(match.group(4))))
+    if not ends:
+        raise ReportError(f"{path}: no path and no statement that there is none")
+    return ends
 
 
 def parse_power(reports):
@@ -134,6 +161,10 @@ def parse_hold_buffers(logs):
     return counts
 
 
+def figure_count(signoff, key):
+    return int(signoff[key][0])
+
+
 def main():
     if len(sys.argv) != 4:
         print("usage: summary.py REPORTS LOGS RESULTS", file=sys.stderr)
@@ -142,6 +173,10 @@ def main():
     try:
         signoff = parse_signoff(reports)
         power = parse_power(reports)
+        port_paths = parse_port_paths(reports)
+        if len(port_paths) != figure_count(signoff, "port_paths_wc"):
+            raise ReportError(f"port_paths_wc.rpt lists {len(port_paths)} outputs and signoff.rpt "
+                              f"counts {figure_count(signoff, 'port_paths_wc')}")
         drc = parse_drc(reports)
         logged, nets, pins = parse_route_log(logs)
         hold_buffers = parse_hold_buffers(logs)
@@ -174,6 +209,9 @@ def main():
     print(f"power at WC                 {power * 1000:.1f} mW")
     print(f"router DRC violations       {drc}")
     print(f"antenna violations          {nets} nets, {pins} pins")
+    print(f"input-to-output paths       {len(port_paths)} at WC (outputs reached from an input port)")
+    for end, slack in port_paths:
+        print(f"  {end}  {slack:.1f} ps")
     met = (figure("setup_worst_slack_wc_ps") >= 0 and figure("hold_worst_slack_bc_ps") >= 0
            and drc == 0)
     print("sign-off                    " + ("met" if met else "missed"))
