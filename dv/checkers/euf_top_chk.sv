@@ -57,13 +57,43 @@ module euf_top_chk #(
   wire out_of_reset = rst_n && (release_count >= RESET_PIPE);
   wire tready_due = rst_n && (release_count >= TREADY_PIPE);
 
-  a_tready_low_in_reset :
-  assert property (@(posedge clk) reset_seen && !rst_n |-> s_axis_tready == '0)
-  else $error("%m: s_axis_tready high while rst_n is low");
+  // PORT CYCLES OF A RESET
+  // Edge L samples rst_n low first and edge H samples it high again. tready is low in cycles
+  // L+1 to H+1, PREADY in L+1 to H+2 and egress valid in L+3 to H+2, so tready is open when
+  // rst_n was high at the last two edges, PREADY when it was at the last three, and egress
+  // valid is low when it was low three edges back.
+  logic [3:0] reset_history;  // rst_n at the last four edges, newest in bit 0
 
-  a_pready_low_in_reset :
-  assert property (@(posedge clk) reset_seen && !rst_n |-> !s_apb_pready)
-  else $error("%m: PREADY high while rst_n is low");
+  always @(posedge clk) reset_history <= {reset_history[2:0], rst_n};
+
+  wire tready_open = reset_history[0] && reset_history[1];
+  wire pready_open = &reset_history[2:0];
+  wire pready_first = pready_open && !reset_history[3];
+  wire egress_live = rst_n && pready_open;
+
+  // The units are in reset at edges L+2 to H+1, so what the links carried in cycles L to H+1 may
+  // be lost. The link checks restart after that, which after a short reset lies beyond the
+  // cycles with rst_n low.
+  wire units_live = rst_n && tready_open;
+
+  a_tready_reset_cycles :
+  assert property (@(posedge clk) reset_seen |-> s_axis_tready == {P{tready_open}})
+  else $error("%m: s_axis_tready %b, expected %b", $sampled(s_axis_tready), {P{$sampled(tready_open)}});
+
+  a_pready_reset_cycles :
+  assert property (@(posedge clk) reset_seen && !pready_open |-> !s_apb_pready)
+  else $error("%m: PREADY high before cycle H+3 of a reset");
+
+  // In cycle H+3 PREADY is high unless a tile-window access was set up in H+2.
+  a_pready_opens :
+  assert property (@(posedge clk)
+      reset_seen && pready_first
+      && !($past(s_apb_psel) && $past(s_apb_paddr) >= `EUF_RA_TILE_BASE) |-> s_apb_pready)
+  else $error("%m: PREADY low in cycle H+3 of a reset");
+
+  a_egress_valid_reset_cycles :
+  assert property (@(posedge clk) reset_seen && !reset_history[2] |-> m_axis_tvalid == '0)
+  else $error("%m: m_axis_tvalid %b in cycles L+3 to H+2 of a reset", $sampled(m_axis_tvalid));
 
   a_ready_low_in_pipe :
   assert property (@(posedge clk)
@@ -81,8 +111,10 @@ module euf_top_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) out_of_reset |-> !$isunknown(m_axis_tvalid[p]))
     else $error("%m: egress %0d tvalid unknown", p);
 
+    // The egress runs until cycle L+2 of a reset and is quiet to H+2, which after a short
+    // reset lies beyond the cycles with rst_n low.
     a_egress_hold :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!egress_live)
         m_axis_tvalid[p] && !m_axis_tready[p]
         |=> m_axis_tvalid[p] && $stable(m_axis_tdata[p*AW+:AW]) && $stable(m_axis_tlast[p]))
     else $error("%m: egress %0d changed while stalled", p);
@@ -223,7 +255,7 @@ module euf_top_chk #(
             .RECV_W(OCC_W)
         ) u_link_chk (
             .clk               (clk),
-            .rst_n             (rst_n),
+            .rst_n             (units_live),
             .flit              (gen_tile[a].u_tile.u_rtr.out_flit[d*LNK_W+:`EUF_LF_CTRL_W]),
             .la                (gen_tile[a].u_tile.u_rtr.out_la[d*LA_W+:LA_W]),
             .credit            (gen_tile[B].u_tile.u_rtr.in_credit[OPP*CR_W+:CR_W]),
@@ -233,7 +265,7 @@ module euf_top_chk #(
 
         euf_flit_count_chk u_count_chk (
             .clk  (clk),
-            .rst_n(rst_n),
+            .rst_n(units_live),
             .take (gen_tile[a].u_tile.u_rtr.gen_out[d].u_out.take_all),
             .la   (gen_tile[a].u_tile.u_rtr.out_la[d*LA_W+:LA_W]),
             .flit (gen_tile[a].u_tile.u_rtr.out_flit[d*LNK_W+:`EUF_LF_CTRL_W])
@@ -277,7 +309,7 @@ module euf_top_chk #(
         .RECV_W(OCC_W)
     ) u_inject_chk (
         .clk               (clk),
-        .rst_n             (rst_n),
+        .rst_n             (units_live),
         .flit              (gen_tile[t].u_tile.u_inj.loc_flit[`EUF_LF_CTRL_W-1:0]),
         .la                (gen_tile[t].u_tile.u_inj.loc_la),
         .credit            (gen_tile[t].u_tile.u_rtr.in_credit[PORT_L*CR_W+:CR_W]),
@@ -287,7 +319,7 @@ module euf_top_chk #(
 
     euf_flit_count_chk u_inject_count_chk (
         .clk  (clk),
-        .rst_n(rst_n),
+        .rst_n(units_live),
         .take (gen_tile[t].u_tile.u_inj.credit_take),
         .la   (gen_tile[t].u_tile.u_inj.loc_la),
         .flit (gen_tile[t].u_tile.u_inj.loc_flit[`EUF_LF_CTRL_W-1:0])
@@ -299,7 +331,7 @@ module euf_top_chk #(
         .RECV_W(OCC_W)
     ) u_eject_chk (
         .clk               (clk),
-        .rst_n             (rst_n),
+        .rst_n             (units_live),
         .flit              (gen_tile[t].u_tile.u_rtr.out_flit[PORT_L*LNK_W+:`EUF_LF_CTRL_W]),
         .la                (gen_tile[t].u_tile.u_rtr.out_la[PORT_L*LA_W+:LA_W]),
         .credit            (sink_credit),
@@ -320,7 +352,7 @@ module euf_top_chk #(
 
     euf_flit_count_chk u_eject_count_chk (
         .clk  (clk),
-        .rst_n(rst_n),
+        .rst_n(units_live),
         .take (gen_tile[t].u_tile.u_rtr.gen_out[PORT_L].u_out.take_all),
         .la   (gen_tile[t].u_tile.u_rtr.out_la[PORT_L*LA_W+:LA_W]),
         .flit (gen_tile[t].u_tile.u_rtr.out_flit[PORT_L*LNK_W+:`EUF_LF_CTRL_W])

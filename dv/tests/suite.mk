@@ -91,6 +91,12 @@ ARGS_top_target1_ref := +TEST=target1 +SCHED=ref
 ARGS_top_target1_44_ref := +TEST=target1 +FMT=44 +SCHED=ref
 ARGS_top_target2_ref := +TEST=target2 +SCHED=ref
 ARGS_top_reset := $(MESH_2X2) +TEST=reset
+# The reset cycles at the ports again at 4x4, outside CI
+TESTS += top_reset_4x4
+BENCH_top_reset_4x4 := dv/tb/top/top.f
+TOP_top_reset_4x4 := tb_top
+ARGS_top_reset_4x4 := +TEST=reset
+REGRESS_ONLY += top_reset_4x4
 ARGS_top_errors := $(MESH_2X2) +TEST=errors
 ARGS_top_skew := $(MESH_2X2) +TEST=skew
 ARGS_top_dead := $(MESH_2X2) +TEST=dead

@@ -38,7 +38,7 @@ module euf_tb_ideal #(
   logic       rst_q;
   always @(posedge clk) rst_pipe <= {rst_pipe[1:0], rst_n};
   assign rst_q = rst_pipe[2] & rst_n;
-  assign s_axis_tready = {P{rst_q}};
+  assign s_axis_tready = {P{rst_pipe[0] & rst_pipe[1]}};
   assign irq = 1'b0;
 
   // REGISTERS

@@ -371,10 +371,89 @@
   endtask
 
   // Reset in mid-traffic, then an access and a beat in the first cycle after release.
-  task automatic test_reset();
+  // RESET IN TRAFFIC
+  // Every X-engine stops taking beats while egress_hold is set.
+  bit egress_hold = 1'b0;
+
+  for (genvar g = 0; g < P; g++) begin : g_egress_hold
+    always @(egress_hold) begin
+      gen_port[g].u_xeng.stall_start = 0;
+      gen_port[g].u_xeng.stall_cycles = egress_hold ? 64'h7fff_ffff_ffff_ffff : 0;
+      gen_port[g].u_xeng.mode = egress_hold ? READY_LONG_STALL : READY_ALWAYS;
+    end
+  end
+
+  // Plans a new stream from restart_ts, whose first frame (restart_ts - 4) is only partly held.
+  task automatic plan_restart(longint unsigned restart_ts);
+    clear_plan();
+    plan_streams(P, restart_ts - 4, 1, cfg.fmt, Channels);
+    plan_streams(P, restart_ts, 2, cfg.fmt, Channels);
+    for (int p = 0; p < P; p++) port_start_delay[p] = 0;
+    cfg.start_ts = restart_ts;
+    euf_ref_model::hold_from_plan(P);
+    for (int p = 0; p < P; p++)
+      for (int g = 0; g < Channels / 16; g++) euf_ref_model::set_held(p, restart_ts - 4, g, 1'b0);
+    euf_ref_model::predict(cfg);
+  endtask
+
+  // Holds rst_n low for low_edges edges from the next negative edge and releases it. In cycle H
+  // every F-engine offers the header of a new stream and an APB read of CTRL, or of RFI_INDEX at
+  // the last tile, is set up. The F-engines stop at the reset, or one cycle before a reset of one
+  // cycle, which leaves them no time to stop inside it.
+  task automatic reset_and_offer(string what, int low_edges, bit tile_read,
+                                 longint unsigned restart_ts);
     bit [31:0] value;
     bit err;
+    @(negedge clk);
+    feng_abort = 1'b1;
+    if (low_edges == 1) begin
+      @(negedge clk);
+      check(feng_done === {P{1'b1}}, $sformatf("%s: F-engines still sending", what));
+    end
+    rst_n = 1'b0;
+    euf_ref_model::clear();
+    euf_scoreboard::abandon();
+    if (low_edges > 1) begin
+      repeat (low_edges - 1) @(posedge clk);
+      feng_go = 1'b0;
+      check(feng_done === {P{1'b1}}, $sformatf("%s: F-engines still sending", what));
+    end
+    plan_restart(restart_ts);
+
+    @(posedge clk);
+    rst_n <= 1'b1;
+    feng_abort = 1'b0;
+    feng_go = 1'b1;
+    if (tile_read) begin
+      u_apb.read(u_apb.tile_addr(P - 1, `EUF_TA_RFI_INDEX), value, err);
+      check(!err && value == 0, $sformatf("%s: first read RFI_INDEX 0x%08h err %0d, expected 0",
+                                          what, value, err));
+    end else begin
+      u_apb.read(`EUF_RA_CTRL, value, err);
+      check(!err && value == `EUF_CTRL_RST,
+            $sformatf("%s: first read CTRL 0x%08h err %0d, expected 0x%08h", what, value, err,
+                      `EUF_CTRL_RST));
+      check(u_apb.last_cycles == 4,
+            $sformatf("%s: first read from setup in cycle H to PREADY took %0d cycles, expected 4",
+                      what, u_apb.last_cycles));
+    end
+    for (int p = 0; p < P; p++) begin
+      check(reset_first_take[p] == 2,
+            $sformatf("%s: port %0d took the header offered in cycle H at H+%0d, expected H+2", what,
+                      p, reset_first_take[p]));
+    end
+    $display("%s: reset of %0d cycles, headers taken at H+2, first read %0d cycles", what,
+             low_edges, u_apb.last_cycles);
+  endtask
+
+  // Resets in traffic and alone, each followed by a beat on every port and an APB read in its
+  // first cycle, against the port cycles of the interface specification (section Reset) that
+  // the reset monitor and the bound checker hold.
+  task automatic test_reset();
     longint unsigned restart_ts;
+    int held;
+    int resets;
+    int blocks;
     cfg = make_cfg(1'b0, 0, 0, Channels, StartTs);
     reset_dut();
     start_run(cfg);
@@ -385,37 +464,29 @@
     repeat (12000) @(posedge clk);
     check(euf_scoreboard::blocks_ok.sum() > 0, "blocks before the reset");
 
-    // Reset with beats and blocks in flight. The scoreboard is cleared away from the clock edge,
-    // so a beat taken on the last edge before reset is not seen against the cleared model.
-    @(negedge clk);
-    feng_abort = 1'b1;
-    rst_n = 1'b0;
-    euf_ref_model::clear();
-    euf_scoreboard::abandon();
-    repeat (20) @(posedge clk);
-    feng_go = 1'b0;
-    wait (feng_done === {P{1'b1}});
-    feng_abort = 1'b0;
-
+    // Reset of 20 cycles in traffic, with the X-engines stalled until an egress holds a beat, so
+    // that the beat is seen held to cycle L+2.
+    egress_hold = 1'b1;
+    repeat (400) begin
+      @(posedge clk);
+      if ((m_axis_tvalid & ~m_axis_tready) != '0) break;
+    end
+    resets = reset_count;
     restart_ts = StartTs + 64'h100;
-    clear_plan();
-    plan_streams(P, restart_ts - 4, 1, cfg.fmt, Channels);
-    plan_streams(P, restart_ts, 2, cfg.fmt, Channels);
-    cfg.start_ts = restart_ts;
-    euf_ref_model::hold_from_plan(P);
-    for (int p = 0; p < P; p++)
-      for (int g = 0; g < Channels / 16; g++) euf_ref_model::set_held(p, restart_ts - 4, g, 1'b0);
-    euf_ref_model::predict(cfg);
-
-    // First cycle after release: a header beat on every port and a CTRL read.
-    @(posedge clk);
-    rst_n <= 1'b1;
-    feng_go = 1'b1;
-    u_apb.read(`EUF_RA_CTRL, value, err);
-    check(!err && value == `EUF_CTRL_RST,
-          $sformatf("first read after reset: CTRL 0x%08h err %0d, expected 0x%08h", value, err,
-                    `EUF_CTRL_RST));
-    check(u_apb.transfers > 0, "APB transfer in the first cycle");
+    reset_and_offer("reset in traffic", 20, 1'b0, restart_ts);
+    egress_hold = 1'b0;
+    check(reset_count == resets + 1, "reset in traffic not seen by the monitor");
+    held = 0;
+    for (int p = 0; p < P; p++) begin
+      if (reset_stalled[p]) begin
+        held++;
+        check(reset_valid_trace[p] == 4'b0111,
+              $sformatf("egress %0d tvalid in cycles L+3 to L %b, expected 0111", p,
+                        reset_valid_trace[p]));
+      end
+    end
+    check(held > 0, "no egress held a stalled beat at the reset");
+    $display("reset in traffic: %0d egress ports held a stalled beat to cycle L+2", held);
     u_apb.read_expect(`EUF_RA_STS_LO, 0, "START_TS_LO after reset");
     u_apb.read_expect(`EUF_RA_STS_HI, 0, "START_TS_HI after reset");
     u_apb.read_expect(`EUF_RA_DRAIN, 96, "DRAIN after reset");
@@ -424,11 +495,30 @@
     u_apb.read_expect(`EUF_RA_IRQ_STATUS, 0, "IRQ_STATUS after reset");
     u_apb.read_expect(`EUF_RA_ROUNDS, 0, "ROUNDS after reset");
     u_apb.read_expect(`EUF_RA_ACTIVE, `EUF_CTRL_RST, "ACTIVE after reset");
+    blocks = euf_scoreboard::blocks_ok.sum();
+    start_run(cfg);
+    repeat (12000) @(posedge clk);
+    check(euf_scoreboard::blocks_ok.sum() > blocks, "no block after the reset in traffic");
+
+    // Reset of one cycle in traffic
+    restart_ts = restart_ts + 64'h100;
+    reset_and_offer("reset of one cycle", 1, 1'b0, restart_ts);
+    start_run(cfg);
+    wait_traffic();
+    check_counters(1'b0, 1'b0);
+
+    // Reset alone, with the traffic drained and RFI_INDEX of the last tile written before it
+    u_apb.write_ok(u_apb.tile_addr(P - 1, `EUF_TA_RFI_INDEX), 32'd5);
+    u_apb.read_expect(u_apb.tile_addr(P - 1, `EUF_TA_RFI_INDEX), 32'd5, "RFI_INDEX before reset");
+    restart_ts = restart_ts + 64'h100;
+    reset_and_offer("reset alone", 16, 1'b1, restart_ts);
     start_run(cfg);
     wait_traffic();
     check_counters(1'b0, 1'b0);
     check_monitors(1'b0);
-    check(reset_cycles_checked >= 20, "ready checked during reset");
+    check(reset_count == resets + 3, $sformatf("%0d resets seen, expected %0d", reset_count,
+                                               resets + 3));
+    check(reset_cycles_checked >= 20 + 1 + 16, "ready checked during reset");
   endtask
 
   // Header errors and duplicates on every port, so the ports stay aligned: frame 1 has a

@@ -28,6 +28,7 @@ module tb_top;
   end
 
   logic rst_n = 1'b0;
+  logic egress_live;  // out of the egress cycles of a reset
 
   // +TEST_EN=1 holds every clock gate open for the whole run.
   logic test_en = 1'b0;
@@ -114,7 +115,7 @@ module tb_top;
         .PORT(p)
     ) u_xeng (
         .clk          (clk),
-        .rst_n        (rst_n),
+        .rst_n        (egress_live),
         .s_axis_tdata (m_axis_tdata[p*128+:128]),
         .s_axis_tvalid(m_axis_tvalid[p]),
         .s_axis_tready(m_axis_tready[p]),
@@ -390,41 +391,76 @@ module tb_top;
       .apb_pslverr(apb_pslverr)
   );
 
-  // RESET BEHAVIOUR AT THE PORTS
-  // Ready must be low while rst_n is low. After it rises tready stays low for two cycles and
-  // PREADY for three.
-  localparam int TreadyPipe = 2;
-  localparam int PreadyPipe = 3;
-  int     since_release = 0;
+  // RESET CYCLES AT THE PORTS
+  // Edge L is the first edge that samples rst_n low and edge H the first that samples it high
+  // again, each kept as the number of the cycle that ends at it. The interface specification
+  // (section Reset) has tready low in cycles L+1 to H+1, PREADY low in L+1 to H+2 and high in
+  // H+3 unless a tile-window access was set up in H+2, and egress valid low in L+3 to H+2.
+  // Out of those cycles every tready is high.
+  longint reset_low_edge = -1;
+  longint reset_high_edge = -1;
+  logic   reset_last = 1'b0;  // rst_n at the previous edge
   int     reset_port_errors = 0;
-  longint reset_cycles_checked = 0;
+  longint reset_cycles_checked = 0;  // cycles with tready expected low
+  int     reset_count = 0;
+  longint reset_first_take[P];  // cycle of the first ingress beat after H, counted from H
+  logic   reset_tile_setup = 1'b0;  // tile-window access set up in the previous cycle
+  logic [P-1:0] reset_stalled;  // egress tvalid high and tready low in cycle L
+  logic [3:0] reset_valid_trace[P];  // egress tvalid in cycles L to L+3, L in bit 0
 
-  // The first edges only load the reset, so the check starts once the pipeline is full.
+  // Egress cycles L to H+2 belong to blocks that the reset abandoned, so the X-engines skip them.
+  assign egress_live = (rst_n === 1'b1) && (reset_low_edge < 0 || reset_high_edge > reset_low_edge)
+      && (cycle > reset_high_edge + 2);
+
+  function automatic void reset_port_error(string what);
+    reset_port_errors++;
+    if (reset_port_errors <= 5) $display("%0t cycle %0d: %s", $time, cycle, what);
+  endfunction
+
+  // The first edges only load the reset, so the check starts once the pipeline is full. The
+  // first edge checked stands for edge L of the reset at power-up.
+  wire reset_on = (reset_low_edge > reset_high_edge);
+  wire tready_low = reset_on || (cycle <= reset_high_edge + 1);
+  wire pready_low = reset_on || (cycle <= reset_high_edge + 2);
+  wire pready_due = !reset_on && (cycle == reset_high_edge + 3) && !reset_tile_setup;
+  wire tvalid_low = (cycle >= reset_low_edge + 3) && (reset_on || cycle <= reset_high_edge + 2);
+
   always @(posedge clk) begin
-    if (cycle <= longint'(ResetPipe)) begin
-      since_release <= 0;
-    end else if (rst_n !== 1'b1) begin
-      since_release <= 0;
-      reset_cycles_checked <= reset_cycles_checked + 1;
-      if (s_axis_tready !== '0 || apb_pready !== 1'b0) begin
-        reset_port_errors <= reset_port_errors + 1;
-        if (reset_port_errors < 5)
-          $display("%0t in reset: tready %b, PREADY %b", $time, s_axis_tready, apb_pready);
+    reset_tile_setup <= (apb_psel === 1'b1) && (apb_paddr >= `EUF_RA_TILE_BASE);
+    reset_last <= rst_n;
+    if (cycle > longint'(ResetPipe)) begin
+      if (rst_n !== 1'b1 && (reset_last === 1'b1 || reset_low_edge < 0)) begin
+        reset_low_edge <= cycle;
+        reset_count <= reset_count + 1;
+        reset_stalled <= m_axis_tvalid & ~m_axis_tready;
+        for (int p = 0; p < P; p++) reset_valid_trace[p] <= {3'b000, m_axis_tvalid[p] === 1'b1};
+      end else if (reset_low_edge >= 0 && cycle - reset_low_edge inside {[1 : 3]}) begin
+        for (int p = 0; p < P; p++)
+          reset_valid_trace[p][cycle-reset_low_edge] <= (m_axis_tvalid[p] === 1'b1);
       end
-    end else begin
-      if (since_release < 1000000) since_release <= since_release + 1;
-      if ((since_release < TreadyPipe && s_axis_tready !== '0)
-          || (since_release < PreadyPipe && apb_pready !== 1'b0)) begin
-        reset_port_errors <= reset_port_errors + 1;
-        if (reset_port_errors < 5)
-          $display("%0t cycle %0d after reset release: tready %b, PREADY %b", $time,
-                   since_release, s_axis_tready, apb_pready);
+      if (rst_n === 1'b1 && reset_last !== 1'b1) begin
+        reset_high_edge <= cycle;
+        for (int p = 0; p < P; p++) reset_first_take[p] <= -1;
       end
-      if (since_release >= TreadyPipe && s_axis_tready !== {P{1'b1}} && since_release < 64) begin
-        reset_port_errors <= reset_port_errors + 1;
-        if (reset_port_errors < 5)
-          $display("%0t cycle %0d after reset release: tready %b, expected all high", $time,
-                   since_release, s_axis_tready);
+    end
+    if (reset_low_edge >= 0) begin
+      if (tready_low) begin
+        reset_cycles_checked <= reset_cycles_checked + 1;
+        if (s_axis_tready !== '0) reset_port_error($sformatf("tready %b in a reset", s_axis_tready));
+      end else if (s_axis_tready !== {P{1'b1}}) begin
+        reset_port_error($sformatf("tready %b out of reset", s_axis_tready));
+      end
+      if (pready_low && apb_pready !== 1'b0) reset_port_error("PREADY high in a reset");
+`ifndef EUF_TB_IDEAL
+      // The stand-in answers only in an access and has no egress timing.
+      if (pready_due && apb_pready !== 1'b1) reset_port_error("PREADY low in cycle H+3");
+      if (tvalid_low && m_axis_tvalid !== '0)
+        reset_port_error($sformatf("egress tvalid %b in cycles L+3 to H+2", m_axis_tvalid));
+`endif
+      for (int p = 0; p < P; p++) begin
+        if (reset_high_edge > reset_low_edge && reset_first_take[p] < 0
+            && s_axis_tvalid[p] === 1'b1 && s_axis_tready[p] === 1'b1)
+          reset_first_take[p] <= cycle - reset_high_edge;
       end
     end
   end
