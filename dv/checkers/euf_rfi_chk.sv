@@ -438,13 +438,14 @@ module euf_rfi_tap_chk #(
   a_flit_of_live_cell :
   assert property (@(posedge clk) disable iff (chk_off) pd_valid |-> w1_live);
 
-  // A reset clears the tail pipeline, so the look back starts after it. A reset of three cycles
-  // or fewer would otherwise ask for busy after a tail written before it.
-  logic [2:0] tail_live_reg;
-  always @(posedge clk) tail_live_reg <= {tail_live_reg[1:0], rst_n === 1'b1};
+  // A reset clears the tail pipeline, so the look back starts after it. A short reset would
+  // otherwise ask for busy after a tail written before it. The disable condition sees the
+  // registers after the edge, so the history spans one edge more than the look back.
+  logic [3:0] tail_live_reg;
+  always @(posedge clk) tail_live_reg <= {tail_live_reg[2:0], rst_n === 1'b1};
 
   a_busy_with_tail :
-  assert property (@(posedge clk) disable iff (chk_off || tail_live_reg !== 3'b111) (w1_done || $past(
+  assert property (@(posedge clk) disable iff (chk_off || tail_live_reg !== 4'hF) (w1_done || $past(
       w1_done
   ) || $past(
       w1_done, 2

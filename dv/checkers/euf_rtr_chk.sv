@@ -473,8 +473,14 @@ module euf_rtr_chk #(
     end
   end
 
+  // The data register has no reset and may load at the reset edge while the valid bit clears,
+  // so the comparison skips the cycle after a reset. The disable condition sees the registers
+  // after the edge, hence two edges of history.
+  logic [1:0] held_live_reg;
+  always_ff @(posedge clk) held_live_reg <= {held_live_reg[0], rst_n === 1'b1};
+
   a_link_data_held :
-  assert property (@(posedge clk) disable iff (chk_off) bad_held == '0)
+  assert property (@(posedge clk) disable iff (chk_off || held_live_reg !== 2'b11) bad_held == '0)
   else $error("%m: output link data changed with no valid flit (mask %h)", bad_held);
 
   // SWITCH AND BUFFER READS

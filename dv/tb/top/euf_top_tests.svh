@@ -442,8 +442,8 @@
             $sformatf("%s: port %0d took the header offered in cycle H at H+%0d, expected H+2", what,
                       p, reset_first_take[p]));
     end
-    $display("%s: reset of %0d cycles, headers taken at H+2, first read %0d cycles", what,
-             low_edges, u_apb.last_cycles);
+    $display("%s: reset of %0d cycles (edge L at cycle %0d, H at %0d), headers taken at H+2, first read %0d cycles",
+             what, low_edges, reset_low_edge, reset_high_edge, u_apb.last_cycles);
   endtask
 
   // Resets in traffic and alone, each followed by a beat on every port and an APB read in its

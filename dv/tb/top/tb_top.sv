@@ -29,6 +29,7 @@ module tb_top;
 
   logic rst_n = 1'b0;
   logic egress_live;  // out of the egress cycles of a reset
+  logic units_live;  // out of the cycles in which a reset may discard a cell
 
   // +TEST_EN=1 holds every clock gate open for the whole run.
   logic test_en = 1'b0;
@@ -176,7 +177,7 @@ module tb_top;
       .CFG_W(CfgW)
   ) u_mon (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (units_live),
       .s_axis_tready(s_axis_tready),
       .inj_head     (obs_inj_head),
       .inj_tag      (obs_inj_tag),
@@ -411,6 +412,11 @@ module tb_top;
   // Egress cycles L to H+2 belong to blocks that the reset abandoned, so the X-engines skip them.
   assign egress_live = (rst_n === 1'b1) && (reset_low_edge < 0 || reset_high_edge > reset_low_edge)
       && (cycle > reset_high_edge + 2);
+
+  // The units run to edge L+1 and are in reset to edge H+1, so a cell seen in cycles L to H+1
+  // may be cut by the reset, and the cell monitor starts afresh after them.
+  assign units_live = (rst_n === 1'b1) && (reset_low_edge < 0 || reset_high_edge > reset_low_edge)
+      && (cycle > reset_high_edge + 1);
 
   function automatic void reset_port_error(string what);
     reset_port_errors++;
