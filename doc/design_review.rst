@@ -602,3 +602,31 @@ planned and not yet written.
        configuration and the occupancy of the beamformer units.
      - Planned, not yet written. The idle-tile enable measurement with the beamformer on in
        8-source mode, and a commit that sets BF_EN followed at once by a selected round.
+
+A reading of the RTL and the 2x2 layout found the fault below in release 1.1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - T-1
+     - The top ANDed ``s_axis_tready`` and ``s_apb_pready`` with the ``rst_n`` input, so a
+       path ran from an input port to five output ports with no register on it. The 2x2
+       layout missed hold at BC by 188.6 ps on exactly those outputs, and an integrator who
+       takes every output of the block from a register would see ``rst_n`` reach the ready
+       outputs in the same cycle.
+     - medium (sign-off)
+     - Both ready outputs close from a register that samples ``rst_n``, in cycle L+1, one
+       cycle later than before and still two edges before the units are in reset. They open
+       in the same cycles as before. The interface specification (section Reset) gives every
+       port's cycles and states that every output comes from registers.
+     - top_reset and top_reset_4x4 (resets of 20 cycles and of one cycle in traffic and a
+       reset alone, a header on every port and an APB read in cycle H of each), the bench
+       reset monitor and ``a_tready_reset_cycles``, ``a_pready_reset_cycles``,
+       ``a_pready_opens`` and ``a_egress_valid_reset_cycles`` in every top-level test. The
+       input-to-output count of make synth and make pnr is not yet run on this RTL.

@@ -33,6 +33,17 @@ The bench (``dv/tb/top``) is module based, with tasks and bus functional models.
 * A monitor measures cell latency from head injection to tail ejection at the observation points
   and checks that every tile takes, at the end of each window, the OR of the own bits loaded at
   its start. It also counts ingress ready low cycles and per-port throughput.
+* A reset monitor in the bench and the bound checker each hold the port cycles of every reset
+  that the interface specification gives (section Reset): ``s_axis_tready`` low in cycles L+1
+  to H+1 and high in every other cycle, PREADY low in L+1 to H+2 and high in H+3 unless a
+  tile-window access was set up in H+2, and egress valid low in L+3 to H+2
+  (``a_tready_reset_cycles``, ``a_pready_reset_cycles``, ``a_pready_opens``,
+  ``a_egress_valid_reset_cycles``). The X-engine models skip the egress cycles L to H+2, and
+  the cell monitor and the link checks restart after H+1, because the units run to edge L+1 and
+  are in reset to edge H+1. After a reset of one cycle that lies past the cycles with ``rst_n``
+  low. With the ready outputs of the earlier RTL (gated by ``rst_n``) and with a copy that
+  opened them one edge early, top_reset failed on these checks (deliberate test bugs on
+  copies, not kept).
 * The bound checker ``dv/checkers/euf_top_chk.sv`` holds the port handshakes, the reset
   behaviour at the ports, equal phase, vector, round count and active configuration at every
   tile, and the credit balance and flit counts of every mesh link, injector link and local
@@ -247,9 +258,12 @@ top_target2_ref         4x4    target 2 with the reference schedule: cell latenc
 top_target1,            4x4    targets 1 and 2 with the rotation schedule, written   known
 top_target1_44,                into every tile over APB (``+SCHED=rot``)             issue
 top_target2
-top_reset               2x2    reset in mid-traffic, ready low in reset and after    passes
-                               release as specified, first-cycle accesses, reset
-                               values, traffic again
+top_reset               2x2    resets of 20 cycles and of one cycle in traffic and   passes
+                               a reset alone, a header on every port and a CTRL or
+                               tile read set up in cycle H of each: headers taken
+                               at H+2, the CTRL read done in H+3, a stalled egress
+                               beat held to L+2, reset values, traffic again
+top_reset_4x4           4x4    the same at 4x4, in make regress                      passes
 top_errors              2x2    a flipped sync bit and a duplicate frame per port     passes
 top_skew                2x2    port 1 starts 3,000 cycles late, nothing lost         passes
 top_dead                2x2    port 3 stops in mid-frame, its cells masked           passes

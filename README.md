@@ -274,7 +274,10 @@ logic is not measured by these figures.
   range of the port clocks that spans both, and that range cannot meet setup and hold on a
   path from an input port to an output port. Timed at each corner alone, the same routed
   design passes (an analysis, not a `make pnr` result). The 4x4 array is not laid out. These
-  runs came before the datapath fields lost their reset.
+  runs came before the datapath fields lost their reset. The RTL now closes both ready outputs
+  from a register (design review row T-1), so no path should run from an input port to an
+  output port. The synthesis and layout summaries count such paths, and neither `make synth`
+  nor `make pnr` has run on this RTL yet.
 - The equivalence of the synthesized and routed 2x2 netlists with the RTL is not shown on this
   RTL, and the gate-level test was not run on it.
 - The layout still adds 34,826 hold buffers (10,160 in the layout whose port clocks took the
