@@ -37,7 +37,13 @@ module euf_rfi_chk #(
     input logic [                31:0] tbl_rsp_rdata,
     input logic                        ev_detected,
     input logic                        ev_forced,
-    input logic                        busy
+    input logic                        busy,
+    input logic                        req_serve,
+    input logic                        req_entry_reg,
+    input logic                        req_write_reg,
+    input logic [        $clog2(16384/P)-1:0] index_reg,
+    input logic                        mark_valid_reg,
+    input logic [        $clog2(16384/P)-1:0] mark_index_reg
 );
 
   // CHECKS LIVE
@@ -341,6 +347,13 @@ module euf_rfi_chk #(
   a_busy_with_flit :
   assert property (@(posedge clk) disable iff (chk_off) (delay_valid[0] || delay_valid[PdDepth-2]) |-> busy);
 
+  // WRITTEN BITS
+  // A written bit is set in the cycle after its entry's write, so no entry read may meet the
+  // pending mark of its own entry.
+  a_written_mark_landed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark_valid_reg |-> !(req_serve && req_entry_reg && !req_write_reg && index_reg == mark_index_reg));
+
 endmodule
 
 // The ejector's taps: a fill decision exactly PD_DEPTH cycles after every tail's write stage,
@@ -491,7 +504,13 @@ bind euf_rfi euf_rfi_chk #(
     .tbl_rsp_rdata(tbl_rsp_rdata),
     .ev_detected(ev_detected),
     .ev_forced(ev_forced),
-    .busy(busy)
+    .busy(busy),
+    .req_serve(req_serve),
+    .req_entry_reg(req_entry_reg),
+    .req_write_reg(req_write_reg),
+    .index_reg(index_reg),
+    .mark_valid_reg(mark_valid_reg),
+    .mark_index_reg(mark_index_reg)
 );
 
 bind euf_ejc euf_rfi_tap_chk #(

@@ -331,6 +331,8 @@ module euf_rfi #(
   // A release reads its entry in the release cycle and has the port. A request waits for a
   // cycle without a release.
   reg [DEPTH-1:0] written_reg;
+  reg mark_valid_reg;  // the entry written in the last cycle, marked one cycle later
+  reg [IDX_W-1:0] mark_index_reg;
   reg [IDX_W-1:0] index_reg;
   reg req_pending_reg;
   reg req_write_reg;
@@ -363,9 +365,14 @@ module euf_rfi #(
       .rdata(ram_rdata)
   );
 
+  // The written bit of an entry is set in the cycle after its RAM write, which keeps the release
+  // decision off the enables of every written bit. A release that reads the entry in that cycle
+  // reads its written bit one cycle later, after the set. A request reads a written bit two or
+  // more cycles after a write, because a write moves the index on.
   always @(posedge clk) begin
     if (!rst_n) begin
       written_reg     <= {DEPTH{1'b0}};
+      mark_valid_reg  <= 1'b0;
       index_reg       <= {IDX_W{1'b0}};
       req_pending_reg <= 1'b0;
     end else begin
@@ -375,8 +382,9 @@ module euf_rfi #(
         req_pending_reg <= 1'b0;
       end
 
-      if (req_table_write) begin
-        written_reg[index_reg] <= 1'b1;
+      mark_valid_reg <= req_table_write;
+      if (mark_valid_reg) begin
+        written_reg[mark_index_reg] <= 1'b1;
       end
       if (req_table) begin
         index_reg <= index_reg + 1'b1;
@@ -386,7 +394,14 @@ module euf_rfi #(
     end
   end
 
-  // The request fields are read only while req_pending_reg is set, so they have no reset.
+  // The request fields and the marked index are read only under their valid bits, so they have
+  // no reset.
+  always @(posedge clk) begin
+    if (req_table_write) begin
+      mark_index_reg <= index_reg;
+    end
+  end
+
   always @(posedge clk) begin
     if (tbl_req_valid) begin
       req_write_reg <= tbl_req_write;
@@ -442,7 +457,8 @@ module euf_rfi #(
   // no bypass. A clear due in the release cycle has acted by then, and one due in the next cycle
   // acts after the read. The select compares the whole block index, so a block at or past the
   // round's accumulators selects none and reads zero. The written bit cannot change in the
-  // release cycle, because the release holds the table port.
+  // release cycle, because the release holds the table port, and a mark due from a write in
+  // the cycle before the release has landed when it is read.
   reg d1_valid_reg;
   reg d1_detect_reg;
   reg [IDX_W-1:0] d1_index_reg;
