@@ -12,6 +12,8 @@
 `define EUF_PORT_S 3'd2
 `define EUF_PORT_WEST 3'd3
 `define EUF_PORT_L 3'd4
+`define EUF_PORT_BF 3'd5  // beamformer output, at BF_TILE only
+`define EUF_NPORT_BF 6
 
 // STREAMS
 `define EUF_AXIS_W 128
@@ -112,7 +114,8 @@
 `define EUF_LA_PORT_LSB 4  // output port at the receiving router
 `define EUF_LA_DX_LSB 7  // destination of the packet, for the route one router further
 `define EUF_LA_DY_LSB 9
-`define EUF_LA_W 11
+`define EUF_LA_KIND_LSB 11  // 2 bits, kind of the packet, zero for VN1
+`define EUF_LA_W 13
 
 // CREDITS, one pulse per freed buffer entry, bit = vn * 2 + vc
 `define EUF_CR_W 4
@@ -130,7 +133,14 @@
 `define EUF_HF_FMT_BIT 29
 `define EUF_HF_SRC_LSB 30  // 2 bits
 `define EUF_HF_EGR_BIT 32
+`define EUF_HF_KIND_LSB 33  // 2 bits
 `define EUF_HF_TS_LSB 64  // 64 bits, only where the flit is at least 128 bits
+
+// CELL KINDS
+`define EUF_KIND_W 2
+`define EUF_KIND_NORMAL 2'd0
+`define EUF_KIND_COPY 2'd1  // normal, with a beamformer copy
+`define EUF_KIND_BF 2'd2  // beamformer only, destination BF_TILE
 
 // VN1 FLIT FIELDS
 `define EUF_V1_OP_LSB 8  // 2 bits
