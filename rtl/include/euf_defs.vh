@@ -81,7 +81,12 @@
 `define EUF_CFG_RQ_BIT 106
 `define EUF_CFG_DETECT_BIT 107
 `define EUF_CFG_ZERO_BIT 108
-`define EUF_CFG_W 109
+`define EUF_CFG_BF_EN_BIT 109
+`define EUF_CFG_BF_STRIDE_LSB 110  // 2 bits, comb spacing 32 << stride
+`define EUF_CFG_BF_OFFSET_LSB 112  // 8 bits
+`define EUF_CFG_BF_LO_LSB 120  // 13 bits
+`define EUF_CFG_BF_HI_LSB 133  // 13 bits
+`define EUF_CFG_W 146
 `define EUF_DRAIN_RST 16'd96
 `define EUF_LTO_RST 16'd8192
 
@@ -170,6 +175,10 @@
 `define EUF_RA_PTR_TS_HI 16'h0034
 `define EUF_RA_PTR_GROUP 16'h0038
 `define EUF_RA_ACTIVE 16'h003C
+`define EUF_RA_BF_SEL 16'h0040
+`define EUF_RA_BF_RANGE 16'h0044
+`define EUF_RA_BF_SEL_ACT 16'h0048
+`define EUF_RA_BF_RANGE_ACT 16'h004C
 `define EUF_RA_TILE_BASE 16'h1000  // tile t window at base + t * 0x100
 `define EUF_ID_VALUE 32'h4555_4611  // "EUF", release 1.1
 
@@ -183,6 +192,17 @@
 `define EUF_CTRL_ZERO_BIT 7
 `define EUF_CTRL_CBLK_LSB 8  // 5 bits
 `define EUF_CTRL_RST 32'h0000_0200  // stopped, 8+8, 16 sources, 16 egress, 1,024 channels
+
+// BEAMFORMER SELECTION FIELDS, BF_SEL and BF_RANGE
+`define EUF_BF_EN_BIT 0
+`define EUF_BF_STRIDE_LSB 1  // 2 bits
+`define EUF_BF_STRIDE_W 2
+`define EUF_BF_OFFSET_LSB 8  // 8 bits
+`define EUF_BF_OFFSET_W 8
+`define EUF_BF_LO_LSB 0  // 13 bits
+`define EUF_BF_HI_LSB 16  // 13 bits
+`define EUF_BF_SEL_RST 32'h0000_0000  // selection off
+`define EUF_BF_RANGE_RST 32'h1FFF_0000  // the whole band, channels 0 to 8,191
 
 // CMD AND STATUS FIELDS
 `define EUF_CMD_COMMIT_BIT 0
@@ -203,7 +223,8 @@
 `define EUF_IRQ_HDR_ERR 6
 `define EUF_IRQ_LINK_DOWN 7
 `define EUF_IRQ_RFI 8
-`define EUF_IRQ_W 9
+`define EUF_IRQ_BF_DROP 9
+`define EUF_IRQ_W 10
 
 // TILE WINDOW, byte offsets
 `define EUF_TA_CELLS_SENT 8'h00
@@ -226,6 +247,10 @@
 `define EUF_TA_SCHED_ACT 8'h80  // active table, 16 words, read only
 `define EUF_TA_RFI_INDEX 8'hC0
 `define EUF_TA_RFI_ENTRY 8'hC4
+`define EUF_TA_FORKS 8'hC8
+`define EUF_TA_BF_BLOCKS 8'hCC
+`define EUF_TA_BF_DROPPED 8'hD0
+`define EUF_TA_BF_MASKED 8'hD4
 
 // TILE EVENTS TO THE COUNTERS
 `define EUF_EV_CELL_SENT 0
