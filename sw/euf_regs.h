@@ -20,6 +20,10 @@
 #define EUF_PTR_TS_HI     0x0034u
 #define EUF_PTR_GROUP     0x0038u
 #define EUF_ACTIVE        0x003Cu
+#define EUF_BF_SEL        0x0040u
+#define EUF_BF_RANGE      0x0044u
+#define EUF_BF_SEL_ACT    0x0048u
+#define EUF_BF_RANGE_ACT  0x004Cu
 
 #define EUF_ID_VALUE      0x45554611u  /* "EUF", release 1.1 */
 
@@ -53,6 +57,22 @@
 #define EUF_CBLK_MAX         16u
 #define EUF_CHANNELS_PER_CBLK 512u
 
+/* BF_SEL AND BF_SEL_ACT, channel c is selected when c % (32 << stride) == offset */
+#define EUF_BF_EN            (0x1u << 0)
+#define EUF_BF_STRIDE_SHIFT  1u
+#define EUF_BF_STRIDE_MASK   (0x3u << EUF_BF_STRIDE_SHIFT)
+#define EUF_BF_OFFSET_SHIFT  8u
+#define EUF_BF_OFFSET_MASK   (0xFFu << EUF_BF_OFFSET_SHIFT)
+#define EUF_BF_SEL_RESET     0x00000000u
+#define EUF_BF_SPACING(s)    (32u << (s))
+
+/* BF_RANGE AND BF_RANGE_ACT, channels BF_LO to BF_HI */
+#define EUF_BF_LO_SHIFT      0u
+#define EUF_BF_LO_MASK       (0x1FFFu << EUF_BF_LO_SHIFT)
+#define EUF_BF_HI_SHIFT      16u
+#define EUF_BF_HI_MASK       (0x1FFFu << EUF_BF_HI_SHIFT)
+#define EUF_BF_RANGE_RESET   0x1FFF0000u
+
 /* DRAIN AND LINK TIMEOUT, 16-bit cycle counts */
 #define EUF_DRAIN_MASK       0x0000FFFFu
 #define EUF_DRAIN_RESET      96u
@@ -80,7 +100,8 @@
 #define EUF_IRQ_HDR_ERR      (0x1u << 6)
 #define EUF_IRQ_LINK_DOWN    (0x1u << 7)
 #define EUF_IRQ_RFI          (0x1u << 8)
-#define EUF_IRQ_ALL          0x000001FFu
+#define EUF_IRQ_BF_DROP      (0x1u << 9)
+#define EUF_IRQ_ALL          0x000003FFu
 
 /* PTR_GROUP */
 #define EUF_PTR_GROUP_MASK   0x000001FFu
@@ -112,6 +133,10 @@
 #define EUF_SCHED_SLOTS      16u
 #define EUF_T_RFI_INDEX      0xC0u
 #define EUF_T_RFI_ENTRY      0xC4u
+#define EUF_T_FORKS          0xC8u
+#define EUF_T_BF_BLOCKS      0xCCu  /* BF_TILE only, zero at the other tiles */
+#define EUF_T_BF_DROPPED     0xD0u  /* BF_TILE only */
+#define EUF_T_BF_MASKED      0xD4u  /* BF_TILE only */
 
 /* CHANNEL TABLE ENTRY, one per channel c at entry c / (P / 2) */
 #define EUF_RFI_GAIN_SHIFT   0u

@@ -38,7 +38,7 @@ module euf_csr #(
     input wire [   `EUF_TS_W-1:0] ptr_ts,
     input wire [`EUF_GROUP_W-1:0] ptr_group,
     // verilator lint_off UNUSEDSIGNAL
-    input wire [  `EUF_CFG_W-1:0] act_cfg,            // only the CTRL fields are read back
+    input wire [  `EUF_CFG_W-1:0] act_cfg,            // only the CTRL and selection fields are read back
     // verilator lint_on UNUSEDSIGNAL
 
     // VN1 MASTER
@@ -72,6 +72,12 @@ module euf_csr #(
       (32'h3 << `EUF_CTRL_SRC_LSB) | (32'h1 << `EUF_CTRL_EGR_BIT) |
       (32'h1 << `EUF_CTRL_RQ_BIT) | (32'h1 << `EUF_CTRL_DETECT_BIT) |
       (32'h1 << `EUF_CTRL_ZERO_BIT) | (32'h1f << `EUF_CTRL_CBLK_LSB);
+  localparam STRIDE_W = `EUF_BF_STRIDE_W;
+  localparam OFFSET_W = `EUF_BF_OFFSET_W;
+  localparam CHAN_W = `EUF_CHAN_W;
+  localparam [31:0] BF_SEL_MASK = (32'h1 << `EUF_BF_EN_BIT) | (32'h3 << `EUF_BF_STRIDE_LSB) |
+      (32'hff << `EUF_BF_OFFSET_LSB);
+  localparam [31:0] BF_RANGE_MASK = (32'h1fff << `EUF_BF_LO_LSB) | (32'h1fff << `EUF_BF_HI_LSB);
 
   // byte lane merge of a write into an old value
   function [31:0] lane_merge;
@@ -94,6 +100,10 @@ module euf_csr #(
     input [15:0] drain;
     input [15:0] timeout;
     input [`EUF_TS_W-1:0] start_ts;
+    // verilator lint_off UNUSEDSIGNAL
+    input [31:0] bf_sel;  // bits outside the fields are always zero
+    input [31:0] bf_range;
+    // verilator lint_on UNUSEDSIGNAL
     begin
       cfg_word = {`EUF_CFG_W{1'b0}};
       cfg_word[`EUF_CFG_RUN_BIT] = ctrl[`EUF_CTRL_RUN_BIT];
@@ -107,6 +117,11 @@ module euf_csr #(
       cfg_word[`EUF_CFG_DRAIN_LSB+:16] = drain;
       cfg_word[`EUF_CFG_LTO_LSB+:16] = timeout;
       cfg_word[`EUF_CFG_STS_LSB+:`EUF_TS_W] = start_ts;
+      cfg_word[`EUF_CFG_BF_EN_BIT] = bf_sel[`EUF_BF_EN_BIT];
+      cfg_word[`EUF_CFG_BF_STRIDE_LSB+:STRIDE_W] = bf_sel[`EUF_BF_STRIDE_LSB+:STRIDE_W];
+      cfg_word[`EUF_CFG_BF_OFFSET_LSB+:OFFSET_W] = bf_sel[`EUF_BF_OFFSET_LSB+:OFFSET_W];
+      cfg_word[`EUF_CFG_BF_LO_LSB+:CHAN_W] = bf_range[`EUF_BF_LO_LSB+:CHAN_W];
+      cfg_word[`EUF_CFG_BF_HI_LSB+:CHAN_W] = bf_range[`EUF_BF_HI_LSB+:CHAN_W];
     end
   endfunction
 
@@ -130,6 +145,8 @@ module euf_csr #(
   reg [31:0] sts_hi_reg;
   reg [15:0] drain_reg;
   reg [15:0] lto_reg;
+  reg [31:0] bf_sel_reg;
+  reg [31:0] bf_range_reg;
   reg [IRQ_W-1:0] irq_status_reg;
   reg [IRQ_W-1:0] irq_enable_reg;
   reg [31:0] ptr_ts_hold_reg;  // high pointer word captured by a low word read
@@ -191,7 +208,34 @@ module euf_csr #(
   wire cmd_commit_bit = s_apb_pstrb[0] & s_apb_pwdata[`EUF_CMD_COMMIT_BIT];
   wire cmd_halt_bit = s_apb_pstrb[0] & s_apb_pwdata[`EUF_CMD_HALT_BIT];
   wire [IRQ_W-1:0] irq_clear = {IRQ_W{s_apb_pstrb[0]}} & s_apb_pwdata[IRQ_W-1:0];
-  wire [IRQ_W-1:0] irq_enable_merged = s_apb_pstrb[0] ? s_apb_pwdata[IRQ_W-1:0] : irq_enable_reg;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [31:0] irq_enable_word = lane_merge(
+      {{(32 - IRQ_W) {1'b0}}, irq_enable_reg}, s_apb_pwdata, s_apb_pstrb
+  );
+  // verilator lint_on UNUSEDSIGNAL
+  wire [IRQ_W-1:0] irq_enable_merged = irq_enable_word[IRQ_W-1:0];
+
+  // SELECTION CHECKS
+  // BF_OFFSET must lie below the comb spacing L = 32 << BF_STRIDE, so the offset bits at and
+  // above bit 5 + BF_STRIDE must be clear.
+  wire [31:0] bf_sel_merged = lane_merge(bf_sel_reg, s_apb_pwdata, s_apb_pstrb) & BF_SEL_MASK;
+  wire [STRIDE_W-1:0] sel_stride = bf_sel_merged[`EUF_BF_STRIDE_LSB+:STRIDE_W];
+  wire [2:0] offset_high = bf_sel_merged[`EUF_BF_OFFSET_LSB+5+:3];
+  reg sel_legal;
+
+  always @(*) begin
+    case (sel_stride)
+      2'd0: sel_legal = (offset_high == 3'd0);
+      2'd1: sel_legal = (offset_high[2:1] == 2'd0);
+      2'd2: sel_legal = ~offset_high[2];
+      default: sel_legal = 1'b1;
+    endcase
+  end
+
+  wire [31:0] bf_range_merged = lane_merge(bf_range_reg, s_apb_pwdata, s_apb_pstrb) &
+      BF_RANGE_MASK;
+  wire range_legal = bf_range_merged[`EUF_BF_LO_LSB+:CHAN_W] <=
+      bf_range_merged[`EUF_BF_HI_LSB+:CHAN_W];
 
   wire [31:0] active_ctrl = ({31'd0, act_cfg[`EUF_CFG_RUN_BIT]} << `EUF_CTRL_RUN_BIT) |
       ({31'd0, act_cfg[`EUF_CFG_FMT_BIT]} << `EUF_CTRL_FMT_BIT) |
@@ -201,6 +245,11 @@ module euf_csr #(
       ({31'd0, act_cfg[`EUF_CFG_DETECT_BIT]} << `EUF_CTRL_DETECT_BIT) |
       ({31'd0, act_cfg[`EUF_CFG_ZERO_BIT]} << `EUF_CTRL_ZERO_BIT) |
       ({27'd0, act_cfg[`EUF_CFG_CBLK_LSB+:CBLK_W]} << `EUF_CTRL_CBLK_LSB);
+  wire [31:0] active_sel = ({31'd0, act_cfg[`EUF_CFG_BF_EN_BIT]} << `EUF_BF_EN_BIT) |
+      ({30'd0, act_cfg[`EUF_CFG_BF_STRIDE_LSB+:STRIDE_W]} << `EUF_BF_STRIDE_LSB) |
+      ({24'd0, act_cfg[`EUF_CFG_BF_OFFSET_LSB+:OFFSET_W]} << `EUF_BF_OFFSET_LSB);
+  wire [31:0] active_range = ({19'd0, act_cfg[`EUF_CFG_BF_LO_LSB+:CHAN_W]} << `EUF_BF_LO_LSB) |
+      ({19'd0, act_cfg[`EUF_CFG_BF_HI_LSB+:CHAN_W]} << `EUF_BF_HI_LSB);
   wire running = act_cfg[`EUF_CFG_RUN_BIT] & ~st_halted;
   wire [31:0] status_word = ({31'd0, pending_reg} << `EUF_ST_PENDING_BIT) |
       ({31'd0, st_halted} << `EUF_ST_HALTED_BIT) | ({31'd0, running} << `EUF_ST_RUNNING_BIT) |
@@ -214,6 +263,8 @@ module euf_csr #(
   reg wr_sts_hi;
   reg wr_drain;
   reg wr_lto;
+  reg wr_bf_sel;
+  reg wr_bf_range;
   reg wr_cmd;
   reg wr_irq_status;
   reg wr_irq_enable;
@@ -227,6 +278,8 @@ module euf_csr #(
     wr_sts_hi     = 1'b0;
     wr_drain      = 1'b0;
     wr_lto        = 1'b0;
+    wr_bf_sel     = 1'b0;
+    wr_bf_range   = 1'b0;
     wr_cmd        = 1'b0;
     wr_irq_status = 1'b0;
     wr_irq_enable = 1'b0;
@@ -305,6 +358,24 @@ module euf_csr #(
           local_rdata = active_ctrl;
           local_err   = access_write;
         end
+        `EUF_RA_BF_SEL: begin
+          local_rdata = bf_sel_reg;
+          local_err   = access_write & (pending_reg | ~sel_legal);
+          wr_bf_sel   = access_write & ~local_err;
+        end
+        `EUF_RA_BF_RANGE: begin
+          local_rdata = bf_range_reg;
+          local_err   = access_write & (pending_reg | ~range_legal);
+          wr_bf_range = access_write & ~local_err;
+        end
+        `EUF_RA_BF_SEL_ACT: begin
+          local_rdata = active_sel;
+          local_err   = access_write;
+        end
+        `EUF_RA_BF_RANGE_ACT: begin
+          local_rdata = active_range;
+          local_err   = access_write;
+        end
         default: begin
           local_err = 1'b1;
         end
@@ -325,6 +396,8 @@ module euf_csr #(
       sts_hi_reg <= 32'd0;
       drain_reg  <= `EUF_DRAIN_RST;
       lto_reg    <= `EUF_LTO_RST;
+      bf_sel_reg <= `EUF_BF_SEL_RST;
+      bf_range_reg <= `EUF_BF_RANGE_RST;
     end else begin
       if (start_write & wr_ctrl) begin
         ctrl_reg <= ctrl_merged;
@@ -341,19 +414,27 @@ module euf_csr #(
       if (start_write & wr_lto) begin
         lto_reg <= lto_merged;
       end
+      if (start_write & wr_bf_sel) begin
+        bf_sel_reg <= bf_sel_merged;
+      end
+      if (start_write & wr_bf_range) begin
+        bf_range_reg <= bf_range_merged;
+      end
     end
   end
 
   // CONFIGURATION BUS
   localparam [`EUF_CFG_W-1:0] CFG_RST = cfg_word(
-      `EUF_CTRL_RST, `EUF_DRAIN_RST, `EUF_LTO_RST, 64'd0
+      `EUF_CTRL_RST, `EUF_DRAIN_RST, `EUF_LTO_RST, 64'd0, `EUF_BF_SEL_RST, `EUF_BF_RANGE_RST
   );
 
   always @(posedge clk) begin
     if (!rst_n) begin
       cfg_bus_reg <= CFG_RST;
     end else begin
-      cfg_bus_reg <= cfg_word(ctrl_reg, drain_reg, lto_reg, {sts_hi_reg, sts_lo_reg});
+      cfg_bus_reg <= cfg_word(
+          ctrl_reg, drain_reg, lto_reg, {sts_hi_reg, sts_lo_reg}, bf_sel_reg, bf_range_reg
+      );
     end
   end
 
