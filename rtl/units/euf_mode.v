@@ -32,6 +32,8 @@ module euf_mode #(
     output wire [      `EUF_TS_W-1:0] rnd_ts,
     output wire [   `EUF_GROUP_W-1:0] rnd_group,
     output wire [     `EUF_CFG_W-1:0] rnd_cfg,
+    output wire                       bf_sel,
+    output wire [`EUF_CELL_IDX_W-1:0] bf_j,
     output wire                       rnd_close,
     output wire [     `EUF_RND_W-1:0] rnd_close_num,
     output wire [      `EUF_TS_W-1:0] ptr_ts,
@@ -63,6 +65,10 @@ module euf_mode #(
   localparam COUNT_W = 32;
   localparam FRAME_W = GROUP_W + 1;  // group count G, up to 512
   localparam CBLK_SHIFT = 5;  // G = 32 groups per 512 channels
+  localparam J_W = `EUF_CELL_IDX_W;
+  localparam CHAN_W = `EUF_CHAN_W;
+  localparam STRIDE_W = `EUF_BF_STRIDE_W;
+  localparam OFFSET_W = `EUF_BF_OFFSET_W;
 
   localparam [`EUF_PHASE_W-1:0] DECIDE_PHASE = {`EUF_PHASE_W{1'b1}};
   localparam [`EUF_PHASE_W-1:0] END_FLAG_PHASE = DECIDE_PHASE - 1'b1;
@@ -76,10 +82,42 @@ module euf_mode #(
 
   localparam [31:0] CTRL_RST = `EUF_CTRL_RST;
   localparam [CBLK_W-1:0] CBLK_RST = CTRL_RST[`EUF_CTRL_CBLK_LSB+:CBLK_W];
+  localparam [31:0] BF_RANGE_RST = `EUF_BF_RANGE_RST;
   localparam [CFG_W-1:0] CFG_RST =
       ({{(CFG_W - CBLK_W) {1'b0}}, CBLK_RST} << `EUF_CFG_CBLK_LSB)
       | ({{(CFG_W - DRAIN_W) {1'b0}}, `EUF_DRAIN_RST} << `EUF_CFG_DRAIN_LSB)
-      | ({{(CFG_W - LTO_W) {1'b0}}, `EUF_LTO_RST} << `EUF_CFG_LTO_LSB);
+      | ({{(CFG_W - LTO_W) {1'b0}}, `EUF_LTO_RST} << `EUF_CFG_LTO_LSB)
+      | ({{(CFG_W - CHAN_W) {1'b0}}, BF_RANGE_RST[`EUF_BF_LO_LSB+:CHAN_W]} << `EUF_CFG_BF_LO_LSB)
+      | ({{(CFG_W - CHAN_W) {1'b0}}, BF_RANGE_RST[`EUF_BF_HI_LSB+:CHAN_W]} << `EUF_CFG_BF_HI_LSB);
+
+  // selected channel of group g under one configuration, {selected, j}
+  function [J_W:0] bf_pick;
+    // verilator lint_off UNUSEDSIGNAL
+    input [CFG_W-1:0] cfg;  // only the selection fields
+    // verilator lint_on UNUSEDSIGNAL
+    input [GROUP_W-1:0] group;
+    reg [STRIDE_W-1:0] stride;
+    reg [OFFSET_W-1:0] offset;
+    reg [J_W-1:0] comb_mask;
+    reg [CHAN_W-1:0] chan;
+    reg comb_hit;
+    reg range_hit;
+    begin
+      stride = cfg[`EUF_CFG_BF_STRIDE_LSB+:STRIDE_W];
+      offset = cfg[`EUF_CFG_BF_OFFSET_LSB+:OFFSET_W];
+      case (stride)
+        2'd0: comb_mask = 4'b0001;
+        2'd1: comb_mask = 4'b0011;
+        2'd2: comb_mask = 4'b0111;
+        default: comb_mask = 4'b1111;
+      endcase
+      chan = {group, offset[J_W-1:0]};
+      comb_hit = (group[J_W-1:0] & comb_mask) == offset[OFFSET_W-1:J_W];
+      range_hit = (chan >= cfg[`EUF_CFG_BF_LO_LSB+:CHAN_W])
+          && (chan <= cfg[`EUF_CFG_BF_HI_LSB+:CHAN_W]);
+      bf_pick = {cfg[`EUF_CFG_BF_EN_BIT] && comb_hit && range_hit, offset[J_W-1:0]};
+    end
+  endfunction
 
   // STATE
   reg [`EUF_PHASE_W-1:0] phase_reg;
@@ -96,6 +134,8 @@ module euf_mode #(
   reg [CFG_W-1:0] pend_cfg_reg;
   reg [1:0] cm_state_reg;
   reg halted_reg;
+  reg bf_sel_reg;
+  reg [J_W-1:0] bf_j_reg;
 
   reg rnd_start_reg;
   reg rnd_end_reg;
@@ -115,6 +155,8 @@ module euf_mode #(
   reg [GROUP_W-1:0] next_group_reg;
   reg wrap_reg;
   reg [FRAME_W-1:0] frame_rest_reg;
+  reg [J_W:0] act_pick_reg;  // selection at the pointer's group, {selected, j}
+  reg [J_W:0] pend_pick_reg;
 
   // VECTOR FIELDS
   wire all_done = &ntf_vec[P-1:0];
@@ -187,6 +229,8 @@ module euf_mode #(
       next_group_reg <= {GROUP_W{1'b0}};
       wrap_reg <= 1'b0;
       frame_rest_reg <= {FRAME_W{1'b0}};
+      act_pick_reg <= {(J_W + 1) {1'b0}};
+      pend_pick_reg <= {(J_W + 1) {1'b0}};
     end else begin
       reached_reg <= ptr_ts_reg >= pend_start_ts;
       next_low_reg <= {1'b0, ptr_ts_reg[HALF_TS_W-1:0]} + {1'b0, step_t};
@@ -196,6 +240,8 @@ module euf_mode #(
       next_group_reg <= ptr_group_reg + 1'b1;
       wrap_reg <= ptr_group_ext + 1'b1 >= frame_groups;
       frame_rest_reg <= frame_groups > ptr_group_ext ? frame_groups - ptr_group_ext : {FRAME_W{1'b0}};
+      act_pick_reg <= bf_pick(act_cfg_reg, ptr_group_reg);
+      pend_pick_reg <= bf_pick(pend_cfg_reg, ptr_group_reg);
     end
   end
 
@@ -230,6 +276,8 @@ module euf_mode #(
       rnd_ts_reg <= {TS_W{1'b0}};
       rnd_group_reg <= {GROUP_W{1'b0}};
       rnd_cfg_reg <= CFG_RST;
+      bf_sel_reg <= 1'b0;
+      bf_j_reg <= {J_W{1'b0}};
     end else if (decide) begin
       if (start) begin
         run_reg <= 1'b1;
@@ -239,6 +287,7 @@ module euf_mode #(
         rnd_ts_reg <= ptr_ts_reg;
         rnd_group_reg <= ptr_group_reg;
         rnd_cfg_reg <= step_cfg;
+        {bf_sel_reg, bf_j_reg} <= use_pend ? pend_pick_reg : act_pick_reg;
       end else begin
         if (run_reg && (slot_reg == LAST_SLOT)) begin
           run_reg <= 1'b0;
@@ -360,6 +409,8 @@ module euf_mode #(
   assign rnd_ts = rnd_ts_reg;
   assign rnd_group = rnd_group_reg;
   assign rnd_cfg = rnd_cfg_reg;
+  assign bf_sel = bf_sel_reg;
+  assign bf_j = bf_j_reg;
   assign rnd_close = rnd_close_reg;
   assign rnd_close_num = rnd_close_num_reg;
   assign ptr_ts = ptr_ts_reg;

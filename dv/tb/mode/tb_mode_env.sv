@@ -17,7 +17,7 @@ module tb_mode_env #(
   localparam int TS_W = `EUF_TS_W;
   localparam int GROUP_W = `EUF_GROUP_W;
   localparam int STATE_W = 3 + 1 + 4 + 1 + 1 + 8 + TS_W + GROUP_W + CFG_W + 1 + 8 + TS_W + GROUP_W
-      + 2 * CFG_W + 1 + 1 + 1 + 1 + 1 + 1 + 1 + 32 + 32 + NV;
+      + 2 * CFG_W + 1 + 1 + 1 + 1 + 1 + 1 + 1 + 32 + 32 + NV + 1 + 4;
   localparam int ERROR_PRINT_LIMIT = 20;
 
   localparam int CM_IDLE = 0;
@@ -55,6 +55,8 @@ module tb_mode_env #(
   logic [   TS_W-1:0] rnd_ts_0;
   logic [GROUP_W-1:0] rnd_group_0;
   logic [  CFG_W-1:0] rnd_cfg_0;
+  logic               bf_sel_0;
+  logic [        3:0] bf_j_0;
   logic               rnd_close_0;
   logic [        7:0] rnd_close_num_0;
   logic [   TS_W-1:0] ptr_ts_0;
@@ -90,6 +92,8 @@ module tb_mode_env #(
     logic [TS_W-1:0] rnd_ts;
     logic [GROUP_W-1:0] rnd_group;
     logic [CFG_W-1:0] rnd_cfg;
+    logic bf_sel;
+    logic [3:0] bf_j;
     logic rnd_close;
     logic [7:0] rnd_close_num;
     logic [TS_W-1:0] ptr_ts;
@@ -173,6 +177,8 @@ module tb_mode_env #(
         .rnd_ts           (rnd_ts),
         .rnd_group        (rnd_group),
         .rnd_cfg          (rnd_cfg),
+        .bf_sel           (bf_sel),
+        .bf_j             (bf_j),
         .rnd_close        (rnd_close),
         .rnd_close_num    (rnd_close_num),
         .ptr_ts           (ptr_ts),
@@ -216,7 +222,9 @@ module tb_mode_env #(
       st_applied,
       round_count,
       skip_count,
-      obs_vec
+      obs_vec,
+      bf_sel,
+      bf_j
     };
   end
 
@@ -229,6 +237,8 @@ module tb_mode_env #(
   assign rnd_ts_0 = gen_tile[0].rnd_ts;
   assign rnd_group_0 = gen_tile[0].rnd_group;
   assign rnd_cfg_0 = gen_tile[0].rnd_cfg;
+  assign bf_sel_0 = gen_tile[0].bf_sel;
+  assign bf_j_0 = gen_tile[0].bf_j;
   assign rnd_close_0 = gen_tile[0].rnd_close;
   assign rnd_close_num_0 = gen_tile[0].rnd_close_num;
   assign ptr_ts_0 = gen_tile[0].ptr_ts;
@@ -276,7 +286,40 @@ module tb_mode_env #(
     c[`EUF_CFG_DRAIN_LSB+:16] = `EUF_DRAIN_RST;
     c[`EUF_CFG_LTO_LSB+:16] = `EUF_LTO_RST;
     c[`EUF_CFG_STS_LSB+:64] = start_ts;
+    c[`EUF_CFG_BF_LO_LSB+:13] = 13'd0;
+    c[`EUF_CFG_BF_HI_LSB+:13] = 13'd8191;
     return c;
+  endfunction
+
+  // The beamformer selection fields of a configuration word.
+  function automatic logic [CFG_W-1:0] with_bf(input logic [CFG_W-1:0] c, input bit en,
+                                               input int stride, input int offset, input int lo,
+                                               input int hi);
+    c[`EUF_CFG_BF_EN_BIT] = en;
+    c[`EUF_CFG_BF_STRIDE_LSB+:2] = 2'(stride);
+    c[`EUF_CFG_BF_OFFSET_LSB+:8] = 8'(offset);
+    c[`EUF_CFG_BF_LO_LSB+:13] = 13'(lo);
+    c[`EUF_CFG_BF_HI_LSB+:13] = 13'(hi);
+    return c;
+  endfunction
+
+  // Selected channel of group g, by the channel rule: the channel c = 16g + j of the group for
+  // which BF_EN is set, BF_LO <= c <= BF_HI and c mod L = BF_OFFSET. Returns -1 for none.
+  function automatic int bf_channel_of(input logic [CFG_W-1:0] c, input int group);
+    int spacing;
+    int found;
+    spacing = 32 << int'(c[`EUF_CFG_BF_STRIDE_LSB+:2]);
+    found = -1;
+    for (int j = 0; j < 16; j++) begin
+      int chan;
+      chan = 16 * group + j;
+      if (c[`EUF_CFG_BF_EN_BIT] && chan >= int'(c[`EUF_CFG_BF_LO_LSB+:13])
+          && chan <= int'(c[`EUF_CFG_BF_HI_LSB+:13])
+          && chan % spacing == int'(c[`EUF_CFG_BF_OFFSET_LSB+:8])) begin
+        found = j;
+      end
+    end
+    return found;
   endfunction
 
   function automatic bit cfg_run(input logic [CFG_W-1:0] c);
@@ -565,6 +608,16 @@ module tb_mode_env #(
             m_round_group
         )
       };
+    end
+    begin
+      int j_expect;
+      j_expect = bf_channel_of(m_round_cfg, m_round_group);
+      if (bf_sel_0 != (j_expect >= 0) || (j_expect >= 0 && bf_j_0 != 4'(j_expect))) begin
+        ok = 0;
+        diff = {
+          diff, $sformatf(" selection %0d,%0d expected j %0d", bf_sel_0, bf_j_0, j_expect)
+        };
+      end
     end
     if (ptr_ts_0 != m_q_ts || ptr_group_0 != GROUP_W'(m_q_group)) begin
       ok = 0;
@@ -1075,6 +1128,100 @@ module tb_mode_env #(
   endtask
 
   // Reset in the middle of a round, then a commit in the first cycle after reset.
+  // BEAMFORMER SELECTION
+  // Closed form of the selection rule for one round: group g holds the selected channel when
+  // g mod (L / 16) = BF_OFFSET div 16 and 16g + (BF_OFFSET mod 16) lies in the range.
+  function automatic bit bf_round_selected(input logic [CFG_W-1:0] c, input int group);
+    int spacing;
+    int offset;
+    int chan;
+    spacing = 32 << int'(c[`EUF_CFG_BF_STRIDE_LSB+:2]);
+    offset = int'(c[`EUF_CFG_BF_OFFSET_LSB+:8]);
+    chan = 16 * group + offset % 16;
+    return c[`EUF_CFG_BF_EN_BIT] && group % (spacing / 16) == offset / 16
+        && chan >= int'(c[`EUF_CFG_BF_LO_LSB+:13]) && chan <= int'(c[`EUF_CFG_BF_HI_LSB+:13]);
+  endfunction
+
+  // Runs rounds group by group from skip_to and counts the selected ones. Every round start is
+  // also checked against the closed form, and every cycle against the model.
+  task automatic bf_rounds(input int rounds, output int selected);
+    longint at;
+    selected = 0;
+    have_in[P-1] = 1;
+    for (int r = 0; r < rounds; r++) begin
+      wait_round_start(at);
+      check(at > 0, "a round starts");
+      check(bf_sel_0 == bf_round_selected(rnd_cfg_0, int'(rnd_group_0)), $sformatf(
+            "group %0d: bf_sel %0d against the closed form", rnd_group_0, bf_sel_0));
+      if (bf_sel_0) begin
+        check(bf_j_0 == 4'(rnd_cfg_0[`EUF_CFG_BF_OFFSET_LSB+:4]), "bf_j is BF_OFFSET mod 16");
+        selected++;
+      end
+    end
+    have_in[P-1] = 0;
+  endtask
+
+  task automatic bf_case(input string name, input int cblk, input bit en, input int stride,
+                         input int offset, input int lo, input int hi, input int skip_to,
+                         input int rounds, input int expect_selected);
+    logic [CFG_W-1:0] c;
+    bit applied;
+    int selected;
+    apply_reset({"selection ", name});
+    next_window();
+    c = with_bf(make_cfg(1, 0, 0, 0, cblk, 500), en, stride, offset, lo, hi);
+    commit_and_wait(c, applied);
+    check(applied && act_cfg_0 == c, {name, ": the selection is active"});
+    if (skip_to > 0) begin
+      near_in[0] = 1;
+      windows(skip_to);
+      near_in[0] = 0;
+      check(ptr_group_0 == GROUP_W'(skip_to), {name, ": pointer at the first group"});
+    end
+    bf_rounds(rounds, selected);
+    check(selected == expect_selected, $sformatf("%s: %0d selected rounds, expected %0d", name,
+                                                 selected, expect_selected));
+  endtask
+
+  task automatic scn_bf_select();
+    logic [CFG_W-1:0] c;
+    bit applied;
+    int sel_before;
+    int sel_after;
+
+    // every stride from group 0, 24 rounds
+    bf_case("L 32", 2, 1, 0, 5, 0, 8191, 0, 24, 12);
+    bf_case("L 64", 2, 1, 1, 37, 0, 8191, 0, 24, 6);
+    bf_case("L 128", 4, 1, 2, 127, 0, 8191, 0, 24, 3);
+    bf_case("L 256 ending on BF_HI", 4, 1, 3, 200, 0, 200, 0, 24, 1);
+    bf_case("range cut on both sides", 2, 1, 0, 0, 64, 255, 0, 24, 6);
+    bf_case("BF_LO on the channel", 2, 1, 0, 16, 80, 8191, 0, 24, 10);
+    bf_case("BF_EN clear", 2, 0, 0, 5, 0, 8191, 0, 16, 0);
+
+    // A range past N - 1 at N = 1,024, across the frame's end: only group 63 of the first
+    // frame holds a channel in the range.
+    bf_case("range past N - 1", 2, 1, 0, 21, 1000, 8191, 56, 16, 1);
+
+    // A commit that moves the comb from every second group to every fourth, activated at the
+    // next boundary while rounds run back to back.
+    apply_reset("selection commit");
+    next_window();
+    c = with_bf(make_cfg(1, 0, 0, 0, 4, 500), 1, 0, 5, 0, 8191);
+    commit_and_wait(c, applied);
+    check(applied, "first selection active");
+    bf_rounds(8, sel_before);
+    check(sel_before == 4, $sformatf("%0d selected rounds before the commit, expected 4",
+                                     sel_before));
+    have_in[P-1] = 1;
+    c = with_bf(c, 1, 1, 21, 0, 8191);
+    c[`EUF_CFG_STS_LSB+:64] = 500;
+    commit_and_wait(c, applied);
+    check(applied && act_cfg_0 == c, "second selection active");
+    bf_rounds(8, sel_after);
+    check(sel_after == 2, $sformatf("%0d selected rounds after the commit, expected 2",
+                                    sel_after));
+  endtask
+
   task automatic scn_reset_mid_round();
     logic [CFG_W-1:0] c;
     apply_reset("reset mid round");
@@ -1167,6 +1314,15 @@ module tb_mode_env #(
             2 + 32'(bits[31:24]) % 15,
             ptr_ts_0 + 64'(ahead) - 64'd8
         );
+        begin
+          int stride;
+          int lo;
+          stride = $urandom % 4;
+          lo = $urandom % 8192;
+          cfg_shadow = with_bf(cfg_shadow, ($urandom % 4) != 0, stride,
+                               $urandom % (32 << stride), ($urandom % 2) ? 0 : lo,
+                               lo + ($urandom % (8192 - lo)));
+        end
         csr_commit = 1;
         request_open = 1;
       end
@@ -1285,6 +1441,7 @@ module tb_mode_env #(
     scn_arm_activate();
     scn_halt_resume();
     scn_reset_mid_round();
+    scn_bf_select();
     scn_random();
     if ($test$plusargs("SHRINK_BEHIND")) scn_shrink_behind();
     @(negedge clk);
