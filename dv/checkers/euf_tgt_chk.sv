@@ -2,7 +2,8 @@
 `include "euf_defs.vh"
 
 module euf_tgt_chk #(
-    parameter FLIT_W = 256
+    parameter FLIT_W = 256,
+    parameter HAS_BF = 0
 ) (
     input logic                             clk,
     input logic                             rst_n,
@@ -17,7 +18,13 @@ module euf_tgt_chk #(
     input logic                             tbl_req_valid,
     input logic                             tbl_rsp_valid,
     input logic                             tbl_wait,
-    input logic                             table_access
+    input logic                             table_access,
+    input logic                             ev_fork,
+    input logic                             ev_bf_drop,
+    input logic [                     31:0] forks,
+    input logic [                     31:0] bf_blocks,
+    input logic [                     31:0] bf_dropped,
+    input logic [                     31:0] bf_masked
 );
 
   // CHECKS LIVE
@@ -70,7 +77,7 @@ module euf_tgt_chk #(
   end
 
   // REFUSAL RULES
-  // Offsets 0xC8 to 0xFF are refused, and a write is refused outside the schedule window and
+  // Offsets 0xD8 to 0xFF are refused, and a write is refused outside the schedule window and
   // the two channel table registers.
   function automatic logic refused(input logic [1:0] op, input logic [7:0] addr);
     logic rd;
@@ -80,7 +87,7 @@ module euf_tgt_chk #(
     wr = (op == `EUF_V1_WR);
     writable = (addr >= `EUF_TA_SCHED && addr < `EUF_TA_SCHED_ACT)
         || addr == `EUF_TA_RFI_INDEX || addr == `EUF_TA_RFI_ENTRY;
-    return !(rd || wr) || addr[1:0] != 2'b00 || addr > `EUF_TA_RFI_ENTRY || (wr && !writable);
+    return !(rd || wr) || addr[1:0] != 2'b00 || addr > `EUF_TA_BF_MASKED || (wr && !writable);
   endfunction
 
   // REQUEST SIDE
@@ -155,6 +162,19 @@ module euf_tgt_chk #(
       ev[`EUF_EV_DETECTED] || ev[`EUF_EV_FORCED]
   ));
 
+  // BEAMFORMER COUNTERS AND CAUSE
+  a_bf_drop_cause :
+  assert property (@(posedge clk) disable iff (chk_off)
+      ev_irq[`EUF_IRQ_BF_DROP] == (HAS_BF != 0 && $past(ev_bf_drop)));
+
+  a_forks_count :
+  assert property (@(posedge clk) disable iff (chk_off)
+      forks == $past(forks) + 32'($past(ev_fork)));
+
+  a_bf_counters_zero :
+  assert property (@(posedge clk) disable iff (chk_off)
+      HAS_BF == 0 |-> (bf_blocks == 0 && bf_dropped == 0 && bf_masked == 0));
+
   c_table_read :
   cover property (@(posedge clk) disable iff (chk_off)
       tbl_req_valid && src_q.size() > 0 && op_q[0] == `EUF_V1_RD ##[1:$] v1_rsp_valid);
@@ -162,7 +182,8 @@ module euf_tgt_chk #(
 endmodule
 
 bind euf_tgt euf_tgt_chk #(
-    .FLIT_W(FLIT_W)
+    .FLIT_W(FLIT_W),
+    .HAS_BF(HAS_BF)
 ) u_tgt_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -177,5 +198,11 @@ bind euf_tgt euf_tgt_chk #(
     .tbl_req_valid(tbl_req_valid),
     .tbl_rsp_valid(tbl_rsp_valid),
     .tbl_wait(tbl_wait_reg),
-    .table_access(table_access)
+    .table_access(table_access),
+    .ev_fork(ev_fork),
+    .ev_bf_drop(ev_bf_drop),
+    .forks(forks_reg),
+    .bf_blocks(bf_blocks),
+    .bf_dropped(bf_dropped),
+    .bf_masked(bf_masked)
 );

@@ -28,6 +28,12 @@ BENCH_inj_b := dv/tb/inj/inj.f
 TOP_inj_b := tb_inj
 ARGS_inj_b :=
 SEED_inj_b := 2
+# The target of a tile other than BF_TILE, whose beamformer counters read zero
+TESTS += inj_no_bf
+BENCH_inj_no_bf := dv/tb/inj/inj.f
+TOP_inj_no_bf := tb_inj
+ARGS_inj_no_bf := -G TGT_HAS_BF=0
+SEED_inj_no_bf := 3
 
 # EJECTOR AND SEQUENCER
 TESTS += ejc_a ejc_b ejc_dec_early

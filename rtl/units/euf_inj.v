@@ -25,6 +25,8 @@ module euf_inj #(
     input  wire [  `EUF_RND_W-1:0] rnd_num,
     input  wire [   `EUF_TS_W-1:0] rnd_ts,
     input  wire [`EUF_GROUP_W-1:0] rnd_group,
+    input  wire                    bf_sel,
+    input  wire [`EUF_CELL_IDX_W-1:0] bf_j,
     // verilator lint_off UNUSEDSIGNAL
     // Only the format, source and egress fields of the round configuration are used here,
     // and the active configuration is not needed because rounds carry their own.
@@ -80,6 +82,7 @@ module euf_inj #(
   localparam PAY_W = (FLIT_W < HALF_W) ? FLIT_W : HALF_W;
   localparam XY_W = `EUF_XY_W;
   localparam J_W = `EUF_CELL_IDX_W;
+  localparam KIND_W = `EUF_KIND_W;
   localparam TBL_W = `EUF_ROUND_SLOTS * J_W;
   localparam MESH_X = (P >= 16) ? 4 : 2;
   localparam MESH_SHIFT = (P >= 16) ? 2 : 1;
@@ -172,6 +175,8 @@ module euf_inj #(
   reg round_fmt_reg;
   reg [1:0] round_src_reg;
   reg round_egr_reg;
+  reg round_bf_sel_reg;
+  reg [J_W-1:0] round_bf_j_reg;
 
   // READ REQUEST REGISTERS
   reg stg_rd_req_reg;
@@ -204,6 +209,7 @@ module euf_inj #(
   reg [XY_W-1:0] entry_dx_reg[0:ENTRIES-1];
   reg [XY_W-1:0] entry_dy_reg[0:ENTRIES-1];
   reg [`EUF_PORT_W-1:0] entry_port_reg[0:ENTRIES-1];
+  reg [KIND_W-1:0] entry_kind_reg[0:ENTRIES-1];
   reg [PAY_W-1:0] entry_pay_reg[0:4*ENTRIES-1];  // entry * 4 + flit
 
   // QUEUE READ VIEWS
@@ -246,6 +252,9 @@ module euf_inj #(
   };
   wire [4*`EUF_PORT_W-1:0] port_view = {
     entry_port_reg[ENTRY_LAST], entry_port_reg[2], entry_port_reg[1], entry_port_reg[0]
+  };
+  wire [4*KIND_W-1:0] kind_view = {
+    entry_kind_reg[ENTRY_LAST], entry_kind_reg[2], entry_kind_reg[1], entry_kind_reg[0]
   };
   wire [16*PAY_W-1:0] pay_view;
 
@@ -327,6 +336,10 @@ module euf_inj #(
   wire read_fmt = read_first ? rnd_cfg[`EUF_CFG_FMT_BIT] : round_fmt_reg;
   wire [1:0] read_src = read_first ? rnd_src_code : round_src_reg;
   wire read_egr = read_first ? rnd_cfg[`EUF_CFG_EGR_BIT] : round_egr_reg;
+  wire read_bf_sel = read_first ? bf_sel : round_bf_sel_reg;
+  wire [J_W-1:0] read_bf_j = read_first ? bf_j : round_bf_j_reg;
+  wire [KIND_W-1:0] read_kind = (read_bf_sel && (read_j == read_bf_j)) ?
+      `EUF_KIND_COPY : `EUF_KIND_NORMAL;
 
   // verilator lint_off UNUSEDSIGNAL
   // The 2x2 build uses only the low two bits of the destination tile.
@@ -371,6 +384,18 @@ module euf_inj #(
     end
   end
 
+  // The selection is reset because it decides the kind of every cell, and a round's cells
+  // keep the selection latched at its start.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      round_bf_sel_reg <= 1'b0;
+      round_bf_j_reg   <= {J_W{1'b0}};
+    end else if (read_first) begin
+      round_bf_sel_reg <= bf_sel;
+      round_bf_j_reg   <= bf_j;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       stg_rd_req_reg <= 1'b0;
@@ -406,6 +431,7 @@ module euf_inj #(
       entry_dx_reg[alloc_ptr_reg]    <= read_dx;
       entry_dy_reg[alloc_ptr_reg]    <= read_dy;
       entry_port_reg[alloc_ptr_reg]  <= route(read_dx, read_dy);
+      entry_kind_reg[alloc_ptr_reg]  <= read_kind;
     end
   end
 
@@ -530,6 +556,8 @@ module euf_inj #(
             : dx_view[pick_entry*XY_W+:XY_W];
         la_reg[`EUF_LA_DY_LSB+:XY_W] <= grant_v1 ? pick_v1[`EUF_HF_DY_LSB+:XY_W]
             : dy_view[pick_entry*XY_W+:XY_W];
+        la_reg[`EUF_LA_KIND_LSB+:KIND_W] <= grant_v1 ? `EUF_KIND_NORMAL
+            : kind_view[pick_entry*KIND_W+:KIND_W];
       end
     end
   end
@@ -614,6 +642,7 @@ module euf_inj #(
     head_data[`EUF_HF_FMT_BIT] = fmt_view[stage_entry_reg];
     head_data[`EUF_HF_SRC_LSB+:2] = src_view[stage_entry_reg*2+:2];
     head_data[`EUF_HF_EGR_BIT] = egr_view[stage_entry_reg];
+    head_data[`EUF_HF_KIND_LSB+:KIND_W] = kind_view[stage_entry_reg*KIND_W+:KIND_W];
     head_data = head_data | head_ts;
   end
 

@@ -4,7 +4,8 @@
 module euf_tgt #(
     parameter P = 16,
     parameter TILE = 0,
-    parameter FLIT_W = 256
+    parameter FLIT_W = 256,
+    parameter HAS_BF = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -28,6 +29,15 @@ module euf_tgt #(
     input wire [           2:0] bypass,
     input wire [           4:0] masked_inc,
     input wire [`EUF_SAT_W-1:0] sat_inc,
+
+    // BEAMFORMER EVENTS
+    input wire       ev_fork,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only BF_TILE counts the beamformer port, so the other tiles leave these inputs unread.
+    input wire       ev_bf_block,
+    input wire       ev_bf_drop,
+    input wire [4:0] bf_masked_inc,
+    // verilator lint_on UNUSEDSIGNAL
 
     // SCHEDULE WINDOW
     output wire                                        sched_wr_en,
@@ -98,6 +108,16 @@ module euf_tgt #(
   localparam [7:0] BASE_SCHED = `EUF_TA_SCHED;
   localparam [7:0] BASE_ACT = `EUF_TA_SCHED_ACT;
   localparam [7:0] CNT_END = `EUF_TA_SATURATED + 8'd4;
+  localparam [7:0] BF_CNT_BASE = `EUF_TA_FORKS;
+  localparam [7:0] BF_CNT_END = `EUF_TA_BF_MASKED + 8'd4;
+  localparam [7:0] W_FORKS = `EUF_TA_FORKS >> 2;
+  localparam [3:0] C_FORKS = W_FORKS[3:0];
+  localparam [7:0] W_BF_BLOCKS = `EUF_TA_BF_BLOCKS >> 2;
+  localparam [3:0] C_BF_BLOCKS = W_BF_BLOCKS[3:0];
+  localparam [7:0] W_BF_DROPPED = `EUF_TA_BF_DROPPED >> 2;
+  localparam [3:0] C_BF_DROPPED = W_BF_DROPPED[3:0];
+  localparam [7:0] W_BF_MASKED = `EUF_TA_BF_MASKED >> 2;
+  localparam [3:0] C_BF_MASKED = W_BF_MASKED[3:0];
 
   // REQUEST BUFFER
   // Two entries match the two VN1 credits of the local output, so the target always sinks.
@@ -148,7 +168,8 @@ module euf_tgt #(
   wire hit_index = (req_addr == `EUF_TA_RFI_INDEX);
   wire hit_entry = (req_addr == `EUF_TA_RFI_ENTRY);
   wire hit_table = hit_index | hit_entry;
-  wire hit_any = hit_cnt | hit_sched | hit_act | hit_table;
+  wire hit_bf = aligned & (req_addr >= BF_CNT_BASE) & (req_addr < BF_CNT_END);
+  wire hit_any = hit_cnt | hit_sched | hit_act | hit_table | hit_bf;
   wire req_err = ~hit_any | (op_wr & ~(hit_sched | hit_table)) | ~(op_rd | op_wr);
 
   // RESPONSE REGISTER
@@ -233,11 +254,71 @@ module euf_tgt #(
     endcase
   end
 
+  // BEAMFORMER COUNTERS
+  // FORKS counts at every tile. The port counters exist only at BF_TILE and read zero elsewhere.
+  reg [CNT_W-1:0] forks_reg;
+  wire [CNT_W-1:0] bf_blocks;
+  wire [CNT_W-1:0] bf_dropped;
+  wire [CNT_W-1:0] bf_masked;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      forks_reg <= {CNT_W{1'b0}};
+    end else if (ev_fork) begin
+      forks_reg <= forks_reg + 1'b1;
+    end
+  end
+
+  generate
+    if (HAS_BF != 0) begin : gen_bf_cnt
+      reg [CNT_W-1:0] bf_blocks_reg;
+      reg [CNT_W-1:0] bf_dropped_reg;
+      reg [CNT_W-1:0] bf_masked_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          bf_blocks_reg  <= {CNT_W{1'b0}};
+          bf_dropped_reg <= {CNT_W{1'b0}};
+          bf_masked_reg  <= {CNT_W{1'b0}};
+        end else begin
+          if (ev_bf_block) begin
+            bf_blocks_reg <= bf_blocks_reg + 1'b1;
+          end
+          if (ev_bf_drop) begin
+            bf_dropped_reg <= bf_dropped_reg + 1'b1;
+          end
+          bf_masked_reg <= bf_masked_reg + {{(CNT_W - 5) {1'b0}}, bf_masked_inc};
+        end
+      end
+
+      assign bf_blocks  = bf_blocks_reg;
+      assign bf_dropped = bf_dropped_reg;
+      assign bf_masked  = bf_masked_reg;
+    end else begin : gen_no_bf_cnt
+      assign bf_blocks  = {CNT_W{1'b0}};
+      assign bf_dropped = {CNT_W{1'b0}};
+      assign bf_masked  = {CNT_W{1'b0}};
+    end
+  endgenerate
+
+  reg [CNT_W-1:0] bf_rdata;
+  always @(*) begin
+    case (req_word)
+      C_FORKS:      bf_rdata = forks_reg;
+      C_BF_BLOCKS:  bf_rdata = bf_blocks;
+      C_BF_DROPPED: bf_rdata = bf_dropped;
+      C_BF_MASKED:  bf_rdata = bf_masked;
+      default:      bf_rdata = {CNT_W{1'b0}};
+    endcase
+  end
+
   reg [31:0] rdata;
   always @(*) begin
     rdata = 32'd0;
     if (op_rd & hit_cnt) begin
       rdata = cnt_rdata;
+    end else if (op_rd & hit_bf) begin
+      rdata = bf_rdata;
     end else if (op_rd & hit_sched) begin
       rdata[J_W-1:0] = sched_shadow[req_word*J_W+:J_W];
     end else if (op_rd & hit_act) begin
@@ -334,6 +415,7 @@ module euf_tgt #(
       ev_irq_reg[`EUF_IRQ_HDR_ERR] <= ev[`EUF_EV_HDR_ERR];
       ev_irq_reg[`EUF_IRQ_LINK_DOWN] <= ev[`EUF_EV_LINK_DOWN];
       ev_irq_reg[`EUF_IRQ_RFI] <= ev[`EUF_EV_DETECTED] | ev[`EUF_EV_FORCED];
+      ev_irq_reg[`EUF_IRQ_BF_DROP] <= (HAS_BF != 0) & ev_bf_drop;
     end
   end
 

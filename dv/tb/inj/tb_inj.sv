@@ -1,6 +1,8 @@
 `include "euf_defs.vh"
 
-module tb_inj;
+module tb_inj #(
+    parameter int TGT_HAS_BF = 1  // the target as at BF_TILE, or as at any other tile
+);
 
   localparam int P = 16;
   localparam int TILE = 5;
@@ -43,6 +45,8 @@ module tb_inj;
   logic [`EUF_TS_W-1:0] rnd_ts;
   logic [`EUF_GROUP_W-1:0] rnd_group;
   logic [`EUF_CFG_W-1:0] rnd_cfg;
+  logic bf_sel;
+  logic [3:0] bf_j;
   logic cfg_activate;
   logic commit_win;
   wire done;
@@ -80,6 +84,10 @@ module tb_inj;
   logic [2:0] hops;
   logic [2:0] bypass;
   logic [4:0] masked_inc;
+  logic ev_fork;
+  logic ev_bf_block;
+  logic ev_bf_drop;
+  logic [4:0] bf_masked_inc;
   wire [`EUF_IRQ_W-1:0] ev_irq;
 
   euf_inj #(
@@ -97,6 +105,8 @@ module tb_inj;
       .rnd_num(rnd_num),
       .rnd_ts(rnd_ts),
       .rnd_group(rnd_group),
+      .bf_sel(bf_sel),
+      .bf_j(bf_j),
       .rnd_cfg(rnd_cfg),
       .act_cfg(rnd_cfg),
       .cfg_activate(cfg_activate),
@@ -134,7 +144,8 @@ module tb_inj;
   euf_tgt #(
       .P(P),
       .TILE(TILE),
-      .FLIT_W(FLIT_W)
+      .FLIT_W(FLIT_W),
+      .HAS_BF(TGT_HAS_BF)
   ) u_tgt (
       .clk(clk),
       .rst_n(rst_n),
@@ -148,6 +159,10 @@ module tb_inj;
       .bypass(bypass),
       .masked_inc(masked_inc),
       .sat_inc(sat_inc),
+      .ev_fork(ev_fork),
+      .ev_bf_block(ev_bf_block),
+      .ev_bf_drop(ev_bf_drop),
+      .bf_masked_inc(bf_masked_inc),
       .sched_wr_en(sched_wr_en),
       .sched_wr_idx(sched_wr_idx),
       .sched_wr_val(sched_wr_val),
@@ -200,7 +215,17 @@ module tb_inj;
     logic [1:0]  src;
     logic        egr;
     bit          activate;
+    bit          bf_sel;
+    logic [3:0]  bf_j;
   } round_t;
+
+  // The selection is valid only in the rnd_start cycle. With bf_scramble set the stand-in
+  // drives random values in every other cycle, so a kind taken outside rnd_start shows.
+  bit bf_scramble;
+
+  function automatic logic [1:0] cell_kind(input round_t r, input logic [3:0] j);
+    return (r.bf_sel && j == r.bf_j) ? `EUF_KIND_COPY : `EUF_KIND_NORMAL;
+  endfunction
 
   round_t round_q[$];
   round_t cur_round;
@@ -229,6 +254,8 @@ module tb_inj;
       rnd_ts <= '0;
       rnd_group <= '0;
       rnd_cfg <= '0;
+      bf_sel <= 1'b0;
+      bf_j <= '0;
       cfg_activate <= 1'b0;
       commit_win <= 1'b0;
       done_q <= 1'b0;
@@ -243,6 +270,10 @@ module tb_inj;
       cfg_activate <= 1'b0;
       commit_win <= 1'b0;
       rnd_end <= rnd_run && rnd_slot == 15 && phase == 6;
+      if (bf_scramble) begin
+        bf_sel <= 1'($urandom);
+        bf_j   <= 4'($urandom);
+      end
       if (phase == 0) done_q <= done;
       if (phase == 7) begin
         automatic bit last = rnd_run && rnd_slot == 15;
@@ -266,6 +297,8 @@ module tb_inj;
           rnd_ts <= r.ts;
           rnd_group <= r.group;
           rnd_cfg <= c;
+          bf_sel <= r.bf_sel;
+          bf_j <= r.bf_j;
           cur_round <= r;
           cur_src_active <= TILE < (P >> r.src);
           rounds_started <= rounds_started + 1;
@@ -419,6 +452,9 @@ module tb_inj;
   int last_done_hi;  // phase 0 of a last slot at an active source
   int last_done_lo;
   int done_low_vc;  // cell held and due, no empty VC
+  bit la_valid_prev;
+  logic [1:0] la_kind_prev;  // kind of the lookahead one cycle ahead of this flit
+  int kind_copy_heads;
 
   function automatic bit cell_started(input int n, input int heads_now);
     if (n >= nreq) return 1'b0;
@@ -438,6 +474,8 @@ module tb_inj;
       heads_seen = 0;
       body_left  = 0;
       stall_left = 0;
+      la_valid_prev = 1'b0;
+      la_kind_prev = '0;
     end else begin
       automatic bit la_v = loc_la[`EUF_LA_VALID];
       automatic bit la_vn = loc_la[`EUF_LA_VN];
@@ -489,7 +527,9 @@ module tb_inj;
         automatic logic [FLIT_W-1:0] data = loc_flit[D+:FLIT_W];
         occ[{vn, vc}]++;
         check(occ[{vn, vc}] <= (vn ? `EUF_VN1_DEPTH : `EUF_VN0_DEPTH), "router buffer overrun");
+        check(la_valid_prev, "flit without a lookahead in the cycle before");
         if (vn) begin
+          check(la_kind_prev == `EUF_KIND_NORMAL, "VN1 lookahead with a kind");
           check(body_left == 0, "VN1 flit inside a cell");
           if (body_left == 0 && heads_seen > 0) v1_between_cells++;
           if (!vc) begin
@@ -530,6 +570,11 @@ module tb_inj;
             h[`EUF_HF_SRC_LSB+:2] = cl.r.src;
             h[`EUF_HF_EGR_BIT] = cl.r.egr;
             h[`EUF_HF_TS_LSB+:64] = cl.r.ts;
+            h[`EUF_HF_KIND_LSB+:2] = cell_kind(cl.r, cl.j);
+            check(la_kind_prev == cell_kind(cl.r, cl.j), $sformatf(
+                  "head lookahead kind %0d for cell j=%0d of round %0d, expected %0d",
+                  la_kind_prev, cl.j, cl.r.num, cell_kind(cl.r, cl.j)));
+            if (cell_kind(cl.r, cl.j) == `EUF_KIND_COPY) kind_copy_heads++;
             check(data == h, $sformatf("head flit %h, expected %h", data[127:0], h[127:0]));
             check(obs_tag == {cl.r.num, 4'(TILE), cl.j}, "obs_tag");
             cur_cell = cl;
@@ -540,6 +585,9 @@ module tb_inj;
           automatic int f = 4 - body_left;
           automatic logic [511:0] w = (f < 2) ? cur_cell.w0 : cur_cell.w1;
           check(body_left > 0, "payload flit outside a cell");
+          check(la_kind_prev == cell_kind(cur_cell.r, cur_cell.j), $sformatf(
+                "payload lookahead kind %0d for cell j=%0d of round %0d", la_kind_prev,
+                cur_cell.j, cur_cell.r.num));
           check(data == w[(f%2)*256+:256], $sformatf("payload flit %0d of cell j=%0d", f, cur_cell.j
                 ));
           check(loc_flit[`EUF_LF_TAIL] == (f == 3), "tail on the fourth payload flit");
@@ -548,6 +596,9 @@ module tb_inj;
       end else begin
         check(!obs_head && !ev_cell_sent, "obs_head only with a head");
       end
+
+      la_valid_prev = la_v;
+      la_kind_prev  = loc_la[`EUF_LA_KIND_LSB+:2];
 
       // drain with credits
       if (stall_on && stall_left == 0 && $urandom_range(99) < 3) stall_left = $urandom_range(40, 5);
@@ -595,6 +646,7 @@ module tb_inj;
   bit ev_on;
   int force_cyc;
   logic [31:0] tb_cnt[NUM_CNT];
+  logic [31:0] tb_bf_cnt[4];  // FORKS, BF_BLOCKS, BF_DROPPED, BF_MASKED
   logic [`EUF_IRQ_W-1:0] exp_irq;
 
   always @(posedge clk) begin
@@ -604,14 +656,21 @@ module tb_inj;
       bypass <= '0;
       masked_inc <= '0;
       sat_inc <= '0;
+      ev_fork <= 1'b0;
+      ev_bf_block <= 1'b0;
+      ev_bf_drop <= 1'b0;
+      bf_masked_inc <= '0;
       exp_irq <= '0;
       for (int i = 0; i < NUM_CNT; i++) tb_cnt[i] = '0;
+      for (int i = 0; i < 4; i++) tb_bf_cnt[i] = '0;
     end else begin
       automatic logic [`EUF_EV_W-1:0] e = '0;
       automatic logic [2:0] h = '0;
       automatic logic [2:0] b = '0;
       automatic logic [4:0] m = '0;
       automatic logic [`EUF_SAT_W-1:0] sat = '0;
+      automatic logic [2:0] bfe = '0;
+      automatic logic [4:0] bfm = '0;
 
       // count what the target saw this cycle
       check(ev_irq == exp_irq, "ev_irq follows the events");
@@ -622,6 +681,13 @@ module tb_inj;
       exp_irq[`EUF_IRQ_HDR_ERR] <= ev[`EUF_EV_HDR_ERR];
       exp_irq[`EUF_IRQ_LINK_DOWN] <= ev[`EUF_EV_LINK_DOWN];
       exp_irq[`EUF_IRQ_RFI] <= ev[`EUF_EV_DETECTED] | ev[`EUF_EV_FORCED];
+      exp_irq[`EUF_IRQ_BF_DROP] <= TGT_HAS_BF != 0 && ev_bf_drop;
+      tb_bf_cnt[0] += 32'(ev_fork);
+      if (TGT_HAS_BF != 0) begin
+        tb_bf_cnt[1] += 32'(ev_bf_block);
+        tb_bf_cnt[2] += 32'(ev_bf_drop);
+        tb_bf_cnt[3] += 32'(bf_masked_inc);
+      end
       tb_cnt[0] += 32'(ev[`EUF_EV_CELL_SENT]);
       tb_cnt[1] += 32'(ev[`EUF_EV_CELL_RECV]);
       tb_cnt[2] += 32'(bypass);
@@ -646,6 +712,8 @@ module tb_inj;
         b = 3'($urandom_range(int'(h)));
         m = ($urandom_range(99) < 10) ? 5'($urandom_range(16)) : 5'd0;
         sat = ($urandom_range(99) < 10) ? `EUF_SAT_W'($urandom_range(32)) : '0;
+        for (int i = 0; i < 3; i++) bfe[i] = ($urandom_range(99) < 20);
+        bfm = ($urandom_range(99) < 10) ? 5'($urandom_range(16)) : 5'd0;
       end
       if (cyc + 1 == force_cyc) begin
         e = '1;
@@ -653,12 +721,18 @@ module tb_inj;
         b = 3'd4;
         m = 5'd16;
         sat = `EUF_SAT_W'(32);
+        bfe = '1;
+        bfm = 5'd16;
       end
       ev <= e;
       hops <= h;
       bypass <= b;
       masked_inc <= m;
       sat_inc <= sat;
+      ev_fork <= bfe[0];
+      ev_bf_block <= bfe[1];
+      ev_bf_drop <= bfe[2];
+      bf_masked_inc <= bfm;
     end
   end
 
@@ -755,7 +829,17 @@ module tb_inj;
     r.src = 2'(src);
     r.egr = egr;
     r.activate = act;
+    r.bf_sel = 1'b0;
+    r.bf_j = '0;
     round_q.push_back(r);
+  endtask
+
+  // A round whose selected channel, when bf_on is set, is offset bf_at of its group.
+  task automatic queue_round_bf(input int num, input int grp, input logic [1:0] src,
+                                input bit fmt, input bit bf_on, input int bf_at);
+    queue_round(num, grp, src, 1'b0, fmt, 1'b0);
+    round_q[$].bf_sel = bf_on;
+    round_q[$].bf_j = 4'(bf_at);
   endtask
 
   task automatic wait_phase(input int ph);
@@ -779,6 +863,7 @@ module tb_inj;
   int last_lo_before;
   int starts_before;
   int vc_low_before;
+  int copy_before;
 
   // Rounds queued together on a free network must start 128 cycles apart.
   task automatic check_back_to_back(input int first, input string what);
@@ -837,6 +922,8 @@ module tb_inj;
     last_done_hi = 0;
     last_done_lo = 0;
     done_low_vc = 0;
+    bf_scramble = 1'b1;
+    kind_copy_heads = 0;
     repeat (3) @(posedge clk);
     rst_hold <= 1'b0;
     @(posedge clk);
@@ -934,6 +1021,53 @@ module tb_inj;
     miss_pct = 0;
     strict_timing = 1'b1;
 
+    // kind of each cell from the round's selection
+    $display("test: beamformer kind");
+    cells_before = heads_seen;
+    copy_before = kind_copy_heads;
+    for (int i = 0; i < 16; i++) queue_round_bf(rnd_id++, 70 + i, `EUF_SRC_FULL, 1'(i % 2), 1'b1, i);
+    wait_rounds_idle(4000);
+    check(heads_seen - cells_before == 256, "every cell of the selected rounds injected");
+    check(kind_copy_heads - copy_before == 16, $sformatf(
+          "one kind 1 head per selected round, saw %0d", kind_copy_heads - copy_before));
+
+    // BF_EN clear in the configuration gives no selected channel and kind 0 only
+    copy_before = kind_copy_heads;
+    for (int i = 0; i < 4; i++) queue_round_bf(rnd_id++, 90 + i, `EUF_SRC_FULL, 0, 1'b0, 3 * i);
+    wait_rounds_idle(2000);
+    check(kind_copy_heads == copy_before, "no kind 1 head without a selected channel");
+
+    // The last cell of a selected round is still leaving when the next round starts under
+    // another selection, so its payload lookaheads follow the old round's kind.
+    copy_before = kind_copy_heads;
+    queue_round_bf(rnd_id++, 100, `EUF_SRC_FULL, 0, 1'b1, RefSched[TILE][15]);
+    queue_round_bf(rnd_id++, 101, `EUF_SRC_FULL, 0, 1'b1, RefSched[TILE][0]);
+    queue_round_bf(rnd_id++, 102, `EUF_SRC_FULL, 0, 1'b0, RefSched[TILE][15]);
+    queue_round_bf(rnd_id++, 103, `EUF_SRC_FULL, 0, 1'b1, RefSched[TILE][15]);
+    wait_rounds_idle(3000);
+    check(kind_copy_heads - copy_before == 3, "three selected rounds back to back");
+
+    // the same under congestion and misses, with the selection changing every round
+    strict_timing = 1'b0;
+    stall_on = 1'b1;
+    drain_pct = 40;
+    miss_pct = 10;
+    v1_src_on = 1'b1;
+    copy_before = kind_copy_heads;
+    for (int i = 0; i < 12; i++) begin
+      queue_round_bf(rnd_id++, 110 + i, `EUF_SRC_FULL, 1'(i % 2), ($urandom_range(99) < 70),
+                     $urandom_range(15));
+    end
+    wait_rounds_idle(20000);
+    v1_src_on = 1'b0;
+    wait_v1_idle(500);
+    check(kind_copy_heads > copy_before, "kind 1 heads under congestion");
+    $display("  %0d kind 1 heads in all", kind_copy_heads);
+    stall_on = 1'b0;
+    drain_pct = 100;
+    miss_pct = 0;
+    strict_timing = 1'b1;
+
     // schedule window over the target
     $display("test: schedule tables");
     for (int k = 0; k < 16; k++) begin
@@ -985,7 +1119,14 @@ module tb_inj;
     for (int i = 0; i < NUM_CNT; i++) tgt_send(`EUF_V1_RD, 8'(4 * i), 0, 0, tb_cnt[i]);
     wait_v1_idle(300);
     tgt_send(`EUF_V1_WR, `EUF_TA_CELLS_SENT, 32'd1, 1, 0);
-    tgt_send(`EUF_V1_RD, 8'hC8, 0, 1, 0);
+    for (int i = 0; i < 4; i++) tgt_send(`EUF_V1_RD, 8'(`EUF_TA_FORKS + 4 * i), 0, 0, tb_bf_cnt[i]);
+    wait_v1_idle(300);
+    check(tb_bf_cnt[0] != 0, "FORKS moved");
+    check((TGT_HAS_BF != 0) == (tb_bf_cnt[1] != 0 && tb_bf_cnt[2] != 0 && tb_bf_cnt[3] != 0),
+          "the beamformer counters move at BF_TILE only");
+    for (int i = 0; i < 4; i++) tgt_send(`EUF_V1_WR, 8'(`EUF_TA_FORKS + 4 * i), 32'd1, 1, 0);
+    tgt_send(`EUF_V1_RD, 8'hD8, 0, 1, 0);
+    tgt_send(`EUF_V1_RD, 8'hC9, 0, 1, 0);
     tgt_send(`EUF_V1_RD, 8'h41, 0, 1, 0);
     tgt_send(`EUF_V1_RD, 8'hFC, 0, 1, 0);
     tgt_send(`EUF_V1_RDRSP, `EUF_TA_HOPS, 0, 1, 0);
@@ -997,6 +1138,7 @@ module tb_inj;
     repeat (2) @(posedge clk);
     tgt_send(`EUF_V1_RD, `EUF_TA_MASKED, 0, 0, tb_cnt[6]);
     tgt_send(`EUF_V1_RD, `EUF_TA_HOPS, 0, 0, tb_cnt[3]);
+    for (int i = 0; i < 4; i++) tgt_send(`EUF_V1_RD, 8'(`EUF_TA_FORKS + 4 * i), 0, 0, tb_bf_cnt[i]);
     wait_v1_idle(300);
     check(tb_cnt[6] != 0, "masked counter moved");
 
@@ -1027,6 +1169,8 @@ module tb_inj;
     @(posedge clk);
     check(tgt_flit[`EUF_LF_VALID], "request in the first cycle after reset");
     check_reset_state("reset under traffic");
+    wait_v1_idle(200);
+    for (int i = 0; i < 4; i++) tgt_send(`EUF_V1_RD, 8'(`EUF_TA_FORKS + 4 * i), 0, 0, 0);
     wait_v1_idle(200);
     strict_timing = 1'b1;
     cells_before  = heads_seen;
