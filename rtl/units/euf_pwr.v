@@ -2,8 +2,9 @@
 `include "euf_defs.vh"
 
 module euf_pwr #(
-    parameter P    = 16,
-    parameter TILE = 0
+    parameter P      = 16,
+    parameter TILE   = 0,
+    parameter HAS_BF = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -11,7 +12,7 @@ module euf_pwr #(
 
     // CONFIGURATION
     // verilator lint_off UNUSEDSIGNAL
-    input wire [`EUF_CFG_W-1:0] act_cfg,    // only run and the source and egress codes matter here
+    input wire [`EUF_CFG_W-1:0] act_cfg,    // only run, BF_EN and the source and egress codes matter here
     input wire [`EUF_CFG_W-1:0] pend_cfg,
     // verilator lint_on UNUSEDSIGNAL
     input wire                  pend_armed,
@@ -25,6 +26,11 @@ module euf_pwr #(
     input wire rfi_busy,
     input wire rq_busy,
     input wire tbl_wake,
+    // verilator lint_off UNUSEDSIGNAL
+    // A tile without the beamformer units leaves their wake lines unread.
+    input wire bf_ejc_busy,
+    input wire bf_seq_busy,
+    // verilator lint_on UNUSEDSIGNAL
 
     // GATED CLOCKS
     output wire clk_ing,
@@ -33,7 +39,9 @@ module euf_pwr #(
     output wire clk_ejc,
     output wire clk_seq,
     output wire clk_rfi,
-    output wire clk_rq
+    output wire clk_rq,
+    output wire clk_bf_ejc,
+    output wire clk_bf_seq
 );
 
   // PORT MEMBERSHIP
@@ -56,6 +64,8 @@ module euf_pwr #(
   wire act_egress = act_run & egress_member(act_cfg[`EUF_CFG_EGR_BIT]);
   wire pend_source = cfg_source(pend_run, pend_cfg[`EUF_CFG_SRC_LSB+:2]);
   wire pend_egress = pend_run & egress_member(pend_cfg[`EUF_CFG_EGR_BIT]);
+  wire act_bf = act_run & act_cfg[`EUF_CFG_BF_EN_BIT];
+  wire pend_bf = pend_run & pend_cfg[`EUF_CFG_BF_EN_BIT];
 
   // CONFIGURATION ENABLES
   // Both enables are forced on in reset so that every unit sees its synchronous reset.
@@ -91,6 +101,51 @@ module euf_pwr #(
   wire rfi_en = !rst_n | egress_en_reg | rfi_busy | tbl_wake;
   wire rq_en = !rst_n | egress_en_reg | rq_busy;
 
+  // BEAMFORMER UNITS
+  // Membership follows BF_EN of the active or armed pending configuration, so a commit that sets
+  // BF_EN clocks the units before the first round under it can allocate.
+  wire bf_ejc_en;
+  wire bf_seq_en;
+
+  generate
+    if (HAS_BF != 0) begin : gen_bf_en
+      reg bf_en_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          bf_en_reg <= 1'b1;
+        end else begin
+          bf_en_reg <= act_bf | pend_bf;
+        end
+      end
+
+      assign bf_ejc_en = !rst_n | bf_en_reg | bf_ejc_busy;
+      assign bf_seq_en = !rst_n | bf_en_reg | bf_seq_busy;
+
+      euf_cg u_cg_bf_ejc (
+          .clk(clk),
+          .en(bf_ejc_en),
+          .test_en(test_en),
+          .gclk(clk_bf_ejc)
+      );
+
+      euf_cg u_cg_bf_seq (
+          .clk(clk),
+          .en(bf_seq_en),
+          .test_en(test_en),
+          .gclk(clk_bf_seq)
+      );
+    end else begin : gen_no_bf_en
+      // verilator lint_off UNUSEDSIGNAL
+      wire bf_unused = act_bf | pend_bf;
+      // verilator lint_on UNUSEDSIGNAL
+      assign bf_ejc_en  = 1'b0;
+      assign bf_seq_en  = 1'b0;
+      assign clk_bf_ejc = 1'b0;
+      assign clk_bf_seq = 1'b0;
+    end
+  endgenerate
+
   // OBSERVATION
   // verilator lint_off UNUSEDSIGNAL
   wire obs_en_ing = ing_en;
@@ -100,6 +155,8 @@ module euf_pwr #(
   wire obs_en_seq = seq_en;
   wire obs_en_rfi = rfi_en;
   wire obs_en_rq = rq_en;
+  wire obs_en_bf_ejc = bf_ejc_en;
+  wire obs_en_bf_seq = bf_seq_en;
   // verilator lint_on UNUSEDSIGNAL
 
   // CLOCK GATES
