@@ -115,6 +115,8 @@ module euf_tile #(
   wire [       `EUF_TS_W-1:0] rnd_ts;
   wire [    `EUF_GROUP_W-1:0] rnd_group;
   wire [           CFG_W-1:0] rnd_cfg;
+  wire                        bf_sel;
+  wire [ `EUF_CELL_IDX_W-1:0] bf_j;
   wire                        rnd_close;
   wire [      `EUF_RND_W-1:0] rnd_close_num;
   wire [           CFG_W-1:0] pend_cfg;
@@ -307,6 +309,8 @@ module euf_tile #(
       .rnd_ts(rnd_ts),
       .rnd_group(rnd_group),
       .rnd_cfg(rnd_cfg),
+      .bf_sel(bf_sel),
+      .bf_j(bf_j),
       .rnd_close(rnd_close),
       .rnd_close_num(rnd_close_num),
       .ptr_ts(ptr_ts),
@@ -452,6 +456,8 @@ module euf_tile #(
       .rnd_num(rnd_num),
       .rnd_ts(rnd_ts),
       .rnd_group(rnd_group),
+      .bf_sel(bf_sel),
+      .bf_j(bf_j),
       .rnd_cfg(rnd_cfg),
       .act_cfg(act_cfg),
       .cfg_activate(cfg_activate),
@@ -728,6 +734,10 @@ module euf_tile #(
       .bypass(stat_bypass),
       .masked_inc(masked_inc),
       .sat_inc(sat_inc),
+      .ev_fork(1'b0),
+      .ev_bf_block(1'b0),
+      .ev_bf_drop(1'b0),
+      .bf_masked_inc(5'd0),
       .sched_wr_en(sched_wr_en),
       .sched_wr_idx(sched_wr_idx),
       .sched_wr_val(sched_wr_val),
@@ -764,6 +774,8 @@ module euf_tile #(
       | ev_detected | ev_forced;
   wire rq_wake = rq_busy | eg_valid | (|sat_inc);
 
+  // The beamformer clocks stay open until the integration adds the units behind them.
+  /* verilator lint_off PINCONNECTEMPTY */
   euf_pwr #(
       .P(P),
       .TILE(TILE)
@@ -782,13 +794,18 @@ module euf_tile #(
       .rfi_busy(rfi_wake),
       .rq_busy(rq_wake),
       .tbl_wake(tbl_req_valid),
+      .bf_ejc_busy(1'b0),
+      .bf_seq_busy(1'b0),
       .clk_ing(clk_ing),
       .clk_stg(clk_stg),
       .clk_inj(clk_inj),
       .clk_ejc(clk_ejc),
       .clk_seq(clk_seq),
       .clk_rfi(clk_rfi),
-      .clk_rq(clk_rq)
+      .clk_rq(clk_rq),
+      .clk_bf_ejc(),
+      .clk_bf_seq()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule
