@@ -92,6 +92,19 @@
     w[`EUF_CFG_DRAIN_LSB+:16] = 16'(drain);
     w[`EUF_CFG_LTO_LSB+:16] = 16'(lto);
     w[`EUF_CFG_STS_LSB+:64] = c.start_ts;
+    w = bf_cfg_fields(w, `EUF_BF_SEL_RST, `EUF_BF_RANGE_RST);
+    return w;
+  endfunction
+
+  // The beamformer selection in a configuration word, from BF_SEL and BF_RANGE words. Tests
+  // that leave the two registers alone carry their reset values.
+  function automatic bit [CfgW-1:0] bf_cfg_fields(bit [CfgW-1:0] w, bit [31:0] sel,
+                                                  bit [31:0] range);
+    w[`EUF_CFG_BF_EN_BIT] = sel[`EUF_BF_EN_BIT];
+    w[`EUF_CFG_BF_STRIDE_LSB+:2] = sel[`EUF_BF_STRIDE_LSB+:2];
+    w[`EUF_CFG_BF_OFFSET_LSB+:8] = sel[`EUF_BF_OFFSET_LSB+:8];
+    w[`EUF_CFG_BF_LO_LSB+:13] = range[`EUF_BF_LO_LSB+:13];
+    w[`EUF_CFG_BF_HI_LSB+:13] = range[`EUF_BF_HI_LSB+:13];
     return w;
   endfunction
 

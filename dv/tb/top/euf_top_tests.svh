@@ -180,7 +180,8 @@
   endtask
 
   task automatic finish_test();
-    euf_scoreboard::final_check(P, test_name != "model" && test_name != "rfi_model");
+    euf_scoreboard::final_check(P, test_name != "model" && test_name != "rfi_model"
+                                && test_name != "bf_regs");
     report_totals(test_name);
     if (n_fail != 0) $fatal(1, "test %s failed", test_name);
     $finish;
@@ -604,5 +605,6 @@
   `include "euf_top_rfi_ctl_tests.svh"
   `include "euf_top_rfi_tests.svh"
   `include "euf_top_rfi_rand_tests.svh"
+  `include "euf_top_bf_regs_tests.svh"
 
 `undef EUF_TOP_TEST

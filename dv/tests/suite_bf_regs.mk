@@ -1,0 +1,8 @@
+# Beamformer selection registers, their place in the committed configuration and the new tile
+# counters, from the register side.
+
+BF_REGS_TESTS := top_bf_regs top_bf_regs_2x2
+TESTS += $(BF_REGS_TESTS)
+$(foreach t,$(BF_REGS_TESTS),$(eval BENCH_$(t) := dv/tb/top/top.f)$(eval TOP_$(t) := tb_top))
+ARGS_top_bf_regs := +TEST=bf_regs
+ARGS_top_bf_regs_2x2 := $(MESH_2X2) +TEST=bf_regs
