@@ -462,9 +462,18 @@ module euf_cov_top #(
     logic [7:0] offset;
     offset = addr[7:0];
     if (addr[1:0] != 2'd0) return write ? ERR_APB_BAD_WRITE : ERR_APB_BAD_READ;
-    if (addr <= `EUF_RA_ACTIVE) begin
+    if (addr <= `EUF_RA_BF_RANGE_ACT) begin
       if (!write) return ERR_APB_BAD_READ;
       case (addr)
+        // A whole-word write with legal fields can only have been refused as pending.
+        `EUF_RA_BF_SEL: begin
+          if (strobe != 4'hF || int'(data[15:8]) >= (32 << data[2:1])) return ERR_APB_BAD_CTRL;
+          return ERR_APB_PENDING_WRITE;
+        end
+        `EUF_RA_BF_RANGE: begin
+          if (strobe != 4'hF || data[12:0] > data[28:16]) return ERR_APB_BAD_CTRL;
+          return ERR_APB_PENDING_WRITE;
+        end
         `EUF_RA_CMD: return ERR_APB_COMMIT_PENDING;
         `EUF_RA_CTRL: begin
           if (strobe[0] && data[3:2] == 2'd3) return ERR_APB_BAD_CTRL;
@@ -480,7 +489,7 @@ module euf_cov_top #(
     if (addr < `EUF_RA_TILE_BASE || addr >= TileEnd) begin
       return write ? ERR_APB_BAD_WRITE : ERR_APB_BAD_READ;
     end
-    if (offset >= 8'hC8) return write ? ERR_APB_BAD_WRITE : ERR_APB_BAD_READ;
+    if (offset > `EUF_TA_BF_MASKED) return write ? ERR_APB_BAD_WRITE : ERR_APB_BAD_READ;
     if (!write) return ERR_APB_BAD_READ;
     if (strobe != 4'hF) return ERR_APB_TILE_STROBE;
     if (offset < `EUF_TA_SCHED || offset >= `EUF_TA_SCHED_ACT) return ERR_APB_RO_WRITE;

@@ -451,8 +451,8 @@
     wait_until(cycle + 2000);
 
     // Bad addresses
-    bad_addresses = '{16'h0002, 16'h0040, 16'h0FFC, u_apb.tile_addr(P, 8'h00),
-                      u_apb.tile_addr(0, 8'hC8), u_apb.tile_addr(P - 1, 8'hFC)};
+    bad_addresses = '{16'h0002, 16'h0050, 16'h0FFC, u_apb.tile_addr(P, 8'h00),
+                      u_apb.tile_addr(0, 8'hD8), u_apb.tile_addr(P - 1, 8'hFC)};
     foreach (bad_addresses[i]) begin
       read_refused(bad_addresses[i], "bad address");
       u_apb.write_refused(bad_addresses[i], 32'hFFFF_FFFF, "bad address");

@@ -1216,11 +1216,11 @@
       ctl_read_next(t, "entry 7 beside the full pass");
     end
 
-    // Refusals in the tile window: 0xC8 to 0xFC, writes to the counters and to SCHED_ACT, and a
+    // Refusals in the tile window: 0xD8 to 0xFC, writes to the counters and to SCHED_ACT, and a
     // write to the table registers without all four strobes. None of them moves the index.
     for (int t = 0; t < P; t += P - 1) begin
       ctl_set_index(t, 9);
-      for (int offset = 'hC8; offset <= 'hFC; offset += 4) begin
+      for (int offset = 'hD8; offset <= 'hFC; offset += 4) begin
         u_apb.read(u_apb.tile_addr(t, 8'(offset)), value, err);
         check(err && value == 0, $sformatf("tile %0d read of 0x%02h: err %0d data 0x%08h", t,
                                            offset, err, value));
@@ -1228,6 +1228,8 @@
       end
       for (int offset = 0; offset <= 'h3C; offset += 4)
         u_apb.write_refused(u_apb.tile_addr(t, 8'(offset)), 32'h1234, "counter");
+      for (int offset = `EUF_TA_FORKS; offset <= `EUF_TA_BF_MASKED; offset += 4)
+        u_apb.write_refused(u_apb.tile_addr(t, 8'(offset)), 32'h1234, "beamformer counter");
       u_apb.write_refused(u_apb.tile_addr(t, `EUF_TA_SCHED_ACT), 32'h1, "SCHED_ACT");
       u_apb.transfer(1'b1, u_apb.tile_addr(t, `EUF_TA_RFI_ENTRY), 32'hFFFF_FFFF, 4'b0001, unused,
                      err);
