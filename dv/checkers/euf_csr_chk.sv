@@ -24,7 +24,9 @@ module euf_csr_chk (
     input logic [                        31:0] ctrl_reg,
     input logic                                pending_reg,
     input logic [              `EUF_CFG_W-1:0] cfg_bus,
-    input logic [              `EUF_CFG_W-1:0] act_cfg
+    input logic [              `EUF_CFG_W-1:0] act_cfg,
+    input logic [                        31:0] bf_sel_reg,
+    input logic [                        31:0] bf_range_reg
 );
 
   // ACCESS TRACKING
@@ -206,6 +208,55 @@ module euf_csr_chk (
   c_ctrl_rq_refused :
   cover property (ctrl_setup && ctrl_rq_bad);
 
+  // BEAMFORMER SELECTION
+  // The shadow registers only ever hold a legal selection, never change while a commit is
+  // pending, and reach the configuration word one cycle after they change.
+  wire [7:0] sel_offset = bf_sel_reg[`EUF_BF_OFFSET_LSB+:8];
+  wire [1:0] sel_stride = bf_sel_reg[`EUF_BF_STRIDE_LSB+:2];
+  wire [12:0] range_lo = bf_range_reg[`EUF_BF_LO_LSB+:13];
+  wire [12:0] range_hi = bf_range_reg[`EUF_BF_HI_LSB+:13];
+  wire bf_shadow_write = setup && s_apb_pwrite
+      && (s_apb_paddr == `EUF_RA_BF_SEL || s_apb_paddr == `EUF_RA_BF_RANGE);
+  wire bf_act_write = setup && s_apb_pwrite
+      && (s_apb_paddr == `EUF_RA_BF_SEL_ACT || s_apb_paddr == `EUF_RA_BF_RANGE_ACT);
+
+  a_bf_sel_legal :
+  assert property ((bf_sel_reg & ~32'h0000_FF07) == 32'd0
+      && (9'(sel_offset) < (9'd32 << sel_stride) || sel_stride == 2'd3));
+
+  a_bf_range_legal :
+  assert property ((bf_range_reg & ~32'h1FFF_1FFF) == 32'd0 && range_lo <= range_hi);
+
+  a_bf_locked_while_pending :
+  assert property (pending_reg |=> $stable(bf_sel_reg) && $stable(bf_range_reg));
+
+  a_bf_pending_refused :
+  assert property (bf_shadow_write && pending_reg |=> complete && s_apb_pslverr);
+
+  a_bf_act_refused :
+  assert property (bf_act_write |=> complete && s_apb_pslverr);
+
+  a_cfg_bf_fields :
+  assert property (##1 1'b1 |->
+      cfg_bus[`EUF_CFG_BF_EN_BIT] == $past(bf_sel_reg[`EUF_BF_EN_BIT])
+      && cfg_bus[`EUF_CFG_BF_STRIDE_LSB+:2] == $past(sel_stride)
+      && cfg_bus[`EUF_CFG_BF_OFFSET_LSB+:8] == $past(sel_offset)
+      && cfg_bus[`EUF_CFG_BF_LO_LSB+:13] == $past(range_lo)
+      && cfg_bus[`EUF_CFG_BF_HI_LSB+:13] == $past(range_hi));
+
+  a_bf_sel_act_read :
+  assert property (setup && !s_apb_pwrite && s_apb_paddr == `EUF_RA_BF_SEL_ACT |=>
+      s_apb_prdata == $past({16'd0, act_cfg[`EUF_CFG_BF_OFFSET_LSB+:8], 5'd0,
+                             act_cfg[`EUF_CFG_BF_STRIDE_LSB+:2], act_cfg[`EUF_CFG_BF_EN_BIT]}));
+
+  a_bf_range_act_read :
+  assert property (setup && !s_apb_pwrite && s_apb_paddr == `EUF_RA_BF_RANGE_ACT |=>
+      s_apb_prdata == $past({3'd0, act_cfg[`EUF_CFG_BF_HI_LSB+:13], 3'd0,
+                             act_cfg[`EUF_CFG_BF_LO_LSB+:13]}));
+
+  c_bf_pending_refused :
+  cover property (bf_shadow_write && pending_reg);
+
   // COMMIT AND HALT
   a_commit_held :
   assert property (commit_req && !st_commit_taken |=> commit_req);
@@ -241,5 +292,7 @@ bind euf_csr euf_csr_chk u_euf_csr_chk (
     .ctrl_reg(ctrl_reg),
     .pending_reg(pending_reg),
     .cfg_bus(cfg_bus),
-    .act_cfg(act_cfg)
+    .act_cfg(act_cfg),
+    .bf_sel_reg(bf_sel_reg),
+    .bf_range_reg(bf_range_reg)
 );

@@ -73,6 +73,10 @@ module euf_inj_chk #(
   logic cell_vc;
   logic [2:0] cell_port;
   logic [2:0] la_port_q;
+  logic [1:0] cell_kind;
+  logic [1:0] la_kind_q;
+  wire [1:0] la_kind = loc_la[`EUF_LA_KIND_LSB+:2];
+  wire [1:0] f_kind = loc_flit[D+`EUF_HF_KIND_LSB+:2];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -82,12 +86,14 @@ module euf_inj_chk #(
       cell_pos  <= 1;
       cell_vc   <= f_vc;
       cell_port <= la_port_q;
+      cell_kind <= f_kind;
     end else if (cell_pos != 0) begin
       cell_pos <= (cell_pos == `EUF_CELL_FLITS) ? 0 : cell_pos + 1;
     end
   end
 
   always_ff @(posedge clk) la_port_q <= la_port;
+  always_ff @(posedge clk) la_kind_q <= la_kind;
 
   // CREDIT MODEL
   int cnt[`EUF_CR_W];
@@ -186,6 +192,29 @@ module euf_inj_chk #(
   a_la_port_body :
   assert property (@(posedge clk) disable iff (chk_off)
       (f_valid && !f_head) |-> la_port_q == cell_port);
+
+  // CELL KIND
+  // The injector marks a cell normal or normal with a copy, never beamformer only, and every
+  // lookahead of the cell carries the kind of its head. VN1 lookaheads carry none.
+  a_head_kind :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (f_valid && !f_vn && f_head) |-> (f_kind == `EUF_KIND_NORMAL || f_kind == `EUF_KIND_COPY)
+      && la_kind_q == f_kind);
+
+  a_la_kind_body :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (f_valid && !f_vn && !f_head) |-> la_kind_q == cell_kind);
+
+  a_la_kind_vn1 :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (la_valid && loc_la[`EUF_LA_VN]) |-> la_kind == `EUF_KIND_NORMAL);
+
+  a_la_kind_idle :
+  assert property (@(posedge clk) disable iff (chk_off) !la_valid |-> la_kind == 2'd0);
+
+  c_copy_head :
+  cover property (@(posedge clk) disable iff (chk_off)
+      f_valid && !f_vn && f_head && f_kind == `EUF_KIND_COPY);
 
   // STAGING READS
   // The staging serves a read in two RAM cycles and drains its write buffer in between, so

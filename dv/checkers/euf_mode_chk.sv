@@ -23,7 +23,9 @@ module euf_mode_chk #(
     input logic                       st_commit_taken,
     input logic                       csr_commit,
     input logic [                1:0] cm_state,
-    input logic [P+`EUF_NV_EXTRA-1:0] ntf_vec
+    input logic [P+`EUF_NV_EXTRA-1:0] ntf_vec,
+    input logic                       bf_sel,
+    input logic [`EUF_CELL_IDX_W-1:0] bf_j
 );
 
   // CHECKS LIVE
@@ -127,6 +129,39 @@ module euf_mode_chk #(
   assert property (@(posedge clk) disable iff (chk_off)
       rst_n_q && !$stable(ptr) && !cfg_activate |-> ptr > $past(ptr));
 
+  // BEAMFORMER SELECTION
+  // The round's selection, recomputed from the round's own configuration and group by the
+  // channel rule c mod L = BF_OFFSET, BF_LO <= c <= BF_HI.
+  function automatic logic [4:0] round_selection(logic [`EUF_CFG_W-1:0] c,
+                                                  logic [`EUF_GROUP_W-1:0] group);
+    int spacing;
+    int offset;
+    int chan;
+    spacing = 32 << int'(c[`EUF_CFG_BF_STRIDE_LSB+:2]);
+    offset = int'(c[`EUF_CFG_BF_OFFSET_LSB+:8]);
+    for (int j = 0; j < 16; j++) begin
+      chan = 16 * int'(group) + j;
+      if (c[`EUF_CFG_BF_EN_BIT] && chan % spacing == offset
+          && chan >= int'(c[`EUF_CFG_BF_LO_LSB+:13]) && chan <= int'(c[`EUF_CFG_BF_HI_LSB+:13]))
+        return {1'b1, 4'(j)};
+    end
+    return 5'd0;
+  endfunction
+
+  wire [4:0] selection_expected = round_selection(rnd_cfg, rnd_group);
+
+  a_bf_selection :
+  assert property (@(posedge clk) disable iff (chk_off)
+      rnd_start |-> bf_sel == selection_expected[4]
+      && (!bf_sel || bf_j == selection_expected[3:0]));
+
+  a_bf_held :
+  assert property (@(posedge clk) disable iff (chk_off)
+      rst_n_q && !rnd_start |-> $stable(bf_sel) && $stable(bf_j));
+
+  c_bf_selected :
+  cover property (@(posedge clk) disable iff (chk_off) rnd_start && bf_sel);
+
   // COMMIT REQUESTS
   a_commit_idle :
   assert property (@(posedge clk) disable iff (chk_off)
@@ -161,5 +196,7 @@ bind euf_mode euf_mode_chk #(
     .st_commit_taken(st_commit_taken),
     .csr_commit     (csr_commit),
     .cm_state       (cm_state_reg),
-    .ntf_vec        (ntf_vec)
+    .ntf_vec        (ntf_vec),
+    .bf_sel         (bf_sel),
+    .bf_j           (bf_j)
 );
