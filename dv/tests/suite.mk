@@ -35,6 +35,11 @@ TOP_inj_no_bf := tb_inj
 ARGS_inj_no_bf := -G TGT_HAS_BF=0
 SEED_inj_no_bf := 3
 
+# POWER CONTROL OF THE BEAMFORMER UNITS
+TESTS += pwr_bf
+BENCH_pwr_bf := dv/tb/pwr/pwr.f
+TOP_pwr_bf := tb_pwr
+
 # EJECTOR AND SEQUENCER
 TESTS += ejc_a ejc_b ejc_dec_early
 BENCH_ejc_a := dv/tb/ejc/ejc.f

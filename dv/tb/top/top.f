@@ -12,6 +12,7 @@ dv/checkers/euf_flit_count_chk.sv
 dv/checkers/euf_mode_chk.sv
 dv/checkers/euf_ntf_chk.sv
 dv/checkers/euf_pwr_chk.sv
+dv/checkers/euf_pwr_bf_chk.sv
 dv/checkers/euf_rtr_chk.sv
 dv/checkers/euf_rtr_cov.sv
 dv/checkers/euf_seq_chk.sv

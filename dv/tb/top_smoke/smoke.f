@@ -3,6 +3,7 @@
 dv/checkers/euf_common_chk.sv
 dv/checkers/euf_csr_chk.sv
 dv/checkers/euf_pwr_chk.sv
+dv/checkers/euf_pwr_bf_chk.sv
 dv/checkers/euf_ejc_chk.sv
 dv/checkers/euf_seq_chk.sv
 dv/checkers/euf_rfi_chk.sv
