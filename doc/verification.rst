@@ -175,7 +175,19 @@ make test name       What it checks                                             
 inj_a, inj_b         injector and tile target: read timing one slot ahead, head and     passes
                      payload fields, misses, done against its definition every
                      phase 0, back-to-back rounds, slip under congestion, VN1 between
-                     cells, schedule tables, counters and window errors
+                     cells, schedule tables, counters and window errors; the cell
+                     kind in every head and lookahead from the round's selection, with
+                     bf_sel and bf_j random outside ``rnd_start``, selected rounds back
+                     to back with the last cell of one still leaving, BF_EN clear, and
+                     the selection changing every round under congestion; the target
+                     as at BF_TILE (FORKS, BF_BLOCKS, BF_DROPPED, BF_MASKED, BF_DROP)
+inj_no_bf            the injector bench with the target of a tile other than BF_TILE:   passes
+                     FORKS counts, the three port counters read zero, no BF_DROP
+pwr_bf               clock gates of the beamformer ejector and sequencer at BF_TILE     passes
+                     and at another tile against the rule: BF_EN of the active or
+                     armed pending configuration with run set, one cycle late, or the
+                     unit's busy line, open in reset and under test_en; directed
+                     steps and 6,000 random cycles with one-cycle resets
 ejc_a, ejc_b         ejector and sequencer: cells of several rounds in any order on     passes
                      both VCs, every layout and format, drain-bound release with
                      masks, late cells including one in the release cycle, BUSY on a
@@ -187,7 +199,13 @@ ejc_dec_early        the ejector bench with each decision one cycle after its   
 mode_a, mode_b,      mode controller and notification node in 2x2 and 4x4 meshes        passes
 mode_random_state    against a rule model: identical state at every tile, vector is
                      the OR of the own bits, barrier rule, commit, nack, arming,
-                     activation only between rounds, halt and resume
+                     activation only between rounds, halt and resume; bf_sel and bf_j
+                     every cycle against the channel rule applied to the round's
+                     configuration and group, random selections in the random
+                     commits, and directed cases for each stride, BF_HI on the
+                     channel, a range cut at both ends, BF_EN clear, a range past
+                     N - 1 across the end of a frame and a commit that changes the
+                     comb while rounds run back to back
 mode_shrink_behind   the mode bench with one more case: a commit that halves the        passes
                      frame arms with no port past START_TS and activates with the
                      pointer beyond the new frame's end, then a frame jump skips
@@ -964,6 +982,51 @@ input free within the link contract, to a bound of 24 cycles from reset. It asse
 is never kept for a block released since its round-table entry was allocated, nor for the block
 released in its judgement cycle, whichever stage of the tail pipeline the release found it in.
 It has not yet been run on the current RTL.
+
+Beamformer selection (release 1.2)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests cover the selection registers, the selection in the committed configuration, the
+cell kind at the injector and the new tile counters. The beamformer ejector, sequencer and the
+forking router are not in this tree, so no test sends a copy or a beamformer block, and the
+port counters and BF_DROP are reached only in the injector bench, from driven events.
+
+======================  =====  =======================================================  ========
+make test name          Mesh   What it checks                                           Status
+======================  =====  =======================================================  ========
+top_bf_regs_2x2,        2x2,   reset values and an access in the first cycle after      fails
+top_bf_regs             4x4    each of two resets, writes of all ones, BF_OFFSET at
+                               L - 1 for each stride, every refusal (BF_OFFSET of L
+                               or 255, BF_LO above BF_HI, writes to the active
+                               copies, writes while a commit is pending or armed),
+                               byte writes checked after the merge, BF_DROP in
+                               IRQ_ENABLE by lane, the end of the central space at
+                               0x04C, FORKS to BF_MASKED zero at every tile and
+                               0xD8 refused; each read of ACTIVE, BF_SEL_ACT and
+                               BF_RANGE_ACT against tile 0's active configuration in
+                               its setup cycle, across three activations, and the
+                               selection at every tile after a commit
+======================  =====  =======================================================  ========
+
+Both forms fail only on ``a_tready_low_in_reset`` and ``a_pready_low_in_reset`` of
+``euf_top_chk`` at their mid-test resets, which top_reset also fails on the same tree: the ready
+outputs stay high in the first cycle in which ``rst_n`` is low. With that change to the ready
+outputs taken back, which we did by hand outside the suite, top_bf_regs_2x2 passed all 290
+checks.
+
+The checkers add these assertions:
+
+* ``euf_csr_chk`` asserts that BF_SEL and BF_RANGE always hold a legal selection, never change
+  while a commit is pending, reach the configuration word one cycle after they change, that a
+  write while pending and a write to an active copy complete with PSLVERR, and that the active
+  copies read back the active configuration of the setup cycle.
+* ``euf_mode_chk`` recomputes the selection of each round from ``rnd_cfg`` and ``rnd_group`` at
+  ``rnd_start`` and asserts that ``bf_sel`` and ``bf_j`` hold for the round.
+* ``euf_inj_chk`` asserts that a head carries kind 0 or 1, that every VN0 lookahead carries the
+  kind of its cell's head, and that VN1 and idle lookaheads carry none.
+* ``euf_tgt_chk`` asserts the new refusal range, BF_DROP one cycle after a drop at BF_TILE only,
+  FORKS moving by its pulses and the port counters at zero elsewhere.
+* ``euf_pwr_bf_chk`` asserts the enable rule of the beamformer units that ``pwr_bf`` checks.
 
 Functional coverage
 -------------------
