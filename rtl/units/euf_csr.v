@@ -29,16 +29,16 @@ module euf_csr #(
     output wire                  halt_req,
 
     // TILE 0 MODE STATUS
-    input wire                    st_halted,
-    input wire                    st_commit_taken,
-    input wire                    st_commit_refused,
-    input wire                    st_commit_applied,
-    input wire [            31:0] round_count,
-    input wire [            31:0] skip_count,
-    input wire [   `EUF_TS_W-1:0] ptr_ts,
+    input wire st_halted,
+    input wire st_commit_taken,
+    input wire st_commit_refused,
+    input wire st_commit_applied,
+    input wire [31:0] round_count,
+    input wire [31:0] skip_count,
+    input wire [`EUF_TS_W-1:0] ptr_ts,
     input wire [`EUF_GROUP_W-1:0] ptr_group,
     // verilator lint_off UNUSEDSIGNAL
-    input wire [  `EUF_CFG_W-1:0] act_cfg,            // only the CTRL and selection fields are read back
+    input wire [`EUF_CFG_W-1:0] act_cfg,  // only the CTRL and selection fields are read back
     // verilator lint_on UNUSEDSIGNAL
 
     // VN1 MASTER
@@ -232,8 +232,7 @@ module euf_csr #(
     endcase
   end
 
-  wire [31:0] bf_range_merged = lane_merge(bf_range_reg, s_apb_pwdata, s_apb_pstrb) &
-      BF_RANGE_MASK;
+  wire [31:0] bf_range_merged = lane_merge(bf_range_reg, s_apb_pwdata, s_apb_pstrb) & BF_RANGE_MASK;
   wire range_legal = bf_range_merged[`EUF_BF_LO_LSB+:CHAN_W] <=
       bf_range_merged[`EUF_BF_HI_LSB+:CHAN_W];
 
@@ -432,9 +431,8 @@ module euf_csr #(
     if (!rst_n) begin
       cfg_bus_reg <= CFG_RST;
     end else begin
-      cfg_bus_reg <= cfg_word(
-          ctrl_reg, drain_reg, lto_reg, {sts_hi_reg, sts_lo_reg}, bf_sel_reg, bf_range_reg
-      );
+      cfg_bus_reg <= cfg_word(ctrl_reg, drain_reg, lto_reg, {sts_hi_reg, sts_lo_reg}, bf_sel_reg,
+                              bf_range_reg);
     end
   end
 

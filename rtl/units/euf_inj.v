@@ -13,30 +13,30 @@ module euf_inj #(
     // verilator lint_off UNUSEDSIGNAL
     // Kept for the unit port list: reads and launches follow the slot count, which moves at
     // phase 0.
-    input  wire [`EUF_PHASE_W-1:0] phase,
+    input  wire [   `EUF_PHASE_W-1:0] phase,
     // verilator lint_on UNUSEDSIGNAL
-    input  wire                    rnd_run,
-    input  wire [`EUF_KSLOT_W-1:0] rnd_slot,
-    input  wire                    rnd_start,
+    input  wire                       rnd_run,
+    input  wire [   `EUF_KSLOT_W-1:0] rnd_slot,
+    input  wire                       rnd_start,
     // verilator lint_off UNUSEDSIGNAL
     // Kept for the unit port list: the read sequencer ends on its own slot count.
-    input  wire                    rnd_end,
+    input  wire                       rnd_end,
     // verilator lint_on UNUSEDSIGNAL
-    input  wire [  `EUF_RND_W-1:0] rnd_num,
-    input  wire [   `EUF_TS_W-1:0] rnd_ts,
-    input  wire [`EUF_GROUP_W-1:0] rnd_group,
-    input  wire                    bf_sel,
+    input  wire [     `EUF_RND_W-1:0] rnd_num,
+    input  wire [      `EUF_TS_W-1:0] rnd_ts,
+    input  wire [   `EUF_GROUP_W-1:0] rnd_group,
+    input  wire                       bf_sel,
     input  wire [`EUF_CELL_IDX_W-1:0] bf_j,
     // verilator lint_off UNUSEDSIGNAL
     // Only the format, source and egress fields of the round configuration are used here,
     // and the active configuration is not needed because rounds carry their own.
-    input  wire [  `EUF_CFG_W-1:0] rnd_cfg,
-    input  wire [  `EUF_CFG_W-1:0] act_cfg,
+    input  wire [     `EUF_CFG_W-1:0] rnd_cfg,
+    input  wire [     `EUF_CFG_W-1:0] act_cfg,
     // verilator lint_on UNUSEDSIGNAL
-    input  wire                    cfg_activate,
-    input  wire                    commit_win,
-    output wire                    done,
-    output wire                    tbl_bad,
+    input  wire                       cfg_activate,
+    input  wire                       commit_win,
+    output wire                       done,
+    output wire                       tbl_bad,
 
     // STAGING READ
     output wire                       stg_rd_req,
@@ -83,6 +83,8 @@ module euf_inj #(
   localparam XY_W = `EUF_XY_W;
   localparam J_W = `EUF_CELL_IDX_W;
   localparam KIND_W = `EUF_KIND_W;
+  localparam [KIND_W-1:0] KIND_NORMAL = `EUF_KIND_NORMAL;
+  localparam [KIND_W-1:0] KIND_COPY = `EUF_KIND_COPY;
   localparam TBL_W = `EUF_ROUND_SLOTS * J_W;
   localparam MESH_X = (P >= 16) ? 4 : 2;
   localparam MESH_SHIFT = (P >= 16) ? 2 : 1;
@@ -338,8 +340,7 @@ module euf_inj #(
   wire read_egr = read_first ? rnd_cfg[`EUF_CFG_EGR_BIT] : round_egr_reg;
   wire read_bf_sel = read_first ? bf_sel : round_bf_sel_reg;
   wire [J_W-1:0] read_bf_j = read_first ? bf_j : round_bf_j_reg;
-  wire [KIND_W-1:0] read_kind = (read_bf_sel && (read_j == read_bf_j)) ?
-      `EUF_KIND_COPY : `EUF_KIND_NORMAL;
+  wire [KIND_W-1:0] read_kind = (read_bf_sel && (read_j == read_bf_j)) ? KIND_COPY : KIND_NORMAL;
 
   // verilator lint_off UNUSEDSIGNAL
   // The 2x2 build uses only the low two bits of the destination tile.
@@ -556,7 +557,7 @@ module euf_inj #(
             : dx_view[pick_entry*XY_W+:XY_W];
         la_reg[`EUF_LA_DY_LSB+:XY_W] <= grant_v1 ? pick_v1[`EUF_HF_DY_LSB+:XY_W]
             : dy_view[pick_entry*XY_W+:XY_W];
-        la_reg[`EUF_LA_KIND_LSB+:KIND_W] <= grant_v1 ? `EUF_KIND_NORMAL
+        la_reg[`EUF_LA_KIND_LSB+:KIND_W] <= grant_v1 ? KIND_NORMAL
             : kind_view[pick_entry*KIND_W+:KIND_W];
       end
     end

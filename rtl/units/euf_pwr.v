@@ -12,10 +12,10 @@ module euf_pwr #(
 
     // CONFIGURATION
     // verilator lint_off UNUSEDSIGNAL
-    input wire [`EUF_CFG_W-1:0] act_cfg,    // only run, BF_EN and the source and egress codes matter here
+    input wire [`EUF_CFG_W-1:0] act_cfg,  // run, BF_EN, source and egress codes
     input wire [`EUF_CFG_W-1:0] pend_cfg,
     // verilator lint_on UNUSEDSIGNAL
-    input wire                  pend_armed,
+    input wire pend_armed,
 
     // UNIT OCCUPANCY
     input wire ing_busy,

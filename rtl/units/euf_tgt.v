@@ -256,7 +256,7 @@ module euf_tgt #(
 
   // BEAMFORMER COUNTERS
   // FORKS counts at every tile. The port counters exist only at BF_TILE and read zero elsewhere.
-  reg [CNT_W-1:0] forks_reg;
+  reg  [CNT_W-1:0] forks_reg;
   wire [CNT_W-1:0] bf_blocks;
   wire [CNT_W-1:0] bf_dropped;
   wire [CNT_W-1:0] bf_masked;
