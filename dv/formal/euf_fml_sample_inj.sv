@@ -81,6 +81,8 @@ module euf_fml_sample_inj #(
       .rnd_num(rnd_num),
       .rnd_ts(rnd_ts),
       .rnd_group(rnd_group),
+      .bf_sel(1'b0),
+      .bf_j(4'd0),
       .rnd_cfg(rnd_cfg),
       .act_cfg(act_cfg),
       .cfg_activate(cfg_activate),
