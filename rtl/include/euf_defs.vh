@@ -40,6 +40,7 @@
 `define EUF_EH_EGR_BIT 99
 `define EUF_EH_FLAG_BIT 100
 `define EUF_EH_RQ_BIT 101
+`define EUF_EH_BF_BIT 102  // beamformer block
 `define EUF_EH_SYNC_LSB 112  // 16 bits
 `define EUF_EH_SYNC 16'hEB0C
 
