@@ -132,6 +132,8 @@ module euf_fml_drain #(
       .act_cfg(act_cfg),
       .pend_cfg(pend_cfg),
       .pend_armed(pend_armed),
+      .bf_sel(1'b0),
+      .bf_j(4'd0),
       .busy_ntf(busy_ntf),
       .busy(ejc_busy),
       .rel_valid(rel_valid),
@@ -170,6 +172,8 @@ module euf_fml_drain #(
       .ev_cell_recv(ev_cell_recv),
       .ev_late_cell(ev_late_cell),
       .masked_inc(masked_inc),
+      .bf_slot(),
+      .bf_drop(),
       .obs_tail(obs_tail),
       .obs_tag(obs_tag)
   );
@@ -224,6 +228,11 @@ module euf_fml_drain #(
       .eg_rq(eg_rq),
       .eg_zero(eg_zero),
       .eg_gain(eg_gain),
+      .m_axis_tdata(),
+      .m_axis_tvalid(),
+      .m_axis_tready(1'b0),
+      .m_axis_tlast(),
+      .bf_block(),
       .busy(seq_busy)
   );
 

@@ -128,6 +128,11 @@ module euf_fml_drain_seq #(
       .eg_rq(eg_rq),
       .eg_zero(eg_zero),
       .eg_gain(eg_gain),
+      .m_axis_tdata(),
+      .m_axis_tvalid(),
+      .m_axis_tready(1'b0),
+      .m_axis_tlast(),
+      .bf_block(),
       .busy(seq_busy)
   );
 

@@ -121,6 +121,8 @@ module euf_fml_sample_ejc #(
       .act_cfg(act_cfg),
       .pend_cfg(pend_cfg),
       .pend_armed(pend_armed),
+      .bf_sel(1'b0),
+      .bf_j(4'd0),
       .busy_ntf(busy_ntf),
       .busy(ejc_busy),
       .rel_valid(rel_valid),
@@ -159,6 +161,8 @@ module euf_fml_sample_ejc #(
       .ev_cell_recv(ev_cell_recv),
       .ev_late_cell(ev_late_cell),
       .masked_inc(masked_inc),
+      .bf_slot(),
+      .bf_drop(),
       .obs_tail(obs_tail),
       .obs_tag(obs_tag)
   );

@@ -108,6 +108,11 @@ module euf_fml_sample_seq #(
       .eg_rq(eg_rq),
       .eg_zero(eg_zero),
       .eg_gain(eg_gain),
+      .m_axis_tdata(),
+      .m_axis_tvalid(),
+      .m_axis_tready(1'b0),
+      .m_axis_tlast(),
+      .bf_block(),
       .busy(busy)
   );
 

@@ -554,6 +554,8 @@ module euf_tile #(
       .act_cfg(act_cfg),
       .pend_cfg(pend_cfg),
       .pend_armed(pend_armed),
+      .bf_sel(1'b0),
+      .bf_j(4'd0),
       .busy_ntf(ejc_busy_ntf),
       .busy(ejc_busy),
       .rel_valid(rel_valid),
@@ -575,6 +577,10 @@ module euf_tile #(
       .ev_cell_recv(ev_cell_recv),
       .ev_late_cell(ev_late_cell),
       .masked_inc(masked_inc),
+      /* verilator lint_off PINCONNECTEMPTY */  // beamformer outputs, unused at the X-engine port
+      .bf_slot(),
+      .bf_drop(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .obs_tail(ejc_obs_tail),
       .obs_tag(ejc_obs_tag),
       .pd_valid(pd_valid),
@@ -673,6 +679,13 @@ module euf_tile #(
       .eg_rq(eg_rq),
       .eg_zero(eg_zero),
       .eg_gain(eg_gain),
+      /* verilator lint_off PINCONNECTEMPTY */  // beamformer port, unused at the X-engine port
+      .m_axis_tdata(),
+      .m_axis_tvalid(),
+      .m_axis_tready(1'b0),
+      .m_axis_tlast(),
+      .bf_block(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .busy(seq_busy)
   );
 

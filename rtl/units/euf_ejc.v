@@ -5,7 +5,8 @@ module euf_ejc #(
     parameter P = 16,
     parameter TILE = 0,
     parameter FLIT_W = 256,
-    parameter CELL_W = 6  // ring of 64 cells
+    parameter CELL_W = 6,  // ring of 64 cells
+    parameter BF_MODE = 0  // 1 for the beamformer ejector at BF_TILE
 ) (
     input wire clk,
     input wire rst_n,
@@ -25,6 +26,10 @@ module euf_ejc #(
     input wire [  `EUF_CFG_W-1:0] act_cfg,
     input wire [  `EUF_CFG_W-1:0] pend_cfg,
     input wire                    pend_armed,
+    /* verilator lint_off UNUSEDSIGNAL */  // read in the beamformer mode only
+    input wire                    bf_sel,
+    input wire [             3:0] bf_j,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output wire busy_ntf,
     output wire busy,
@@ -72,6 +77,8 @@ module euf_ejc #(
     output wire        ev_cell_recv,
     output wire        ev_late_cell,
     output wire [ 4:0] masked_inc,
+    output wire        bf_slot,
+    output wire        bf_drop,
     output wire        obs_tail,
     output wire [15:0] obs_tag
 );
@@ -90,6 +97,7 @@ module euf_ejc #(
   localparam [3:0] TILE_ID = TILE;
   localparam [2:0] LOG2P_C = LOG2P[2:0];
   localparam [USED_W-1:0] RING_CELLS_C = RING_CELLS;
+  localparam [0:0] IS_BF = (BF_MODE != 0);
 
   // CONFIGURATION DECODE
   // Source code 3 is not defined and decodes like code 2.
@@ -226,7 +234,7 @@ module euf_ejc #(
   // next block of the oldest round
   wire [2:0] old_l2s = src_log2(tbl_src_reg[order_idx]);
   wire [2:0] old_l2e = egr_log2(tbl_egr_reg[order_idx]);
-  wire [BLK_W-1:0] old_last_blk = last_block(old_l2e);
+  wire [BLK_W-1:0] old_last_blk = IS_BF ? {BLK_W{1'b0}} : last_block(old_l2e);
   wire [CELL_W-1:0] block_base = tbl_base_reg[order_idx] + ({{(CELL_W - BLK_W) {1'b0}}, rel_blk_reg} << old_l2s);
   wire [P-1:0] src_mask = ~({P{1'b1}} << (5'd1 << old_l2s));
 
@@ -264,8 +272,7 @@ module euf_ejc #(
   wire [2*RING_CELLS-1:0] clear_wide = {{(2 * RING_CELLS - P) {1'b0}}, hd_mask_reg} << hd_base_reg;
   wire [RING_CELLS-1:0] release_clear = clear_wide[RING_CELLS-1:0] | clear_wide[2*RING_CELLS-1:RING_CELLS];
 
-  wire [2:0] rel_l2e = egr_log2(tbl_egr_reg[hd_idx_reg]);
-  wire [3:0] rel_j = ({1'b0, rel_blk_reg} << rel_l2e) | TILE_ID;
+  wire [3:0] rel_j;
 
   assign rel_base = hd_base_reg;
   assign rel_fmt = tbl_fmt_reg[hd_idx_reg];
@@ -276,9 +283,9 @@ module euf_ejc #(
   assign rel_chan = {tbl_group_reg[hd_idx_reg], rel_j};
   assign rel_idx = hd_idx_reg;
   assign rel_blk = rel_blk_reg;
-  assign rel_rq = tbl_rq_reg[hd_idx_reg];
-  assign rel_detect = tbl_detect_reg[hd_idx_reg];
-  assign rel_zero = tbl_zero_reg[hd_idx_reg];
+  assign rel_rq = IS_BF ? 1'b0 : tbl_rq_reg[hd_idx_reg];
+  assign rel_detect = IS_BF ? 1'b0 : tbl_detect_reg[hd_idx_reg];
+  assign rel_zero = IS_BF ? 1'b0 : tbl_zero_reg[hd_idx_reg];
 
   // HEAD LOOKUP
   wire [2:0] head_l2s = src_log2(tbl_src_reg[head_idx]);
@@ -287,9 +294,10 @@ module euf_ejc #(
   /* verilator lint_off UNUSEDSIGNAL */  // the top bit is zero for every egress count
   wire [3:0] head_blk_wide = head_j >> head_l2e;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [BLK_W-1:0] head_blk = head_blk_wide[BLK_W-1:0];
-  wire head_match = tbl_valid_reg[head_idx] & (tbl_rnd_reg[head_idx] == head_rnd);
-  wire head_own = ((head_j & head_egr_mask) == (TILE_ID & head_egr_mask));
+  wire [BLK_W-1:0] head_blk = IS_BF ? {BLK_W{1'b0}} : head_blk_wide[BLK_W-1:0];
+  wire [ROUNDS-1:0] tbl_accept;
+  wire head_match = tbl_valid_reg[head_idx] & tbl_accept[head_idx] & (tbl_rnd_reg[head_idx] == head_rnd);
+  wire head_own = IS_BF | ((head_j & head_egr_mask) == (TILE_ID & head_egr_mask));
   wire head_src_ok = ({1'b0, head_src} < (5'd1 << head_l2s));
   wire head_oldest = order_valid & (order_idx == head_idx);
   wire head_released = head_oldest & (head_blk < rel_blk_reg);
@@ -312,10 +320,16 @@ module euf_ejc #(
   endgenerate
 
   // ROUND START
-  wire [USED_W-1:0] start_need = round_need(rnd_cfg);
+  // The beamformer ejector takes one block of S cells for a round with a selected channel, and
+  // only when the ring has room and the round's entry is free. Otherwise the round is dropped.
+  wire [2:0] start_l2s = src_log2(rnd_cfg[`EUF_CFG_SRC_LSB+:2]);
+  wire [USED_W-1:0] bf_need = {{(USED_W - 1) {1'b0}}, bf_sel} << start_l2s;
+  wire [USED_W-1:0] start_need = IS_BF ? bf_need : round_need(rnd_cfg);
   wire [RIDX_W-1:0] start_idx = rnd_num[RIDX_W-1:0];
   wire [USED_W-1:0] free_now = RING_CELLS_C - used_reg;
   assign alloc = rnd_start & (start_need != {USED_W{1'b0}}) & (free_now >= start_need) & ~tbl_valid_reg[start_idx];
+  assign bf_slot = IS_BF & alloc;
+  assign bf_drop = IS_BF & rnd_start & bf_sel & ~alloc;
 
   wire [RIDX_W-1:0] close_idx = rnd_close_num[RIDX_W-1:0];
   // A close for an entry already closed is a later round with the same number, whose cells this
@@ -353,7 +367,7 @@ module euf_ejc #(
   wire [USED_W-1:0] free_after = RING_CELLS_C - used_after;
   wire [RIDX_W-1:0] next_idx = (rnd_start ? start_idx : last_idx_reg) + 1'b1;
   wire table_clash = tbl_valid_reg[next_idx];
-  assign busy_ntf = (need_next != {USED_W{1'b0}}) & ((free_after < need_next) | table_clash);
+  assign busy_ntf = ~IS_BF & (need_next != {USED_W{1'b0}}) & ((free_after < need_next) | table_clash);
 
   // RING AND ROUND TABLE
   integer r;
@@ -418,6 +432,44 @@ module euf_ejc #(
       tbl_group_reg[start_idx] <= rnd_group;
     end
   end
+
+  // BEAMFORMER ROUND TAGS
+  // The entry keeps the low 8 bits of its round and an accept bit. A round start that finds its
+  // entry still held by a round with the same 8 bits (256 or more rounds older) clears the bit,
+  // so no copy of the newer round is written into the older block. The X-engine ejector needs
+  // neither, because BUSY keeps a round from starting on a held entry.
+  generate
+    if (IS_BF) begin : g_bf_tag
+      reg [ROUNDS-1:0] accept_reg;
+      reg [3:0] j_reg[0:ROUNDS-1];
+      wire alias_start = rnd_start & tbl_valid_reg[start_idx] & (tbl_rnd_reg[start_idx] == rnd_num);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          accept_reg <= {ROUNDS{1'b0}};
+        end else if (alloc) begin
+          accept_reg[start_idx] <= 1'b1;
+        end else if (alias_start) begin
+          accept_reg[start_idx] <= 1'b0;
+        end
+      end
+
+      // read only while the entry is valid
+      always @(posedge clk) begin
+        if (alloc) begin
+          j_reg[start_idx] <= bf_j;
+        end
+      end
+
+      assign tbl_accept = accept_reg;
+      assign rel_j = j_reg[hd_idx_reg];
+    end else begin : g_xe_tag
+      wire [2:0] rel_l2e = egr_log2(tbl_egr_reg[hd_idx_reg]);
+
+      assign tbl_accept = {ROUNDS{1'b1}};
+      assign rel_j = ({1'b0, rel_blk_reg} << rel_l2e) | TILE_ID;
+    end
+  endgenerate
 
   // CELL ASSEMBLY PER VC
   integer v;
@@ -521,12 +573,13 @@ module euf_ejc #(
   );
 
   // POWER DETECTOR TAPS
-  assign pd_valid = w1_live & vc_detect_reg[w1_vc_reg];
+  // The beamformer ejector has no power detector beside it.
+  assign pd_valid = ~IS_BF & w1_live & vc_detect_reg[w1_vc_reg];
   assign pd_vc = w1_vc_reg;
   assign pd_first = w1_first_reg;
   assign pd_fmt = vc_fmt_reg[w1_vc_reg];
   assign pd_data = w1_data_reg;
-  assign pd_alloc = alloc;
+  assign pd_alloc = ~IS_BF & alloc;
   assign pd_alloc_idx = start_idx;
 
   // TAIL PIPELINE
@@ -571,8 +624,8 @@ module euf_ejc #(
   wire judge_kept = judge_live & ~tail_kill[PD_DEPTH-1];
   wire [CELL_W-1:0] judge_cell = tail_cell_reg[PD_DEPTH-1];
 
-  assign pd_done = judge_valid;
-  assign pd_keep = judge_kept;
+  assign pd_done = ~IS_BF & judge_valid;
+  assign pd_keep = ~IS_BF & judge_kept;
   assign pd_done_vc = tail_vc_reg[PD_DEPTH-1];
   assign pd_idx = tail_idx_reg[PD_DEPTH-1];
   assign pd_blk = tail_blk_reg[PD_DEPTH-1];
@@ -648,8 +701,10 @@ module euf_ejc #(
   end
 
   assign ej_credit = ej_credit_reg;
-  assign ev_cell_recv = ev_cell_recv_reg;
-  assign ev_late_cell = ev_late_cell_reg;
+  // Copies count in none of the X-engine port's counters. The beamformer ejector's masked count
+  // goes to BF_MASKED.
+  assign ev_cell_recv = ~IS_BF & ev_cell_recv_reg;
+  assign ev_late_cell = ~IS_BF & ev_late_cell_reg;
   assign masked_inc = masked_inc_reg;
   assign obs_tail = in_valid & in_tail;
   assign obs_tag = vc_tag_reg[in_vc];

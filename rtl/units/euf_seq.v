@@ -5,7 +5,8 @@ module euf_seq #(
     parameter P = 16,
     parameter FLIT_W = 256,
     parameter CELL_W = 6,  // ring of 64 cells
-    parameter EG_W = (FLIT_W > `EUF_AXIS_W) ? FLIT_W : `EUF_AXIS_W  // never below a header
+    parameter EG_W = (FLIT_W > `EUF_AXIS_W) ? FLIT_W : `EUF_AXIS_W,  // never below a header
+    parameter BF_MODE = 0  // 1 for the beamformer sequencer at BF_TILE
 ) (
     input wire clk,
     input wire rst_n,
@@ -39,12 +40,20 @@ module euf_seq #(
 
     // beats to the requantizer
     output wire                      eg_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // each mode reads one of the two readies
     input  wire                      eg_ready,
     output wire [          EG_W-1:0] eg_data,
     output wire                      eg_last,
     output wire                      eg_rq,
     output wire                      eg_zero,
     output wire [`EUF_RT_GAIN_W-1:0] eg_gain,
+    // beamformer port, in the beamformer mode only
+    output wire [   `EUF_AXIS_W-1:0] m_axis_tdata,
+    output wire                      m_axis_tvalid,
+    input  wire                      m_axis_tready,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                      m_axis_tlast,
+    output wire                      bf_block,
 
     output wire busy
 );
@@ -60,6 +69,7 @@ module euf_seq #(
   localparam LOG2P = $clog2(P);
   localparam [2:0] LOG2P_C = LOG2P[2:0];
   localparam [DCNT_W-1:0] DATA_DEPTH_C = DATA_DEPTH;
+  localparam [0:0] IS_BF = (BF_MODE != 0);
 
   function [2:0] src_log2;
     input [1:0] code;
@@ -116,6 +126,7 @@ module euf_seq #(
   // A decision fills the oldest block without one. It comes EUF_DEC_DELAY cycles after its
   // release, before the block's first flits, so the header rarely waits for it.
   wire [DPTR_W-1:0] dec_slot = dec_ptr_reg[DPTR_W-1:0];
+  wire dec_take = IS_BF ? rel_take : dec_valid;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -125,17 +136,23 @@ module euf_seq #(
       if (rel_take) begin
         desc_dec_reg[wr_ptr_reg[DPTR_W-1:0]] <= 1'b0;
       end
-      if (dec_valid) begin
+      if (dec_take) begin
         desc_dec_reg[dec_slot] <= 1'b1;
         dec_ptr_reg <= dec_ptr_reg + 1'b1;
       end
     end
   end
 
+  // The beamformer sequencer decides every block at its release, unflagged and at unity gain.
+  localparam [31:0] ENTRY_DEFAULT = `EUF_RT_DEFAULT;
+  localparam [GAIN_W-1:0] UNITY_GAIN = ENTRY_DEFAULT[`EUF_RT_GAIN_LSB+:GAIN_W];
+  wire dec_take_flag = ~IS_BF & dec_flag;
+  wire [GAIN_W-1:0] dec_take_gain = IS_BF ? UNITY_GAIN : dec_gain;
+
   always @(posedge clk) begin
-    if (dec_valid) begin
-      desc_flag_reg[dec_slot] <= dec_flag;
-      desc_gain_reg[dec_slot] <= dec_gain;
+    if (dec_take) begin
+      desc_flag_reg[dec_slot] <= dec_take_flag;
+      desc_gain_reg[dec_slot] <= dec_take_gain;
     end
   end
 
@@ -230,7 +247,7 @@ module euf_seq #(
   wire [  DPTR_W-1:0] emt_slot = emt_ptr_reg[DPTR_W-1:0];
   wire                emt_has = (emt_ptr_reg != wr_ptr_reg);
   wire                emt_fmt4 = (desc_fmt_reg[emt_slot] == `EUF_FMT_4B);
-  wire                emt_rq = desc_rq_reg[emt_slot];
+  wire                emt_rq = ~IS_BF & desc_rq_reg[emt_slot];
   wire                emt_decided = desc_dec_reg[emt_slot];
   wire [         2:0] emt_l2s = src_log2(desc_src_reg[emt_slot]);
   wire [         4:0] emt_srcs = 5'd1 << emt_l2s;
@@ -251,6 +268,7 @@ module euf_seq #(
     header_beat[`EUF_EH_EGR_BIT] = desc_egr_reg[emt_slot];
     header_beat[`EUF_EH_FLAG_BIT] = desc_flag_reg[emt_slot];
     header_beat[`EUF_EH_RQ_BIT] = emt_rq;
+    header_beat[`EUF_EH_BF_BIT] = IS_BF;
     header_beat[`EUF_EH_SYNC_LSB+:16] = `EUF_EH_SYNC;
   end
 
@@ -366,12 +384,14 @@ module euf_seq #(
   // whether an entry is free, and the ready moves the read side, which keeps one beat per cycle
   // while the ready stays high.
   localparam SKID_DEPTH = 2;
+  localparam AXIS_W = `EUF_AXIS_W;
 
-  reg skid_wr_reg;  // entry of the next beat
-  reg skid_rd_reg;  // entry at the output
+  reg  skid_wr_reg;  // entry of the next beat
+  reg  skid_rd_reg;  // entry at the output
 
+  wire skid_ready;
   assign skid_room = ~(&skid_valid_reg);
-  wire skid_pop = eg_valid & eg_ready;
+  wire skid_pop = eg_valid & skid_ready;
 
   reg [EG_W-1:0] beat_data;
   always @* begin
@@ -452,6 +472,71 @@ module euf_seq #(
   assign eg_zero = skid_zero_reg[skid_rd_reg];
   assign eg_gain = skid_gain_reg[skid_rd_reg];
 
+  // BEAMFORMER PORT
+  // Two plain register stages take the place of the requantizer, with its handshake, so the
+  // beamformer port has the beat timing of an X-engine port without rq.
+  wire port_busy;
+
+  generate
+    if (IS_BF) begin : g_bf_port
+      reg stage_valid_reg;
+      reg stage_last_reg;
+      reg [AXIS_W-1:0] stage_data_reg;
+      reg out_valid_reg;
+      reg out_last_reg;
+      reg [AXIS_W-1:0] out_data_reg;
+
+      wire out_ready = ~out_valid_reg | m_axis_tready;
+      wire stage_ready = ~stage_valid_reg | out_ready;
+      wire stage_load = eg_valid & stage_ready;
+      wire out_load = stage_valid_reg & out_ready;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          stage_valid_reg <= 1'b0;
+          out_valid_reg   <= 1'b0;
+        end else begin
+          if (stage_load) begin
+            stage_valid_reg <= 1'b1;
+          end else if (out_ready) begin
+            stage_valid_reg <= 1'b0;
+          end
+          if (out_load) begin
+            out_valid_reg <= 1'b1;
+          end else if (m_axis_tready) begin
+            out_valid_reg <= 1'b0;
+          end
+        end
+      end
+
+      // read only with their valid bits, so they have no reset
+      always @(posedge clk) begin
+        if (stage_load) begin
+          stage_data_reg <= eg_data[AXIS_W-1:0];
+          stage_last_reg <= eg_last;
+        end
+        if (out_load) begin
+          out_data_reg <= stage_data_reg;
+          out_last_reg <= stage_last_reg;
+        end
+      end
+
+      assign skid_ready = stage_ready;
+      assign m_axis_tdata = out_data_reg;
+      assign m_axis_tvalid = out_valid_reg;
+      assign m_axis_tlast = out_last_reg;
+      assign bf_block = out_valid_reg & m_axis_tready & out_last_reg;
+      assign port_busy = stage_valid_reg | out_valid_reg;
+    end else begin : g_xe_port
+      assign skid_ready = eg_ready;
+      assign m_axis_tdata = {AXIS_W{1'b0}};
+      assign m_axis_tvalid = 1'b0;
+      assign m_axis_tlast = 1'b0;
+      assign bf_block = 1'b0;
+      assign port_busy = 1'b0;
+    end
+  endgenerate
+
   // OBSERVATION
   // The flit FIFO is seen at its write data and its head entry.
   reg [DESC_DEPTH*(`EUF_TS_W+`EUF_CHAN_W+P)-1:0] obs_desc;
@@ -476,6 +561,6 @@ module euf_seq #(
   // verilator lint_on UNUSEDSIGNAL
 
   assign busy = emt_has | (data_count != {DCNT_W{1'b0}}) | r1_valid_reg | (|skid_valid_reg) |
-      free_valid_reg;
+      free_valid_reg | port_busy;
 
 endmodule

@@ -109,6 +109,8 @@ module ejc_harness
       .act_cfg(act_cfg),
       .pend_cfg(pend_cfg),
       .pend_armed(pend_armed),
+      .bf_sel(1'b0),
+      .bf_j(4'd0),
       .busy_ntf(busy_ntf),
       .busy(ejc_busy),
       .rel_valid(rel_valid),
@@ -130,6 +132,8 @@ module ejc_harness
       .ev_cell_recv(ev_cell_recv),
       .ev_late_cell(ev_late_cell),
       .masked_inc(masked_inc),
+      .bf_slot(),
+      .bf_drop(),
       .obs_tail(obs_tail),
       .obs_tag(obs_tag)
   );
@@ -168,6 +172,11 @@ module ejc_harness
       .eg_rq(eg_rq),
       .eg_zero(eg_zero),
       .eg_gain(eg_gain),
+      .m_axis_tdata(),
+      .m_axis_tvalid(),
+      .m_axis_tready(1'b0),
+      .m_axis_tlast(),
+      .bf_block(),
       .busy(seq_busy)
   );
 
