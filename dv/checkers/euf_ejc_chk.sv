@@ -3,7 +3,8 @@
 
 module euf_ejc_chk #(
     parameter int P = 16,
-    parameter int CELL_W = 6
+    parameter int CELL_W = 6,
+    parameter int BF_MODE = 0
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -35,7 +36,18 @@ module euf_ejc_chk #(
     input logic                  w1_kept,
     input logic [    CELL_W-1:0] w1_cell,
     input logic [           1:0] w1_bank,
-    input logic                  busy
+    input logic                  w1_vc,
+    input logic                  busy,
+    input logic                  busy_ntf,
+    input logic [`EUF_KIND_W-1:0] in_kind,
+    input logic [`EUF_RND_W-1:0] in_rnd,
+    input logic                  bf_sel,
+    input logic                  bf_slot,
+    input logic                  bf_drop,
+    input logic [           1:0] rnd_src_code,
+    input logic                  free_valid,
+    input logic [           4:0] free_cells,
+    input logic [           3:0] rel_idx
 );
 
   // CHECKS LIVE
@@ -120,9 +132,10 @@ module euf_ejc_chk #(
   a_ring_bound :
   assert property (@(posedge clk) disable iff (chk_off) int'(used_reg) <= RingCells);
 
-  // A round that starts while BUSY was clear must fit.
+  // A round that starts while BUSY was clear must fit. The beamformer ejector drops instead.
   a_round_fits :
-  assert property (@(posedge clk) disable iff (chk_off) (rnd_start && start_need != 0) |-> alloc);
+  assert property (@(posedge clk) disable iff (chk_off)
+      (BF_MODE == 0 && rnd_start && start_need != 0) |-> alloc);
 
   // RELEASE
   a_release_holds :
@@ -262,11 +275,113 @@ module euf_ejc_chk #(
   assert property (@(posedge clk) disable iff (chk_off) (|cell_open) |-> busy)
   else $error("%m: a cell is in progress while busy is low");
 
+  // WRITES STAY IN THEIR ROUND
+  // Every ring cell is owned by the round that allocated it, counted in full from reset. A copy
+  // carries only the low 8 bits of its round, which stand for the newest round with those bits,
+  // so this holds while each cell arrives within 256 rounds of its round's start.
+  int round_count;
+  int cell_owner[RingCells];
+  int vc_round[2];
+
+  function automatic int full_round(int count, logic [`EUF_RND_W-1:0] low);
+    return count - int'(8'(8'(count) - low));
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      round_count <= -1;
+      vc_round[0] <= -1;
+      vc_round[1] <= -1;
+    end else begin
+      automatic int count_now = round_count;
+      if (rnd_start) begin
+        // the round number steps by one per round, so the counter extends it
+        count_now = (round_count < 0) ? int'(rnd_num) : round_count + 1;
+        round_count <= count_now;
+      end
+      if (alloc) begin
+        for (int i = 0; i < int'(start_need); i++) begin
+          cell_owner[(int'(ring_head_reg)+i)%RingCells] <= count_now;
+        end
+      end
+      if (in_valid && in_head) vc_round[in_vc] <= full_round(count_now, in_rnd);
+    end
+  end
+
+  a_round_number_steps :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (rnd_start && round_count >= 0) |-> (rnd_num == 8'(round_count + 1)));
+
+  a_write_own_round :
+  assert property (@(posedge clk) disable iff (chk_off)
+      w1_live |-> (cell_owner[w1_cell] == vc_round[w1_vc]));
+
+  // BEAMFORMER MODE
+  // At each round start with a selected channel the ejector takes a slot or drops the round,
+  // never both. A slot needs S free ring cells and a free entry. Frees and releases up to the
+  // cycle before the start count, and those of the start cycle itself may count or not.
+  if (BF_MODE != 0) begin : g_bf
+    int bf_used;
+    bit bf_held[16];
+
+    int bf_need;
+    int free_now;
+    wire [3:0] start_idx = rnd_num[3:0];
+
+    always_comb begin
+      bf_need  = src_count(rnd_src_code);
+      free_now = free_valid ? int'(free_cells) : 0;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        bf_used <= 0;
+        for (int i = 0; i < 16; i++) bf_held[i] <= 0;
+      end else begin
+        bf_used <= bf_used + (bf_slot ? bf_need : 0) - free_now;
+        if (release_fire) bf_held[rel_idx] <= 0;
+        if (bf_slot) bf_held[start_idx] <= 1;
+      end
+    end
+
+    wire slot_strict = (RingCells - bf_used >= bf_need) && !bf_held[start_idx];
+    wire slot_loose = (RingCells - bf_used + free_now >= bf_need)
+        && (!bf_held[start_idx] || (release_fire && rel_idx == start_idx));
+
+    a_bf_slot_or_drop :
+    assert property (@(posedge clk) disable iff (chk_off)
+        (bf_slot || bf_drop) == (rnd_start && bf_sel));
+
+    a_bf_not_both :
+    assert property (@(posedge clk) disable iff (chk_off) !(bf_slot && bf_drop));
+
+    a_bf_slot_is_alloc :
+    assert property (@(posedge clk) disable iff (chk_off) bf_slot == alloc);
+
+    a_bf_slot_needs_room :
+    assert property (@(posedge clk) disable iff (chk_off) bf_slot |-> slot_loose);
+
+    a_bf_slot_when_room :
+    assert property (@(posedge clk) disable iff (chk_off)
+        (rnd_start && bf_sel && slot_strict) |-> bf_slot);
+
+    a_bf_no_busy :
+    assert property (@(posedge clk) disable iff (chk_off) !busy_ntf);
+
+    a_bf_copies_only :
+    assert property (@(posedge clk) disable iff (chk_off)
+        (in_valid && in_head) |-> (in_kind == `EUF_KIND_BF));
+  end else begin : g_xe
+    a_xe_no_bf_pulses :
+    assert property (@(posedge clk) disable iff (chk_off) !bf_slot && !bf_drop);
+  end
+
 endmodule
 
 bind euf_ejc euf_ejc_chk #(
     .P(P),
-    .CELL_W(CELL_W)
+    .CELL_W(CELL_W),
+    .BF_MODE(BF_MODE)
 ) u_ejc_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -298,5 +413,16 @@ bind euf_ejc euf_ejc_chk #(
     .w1_kept(w1_kept),
     .w1_cell(w1_cell_reg),
     .w1_bank(w1_bank_reg),
-    .busy(busy)
+    .w1_vc(w1_vc_reg),
+    .busy(busy),
+    .busy_ntf(busy_ntf),
+    .in_kind(in_data[`EUF_HF_KIND_LSB+:`EUF_KIND_W]),
+    .in_rnd(head_rnd),
+    .bf_sel(bf_sel),
+    .bf_slot(bf_slot),
+    .bf_drop(bf_drop),
+    .rnd_src_code(rnd_cfg[`EUF_CFG_SRC_LSB+:2]),
+    .free_valid(free_valid),
+    .free_cells(free_cells),
+    .rel_idx(hd_idx_reg)
 );

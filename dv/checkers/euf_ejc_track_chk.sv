@@ -5,7 +5,8 @@ module euf_ejc_track_chk #(
     parameter int P = 16,
     parameter int TILE = 0,
     parameter int FLIT_W = 256,
-    parameter int CELL_W = 6
+    parameter int CELL_W = 6,
+    parameter int BF_MODE = 0
 ) (
     input logic                             clk,
     input logic                             rst_n,
@@ -32,7 +33,9 @@ module euf_ejc_track_chk #(
     input logic                             free_valid,
     input logic [                     4:0] free_cells,
     input logic                             ev_cell_recv,
-    input logic                             ev_late_cell
+    input logic                             ev_late_cell,
+    input logic                             bf_slot,
+    input logic [                     3:0] bf_j
 `ifdef EUF_FORMAL
     ,
     input logic                      fml_pick,
@@ -101,7 +104,10 @@ module euf_ejc_track_chk #(
   // cells gives every position.
   wire [1:0] start_code = rnd_cfg[`EUF_CFG_SRC_LSB+:2];
   wire start_egr = rnd_cfg[`EUF_CFG_EGR_BIT];
-  wire [USED_W-1:0] start_cells = round_cells(start_code, start_egr);
+  // The beamformer ejector takes S cells as block 0 for the rounds it gives a slot, whatever
+  // the channel offset.
+  wire [USED_W-1:0] start_cells = (BF_MODE != 0) ? (bf_slot ? (USED_W'(1) << src_log2(start_code)) : '0)
+      : round_cells(start_code, start_egr);
   wire rel_fire = rel_valid && rel_ready;
   wire [4:0] rel_srcs = 5'd1 << src_log2(rel_src_code);
   logic [CELL_W-1:0] ring_head_reg;
@@ -161,16 +167,25 @@ module euf_ejc_track_chk #(
   wire [2:0] start_l2s = src_log2(start_code);
   wire [2:0] start_l2e = egr_log2(start_egr);
   wire [3:0] start_egr_mask = (4'd1 << start_l2e) - 4'd1;
-  wire start_own = (trk_j & start_egr_mask) == (4'(TILE) & start_egr_mask);
+  wire start_own = (BF_MODE != 0) ? (trk_j == bf_j)
+      : ((trk_j & start_egr_mask) == (4'(TILE) & start_egr_mask));
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [3:0] start_blk = trk_j >> start_l2e;
+  wire [3:0] start_blk = (BF_MODE != 0) ? 4'd0 : (trk_j >> start_l2e);
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CELL_W-1:0] arm_pos = ring_head_reg + (CELL_W'(start_blk) << start_l2s) + CELL_W'(trk_src);
   wire arm = rnd_start && !armed_reg && pick && (tail_pipe_reg == '0) && (start_cells != '0) && start_own
       && ({1'b0, trk_src} < (5'd1 << start_l2s));
 
+  // A beamformer copy of a round 256 rounds later, dropped while the tracked block is held, has
+  // the same round bits, so there the head's timestamp tells the two apart.
+  wire head_same_ts;
+  if (BF_MODE != 0 && FLIT_W >= 128) begin : g_head_ts
+    assign head_same_ts = (ej_flit[`EUF_LF_DATA+`EUF_HF_TS_LSB+:`EUF_TS_W] == trk_ts_reg);
+  end else begin : g_head_no_ts
+    assign head_same_ts = 1'b1;
+  end
   wire trk_head = armed_reg && in_valid && in_head && (head_rnd == trk_rnd_reg)
-      && (head_src == trk_src) && (head_j == trk_j);
+      && (head_src == trk_src) && (head_j == trk_j) && head_same_ts;
   wire trk_payload = in_valid && !in_head && vc_trk_reg[in_vc];
   wire tail_now = trk_payload && in_tail;
   // The tracked block is known by its ring position, which no other block held has, so a
@@ -328,7 +343,8 @@ bind euf_ejc euf_ejc_track_chk #(
     .P(P),
     .TILE(TILE),
     .FLIT_W(FLIT_W),
-    .CELL_W(CELL_W)
+    .CELL_W(CELL_W),
+    .BF_MODE(BF_MODE)
 ) u_ejc_track_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -354,7 +370,9 @@ bind euf_ejc euf_ejc_track_chk #(
     .rd_data(rd_data),
     .free_valid(free_valid),
     .free_cells(free_cells),
-    .ev_cell_recv(ev_cell_recv),
-    .ev_late_cell(ev_late_cell)
+    .ev_cell_recv(ev_cell_recv_reg),
+    .ev_late_cell(ev_late_cell_reg),
+    .bf_slot(bf_slot),
+    .bf_j(bf_j)
 );
 `endif

@@ -5,7 +5,8 @@ module euf_seq_chk #(
     parameter int P = 16,
     parameter int CELL_W = 6,
     parameter int FLIT_W = 256,
-    parameter int EG_W = 256
+    parameter int EG_W = 256,
+    parameter int BF_MODE = 0
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -49,7 +50,12 @@ module euf_seq_chk #(
     input logic                      beat_rq,
     input logic                      beat_zero,
     input logic [`EUF_RT_GAIN_W-1:0] beat_gain,
-    input logic [               1:0] skid_valid
+    input logic [               1:0] skid_valid,
+    input logic [   `EUF_AXIS_W-1:0] m_axis_tdata,
+    input logic                      m_axis_tvalid,
+    input logic                      m_axis_tready,
+    input logic                      m_axis_tlast,
+    input logic                      bf_block
 );
 
   // CHECKS LIVE
@@ -311,6 +317,65 @@ module euf_seq_chk #(
   a_free_with_last :
   assert property (@(posedge clk) disable iff (chk_off) free_valid |-> $past(beat_load && beat_last));
 
+  // HEADER MODE BITS
+  // The bf bit tells the two kinds of port apart. A beamformer block is never flagged or
+  // requantized.
+  a_header_bf_bit :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (eg_valid && beat_in_block == 0) |-> (eg_data[`EUF_EH_BF_BIT] == (BF_MODE != 0)));
+
+  a_header_bf_plain :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (BF_MODE != 0 && eg_valid && beat_in_block == 0) |->
+      (!eg_data[`EUF_EH_FLAG_BIT] && !eg_data[`EUF_EH_RQ_BIT]));
+
+  // BEAMFORMER PORT
+  // The two port stages pass the skid buffer's beats on in order, at most two at a time, and
+  // bf_block marks the handshake of every last beat, once per released block.
+  if (BF_MODE != 0) begin : g_bf
+    logic [`EUF_AXIS_W:0] port_model[$];
+    int released;
+    int sent;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        port_model.delete();
+        released <= 0;
+        sent <= 0;
+      end else begin
+        if (m_axis_tvalid && m_axis_tready && port_model.size() > 0) void'(port_model.pop_front());
+        if (eg_valid && eg_ready) port_model.push_back({eg_last, eg_data[`EUF_AXIS_W-1:0]});
+        released <= released + ((rel_valid && rel_ready) ? 1 : 0);
+        sent <= sent + (bf_block ? 1 : 0);
+      end
+    end
+
+    a_bf_port_stable :
+    assert property (@(posedge clk) disable iff (chk_off)
+        (m_axis_tvalid && !m_axis_tready) |=>
+        (m_axis_tvalid && $stable(m_axis_tdata) && $stable(m_axis_tlast)));
+
+    a_bf_port_no_valid_in_reset :
+    assert property (@(posedge clk) $past(!rst_n) |-> !m_axis_tvalid);
+
+    a_bf_port_order :
+    assert property (@(posedge clk) disable iff (chk_off)
+        m_axis_tvalid |-> ((port_model.size() > 0) && ({m_axis_tlast, m_axis_tdata} == port_model[0])));
+
+    a_bf_port_depth :
+    assert property (@(posedge clk) disable iff (chk_off) port_model.size() <= 2);
+
+    a_bf_block_at_last :
+    assert property (@(posedge clk) disable iff (chk_off)
+        bf_block == (m_axis_tvalid && m_axis_tready && m_axis_tlast));
+
+    a_bf_block_once :
+    assert property (@(posedge clk) disable iff (chk_off) bf_block |-> (sent < released));
+  end else begin : g_xe
+    a_xe_port_idle :
+    assert property (@(posedge clk) disable iff (chk_off) !m_axis_tvalid && !bf_block);
+  end
+
   a_free_before_last :
   assert property (@(posedge clk) disable iff (chk_off)
       (eg_valid && eg_ready && eg_last) |-> ((free_pending > 0) && (free_oldest == block_srcs)));
@@ -321,7 +386,8 @@ bind euf_seq euf_seq_chk #(
     .P(P),
     .CELL_W(CELL_W),
     .FLIT_W(FLIT_W),
-    .EG_W(EG_W)
+    .EG_W(EG_W),
+    .BF_MODE(BF_MODE)
 ) u_seq_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -331,7 +397,7 @@ bind euf_seq euf_seq_chk #(
     .dec_valid(dec_valid),
     .eg_data(eg_data),
     .eg_valid(eg_valid),
-    .eg_ready(eg_ready),
+    .eg_ready(skid_ready),
     .eg_last(eg_last),
     .eg_rq(eg_rq),
     .eg_zero(eg_zero),
@@ -365,5 +431,10 @@ bind euf_seq euf_seq_chk #(
     .beat_rq(beat_rq),
     .beat_zero(beat_zero),
     .beat_gain(beat_gain),
-    .skid_valid(skid_valid_reg)
+    .skid_valid(skid_valid_reg),
+    .m_axis_tdata(m_axis_tdata),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tlast(m_axis_tlast),
+    .bf_block(bf_block)
 );

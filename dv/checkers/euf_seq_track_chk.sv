@@ -6,7 +6,8 @@ module euf_seq_track_chk #(
     parameter int FLIT_W = 256,
     parameter int CELL_W = 6,
     parameter int EG_W = 256,
-    parameter int GAIN_W = `EUF_RT_GAIN_W
+    parameter int GAIN_W = `EUF_RT_GAIN_W,
+    parameter int BF_MODE = 0
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -200,6 +201,12 @@ module euf_seq_track_chk #(
         trk_decided_reg <= 1'b0;
         got_reg <= 1'b0;
       end
+      // The beamformer sequencer decides a block in the cycle it takes it.
+      if (arm && dec_valid && (decided_reg == taken_reg)) begin
+        trk_decided_reg <= 1'b1;
+        trk_flag_reg <= dec_flag;
+        trk_gain_reg <= dec_gain;
+      end
       if (trk_decision) begin
         trk_decided_reg <= 1'b1;
         trk_flag_reg <= dec_flag;
@@ -254,6 +261,7 @@ module euf_seq_track_chk #(
     expected_header[`EUF_EH_EGR_BIT] = trk_egr_reg;
     expected_header[`EUF_EH_FLAG_BIT] = trk_flag_reg;
     expected_header[`EUF_EH_RQ_BIT] = trk_rq_reg;
+    expected_header[`EUF_EH_BF_BIT] = (BF_MODE != 0);
     expected_header[`EUF_EH_SYNC_LSB+:16] = `EUF_EH_SYNC;
   end
 
@@ -314,7 +322,8 @@ bind euf_seq euf_seq_track_chk #(
     .P(P),
     .FLIT_W(FLIT_W),
     .CELL_W(CELL_W),
-    .EG_W(EG_W)
+    .EG_W(EG_W),
+    .BF_MODE(BF_MODE)
 ) u_seq_track_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -329,9 +338,9 @@ bind euf_seq euf_seq_track_chk #(
     .rel_chan(rel_chan),
     .rel_rq(rel_rq),
     .rel_zero(rel_zero),
-    .dec_valid(dec_valid),
-    .dec_flag(dec_flag),
-    .dec_gain(dec_gain),
+    .dec_valid(dec_take),
+    .dec_flag(dec_take_flag),
+    .dec_gain(dec_take_gain),
     .rd_valid(rd_valid),
     .rd_ready(rd_ready),
     .rd_cell(rd_cell),
@@ -340,7 +349,7 @@ bind euf_seq euf_seq_track_chk #(
     .free_valid(free_valid),
     .free_cells(free_cells),
     .eg_valid(eg_valid),
-    .eg_ready(eg_ready),
+    .eg_ready(skid_ready),
     .eg_data(eg_data),
     .eg_last(eg_last),
     .eg_rq(eg_rq),

@@ -199,6 +199,8 @@ module euf_fml_sample_ejc #(
       .free_cells(free_cells),
       .ev_cell_recv(ev_cell_recv),
       .ev_late_cell(ev_late_cell),
+      .bf_slot(1'b0),
+      .bf_j(4'd0),
       .fml_pick(trk_pick),
       .fml_src(trk_src),
       .fml_j(trk_j),
