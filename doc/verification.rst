@@ -184,6 +184,15 @@ ejc_a, ejc_b         ejector and sequencer: cells of several rounds in any order
 ejc_dec_early        the ejector bench with each decision one cycle after its          passes
                      release, ahead of the block's first flit: the header still
                      waits for that flit, 6 cycles after the release at 8+8
+ejc_bf_a, ejc_bf_b   beamformer ejector and sequencer (BF_MODE 1) alone: slot or drop  passes
+                     at every round start against a model of the ring and round
+                     table, any channel offset, copies missing, late, stray and of
+                     dropped rounds, a round dropped on a held entry, drain expiry
+                     with a dead source, layout changes, stalls of 4,000 to 12,000
+                     cycles at S of 4, 8 and 16 (one over 256 rounds, so rounds
+                     meet held entries with their own 8-bit number), every selected
+                     round one block or one drop, BF_MASKED and bf_block counts,
+                     header bf bit, release to header valid, reset in mid-traffic
 mode_a, mode_b,      mode controller and notification node in 2x2 and 4x4 meshes        passes
 mode_random_state    against a rule model: identical state at every tile, vector is
                      the OR of the own bits, barrier rule, commit, nack, arming,

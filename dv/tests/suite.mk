@@ -42,6 +42,16 @@ BENCH_ejc_dec_early := dv/tb/ejc/ejc.f
 TOP_ejc_dec_early := tb_ejc
 ARGS_ejc_dec_early := +DEC_DELAY=1
 
+# The beamformer mode of the ejector and sequencer, at BF_TILE of the 4x4 array
+TESTS += ejc_bf_a ejc_bf_b
+BENCH_ejc_bf_a := dv/tb/ejc/ejc_bf.f
+TOP_ejc_bf_a := tb_ejc_bf
+ARGS_ejc_bf_a :=
+BENCH_ejc_bf_b := dv/tb/ejc/ejc_bf.f
+TOP_ejc_bf_b := tb_ejc_bf
+ARGS_ejc_bf_b :=
+SEED_ejc_bf_b := 2
+
 # MODE AND NOTIFICATION
 TESTS += mode_a mode_b mode_random_state
 BENCH_mode_a := dv/tb/mode/mode.f
