@@ -276,9 +276,12 @@ module euf_ejc_chk #(
   else $error("%m: a cell is in progress while busy is low");
 
   // WRITES STAY IN THEIR ROUND
-  // Every ring cell is owned by the round that allocated it, counted in full from reset. A copy
-  // carries only the low 8 bits of its round, which stand for the newest round with those bits,
-  // so this holds while each cell arrives within 256 rounds of its round's start.
+  // Every ring cell is owned by the round that allocated it, numbered in full. A cell carries
+  // only the low 8 bits of its round, which stand for the newest round with those bits, so this
+  // holds while each cell arrives within 256 rounds of its round's start. The unit's clock is
+  // gated while it holds nothing, so the checker can miss round starts. The full number follows
+  // the low bits across such a gap, which is exact for gaps below 256 rounds, and the ring is
+  // empty across a longer one.
   int round_count;
   int cell_owner[RingCells];
   int vc_round[2];
@@ -295,8 +298,8 @@ module euf_ejc_chk #(
     end else begin
       automatic int count_now = round_count;
       if (rnd_start) begin
-        // the round number steps by one per round, so the counter extends it
-        count_now = (round_count < 0) ? int'(rnd_num) : round_count + 1;
+        automatic int step = int'(8'(rnd_num - 8'(round_count)));
+        count_now = (round_count < 0) ? int'(rnd_num) : round_count + ((step == 0) ? 256 : step);
         round_count <= count_now;
       end
       if (alloc) begin
@@ -307,10 +310,6 @@ module euf_ejc_chk #(
       if (in_valid && in_head) vc_round[in_vc] <= full_round(count_now, in_rnd);
     end
   end
-
-  a_round_number_steps :
-  assert property (@(posedge clk) disable iff (chk_off)
-      (rnd_start && round_count >= 0) |-> (rnd_num == 8'(round_count + 1)));
 
   a_write_own_round :
   assert property (@(posedge clk) disable iff (chk_off)
