@@ -632,6 +632,11 @@ module tb_ejc_bf;
       end
       if (rel_valid && rel_ready) rel_cycles.push_back(cycle);
 
+      // Inside a block the port never waits for a beat while the beamformer is ready.
+      if (m_axis_tready && !m_axis_tvalid && in_block != 0) begin
+        check(0, $sformatf("port bubble inside a block at cycle %0d", cycle));
+      end
+
       check(bf_block == (m_axis_tvalid && m_axis_tready && m_axis_tlast),
             "bf_block is not the handshake of a last beat");
       if (bf_block) got_blocks++;
