@@ -13,6 +13,11 @@ package euf_ref_model;
     bit              rq;
     bit              detect;
     bit              zero;
+    bit              bf_en;      // beamformer selection of the configuration
+    int              bf_stride;  // comb spacing 32 << stride
+    int              bf_offset;
+    int              bf_lo;
+    int              bf_hi;
   } cfg_t;
 
   typedef struct {
@@ -25,6 +30,7 @@ package euf_ref_model;
     bit              rfi_detected;
     bit              rfi_flag;
     int              rfi_saturated;
+    bit              bf;            // a beamformer block
   } block_t;
 
   // GROUPS HELD PER SOURCE
@@ -41,6 +47,17 @@ package euf_ref_model;
   int              masked_cells[MaxPorts];  // per egress port, in predicted blocks
   int              sent_cells[MaxPorts];    // per source
   int              recv_cells[MaxPorts];    // per egress port
+
+  // BEAMFORMER PORT
+  // One block per round that carries a selected channel, in round order. bf_rounds counts those
+  // rounds, each of which must end as one block on the port or one BF_DROPPED count. Every cell
+  // of a selected channel forks once, at the first router where its XY path and the path to
+  // BF_TILE part, and its copy adds the flit-hops of the branch from there.
+  block_t          bf_expected[$];
+  int              bf_rounds;
+  int              bf_forks[MaxPorts];  // per tile
+  longint          bf_branch_hops;
+  localparam int   CellFlits = 5;  // head and four payload flits
 
   // POINTER LOAD
   // A commit on a halted fabric loads the pointer with (START_TS, 0). The groups from the
@@ -299,7 +316,11 @@ package euf_ref_model;
       sent_cells[p] = 0;
       recv_cells[p] = 0;
       lost_groups[p] = 0;
+      bf_forks[p] = 0;
     end
+    bf_expected.delete();
+    bf_rounds = 0;
+    bf_branch_hops = 0;
     rfi_reset();
   endfunction
 
@@ -427,6 +448,7 @@ package euf_ref_model;
     h[99] = 1'(ecode(b.cfg));
     h[100] = b.rfi_flag;
     h[101] = b.cfg.rq;
+    h[102] = b.bf;
     h[127:112] = 16'hEB0C;
     return h;
   endfunction
@@ -460,6 +482,108 @@ package euf_ref_model;
       else v[elsb+:8] = src[ilsb+:8];
     end
     return v;
+  endfunction
+
+  // BEAMFORMER SELECTION
+  function automatic int bf_spacing(cfg_t c);
+    return 32 << c.bf_stride;
+  endfunction
+
+  function automatic bit bf_selected(cfg_t c, int chan);
+    return c.bf_en && chan >= c.bf_lo && chan <= c.bf_hi && chan < c.channels &&
+        (chan % bf_spacing(c)) == c.bf_offset;
+  endfunction
+
+  // Selected channel of group g, or -1. A comb of at least 32 channels puts at most one in a
+  // group.
+  function automatic int bf_channel(cfg_t c, int group);
+    int chan;
+    chan = 16 * group + (c.bf_offset % 16);
+    return bf_selected(c, chan) ? chan : -1;
+  endfunction
+
+  function automatic int bf_tile(int ports);
+    return (ports == 16) ? 5 : 1;
+  endfunction
+
+  function automatic int mesh_x(int ports);
+    return (ports == 16) ? 4 : 2;
+  endfunction
+
+  function automatic int hop_distance(int ports, int a, int b);
+    int dx, dy;
+    dx = (a % mesh_x(ports)) - (b % mesh_x(ports));
+    dy = (a / mesh_x(ports)) - (b / mesh_x(ports));
+    return ((dx < 0) ? -dx : dx) + ((dy < 0) ? -dy : dy);
+  endfunction
+
+  // XY output at router `at` toward tile `to`: 0 to 3 the links, 4 the end of the path.
+  function automatic int xy_output(int ports, int at, int to);
+    int x, y, tx, ty;
+    x = at % mesh_x(ports);
+    y = at / mesh_x(ports);
+    tx = to % mesh_x(ports);
+    ty = to / mesh_x(ports);
+    if (tx > x) return 1;
+    if (tx < x) return 3;
+    if (ty > y) return 2;
+    if (ty < y) return 0;
+    return 4;
+  endfunction
+
+  function automatic int xy_next(int ports, int at, int output_code);
+    case (output_code)
+      0: return at - mesh_x(ports);
+      1: return at + 1;
+      2: return at + mesh_x(ports);
+      3: return at - 1;
+      default: return at;
+    endcase
+  endfunction
+
+  // Router at which a cell from tile src to tile dst forks toward the beamformer. The end of
+  // the path at BF_TILE is the beamformer output, which differs from the local output.
+  function automatic int bf_fork_tile(int ports, int src, int dst);
+    int at, to_dst, to_bf;
+    at = src;
+    for (int step = 0; step < 2 * mesh_x(ports) + 2; step++) begin
+      to_dst = xy_output(ports, at, dst);
+      to_bf = xy_output(ports, at, bf_tile(ports));
+      if (to_bf == 4) to_bf = 5;
+      if (to_dst != to_bf) return at;
+      at = xy_next(ports, at, to_dst);
+    end
+    return -1;
+  endfunction
+
+  function automatic void predict_bf(cfg_t c, longint unsigned ts, int group, bit [15:0] mask);
+    block_t b;
+    int chan;
+    int fork_at;
+    chan = bf_channel(c, group);
+    if (chan < 0) return;
+    b.port = -1;
+    b.ts = ts;
+    b.chan = chan;
+    b.mask = mask;
+    b.cfg = c;
+    b.cfg.rq = 1'b0;
+    b.cfg.detect = 1'b0;
+    b.cfg.zero = 1'b0;
+    b.rfi_entry = RfiDefault;
+    b.rfi_detected = 1'b0;
+    b.rfi_flag = 1'b0;
+    b.rfi_saturated = 0;
+    b.bf = 1'b1;
+    bf_expected.push_back(b);
+    bf_rounds++;
+    for (int s = 0; s < c.sources; s++) begin
+      if (!mask[s]) continue;
+      fork_at = bf_fork_tile(c.ports, s, (chan % 16) % c.egress);
+      bf_forks[fork_at]++;
+      bf_branch_hops += longint'(CellFlits *
+                                 (hop_distance(c.ports, fork_at, bf_tile(c.ports)) + 1));
+    end
   endfunction
 
   // PREDICTION
@@ -506,6 +630,7 @@ package euf_ref_model;
             b.rfi_detected = 1'b0;
             b.rfi_flag = 1'b0;
             b.rfi_saturated = 0;
+            b.bf = 1'b0;
             expected[e].push_back(b);
             predicted_blocks++;
             for (int s = 0; s < c.sources; s++) begin
@@ -514,6 +639,7 @@ package euf_ref_model;
             end
           end
         end
+        predict_bf(c, ts, g, mask);
       end
       ts += longint'(tsamples(c.fmt));
     end
