@@ -92,6 +92,7 @@ package euf_scoreboard;
     release_missing = 0;
     header_flag.delete();
     header_mask.delete();
+    bf_clear();
   endfunction
 
   function automatic void release_seen(int tile, longint unsigned ts, int chan, longint cycle);
@@ -363,6 +364,161 @@ package euf_scoreboard;
                       ports * alt_blocks * alt_beats));
       check(alt_bad == 0, $sformatf("%0d beats differ from the numpy blocks", alt_bad));
     end
+  endfunction
+
+  // BEAMFORMER PORT
+  // Blocks leave in round order, at most one per round, so the port is checked against the
+  // model's list in order. A block missing from the port must be one whose round the
+  // beamformer ejector dropped at its start (bf_drop at rnd_start), and the bench records those
+  // rounds in bf_round_dropped. With bf_mask_exact clear, a block may carry a subset of its
+  // round's sources, because a copy can miss its block's release.
+  bit        bf_in_block;
+  block_t    bf_current;
+  int        bf_beat_index;
+  bit        bf_block_bad;
+  bit        bf_mask_exact;
+  bit        bf_drop_watch;           // bf_drop observed, so a drop can excuse a missing block
+  bit        bf_round_dropped[bit [79:0]];  // key {ts, group}
+  bit        bf_round_slotted[bit [79:0]];
+  int        bf_blocks_seen;          // handshakes of a beat with tlast
+  int        bf_blocks_ok;
+  int        bf_blocks_bad;
+  int        bf_unexpected;
+  int        bf_skipped;              // predicted blocks that never came, each of a dropped round
+  int        bf_lost;                 // predicted blocks that never came without a drop
+  int        bf_masked_seen;          // clear mask bits below S over the blocks seen
+  int        bf_partial;              // blocks seen with a mask short of the prediction
+  int        bf_printed;
+  bit        bf_checked;              // bf_final_check has run since the last clear
+
+  function automatic void bf_clear();
+    bf_in_block = 1'b0;
+    bf_beat_index = 0;
+    bf_block_bad = 1'b0;
+    bf_mask_exact = 1'b1;
+    bf_round_dropped.delete();
+    bf_round_slotted.delete();
+    bf_blocks_seen = 0;
+    bf_blocks_ok = 0;
+    bf_blocks_bad = 0;
+    bf_unexpected = 0;
+    bf_skipped = 0;
+    bf_lost = 0;
+    bf_masked_seen = 0;
+    bf_partial = 0;
+    bf_printed = 0;
+    bf_checked = 1'b0;
+  endfunction
+
+  // A reset in traffic cuts the block in progress short, without tlast.
+  function automatic void bf_abandon();
+    bf_in_block = 1'b0;
+    bf_beat_index = 0;
+    bf_block_bad = 1'b0;
+    bf_round_dropped.delete();
+    bf_round_slotted.delete();
+  endfunction
+
+  function automatic void bf_round_decided(longint unsigned ts, int group, bit slot);
+    if (slot) bf_round_slotted[{ts, 16'(group)}] = 1'b1;
+    else bf_round_dropped[{ts, 16'(group)}] = 1'b1;
+  endfunction
+
+  function automatic void bf_note(string what, bit [127:0] exp, bit [127:0] seen);
+    if (bf_printed < 20) begin
+      $display("%0t MISMATCH beamformer block %0d beat %0d (ts %0h chan %0d): %s", $time,
+               bf_blocks_seen, bf_beat_index, bf_current.ts, bf_current.chan, what);
+      $display("    expected %032h", exp);
+      $display("    seen     %032h", seen);
+      bf_printed++;
+    end
+  endfunction
+
+  // A predicted block that did not reach the port: excused only by a drop of its round.
+  function automatic void bf_missing(block_t b);
+    bit [79:0] k;
+    k = {b.ts, 16'(b.chan / 16)};
+    if (bf_drop_watch && bf_round_dropped.exists(k)) begin
+      bf_skipped++;
+    end else begin
+      bf_lost++;
+      if (bf_printed < 20) begin
+        $display("%0t beamformer block ts %0h chan %0d never arrived and its round was not dropped",
+                 $time, b.ts, b.chan);
+        bf_printed++;
+      end
+    end
+  endfunction
+
+  function automatic void bf_beat(bit [127:0] data, bit last);
+    bit [127:0] exp;
+    bit [15:0] seen;
+    bit [15:0] valid;
+    if (!bf_in_block) begin
+      while (bf_expected.size() != 0 && !header_names(bf_expected[0], data))
+        bf_missing(bf_expected.pop_front());
+      bf_in_block = 1'b1;
+      bf_beat_index = 0;
+      bf_block_bad = 1'b0;
+      if (bf_expected.size() == 0) begin
+        bf_unexpected++;
+        bf_block_bad = 1'b1;
+        bf_current.cfg.sources = 0;
+        if (bf_printed < 20) begin
+          $display("%0t MISMATCH beamformer port: no block expected, header %032h", $time, data);
+          bf_printed++;
+        end
+      end else begin
+        bf_current = bf_expected.pop_front();
+        valid = 16'((32'h1 << bf_current.cfg.sources) - 1);
+        seen = data[95:80];
+        if (bf_drop_watch && bf_round_dropped.exists({bf_current.ts, 16'(bf_current.chan / 16)}))
+          bf_note("block of a round that bf_drop marked dropped", '0, data);
+        if (!bf_mask_exact && (seen & ~bf_current.mask) == 0) begin
+          if (seen != bf_current.mask) bf_partial++;
+          bf_current.mask = seen;
+        end
+        bf_masked_seen += bf_current.cfg.sources - $countones(seen & valid);
+      end
+    end
+
+    if (bf_current.cfg.sources != 0) begin
+      if (bf_beat_index < block_beats(bf_current.cfg)) begin
+        exp = block_beat(bf_current, bf_beat_index);
+        if (exp !== data && !bf_block_bad) begin
+          bf_note(bf_beat_index == 0 ? "header" : "data", exp, data);
+          bf_block_bad = 1'b1;
+        end
+      end else if (!bf_block_bad) begin
+        bf_note("beat past the end of the block", '0, data);
+        bf_block_bad = 1'b1;
+      end
+      if (last != (bf_beat_index == block_beats(bf_current.cfg) - 1) && !bf_block_bad) begin
+        bf_note(last ? "tlast early" : "tlast missing", '0, data);
+        bf_block_bad = 1'b1;
+      end
+    end
+
+    bf_beat_index++;
+    if (last) begin
+      bf_blocks_seen++;
+      if (bf_block_bad) bf_blocks_bad++;
+      else bf_blocks_ok++;
+      bf_in_block = 1'b0;
+    end
+  endfunction
+
+  // End of a test: the blocks still predicted are missing, excused only by a drop.
+  function automatic void bf_final_check(bit require_blocks);
+    bf_checked = 1'b1;
+    while (bf_expected.size() != 0) bf_missing(bf_expected.pop_front());
+    $display("beamformer scoreboard: %0d blocks matched, %0d mismatched, %0d unexpected, %0d dropped at their round start, %0d lost without a drop, %0d with a partial mask",
+             bf_blocks_ok, bf_blocks_bad, bf_unexpected, bf_skipped, bf_lost, bf_partial);
+    if (require_blocks) check(bf_blocks_ok > 0, "beamformer scoreboard saw at least one block");
+    check(bf_blocks_bad == 0, $sformatf("%0d beamformer blocks mismatched", bf_blocks_bad));
+    check(bf_unexpected == 0, $sformatf("%0d unexpected beamformer blocks", bf_unexpected));
+    check(bf_lost == 0, $sformatf("%0d beamformer blocks lost without a drop", bf_lost));
+    check(!bf_in_block, "beamformer block still open at the end");
   endfunction
 
 endpackage

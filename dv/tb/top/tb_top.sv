@@ -46,6 +46,10 @@ module tb_top;
   logic [    P-1:0] m_axis_tvalid;
   logic [    P-1:0] m_axis_tready;
   logic [    P-1:0] m_axis_tlast;
+  logic [    127:0] m_axis_bf_tdata;
+  logic             m_axis_bf_tvalid;
+  logic             m_axis_bf_tready;
+  logic             m_axis_bf_tlast;
   logic             apb_psel;
   logic             apb_penable;
   logic             apb_pwrite;
@@ -77,6 +81,10 @@ module tb_top;
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
       .m_axis_tlast (m_axis_tlast),
+      .m_axis_bf_tdata (m_axis_bf_tdata),
+      .m_axis_bf_tvalid(m_axis_bf_tvalid),
+      .m_axis_bf_tready(m_axis_bf_tready),
+      .m_axis_bf_tlast (m_axis_bf_tlast),
       .s_apb_psel   (apb_psel),
       .s_apb_penable(apb_penable),
       .s_apb_pwrite (apb_pwrite),
@@ -121,6 +129,17 @@ module tb_top;
         .s_axis_tlast (m_axis_tlast[p])
     );
   end
+
+  euf_bf_bfm #(
+      .RESET_PIPE(ResetPipe)
+  ) u_bf (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tdata (m_axis_bf_tdata),
+      .s_axis_tvalid(m_axis_bf_tvalid),
+      .s_axis_tready(m_axis_bf_tready),
+      .s_axis_tlast (m_axis_bf_tlast)
+  );
 
   euf_apb_bfm u_apb (
       .clk          (clk),
@@ -222,8 +241,11 @@ module tb_top;
   assign obs_en_rq = '0;
 `else
   for (genvar t = 0; t < P; t++) begin : gen_power_obs
-    assign obs_hop[t*`EUF_NPORT+:`EUF_NPORT] = u_dut.gen_tile[t].u_tile.u_rtr.obs_hop;
-    assign obs_bypass[t*`EUF_NPORT+:`EUF_NPORT] = u_dut.gen_tile[t].u_tile.u_rtr.obs_bypass;
+    // Bit 5, the beamformer output of BF_TILE, is counted by the beamformer monitor.
+    assign obs_hop[t*`EUF_NPORT+:`EUF_NPORT] =
+        u_dut.gen_tile[t].u_tile.u_rtr.obs_hop[`EUF_NPORT-1:0];
+    assign obs_bypass[t*`EUF_NPORT+:`EUF_NPORT] =
+        u_dut.gen_tile[t].u_tile.u_rtr.obs_bypass[`EUF_NPORT-1:0];
     assign obs_buf_en[t*`EUF_NPORT+:`EUF_NPORT] = u_dut.gen_tile[t].u_tile.u_rtr.obs_buf_en;
     assign obs_en_ing[t] = u_dut.gen_tile[t].u_tile.u_pwr.obs_en_ing;
     assign obs_en_stg[t] = u_dut.gen_tile[t].u_tile.u_pwr.obs_en_stg;
@@ -363,6 +385,75 @@ module tb_top;
     assign obs_rel_ts[t*64+:64] = u_dut.gen_tile[t].u_tile.rel_ts;
     assign obs_rel_chan[t*13+:13] = u_dut.gen_tile[t].u_tile.rel_chan;
   end
+`endif
+
+  // BEAMFORMER OBSERVATION POINTS
+  localparam int BfTile = (P == 16) ? 5 : 1;
+  logic         bf_obs_slot;
+  logic         bf_obs_drop;
+  logic         bf_obs_rel;
+  logic         bf_obs_tail;
+  logic [ 15:0] bf_obs_tag;
+  logic [P-1:0] bf_obs_fork;
+  logic         bf_obs_hop;
+  logic         bf_obs_bypass;
+  logic         bf_obs_en_ejc;
+  logic         bf_obs_en_seq;
+
+`ifdef EUF_TB_IDEAL
+  assign bf_obs_slot = 1'b0;
+  assign bf_obs_drop = 1'b0;
+  assign bf_obs_rel = 1'b0;
+  assign bf_obs_tail = 1'b0;
+  assign bf_obs_tag = '0;
+  assign bf_obs_fork = '0;
+  assign bf_obs_hop = 1'b0;
+  assign bf_obs_bypass = 1'b0;
+  assign bf_obs_en_ejc = 1'b0;
+  assign bf_obs_en_seq = 1'b0;
+  initial euf_scoreboard::bf_drop_watch = 1'b0;
+`else
+  `include "euf_bf_taps.svh"
+  initial euf_scoreboard::bf_drop_watch = 1'b1;
+`endif
+
+  euf_bf_mon #(
+      .P(P)
+  ) u_bf_mon (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rnd_start (obs_rnd_start),
+      .rnd_ts    (obs_rnd_ts),
+      .rnd_group (obs_rnd_group),
+      .slot      (bf_obs_slot),
+      .drop      (bf_obs_drop),
+      .fork_pulse(bf_obs_fork),
+      .inj_head  (obs_inj_head),
+      .inj_tag   (obs_inj_tag),
+      .tail      (bf_obs_tail),
+      .tail_tag  (bf_obs_tag),
+      .hop       (bf_obs_hop),
+      .bypass    (bf_obs_bypass)
+  );
+
+`ifndef EUF_TB_IDEAL
+  euf_cov_bf #(
+      .P(P)
+  ) u_cov_bf (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rnd_start  (obs_rnd_start),
+      .slot       (bf_obs_slot),
+      .drop       (bf_obs_drop),
+      .fork_pulse (bf_obs_fork),
+      .hop        (bf_obs_hop),
+      .bypass     (bf_obs_bypass),
+      .tdata      (m_axis_bf_tdata),
+      .tvalid     (m_axis_bf_tvalid),
+      .tready     (m_axis_bf_tready),
+      .tlast      (m_axis_bf_tlast),
+      .xeng_tready(m_axis_tready)
+  );
 `endif
 
   euf_rfi_mon #(
