@@ -20,6 +20,10 @@ module euf_tb_ideal #(
     output logic [    P-1:0] m_axis_tvalid,
     input  logic [    P-1:0] m_axis_tready,
     output logic [    P-1:0] m_axis_tlast,
+    output logic [      127:0] m_axis_bf_tdata,
+    output wire                m_axis_bf_tvalid,
+    input  logic               m_axis_bf_tready,
+    output logic               m_axis_bf_tlast,
     input  logic             s_apb_psel,
     input  logic             s_apb_penable,
     input  logic             s_apb_pwrite,
@@ -37,7 +41,7 @@ module euf_tb_ideal #(
   logic [2:0] rst_pipe;
   logic       rst_q;
   always @(posedge clk) rst_pipe <= {rst_pipe[1:0], rst_n};
-  assign rst_q = rst_pipe[2] & rst_n;
+  assign rst_q = rst_pipe[1] & rst_n;
   assign s_axis_tready = {P{rst_q}};
   assign irq = 1'b0;
 
@@ -45,6 +49,7 @@ module euf_tb_ideal #(
   logic [31:0] ctrl, drain, lto, status, rounds, skips;
   logic [63:0] sts;
   logic [31:0] act_ctrl;
+  logic [31:0] bf_sel, bf_range, act_bf_sel, act_bf_range;
   logic [63:0] act_sts;
   int          commit_timer;
   bit          running;
@@ -58,6 +63,10 @@ module euf_tb_ideal #(
     if (!rst_q) begin
       ctrl <= `EUF_CTRL_RST;
       act_ctrl <= `EUF_CTRL_RST;
+      bf_sel <= `EUF_BF_SEL_RST;
+      bf_range <= `EUF_BF_RANGE_RST;
+      act_bf_sel <= `EUF_BF_SEL_RST;
+      act_bf_range <= `EUF_BF_RANGE_RST;
       drain <= 96;
       lto <= 8192;
       sts <= '0;
@@ -70,6 +79,8 @@ module euf_tb_ideal #(
         commit_timer <= commit_timer - 1;
         if (commit_timer == 1) begin
           act_ctrl <= ctrl;
+          act_bf_sel <= bf_sel;
+          act_bf_range <= bf_range;
           act_sts <= sts;
           status <= 32'h1 << `EUF_ST_APPLIED_BIT;
         end
@@ -86,6 +97,8 @@ module euf_tb_ideal #(
               `EUF_RA_STS_HI: sts[63:32] <= s_apb_pwdata;
               `EUF_RA_DRAIN: drain <= s_apb_pwdata;
               `EUF_RA_LTO: lto <= s_apb_pwdata;
+              `EUF_RA_BF_SEL: bf_sel <= s_apb_pwdata & 32'h0000_FF07;
+              `EUF_RA_BF_RANGE: bf_range <= s_apb_pwdata & 32'h1FFF_1FFF;
               `EUF_RA_CMD: if (s_apb_pwdata[0]) begin
                 commit_timer <= 20;
                 status <= 32'h1;
@@ -105,6 +118,10 @@ module euf_tb_ideal #(
               `EUF_RA_ROUNDS: s_apb_prdata <= rounds;
               `EUF_RA_SKIPS: s_apb_prdata <= skips;
               `EUF_RA_ACTIVE: s_apb_prdata <= act_ctrl;
+              `EUF_RA_BF_SEL: s_apb_prdata <= bf_sel;
+              `EUF_RA_BF_RANGE: s_apb_prdata <= bf_range;
+              `EUF_RA_BF_SEL_ACT: s_apb_prdata <= act_bf_sel;
+              `EUF_RA_BF_RANGE_ACT: s_apb_prdata <= act_bf_range;
               default: s_apb_pslverr <= (s_apb_paddr < `EUF_RA_TILE_BASE);
             endcase
           end
@@ -177,6 +194,20 @@ module euf_tb_ideal #(
     bit         last;
   } out_t;
   out_t out_q[P][$];
+  out_t bf_q[$];
+
+  // Selected channel of a group under the active selection, or -1.
+  function automatic int bf_chan(int group, int channels);
+    int chan, spacing;
+    spacing = 32 << act_bf_sel[2:1];
+    for (int j = 0; j < 16; j++) begin
+      chan = 16 * group + j;
+      if (act_bf_sel[0] && chan % spacing == int'(act_bf_sel[15:8]) && chan < channels
+          && chan >= int'(act_bf_range[12:0]) && chan <= int'(act_bf_range[28:16]))
+        return chan;
+    end
+    return -1;
+  endfunction
 
   function automatic int t_of(bit fmt);
     return fmt ? 8 : 4;
@@ -188,6 +219,7 @@ module euf_tb_ideal #(
       rounds <= '0;
       skips <= '0;
       for (int p = 0; p < P; p++) out_q[p].delete();
+      bf_q.delete();
     end else if (!running) begin
       if (act_ctrl[0]) begin
         running <= 1'b1;
@@ -243,6 +275,33 @@ module euf_tb_ideal #(
             end
           end
         end
+        if (bf_chan(ptr_group, groups * 16) >= 0) begin
+          out_t o;
+          int chan;
+          chan = bf_chan(ptr_group, groups * 16);
+          o.data = '0;
+          o.data[63:0] = ptr_ts;
+          o.data[76:64] = chan[12:0];
+          o.data[95:80] = mask;
+          o.data[96] = fmt;
+          o.data[98:97] = act_ctrl[3:2];
+          o.data[99] = act_ctrl[4];
+          o.data[102] = 1'b1;
+          o.data[127:112] = 16'hEB0C;
+          o.last = 1'b0;
+          bf_q.push_back(o);
+          for (int t = 0; t < t_of(fmt); t++) begin
+            for (int s = 0; s < sources; s++) begin
+              for (int h = 0; h < (fmt ? 1 : 2); h++) begin
+                int b;
+                b = fmt ? 1 + 8 * chan + t : 1 + 8 * chan + 2 * t + h;
+                o.data = mask[s] ? store[{s[3:0], ptr_ts, 16'(b)}] : '0;
+                o.last = (t == t_of(fmt) - 1) && (s == sources - 1) && (h == (fmt ? 0 : 1));
+                bf_q.push_back(o);
+              end
+            end
+          end
+        end
         rounds <= rounds + 1;
       end
       if ((mask != 0 && !waiting) || (mask == 0 && later)) begin
@@ -272,6 +331,27 @@ module euf_tb_ideal #(
         end else begin
           m_axis_tvalid[p] <= 1'b0;
         end
+      end
+    end
+  end
+
+  // The beamformer port's valid is low from the first cycle with rst_n low.
+  logic bf_valid;
+  assign m_axis_bf_tvalid = bf_valid & rst_n;
+
+  always @(posedge clk) begin
+    if (!rst_q) begin
+      bf_valid <= 1'b0;
+      m_axis_bf_tlast <= 1'b0;
+    end else if (!bf_valid || m_axis_bf_tready) begin
+      if (bf_q.size() > 0) begin
+        out_t o;
+        o = bf_q.pop_front();
+        m_axis_bf_tdata <= o.data;
+        m_axis_bf_tlast <= o.last;
+        bf_valid <= 1'b1;
+      end else begin
+        bf_valid <= 1'b0;
       end
     end
   end

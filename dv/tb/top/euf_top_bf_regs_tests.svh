@@ -66,7 +66,7 @@
               || apb_paddr == `EUF_RA_BF_RANGE_ACT)) begin
         bf_act_open <= 1'b1;
         bf_act_addr <= apb_paddr;
-        bf_act_at_setup <= u_dut.gen_tile[0].u_tile.u_mode.act_cfg;
+        bf_act_at_setup <= obs_act_cfg[0+:CfgW];
       end
       if (bf_act_open && apb_psel === 1'b1 && apb_penable === 1'b1 && apb_pready === 1'b1) begin
         bit [31:0] expect_word;

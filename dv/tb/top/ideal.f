@@ -7,6 +7,8 @@ dv/model/euf_ref_model.sv
 dv/tb/top/euf_scoreboard.sv
 dv/tb/top/euf_feng_bfm.sv
 dv/tb/top/euf_xeng_bfm.sv
+dv/tb/top/euf_bf_bfm.sv
+dv/tb/top/euf_bf_mon.sv
 dv/tb/top/euf_apb_bfm.sv
 dv/tb/top/euf_top_mon.sv
 dv/tb/top/euf_power_mon.sv
