@@ -182,6 +182,7 @@
   task automatic finish_test();
     euf_scoreboard::final_check(P, test_name != "model" && test_name != "rfi_model"
                                 && test_name != "bf_regs");
+    if (!euf_scoreboard::bf_checked) euf_scoreboard::bf_final_check(1'b0);
     report_totals(test_name);
     if (n_fail != 0) $fatal(1, "test %s failed", test_name);
     $finish;
@@ -606,5 +607,6 @@
   `include "euf_top_rfi_tests.svh"
   `include "euf_top_rfi_rand_tests.svh"
   `include "euf_top_bf_regs_tests.svh"
+  `include "euf_top_bf_tests.svh"
 
 `undef EUF_TOP_TEST

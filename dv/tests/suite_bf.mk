@@ -1,0 +1,20 @@
+# Beamformer port: blocks and drops against the reference model, the targets with the port on
+# and the design review rows B-1 to B-5. These need the port and its observation points in the
+# top, and until then fail at their build.
+
+BF_TESTS := top_bf_e2e_2x2 top_bf_e2e_e8_2x2 top_bf_nofork_2x2 top_bf_stall_2x2 top_bf_stall \
+  top_bf_target1 top_bf_target1_44 top_bf_target2 top_bf_target3 top_bf_commits_2x2 \
+  top_bf_reset_2x2
+TESTS += $(BF_TESTS)
+$(foreach t,$(BF_TESTS),$(eval BENCH_$(t) := dv/tb/top/top.f)$(eval TOP_$(t) := tb_top))
+ARGS_top_bf_e2e_2x2 := $(MESH_2X2) +TEST=bf_e2e
+ARGS_top_bf_e2e_e8_2x2 := $(MESH_2X2) +TEST=bf_e2e +SOURCES=2 +EGRESS=2
+ARGS_top_bf_nofork_2x2 := $(MESH_2X2) +TEST=bf_nofork
+ARGS_top_bf_stall_2x2 := $(MESH_2X2) +TEST=bf_stall
+ARGS_top_bf_stall := +TEST=bf_stall +SCHED=ref
+ARGS_top_bf_target1 := +TEST=bf_target1 +SCHED=ref
+ARGS_top_bf_target1_44 := +TEST=bf_target1 +FMT=44 +SCHED=ref
+ARGS_top_bf_target2 := +TEST=bf_target2 +SCHED=ref
+ARGS_top_bf_target3 := +TEST=bf_target3
+ARGS_top_bf_commits_2x2 := $(MESH_2X2) +TEST=bf_commits
+ARGS_top_bf_reset_2x2 := $(MESH_2X2) +TEST=bf_reset
