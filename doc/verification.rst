@@ -1028,6 +1028,116 @@ The checkers add these assertions:
   FORKS moving by its pulses and the port counters at zero elsewhere.
 * ``euf_pwr_bf_chk`` asserts the enable rule of the beamformer units that ``pwr_bf`` checks.
 
+Beamformer port (release 1.2)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests drive the beamformer port of ``euf_top`` and its observation points (interface
+specification, section Beamformer port). They were written from the specification while the
+port was being built, and none has run against the RTL yet, because the top of this tree has no
+``m_axis_bf`` port. Until the port and its observation points are in the top, ``dv/tb/top/top.f``
+does not build, and with it every top-level test.
+
+The bench adds these parts.
+
+* The reference model predicts one beamformer block for every round whose group holds a channel
+  selected by the configuration of that round (BF_EN, BF_LO to BF_HI within the band, and c mod L
+  = BF_OFFSET). The block has the layout of an X-engine block without rq, the round's format,
+  scode and ecode, flag and rq clear, bit 102 set and the round's mask. The model also gives,
+  for every cell of a selected channel, the router where its XY path and the path to BF_TILE
+  part, so FORKS of every tile and the flit-hops of the copy branches are predicted.
+* ``euf_bf_bfm`` takes the port with a ready that never stalls, is random, or stalls once for a
+  given number of cycles. It checks the AXI4-Stream rules and that ``m_axis_bf_tvalid`` is low
+  in every cycle in which ``rst_n`` is low.
+* The scoreboard checks the port's blocks in order against the model. A predicted block that
+  does not arrive passes only if ``bf_drop`` marked its round at ``rnd_start``, and a block of a
+  round marked dropped fails. Where a copy can miss its block's release (a stall, a dead source,
+  a short drain bound) a block may carry any subset of its round's mask, its data checked under
+  the mask it carries. Elsewhere the mask must be the round's whole mask. The slot decision
+  against a free in the ``rnd_start`` cycle is taken either way, as the specification allows,
+  and only the accounting below must hold.
+* ``euf_bf_mon`` counts ``bf_slot`` and ``bf_drop`` (only in ``rnd_start`` cycles, never both),
+  ``obs_fork`` of every tile, the copy tails at ``u_bf_ejc.obs_tail`` with their latency from
+  the head at ``u_inj.obs_head``, and the flit-hops of the beamformer output (bit 5 of
+  ``obs_hop`` and ``obs_bypass`` at BF_TILE).
+
+At the end of every test with the port on, once it has drained, ``check_bf`` asks for:
+
+* slots plus drops equal to the model's selected rounds, blocks seen equal to the slots and to
+  BF_BLOCKS, blocks missing equal to the drops and to BF_DROPPED;
+* BF_MASKED equal to the clear mask bits below S of the blocks seen;
+* BF_DROP in IRQ_STATUS set exactly when a block was dropped;
+* FORKS of every tile equal to its ``obs_fork`` pulses and, where every cell was sent, to the
+  model's fork routers, and one copy tail at the beamformer ejector per fork;
+* BF_BLOCKS, BF_DROPPED and BF_MASKED zero at every tile other than BF_TILE.
+
+Every test, the older ones included, also fails on a block at the beamformer port that the model
+does not predict, so with BF_EN clear the port must stay silent.
+
+=====================  =====  ==========================================================  ========
+make test name         Mesh   What it checks                                              Status
+=====================  =====  ==========================================================  ========
+top_bf_e2e_2x2         2x2    L = 32 over the whole band, beamformer never stalls, every  not run
+                              block against the model with the round's full mask, the
+                              port counters and FORKS of every tile
+top_bf_e2e_e8_2x2      2x2    the same at P/2 sources and P/2 egress ports, so copies of  not run
+                              offsets 8 and above reach the port (B-3)
+top_bf_nofork_2x2      2x2    one source, so every head meets free outputs, with the      not run
+                              selected offset on each egress tile in turn; every block
+                              with a full mask and every fork where XY routing puts it
+                              (B-2)
+top_bf_stall_2x2       2x2    S = 4, beamformer stalls of 8,000 and 36,000 cycles (the    not run
+                              second past the 256 rounds of the round tag); rounds keep
+                              pace, ingress ready never low, every X-engine block
+                              matches, every beamformer block matches or is one count
+                              in BF_DROPPED, and some blocks are dropped (B-1, B-3)
+top_bf_stall           4x4    the same at S = 16 and at S = 8, each with a stall of       not run
+                              6,000 cycles (B-1, B-3)
+top_bf_target1,        4x4    target 1 on all 17 ports over 50,000 cycles after warm-up,  not run
+top_bf_target1_44             8+8 with rq and 4+4, detect set, densest comb, beamformer
+                              never stalls, no block dropped (B-3)
+top_bf_target2         4x4    target 2 for every cell and every copy, 64 cycles from      not run
+                              head injection to last-flit ejection, and the
+                              notification windows
+top_bf_target3         4x4    target 3 with the beamformer output counted in HOPS and     not run
+                              BYPASS, the hop totals of XY routing and the copy
+                              branches, then the idle tiles' enables in 8-source mode
+                              with the beamformer on (B-5)
+top_bf_commits_2x2     2x2    commits under traffic of the comb, the format, the source   not run
+                              count and the egress count, then BF_EN cleared and set
+                              with group 0 selected, so the first round under the
+                              commit carries a selected channel; no block lost or
+                              dropped (B-4, B-5)
+top_bf_reset_2x2       2x2    a reset inside a beamformer block, tvalid low from the      not run
+                              first cycle with rst_n low, BF_SEL read in the first cycle
+                              after reset, no beat before BF_EN is committed again; then
+                              a dead source with a drain bound of 0, every block and
+                              mask accounted
+=====================  =====  ==========================================================  ========
+
+The ideal stand-in (``dv/tb/top/ideal.f``) gained the port, the two selection registers and
+their active copies. It builds its beamformer blocks from its own copy of the ingress beats, so
+its runs check the model and the scoreboard against an independent reading of the
+specification. With it, top_bf_e2e_2x2, top_bf_e2e_e8_2x2, top_bf_nofork_2x2,
+top_bf_stall_2x2, top_bf_reset_2x2 and the 4x4 top_bf_stall, top_bf_target1_44 and
+top_bf_target2 passed (seed 1, run by hand as in section Running, with ``-f
+dv/tb/top/ideal.f``). The stand-in has no observation points, so those runs check only the
+blocks, their order and masks, and the selected-round count, and say nothing of the design. It
+takes a commit after a fixed delay rather than at START_TS, so top_bf_commits_2x2 fails on it,
+it has no requantizer, so top_bf_target1 runs on it only in 4+4, and top_bf_target3 needs the
+power observation points. The bench with a copy of the top whose beamformer port is tied off
+(tvalid low) built in the simulator and in Verilator (lint only), and on it top_bf_e2e_2x2
+failed as it must (no block, no slot) while top_e2e_2x2 and top_dead passed unchanged.
+
+These points of the specification left a choice, and the bench takes the reading stated.
+
+* A stall that ends with the sequencer queue full: the specification bounds the release after
+  the stall but says nothing of blocks whose copies arrive during the stall. The bench accepts
+  any subset mask in the stall tests.
+* ``bf_slot`` and ``bf_drop`` are read at ``rnd_start`` together with ``rnd_ts`` and
+  ``rnd_group`` of tile 0, which every tile holds in the same cycle.
+* The forks at the pairs of router ports are not observable at the specified points, so the
+  cover bins count forks per tile only.
+
 Functional coverage
 -------------------
 
@@ -1087,6 +1197,12 @@ The bins are these.
   between setup and PREADY, and in the PREADY cycle, the three windows of the table ordering
   rule. The RFI bit of IRQ_STATUS setting, and ``irq`` rising with the RFI cause set and
   enabled. A CTRL write with rq at 4+4, which must be refused.
+* ``top_bf``: the beamformer port, from ``euf_cov_bf``. A slot and a drop at ``rnd_start``,
+  decisions at two consecutive round starts, a drop while the port is stalled, a slot after a
+  drop, a stall of 1,000 cycles or more, one past the 256 rounds of the round tag, the X-engine
+  ports ready through a whole long stall, a flit-hop of the beamformer output on the bypass and
+  through the buffer, blocks by format, by source and egress count code and with a full or a
+  partial mask, and the forks at each tile. These bins have not been counted yet.
 
 The table below is the output of ``make fcov`` over the logs of one complete run of ``make
 test`` on the RTL as released. Hits count only from passing tests, so the two known failures
