@@ -501,24 +501,28 @@
   endtask
 
   // COMMITS UNDER TRAFFIC
-  // One frame per configuration: the comb moves, then the format, the source count and the
-  // egress count change with the beamformer on, then a commit clears BF_EN and the next sets it
-  // with an offset whose group 0 is selected, so the first round under it carries a selected
-  // channel. With a beamformer that never stalls no block may be lost or dropped.
+  // One frame per configuration, the beamformer never stalling. The format, the source count and
+  // the egress count change under the densest comb, which selects the odd groups. The comb then
+  // moves to the even groups, so the last group of one frame and group 0 of the next are both
+  // selected, back to back. Then the spacing changes, a commit clears BF_EN and the next sets it
+  // with group 0 selected, so the first round under it carries a selected channel. No block may
+  // be lost or dropped.
   task automatic test_bf_commits();
     euf_ref_model::cfg_t segment[$];
     euf_ref_model::cfg_t c;
     bit [31:0] status;
     longint total_cycles;
-    c = with_bf(make_cfg(1'b0, 0, 0, Channels, StartTs), 0, BfOffset);
-    segment.push_back(c);
-    c = with_bf(c, 1, 40);  // L = 64, offset 40
+    c = with_bf(make_cfg(1'b0, 0, 0, Channels, StartTs), 0, 16 + BfOffset);
     segment.push_back(c);
     c.fmt = 1'b1;
     segment.push_back(c);
     c.sources = P / 2;
     segment.push_back(c);
     c.egress = P / 2;
+    segment.push_back(c);
+    c = with_bf(c, 0, BfOffset);
+    segment.push_back(c);
+    c = with_bf(c, 1, 40);  // L = 64
     segment.push_back(c);
     c = without_bf(c);
     segment.push_back(c);
@@ -543,6 +547,15 @@
     euf_ref_model::predict_sequence(segment);
     $display("model: %0d blocks and %0d beamformer blocks predicted",
              euf_ref_model::predicted_blocks, euf_ref_model::bf_rounds);
+    begin
+      int adjacent;
+      adjacent = 0;
+      for (int i = 1; i < euf_ref_model::bf_expected.size(); i++)
+        if (euf_ref_model::bf_expected[i].chan / 16 == 0 &&
+            euf_ref_model::bf_expected[i-1].chan / 16 == Channels / 16 - 1)
+          adjacent++;
+      check(adjacent > 0, "no two selected rounds back to back in the plan");
+    end
     u_mon.count_ready = 1'b1;
     feng_go = 1'b1;
 
