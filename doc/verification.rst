@@ -1102,11 +1102,12 @@ top_bf_target3         4x4    target 3 with the beamformer output counted in HOP
                               BYPASS, the hop totals of XY routing and the copy
                               branches, then the idle tiles' enables in 8-source mode
                               with the beamformer on (B-5)
-top_bf_commits_2x2     2x2    commits under traffic of the comb, the format, the source   not run
-                              count and the egress count, then BF_EN cleared and set
-                              with group 0 selected, so the first round under the
-                              commit carries a selected channel; no block lost or
-                              dropped (B-4, B-5)
+top_bf_commits_2x2     2x2    commits under traffic of the format, the source count and   not run
+                              the egress count at L = 32, a comb move that puts two
+                              selected rounds back to back across a frame, a new
+                              spacing, then BF_EN cleared and set with group 0
+                              selected, so the first round under the commit carries a
+                              selected channel; no block lost or dropped (B-4, B-5)
 top_bf_reset_2x2       2x2    a reset inside a beamformer block, tvalid low from the      not run
                               first cycle with rst_n low, BF_SEL read in the first cycle
                               after reset, no beat before BF_EN is committed again; then
