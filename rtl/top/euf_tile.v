@@ -493,6 +493,13 @@ module euf_tile #(
   assign link_out_flit = rtr_out_flit[0+:NDIR*LNK_W];
   assign link_out_la = rtr_out_la[0+:NDIR*LA_W];
 
+  // Beamformer output and fork pulses, not used in this build
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LNK_W-1:0] rtr_bf_flit;
+  wire [`EUF_LA_W-1:0] rtr_bf_la;
+  wire [`EUF_NPORT-1:0] rtr_fork;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   euf_rtr #(
       .FLIT_W(FLIT_W),
       .X(TILE_X),
@@ -507,8 +514,12 @@ module euf_tile #(
       .out_flit(rtr_out_flit),
       .out_la(rtr_out_la),
       .out_credit(rtr_out_credit),
+      .out_bf_flit(rtr_bf_flit),
+      .out_bf_la(rtr_bf_la),
+      .out_bf_credit({`EUF_CR_W{1'b0}}),
       .stat_hops(stat_hops),
-      .stat_bypass(stat_bypass)
+      .stat_bypass(stat_bypass),
+      .obs_fork(rtr_fork)
   );
 
   // LOCAL OUTPUT SPLIT

@@ -3,7 +3,10 @@
 module euf_rtr_output #(
     parameter FLIT_W = 256,
     parameter PORT   = 0,
-    parameter CNT_W  = $clog2(`EUF_VN0_DEPTH + 1)
+    parameter CNT_W  = $clog2(`EUF_VN0_DEPTH + 1),
+    parameter BF_DIR = 0,                            // the router's output toward BF_TILE
+    parameter BF_X   = 0,
+    parameter BF_Y   = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -17,6 +20,7 @@ module euf_rtr_output #(
     input  wire [            `EUF_NPORT-1:0] req_tail,
     input  wire [`EUF_NPORT*`EUF_PORT_W-1:0] req_la_port,
     input  wire [`EUF_NPORT*2*`EUF_XY_W-1:0] req_dest,
+    input  wire [`EUF_NPORT*`EUF_KIND_W-1:0] req_kind,
     output wire [            `EUF_NPORT-1:0] grant,
     output wire                              grant_vc,
 
@@ -28,11 +32,13 @@ module euf_rtr_output #(
     input  wire [            `EUF_NPORT-1:0] la_head,
     input  wire [`EUF_NPORT*`EUF_PORT_W-1:0] la_next_port,
     input  wire [`EUF_NPORT*2*`EUF_XY_W-1:0] la_dest,
+    input  wire [`EUF_NPORT*`EUF_KIND_W-1:0] la_kind,
     output wire [            `EUF_NPORT-1:0] bypass_grant,
     output wire                              bypass_grant_vc,
 
     // SWITCH
     input  wire [`EUF_NPORT*(`EUF_LF_CTRL_W+FLIT_W)-1:0] br_flit,
+    input  wire [                            `EUF_NPORT-1:0] br_fork,
     input  wire [`EUF_NPORT*(`EUF_LF_CTRL_W+FLIT_W)-1:0] in_flit,
     output wire                                          st_vn0,
     output wire                                          st_bypass,
@@ -61,6 +67,10 @@ module euf_rtr_output #(
   localparam [CTRL_W-1:0] VALID_MASK = 1 << `EUF_LF_VALID;
   localparam [PORT_W-1:0] PORT_ID = PORT;
   localparam DEST_W = 2 * `EUF_XY_W;
+  localparam KIND_W = `EUF_KIND_W;
+  localparam XY_W = `EUF_XY_W;
+  localparam [XY_W-1:0] BF_DX = BF_X;
+  localparam [XY_W-1:0] BF_DY = BF_Y;
 
   // VA STATE
   // A VN0 head takes a downstream VC only when it is unallocated and all its credits are home.
@@ -138,8 +148,10 @@ module euf_rtr_output #(
   wire grant_tail = |(grant & req_tail);
   reg [PORT_W-1:0] grant_la_port;
   reg [DEST_W-1:0] grant_dest;
+  reg [KIND_W-1:0] grant_kind;
   reg [PORT_W-1:0] bypass_next_port;
   reg [DEST_W-1:0] bypass_dest;
+  reg [KIND_W-1:0] bypass_kind;
   reg [CR_W-1:0] bypass_take;
   integer port_i;
 
@@ -148,17 +160,21 @@ module euf_rtr_output #(
   always @* begin
     grant_la_port = {PORT_W{1'b0}};
     grant_dest = {DEST_W{1'b0}};
+    grant_kind = {KIND_W{1'b0}};
     bypass_next_port = {PORT_W{1'b0}};
     bypass_dest = {DEST_W{1'b0}};
+    bypass_kind = {KIND_W{1'b0}};
     bypass_take = {CR_W{1'b0}};
     for (port_i = 0; port_i < NPORT; port_i = port_i + 1) begin
       bypass_take = bypass_take | ({CR_W{bypass_grant[port_i]}} & la_take[port_i*CR_W+:CR_W]);
       grant_la_port = grant_la_port
           | ({PORT_W{grant[port_i]}} & req_la_port[port_i*PORT_W+:PORT_W]);
       grant_dest = grant_dest | ({DEST_W{grant[port_i]}} & req_dest[port_i*DEST_W+:DEST_W]);
+      grant_kind = grant_kind | ({KIND_W{grant[port_i]}} & req_kind[port_i*KIND_W+:KIND_W]);
       bypass_next_port = bypass_next_port
           | ({PORT_W{bypass_grant[port_i]}} & la_next_port[port_i*PORT_W+:PORT_W]);
       bypass_dest = bypass_dest | ({DEST_W{bypass_grant[port_i]}} & la_dest[port_i*DEST_W+:DEST_W]);
+      bypass_kind = bypass_kind | ({KIND_W{bypass_grant[port_i]}} & la_kind[port_i*KIND_W+:KIND_W]);
     end
   end
 
@@ -213,12 +229,14 @@ module euf_rtr_output #(
   reg [NPORT-1:0] xbar_reg;
   reg [NPORT-1:0] bypass_reg;  // crossbar select from the input links
   reg bypass_vc_reg;
+  reg xbar_vc_reg;
   reg la_valid_reg;
   reg la_vn_reg;
   reg la_vc_reg;
   reg la_head_reg;
   reg [PORT_W-1:0] la_port_reg;
   reg [DEST_W-1:0] la_dest_reg;
+  reg [KIND_W-1:0] la_kind_reg;
   wire any_take = any_grant | any_bypass;
 
   always @(posedge clk) begin
@@ -227,6 +245,7 @@ module euf_rtr_output #(
       xbar_reg <= {NPORT{1'b0}};
       bypass_reg <= {NPORT{1'b0}};
       bypass_vc_reg <= 1'b0;
+      xbar_vc_reg <= 1'b0;
       la_took_vc_reg <= 1'b0;
       la_valid_reg <= 1'b0;
       la_vn_reg <= 1'b0;
@@ -237,6 +256,9 @@ module euf_rtr_output #(
       bypass_reg <= bypass_grant;
       if (any_bypass) begin
         bypass_vc_reg <= bypass_grant_vc;
+      end
+      if (any_grant) begin
+        xbar_vc_reg <= grant_vc;
       end
       la_took_vc_reg <= any_bypass & ~bypass_vn & bypass_head;
       la_valid_reg   <= any_take;
@@ -250,17 +272,19 @@ module euf_rtr_output #(
     end
   end
 
-  // The head, route and destination are read only with la_valid_reg, so they have no reset.
+  // The head, route, destination and kind are read only with la_valid_reg, so they have no reset.
   // The VN and VC keep theirs because the link checkers decode them without the valid bit.
   always @(posedge clk) begin
     if (any_grant) begin
       la_head_reg <= grant_head;
       la_port_reg <= (PORT_ID == `EUF_PORT_L) ? `EUF_PORT_L : grant_la_port;
       la_dest_reg <= grant_dest;
+      la_kind_reg <= grant_kind;
     end else if (any_bypass) begin
       la_head_reg <= bypass_head;
       la_port_reg <= (PORT_ID == `EUF_PORT_L) ? `EUF_PORT_L : bypass_next_port;
       la_dest_reg <= bypass_dest;
+      la_kind_reg <= bypass_kind;
     end
   end
 
@@ -270,17 +294,21 @@ module euf_rtr_output #(
   assign out_la[`EUF_LA_HEAD] = la_head_reg;
   assign out_la[`EUF_LA_PORT_LSB+:PORT_W] = la_port_reg;
   assign out_la[`EUF_LA_DX_LSB+:DEST_W] = la_dest_reg;
+  assign out_la[`EUF_LA_KIND_LSB+:KIND_W] = la_kind_reg;
 
   // ST
-  // Buffered and bypassing flits never share an output in one cycle. A bypassing flit
-  // carries its upstream VC, which is replaced by the downstream one.
+  // Buffered and bypassing flits never share an output in one cycle. Every flit takes the
+  // downstream VC of its grant. The head of a forking cell leaves as kind 0, or as kind 2 with
+  // the destination of BF_TILE on the output toward BF_TILE, and a forking cell never bypasses.
   reg [LNK_W-1:0] st_flit;
   reg [CTRL_W-1:0] st_ctrl;
+  reg [FLIT_W-1:0] st_data;
   reg [CTRL_W-1:0] out_ctrl_reg;
   reg [FLIT_W-1:0] out_data_reg;
   reg out_bypass_reg;
   wire st_valid = (|xbar_reg) | (|bypass_reg);
   wire st_from_link = |bypass_reg;
+  wire st_fork = |(xbar_reg & br_fork);
 
   always @* begin
     st_flit = {LNK_W{1'b0}};
@@ -289,8 +317,16 @@ module euf_rtr_output #(
           | ({LNK_W{bypass_reg[port_i]}} & in_flit[port_i*LNK_W+:LNK_W]);
     end
     st_ctrl = st_flit[CTRL_W-1:0];
-    if (st_from_link) begin
-      st_ctrl[`EUF_LF_VC] = bypass_vc_reg;
+    st_ctrl[`EUF_LF_VC] = st_from_link ? bypass_vc_reg : xbar_vc_reg;
+    st_data = st_flit[CTRL_W+:FLIT_W];
+    if (st_fork & st_flit[`EUF_LF_HEAD]) begin
+      if (BF_DIR != 0) begin
+        st_data[`EUF_HF_KIND_LSB+:KIND_W] = `EUF_KIND_BF;
+        st_data[`EUF_HF_DX_LSB+:XY_W] = BF_DX;
+        st_data[`EUF_HF_DY_LSB+:XY_W] = BF_DY;
+      end else begin
+        st_data[`EUF_HF_KIND_LSB+:KIND_W] = `EUF_KIND_NORMAL;
+      end
     end
   end
 
@@ -315,7 +351,7 @@ module euf_rtr_output #(
 
   always @(posedge clk) begin
     if (st_valid) begin
-      out_data_reg <= st_flit[CTRL_W+:FLIT_W];
+      out_data_reg <= st_data;
     end
   end
 

@@ -1,4 +1,5 @@
-// Small flop buffer for one virtual channel, with the head and the entry after it visible.
+// Small flop buffer for one virtual channel, with the head, the entry after it and one more entry
+// by position visible.
 `include "euf_defs.vh"
 module euf_rtr_vcbuf #(
     parameter DEPTH = 2,
@@ -13,6 +14,8 @@ module euf_rtr_vcbuf #(
     input  wire             rd_en,
     output wire [WIDTH-1:0] rd_data,
     output wire [WIDTH-1:0] rd_data_next,
+    input  wire [PTR_W-1:0] peek_ptr,
+    output wire [WIDTH-1:0] peek_data,
     output wire [CNT_W-1:0] count
 );
 
@@ -55,7 +58,23 @@ module euf_rtr_vcbuf #(
     end
   end
 
+  // PEEK READ
+  // The mux covers the DEPTH entries only, so a depth that is not a power of two reads no
+  // undefined entry.
+  reg [WIDTH-1:0] peek_mux;
+  integer entry;
+
+  always @(*) begin
+    peek_mux = {WIDTH{1'b0}};
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      if (peek_ptr == entry[PTR_W-1:0]) begin
+        peek_mux = mem_reg[entry];
+      end
+    end
+  end
+
   assign rd_data      = mem_reg[rd_ptr_reg];
+  assign peek_data    = peek_mux;
   assign rd_data_next = mem_reg[rd_ptr_next];
   assign count        = count_reg;
 
