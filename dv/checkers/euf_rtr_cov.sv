@@ -1,4 +1,4 @@
-// Functional coverage of the router: bypass outcomes per input, empty credit counters and VN1.
+// Functional coverage of the router: bypass outcomes per input, empty credit counters, VN1 and forks.
 `include "euf_defs.vh"
 
 // The counts are summed over every router of the bench and printed once at the end.
@@ -6,10 +6,14 @@ package euf_rtr_cov_pkg;
   localparam int NPORT = `EUF_NPORT;
   localparam int NOUTCOME = 5;
   localparam int NVN1 = 2;
+  localparam int NOUT = `EUF_NPORT_BF;
+  localparam int NFORK_READ = 3;
 
   longint bypass_hits[NPORT][NOUTCOME];
   longint credit_zero_hits[`EUF_CR_W];
   longint vn1_hits[NVN1];
+  longint fork_hits[NOUT][NOUT];  // own output, output toward BF_TILE
+  longint fork_read_hits[NFORK_READ];
   bit printed = 1'b0;
 
   function automatic string port_name(int p);
@@ -18,8 +22,23 @@ package euf_rtr_cov_pkg;
       1: return "E";
       2: return "S";
       3: return "W";
-      default: return "L";
+      4: return "L";
+      default: return "BF";
     endcase
+  endfunction
+
+  function automatic string fork_read_name(int r);
+    case (r)
+      0: return "read_for_both";
+      1: return "read_for_one_branch";
+      default: return "branch_whole_cell_ahead";
+    endcase
+  endfunction
+
+  // Output pairs a fork can take: the own route is a link or local, the other a link or the
+  // beamformer output.
+  function automatic bit fork_pair(int own, int bf);
+    return own != bf && own != `EUF_PORT_BF && bf != `EUF_PORT_L;
   endfunction
 
   function automatic string outcome_name(int o);
@@ -55,11 +74,27 @@ package euf_rtr_cov_pkg;
     end
     $display("cover rtr_vn1 beside_vn0_traffic hits %0d", vn1_hits[0]);
     $display("cover rtr_vn1 vn0_output_blocked hits %0d", vn1_hits[1]);
+    for (int own = 0; own < NOUT; own++) begin
+      for (int bf = 0; bf < NOUT; bf++) begin
+        if (fork_pair(own, bf)) begin
+          $display("cover rtr_fork own_%s_bf_%s hits %0d", port_name(own), port_name(bf),
+                   fork_hits[own][bf]);
+        end
+      end
+    end
+    for (int r = 0; r < NFORK_READ; r++) begin
+      $display("cover rtr_fork %s hits %0d", fork_read_name(r), fork_read_hits[r]);
+    end
   endfunction
 endpackage
 
 module euf_rtr_cov #(
     parameter int FLIT_W = 256,
+    parameter int X = 0,
+    parameter int Y = 0,
+    parameter int HAS_BF = 0,
+    parameter int BF_X = 0,
+    parameter int BF_Y = 0,
     parameter int OCC_W = 4,
     parameter int CNT_W = 3
 ) (
@@ -68,8 +103,9 @@ module euf_rtr_cov #(
     input logic [`EUF_NPORT*(`EUF_LF_CTRL_W+FLIT_W)-1:0] in_flit,
     input logic [`EUF_NPORT*(`EUF_LF_CTRL_W+FLIT_W)-1:0] out_flit,
     input logic [        `EUF_NPORT*`EUF_CR_W*OCC_W-1:0] in_occupancy,
-    input logic [        `EUF_NPORT*`EUF_CR_W*CNT_W-1:0] out_credit_count,
-    input logic [                        `EUF_NPORT-1:0] in_arrive_bypass
+    input logic [     `EUF_NPORT_BF*`EUF_CR_W*CNT_W-1:0] out_credit_count,
+    input logic [                        `EUF_NPORT-1:0] in_arrive_bypass,
+    input logic [                        `EUF_NPORT-1:0] obs_fork
 );
 
   localparam int NPORT = `EUF_NPORT;
@@ -209,12 +245,86 @@ module euf_rtr_cov #(
     end
   end
 
+  // FORKS
+  // Each fork counts under its two outputs when its head is written. Reads of forking cells
+  // count as a read for both branches, a read for one branch, and a state where one branch
+  // has sent the whole cell while the other still waits at its head.
+  localparam int NOUT = `EUF_NPORT_BF;
+  localparam int NOUT_USED = (HAS_BF != 0) ? NOUT : NPORT;
+
+  function automatic int xy_port(int dx, int dy);
+    if (dx > X) return `EUF_PORT_E;
+    if (dx < X) return `EUF_PORT_WEST;
+    if (dy > Y) return `EUF_PORT_S;
+    if (dy < Y) return `EUF_PORT_N;
+    return `EUF_PORT_L;
+  endfunction
+
+  int bf_out;
+  assign bf_out = (HAS_BF != 0) ? `EUF_PORT_BF : xy_port(BF_X, BF_Y);
+
+  logic [NPORT*NOUT-1:0] xbar_all;  // input p, output o at p * NOUT + o
+  logic [NPORT*2-1:0] cell_ahead;
+  logic [NPORT-1:0] fork_read;
+
+  for (genvar p = 0; p < NPORT; p++) begin : gen_fork_in
+    assign fork_read[p] = gen_in[p].u_in.br_valid_reg && gen_in[p].u_in.br_fork_reg;
+    for (genvar o = 0; o < NOUT; o++) begin : gen_col
+      if (o < NOUT_USED) begin : gen_used
+        assign xbar_all[p*NOUT+o] = gen_out[o].u_out.xbar_reg[p];
+      end else begin : gen_unused
+        assign xbar_all[p*NOUT+o] = 1'b0;
+      end
+    end
+    for (genvar c = 0; c < 2; c++) begin : gen_vc
+      wire forked = gen_in[p].u_in.gen_vn0[c].fork_reg;
+      wire [3:0] pend0 = 4'(gen_in[p].u_in.gen_vn0[c].pend0_reg);
+      wire [3:0] pend1 = 4'(gen_in[p].u_in.gen_vn0[c].pend1_reg);
+      wire alloc0 = gen_in[p].u_in.gen_vn0[c].alloc_reg;
+      wire alloc1 = gen_in[p].u_in.gen_vn0[c].alloc1_reg;
+      wire [3:0] count = 4'(in_occupancy[(p*CR_W+c)*OCC_W+:OCC_W]);
+      assign cell_ahead[p*2+c] = forked && count >= 4'(`EUF_CELL_FLITS + 1)
+          && ((pend0 == '0 && pend1 == count && !alloc1)
+          || (pend1 == '0 && pend0 == count && !alloc0));
+    end
+  end
+
+  logic [NPORT*2-1:0] cell_ahead_prev;
+
+  always @(posedge clk) begin
+    if (!live) begin
+      cell_ahead_prev <= '0;
+    end else begin
+      cell_ahead_prev <= cell_ahead;
+      for (int p = 0; p < NPORT; p++) begin
+        if (obs_fork[p] === 1'b1) begin
+          int own;
+          own = xy_port(int'(in_flit[p*LNK_W+`EUF_LF_CTRL_W+`EUF_HF_DX_LSB+:`EUF_XY_W]),
+                        int'(in_flit[p*LNK_W+`EUF_LF_CTRL_W+`EUF_HF_DY_LSB+:`EUF_XY_W]));
+          euf_rtr_cov_pkg::fork_hits[own][bf_out]++;
+        end
+        if (fork_read[p]) begin
+          if ($countones(xbar_all[p*NOUT+:NOUT]) == 2) euf_rtr_cov_pkg::fork_read_hits[0]++;
+          else euf_rtr_cov_pkg::fork_read_hits[1]++;
+        end
+        for (int c = 0; c < 2; c++) begin
+          if (cell_ahead[p*2+c] && !cell_ahead_prev[p*2+c]) euf_rtr_cov_pkg::fork_read_hits[2]++;
+        end
+      end
+    end
+  end
+
   final euf_rtr_cov_pkg::print_all();
 
 endmodule
 
 bind euf_rtr euf_rtr_cov #(
-    .FLIT_W(FLIT_W)
+    .FLIT_W(FLIT_W),
+    .X(X),
+    .Y(Y),
+    .HAS_BF(HAS_BF),
+    .BF_X(BF_X),
+    .BF_Y(BF_Y)
 ) u_rtr_cov (
     .clk(clk),
     .rst_n(rst_n),
@@ -222,5 +332,6 @@ bind euf_rtr euf_rtr_cov #(
     .out_flit(out_flit),
     .in_occupancy(in_occupancy),
     .out_credit_count(out_credit_count),
-    .in_arrive_bypass(in_arrive_bypass)
+    .in_arrive_bypass(in_arrive_bypass),
+    .obs_fork(obs_fork)
 );

@@ -1,15 +1,19 @@
-// Bound checker of flits through one router: each leaves once, on its XY port.
+// Bound checker of flits through one router: each leaves once on its XY port, or twice if its cell forks.
 `include "euf_defs.vh"
 
 module euf_rtr_track_chk #(
     parameter int FLIT_W = 256,
     parameter int X = 0,
-    parameter int Y = 0
+    parameter int Y = 0,
+    parameter int HAS_BF = 0,
+    parameter int BF_X = 0,
+    parameter int BF_Y = 0
 ) (
     input logic                                          clk,
     input logic                                          rst_n,
     input logic [`EUF_NPORT*(`EUF_LF_CTRL_W+FLIT_W)-1:0] in_flit,
-    input logic [`EUF_NPORT*(`EUF_LF_CTRL_W+FLIT_W)-1:0] out_flit
+    input logic [`EUF_NPORT*(`EUF_LF_CTRL_W+FLIT_W)-1:0] out_flit,
+    input logic [             `EUF_LF_CTRL_W+FLIT_W-1:0] out_bf_flit
 `ifdef EUF_FORMAL
     ,
     input logic [                  $clog2(FLIT_W)-1:0]  fml_bit
@@ -38,18 +42,23 @@ module euf_rtr_track_chk #(
   // A VN0 payload flit goes where its head went, so each input VN0 VC keeps its head's
   // destination.
   logic [3:0] open_dest_reg[NPORT][2];
+  logic [1:0] open_kind_reg[NPORT][2];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int p = 0; p < NPORT; p++) begin
         open_dest_reg[p][0] <= '0;
         open_dest_reg[p][1] <= '0;
+        open_kind_reg[p][0] <= '0;
+        open_kind_reg[p][1] <= '0;
       end
     end else begin
       for (int p = 0; p < NPORT; p++) begin
         if (in_flit[p*LNK_W+`EUF_LF_VALID] && !in_flit[p*LNK_W+`EUF_LF_VN]
             && in_flit[p*LNK_W+`EUF_LF_HEAD]) begin
           open_dest_reg[p][in_flit[p*LNK_W+`EUF_LF_VC]] <= in_flit[p*LNK_W+CTRL_W+:4];
+          open_kind_reg[p][in_flit[p*LNK_W+`EUF_LF_VC]] <=
+              in_flit[p*LNK_W+CTRL_W+`EUF_HF_KIND_LSB+:`EUF_KIND_W];
         end
       end
     end
@@ -158,30 +167,57 @@ module euf_rtr_track_chk #(
   // route and its content (head and tail flags and data). An arrival adds one, and a departure
   // must take one on its own port, against flits that arrived in earlier cycles. A copy, a flit
   // on the wrong port or one with changed content finds none. A lost flit is not flagged here.
+  // A flit of a forking cell adds one on each branch, with the head as that branch sends it:
+  // kind 0 on its own route, and kind 2 toward BF_TILE with the coordinates of BF_TILE.
   localparam int KEY_W = 3 + 2 + FLIT_W;
+  localparam int NOUT = `EUF_NPORT_BF;
+  localparam int KIND_W = `EUF_KIND_W;
 
   int unsigned held[bit [KEY_W-1:0]];
   logic exit_bad_reg;
+  logic open_fork_reg[NPORT][2];
+
+  function automatic logic [2:0] route_kind(input logic [3:0] dest, input logic [1:0] kind);
+    if (route_at(dest) == `EUF_PORT_L && kind == `EUF_KIND_BF) return `EUF_PORT_BF;
+    return route_at(dest);
+  endfunction
+
+  function automatic logic [2:0] bf_out();
+    if (HAS_BF != 0) return `EUF_PORT_BF;
+    return route_at({2'(BF_Y), 2'(BF_X)});
+  endfunction
 
   function automatic bit [KEY_W-1:0] key_of(input logic [2:0] port, input logic [LNK_W-1:0] link);
     return {port, link[`EUF_LF_HEAD], link[`EUF_LF_TAIL], link[CTRL_W+:FLIT_W]};
   endfunction
 
+  function automatic void add(input bit [KEY_W-1:0] key);
+    held[key] = held.exists(key) ? held[key] + 1 : 1;
+  endfunction
+
   always @(posedge clk) begin
     logic bad;
     logic [LNK_W-1:0] link;
+    logic [LNK_W-1:0] copy;
     logic [3:0] dest;
+    logic [1:0] kind;
+    logic [2:0] port;
+    logic forked;
     bit [KEY_W-1:0] key;
 
     bad = 1'b0;
     if (rst_n !== 1'b1) begin
       held.delete();
+      for (int p = 0; p < NPORT; p++) begin
+        open_fork_reg[p][0] = 1'b0;
+        open_fork_reg[p][1] = 1'b0;
+      end
     end else begin
       // departures
       // The valid and network bits are read in place, so an idle port copies no flit.
-      for (int p = 0; p < NPORT; p++) begin
-        if (out_flit[p*LNK_W+`EUF_LF_VALID] && !out_flit[p*LNK_W+`EUF_LF_VN]) begin
-          link = out_flit[p*LNK_W+:LNK_W];
+      for (int p = 0; p < NOUT; p++) begin
+        link = (p < NPORT) ? out_flit[p*LNK_W+:LNK_W] : out_bf_flit;
+        if (link[`EUF_LF_VALID] && !link[`EUF_LF_VN]) begin
           key = key_of(3'(p), link);
           if (!held.exists(key)) begin
             bad = 1'b1;
@@ -197,9 +233,30 @@ module euf_rtr_track_chk #(
       for (int p = 0; p < NPORT; p++) begin
         if (in_flit[p*LNK_W+`EUF_LF_VALID] && !in_flit[p*LNK_W+`EUF_LF_VN]) begin
           link = in_flit[p*LNK_W+:LNK_W];
-          dest = link[`EUF_LF_HEAD] ? link[CTRL_W+:4] : open_dest_reg[p][link[`EUF_LF_VC]];
-          key = key_of(route_at(dest), link);
-          held[key] = held.exists(key) ? held[key] + 1 : 1;
+          if (link[`EUF_LF_HEAD]) begin
+            dest = link[CTRL_W+:4];
+            kind = link[CTRL_W+`EUF_HF_KIND_LSB+:KIND_W];
+            port = route_kind(dest, kind);
+            forked = (kind == `EUF_KIND_COPY) && (port != bf_out());
+            open_fork_reg[p][link[`EUF_LF_VC]] = forked;
+          end else begin
+            dest = open_dest_reg[p][link[`EUF_LF_VC]];
+            port = route_kind(dest, open_kind_reg[p][link[`EUF_LF_VC]]);
+            forked = open_fork_reg[p][link[`EUF_LF_VC]];
+          end
+          copy = link;
+          if (forked && link[`EUF_LF_HEAD]) begin
+            copy[CTRL_W+`EUF_HF_KIND_LSB+:KIND_W] = `EUF_KIND_NORMAL;
+          end
+          add(key_of(port, copy));
+          if (forked) begin
+            copy = link;
+            if (link[`EUF_LF_HEAD]) begin
+              copy[CTRL_W+`EUF_HF_KIND_LSB+:KIND_W] = `EUF_KIND_BF;
+              copy[CTRL_W+:4] = {2'(BF_Y), 2'(BF_X)};
+            end
+            add(key_of(bf_out(), copy));
+          end
         end
       end
     end
@@ -217,11 +274,15 @@ endmodule
 bind euf_rtr euf_rtr_track_chk #(
     .FLIT_W(FLIT_W),
     .X(X),
-    .Y(Y)
+    .Y(Y),
+    .HAS_BF(HAS_BF),
+    .BF_X(BF_X),
+    .BF_Y(BF_Y)
 ) u_rtr_track_chk (
     .clk(clk),
     .rst_n(rst_n),
     .in_flit(in_flit),
-    .out_flit(out_flit)
+    .out_flit(out_flit),
+    .out_bf_flit(out_bf_flit)
 );
 `endif

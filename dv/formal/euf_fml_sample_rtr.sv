@@ -228,6 +228,7 @@ module euf_fml_sample_rtr #(
       .rst_n(rst_n_reg),
       .in_flit(in_flit_link),
       .out_flit(out_flit),
+      .out_bf_flit(out_bf_flit),
       .fml_bit(trk_bit)
   );
 

@@ -5,6 +5,9 @@ module tb_rtr;
   parameter int FLIT_W = 256;
   parameter int RX = 1;
   parameter int RY = 2;
+  parameter int HAS_BF = 0;
+  parameter int BF_X = 1;
+  parameter int BF_Y = 1;
 
   localparam int NPORT = `EUF_NPORT;
   localparam int LNK_W = `EUF_LF_CTRL_W + FLIT_W;
@@ -21,7 +24,8 @@ module tb_rtr;
   localparam int NKEY = MAXPKT * MAXLEN;
   localparam int BUF_EN_HIST = 65536;
   localparam int MAXCYC = 262144;
-  localparam int TAG_LSB = 12;
+  localparam int TAG_LSB = 12;  // low 21 tag bits, below the head's kind field
+  localparam int TAG_HIGH_LSB = 35;  // high 11 tag bits, above it
   localparam logic [7:0] TAG_MAGIC = 8'hA5;
   localparam int PN = `EUF_PORT_N;
   localparam int PE = `EUF_PORT_E;
@@ -41,13 +45,20 @@ module tb_rtr;
   logic test_en = 1'b0;
   logic [2:0] stat_hops;
   logic [2:0] stat_bypass;
+  logic [LNK_W-1:0] out_bf_flit;
+  logic [LA_W-1:0] out_bf_la;
+  logic [CR_W-1:0] out_bf_credit = '0;
+  logic [NPORT-1:0] obs_fork;
 
   always #5 clk = ~clk;
 
   euf_rtr #(
       .FLIT_W(FLIT_W),
       .X(RX),
-      .Y(RY)
+      .Y(RY),
+      .HAS_BF(HAS_BF),
+      .BF_X(BF_X),
+      .BF_Y(BF_Y)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -58,8 +69,12 @@ module tb_rtr;
       .out_flit(out_flit),
       .out_la(out_la),
       .out_credit(out_credit),
+      .out_bf_flit(out_bf_flit),
+      .out_bf_la(out_bf_la),
+      .out_bf_credit(out_bf_credit),
       .stat_hops(stat_hops),
-      .stat_bypass(stat_bypass)
+      .stat_bypass(stat_bypass),
+      .obs_fork(obs_fork)
   );
 
   // HELPERS
@@ -129,7 +144,10 @@ module tb_rtr;
       h = h + 32'h9e37_79b9;
       d[w*32+:32] = h;
     end
-    d[TAG_LSB+:32] = tag;
+    d[TAG_LSB+:21] = tag[20:0];
+    d[TAG_HIGH_LSB+:11] = tag[31:21];
+    // Every head of this bench is of kind 0, so no cell forks.
+    if (idx == 0 && vn == 0) d[`EUF_HF_KIND_LSB+:`EUF_KIND_W] = `EUF_KIND_NORMAL;
     if (idx == 0 || vn == 1) d[3:0] = 4'(dest);
     if (vn == 1) d[FLIT_W-1:`EUF_V1_W] = '0;
     return d;
@@ -520,7 +538,7 @@ module tb_rtr;
     int key;
     int prev;
     data = f[`EUF_LF_DATA+:FLIT_W];
-    tag  = data[TAG_LSB+:32];
+    tag  = {data[TAG_HIGH_LSB+:11], data[TAG_LSB+:21]};
     src  = tag[23:21];
     vn   = tag[20];
     ivc  = tag[19];
