@@ -58,24 +58,34 @@ module euf_rtr_vcbuf #(
     end
   end
 
-  // PEEK READ
-  // The mux covers the DEPTH entries only, so a depth that is not a power of two reads no
+  // READ MUXES
+  // Each mux covers the DEPTH entries only, so a depth that is not a power of two reads no
   // undefined entry.
+  reg [WIDTH-1:0] rd_mux;
+  reg [WIDTH-1:0] rd_next_mux;
   reg [WIDTH-1:0] peek_mux;
   integer entry;
 
   always @(*) begin
+    rd_mux = {WIDTH{1'b0}};
+    rd_next_mux = {WIDTH{1'b0}};
     peek_mux = {WIDTH{1'b0}};
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      if (rd_ptr_reg == entry[PTR_W-1:0]) begin
+        rd_mux = mem_reg[entry];
+      end
+      if (rd_ptr_next == entry[PTR_W-1:0]) begin
+        rd_next_mux = mem_reg[entry];
+      end
       if (peek_ptr == entry[PTR_W-1:0]) begin
         peek_mux = mem_reg[entry];
       end
     end
   end
 
-  assign rd_data      = mem_reg[rd_ptr_reg];
+  assign rd_data      = rd_mux;
+  assign rd_data_next = rd_next_mux;
   assign peek_data    = peek_mux;
-  assign rd_data_next = mem_reg[rd_ptr_next];
   assign count        = count_reg;
 
 endmodule
