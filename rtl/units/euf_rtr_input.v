@@ -202,8 +202,8 @@ module euf_rtr_input #(
   reg sel_br1_reg;
   wire sel_vn = sel_vcid_reg[1];
   wire sel_vc = sel_vcid_reg[0];
-  wire grant0 = |(sa_grant & sel_req0_reg);
-  wire grant1 = sel_br1_reg & sa_grant[BF_OUT];
+  wire grant0 = sel_valid_reg & (|(sa_grant & sel_req0_reg));
+  wire grant1 = sel_valid_reg & sel_br1_reg & sa_grant[BF_OUT];
   wire grant_vc0 = |(sa_grant & sa_grant_vc & sel_req0_reg);
   wire grant_vc1 = sa_grant_vc[BF_OUT];
   wire granted = grant0 | grant1;
