@@ -70,4 +70,18 @@ module euf_link_chk #(
   ))
   else $error("%m: flit without a lookahead in the cycle before");
 
+  // The lookahead carries the kind of its packet, which a VN0 head holds, and zero for VN1.
+  a_la_kind :
+  assert property (@(posedge clk) disable iff (chk_off)
+      la[`EUF_LA_VALID] && !la[`EUF_LA_VN] && la[`EUF_LA_HEAD]
+      |=> flit[`EUF_LF_DATA+`EUF_HF_KIND_LSB+:`EUF_KIND_W] == $past(
+      la[`EUF_LA_KIND_LSB+:`EUF_KIND_W]
+  ))
+  else $error("%m: head flit of another kind than its lookahead");
+
+  a_la_kind_vn1 :
+  assert property (@(posedge clk) disable iff (chk_off)
+      la[`EUF_LA_VALID] && la[`EUF_LA_VN] |-> la[`EUF_LA_KIND_LSB+:`EUF_KIND_W] == '0)
+  else $error("%m: VN1 lookahead with a kind");
+
 endmodule

@@ -576,12 +576,57 @@ module tb_rtr_fork;
     cyc++;
   end
 
+  // LINK WIRING AND CREDIT CHECKERS
+  logic [CR_W*OCC_W-1:0] up_cred_vec[NPORT];
+  logic [CR_W*OCC_W-1:0] sink_occ_vec[NOUT];
+
+  always_comb begin
+    for (int p = 0; p < NPORT; p++) begin
+      for (int k = 0; k < CR_W; k++) up_cred_vec[p][k*OCC_W+:OCC_W] = OCC_W'(up_cred[p][k]);
+    end
+    for (int o = 0; o < NOUT; o++) begin
+      for (int k = 0; k < CR_W; k++) sink_occ_vec[o][k*OCC_W+:OCC_W] = OCC_W'(sink_occ[o][k]);
+    end
+  end
+
   for (genvar p = 0; p < NPORT; p++) begin : gen_link
     assign in_flit[p*LNK_W+:LNK_W] = drv_flit[p];
     assign in_la[p*LA_W+:LA_W] = drv_la[p];
     assign out_credit[p*CR_W+:CR_W] = drv_credit[p];
+
+    euf_link_chk #(
+        .FLIT_W(FLIT_W),
+        .SEND_W(OCC_W),
+        .RECV_W(OCC_W)
+    ) u_in_link_chk (
+        .clk(clk),
+        .rst_n(rst_n),
+        .flit(in_flit[p*LNK_W+:LNK_W]),
+        .la(in_la[p*LA_W+:LA_W]),
+        .credit(in_credit[p*CR_W+:CR_W]),
+        .sender_credits(up_cred_vec[p]),
+        .receiver_occupancy(dut.in_occupancy[p*CR_W*OCC_W+:CR_W*OCC_W])
+    );
   end
   assign out_bf_credit = drv_credit[PB];
+
+  for (genvar o = 0; o < NOUT; o++) begin : gen_out_link
+    if (o < NPORT || HAS_BF != 0) begin : gen_chk
+      euf_link_chk #(
+          .FLIT_W(FLIT_W),
+          .SEND_W(CNT_W),
+          .RECV_W(OCC_W)
+      ) u_out_link_chk (
+          .clk(clk),
+          .rst_n(rst_n),
+          .flit((o < NPORT) ? out_flit[o*LNK_W+:LNK_W] : out_bf_flit),
+          .la((o < NPORT) ? out_la[o*LA_W+:LA_W] : out_bf_la),
+          .credit(drv_credit[o]),
+          .sender_credits(dut.out_credit_count[o*CR_W*CNT_W+:CR_W*CNT_W]),
+          .receiver_occupancy(sink_occ_vec[o])
+      );
+    end
+  end
 
   // PHASES
   task automatic defaults();
