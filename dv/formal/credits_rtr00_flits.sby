@@ -12,8 +12,8 @@ memory_map
 opt_clean
 # The flit counts rest on the contracts of the links and on the helpers kept here, which the
 # links job of the same router proves. euf_rtr_chk asserts each of them in every test, except
-# the harness's own boot_in_reset. Every other assertion is left out.
-select -set keep n:*flits_* n:*receiver_occupancy n:*pick_not_empty n:*switch_one_source n:*switch_read_granted n:*switch_bypass_granted n:*bypass_into_empty n:*boot_in_reset
+# the harness's own boot_in_reset and fork_idle. Every other assertion is left out.
+select -set keep n:*flits_* n:*receiver_occupancy n:*pick_not_empty n:*switch_one_source n:*switch_read_granted n:*switch_bypass_granted n:*bypass_into_empty n:*fork_idle n:*boot_in_reset
 chformal -remove t:$check r:FLAVOR=assert %i @keep %d
 chformal -assert2assume t:$check n:*flits_* %d
 

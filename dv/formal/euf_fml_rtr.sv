@@ -54,6 +54,10 @@ module euf_fml_rtr #(
   wire [NPORT*CR_W-1:0] in_credit;
   wire [2:0] stat_hops;
   wire [2:0] stat_bypass;
+  // The beamformer output and the fork pulses are idle in these jobs.
+  wire [LNK_W-1:0] out_bf_flit;
+  wire [LA_W-1:0] out_bf_la;
+  wire [NPORT-1:0] obs_fork;
 
   euf_rtr #(
       .FLIT_W(FLIT_W),
@@ -69,9 +73,27 @@ module euf_fml_rtr #(
       .out_flit(out_flit),
       .out_la(out_la),
       .out_credit(out_credit_link),
+      .out_bf_flit(out_bf_flit),
+      .out_bf_la(out_bf_la),
+      .out_bf_credit({CR_W{1'b0}}),
       .stat_hops(stat_hops),
-      .stat_bypass(stat_bypass)
+      .stat_bypass(stat_bypass),
+      .obs_fork(obs_fork)
   );
+
+  // CELL KINDS
+  // These jobs prove the router without forks: every head is of kind 0, and the router has no
+  // beamformer output (HAS_BF 0).
+  for (genvar d = 0; d < NPORT; d++) begin : gen_kind
+    wire [LNK_W-1:0] f = in_flit_link[d*LNK_W+:LNK_W];
+    wire [LA_W-1:0] l = in_la_link[d*LA_W+:LA_W];
+
+    always @(*) begin
+      heads_of_kind_0 : assume (!(f[`EUF_LF_VALID] && !f[`EUF_LF_VN] && f[`EUF_LF_HEAD])
+          || f[CTRL_W+`EUF_HF_KIND_LSB+:`EUF_KIND_W] == `EUF_KIND_NORMAL);
+      lookaheads_of_kind_0 : assume (l[`EUF_LA_KIND_LSB+:`EUF_KIND_W] == `EUF_KIND_NORMAL);
+    end
+  end
 
   // CHECKS LIVE
   // Checks start at the first reset edge, which clears the router and the contract monitors.

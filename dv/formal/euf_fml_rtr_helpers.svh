@@ -67,6 +67,45 @@ for (genvar p = 0; p < NPORT; p++) begin : gen_fifo
   end
 end
 
+// NO FORKS
+// With heads of kind 0 only, the second branch of every VN0 VC is idle, the first branch's
+// count and read position are those of the buffer, the beamformer output is never requested,
+// and each crossbar select carries the downstream VC of its input's read.
+for (genvar p = 0; p < NPORT; p++) begin : gen_fork_idle
+  wire [NPORT-1:0] xbar_col;
+  wire [NPORT-1:0] vc_match;
+  wire [`EUF_NPORT_BF-1:0] sel_req = u_rtr.gen_in[p].u_in.sel_req_reg;
+  wire [`EUF_NPORT_BF-1:0] sel_req0 = u_rtr.gen_in[p].u_in.sel_req0_reg;
+  wire sel_br0 = u_rtr.gen_in[p].u_in.sel_br0_reg;
+  wire sel_br1 = u_rtr.gen_in[p].u_in.sel_br1_reg;
+  wire br_fork = u_rtr.gen_in[p].u_in.br_fork_reg;
+  wire br_vc = u_rtr.gen_in[p].u_in.br_vc_reg;
+  wire [1:0] vc_idle;
+
+  for (genvar o = 0; o < NPORT; o++) begin : gen_col
+    assign xbar_col[o] = u_rtr.gen_out[o].u_out.xbar_reg[p];
+    assign vc_match[o] = !xbar_col[o] || u_rtr.gen_out[o].u_out.xbar_vc_reg == br_vc;
+  end
+
+  for (genvar c = 0; c < 2; c++) begin : gen_vc
+    wire [3:0] count = u_rtr.gen_in[p].u_in.gen_vn0[c].u_buf.count_reg;
+    wire [2:0] rd_ptr = u_rtr.gen_in[p].u_in.gen_vn0[c].u_buf.rd_ptr_reg;
+    assign vc_idle[c] = !u_rtr.gen_in[p].u_in.gen_vn0[c].fork_reg
+        && u_rtr.gen_in[p].u_in.gen_vn0[c].pend1_reg == '0
+        && !u_rtr.gen_in[p].u_in.gen_vn0[c].alloc1_reg
+        && u_rtr.gen_in[p].u_in.gen_vn0[c].pend0_reg == count
+        && u_rtr.gen_in[p].u_in.gen_vn0[c].pos0_reg == rd_ptr
+        && u_rtr.gen_in[p].u_in.gen_vn0[c].pos1_reg == rd_ptr;
+  end
+
+  always @(posedge clk) begin
+    if (live) begin
+      fork_idle : assert (vc_idle == 2'b11 && !sel_br1 && !br_fork && sel_req == sel_req0
+          && sel_br0 == |sel_req0 && !sel_req[`EUF_PORT_BF] && vc_match == '1);
+    end
+  end
+end
+
 // EDGE INPUTS
 // Nothing arrives at an input on the mesh edge, so it stays empty and idle.
 for (genvar d = 0; d < 4; d++) begin : gen_edge_input
