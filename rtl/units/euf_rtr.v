@@ -44,21 +44,26 @@ module euf_rtr #(
   localparam CNT_W = $clog2(`EUF_VN0_DEPTH + 1);
   localparam DEST_W = 2 * `EUF_XY_W;
   localparam KIND_W = `EUF_KIND_W;
+  localparam [KIND_W-1:0] KIND_BF = `EUF_KIND_BF;
   localparam [`EUF_XY_W-1:0] BF_DX = BF_X;
   localparam [`EUF_XY_W-1:0] BF_DY = BF_Y;
 
   // Output toward BF_TILE and the route one router further on that side, as in the inputs
-  localparam [PORT_W-1:0] BF_OUT = (HAS_BF != 0) ? `EUF_PORT_BF
-      : (BF_X > X) ? `EUF_PORT_E : (BF_X < X) ? `EUF_PORT_WEST
-      : (BF_Y > Y) ? `EUF_PORT_S : (BF_Y < Y) ? `EUF_PORT_N : `EUF_PORT_L;
+  localparam [PORT_W-1:0] PORT_N = `EUF_PORT_N;
+  localparam [PORT_W-1:0] PORT_E = `EUF_PORT_E;
+  localparam [PORT_W-1:0] PORT_S = `EUF_PORT_S;
+  localparam [PORT_W-1:0] PORT_WEST = `EUF_PORT_WEST;
+  localparam [PORT_W-1:0] PORT_L = `EUF_PORT_L;
+  localparam [PORT_W-1:0] PORT_BF = `EUF_PORT_BF;
+  localparam [PORT_W-1:0] BF_OUT = (HAS_BF != 0) ? PORT_BF
+      : (BF_X > X) ? PORT_E : (BF_X < X) ? PORT_WEST
+      : (BF_Y > Y) ? PORT_S : (BF_Y < Y) ? PORT_N : PORT_L;
   localparam integer BF_OUT_INT = {29'd0, BF_OUT};
-  localparam integer BF_NEXT_X = (BF_OUT == `EUF_PORT_E) ? X + 1
-      : (BF_OUT == `EUF_PORT_WEST) ? X - 1 : X;
-  localparam integer BF_NEXT_Y = (BF_OUT == `EUF_PORT_S) ? Y + 1
-      : (BF_OUT == `EUF_PORT_N) ? Y - 1 : Y;
-  localparam [PORT_W-1:0] BF_LA_PORT = (HAS_BF != 0) ? `EUF_PORT_L
-      : (BF_X > BF_NEXT_X) ? `EUF_PORT_E : (BF_X < BF_NEXT_X) ? `EUF_PORT_WEST
-      : (BF_Y > BF_NEXT_Y) ? `EUF_PORT_S : (BF_Y < BF_NEXT_Y) ? `EUF_PORT_N : `EUF_PORT_BF;
+  localparam integer BF_NEXT_X = (BF_OUT == PORT_E) ? X + 1 : (BF_OUT == PORT_WEST) ? X - 1 : X;
+  localparam integer BF_NEXT_Y = (BF_OUT == PORT_S) ? Y + 1 : (BF_OUT == PORT_N) ? Y - 1 : Y;
+  localparam [PORT_W-1:0] BF_LA_PORT = (HAS_BF != 0) ? PORT_L
+      : (BF_X > BF_NEXT_X) ? PORT_E : (BF_X < BF_NEXT_X) ? PORT_WEST
+      : (BF_Y > BF_NEXT_Y) ? PORT_S : (BF_Y < BF_NEXT_Y) ? PORT_N : PORT_BF;
 
   wire [NPORT*NOUT-1:0] sa_req;  // input p, output o at p * NOUT + o
   wire [NPORT-1:0] sa_vn;
@@ -189,8 +194,7 @@ module euf_rtr #(
             : sa_la_port[port_j*PORT_W+:PORT_W];
         assign req_dest[port_j*DEST_W+:DEST_W] = br1 ? {BF_DY, BF_DX}
             : sa_dest[port_j*DEST_W+:DEST_W];
-        assign req_kind[port_j*KIND_W+:KIND_W] = br1 ? `EUF_KIND_BF
-            : sa_kind[port_j*KIND_W+:KIND_W];
+        assign req_kind[port_j*KIND_W+:KIND_W] = br1 ? KIND_BF : sa_kind[port_j*KIND_W+:KIND_W];
       end
 
       euf_rtr_output #(

@@ -21,7 +21,7 @@ module euf_rtr_input #(
     // OUTPUT SWITCH REQUEST
     // The fields without a suffix are those of the first branch, toward the packet's own
     // destination. The second branch of a forking cell always goes toward BF_TILE.
-    output wire [`EUF_NPORT_BF-1:0] sa_req,  // both branches, by output port
+    output wire [`EUF_NPORT_BF-1:0] sa_req,       // both branches, by output port
     output wire                     sa_vn,
     output wire                     sa_ovc,
     output wire                     sa_need_va,
@@ -30,10 +30,10 @@ module euf_rtr_input #(
     output wire [  `EUF_PORT_W-1:0] sa_la_port,
     output wire [  2*`EUF_XY_W-1:0] sa_dest,
     output wire [  `EUF_KIND_W-1:0] sa_kind,
-    output wire                     sa_br1,  // the request toward BF_TILE is the second branch
+    output wire                     sa_br1,       // the request toward BF_TILE is branch two
     output wire                     sa_ovc1,
     output wire                     sa_need_va1,
-    input  wire [`EUF_NPORT_BF-1:0] sa_grant,  // by output port
+    input  wire [`EUF_NPORT_BF-1:0] sa_grant,     // by output port
     input  wire [`EUF_NPORT_BF-1:0] sa_grant_vc,
 
     // LOOKAHEAD REQUEST
@@ -97,9 +97,15 @@ module euf_rtr_input #(
 
   // ROUTE TOWARD BF_TILE
   // A constant of the router, so the second route of a head costs one compare with the first.
-  localparam [PORT_W-1:0] BF_OUT = (HAS_BF != 0) ? `EUF_PORT_BF
-      : (BF_X > X) ? `EUF_PORT_E : (BF_X < X) ? `EUF_PORT_WEST
-      : (BF_Y > Y) ? `EUF_PORT_S : (BF_Y < Y) ? `EUF_PORT_N : `EUF_PORT_L;
+  localparam [PORT_W-1:0] PORT_N = `EUF_PORT_N;
+  localparam [PORT_W-1:0] PORT_E = `EUF_PORT_E;
+  localparam [PORT_W-1:0] PORT_S = `EUF_PORT_S;
+  localparam [PORT_W-1:0] PORT_WEST = `EUF_PORT_WEST;
+  localparam [PORT_W-1:0] PORT_L = `EUF_PORT_L;
+  localparam [PORT_W-1:0] PORT_BF = `EUF_PORT_BF;
+  localparam [PORT_W-1:0] BF_OUT = (HAS_BF != 0) ? PORT_BF
+      : (BF_X > X) ? PORT_E : (BF_X < X) ? PORT_WEST
+      : (BF_Y > Y) ? PORT_S : (BF_Y < Y) ? PORT_N : PORT_L;
 
   // XY ROUTE
   // A beamformer-only packet has BF_TILE as its destination and leaves there on the

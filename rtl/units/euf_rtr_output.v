@@ -4,7 +4,7 @@ module euf_rtr_output #(
     parameter FLIT_W = 256,
     parameter PORT   = 0,
     parameter CNT_W  = $clog2(`EUF_VN0_DEPTH + 1),
-    parameter BF_DIR = 0,                            // the router's output toward BF_TILE
+    parameter BF_DIR = 0,                           // the router's output toward BF_TILE
     parameter BF_X   = 0,
     parameter BF_Y   = 0
 ) (
@@ -38,7 +38,7 @@ module euf_rtr_output #(
 
     // SWITCH
     input  wire [`EUF_NPORT*(`EUF_LF_CTRL_W+FLIT_W)-1:0] br_flit,
-    input  wire [                            `EUF_NPORT-1:0] br_fork,
+    input  wire [                        `EUF_NPORT-1:0] br_fork,
     input  wire [`EUF_NPORT*(`EUF_LF_CTRL_W+FLIT_W)-1:0] in_flit,
     output wire                                          st_vn0,
     output wire                                          st_bypass,
