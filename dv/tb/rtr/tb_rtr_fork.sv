@@ -235,8 +235,8 @@ module tb_rtr_fork;
     f[`EUF_LF_VC] = 1'(vc);
     f[`EUF_LF_HEAD] = (idx == 0);
     f[`EUF_LF_TAIL] = (idx == pkt_len[p][seq] - 1);
-    f[`EUF_LF_DATA+:FLIT_W] = make_data(p, seq, idx, branch_dest(p, seq, b), branch_kind(p, seq, b
-                                        ));
+    f[`EUF_LF_DATA+:FLIT_W] =
+        make_data(p, seq, idx, branch_dest(p, seq, b), branch_kind(p, seq, b));
     return f;
   endfunction
 
@@ -285,7 +285,7 @@ module tb_rtr_fork;
     end
     plan_seq[p][plan_n[p]] = seq;
     plan_idx[p][plan_n[p]] = idx;
-    plan_at[p][plan_n[p]] = at;
+    plan_at[p][plan_n[p]]  = at;
     plan_n[p]++;
   endtask
 
@@ -296,7 +296,7 @@ module tb_rtr_fork;
     int seq;
     int at;
     int pick;
-    vn = int'(rnd_range(p, 0, 99) < vn1_pct);
+    vn   = int'(rnd_range(p, 0, 99) < vn1_pct);
     pick = rnd_range(p, 0, 99);
     kind = (pick < kind_pct[0]) ? 0 : (pick < kind_pct[0] + kind_pct[1]) ? 1 : 2;
     if (vn == 1) kind = 0;
@@ -403,12 +403,25 @@ module tb_rtr_fork;
     bdest = branch_dest(src, seq, b);
     bkind = branch_kind(src, seq, b);
     if (pkt_port[src][seq][b] != o) begin
-      fail($sformatf("packet %0d.%0d branch %0d left on output %0d, expected %0d", src, seq, b, o,
-                     pkt_port[src][seq][b]));
+      fail($sformatf(
+           "packet %0d.%0d branch %0d left on output %0d, expected %0d",
+           src,
+           seq,
+           b,
+           o,
+           pkt_port[src][seq][b]
+           ));
     end
     if (pkt_rx[src][seq][b] != idx) begin
-      fail($sformatf("output %0d: packet %0d.%0d branch %0d flit %0d, expected flit %0d", o, src,
-                     seq, b, idx, pkt_rx[src][seq][b]));
+      fail($sformatf(
+           "output %0d: packet %0d.%0d branch %0d flit %0d, expected flit %0d",
+           o,
+           src,
+           seq,
+           b,
+           idx,
+           pkt_rx[src][seq][b]
+           ));
       return;
     end
     want = make_flit(src, seq, idx, b, ovc);
@@ -424,8 +437,8 @@ module tb_rtr_fork;
     if (pkt_vn[src][seq] == 0) begin
       if (idx == 0) begin
         if (sink_occ[o][ovc] != 1 || sink_open[o][ovc]) begin
-          fail($sformatf("output %0d VC %0d: head of %0d.%0d into a VC that is not free", o, ovc,
-                         src, seq));
+          fail($sformatf(
+               "output %0d VC %0d: head of %0d.%0d into a VC that is not free", o, ovc, src, seq));
         end
         sink_open[o][ovc] = 1'b1;
         sink_open_src[o][ovc] = src;
@@ -445,11 +458,19 @@ module tb_rtr_fork;
                  || int'(sink_la_prev[o][`EUF_LA_DY_LSB+:`EUF_XY_W]) != bdest / MESH
                  || int'(sink_la_prev[o][`EUF_LA_KIND_LSB+:KIND_W]) != bkind
                  || int'(sink_la_prev[o][`EUF_LA_PORT_LSB+:PORT_W])
-                 != far_port(o, bdest % MESH, bdest / MESH, bkind)
-                 || sink_la_prev[o][`EUF_LA_HEAD] != (idx == 0)
-                 || sink_la_prev[o][`EUF_LA_VC] != ovc) begin
-      fail($sformatf("output %0d: lookahead %h wrong for packet %0d.%0d branch %0d flit %0d", o,
-                     sink_la_prev[o], src, seq, b, idx));
+                 != far_port(
+            o, bdest % MESH, bdest / MESH, bkind
+        ) || sink_la_prev[o][`EUF_LA_HEAD] != (idx == 0) ||
+            sink_la_prev[o][`EUF_LA_VC] != ovc) begin
+      fail($sformatf(
+           "output %0d: lookahead %h wrong for packet %0d.%0d branch %0d flit %0d",
+           o,
+           sink_la_prev[o],
+           src,
+           seq,
+           b,
+           idx
+           ));
     end
 
     // Crossing time. A forking cell is buffered whole, so none of its flits crosses in one
@@ -528,9 +549,9 @@ module tb_rtr_fork;
       f = in_flit[p*LNK_W+:LNK_W];
       want = 1'b0;
       if (f[`EUF_LF_VALID] && !f[`EUF_LF_VN] && f[`EUF_LF_HEAD]) begin
-        tag = {f[`EUF_LF_DATA+TAG_HIGH_LSB+:11], f[`EUF_LF_DATA+TAG_LSB+:21]};
-        src = tag[23:21];
-        seq = tag[15:0];
+        tag  = {f[`EUF_LF_DATA+TAG_HIGH_LSB+:11], f[`EUF_LF_DATA+TAG_LSB+:21]};
+        src  = tag[23:21];
+        seq  = tag[15:0];
         want = pkt_fork[src][seq];
       end
       if (obs_fork[p] !== want) begin
@@ -539,20 +560,35 @@ module tb_rtr_fork;
       if (obs_fork[p] === 1'b1) forks_seen++;
     end
     if (dut.obs_hop !== hop || dut.obs_bypass !== byp) begin
-      fail($sformatf("obs_hop %b obs_bypass %b, the links show %b and %b", dut.obs_hop,
-                     dut.obs_bypass, hop, byp));
+      fail($sformatf(
+           "obs_hop %b obs_bypass %b, the links show %b and %b",
+           dut.obs_hop,
+           dut.obs_bypass,
+           hop,
+           byp
+           ));
     end
     if (int'(stat_hops) != hops || int'(stat_bypass) != bypasses) begin
-      fail($sformatf("statistics %0d hops %0d bypassed, the links show %0d and %0d", stat_hops,
-                     stat_bypass, hops, bypasses));
+      fail($sformatf(
+           "statistics %0d hops %0d bypassed, the links show %0d and %0d",
+           stat_hops,
+           stat_bypass,
+           hops,
+           bypasses
+           ));
     end
     for (int p = 0; p < NPORT; p++) begin
       for (int k = 0; k < CR_W; k++) begin
         credit_seen[p][k][cyc%RING] = int'(in_credit[p*CR_W+k]);
         if (credit_due[p][k][(cyc-1)%RING] != credit_seen[p][k][(cyc-1)%RING]) begin
-          fail($sformatf("input %0d VC %0d: %0d credits in cycle %0d, the flits give %0d", p, k,
-                         credit_seen[p][k][(cyc-1)%RING], cyc - 1,
-                         credit_due[p][k][(cyc-1)%RING]));
+          fail($sformatf(
+               "input %0d VC %0d: %0d credits in cycle %0d, the flits give %0d",
+               p,
+               k,
+               credit_seen[p][k][(cyc-1)%RING],
+               cyc - 1,
+               credit_due[p][k][(cyc-1)%RING]
+               ));
         end
         credit_due[p][k][(cyc-1)%RING] = 0;
       end
@@ -577,8 +613,8 @@ module tb_rtr_fork;
   end
 
   // LINK WIRING AND CREDIT CHECKERS
-  logic [CR_W*OCC_W-1:0] up_cred_vec[NPORT];
-  logic [CR_W*OCC_W-1:0] sink_occ_vec[NOUT];
+  logic [CR_W*OCC_W-1:0] up_cred_vec [NPORT];
+  logic [CR_W*OCC_W-1:0] sink_occ_vec[ NOUT];
 
   always_comb begin
     for (int p = 0; p < NPORT; p++) begin
@@ -631,8 +667,8 @@ module tb_rtr_fork;
   // PHASES
   task automatic defaults();
     rate_pct = 0;
-    vn1_pct = 0;
-    gap_pct = 0;
+    vn1_pct  = 0;
+    gap_pct  = 0;
     kind_pct = '{0, 100, 0};
     for (int o = 0; o < NOUT; o++) begin
       sink_pop_pct[o] = 100;
@@ -670,8 +706,8 @@ module tb_rtr_fork;
     repeat (8) @(negedge clk);
     for (int p = 0; p < NPORT; p++) begin
       for (int k = 0; k < CR_W; k++) begin
-        if (up_cred[p][k] != depth(k)) fail($sformatf("%s: input %0d VC %0d credits not home",
-                                                      name, p, k));
+        if (up_cred[p][k] != depth(k))
+          fail($sformatf("%s: input %0d VC %0d credits not home", name, p, k));
         if (int'(dut.in_occupancy[(p*CR_W+k)*OCC_W+:OCC_W]) != 0) begin
           fail($sformatf("%s: input %0d VC %0d not empty", name, p, k));
         end
@@ -687,13 +723,15 @@ module tb_rtr_fork;
     for (int o = 0; o < NOUT; o++) begin
       for (int k = 0; k < CR_W; k++) begin
         if ((o < NPORT || HAS_BF != 0)
-            && int'(dut.out_credit_count[(o*CR_W+k)*CNT_W+:CNT_W]) != depth(k)) begin
+            && int'(dut.out_credit_count[(o*CR_W+k)*CNT_W+:CNT_W]) != depth(
+                k
+            )) begin
           fail($sformatf("%s: output %0d VC %0d credits not home", name, o, k));
         end
       end
     end
-    $display("tb_rtr_fork: %s done at cycle %0d, %0d departures for %0d flits in, %0d forks",
-             name, cyc, departures_seen, flits_sent, forks_seen);
+    $display("tb_rtr_fork: %s done at cycle %0d, %0d departures for %0d flits in, %0d forks", name,
+             cyc, departures_seen, flits_sent, forks_seen);
   endtask
 
   // DIRECTED HELPERS
@@ -757,8 +795,18 @@ module tb_rtr_fork;
             wait_quiet("fork on free outputs");
             for (int b = 0; b < 2; b++) begin
               if (dep(p, seq, 0, b) != arr(p, seq, 0) + 3) begin
-                fail($sformatf("fork %0d to %0d and %0d: branch %0d head left after %0d cycles",
-                               p, o, bf_out(), b, dep(p, seq, 0, b) - arr(p, seq, 0)));
+                fail($sformatf(
+                     "fork %0d to %0d and %0d: branch %0d head left after %0d cycles",
+                     p,
+                     o,
+                     bf_out(),
+                     b,
+                     dep(
+                         p, seq, 0, b
+                     ) - arr(
+                         p, seq, 0
+                     )
+                     ));
               end
             end
             pairs++;
@@ -770,8 +818,8 @@ module tb_rtr_fork;
               if (pkt_fork[p][seq]) fail("bench: cell expected not to fork");
               for (int i = 0; i < CELL; i++) begin
                 if (dep(p, seq, i, 0) != arr(p, seq, i) + 1) begin
-                  fail($sformatf("kind 1 cell %0d to %0d without a fork: flit %0d not bypassed",
-                                 p, o, i));
+                  fail($sformatf(
+                       "kind 1 cell %0d to %0d without a fork: flit %0d not bypassed", p, o, i));
                 end
               end
             end
@@ -872,15 +920,23 @@ module tb_rtr_fork;
           plan_cell(p, off % 2, o, `EUF_KIND_COPY, t + off, 0, seq);
           wait_quiet("forking cell against a busy output");
           // Both branches read the head together, and branch 1 then fell behind.
-          if (dep(p, seq, 0, 0) == dep(p, seq, 0, 1) && dep(p, seq, CELL - 1, 1)
-              > dep(p, seq, CELL - 1, 0)) begin
+          if (dep(
+                  p, seq, 0, 0
+              ) == dep(
+                  p, seq, 0, 1
+              ) && dep(
+                  p, seq, CELL - 1, 1
+              ) > dep(
+                  p, seq, CELL - 1, 0
+              )) begin
             late++;
           end
         end
       end
     end
-    $display("tb_rtr_fork: %0d forking cells whose branch toward BF_TILE fell behind at a payload flit",
-             late);
+    $display(
+        "tb_rtr_fork: %0d forking cells whose branch toward BF_TILE fell behind at a payload flit",
+        late);
     if (late == 0) fail("no branch toward BF_TILE fell behind the other at a payload flit");
     finish_phase("late branch toward BF_TILE");
   endtask
@@ -919,16 +975,28 @@ module tb_rtr_fork;
           plan_cell(p, 0, o, `EUF_KIND_COPY, t, 0, seq);
           plan_cell(src_c, 0, bf_out(), plain_kind(bf_out()), t + 1 + off, 0, other);
           repeat (4 * CELL + 20) @(negedge clk);
-          if (dep(src_c, other, 0, 0) == arr(src_c, other, 0) + 1 && dep(p, seq, 0, 0) >= 0
-              && (dep(p, seq, 0, 1) < 0 || dep(p, seq, 0, 1) > dep(src_c, other, CELL - 1, 0)))
+          if (dep(
+                  src_c, other, 0, 0
+              ) == arr(
+                  src_c, other, 0
+              ) + 1 && dep(
+                  p, seq, 0, 0
+              ) >= 0 && (dep(
+                  p, seq, 0, 1
+              ) < 0 || dep(
+                  p, seq, 0, 1
+              ) > dep(
+                  src_c, other, CELL - 1, 0
+              )))
             hits++;
           sink_hold[bf_out()][1] = 1'b0;
           wait_quiet("forking head against a lookahead head");
         end
       end
     end
-    $display("tb_rtr_fork: %0d forking heads waited at the output toward BF_TILE behind a lookahead head",
-             hits);
+    $display(
+        "tb_rtr_fork: %0d forking heads waited at the output toward BF_TILE behind a lookahead head",
+        hits);
     if (hits == 0) fail("no forking head met a lookahead head taking the last free VC");
     finish_phase("hold of a forking head");
   endtask
@@ -945,22 +1013,29 @@ module tb_rtr_fork;
       for (int o = 0; o < NPORT; o++) begin
         if (!fork_pair(p, o)) continue;
         for (int k = 0; k < 2; k++) sink_hold[bf_out()][k] = 1'b1;
-        for (int n = 0; n < 5; n++) plan_cell(p, n % 2, o, `EUF_KIND_COPY, cyc + 3 + n * CELL,
-                                                0, seq[n]);
+        for (int n = 0; n < 5; n++)
+        plan_cell(p, n % 2, o, `EUF_KIND_COPY, cyc + 3 + n * CELL, 0, seq[n]);
         held_cycles = 0;
         repeat (12 * CELL) begin
           @(negedge clk);
           if (dut.in_occupancy[(p*CR_W+0)*OCC_W+:OCC_W] != '0
-              && dut.in_occupancy[(p*CR_W+1)*OCC_W+:OCC_W] != '0) held_cycles++;
+              && dut.in_occupancy[(p*CR_W+1)*OCC_W+:OCC_W] != '0)
+            held_cycles++;
         end
         for (int n = 2; n < 4; n++) begin
           if (pkt_rx[p][seq[n]][0] != CELL || pkt_rx[p][seq[n]][1] != 0) begin
-            fail($sformatf("stalled output toward BF_TILE: cell %0d from %0d sent %0d and %0d flits",
-                           n, p, pkt_rx[p][seq[n]][0], pkt_rx[p][seq[n]][1]));
+            fail($sformatf(
+                 "stalled output toward BF_TILE: cell %0d from %0d sent %0d and %0d flits",
+                 n,
+                 p,
+                 pkt_rx[p][seq[n]][0],
+                 pkt_rx[p][seq[n]][1]
+                 ));
           end
         end
         if (pkt_rx[p][seq[4]][0] != 0) begin
-          fail($sformatf("stalled output toward BF_TILE: fifth cell from %0d entered a held VC", p));
+          fail($sformatf("stalled output toward BF_TILE: fifth cell from %0d entered a held VC", p
+               ));
         end
         if (held_cycles == 0) fail("stalled output toward BF_TILE: input VCs not held");
         for (int k = 0; k < 2; k++) sink_hold[bf_out()][k] = 1'b0;
@@ -991,8 +1066,13 @@ module tb_rtr_fork;
           plan_cell(p, b, o, `EUF_KIND_COPY, cyc + 3, 0, seq);
           repeat (3 * CELL + 10) @(negedge clk);
           if (pkt_rx[p][seq][b] != CELL || pkt_rx[p][seq][1-b] != 0) begin
-            fail($sformatf("input %0d: branch %0d sent %0d flits while the other sent %0d", p, b,
-                           pkt_rx[p][seq][b], pkt_rx[p][seq][1-b]));
+            fail($sformatf(
+                 "input %0d: branch %0d sent %0d flits while the other sent %0d",
+                 p,
+                 b,
+                 pkt_rx[p][seq][b],
+                 pkt_rx[p][seq][1-b]
+                 ));
           end
           for (int k = 0; k < 2; k++) sink_hold[ob][k] = 1'b0;
           wait_quiet("branch a whole cell ahead");
@@ -1037,8 +1117,8 @@ module tb_rtr_fork;
   task automatic run_random(string name, int rate, int pop, int cells);
     defaults();
     rate_pct = rate;
-    vn1_pct = 15;
-    gap_pct = 20;
+    vn1_pct  = 15;
+    gap_pct  = 20;
     kind_pct = '{40, 45, 15};
     for (int o = 0; o < NOUT; o++) sink_pop_pct[o] = pop;
     for (int p = 0; p < NPORT; p++) quota[p] = cells;
@@ -1080,7 +1160,7 @@ module tb_rtr_fork;
       end
     end
     for (int o = 0; o < NOUT; o++) begin
-      drv_credit[o] = '0;
+      drv_credit[o]   = '0;
       sink_la_prev[o] = '0;
       for (int k = 0; k < CR_W; k++) sink_occ[o][k] = 0;
       for (int v = 0; v < 2; v++) sink_open[o][v] = 1'b0;
@@ -1103,8 +1183,8 @@ module tb_rtr_fork;
       run_random("random heavy load", 90, 60, 400);
     end
 
-    $display("tb_rtr_fork: %0d flits in, %0d departures, %0d forks", flits_sent,
-             departures_seen, forks_seen);
+    $display("tb_rtr_fork: %0d flits in, %0d departures, %0d forks", flits_sent, departures_seen,
+             forks_seen);
     if (departures_seen != departures_due) fail("departures differ from the flits in and forks");
     if (passed == 0) fail("no packet delivered");
     summary();
