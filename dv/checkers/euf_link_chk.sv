@@ -71,13 +71,31 @@ module euf_link_chk #(
   else $error("%m: flit without a lookahead in the cycle before");
 
   // The lookahead carries the kind of its packet, which a VN0 head holds, and zero for VN1.
-  a_la_kind :
+  // A checker given the control bits alone (FLIT_W 0) sees no kind.
+  if (FLIT_W > `EUF_HF_KIND_LSB + 1) begin : gen_kind
+    a_la_kind :
+    assert property (@(posedge clk) disable iff (chk_off)
+        la[`EUF_LA_VALID] && !la[`EUF_LA_VN] && la[`EUF_LA_HEAD]
+        |=> flit[`EUF_LF_DATA+`EUF_HF_KIND_LSB+:`EUF_KIND_W] == $past(
+        la[`EUF_LA_KIND_LSB+:`EUF_KIND_W]
+    ))
+    else $error("%m: head flit of another kind than its lookahead");
+  end
+
+  // Every lookahead of a VN0 packet carries the kind of its head's lookahead.
+  logic [`EUF_KIND_W-1:0] la_kind_open_reg[2];
+
+  always @(posedge clk) begin
+    if (la[`EUF_LA_VALID] && !la[`EUF_LA_VN] && la[`EUF_LA_HEAD]) begin
+      la_kind_open_reg[la[`EUF_LA_VC]] <= la[`EUF_LA_KIND_LSB+:`EUF_KIND_W];
+    end
+  end
+
+  a_la_kind_payload :
   assert property (@(posedge clk) disable iff (chk_off)
-      la[`EUF_LA_VALID] && !la[`EUF_LA_VN] && la[`EUF_LA_HEAD]
-      |=> flit[`EUF_LF_DATA+`EUF_HF_KIND_LSB+:`EUF_KIND_W] == $past(
-      la[`EUF_LA_KIND_LSB+:`EUF_KIND_W]
-  ))
-  else $error("%m: head flit of another kind than its lookahead");
+      la[`EUF_LA_VALID] && !la[`EUF_LA_VN] && !la[`EUF_LA_HEAD]
+      |-> la[`EUF_LA_KIND_LSB+:`EUF_KIND_W] == la_kind_open_reg[la[`EUF_LA_VC]])
+  else $error("%m: payload lookahead of another kind than its head's");
 
   a_la_kind_vn1 :
   assert property (@(posedge clk) disable iff (chk_off)
