@@ -31,19 +31,24 @@ BENCH_rtr_bypass_random_w64 := dv/tb/rtr/rtr.f
 TOP_rtr_bypass_random_w64 := tb_rtr
 ARGS_rtr_bypass_random_w64 := -G FLIT_W=64 +PATTERN=bypass_random +SEED=4
 
-# Beamformer forks: at the router of BF_TILE (its sixth output), and at a router beside it and
-# one two hops away, whose forks go out on a link
+# Beamformer forks: at the router of BF_TILE (its sixth output), and at routers beside it and
+# two hops away, whose forks go out on a link to the north, west, east or south
 RTR_FORK_PATTERNS := pairs free_path payload_la free_late hold bf_stall ahead vcs
 RTR_FORK_TESTS := $(RTR_FORK_PATTERNS:%=rtr_fork_%) $(RTR_FORK_PATTERNS:%=rtr_fork_%_link) \
-  rtr_fork_random rtr_fork_random_b rtr_fork_random_link rtr_fork_random_far
+  rtr_fork_random rtr_fork_random_b rtr_fork_random_link rtr_fork_random_far \
+  rtr_fork_random_east rtr_fork_random_south
 TESTS += $(RTR_FORK_TESTS)
 $(foreach t,$(RTR_FORK_TESTS),$(eval BENCH_$(t) := dv/tb/rtr/rtr_fork.f)$(eval TOP_$(t) := tb_rtr_fork))
 RTR_FORK_AT_BF := -G RX=1 -G RY=1 -G HAS_BF=1 -G BF_X=1 -G BF_Y=1
 RTR_FORK_BESIDE := -G RX=1 -G RY=2 -G HAS_BF=0 -G BF_X=1 -G BF_Y=1
 RTR_FORK_FAR := -G RX=2 -G RY=2 -G HAS_BF=0 -G BF_X=1 -G BF_Y=1
+RTR_FORK_EAST := -G RX=1 -G RY=1 -G HAS_BF=0 -G BF_X=2 -G BF_Y=2
+RTR_FORK_SOUTH := -G RX=1 -G RY=1 -G HAS_BF=0 -G BF_X=1 -G BF_Y=3
 $(foreach p,$(RTR_FORK_PATTERNS),$(eval ARGS_rtr_fork_$(p) := $(RTR_FORK_AT_BF) +PATTERN=$(p) +SEED=1))
 $(foreach p,$(RTR_FORK_PATTERNS),$(eval ARGS_rtr_fork_$(p)_link := $(RTR_FORK_BESIDE) +PATTERN=$(p) +SEED=1))
 ARGS_rtr_fork_random := $(RTR_FORK_AT_BF) +PATTERN=random +SEED=11
 ARGS_rtr_fork_random_b := $(RTR_FORK_AT_BF) +PATTERN=random +SEED=12
 ARGS_rtr_fork_random_link := $(RTR_FORK_BESIDE) +PATTERN=random +SEED=13
 ARGS_rtr_fork_random_far := $(RTR_FORK_FAR) +PATTERN=random +SEED=14
+ARGS_rtr_fork_random_east := $(RTR_FORK_EAST) +PATTERN=random +SEED=15
+ARGS_rtr_fork_random_south := $(RTR_FORK_SOUTH) +PATTERN=random +SEED=16
