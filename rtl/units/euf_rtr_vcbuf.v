@@ -1,4 +1,5 @@
-// Small flop buffer for one virtual channel, with the head and the entry after it visible.
+// Small flop buffer for one virtual channel, with the head, the entry after it and one more entry
+// by position visible.
 `include "euf_defs.vh"
 module euf_rtr_vcbuf #(
     parameter DEPTH = 2,
@@ -13,6 +14,8 @@ module euf_rtr_vcbuf #(
     input  wire             rd_en,
     output wire [WIDTH-1:0] rd_data,
     output wire [WIDTH-1:0] rd_data_next,
+    input  wire [PTR_W-1:0] peek_ptr,
+    output wire [WIDTH-1:0] peek_data,
     output wire [CNT_W-1:0] count
 );
 
@@ -55,8 +58,34 @@ module euf_rtr_vcbuf #(
     end
   end
 
-  assign rd_data      = mem_reg[rd_ptr_reg];
-  assign rd_data_next = mem_reg[rd_ptr_next];
+  // READ MUXES
+  // Each mux covers the DEPTH entries only, so a depth that is not a power of two reads no
+  // undefined entry.
+  reg [WIDTH-1:0] rd_mux;
+  reg [WIDTH-1:0] rd_next_mux;
+  reg [WIDTH-1:0] peek_mux;
+  integer entry;
+
+  always @(*) begin
+    rd_mux = {WIDTH{1'b0}};
+    rd_next_mux = {WIDTH{1'b0}};
+    peek_mux = {WIDTH{1'b0}};
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      if (rd_ptr_reg == entry[PTR_W-1:0]) begin
+        rd_mux = mem_reg[entry];
+      end
+      if (rd_ptr_next == entry[PTR_W-1:0]) begin
+        rd_next_mux = mem_reg[entry];
+      end
+      if (peek_ptr == entry[PTR_W-1:0]) begin
+        peek_mux = mem_reg[entry];
+      end
+    end
+  end
+
+  assign rd_data      = rd_mux;
+  assign rd_data_next = rd_next_mux;
+  assign peek_data    = peek_mux;
   assign count        = count_reg;
 
 endmodule
