@@ -45,8 +45,8 @@ module euf_rtr #(
   localparam DEST_W = 2 * `EUF_XY_W;
   localparam KIND_W = `EUF_KIND_W;
   localparam [KIND_W-1:0] KIND_BF = `EUF_KIND_BF;
-  localparam [`EUF_XY_W-1:0] BF_DX = BF_X;
-  localparam [`EUF_XY_W-1:0] BF_DY = BF_Y;
+  localparam [`EUF_XY_W-1:0] BF_DX = BF_X[`EUF_XY_W-1:0];
+  localparam [`EUF_XY_W-1:0] BF_DY = BF_Y[`EUF_XY_W-1:0];
 
   // Output toward BF_TILE and the route one router further on that side, as in the inputs
   localparam [PORT_W-1:0] PORT_N = `EUF_PORT_N;

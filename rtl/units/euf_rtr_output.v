@@ -69,8 +69,8 @@ module euf_rtr_output #(
   localparam DEST_W = 2 * `EUF_XY_W;
   localparam KIND_W = `EUF_KIND_W;
   localparam XY_W = `EUF_XY_W;
-  localparam [XY_W-1:0] BF_DX = BF_X;
-  localparam [XY_W-1:0] BF_DY = BF_Y;
+  localparam [XY_W-1:0] BF_DX = BF_X[XY_W-1:0];
+  localparam [XY_W-1:0] BF_DY = BF_Y[XY_W-1:0];
 
   // VA STATE
   // A VN0 head takes a downstream VC only when it is unallocated and all its credits are home.
