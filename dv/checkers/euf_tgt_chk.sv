@@ -19,7 +19,7 @@ module euf_tgt_chk #(
     input logic                             tbl_rsp_valid,
     input logic                             tbl_wait,
     input logic                             table_access,
-    input logic                             ev_fork,
+    input logic [                      2:0] fork_inc,
     input logic                             ev_bf_drop,
     input logic [                     31:0] forks,
     input logic [                     31:0] bf_blocks,
@@ -169,7 +169,7 @@ module euf_tgt_chk #(
 
   a_forks_count :
   assert property (@(posedge clk) disable iff (chk_off)
-      forks == $past(forks) + 32'($past(ev_fork)));
+      forks == $past(forks) + 32'($past(fork_inc)));
 
   a_bf_counters_zero :
   assert property (@(posedge clk) disable iff (chk_off)
@@ -199,7 +199,7 @@ bind euf_tgt euf_tgt_chk #(
     .tbl_rsp_valid(tbl_rsp_valid),
     .tbl_wait(tbl_wait_reg),
     .table_access(table_access),
-    .ev_fork(ev_fork),
+    .fork_inc(fork_inc),
     .ev_bf_drop(ev_bf_drop),
     .forks(forks_reg),
     .bf_blocks(bf_blocks),

@@ -51,7 +51,7 @@ module euf_fml_tgt #(
       .hops(hops),
       .bypass(bypass),
       .masked_inc(masked_inc),
-      .ev_fork(1'b0),
+      .fork_inc(3'd0),
       .ev_bf_block(1'b0),
       .ev_bf_drop(1'b0),
       .bf_masked_inc(5'd0),

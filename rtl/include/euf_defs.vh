@@ -181,7 +181,7 @@
 `define EUF_RA_BF_SEL_ACT 16'h0048
 `define EUF_RA_BF_RANGE_ACT 16'h004C
 `define EUF_RA_TILE_BASE 16'h1000  // tile t window at base + t * 0x100
-`define EUF_ID_VALUE 32'h4555_4611  // "EUF", release 1.1
+`define EUF_ID_VALUE 32'h4555_4612  // "EUF", release 1.2
 
 // CTRL AND ACTIVE FIELDS
 `define EUF_CTRL_RUN_BIT 0

@@ -6,7 +6,8 @@ module euf_tile #(
     parameter MESH_X    = 4,
     parameter TILE      = 0,
     parameter STG_BYTES = 65536,
-    parameter FLIT_W    = 256
+    parameter FLIT_W    = 256,
+    parameter BF_TILE   = 5
 ) (
     input wire clk,
     input wire rst_n,
@@ -23,6 +24,14 @@ module euf_tile #(
     output wire                   m_axis_tvalid,
     input  wire                   m_axis_tready,
     output wire                   m_axis_tlast,
+
+    // BEAMFORMER STREAM, driven at BF_TILE only
+    output wire [`EUF_AXIS_W-1:0] m_axis_bf_tdata,
+    output wire                   m_axis_bf_tvalid,
+    // verilator lint_off UNUSEDSIGNAL
+    input  wire                   m_axis_bf_tready,  // read at BF_TILE only
+    // verilator lint_on UNUSEDSIGNAL
+    output wire                   m_axis_bf_tlast,
 
     // MESH LINKS, router ports N, E, S, W
     input  wire [4*(`EUF_LF_CTRL_W+FLIT_W)-1:0] link_in_flit,
@@ -76,6 +85,9 @@ module euf_tile #(
   localparam EG_W = (FLIT_W > `EUF_AXIS_W) ? FLIT_W : `EUF_AXIS_W;  // a header fits any build
   localparam integer TILE_X = TILE % MESH_X;
   localparam integer TILE_Y = TILE / MESH_X;
+  localparam HAS_BF = (TILE == BF_TILE);
+  localparam integer BF_X = BF_TILE % MESH_X;
+  localparam integer BF_Y = BF_TILE / MESH_X;
   localparam CR_VN0_VC0 = 0;
   localparam CR_VN0_VC1 = 1;
   localparam CR_VN1_VC0 = 2;
@@ -89,6 +101,10 @@ module euf_tile #(
   wire clk_seq;
   wire clk_rfi;
   wire clk_rq;
+  // verilator lint_off UNUSEDSIGNAL
+  wire clk_bf_ejc;  // read at BF_TILE only
+  wire clk_bf_seq;
+  // verilator lint_on UNUSEDSIGNAL
 
   // CONFIGURATION BUS STAGE
   // One more register at every tile keeps the broadcast off the critical path. The shadow is
@@ -178,6 +194,13 @@ module euf_tile #(
   wire [ `EUF_NPORT*CR_W-1:0] rtr_out_credit;
   wire [                 2:0] stat_hops;
   wire [                 2:0] stat_bypass;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [           LNK_W-1:0] rtr_bf_flit;  // only its valid bit is read away from BF_TILE
+  wire [            LA_W-1:0] rtr_bf_la;  // the beamformer ejector takes no lookahead
+  // verilator lint_on UNUSEDSIGNAL
+  wire [            CR_W-1:0] rtr_bf_credit;
+  wire [      `EUF_NPORT-1:0] rtr_fork;
+  wire [                 2:0] fork_inc;
 
   // EJECTOR AND SEQUENCER
   wire [           LNK_W-1:0] ej_flit;
@@ -207,6 +230,18 @@ module euf_tile #(
   wire [                 3:0] rel_idx;
   wire [                 2:0] rel_blk;
   wire                        rel_fire;
+
+  // BEAMFORMER EJECTOR AND SEQUENCER
+  wire                        bf_drop;
+  wire                        bf_rel_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  wire                        bf_slot;  // for the checkers
+  wire                        bf_rel_ready;
+  // verilator lint_on UNUSEDSIGNAL
+  wire                        bf_block;
+  wire [                 4:0] bf_masked_inc;
+  wire                        bf_ejc_busy;
+  wire                        bf_seq_busy;
 
   // POWER DETECTOR TAPS
   wire                        pd_valid;
@@ -499,17 +534,13 @@ module euf_tile #(
   assign link_out_flit = rtr_out_flit[0+:NDIR*LNK_W];
   assign link_out_la = rtr_out_la[0+:NDIR*LA_W];
 
-  // Beamformer output and fork pulses, not used in this build
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [LNK_W-1:0] rtr_bf_flit;
-  wire [`EUF_LA_W-1:0] rtr_bf_la;
-  wire [`EUF_NPORT-1:0] rtr_fork;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   euf_rtr #(
       .FLIT_W(FLIT_W),
       .X(TILE_X),
-      .Y(TILE_Y)
+      .Y(TILE_Y),
+      .HAS_BF(HAS_BF),
+      .BF_X(BF_X),
+      .BF_Y(BF_Y)
   ) u_rtr (
       .clk(clk),
       .rst_n(rst_n),
@@ -522,11 +553,16 @@ module euf_tile #(
       .out_credit(rtr_out_credit),
       .out_bf_flit(rtr_bf_flit),
       .out_bf_la(rtr_bf_la),
-      .out_bf_credit({`EUF_CR_W{1'b0}}),
+      .out_bf_credit(rtr_bf_credit),
       .stat_hops(stat_hops),
       .stat_bypass(stat_bypass),
       .obs_fork(rtr_fork)
   );
+
+  // FORKS THIS CYCLE
+  // Forking heads can be written at several inputs in one cycle, so the target adds them up.
+  assign fork_inc = {2'b00, rtr_fork[0]} + {2'b00, rtr_fork[1]} + {2'b00, rtr_fork[2]}
+      + {2'b00, rtr_fork[3]} + {2'b00, rtr_fork[4]};
 
   // LOCAL OUTPUT SPLIT
   // VN0 goes to the ejector, VN1 requests to the target and VN1 responses out of the tile. Each
@@ -727,6 +763,167 @@ module euf_tile #(
       .busy(rq_busy)
   );
 
+  // BEAMFORMER EJECTOR AND SEQUENCER
+  // Only BF_TILE holds the units. Elsewhere the router's beamformer output is idle and the
+  // port is tied low.
+  generate
+    if (HAS_BF) begin : gen_bf
+      wire [            5:0] bf_rel_base;
+      wire                   bf_rel_fmt;
+      wire [            1:0] bf_rel_src_code;
+      wire                   bf_rel_egr_code;
+      wire [          P-1:0] bf_rel_mask;
+      wire [  `EUF_TS_W-1:0] bf_rel_ts;
+      wire [`EUF_CHAN_W-1:0] bf_rel_chan;
+      wire                   bf_rel_rq;
+      wire                   bf_rel_zero;
+      wire                   bf_rd_valid;
+      wire                   bf_rd_ready;
+      wire [            5:0] bf_rd_cell;
+      wire [            1:0] bf_rd_flit;
+      wire [     FLIT_W-1:0] bf_rd_data;
+      wire                   bf_free_valid;
+      wire [            4:0] bf_free_cells;
+      wire [            1:0] bf_ej_credit;
+      // verilator lint_off UNUSEDSIGNAL
+      wire                   bf_busy_ntf;  // never into BUSY
+      wire                   bf_obs_tail;  // for the checkers
+      wire [           15:0] bf_obs_tag;
+      // verilator lint_on UNUSEDSIGNAL
+
+      euf_ejc #(
+          .P(P),
+          .TILE(TILE),
+          .FLIT_W(FLIT_W),
+          .BF_MODE(1)
+      ) u_bf_ejc (
+          .clk(clk_bf_ejc),
+          .rst_n(rst_n),
+          .ej_flit(rtr_bf_flit),
+          .ej_credit(bf_ej_credit),
+          .rnd_start(rnd_start),
+          .rnd_num(rnd_num),
+          .rnd_ts(rnd_ts),
+          .rnd_group(rnd_group),
+          .rnd_cfg(rnd_cfg),
+          .rnd_close(rnd_close),
+          .rnd_close_num(rnd_close_num),
+          .act_cfg(act_cfg),
+          .pend_cfg(pend_cfg),
+          .pend_armed(pend_armed),
+          .bf_sel(bf_sel),
+          .bf_j(bf_j),
+          .busy_ntf(bf_busy_ntf),
+          .busy(bf_ejc_busy),
+          .rel_valid(bf_rel_valid),
+          .rel_ready(bf_rel_ready),
+          .rel_base(bf_rel_base),
+          .rel_fmt(bf_rel_fmt),
+          .rel_src_code(bf_rel_src_code),
+          .rel_egr_code(bf_rel_egr_code),
+          .rel_mask(bf_rel_mask),
+          .rel_ts(bf_rel_ts),
+          .rel_chan(bf_rel_chan),
+          .rd_valid(bf_rd_valid),
+          .rd_ready(bf_rd_ready),
+          .rd_cell(bf_rd_cell),
+          .rd_flit(bf_rd_flit),
+          .rd_data(bf_rd_data),
+          .free_valid(bf_free_valid),
+          .free_cells(bf_free_cells),
+          .masked_inc(bf_masked_inc),
+          .bf_slot(bf_slot),
+          .bf_drop(bf_drop),
+          .obs_tail(bf_obs_tail),
+          .obs_tag(bf_obs_tag),
+          .rel_rq(bf_rel_rq),
+          .rel_zero(bf_rel_zero),
+          /* verilator lint_off PINCONNECTEMPTY */  // X-engine counters and detector taps
+          .ev_cell_recv(),
+          .ev_late_cell(),
+          .pd_valid(),
+          .pd_vc(),
+          .pd_first(),
+          .pd_fmt(),
+          .pd_data(),
+          .pd_done(),
+          .pd_keep(),
+          .pd_done_vc(),
+          .pd_idx(),
+          .pd_blk(),
+          .pd_alloc(),
+          .pd_alloc_idx(),
+          .rel_idx(),
+          .rel_blk(),
+          .rel_detect()
+          /* verilator lint_on PINCONNECTEMPTY */
+      );
+
+      assign rtr_bf_credit[CR_VN0_VC0] = bf_ej_credit[0];
+      assign rtr_bf_credit[CR_VN0_VC1] = bf_ej_credit[1];
+      assign rtr_bf_credit[CR_VN1_VC0] = 1'b0;
+      assign rtr_bf_credit[CR_VN1_VC1] = 1'b0;
+
+      euf_seq #(
+          .P(P),
+          .FLIT_W(FLIT_W),
+          .BF_MODE(1)
+      ) u_bf_seq (
+          .clk(clk_bf_seq),
+          .rst_n(rst_n),
+          .rel_valid(bf_rel_valid),
+          .rel_ready(bf_rel_ready),
+          .rel_base(bf_rel_base),
+          .rel_fmt(bf_rel_fmt),
+          .rel_src_code(bf_rel_src_code),
+          .rel_egr_code(bf_rel_egr_code),
+          .rel_mask(bf_rel_mask),
+          .rel_ts(bf_rel_ts),
+          .rel_chan(bf_rel_chan),
+          .rel_rq(bf_rel_rq),
+          .rel_zero(bf_rel_zero),
+          .dec_valid(1'b0),
+          .dec_flag(1'b0),
+          .dec_gain(16'd0),
+          .rd_valid(bf_rd_valid),
+          .rd_ready(bf_rd_ready),
+          .rd_cell(bf_rd_cell),
+          .rd_flit(bf_rd_flit),
+          .rd_data(bf_rd_data),
+          .free_valid(bf_free_valid),
+          .free_cells(bf_free_cells),
+          .eg_ready(1'b0),
+          /* verilator lint_off PINCONNECTEMPTY */  // no requantizer behind the beamformer port
+          .eg_valid(),
+          .eg_data(),
+          .eg_last(),
+          .eg_rq(),
+          .eg_zero(),
+          .eg_gain(),
+          /* verilator lint_on PINCONNECTEMPTY */
+          .m_axis_tdata(m_axis_bf_tdata),
+          .m_axis_tvalid(m_axis_bf_tvalid),
+          .m_axis_tready(m_axis_bf_tready),
+          .m_axis_tlast(m_axis_bf_tlast),
+          .bf_block(bf_block),
+          .busy(bf_seq_busy)
+      );
+    end else begin : gen_no_bf
+      assign rtr_bf_credit = {CR_W{1'b0}};
+      assign m_axis_bf_tdata = {`EUF_AXIS_W{1'b0}};
+      assign m_axis_bf_tvalid = 1'b0;
+      assign m_axis_bf_tlast = 1'b0;
+      assign bf_slot = 1'b0;
+      assign bf_drop = 1'b0;
+      assign bf_rel_valid = 1'b0;
+      assign bf_rel_ready = 1'b0;
+      assign bf_block = 1'b0;
+      assign bf_masked_inc = 5'd0;
+      assign bf_ejc_busy = 1'b0;
+      assign bf_seq_busy = 1'b0;
+    end
+  endgenerate
+
   // TILE TARGET
   assign ev_vec[`EUF_EV_CELL_SENT] = ev_cell_sent;
   assign ev_vec[`EUF_EV_CELL_RECV] = ev_cell_recv;
@@ -744,7 +941,8 @@ module euf_tile #(
   euf_tgt #(
       .P(P),
       .TILE(TILE),
-      .FLIT_W(FLIT_W)
+      .FLIT_W(FLIT_W),
+      .HAS_BF(HAS_BF)
   ) u_tgt (
       .clk(clk),
       .rst_n(rst_n),
@@ -758,10 +956,10 @@ module euf_tile #(
       .bypass(stat_bypass),
       .masked_inc(masked_inc),
       .sat_inc(sat_inc),
-      .ev_fork(1'b0),
-      .ev_bf_block(1'b0),
-      .ev_bf_drop(1'b0),
-      .bf_masked_inc(5'd0),
+      .fork_inc(fork_inc),
+      .ev_bf_block(bf_block),
+      .ev_bf_drop(bf_drop),
+      .bf_masked_inc(bf_masked_inc),
       .sched_wr_en(sched_wr_en),
       .sched_wr_idx(sched_wr_idx),
       .sched_wr_val(sched_wr_val),
@@ -797,12 +995,13 @@ module euf_tile #(
   wire rfi_wake = rfi_busy | pd_valid | pd_done | pd_alloc | rel_valid | tbl_rsp_valid | dec_valid
       | ev_detected | ev_forced;
   wire rq_wake = rq_busy | eg_valid | (|sat_inc);
+  wire bf_ejc_wake = bf_ejc_busy | rtr_bf_flit[`EUF_LF_VALID];
+  wire bf_seq_wake = bf_seq_busy | bf_rel_valid;
 
-  // The beamformer clocks stay open until the integration adds the units behind them.
-  /* verilator lint_off PINCONNECTEMPTY */
   euf_pwr #(
       .P(P),
-      .TILE(TILE)
+      .TILE(TILE),
+      .HAS_BF(HAS_BF)
   ) u_pwr (
       .clk(clk),
       .rst_n(rst_n),
@@ -818,8 +1017,8 @@ module euf_tile #(
       .rfi_busy(rfi_wake),
       .rq_busy(rq_wake),
       .tbl_wake(tbl_req_valid),
-      .bf_ejc_busy(1'b0),
-      .bf_seq_busy(1'b0),
+      .bf_ejc_busy(bf_ejc_wake),
+      .bf_seq_busy(bf_seq_wake),
       .clk_ing(clk_ing),
       .clk_stg(clk_stg),
       .clk_inj(clk_inj),
@@ -827,9 +1026,8 @@ module euf_tile #(
       .clk_seq(clk_seq),
       .clk_rfi(clk_rfi),
       .clk_rq(clk_rq),
-      .clk_bf_ejc(),
-      .clk_bf_seq()
+      .clk_bf_ejc(clk_bf_ejc),
+      .clk_bf_seq(clk_bf_seq)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule

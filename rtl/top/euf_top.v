@@ -5,7 +5,8 @@ module euf_top #(
     parameter MESH_X    = 4,
     parameter MESH_Y    = 4,
     parameter STG_BYTES = 65536,
-    parameter FLIT_W    = 256
+    parameter FLIT_W    = 256,
+    parameter BF_TILE   = (MESH_X * MESH_Y == 4) ? 1 : 5  // below P/2
 ) (
     input wire clk,
     input wire rst_n,
@@ -22,6 +23,12 @@ module euf_top #(
     output wire [            MESH_X*MESH_Y-1:0] m_axis_tvalid,
     input  wire [            MESH_X*MESH_Y-1:0] m_axis_tready,
     output wire [            MESH_X*MESH_Y-1:0] m_axis_tlast,
+
+    // BEAMFORMER STREAM
+    output wire [`EUF_AXIS_W-1:0] m_axis_bf_tdata,
+    output wire                   m_axis_bf_tvalid,
+    input  wire                   m_axis_bf_tready,
+    output wire                   m_axis_bf_tlast,
 
     // APB4
     input  wire        s_apb_psel,
@@ -69,6 +76,9 @@ module euf_top #(
   wire [P*`EUF_GROUP_W-1:0] tile_ptr_group;
   wire [       P*CFG_W-1:0] tile_act_cfg;
   wire [             P-1:0] tile_v1_req_ready;
+  wire [ P*`EUF_AXIS_W-1:0] tile_bf_tdata;  // tied low away from BF_TILE
+  wire [             P-1:0] tile_bf_tvalid;
+  wire [             P-1:0] tile_bf_tlast;
   // verilator lint_on UNUSEDSIGNAL
   wire [  P*NDIR*LNK_W-1:0] tile_in_flit;
   wire [   P*NDIR*LA_W-1:0] tile_in_la;
@@ -234,7 +244,8 @@ module euf_top #(
           .MESH_X(MESH_X),
           .TILE(t),
           .STG_BYTES(STG_BYTES),
-          .FLIT_W(FLIT_W)
+          .FLIT_W(FLIT_W),
+          .BF_TILE(BF_TILE)
       ) u_tile (
           .clk(clk),
           .rst_n(tile_rst_n[t]),
@@ -247,6 +258,10 @@ module euf_top #(
           .m_axis_tvalid(m_axis_tvalid[t]),
           .m_axis_tready(m_axis_tready[t]),
           .m_axis_tlast(m_axis_tlast[t]),
+          .m_axis_bf_tdata(tile_bf_tdata[t*`EUF_AXIS_W+:`EUF_AXIS_W]),
+          .m_axis_bf_tvalid(tile_bf_tvalid[t]),
+          .m_axis_bf_tready(m_axis_bf_tready),
+          .m_axis_bf_tlast(tile_bf_tlast[t]),
           .link_in_flit(tile_in_flit[t*NDIR*LNK_W+:NDIR*LNK_W]),
           .link_in_la(tile_in_la[t*NDIR*LA_W+:NDIR*LA_W]),
           .link_in_credit(tile_in_credit[t*NDIR*CR_W+:NDIR*CR_W]),
@@ -279,6 +294,13 @@ module euf_top #(
       );
     end
   endgenerate
+
+  // BEAMFORMER PORT
+  // Valid comes from the sequencer's register at BF_TILE, so it follows the reset cycles of the
+  // egress valid outputs and needs no gate here.
+  assign m_axis_bf_tdata  = tile_bf_tdata[BF_TILE*`EUF_AXIS_W+:`EUF_AXIS_W];
+  assign m_axis_bf_tvalid = tile_bf_tvalid[BF_TILE];
+  assign m_axis_bf_tlast  = tile_bf_tlast[BF_TILE];
 
   // READY IN RESET
   // Both ready outputs come from registers, so no output depends on an input in the same cycle.

@@ -31,7 +31,7 @@ module euf_tgt #(
     input wire [`EUF_SAT_W-1:0] sat_inc,
 
     // BEAMFORMER EVENTS
-    input wire       ev_fork,
+    input wire [2:0] fork_inc,      // forking heads written this cycle
     // verilator lint_off UNUSEDSIGNAL
     // Only BF_TILE counts the beamformer port, so the other tiles leave these inputs unread.
     input wire       ev_bf_block,
@@ -264,8 +264,8 @@ module euf_tgt #(
   always @(posedge clk) begin
     if (!rst_n) begin
       forks_reg <= {CNT_W{1'b0}};
-    end else if (ev_fork) begin
-      forks_reg <= forks_reg + 1'b1;
+    end else begin
+      forks_reg <= forks_reg + {{(CNT_W - 3) {1'b0}}, fork_inc};
     end
   end
 

@@ -84,7 +84,7 @@ module tb_inj #(
   logic [2:0] hops;
   logic [2:0] bypass;
   logic [4:0] masked_inc;
-  logic ev_fork;
+  logic [2:0] fork_inc;
   logic ev_bf_block;
   logic ev_bf_drop;
   logic [4:0] bf_masked_inc;
@@ -159,7 +159,7 @@ module tb_inj #(
       .bypass(bypass),
       .masked_inc(masked_inc),
       .sat_inc(sat_inc),
-      .ev_fork(ev_fork),
+      .fork_inc(fork_inc),
       .ev_bf_block(ev_bf_block),
       .ev_bf_drop(ev_bf_drop),
       .bf_masked_inc(bf_masked_inc),
@@ -656,7 +656,7 @@ module tb_inj #(
       bypass <= '0;
       masked_inc <= '0;
       sat_inc <= '0;
-      ev_fork <= 1'b0;
+      fork_inc <= '0;
       ev_bf_block <= 1'b0;
       ev_bf_drop <= 1'b0;
       bf_masked_inc <= '0;
@@ -670,6 +670,7 @@ module tb_inj #(
       automatic logic [4:0] m = '0;
       automatic logic [`EUF_SAT_W-1:0] sat = '0;
       automatic logic [2:0] bfe = '0;
+      automatic logic [2:0] forks = '0;
       automatic logic [4:0] bfm = '0;
 
       // count what the target saw this cycle
@@ -682,7 +683,7 @@ module tb_inj #(
       exp_irq[`EUF_IRQ_LINK_DOWN] <= ev[`EUF_EV_LINK_DOWN];
       exp_irq[`EUF_IRQ_RFI] <= ev[`EUF_EV_DETECTED] | ev[`EUF_EV_FORCED];
       exp_irq[`EUF_IRQ_BF_DROP] <= TGT_HAS_BF != 0 && ev_bf_drop;
-      tb_bf_cnt[0] += 32'(ev_fork);
+      tb_bf_cnt[0] += 32'(fork_inc);
       if (TGT_HAS_BF != 0) begin
         tb_bf_cnt[1] += 32'(ev_bf_block);
         tb_bf_cnt[2] += 32'(ev_bf_drop);
@@ -713,6 +714,7 @@ module tb_inj #(
         m = ($urandom_range(99) < 10) ? 5'($urandom_range(16)) : 5'd0;
         sat = ($urandom_range(99) < 10) ? `EUF_SAT_W'($urandom_range(32)) : '0;
         for (int i = 0; i < 3; i++) bfe[i] = ($urandom_range(99) < 20);
+        forks = bfe[0] ? 3'($urandom_range(1, 5)) : 3'd0;
         bfm = ($urandom_range(99) < 10) ? 5'($urandom_range(16)) : 5'd0;
       end
       if (cyc + 1 == force_cyc) begin
@@ -722,6 +724,7 @@ module tb_inj #(
         m = 5'd16;
         sat = `EUF_SAT_W'(32);
         bfe = '1;
+        forks = 3'd5;
         bfm = 5'd16;
       end
       ev <= e;
@@ -729,7 +732,7 @@ module tb_inj #(
       bypass <= b;
       masked_inc <= m;
       sat_inc <= sat;
-      ev_fork <= bfe[0];
+      fork_inc <= forks;
       ev_bf_block <= bfe[1];
       ev_bf_drop <= bfe[2];
       bf_masked_inc <= bfm;

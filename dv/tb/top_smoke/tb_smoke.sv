@@ -34,6 +34,9 @@ module tb_smoke;
   logic [P-1:0] m_axis_tvalid;
   logic [P-1:0] m_axis_tready;
   logic [P-1:0] m_axis_tlast;
+  logic [`EUF_AXIS_W-1:0] m_axis_bf_tdata;
+  logic m_axis_bf_tvalid;
+  logic m_axis_bf_tlast;
   logic psel;
   logic penable;
   logic pwrite;
@@ -62,6 +65,10 @@ module tb_smoke;
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
       .m_axis_tlast(m_axis_tlast),
+      .m_axis_bf_tdata(m_axis_bf_tdata),
+      .m_axis_bf_tvalid(m_axis_bf_tvalid),
+      .m_axis_bf_tready(1'b1),
+      .m_axis_bf_tlast(m_axis_bf_tlast),
       .s_apb_psel(psel),
       .s_apb_penable(penable),
       .s_apb_pwrite(pwrite),
@@ -78,6 +85,10 @@ module tb_smoke;
   // SCOREBOARD
   int cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
+
+  // BF_EN stays clear here, so the beamformer port never offers a beat.
+  int bf_beats = 0;
+  always @(posedge clk) if (m_axis_bf_tvalid !== 1'b0 && cycle > 4) bf_beats <= bf_beats + 1;
 
   int errors = 0;
   int checks = 0;
@@ -321,6 +332,7 @@ module tb_smoke;
     check_read("IRQ_STATUS refused", `EUF_RA_IRQ_STATUS, IRQ_APPLIED | IRQ_HALTED | IRQ_REFUSED,
                1'b0);
 
+    expect_eq("beamformer port silent with BF_EN clear", bf_beats, 32'd0);
     $display("tb_smoke: %0d cycles", cycle);
     $display("tb_smoke: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) begin
