@@ -1159,8 +1159,8 @@ per round.
 * The release bound of that section holds, with the four-block queue of the beamformer
   sequencer and ``m_axis_bf_tready`` in place of the X-engine's ready.
 * A copy is judged 4 cycles after its tail leaves the router for the beamformer ejector
-  (``u_bf_ejc.obs_tail``), as a cell is in section Detection and flags. A block released 5 or
-  more cycles after that tail includes the copy, and one released earlier masks it.
+  (``gen_bf.u_bf_ejc.obs_tail``), as a cell is in section Detection and flags. A block released
+  5 or more cycles after that tail includes the copy, and one released earlier masks it.
 
 The two ejectors judge cells separately. A cell that reaches its X-engine in time can have a copy
 that misses the beamformer block, or the reverse, so the masks of one channel on the two ports
@@ -1381,15 +1381,20 @@ Observation points
 The testbench will measure the port at these signals of ``euf_tile``, in addition to those of
 section Observation points. They are at BF_TILE unless the row says all tiles.
 
+The beamformer ejector and sequencer exist only at BF_TILE, in the generate block ``gen_bf`` of
+the tile, so that no other tile carries their ring. The bit of ``u_rtr.obs_fork`` is kept per
+input port because heads of forking cells can be written at several inputs of one router in the
+same cycle. FORKS adds the bits that are set.
+
 =============================  ===========================================================
 Signal                         Meaning
 =============================  ===========================================================
 u_rtr.obs_hop[5:0]             as in section Observation points, bit 5 the beamformer output
 u_rtr.obs_bypass[5:0]          as in section Observation points, bit 5 the beamformer output
-u_rtr.obs_fork                 the head of a forking cell is written into its input VC
-                               (all tiles)
-u_bf_ejc.obs_tail              a VN0 tail flit leaves the router for the beamformer ejector
-u_bf_ejc.obs_tag[15:0]         its tag, as for ``u_ejc.obs_tag``
+u_rtr.obs_fork[4:0]            by input port, the head of a forking cell is written into
+                               its input VC (all tiles)
+gen_bf.u_bf_ejc.obs_tail       a VN0 tail flit leaves the router for the beamformer ejector
+gen_bf.u_bf_ejc.obs_tag[15:0]  its tag, as for ``u_ejc.obs_tag``
 bf_slot, bf_drop               at ``rnd_start``, the beamformer ejector took a slot for the
                                round, or dropped its block
 bf_rel_valid, bf_rel_ready     the beamformer ejector offers its oldest block, and the

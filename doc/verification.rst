@@ -1079,7 +1079,8 @@ The bench adds these parts.
   against a free in the ``rnd_start`` cycle is taken either way, as the specification allows,
   and only the accounting below must hold.
 * ``euf_bf_mon`` counts ``bf_slot`` and ``bf_drop`` (only in ``rnd_start`` cycles, never both),
-  ``obs_fork`` of every tile, the copy tails at ``u_bf_ejc.obs_tail`` with their latency from
+  the ``obs_fork`` bits of every tile (one per router input, several can be set in one cycle),
+  the copy tails at ``gen_bf.u_bf_ejc.obs_tail`` with their latency from
   the head at ``u_inj.obs_head``, and the flit-hops of the beamformer output (bit 5 of
   ``obs_hop`` and ``obs_bypass`` at BF_TILE).
 
@@ -1089,7 +1090,7 @@ At the end of every test with the port on, once it has drained, ``check_bf`` ask
   BF_BLOCKS, blocks missing equal to the drops and to BF_DROPPED;
 * BF_MASKED equal to the clear mask bits below S of the blocks seen;
 * BF_DROP in IRQ_STATUS set exactly when a block was dropped;
-* FORKS of every tile equal to its ``obs_fork`` pulses and, where every cell was sent, to the
+* FORKS of every tile equal to its ``obs_fork`` bits and, where every cell was sent, to the
   model's fork routers, and one copy tail at the beamformer ejector per fork;
 * BF_BLOCKS, BF_DROPPED and BF_MASKED zero at every tile other than BF_TILE.
 

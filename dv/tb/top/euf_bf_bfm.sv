@@ -3,6 +3,7 @@ module euf_bf_bfm #(
 ) (
     input  logic         clk,
     input  logic         rst_n,
+    input  logic         valid_low,  // reset cycles with tvalid held low
     input  logic [127:0] s_axis_tdata,
     input  logic         s_axis_tvalid,
     output logic         s_axis_tready,
@@ -66,16 +67,18 @@ module euf_bf_bfm #(
     note_fail($sformatf("beamformer port: %s", what));
   endfunction
 
-  // The first edges only load the reset pipeline, so the port is judged from there on.
+  // The port is judged out of the egress cycles of a reset (rst_n here), and tvalid must be
+  // low in the reset cycles that the interface specification gives (valid_low). The first
+  // edges only load the reset pipeline, so neither is judged before them.
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (valid_low === 1'b1 && cycle > longint'(RESET_PIPE)) begin
+      reset_cycles_checked <= reset_cycles_checked + 1;
+      if (s_axis_tvalid !== 1'b0) protocol_fail("tvalid not low in cycles L+3 to H+2 of a reset");
+    end
     if (rst_n !== 1'b1) begin
       last_stalled <= 1'b0;
       stall_run <= 0;
-      if (cycle > longint'(RESET_PIPE)) begin
-        reset_cycles_checked <= reset_cycles_checked + 1;
-        if (s_axis_tvalid !== 1'b0) protocol_fail("tvalid not low while rst_n is low");
-      end
     end else begin
       // AXI4-STREAM RULES
       if ($isunknown(s_axis_tvalid)) protocol_fail("tvalid unknown");

@@ -1,3 +1,5 @@
+`include "euf_defs.vh"
+
 module euf_bf_mon #(
     parameter int P = 16
 ) (
@@ -8,7 +10,7 @@ module euf_bf_mon #(
     input logic [     8:0] rnd_group,
     input logic            slot,
     input logic            drop,
-    input logic [   P-1:0] fork_pulse,
+    input logic [P*`EUF_NPORT-1:0] fork_pulse,  // by router input
     input logic [   P-1:0] inj_head,
     input logic [P*16-1:0] inj_tag,
     input logic            tail,
@@ -96,7 +98,8 @@ module euf_bf_mon #(
       end
 
       // FORKS
-      for (int t = 0; t < P; t++) if (fork_pulse[t] === 1'b1) forks[t]++;
+      // Several inputs of one router can write a forking head in the same cycle.
+      for (int t = 0; t < P; t++) forks[t] += $countones(fork_pulse[t*`EUF_NPORT+:`EUF_NPORT]);
 
       // HEAD TO COPY TAIL
       // Every head is kept, since the tag alone does not say whether its cell forks. Heads

@@ -29,6 +29,7 @@ module tb_top;
 
   logic rst_n = 1'b0;
   logic egress_live;  // out of the egress cycles of a reset
+  logic bf_valid_low;  // beamformer tvalid due low in a reset
   logic units_live;  // out of the cycles in which a reset may discard a cell
 
   // +TEST_EN=1 holds every clock gate open for the whole run.
@@ -136,7 +137,8 @@ module tb_top;
       .RESET_PIPE(ResetPipe)
   ) u_bf (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (egress_live),
+      .valid_low    (bf_valid_low),
       .s_axis_tdata (m_axis_bf_tdata),
       .s_axis_tvalid(m_axis_bf_tvalid),
       .s_axis_tready(m_axis_bf_tready),
@@ -396,7 +398,8 @@ module tb_top;
   logic         bf_obs_rel;
   logic         bf_obs_tail;
   logic [ 15:0] bf_obs_tag;
-  logic [P-1:0] bf_obs_fork;
+  logic [P*`EUF_NPORT-1:0] bf_obs_fork;  // by router input
+  logic [P-1:0] bf_obs_fork_tile;
   logic         bf_obs_hop;
   logic         bf_obs_bypass;
   logic         bf_obs_en_ejc;
@@ -409,6 +412,7 @@ module tb_top;
   assign bf_obs_tail = 1'b0;
   assign bf_obs_tag = '0;
   assign bf_obs_fork = '0;
+  assign bf_obs_fork_tile = '0;
   assign bf_obs_hop = 1'b0;
   assign bf_obs_bypass = 1'b0;
   assign bf_obs_en_ejc = 1'b0;
@@ -447,7 +451,7 @@ module tb_top;
       .rnd_start  (obs_rnd_start),
       .slot       (bf_obs_slot),
       .drop       (bf_obs_drop),
-      .fork_pulse (bf_obs_fork),
+      .fork_pulse (bf_obs_fork_tile),
       .hop        (bf_obs_hop),
       .bypass     (bf_obs_bypass),
       .tdata      (m_axis_bf_tdata),
@@ -521,6 +525,7 @@ module tb_top;
   wire pready_low = reset_on || (cycle <= reset_high_edge + 2);
   wire pready_due = !reset_on && (cycle == reset_high_edge + 3) && !reset_tile_setup;
   wire tvalid_low = (cycle >= reset_low_edge + 3) && (reset_on || cycle <= reset_high_edge + 2);
+  assign bf_valid_low = (reset_low_edge >= 0) && tvalid_low;
 
   always @(posedge clk) begin
     reset_tile_setup <= (apb_psel === 1'b1) && (apb_paddr >= `EUF_RA_TILE_BASE);
