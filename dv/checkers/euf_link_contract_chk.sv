@@ -34,6 +34,10 @@ module euf_link_contract_chk #(
   wire la_head = la[`EUF_LA_HEAD];
   wire [2:0] la_port = la[`EUF_LA_PORT_LSB+:3];
   wire [3:0] la_dest = la[`EUF_LA_DX_LSB+:4];
+  wire [`EUF_KIND_W-1:0] la_kind = la[`EUF_LA_KIND_LSB+:`EUF_KIND_W];
+  // A beamformer-only cell leaves its destination, BF_TILE, by the beamformer output.
+  wire la_to_bf = (la_kind == `EUF_KIND_BF) && (route_at(RX, RY, la_dest) == `EUF_PORT_L)
+      && (RX >= 0);
   wire flit_valid = flit[`EUF_LF_VALID];
   wire flit_head = flit[`EUF_LF_HEAD];
   wire flit_tail = flit[`EUF_LF_TAIL];
@@ -122,7 +126,8 @@ module euf_link_contract_chk #(
 
   a_link_la_on_route :
   assert property (@(posedge clk) disable iff (!live)
-      la_valid |-> la_port == route_at(RX, RY, la_dest) && int'(la_dest[1:0]) < MESH_X
+      la_valid |-> la_port == (la_to_bf ? `EUF_PORT_BF : route_at(RX, RY, la_dest))
+      && int'(la_dest[1:0]) < MESH_X
       && int'(la_dest[3:2]) < MESH_Y)
   else $error("%m: lookahead port %0d for destination %h", la_port, la_dest);
 

@@ -359,7 +359,8 @@ endmodule
 // The ejector's taps: a fill decision exactly PD_DEPTH cycles after every tail's write stage,
 // taken in the same cycle as the fill bit and the event, and flits only of live cells.
 module euf_rfi_tap_chk #(
-    parameter int CELL_W = 6
+    parameter int CELL_W = 6,
+    parameter int BF_MODE = 0
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -388,31 +389,39 @@ module euf_rfi_tap_chk #(
   always @(posedge clk) chk_live_reg <= (rst_n === 1'b1);
   wire chk_off = (rst_n !== 1'b1) || (chk_live_reg !== 1'b1);
 
+  // The beamformer ejector has no detector behind it, so its taps stay low and the checks of
+  // the tap timing below apply to the X-engine ejector only.
+  wire tap_off = chk_off || (BF_MODE != 0);
+
+  a_taps_quiet_bf :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (BF_MODE != 0) |-> !(pd_valid || pd_done || pd_keep));
+
   localparam int PdDepth = `EUF_PD_DEPTH;
 
   a_done_after_tail :
-  assert property (@(posedge clk) disable iff (chk_off) w1_done |-> ##PdDepth pd_done);
+  assert property (@(posedge clk) disable iff (tap_off) w1_done |-> ##PdDepth pd_done);
 
   a_done_only_after_tail :
-  assert property (@(posedge clk) disable iff (chk_off) pd_done |-> ($past(
+  assert property (@(posedge clk) disable iff (tap_off) pd_done |-> ($past(
       w1_done, PdDepth
   ) && $past(
       rst_n, PdDepth
   )));
 
   a_done_same_cell :
-  assert property (@(posedge clk) disable iff (chk_off) w1_done |-> ##PdDepth(judge_cell == $past(
+  assert property (@(posedge clk) disable iff (tap_off) w1_done |-> ##PdDepth(judge_cell == $past(
       w1_cell, PdDepth
   )));
 
   // A cell dropped at its write stage is never kept later.
   a_keep_needs_kept_tail :
-  assert property (@(posedge clk) disable iff (chk_off) pd_keep |-> (pd_done && $past(
+  assert property (@(posedge clk) disable iff (tap_off) pd_keep |-> (pd_done && $past(
       w1_kept, PdDepth
   )));
 
   a_keep_not_released :
-  assert property (@(posedge clk) disable iff (chk_off)
+  assert property (@(posedge clk) disable iff (tap_off)
       (pd_done && release_fire && pd_idx == rel_idx && pd_blk == rel_blk) |-> !pd_keep);
 
   // Blocks released since their round table entry was allocated. A cell of such a block is
@@ -432,15 +441,15 @@ module euf_rfi_tap_chk #(
   always_comb keep_released = released[pd_idx][pd_blk];
 
   a_keep_only_unreleased :
-  assert property (@(posedge clk) disable iff (chk_off) (pd_done && pd_keep) |-> !keep_released);
+  assert property (@(posedge clk) disable iff (tap_off) (pd_done && pd_keep) |-> !keep_released);
 
   a_fill_with_keep :
-  assert property (@(posedge clk) disable iff (chk_off) (pd_done && pd_keep) |=> cell_full[$past(
+  assert property (@(posedge clk) disable iff (tap_off) (pd_done && pd_keep) |=> cell_full[$past(
       judge_cell
   )]);
 
   a_event_follows_done :
-  assert property (@(posedge clk) disable iff (chk_off) $past(
+  assert property (@(posedge clk) disable iff (tap_off) $past(
       rst_n
   ) |-> ((ev_cell_recv == $past(
       pd_done && pd_keep
@@ -514,7 +523,8 @@ bind euf_rfi euf_rfi_chk #(
 );
 
 bind euf_ejc euf_rfi_tap_chk #(
-    .CELL_W(CELL_W)
+    .CELL_W(CELL_W),
+    .BF_MODE(BF_MODE)
 ) u_rfi_tap_chk (
     .clk(clk),
     .rst_n(rst_n),
