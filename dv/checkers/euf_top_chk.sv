@@ -3,7 +3,8 @@
 module euf_top_chk #(
     parameter int MESH_X = 4,
     parameter int MESH_Y = 4,
-    parameter int FLIT_W = 256
+    parameter int FLIT_W = 256,
+    parameter int BF_TILE = 5
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
@@ -15,6 +16,10 @@ module euf_top_chk #(
     input logic [             MESH_X*MESH_Y-1:0]  m_axis_tvalid,
     input logic [             MESH_X*MESH_Y-1:0]  m_axis_tready,
     input logic [             MESH_X*MESH_Y-1:0]  m_axis_tlast,
+    input logic [               `EUF_AXIS_W-1:0]  m_axis_bf_tdata,
+    input logic                                   m_axis_bf_tvalid,
+    input logic                                   m_axis_bf_tready,
+    input logic                                   m_axis_bf_tlast,
     input logic                                   s_apb_psel,
     input logic                                   s_apb_penable,
     input logic                                   s_apb_pwrite,
@@ -95,6 +100,10 @@ module euf_top_chk #(
   assert property (@(posedge clk) reset_seen && !reset_history[2] |-> m_axis_tvalid == '0)
   else $error("%m: m_axis_tvalid %b in cycles L+3 to H+2 of a reset", $sampled(m_axis_tvalid));
 
+  a_bf_valid_reset_cycles :
+  assert property (@(posedge clk) reset_seen && !reset_history[2] |-> !m_axis_bf_tvalid)
+  else $error("%m: m_axis_bf_tvalid high in cycles L+3 to H+2 of a reset");
+
   a_ready_low_in_pipe :
   assert property (@(posedge clk)
       reset_seen && rst_n && (release_count < RESET_PIPE)
@@ -104,6 +113,24 @@ module euf_top_chk #(
   a_tready_high :
   assert property (@(posedge clk) disable iff (!rst_n) tready_due |-> s_axis_tready == '1)
   else $error("%m: s_axis_tready low out of reset: %b", s_axis_tready);
+
+  // BEAMFORMER PORT
+  // BF_TILE must be one of the tiles in use with P/2 sources and P/2 egress ports.
+  initial begin
+    a_bf_tile_in_half :
+    assert (BF_TILE >= 0 && BF_TILE < P / 2)
+    else $error("%m: BF_TILE %0d not below P/2", BF_TILE);
+  end
+
+  a_bf_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset |-> !$isunknown(m_axis_bf_tvalid))
+  else $error("%m: m_axis_bf_tvalid unknown");
+
+  a_bf_hold :
+  assert property (@(posedge clk) disable iff (!egress_live)
+      m_axis_bf_tvalid && !m_axis_bf_tready
+      |=> m_axis_bf_tvalid && $stable(m_axis_bf_tdata) && $stable(m_axis_bf_tlast))
+  else $error("%m: beamformer port changed while stalled");
 
   // AXI4-STREAM
   for (genvar p = 0; p < P; p++) begin : gen_axis
@@ -364,7 +391,8 @@ endmodule
 bind euf_top euf_top_chk #(
     .MESH_X(MESH_X),
     .MESH_Y(MESH_Y),
-    .FLIT_W(FLIT_W)
+    .FLIT_W(FLIT_W),
+    .BF_TILE(BF_TILE)
 ) u_top_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -376,6 +404,10 @@ bind euf_top euf_top_chk #(
     .m_axis_tvalid(m_axis_tvalid),
     .m_axis_tready(m_axis_tready),
     .m_axis_tlast(m_axis_tlast),
+    .m_axis_bf_tdata(m_axis_bf_tdata),
+    .m_axis_bf_tvalid(m_axis_bf_tvalid),
+    .m_axis_bf_tready(m_axis_bf_tready),
+    .m_axis_bf_tlast(m_axis_bf_tlast),
     .s_apb_psel(s_apb_psel),
     .s_apb_penable(s_apb_penable),
     .s_apb_pwrite(s_apb_pwrite),
