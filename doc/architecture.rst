@@ -946,8 +946,7 @@ reference schedule  no link carries two     a Latin square (rows and slots are
 Beamformer port (release 1.2)
 -----------------------------
 
-This section specifies release 1.2, and the current RTL (release 1.1, ID 0x45554611) does not
-have the port. The interface specification gives what the port, the registers and the counters
+This section describes release 1.2 (ID 0x45554612). The interface specification gives what the port, the registers and the counters
 show (section Beamformer port).
 
 The routers make the copies. A cell of the selected channel is injected once, as before, and the

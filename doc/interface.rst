@@ -764,8 +764,8 @@ Central registers:
 =======  ===========  ======  ==========  ====================================================
 Offset   Name         Access  Reset       Fields
 =======  ===========  ======  ==========  ====================================================
-0x000    ID           RO      0x45554611  [31:8] "EUF" in ASCII, [7:4] major and [3:0] minor
-                                          release (1.1)
+0x000    ID           RO      0x45554612  [31:8] "EUF" in ASCII, [7:4] major and [3:0] minor
+                                          release (1.2)
 0x004    CTRL         RW      0x00000200  [0] run, [1] fmt, [3:2] scode, [4] ecode, [5] rq,
                                           [6] detect, [7] zero, [12:8] cblk (shadow)
 0x008    START_TS_LO  RW      0           START_TS bits 31:0 (shadow)
@@ -981,8 +981,7 @@ rel_valid, rel_ready           the ejector offers its oldest block to the sequen
 Beamformer port (release 1.2)
 -----------------------------
 
-This section specifies release 1.2, and the current RTL (release 1.1, ID 0x45554611) does not
-have the port. In release 1.2 the ID register reads 0x45554612.
+This section specifies release 1.2, whose ID register reads 0x45554612.
 
 Release 1.2 adds a seventeenth egress port for a beamformer. It carries copies of selected
 channels, which the routers make where the path of a cell to its X-engine and the path to the
