@@ -1125,11 +1125,11 @@
     reset_dut();
     ctl_forget();
 
-    // ID, release 1.1
-    u_apb.read_expect(`EUF_RA_ID, 32'h4555_4611, "ID");
+    // ID, release 1.2
+    u_apb.read_expect(`EUF_RA_ID, 32'h4555_4612, "ID");
     u_apb.read_ok(`EUF_RA_ID, value);
-    check(value[7:4] == 1 && value[3:0] == 1,
-          $sformatf("ID release %0d.%0d, expected 1.1", value[7:4], value[3:0]));
+    check(value[7:4] == 1 && value[3:0] == 2,
+          $sformatf("ID release %0d.%0d, expected 1.2", value[7:4], value[3:0]));
 
     // CTRL: rq with 4+4 refused whole and by a merged byte, everything else taken
     u_apb.read_expect(`EUF_RA_CTRL, `EUF_CTRL_RST, "CTRL after reset");
