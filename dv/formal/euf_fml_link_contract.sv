@@ -7,7 +7,8 @@ module euf_fml_link_contract #(
     parameter int RY = -1,
     parameter bit [3:0] VCS = 4'b1111,  // VCs that the link carries
     parameter int MESH_X = 2,
-    parameter int MESH_Y = 2
+    parameter int MESH_Y = 2,
+    parameter bit AT_BF = 1'b0  // the receiver is the router of BF_TILE
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -112,7 +113,15 @@ module euf_fml_link_contract #(
       || (flit_vcid == {la_last_reg[`EUF_LA_VN], la_last_reg[`EUF_LA_VC]}
       && flit_head == la_last_reg[`EUF_LA_HEAD]));
   wire head_dest_of_la = !(flit_valid && flit_head) || flit_dest == la_last_reg[`EUF_LA_DX_LSB+:4];
-  wire la_on_route = !la_valid || (la_port == route_at(RX, RY, la_dest)
+  // At BF_TILE a beamformer-only packet (kind 2) leaves on the beamformer output.
+  function automatic logic [2:0] route_kind(input logic [3:0] dest, input logic [1:0] kind);
+    if (AT_BF && kind == `EUF_KIND_BF && route_at(RX, RY, dest) == `EUF_PORT_L) begin
+      return `EUF_PORT_BF;
+    end
+    return route_at(RX, RY, dest);
+  endfunction
+
+  wire la_on_route = !la_valid || (la_port == route_kind(la_dest, la[`EUF_LA_KIND_LSB+:2])
       && int'(la_dest[1:0]) < MESH_X && int'(la_dest[3:2]) < MESH_Y);
   wire send_quiet_after_reset = !rst_last_reg || (!la_valid && !flit_valid);
 
@@ -144,7 +153,8 @@ module euf_fml_link_contract #(
 
   wire [3:0] la_last_dest = la_last_reg[`EUF_LA_DX_LSB+:4];
   wire la_last_on_route = !la_last_reg[`EUF_LA_VALID]
-      || (la_last_reg[`EUF_LA_PORT_LSB+:3] == route_at(RX, RY, la_last_dest)
+      || (la_last_reg[`EUF_LA_PORT_LSB+:3]
+      == route_kind(la_last_dest, la_last_reg[`EUF_LA_KIND_LSB+:2])
       && int'(la_last_dest[1:0]) < MESH_X && int'(la_last_dest[3:2]) < MESH_Y);
 
   wire la_last_vn0 = la_last_reg[`EUF_LA_VALID] && !la_last_reg[`EUF_LA_VN];
