@@ -1098,9 +1098,11 @@ euf_mode             the selection in the shadow, pending and active configurati
                      bits in the configuration word), ``rnd_bf_valid`` and ``rnd_bf_j``
 euf_csr              BF_SEL, BF_RANGE and their active copies, their checks, the BF_DROP cause,
                      the central space up to 0x04C
-euf_tgt              FORKS at every tile, BF_BLOCKS, BF_DROPPED and BF_MASKED at BF_TILE
+euf_tgt              FORKS at every tile, adding the fork bits of the router's inputs of each
+                     cycle, BF_BLOCKS, BF_DROPPED and BF_MASKED at BF_TILE
 euf_pwr              enables of the beamformer ejector and sequencer
-euf_tile, euf_top    the port, the BF_TILE parameter and the second instances
+euf_tile, euf_top    the port, the BF_TILE parameter and the second instances, which sit in the
+                     tile's generate block ``gen_bf`` at BF_TILE alone
 ===================  ===========================================================================
 
 Power

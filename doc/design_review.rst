@@ -525,12 +525,13 @@ five faults below. The status of each test is in the test plan of the Verificati
        it), top_rfi_target1_detect and top_rfi_target1_detect_44 (full load with detect
        in 8+8 and 4+4, every header flag against the model), top_rfi_target1
 
-The rows below concern release 1.2 (ID 0x45554612), which adds the beamformer port. Replication of selected channels to a beamformer port changes the
-network, so its plan was reviewed in the same way before design work, by a reviewer who had no
-part in it and who worked cases through the new section against the interface specification and
-the microarchitecture. The review found the five faults below, and both documents carry the fixes
-(section Beamformer port). No RTL and no test of the port exist yet, so each test in the table is
-planned and not yet written.
+The rows below concern release 1.2 (ID 0x45554612), which adds the beamformer port.
+Replication of selected channels to a beamformer port changes the network, so its plan was
+reviewed in the same way before design work, by a reviewer who had no part in it and who worked
+cases through the new section against the interface specification and the microarchitecture. The
+review found the five faults below, and both documents carry the fixes (section Beamformer port).
+The last column gives the tests as they were planned before the RTL. The tests written from
+them and their results are listed in Verification, section Beamformer port (release 1.2).
 
 .. list-table::
    :header-rows: 1

@@ -1010,14 +1010,13 @@ Beamformer selection (release 1.2)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These tests cover the selection registers, the selection in the committed configuration, the
-cell kind at the injector and the new tile counters. The beamformer ejector, sequencer and the
-forking router are not in this tree, so no test sends a copy or a beamformer block, and the
-port counters and BF_DROP are reached only in the injector bench, from driven events.
+cell kind at the injector and the new tile counters. The tests of the next section send copies
+and beamformer blocks through the port.
 
 ======================  =====  =======================================================  ========
 make test name          Mesh   What it checks                                           Status
 ======================  =====  =======================================================  ========
-top_bf_regs_2x2,        2x2,   reset values and an access in the first cycle after      fails
+top_bf_regs_2x2,        2x2,   reset values and an access in the first cycle after      see below
 top_bf_regs             4x4    each of two resets, writes of all ones, BF_OFFSET at
                                L - 1 for each stride, every refusal (BF_OFFSET of L
                                or 255, BF_LO above BF_HI, writes to the active
@@ -1031,11 +1030,8 @@ top_bf_regs             4x4    each of two resets, writes of all ones, BF_OFFSET
                                selection at every tile after a commit
 ======================  =====  =======================================================  ========
 
-Both forms fail only on ``a_tready_low_in_reset`` and ``a_pready_low_in_reset`` of
-``euf_top_chk`` at their mid-test resets, which top_reset also fails on the same tree: the ready
-outputs stay high in the first cycle in which ``rst_n`` is low. With that change to the ready
-outputs taken back, which we did by hand outside the suite, top_bf_regs_2x2 passed all 290
-checks.
+On the RTL with the beamformer port wired, top_bf_regs_2x2 passed 294 checks (``make test
+TESTS=top_bf_regs_2x2``, seed 1). The 4x4 form has not been run on it.
 
 The checkers add these assertions:
 
@@ -1048,7 +1044,8 @@ The checkers add these assertions:
 * ``euf_inj_chk`` asserts that a head carries kind 0 or 1, that every VN0 lookahead carries the
   kind of its cell's head, and that VN1 and idle lookaheads carry none.
 * ``euf_tgt_chk`` asserts the new refusal range, BF_DROP one cycle after a drop at BF_TILE only,
-  FORKS moving by its pulses and the port counters at zero elsewhere.
+  FORKS moving by the count of forks of each cycle (``fork_inc``, the router's fork bits added
+  up) and the port counters at zero elsewhere.
 * ``euf_pwr_bf_chk`` asserts the enable rule of the beamformer units that ``pwr_bf`` checks.
 
 Beamformer port (release 1.2)
@@ -1056,9 +1053,8 @@ Beamformer port (release 1.2)
 
 These tests drive the beamformer port of ``euf_top`` and its observation points (interface
 specification, section Beamformer port). They were written from the specification while the
-port was being built, and none has run against the RTL yet, because the top of this tree has no
-``m_axis_bf`` port. Until the port and its observation points are in the top, ``dv/tb/top/top.f``
-does not build, and with it every top-level test.
+port was being built, and run against the RTL once the port was wired. The Status column gives
+the result of ``make test TESTS=NAME`` (seed 1) on that RTL.
 
 The bench adds these parts.
 
@@ -1069,8 +1065,10 @@ The bench adds these parts.
   for every cell of a selected channel, the router where its XY path and the path to BF_TILE
   part, so FORKS of every tile and the flit-hops of the copy branches are predicted.
 * ``euf_bf_bfm`` takes the port with a ready that never stalls, is random, or stalls once for a
-  given number of cycles. It checks the AXI4-Stream rules and that ``m_axis_bf_tvalid`` is low
-  in every cycle in which ``rst_n`` is low.
+  given number of cycles. It checks the AXI4-Stream rules out of the egress cycles of a reset,
+  as the X-engine BFMs do, and that ``m_axis_bf_tvalid`` is low in cycles L+3 to H+2 of a reset
+  (interface specification, section Reset). ``euf_top_chk`` asserts the same reset cycles and
+  that the port holds its beat while stalled.
 * The scoreboard checks the port's blocks in order against the model. A predicted block that
   does not arrive passes only if ``bf_drop`` marked its round at ``rnd_start``, and a block of a
   round marked dropped fails. Where a copy can miss its block's release (a stall, a dead source,
@@ -1100,44 +1098,60 @@ does not predict, so with BF_EN clear the port must stay silent.
 =====================  =====  ==========================================================  ========
 make test name         Mesh   What it checks                                              Status
 =====================  =====  ==========================================================  ========
-top_bf_e2e_2x2         2x2    L = 32 over the whole band, beamformer never stalls, every  not run
+top_bf_e2e_2x2         2x2    L = 32 over the whole band, beamformer never stalls, every  passes
                               block against the model with the round's full mask, the
                               port counters and FORKS of every tile
-top_bf_e2e_e8_2x2      2x2    the same at P/2 sources and P/2 egress ports, so copies of  not run
+top_bf_e2e_e8_2x2      2x2    the same at P/2 sources and P/2 egress ports, so copies of  passes
                               offsets 8 and above reach the port (B-3)
-top_bf_nofork_2x2      2x2    one source, so every head meets free outputs, with the      not run
+top_bf_nofork_2x2      2x2    one source, so every head meets free outputs, with the      passes
                               selected offset on each egress tile in turn; every block
                               with a full mask and every fork where XY routing puts it
                               (B-2)
-top_bf_stall_2x2       2x2    S = 4, beamformer stalls of 8,000 and 36,000 cycles (the    not run
+top_bf_stall_2x2       2x2    S = 4, beamformer stalls of 8,000 and 36,000 cycles (the    passes
                               second past the 256 rounds of the round tag); rounds keep
                               pace, ingress ready never low, every X-engine block
                               matches, every beamformer block matches or is one count
                               in BF_DROPPED, and some blocks are dropped (B-1, B-3)
-top_bf_stall           4x4    the same at S = 16 and at S = 8, each with a stall of       not run
+top_bf_stall           4x4    the same at S = 16 and at S = 8, each with a stall of       passes
                               6,000 cycles (B-1, B-3)
-top_bf_target1,        4x4    target 1 on all 17 ports over 50,000 cycles after warm-up,  not run
+top_bf_target1,        4x4    target 1 on all 17 ports over 50,000 cycles after warm-up,  passes
 top_bf_target1_44             8+8 with rq and 4+4, detect set, densest comb, beamformer
                               never stalls, no block dropped (B-3)
-top_bf_target2         4x4    target 2 for every cell and every copy, 64 cycles from      not run
+top_bf_target2         4x4    target 2 for every cell and every copy, 64 cycles from      passes
                               head injection to last-flit ejection, and the
                               notification windows
-top_bf_target3         4x4    target 3 with the beamformer output counted in HOPS and     not run
+top_bf_target3         4x4    target 3 with the beamformer output counted in HOPS and     passes
                               BYPASS, the hop totals of XY routing and the copy
                               branches, then the idle tiles' enables in 8-source mode
                               with the beamformer on (B-5)
-top_bf_commits_2x2     2x2    commits under traffic of the format, the source count and   not run
+top_bf_commits_2x2     2x2    commits under traffic of the format, the source count and   passes
                               the egress count at L = 32, a comb move that puts two
                               selected rounds back to back across a frame, a new
                               spacing, then BF_EN cleared and set with group 0
                               selected, so the first round under the commit carries a
                               selected channel; no block lost or dropped (B-4, B-5)
-top_bf_reset_2x2       2x2    a reset inside a beamformer block, tvalid low from the      not run
-                              first cycle with rst_n low, BF_SEL read in the first cycle
+top_bf_reset_2x2       2x2    a reset inside a beamformer block, tvalid low in cycles     passes
+                              L+3 to H+2, BF_SEL read in the first cycle
                               after reset, no beat before BF_EN is committed again; then
                               a dead source with a drain bound of 0, every block and
                               mask accounted
 =====================  =====  ==========================================================  ========
+
+The 4x4 runs measured these figures with the densest comb (L = 32 over the whole band).
+
+=====================  ============================================================================
+make test name         Result
+=====================  ============================================================================
+top_bf_target1         8+8 with rq and detect, 50,000 cycles, ingress ready never low, no block
+                       lost, no beamformer block dropped
+top_bf_target1_44      the same in 4+4 with detect, 256 beamformer blocks matched
+top_bf_target2         cells at most 15 cycles (mean 7.9) over 43,851 cells, copies at most 11
+                       cycles (mean 9.0) over 1,365 copies, 5,125 notification windows agreed
+top_bf_target3         96.4% of 1,683,662 VN0 flit-hops on the bypass, the staging, ejector and
+                       sequencer enables of tiles 8 to 15 high in 0.00% of 50,000 cycles
+top_bf_stall           stalls of 6,000 cycles at S = 16 and S = 8, 109 and 112 blocks matched,
+                       19 and 16 dropped at their round start and counted, none lost otherwise
+=====================  ============================================================================
 
 The ideal stand-in (``dv/tb/top/ideal.f``) gained the port, the two selection registers and
 their active copies. It builds its beamformer blocks from its own copy of the ingress beats, so
