@@ -28,14 +28,16 @@ module euf_pwr_bf_chk #(
       !bf_ejc_en && !bf_seq_en && !clk_bf_ejc && !clk_bf_seq);
 
   // Membership is BF_EN of the active or armed pending configuration, registered once, and
-  // the busy lines keep a unit clocked beyond it.
+  // the busy lines keep a unit clocked beyond it. The sampled rst_n in the antecedent leaves
+  // out the reset cycle of a one-cycle reset, which disable iff misses, since the enables are
+  // open in reset (a_bf_open_in_reset).
   a_bf_ejc_en :
   assert property (@(posedge clk) disable iff (chk_off)
-      HAS_BF != 0 && rst_n_q |-> bf_ejc_en == ($past(act_bf || pend_bf) || bf_ejc_busy));
+      HAS_BF != 0 && rst_n && rst_n_q |-> bf_ejc_en == ($past(act_bf || pend_bf) || bf_ejc_busy));
 
   a_bf_seq_en :
   assert property (@(posedge clk) disable iff (chk_off)
-      HAS_BF != 0 && rst_n_q |-> bf_seq_en == ($past(act_bf || pend_bf) || bf_seq_busy));
+      HAS_BF != 0 && rst_n && rst_n_q |-> bf_seq_en == ($past(act_bf || pend_bf) || bf_seq_busy));
 
   a_bf_open_in_reset :
   assert property (@(posedge clk) HAS_BF != 0 && rst_n === 1'b0 |-> bf_ejc_en && bf_seq_en);
