@@ -19,6 +19,8 @@ module euf_mode_chk #(
     input logic [     `EUF_RND_W-1:0] rnd_close_num,
     input logic [      `EUF_TS_W-1:0] ptr_ts,
     input logic [   `EUF_GROUP_W-1:0] ptr_group,
+    input logic [    `EUF_MOVE_W-1:0] ptr_move,
+    input logic [ `EUF_STG_SLOTS-1:0] rnd_group_sel,
     input logic                       cfg_activate,
     input logic                       st_commit_taken,
     input logic                       csr_commit,
@@ -127,6 +129,46 @@ module euf_mode_chk #(
   assert property (@(posedge clk) disable iff (chk_off)
       rst_n_q && !$stable(ptr) && !cfg_activate |-> ptr > $past(ptr));
 
+  // The move reported to the staging is the one the pointer made at the last edge. Every move
+  // that is not a load is one group or one frame on, and a load reports no move.
+  logic [`EUF_TS_W-1:0] ptr_ts_prev;
+  logic [`EUF_GROUP_W-1:0] ptr_group_prev;
+  logic [`EUF_MOVE_W-1:0] move_seen;
+
+  always_ff @(posedge clk) begin
+    ptr_ts_prev <= ptr_ts;
+    ptr_group_prev <= ptr_group;
+  end
+
+  always_comb begin
+    if ((ptr_ts == ptr_ts_prev) && (ptr_group == ptr_group_prev + 1'b1)) begin
+      move_seen = `EUF_MOVE_GROUP;
+    end else if ((ptr_group == '0) && (ptr_ts == ptr_ts_prev + 64'd4)) begin
+      move_seen = `EUF_MOVE_T4;
+    end else if ((ptr_group == '0) && (ptr_ts == ptr_ts_prev + 64'd8)) begin
+      move_seen = `EUF_MOVE_T8;
+    end else begin
+      move_seen = `EUF_MOVE_STAY;
+    end
+  end
+
+  a_ptr_move :
+  assert property (@(posedge clk) disable iff (chk_off)
+      rst_n_q && (ptr_move != `EUF_MOVE_STAY) |-> ptr_move == move_seen);
+
+  a_ptr_move_known :
+  assert property (@(posedge clk) disable iff (chk_off)
+      rst_n_q && !$stable(ptr) && !cfg_activate |-> (ptr_move != `EUF_MOVE_STAY)
+      && (ptr_move == move_seen));
+
+  a_ptr_move_stay :
+  assert property (@(posedge clk) disable iff (chk_off)
+      rst_n_q && $stable(ptr) |-> ptr_move == `EUF_MOVE_STAY);
+
+  a_group_sel :
+  assert property (@(posedge clk) disable iff (chk_off)
+      rnd_group_sel == (`EUF_STG_SLOTS'(1) << rnd_group[`EUF_STG_SLOT_W-1:0]));
+
   // COMMIT REQUESTS
   a_commit_idle :
   assert property (@(posedge clk) disable iff (chk_off)
@@ -157,6 +199,8 @@ bind euf_mode euf_mode_chk #(
     .rnd_close_num  (rnd_close_num),
     .ptr_ts         (ptr_ts),
     .ptr_group      (ptr_group),
+    .ptr_move       (ptr_move),
+    .rnd_group_sel  (rnd_group_sel),
     .cfg_activate   (cfg_activate),
     .st_commit_taken(st_commit_taken),
     .csr_commit     (csr_commit),

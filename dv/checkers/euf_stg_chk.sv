@@ -305,25 +305,22 @@ module euf_stg_chk #(
   end
 
   // One-hot selects of the slot update
-  // The checker samples on the staging's own gated clock. The start select is written at every
-  // edge from the pointer, which moves on while the clock is off, so it is compared where a
-  // start uses it. The first edge after the clock was off can meet a round start, and there
-  // the select names the slot of the last clocked edge. a_start_ready_busy shows that no start can use it then: start_ready comes
-  // from the same edge as the select, and while it is set busy holds the clock on (the power
-  // checker's a_stg_pending), so the edge before every start is clocked.
+  // The checker samples on the staging's own gated clock. The start select is the mode unit's
+  // one-hot copy of the round's group, folded onto the slots, so it names the round's slot in
+  // every cycle, also at the first edge after the clock was off.
   a_select :
   assert property (@(posedge clk) disable iff (chk_off)
       (wr_sel == (SLOTS'(1) << wr_slot)) && (rel_sel == (SLOTS'(1) << rel_slot))
       && (v_sel == (SLOTS'(1) << v_slot)) && (scrub_sel == (SLOTS'(1) << scrub_slot))
-      && (!start_hit || (start_sel == (SLOTS'(1) << rnd_slot))))
+      && (start_sel == (SLOTS'(1) << rnd_slot)))
   else begin
     errors++;
     $error("a_select");
   end
 
-  // Start terms registered one edge ahead
-  // A start and a scrub free that meets a round start take the slot of the start from the
-  // pointer of the cycle before, registered beside the view and the scrubber's age stage.
+  // Start terms
+  // A start and a scrub free that meets a round start compare the view's slot and the
+  // scrubber's age slot with the start select.
   a_start_slot_match :
   assert property (@(posedge clk) disable iff (chk_off)
       start_hit |-> (v_start == (rnd_slot == v_slot)) && (view_start == (rnd_slot == view_slot)))
@@ -341,6 +338,8 @@ module euf_stg_chk #(
     $error("a_scrub_start_match");
   end
 
+  // The ready bit is still registered from the pointer one edge ahead. It is set only for a
+  // closed slot, so busy holds the clock on from that edge to the start that uses it.
   a_start_ready_busy :
   assert property (@(posedge clk) disable iff (chk_off) start_ready |-> busy)
   else begin
@@ -563,9 +562,9 @@ bind euf_stg euf_stg_chk #(
     .wr_sel         (u_slots.wr_sel_reg),
     .rel_sel        (u_slots.rel_sel_reg),
     .v_sel          (u_slots.v_sel_reg),
-    .start_sel      (u_slots.start_sel_reg),
+    .start_sel      (u_slots.start_sel),
     .scrub_sel      (u_slots.scrub_sel_reg),
-    .v_start        (u_slots.v_start_reg),
+    .v_start        (u_slots.v_start),
     .view_slot      (u_slots.view_slot),
     .view_start     (u_slots.view_start),
     .scrub_start    (u_slots.scrub_start),

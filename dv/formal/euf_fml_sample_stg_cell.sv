@@ -25,6 +25,7 @@ module euf_fml_sample_stg_cell (
     input logic  vec_halt,
     input logic [      `EUF_TS_W-1:0] ptr_ts,
     input logic [   `EUF_GROUP_W-1:0] ptr_group,
+    input logic [    `EUF_MOVE_W-1:0] ptr_move,
     input logic  rnd_start,
     input logic  rnd_end,
     input logic [      `EUF_TS_W-1:0] rnd_ts,
@@ -88,10 +89,12 @@ module euf_fml_sample_stg_cell (
       .vec_halt(vec_halt),
       .ptr_ts(ptr_ts),
       .ptr_group(ptr_group),
+      .ptr_move(ptr_move),
       .rnd_start(rnd_start),
       .rnd_end(rnd_end),
       .rnd_ts(rnd_ts),
       .rnd_group(rnd_group),
+      .rnd_group_sel(`EUF_STG_SLOTS'(1) << rnd_group[`EUF_STG_SLOT_W-1:0]),
       .stg_rd_req(stg_rd_req),
       .stg_rd_group(stg_rd_group),
       .stg_rd_ts(stg_rd_ts),
@@ -307,7 +310,7 @@ module euf_fml_sample_stg_cell (
           && u_stg.u_slots.rel_sel_reg == (4'd1 << rel_slot)
           && u_stg.u_slots.v_sel_reg == (4'd1 << v_slot)
           && u_stg.u_slots.scrub_sel_reg == (4'd1 << u_stg.u_slots.scrub_age_slot_reg)
-          && (!u_chk.ptr_prev_valid_reg || u_stg.u_slots.start_sel_reg == (4'd1 << q_prev)));
+          && u_stg.u_slots.start_sel == (4'd1 << rnd_group[1:0]));
       h_start_ready : assert (!u_chk.ptr_prev_valid_reg || u_stg.u_slots.start_ready_reg
           == (state[q_prev] == SL_CLOSED && tag[q_prev] == u_chk.ptr_ts_prev_reg[15:0]
           && ghi[q_prev] == u_chk.ptr_group_prev_reg[8:2]));

@@ -61,6 +61,13 @@
 `define EUF_STG_RD_LAT 2  // request to first response word
 `define EUF_STG_TAG_W 16  // timestamp bits kept per staging slot
 
+// POINTER MOVE CODES
+`define EUF_MOVE_W 2
+`define EUF_MOVE_STAY 2'd0  // no move, or a load
+`define EUF_MOVE_GROUP 2'd1  // one group on
+`define EUF_MOVE_T4 2'd2  // group 0 of the next frame, T = 4
+`define EUF_MOVE_T8 2'd3  // group 0 of the next frame, T = 8
+
 // TIME BASE
 `define EUF_SLOT_CYCLES 8
 `define EUF_PHASE_W 3

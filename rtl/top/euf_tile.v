@@ -114,6 +114,8 @@ module euf_tile #(
   wire [      `EUF_RND_W-1:0] rnd_num;
   wire [       `EUF_TS_W-1:0] rnd_ts;
   wire [    `EUF_GROUP_W-1:0] rnd_group;
+  wire [  `EUF_STG_SLOTS-1:0] rnd_group_sel;
+  wire [     `EUF_MOVE_W-1:0] ptr_move;
   wire [           CFG_W-1:0] rnd_cfg;
   wire                        rnd_close;
   wire [      `EUF_RND_W-1:0] rnd_close_num;
@@ -311,6 +313,8 @@ module euf_tile #(
       .rnd_close_num(rnd_close_num),
       .ptr_ts(ptr_ts),
       .ptr_group(ptr_group),
+      .ptr_move(ptr_move),
+      .rnd_group_sel(rnd_group_sel),
       .act_cfg(act_cfg),
       .pend_cfg(pend_cfg),
       .pend_armed(pend_armed),
@@ -414,10 +418,12 @@ module euf_tile #(
       .vec_halt(ntf_vec[P+`EUF_NV_HALT]),
       .ptr_ts(ptr_ts),
       .ptr_group(ptr_group),
+      .ptr_move(ptr_move),
       .rnd_start(rnd_start),
       .rnd_end(rnd_end),
       .rnd_ts(rnd_ts),
       .rnd_group(rnd_group),
+      .rnd_group_sel(rnd_group_sel),
       .stg_rd_req(stg_rd_req),
       .stg_rd_group(stg_rd_group),
       .stg_rd_ts(stg_rd_ts),

@@ -36,6 +36,8 @@ module euf_mode #(
     output wire [     `EUF_RND_W-1:0] rnd_close_num,
     output wire [      `EUF_TS_W-1:0] ptr_ts,
     output wire [   `EUF_GROUP_W-1:0] ptr_group,
+    output wire [    `EUF_MOVE_W-1:0] ptr_move,
+    output wire [ `EUF_STG_SLOTS-1:0] rnd_group_sel,
     output wire [     `EUF_CFG_W-1:0] act_cfg,
     output wire [     `EUF_CFG_W-1:0] pend_cfg,
     output wire                       pend_armed,
@@ -62,6 +64,8 @@ module euf_mode #(
   localparam LTO_W = 16;
   localparam COUNT_W = 32;
   localparam FRAME_W = GROUP_W + 1;  // group count G, up to 512
+  localparam SEL_W = `EUF_STG_SLOTS;
+  localparam SEL_SLOT_W = `EUF_STG_SLOT_W;
   localparam CBLK_SHIFT = 5;  // G = 32 groups per 512 channels
 
   localparam [`EUF_PHASE_W-1:0] DECIDE_PHASE = {`EUF_PHASE_W{1'b1}};
@@ -89,6 +93,7 @@ module euf_mode #(
   reg [`EUF_RND_W-1:0] rnd_num_reg;
   reg [TS_W-1:0] rnd_ts_reg;
   reg [GROUP_W-1:0] rnd_group_reg;
+  reg [SEL_W-1:0] rnd_group_sel_reg;  // slot bits of the round's group, one-hot
   reg [CFG_W-1:0] rnd_cfg_reg;
   reg [TS_W-1:0] ptr_ts_reg;
   reg [GROUP_W-1:0] ptr_group_reg;
@@ -229,6 +234,7 @@ module euf_mode #(
       rnd_num_reg <= {`EUF_RND_W{1'b0}};
       rnd_ts_reg <= {TS_W{1'b0}};
       rnd_group_reg <= {GROUP_W{1'b0}};
+      rnd_group_sel_reg <= {{(SEL_W - 1) {1'b0}}, 1'b1};
       rnd_cfg_reg <= CFG_RST;
     end else if (decide) begin
       if (start) begin
@@ -238,6 +244,7 @@ module euf_mode #(
         rnd_num_reg <= round_count_reg[`EUF_RND_W-1:0];
         rnd_ts_reg <= ptr_ts_reg;
         rnd_group_reg <= ptr_group_reg;
+        rnd_group_sel_reg <= {{(SEL_W - 1) {1'b0}}, 1'b1} << ptr_group_reg[SEL_SLOT_W-1:0];
         rnd_cfg_reg <= step_cfg;
       end else begin
         if (run_reg && (slot_reg == LAST_SLOT)) begin
@@ -266,6 +273,28 @@ module euf_mode #(
       ptr_group_reg <= {GROUP_W{1'b0}};
     end else if (start || step) begin
       ptr_group_reg <= next_group_reg;
+    end
+  end
+
+  // POINTER MOVE
+  // The staging judges a first cell against the pointer in force, and its own clock may have
+  // been off at the edge that moved the pointer, so the move of the last edge is registered
+  // here on the free clock. A load is told by cfg_activate and counts as no move.
+  wire frame_move = !act_now && (jump || ((start || step) && wrap_reg));
+  wire group_move = !act_now && !frame_move && (start || step);
+  wire [`EUF_MOVE_W-1:0] frame_code = (step_cfg[`EUF_CFG_FMT_BIT] == `EUF_FMT_4B) ?
+      `EUF_MOVE_T8 : `EUF_MOVE_T4;
+  reg [`EUF_MOVE_W-1:0] ptr_move_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ptr_move_reg <= `EUF_MOVE_STAY;
+    end else if (frame_move) begin
+      ptr_move_reg <= frame_code;
+    end else if (group_move) begin
+      ptr_move_reg <= `EUF_MOVE_GROUP;
+    end else begin
+      ptr_move_reg <= `EUF_MOVE_STAY;
     end
   end
 
@@ -364,6 +393,8 @@ module euf_mode #(
   assign rnd_close_num = rnd_close_num_reg;
   assign ptr_ts = ptr_ts_reg;
   assign ptr_group = ptr_group_reg;
+  assign ptr_move = ptr_move_reg;
+  assign rnd_group_sel = rnd_group_sel_reg;
   assign act_cfg = act_cfg_reg;
   assign pend_cfg = pend_cfg_reg;
   assign pend_armed = cm_state_reg == CM_ARMED;

@@ -36,6 +36,7 @@ module euf_stg #(
     input  wire                       vec_halt,
     input  wire [      `EUF_TS_W-1:0] ptr_ts,
     input  wire [   `EUF_GROUP_W-1:0] ptr_group,
+    input  wire [    `EUF_MOVE_W-1:0] ptr_move,
     input  wire                       rnd_start,
     input  wire                       rnd_end,
     // verilator lint_off UNUSEDSIGNAL
@@ -44,6 +45,7 @@ module euf_stg #(
     input  wire [      `EUF_TS_W-1:0] rnd_ts,
     input  wire [   `EUF_GROUP_W-1:0] rnd_group,
     // verilator lint_on UNUSEDSIGNAL
+    input  wire [ `EUF_STG_SLOTS-1:0] rnd_group_sel,
     input  wire                       stg_rd_req,
     input  wire [   `EUF_GROUP_W-1:0] stg_rd_group,
     // verilator lint_off UNUSEDSIGNAL
@@ -258,7 +260,7 @@ module euf_stg #(
   wire w_held = (w_state == SL_FILL) || (w_state == SL_CLOSED);
   // The age is taken against the pointer in force in this cycle. The slot table registers it
   // against the pointer of the cycle before and against each pointer that a move can bring,
-  // and picks by the move that the pointer made at the last edge (see v_older_now).
+  // and picks by the move that the mode unit reports for the last edge (see v_older_now).
   wire w_stale = w_held && v_older_now;
   wire w_take = w_first && ((w_state == SL_EMPTY) || w_stale);
   wire w_refill_ok = rel_act_reg && (rel_slot_reg == w_slot) && !rf_act_reg && v_map_ok
@@ -392,8 +394,10 @@ module euf_stg #(
       .stg_rd_cell   (stg_rd_cell),
       .ptr_tag       (ptr_tag),
       .ptr_group     (ptr_group),
+      .ptr_move      (ptr_move),
       .pend_tag      (pend_sts[TAG_W-1:0]),
       .ptr_load      (ptr_load),
+      .rnd_group_sel (rnd_group_sel),
       .start_ready   (start_ready),
       .v_slot        (v_slot),
       .v_state       (v_state),

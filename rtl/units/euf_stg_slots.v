@@ -58,8 +58,10 @@ module euf_stg_slots #(
     input wire [`EUF_CELL_IDX_W-1:0] stg_rd_cell,
     input wire [ `EUF_STG_TAG_W-1:0] ptr_tag,
     input wire [   `EUF_GROUP_W-1:0] ptr_group,
+    input wire [    `EUF_MOVE_W-1:0] ptr_move,
     input wire [ `EUF_STG_TAG_W-1:0] pend_tag,
     input wire                       ptr_load,
+    input wire [ `EUF_STG_SLOTS-1:0] rnd_group_sel,
 
     // RESULTS
     output wire                                        start_ready,
@@ -124,7 +126,8 @@ module euf_stg_slots #(
   // The ingress announces the group of its next first cell three or more cycles ahead. The
   // slot is looked up then, and its copy follows every later update of that slot, so the first
   // cell decides from flops. The copy is complete two cycles after the announcement and its
-  // age one cycle later, taken against the pointer of the cycle before.
+  // age one cycle later, taken against the pointer of the cycle before. The wait for the first
+  // cell keeps the staging busy, so those edges are clocked.
   wire [SLOT_W-1:0] q_slot = ptr_group[SLOT_W-1:0];
   wire [TAG_W-1:0] ptr_tag_t4 = ptr_tag + 16'd4;
   wire [TAG_W-1:0] ptr_tag_t8 = ptr_tag + 16'd8;
@@ -137,11 +140,32 @@ module euf_stg_slots #(
   reg v_older_reg;
   reg v_older_load_reg;  // age against the pending START_TS, used after a load
   reg v_at_ptr_reg;  // the view's group is the pointer's, so a step passes it
-  reg v_start_reg;  // the view's slot is the slot at the pointer of the cycle before
   reg v_older_t4_reg;  // age against the next frame at T = 4, group 0
   reg v_older_t8_reg;  // age against the next frame at T = 8, group 0
-  reg [1:0] ptr_t32_reg;  // pointer tag bits 3:2 at the last edge
-  reg ptr_g0_reg;  // pointer group bit 0 at the last edge
+
+  // SLOT SELECTS
+  // One-hot copies of the slot indices that the updates below use, so that no update waits
+  // for a decoder. A take lands on the view's slot, which the checker holds equal to w_slot at
+  // every first cell.
+  reg [SLOTS-1:0] wr_sel_reg;
+  reg [SLOTS-1:0] rel_sel_reg;
+  reg [SLOTS-1:0] v_sel_reg;
+  reg [SLOTS-1:0] scrub_sel_reg;
+
+  // START SELECT
+  // A round starts on the slot of the group that the pointer held in the cycle before. The mode
+  // unit registers that slot one-hot over the largest staging on the free clock, and it is
+  // folded onto the slots of this staging here. The start select and every comparison with it
+  // therefore hold whatever the staging clock did at the edges before.
+  reg [SLOTS-1:0] start_sel;
+  integer fold_index;
+
+  always @(*) begin
+    start_sel = {SLOTS{1'b0}};
+    for (fold_index = 0; fold_index < `EUF_STG_SLOTS; fold_index = fold_index + 1) begin
+      start_sel[fold_index%SLOTS] = start_sel[fold_index%SLOTS] | rnd_group_sel[fold_index];
+    end
+  end
 
   // READ LOOKUP
   // The request is looked up in its own cycle and the outcome registered, so the RAM address
@@ -178,10 +202,8 @@ module euf_stg_slots #(
   // slot that any other update changes between the read and the free is passed over until its
   // next visit. The free yields to any other late event in its cycle so that ev_late counts
   // each group. A stale first cell is always taken, so w_first stands for w_take below.
-  // A round starts on the slot that the pointer held in the cycle before, so the start term
-  // compares the age slot with the pointer's slot one edge ahead. The scrubber frees only an
-  // occupied slot, which keeps the staging clocked, so that edge was clocked wherever the term
-  // counts.
+  // A round start in the free cycle takes the slot from the mode unit's one-hot copy of the
+  // round's group, so the term holds whatever the staging clock did before.
   wire [SLOTS-1:0] one_slot = {{(SLOTS - 1) {1'b0}}, 1'b1};
   wire [SLOTS-1:0] slot_changed = (w_take ? (one_slot << w_slot) : {SLOTS{1'b0}})
       | ((w_commit || w_abort) ? (one_slot << wr_slot) : {SLOTS{1'b0}})
@@ -197,7 +219,6 @@ module euf_stg_slots #(
   reg [1:0] scrub_age_state_reg;
   reg scrub_age_older_reg;
   reg scrub_age_keep_reg;
-  reg scrub_start_reg;  // the age slot is the slot at the pointer of the cycle before
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -221,11 +242,10 @@ module euf_stg_slots #(
     scrub_age_older_reg <= older(
         scrub_rd_tag_reg, scrub_rd_ghi_reg, scrub_rd_slot_reg, ptr_tag, ptr_group
     );
-    scrub_start_reg <= (scrub_rd_slot_reg == q_slot);
   end
 
   wire scrub_own = wr_act && (wr_slot == scrub_age_slot_reg);
-  wire scrub_start = rnd_start && scrub_start_reg;
+  wire scrub_start = rnd_start && (|(start_sel & scrub_sel_reg));
   wire scrub_hit = scrub_age_keep_reg && ((scrub_age_state_reg == SL_CLOSED)
       || ((scrub_age_state_reg == SL_FILL) && !scrub_own)) && scrub_age_older_reg && !scrub_start;
   wire scrub_block = ing_wr_late || (w_first && w_stale)
@@ -239,19 +259,6 @@ module euf_stg_slots #(
       scrub_reg <= (scrub_reg == SLOT_LAST) ? {SLOT_W{1'b0}} : scrub_reg + 1'b1;
     end
   end
-
-  // SLOT SELECTS
-  // One-hot copies of the slot indices that the updates below use, so that no update waits
-  // for a decoder. A take lands on the view's slot, which the checker holds equal to w_slot at
-  // every first cell, and a start on the slot that the pointer held in the cycle before.
-  // The start select follows the pointer only while the staging is clocked, so after the clock
-  // has been off it names an old slot. No start uses it then, because start_ready_reg is set
-  // from the same edge and only for a closed slot, which keeps busy and the clock on.
-  reg [SLOTS-1:0] wr_sel_reg;
-  reg [SLOTS-1:0] rel_sel_reg;
-  reg [SLOTS-1:0] v_sel_reg;
-  reg [SLOTS-1:0] start_sel_reg;
-  reg [SLOTS-1:0] scrub_sel_reg;
 
   // SLOT AT THE POINTER
   // Whether the slot at the pointer holds the pointer's group, closed, after this edge's
@@ -358,7 +365,7 @@ module euf_stg_slots #(
   reg look_end_reg;
   reg look_keep_reg;
   reg look_complete_reg;
-  reg look_start_reg;
+  reg [SLOTS-1:0] look_sel_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -382,7 +389,7 @@ module euf_stg_slots #(
       look_end_reg <= nx_end;
       look_keep_reg <= end_keep;
       look_complete_reg <= rd_complete;
-      look_start_reg <= (nx_slot == q_slot);
+      look_sel_reg <= one_slot << nx_slot;
     end
   end
 
@@ -428,7 +435,7 @@ module euf_stg_slots #(
           slot_valid_reg[slot_index] <= {CELLS{1'b0}};
         end
 
-        if (do_start && start_sel_reg[slot_index]) begin
+        if (do_start && start_sel[slot_index]) begin
           slot_state_reg[slot_index] <= SL_RELEASE;
         end
 
@@ -479,7 +486,8 @@ module euf_stg_slots #(
       : (look_take_reg || look_map_ok_reg);
 
   wire [SLOT_W-1:0] view_slot = look_valid_reg ? look_slot_reg : v_slot_reg;
-  wire view_start = look_valid_reg ? look_start_reg : v_start_reg;
+  wire [SLOTS-1:0] view_sel = look_valid_reg ? look_sel_reg : v_sel_reg;
+  wire view_start = |(start_sel & view_sel);
   reg [1:0] view_state;
   reg [TAG_W-1:0] view_tag;
   reg [GHI_W-1:0] view_ghi;
@@ -560,11 +568,8 @@ module euf_stg_slots #(
       v_older_reg <= 1'b0;
       v_older_load_reg <= 1'b0;
       v_at_ptr_reg <= 1'b0;
-      v_start_reg <= 1'b0;
       v_older_t4_reg <= 1'b0;
       v_older_t8_reg <= 1'b0;
-      ptr_t32_reg <= 2'b00;
-      ptr_g0_reg <= 1'b0;
     end else begin
       v_slot_reg <= view_slot;
       v_state_reg <= view_state;
@@ -575,27 +580,22 @@ module euf_stg_slots #(
       v_older_reg <= older(v_tag_reg, v_ghi_reg, v_slot_reg, ptr_tag, ptr_group);
       v_older_load_reg <= older(v_tag_reg, v_ghi_reg, v_slot_reg, pend_tag, {GROUP_W{1'b0}});
       v_at_ptr_reg <= (v_tag_reg == ptr_tag) && ({v_ghi_reg, v_slot_reg} == ptr_group);
-      v_start_reg <= (view_slot == q_slot);
       v_older_t4_reg <= older(v_tag_reg, v_ghi_reg, v_slot_reg, ptr_tag_t4, {GROUP_W{1'b0}});
       v_older_t8_reg <= older(v_tag_reg, v_ghi_reg, v_slot_reg, ptr_tag_t8, {GROUP_W{1'b0}});
-      ptr_t32_reg <= ptr_tag[3:2];
-      ptr_g0_reg <= ptr_group[0];
     end
   end
 
   // AGE AGAINST THE POINTER IN FORCE
   // A first cell is judged against the pointer of its own cycle. The registered ages lag one
   // cycle, which matters only in the cycle after the pointer moved, so the age against each
-  // pointer that the move can bring is registered as well, and the move is told from the bits
-  // that it changes. A load (cfg_activate on an idle fabric) brings (START_TS, 0). A step or a
-  // start moves one group on, which flips group bit 0, and the pointer passes the group it
+  // pointer that the move can bring is registered as well, and the mode unit tells which move
+  // the pointer made at the last edge. A load (cfg_activate on an idle fabric) brings
+  // (START_TS, 0). A step or a start moves one group on, and the pointer passes the group it
   // held. A frame jump, or a step or start at the last group, brings (ts + T, 0) with T of 4
-  // or 8 spectra, which flips tag bit 2 (T = 4) or bit 3 alone (T = 8). No other move happens
-  // between loads, and the staging is clocked in every cycle from an announcement to its first
-  // cell, so the copies of the pointer bits are those of the cycle before.
-  wire move_t4 = ptr_tag[2] ^ ptr_t32_reg[0];
-  wire move_t8 = !move_t4 && (ptr_tag[3] ^ ptr_t32_reg[1]);
-  wire move_g = ptr_group[0] ^ ptr_g0_reg;
+  // or 8 spectra. No other move happens between loads.
+  wire move_t4 = ptr_move == `EUF_MOVE_T4;
+  wire move_t8 = ptr_move == `EUF_MOVE_T8;
+  wire move_g = ptr_move == `EUF_MOVE_GROUP;
   assign v_older_now = ptr_load ? v_older_load_reg
       : (move_t4 ? v_older_t4_reg
       : (move_t8 ? v_older_t8_reg
@@ -607,17 +607,15 @@ module euf_stg_slots #(
       wr_sel_reg <= one_slot;
       rel_sel_reg <= one_slot;
       v_sel_reg <= one_slot;
-      start_sel_reg <= one_slot;
       scrub_sel_reg <= one_slot;
     end else begin
       if (w_take || w_refill) begin
         wr_sel_reg <= one_slot << w_slot;
       end
       if (do_start) begin
-        rel_sel_reg <= start_sel_reg;
+        rel_sel_reg <= start_sel;
       end
-      v_sel_reg <= one_slot << view_slot;
-      start_sel_reg <= one_slot << q_slot;
+      v_sel_reg <= view_sel;
       scrub_sel_reg <= one_slot << scrub_rd_slot_reg;
     end
   end
@@ -645,6 +643,6 @@ module euf_stg_slots #(
   assign v_state = v_state_reg;
   assign v_map = v_map_reg;
   assign v_map_ok = v_map_ok_reg;
-  assign v_start = v_start_reg;
+  assign v_start = |(start_sel & v_sel_reg);
 
 endmodule

@@ -21,6 +21,7 @@ module tb_stg #(
   localparam logic [63:0] START_TS = 64'h0000_0000_0001_0000;
   localparam logic [31:0] SYNC = `EUF_IH_SYNC;
   localparam int SOAK_SEED = 32'h50AC;
+  localparam int GATE_SEED = 32'h6A7E;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -48,6 +49,8 @@ module tb_stg #(
   logic rnd_end;
   logic [63:0] rnd_ts;
   logic [8:0] rnd_group;
+  logic [`EUF_MOVE_W-1:0] ptr_move;
+  wire [`EUF_STG_SLOTS-1:0] rnd_group_sel;
 
   logic rd_req;
   logic [8:0] rd_group;
@@ -133,11 +136,22 @@ module tb_stg #(
   // STAGING CLOCK
   // The staging runs behind a clock gate, as in the tile. With gate_free low its clock runs on
   // the tile's wake lines of the staging alone, and wake_pulse stands for the commit window.
+  // With gate_random set the gate also opens at random, once in gate_odds cycles (never for
+  // zero), in place of gate_free, so the clock is closed at random in cycles without a wake.
   bit gate_free = 1'b1;
   bit wake_pulse = 1'b0;
+  bit gate_random = 1'b0;
+  int gate_odds = 2;
+  bit random_open = 1'b0;
   wire clk_stg;
-  wire stg_en = gate_free || busy || ing_wr_valid || ing_nx_valid || ing_wr_abort || ing_wr_late
-      || ev_late || ev_overflow || rd_req || wake_pulse;
+  wire stg_wake = busy || ing_wr_valid || ing_nx_valid || ing_wr_abort || ing_wr_late || ev_late
+      || ev_overflow || rd_req;
+  wire stg_en = !rst_n || stg_wake || wake_pulse
+      || (gate_random ? random_open : gate_free);
+
+  always @(negedge clk) begin
+    random_open <= (gate_odds > 0) && ($urandom_range(gate_odds - 1) == 0);
+  end
 
   euf_cg u_cg_stg (
       .clk    (clk),
@@ -175,10 +189,12 @@ module tb_stg #(
       .vec_halt     (1'b0),
       .ptr_ts       (ptr_ts),
       .ptr_group    (ptr_group),
+      .ptr_move     (ptr_move),
       .rnd_start    (rnd_start),
       .rnd_end      (rnd_end),
       .rnd_ts       (rnd_ts),
       .rnd_group    (rnd_group),
+      .rnd_group_sel(rnd_group_sel),
       .stg_rd_req   (rd_req),
       .stg_rd_group (rd_group),
       .stg_rd_ts    (rd_ts),
@@ -201,7 +217,7 @@ module tb_stg #(
   wire [SLOT_W-1:0] stg_scrub = u_stg.u_slots.scrub_reg;
   wire [SLOT_W-1:0] stg_scrub_age = u_stg.u_slots.scrub_age_slot_reg;
   wire stg_scrub_hit = u_stg.u_slots.scrub_hit;
-  wire [SLOTS-1:0] stg_start_sel = u_stg.u_slots.start_sel_reg;
+  wire [SLOTS-1:0] stg_start_sel = u_stg.u_slots.start_sel;
   wire [1:0] slot0_state = u_stg.u_slots.slot_state_reg[0];
   wire [15:0] slot0_tag = u_stg.u_slots.slot_tag_reg[0];
   wire [8-SLOT_W:0] slot0_ghi = u_stg.u_slots.slot_ghi_reg[0];
@@ -375,6 +391,31 @@ module tb_stg #(
   bit start_req = 1'b0;  // manual round start at the next window
   bit seen_have, seen_wait, seen_near, seen_past, seen_force;
   int skips = 0;
+
+  // The mode unit also reports the pointer's move at the last edge and the round's slot
+  // one-hot, both on the free clock. Here they are taken from the bench's own pointer and
+  // round group. A move by any other amount than the mode unit makes reports no move.
+  logic [63:0] move_ts_prev;
+  logic [8:0] move_group_prev;
+
+  always @(posedge clk) begin
+    move_ts_prev <= ptr_ts;
+    move_group_prev <= ptr_group;
+  end
+
+  always_comb begin
+    if ((ptr_ts == move_ts_prev) && (ptr_group == move_group_prev + 1'b1)) begin
+      ptr_move = `EUF_MOVE_GROUP;
+    end else if ((ptr_group == '0) && (ptr_ts == move_ts_prev + 64'd4)) begin
+      ptr_move = `EUF_MOVE_T4;
+    end else if ((ptr_group == '0) && (ptr_ts == move_ts_prev + 64'd8)) begin
+      ptr_move = `EUF_MOVE_T8;
+    end else begin
+      ptr_move = `EUF_MOVE_STAY;
+    end
+  end
+
+  assign rnd_group_sel = `EUF_STG_SLOTS'(1) << rnd_group[`EUF_STG_SLOT_W-1:0];
 
   // Round records, by round index.
   int rounds = 0;
@@ -732,6 +773,71 @@ module tb_stg #(
 
   always @(posedge clk) begin
     if (rst_n) n_stg_off += !u_cg_stg.en_latch;
+  end
+
+  // CHECKS ON THE FREE CLOCK
+  // The staging checker samples on the gated clock, so it sees only the edges that the gate
+  // lets through, and its copy of the pointer is that of the last such edge. While gate_check
+  // is set, these checks compare every round start and every first cell on a held slot with a
+  // lookup of the slot registers at every edge of the free clock, against the pointer in force
+  // and the round's group. The bench then moves the pointer only as the mode unit does.
+  bit gate_check = 1'b0;
+  int n_gate_closed = 0;  // cycles with the staging clock closed
+  int n_gate_closed_moves = 0;  // pointer moves while the staging clock was closed
+  int n_gate_first_moved = 0;  // first cells on a held slot in the cycle after a move
+  int n_gate_start_reopened = 0;  // round starts at the first open edge after a closed one
+  bit gate_was_closed = 1'b0;
+
+  function automatic bit gate_behind(input logic [15:0] tag, input logic [8-SLOT_W:0] ghi,
+                                     input logic [SLOT_W-1:0] slot, input logic [15:0] ref_tag,
+                                     input logic [8:0] ref_group);
+    logic signed [15:0] distance;
+    distance = signed'(tag - ref_tag);
+    return (distance < 0) || ((distance == 0) && ({ghi, slot} < ref_group));
+  endfunction
+
+  wire [SLOT_W-1:0] gate_w_slot = ing_wr_group[SLOT_W-1:0];
+  wire [SLOT_W-1:0] gate_rnd_slot = rnd_group[SLOT_W-1:0];
+  wire gate_first_stale = gate_behind(
+      u_stg.u_slots.slot_tag_reg[gate_w_slot],
+      u_stg.u_slots.slot_ghi_reg[gate_w_slot],
+      gate_w_slot,
+      ptr_ts[15:0],
+      ptr_group
+  );
+  wire gate_start_fresh = (u_stg.u_slots.slot_state_reg[gate_rnd_slot] == 2'd2)
+      && (u_stg.u_slots.slot_tag_reg[gate_rnd_slot] == rnd_ts[15:0])
+      && (u_stg.u_slots.slot_ghi_reg[gate_rnd_slot] == rnd_group[8:SLOT_W]);
+  wire [1:0] gate_scrub_state = u_stg.u_slots.scrub_age_state_reg;
+
+  a_gate_first_age :
+  assert property (@(posedge clk) disable iff (!rst_n || !gate_check)
+      u_stg.w_first && u_stg.w_held |-> u_stg.w_stale == gate_first_stale);
+
+  a_gate_start :
+  assert property (@(posedge clk) disable iff (!rst_n || !gate_check)
+      rnd_start |-> (u_stg.start_hit == gate_start_fresh)
+      && (!gate_start_fresh || u_cg_stg.en_latch));
+
+  a_gate_start_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || !gate_check)
+      u_stg.start_hit |-> (u_stg.v_start == (gate_rnd_slot == u_stg.v_slot))
+      && (u_stg.u_slots.view_start == (gate_rnd_slot == u_stg.u_slots.view_slot)));
+
+  a_gate_scrub_start :
+  assert property (@(posedge clk) disable iff (!rst_n || !gate_check)
+      rnd_start && u_stg.u_slots.scrub_age_keep_reg
+      && ((gate_scrub_state == 2'd1) || (gate_scrub_state == 2'd2))
+      |-> u_stg.u_slots.scrub_start == (gate_rnd_slot == u_stg.u_slots.scrub_age_slot_reg));
+
+  always @(posedge clk) begin
+    if (rst_n && gate_check) begin
+      n_gate_closed += !u_cg_stg.en_latch;
+      n_gate_closed_moves += !u_cg_stg.en_latch && (ptr_move != `EUF_MOVE_STAY);
+      n_gate_first_moved += u_stg.w_first && u_stg.w_held && (ptr_move != `EUF_MOVE_STAY);
+      n_gate_start_reopened += rnd_start && gate_was_closed && u_cg_stg.en_latch;
+      gate_was_closed = !u_cg_stg.en_latch;
+    end
   end
 
   // Updates that land on the slot of the view in the cycle of its lookup, and on the view
@@ -1965,9 +2071,10 @@ module tb_stg #(
 
   // The staging clock stops while the staging is empty, and the pointer moves on five groups.
   // One edge then meets a round start for the pointer's group, as the commit window does at an
-  // idle tile, so the start select still names slot 0. The start must find nothing. A frame
-  // then runs with the clock on the wake lines alone, paused after every group until the
-  // staging has emptied, so the clock stops before every group.
+  // idle tile. The start select comes from the mode unit's copy of the round's group, so it
+  // names the round's slot although the staging missed the moves. The start must find
+  // nothing. A frame then runs with the clock on the wake lines alone, paused after every
+  // group until the staging has emptied, so the clock stops before every group.
   task automatic test_gated_wake();
     int edges;
     int busy_groups;
@@ -1991,7 +2098,7 @@ module tb_stg #(
     @(negedge clk);
     wake_pulse = 1'b0;
     idle_cycles(8);
-    check((n_stg_edges == edges + 1) && (n_stale_select == 1), $sformatf(
+    check((n_stg_edges == edges + 1) && (n_stale_select == 0), $sformatf(
           "gated wake: %0d edges, %0d stale selects", n_stg_edges - edges, n_stale_select));
     check((n_starts == 0) && !busy && (n_late == 0) && (n_overflow == 0), $sformatf(
           "gated wake: %0d starts, busy %0d, %0d late", n_starts, busy, n_late + n_overflow));
@@ -2679,6 +2786,118 @@ module tb_stg #(
     for (int d = 0; d <= READ0_MADE + 1; d++) read0_case(d);
   endtask
 
+  // RANDOM CLOCK GATING
+  // The staging clock closes at random in every cycle in which its wake lines are low, with a
+  // different share of open cycles in each part. A frame runs at full rate, a frame pauses
+  // after every group so the staging empties and its clock closes while the pointer moves on,
+  // a frame is skipped so the pointer jumps a frame while the staging is empty, the pointer
+  // steps and jumps at the edge before a first cell, and the soak runs with a late second
+  // source and a slow reader. Every read is checked for data, and the checks on the free clock
+  // compare every start and first cell with the slot registers.
+  task automatic gate_paused_frame(input logic [63:0] ts, input string what);
+    put_beat(header_value(ts, TILE, CBLK), 1'b0);
+    for (int g = 0; g < GROUPS; g++) begin
+      send_part(ts, g * 128, (g == GROUPS - 1) ? 127 : 128);
+      if (g == GROUPS - 1) begin
+        put_beat(beat_value(ts, CHANNELS - 1, 7), 1'b1);
+        data_beats_sent++;
+      end
+      idle_cycles($urandom_range(400));
+    end
+    wait_rounds_idle(SLOTS * 140 + 400);
+    expect_full(ts, 0, GROUPS - 1, what);
+  endtask
+
+  task automatic test_gate_random();
+    $display("test_gate_random");
+    void'($urandom(GATE_SEED));
+    gate_random = 1'b1;
+    gate_check = 1'b1;
+
+    // Full rate, gate open in half the idle cycles
+    gate_odds = 2;
+    test_normal();
+    show_counts();
+
+    // Paused groups and a skipped frame, gate open on wakes alone or once in 16 cycles
+    for (int odds = 0; odds <= 16; odds += 16) begin
+      $display("test_gate_random: paused frames, gate odds %0d", odds);
+      restart();
+      gate_odds = odds;
+      auto_mode = 1'b1;
+      gate_paused_frame(START_TS, "gate paused frame");
+      gate_paused_frame(START_TS + 2 * T, "gate frame after a skipped frame");
+      check((n_late == 0) && (n_overflow == 0) && (rounds == 2 * GROUPS), $sformatf(
+            "gate paused frames: %0d rounds, late %0d overflow %0d", rounds, n_late, n_overflow));
+      show_counts();
+    end
+
+    // Pointer steps, frame moves and round starts for groups that the staging does not hold,
+    // all with the staging empty, then a frame for the pointer that they left
+    for (int odds = 0; odds <= 8; odds += 8) begin
+      $display("test_gate_random: moves with the staging empty, gate odds %0d", odds);
+      restart();
+      gate_odds = odds;
+      idle_cycles(8);
+      for (int k = 0; k < 48; k++) begin
+        idle_cycles($urandom_range(12, 2));
+        @(posedge clk);
+        case ($urandom_range(2))
+          0: advance_ptr();
+          1: begin
+            ptr_ts <= ptr_ts + T;
+            ptr_group <= '0;
+          end
+          default: begin
+            // The gate opens at the edge that takes the start in half the cases, one of the
+            // patterns that a random gate allows, so that starts also meet the first edge after
+            // a closed one.
+            idle_cycles($urandom_range(20, 6));
+            manual_start();
+            wake_pulse = $urandom_range(1);
+            @(negedge clk);
+            wake_pulse = 1'b0;
+          end
+        endcase
+      end
+      wait_rounds_idle(400);
+      @(posedge clk);
+      ptr_ts <= ptr_ts + T;
+      ptr_group <= '0;
+      idle_cycles($urandom_range(12, 2));
+      clear_counts();
+      auto_mode = 1'b1;
+      gate_paused_frame(ptr_ts, "gate frame after moves with the staging empty");
+      check((n_late == 0) && (n_overflow == 0) && (rounds == GROUPS), $sformatf(
+            "gate moves: %0d rounds, late %0d overflow %0d", rounds, n_late, n_overflow));
+      show_counts();
+    end
+
+    // Pointer moves at the edge before a first cell
+    gate_odds = 4;
+    test_gap_step();
+    show_counts();
+    test_gap_jump();
+    show_counts();
+
+    // Soak
+    gate_odds = 3;
+    for (int i = 0; i < 2; i++) test_soak(i);
+    show_counts();
+
+    gate_check = 1'b0;
+    gate_random = 1'b0;
+    $display("  clock closed in %0d cycles, %0d pointer moves while closed", n_gate_closed,
+             n_gate_closed_moves);
+    $display("  %0d first cells on a held slot after a move, %0d starts at a reopened edge",
+             n_gate_first_moved, n_gate_start_reopened);
+    check((n_gate_closed > 1000) && (n_gate_closed_moves > 0) && (n_gate_start_reopened > 0),
+          $sformatf("gate random: clock closed in %0d cycles, %0d moves while closed, %0d starts at a reopened edge",
+                    n_gate_closed, n_gate_closed_moves, n_gate_start_reopened));
+    check(n_gate_first_moved > 0, $sformatf(
+          "gate random: %0d first cells on a held slot after a move", n_gate_first_moved));
+  endtask
+
   task automatic run_case(input string name);
     case (name)
       "timer_off": test_timer_off();
@@ -2695,6 +2914,7 @@ module tb_stg #(
       "gap_gated_load": test_gap_gated_load();
       "gap_flush_first": test_gap_flush_first();
       "take_next": test_take_next();
+      "gate_random": test_gate_random();
       default: check(1'b0, $sformatf("no case named %s", name));
     endcase
     show_counts();
@@ -2718,6 +2938,8 @@ module tb_stg #(
     pend_armed = 1'b0;
     ptr_ts = START_TS;
     ptr_group = '0;
+    rnd_ts = '0;
+    rnd_group = '0;
     rd_group = '0;
     rd_ts = '0;
     rd_cell = '0;
