@@ -86,6 +86,7 @@ module euf_stg_chk #(
     input logic [          SLOTS-1:0] start_sel,
     input logic [          SLOTS-1:0] scrub_sel,
     input logic                       v_start,
+    input logic                       w_start,
     input logic [         SLOT_W-1:0] view_slot,
     input logic                       view_start,
     input logic                       scrub_start,
@@ -329,6 +330,16 @@ module euf_stg_chk #(
     $error("a_start_slot_match");
   end
 
+  // A first cell tells a start on its slot from the view's registered match with the pointer
+  // of the cycle before.
+  a_start_writer :
+  assert property (@(posedge clk) disable iff (chk_off)
+      start_hit && w_first |-> w_start == (rnd_slot == v_slot))
+  else begin
+    errors++;
+    $error("a_start_writer");
+  end
+
   a_scrub_start_match :
   assert property (@(posedge clk) disable iff (chk_off)
       (rnd_start && scrub_keep && (scrub_state == SL_FILL || scrub_state == SL_CLOSED))
@@ -565,6 +576,7 @@ bind euf_stg euf_stg_chk #(
     .start_sel      (u_slots.start_sel),
     .scrub_sel      (u_slots.scrub_sel_reg),
     .v_start        (u_slots.v_start),
+    .w_start        (w_start),
     .view_slot      (u_slots.view_slot),
     .view_start     (u_slots.view_start),
     .scrub_start    (u_slots.scrub_start),

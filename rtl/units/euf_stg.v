@@ -228,13 +228,16 @@ module euf_stg #(
   // The slot table keeps a registered view of the slot of the announced group (v_*), which the
   // first cell decides from.
   // verilator lint_off UNUSEDSIGNAL
-  wire [SLOT_W-1:0] v_slot;  // for the checker and the bench, since a start takes v_start
+  // The view's slot and its comparison with the round's slot are for the checker and the
+  // bench, since a first cell tells a start on its slot from v_at_ptr.
+  wire [SLOT_W-1:0] v_slot;
+  wire v_start;
   // verilator lint_on UNUSEDSIGNAL
   wire [1:0] v_state;
   wire [MAP_W-1:0] v_map;
   wire v_map_ok;
   wire v_older_now;
-  wire v_start;
+  wire v_at_ptr;
   reg v_live_reg;  // announced, first cell not yet taken
   reg v_void_reg;  // the announced group was judged before a flush
 
@@ -254,8 +257,11 @@ module euf_stg #(
   wire w_next = ing_wr_valid && !w_head && wr_act_reg;
 
   // The slot a round starts on this cycle counts as releasing, so a group arriving into it
-  // takes the refill path and finds read 0 not yet made.
-  wire w_start = start_hit && v_start;
+  // takes the refill path and finds read 0 not yet made. A round starts for the group that the
+  // pointer held in the cycle before, and only on a slot that holds it, so it starts on the
+  // view's slot exactly when the view holds that group (v_at_ptr). That bit is registered with
+  // the view's ages, which are current at every first cell.
+  wire w_start = start_hit && v_at_ptr;
   wire [1:0] w_state = w_start ? SL_RELEASE : v_state;
   wire w_held = (w_state == SL_FILL) || (w_state == SL_CLOSED);
   // The age is taken against the pointer in force in this cycle. The slot table registers it
@@ -405,6 +411,7 @@ module euf_stg #(
       .v_map_ok      (v_map_ok),
       .v_older_now   (v_older_now),
       .v_start       (v_start),
+      .v_at_ptr      (v_at_ptr),
       .scrub_free    (scrub_free),
       .rq_release    (rq_release),
       .rq_hit        (rq_hit),

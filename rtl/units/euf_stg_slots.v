@@ -71,6 +71,7 @@ module euf_stg_slots #(
     output wire                                        v_map_ok,
     output wire                                        v_older_now,
     output wire                                        v_start,
+    output wire                                        v_at_ptr,
     output wire                                        scrub_free,
     output wire                                        rq_release,
     output wire                                        rq_hit,
@@ -143,30 +144,6 @@ module euf_stg_slots #(
   reg v_older_t4_reg;  // age against the next frame at T = 4, group 0
   reg v_older_t8_reg;  // age against the next frame at T = 8, group 0
 
-  // SLOT SELECTS
-  // One-hot copies of the slot indices that the updates below use, so that no update waits
-  // for a decoder. A take lands on the view's slot, which the checker holds equal to w_slot at
-  // every first cell.
-  reg [SLOTS-1:0] wr_sel_reg;
-  reg [SLOTS-1:0] rel_sel_reg;
-  reg [SLOTS-1:0] v_sel_reg;
-  reg [SLOTS-1:0] scrub_sel_reg;
-
-  // START SELECT
-  // A round starts on the slot of the group that the pointer held in the cycle before. The mode
-  // unit registers that slot one-hot over the largest staging on the free clock, and it is
-  // folded onto the slots of this staging here. The start select and every comparison with it
-  // therefore hold whatever the staging clock did at the edges before.
-  reg [SLOTS-1:0] start_sel;
-  integer fold_index;
-
-  always @(*) begin
-    start_sel = {SLOTS{1'b0}};
-    for (fold_index = 0; fold_index < `EUF_STG_SLOTS; fold_index = fold_index + 1) begin
-      start_sel[fold_index%SLOTS] = start_sel[fold_index%SLOTS] | rnd_group_sel[fold_index];
-    end
-  end
-
   // READ LOOKUP
   // The request is looked up in its own cycle and the outcome registered, so the RAM address
   // comes from flops. A round started on the slot in that cycle counts as made with no read
@@ -202,8 +179,8 @@ module euf_stg_slots #(
   // slot that any other update changes between the read and the free is passed over until its
   // next visit. The free yields to any other late event in its cycle so that ev_late counts
   // each group. A stale first cell is always taken, so w_first stands for w_take below.
-  // A round start in the free cycle takes the slot from the mode unit's one-hot copy of the
-  // round's group, so the term holds whatever the staging clock did before.
+  // A round start in the free cycle is compared with the round's group, which the mode unit
+  // holds on the free clock, so the term holds whatever the staging clock did before.
   wire [SLOTS-1:0] one_slot = {{(SLOTS - 1) {1'b0}}, 1'b1};
   wire [SLOTS-1:0] slot_changed = (w_take ? (one_slot << w_slot) : {SLOTS{1'b0}})
       | ((w_commit || w_abort) ? (one_slot << wr_slot) : {SLOTS{1'b0}})
@@ -245,7 +222,7 @@ module euf_stg_slots #(
   end
 
   wire scrub_own = wr_act && (wr_slot == scrub_age_slot_reg);
-  wire scrub_start = rnd_start && (|(start_sel & scrub_sel_reg));
+  wire scrub_start = rnd_start && (start_slot == scrub_age_slot_reg);
   wire scrub_hit = scrub_age_keep_reg && ((scrub_age_state_reg == SL_CLOSED)
       || ((scrub_age_state_reg == SL_FILL) && !scrub_own)) && scrub_age_older_reg && !scrub_start;
   wire scrub_block = ing_wr_late || (w_first && w_stale)
@@ -257,6 +234,27 @@ module euf_stg_slots #(
       scrub_reg <= {SLOT_W{1'b0}};
     end else begin
       scrub_reg <= (scrub_reg == SLOT_LAST) ? {SLOT_W{1'b0}} : scrub_reg + 1'b1;
+    end
+  end
+
+  // SLOT SELECTS
+  // One-hot copies of the slot indices that the updates below use, so that no update waits
+  // for a decoder. A take lands on the view's slot, which the checker holds equal to w_slot at
+  // every first cell, and a start on the slot of the round's group. The mode unit registers
+  // that slot one-hot over the largest staging on the free clock, and it is folded onto the
+  // slots of this staging here, so the start select holds whatever the staging clock did at
+  // the edges before.
+  reg [SLOTS-1:0] wr_sel_reg;
+  reg [SLOTS-1:0] rel_sel_reg;
+  reg [SLOTS-1:0] v_sel_reg;
+  reg [SLOTS-1:0] scrub_sel_reg;
+  reg [SLOTS-1:0] start_sel;
+  integer fold_index;
+
+  always @(*) begin
+    start_sel = {SLOTS{1'b0}};
+    for (fold_index = 0; fold_index < `EUF_STG_SLOTS; fold_index = fold_index + 1) begin
+      start_sel[fold_index%SLOTS] = start_sel[fold_index%SLOTS] | rnd_group_sel[fold_index];
     end
   end
 
@@ -365,7 +363,6 @@ module euf_stg_slots #(
   reg look_end_reg;
   reg look_keep_reg;
   reg look_complete_reg;
-  reg [SLOTS-1:0] look_sel_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -389,7 +386,6 @@ module euf_stg_slots #(
       look_end_reg <= nx_end;
       look_keep_reg <= end_keep;
       look_complete_reg <= rd_complete;
-      look_sel_reg <= one_slot << nx_slot;
     end
   end
 
@@ -486,8 +482,7 @@ module euf_stg_slots #(
       : (look_take_reg || look_map_ok_reg);
 
   wire [SLOT_W-1:0] view_slot = look_valid_reg ? look_slot_reg : v_slot_reg;
-  wire [SLOTS-1:0] view_sel = look_valid_reg ? look_sel_reg : v_sel_reg;
-  wire view_start = |(start_sel & view_sel);
+  wire view_start = start_slot == view_slot;
   reg [1:0] view_state;
   reg [TAG_W-1:0] view_tag;
   reg [GHI_W-1:0] view_ghi;
@@ -615,7 +610,7 @@ module euf_stg_slots #(
       if (do_start) begin
         rel_sel_reg <= start_sel;
       end
-      v_sel_reg <= view_sel;
+      v_sel_reg <= one_slot << view_slot;
       scrub_sel_reg <= one_slot << scrub_rd_slot_reg;
     end
   end
@@ -643,6 +638,7 @@ module euf_stg_slots #(
   assign v_state = v_state_reg;
   assign v_map = v_map_reg;
   assign v_map_ok = v_map_ok_reg;
-  assign v_start = |(start_sel & v_sel_reg);
+  assign v_start = start_slot == v_slot_reg;
+  assign v_at_ptr = v_at_ptr_reg;
 
 endmodule

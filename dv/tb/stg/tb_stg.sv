@@ -822,13 +822,43 @@ module tb_stg #(
   a_gate_start_slot :
   assert property (@(posedge clk) disable iff (!rst_n || !gate_check)
       u_stg.start_hit |-> (u_stg.v_start == (gate_rnd_slot == u_stg.v_slot))
-      && (u_stg.u_slots.view_start == (gate_rnd_slot == u_stg.u_slots.view_slot)));
+      && (u_stg.u_slots.view_start == (gate_rnd_slot == u_stg.u_slots.view_slot))
+      && (!u_stg.w_first || (u_stg.w_start == (gate_rnd_slot == u_stg.v_slot))));
 
   a_gate_scrub_start :
   assert property (@(posedge clk) disable iff (!rst_n || !gate_check)
       rnd_start && u_stg.u_slots.scrub_age_keep_reg
       && ((gate_scrub_state == 2'd1) || (gate_scrub_state == 2'd2))
       |-> u_stg.u_slots.scrub_start == (gate_rnd_slot == u_stg.u_slots.scrub_age_slot_reg));
+
+  // In every case, whatever the gate does, a first cell follows a clocked edge, and the
+  // pointer-jump judgement holds the value of the cycle before (the formal job stg_gate proves
+  // both with the gate free).
+  logic gate_edge_open_prev = 1'b0;
+  logic gate_rst_prev = 1'b0;
+  logic gate_jump_prev;
+  logic gate_idle_prev;
+  logic gate_back_prev;
+
+  always @(posedge clk) begin
+    gate_edge_open_prev <= u_cg_stg.en_latch;
+    gate_rst_prev <= rst_n;
+    gate_jump_prev <= u_stg.jump_ahead_next;
+    gate_idle_prev <= u_stg.idle_ahead_next;
+    gate_back_prev <= u_stg.back_ahead_next;
+  end
+
+  // The guard of the first cycle after a reset is in the antecedent, because disable iff sees
+  // the value after this edge's update.
+  a_gate_first_clocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gate_rst_prev && u_stg.w_first |-> gate_edge_open_prev);
+
+  a_gate_ahead_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gate_rst_prev |-> (u_stg.jump_ahead_reg == gate_jump_prev)
+      && (u_stg.idle_ahead_reg == gate_idle_prev)
+      && (!gate_idle_prev || (u_stg.back_ahead_reg == gate_back_prev)));
 
   always @(posedge clk) begin
     if (rst_n && gate_check) begin
