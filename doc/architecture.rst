@@ -111,7 +111,10 @@ rounds run back to back at 128 cycles. The pointer (ts, g) wraps g at G to (ts +
 wrapped value, the next group and the groups left in the frame are registered during the slot,
 so the decision itself is a multiplexer. A pointer move without a round skips groups, one for a
 step and G - g for a frame jump. The skip count adds them in the next phase 0, and a skipped
-group makes no block at any egress.
+group makes no block at any egress. With the pointer euf_mode registers the move that it made
+(ptr_move: none, one group, or group 0 of the next frame at T = 4 or 8), and with the round's
+group that group's slot one-hot (rnd_group_sel), for the staging, whose clock may have been off
+at those edges (see Staging, Pointer relations).
 
 With all links silent no source sets WAIT, HAVE, NEAR or PAST, so the pointer stays where it is
 and a stream that resumes later is not judged late. A port that goes down stops reporting after
@@ -261,18 +264,21 @@ picks the one of the move that the pointer made at the last edge:
 Move at the last edge       Told by                              Age used
 ==========================  ===================================  ============================
 load (idle activation)      cfg_activate on an idle fabric       against (pending START_TS, 0)
-next frame, T = 4           pointer tag bit 2 changed            against (ts + 4, 0)
-next frame, T = 8           tag bit 3 changed, bit 2 did not     against (ts + 8, 0)
-step or round start         group bit 0 changed                  older, or equal to the old
+next frame, T = 4           ptr_move = T4                        against (ts + 4, 0)
+next frame, T = 8           ptr_move = T8                        against (ts + 8, 0)
+step or round start         ptr_move = GROUP                     older, or equal to the old
                                                                  pointer
-none                        none of these                        against the pointer
+none                        ptr_move = STAY, no load             against the pointer
 ==========================  ===================================  ============================
 
 A frame jump, and a step or start at the last group of a frame, bring (ts + T, 0), and no other
-move happens between loads. The copies of the pointer bits are those of the cycle before,
-because the staging is clocked in every cycle from an announcement to its first cell. The
-selection is a multiplexer of flops behind three exclusive-or gates, so the first cell still
-decides from registers. Without a flush a load finds the slots holding groups at or after the
+move happens between loads. euf_mode registers the move code (ptr_move) at the edge that moves
+the pointer, on the free clock, so the code names the move of the last edge whatever the
+staging clock did. A load reports STAY and is told by cfg_activate. The registered ages are of
+the cycle before, because the wait for an announced first cell keeps the staging busy, so
+every edge from the announcement to the first cell is clocked. The selection is a multiplexer
+of flops behind a decode of the two-bit code, so the first cell still decides from registers.
+Without a flush a load finds the slots holding groups at or after the
 old pointer (after a halt, every slot can hold one), and the age against (START_TS, 0) frees
 those that the load has passed. With a flush the slots are empty.
 
@@ -294,7 +300,12 @@ move the pointer on to the next frame.
 Two other decisions are judged a cycle ahead without a change of timing.
 
 * A round starts for the group that the pointer held in the cycle before, so the slot at the
-  pointer, with the updates of each edge applied, is registered as ready to start.
+  pointer, with the updates of each edge applied, is registered as ready to start. The ready
+  bit is set only for a closed slot, and a closed slot keeps the staging busy, so the edge that
+  sets it is clocked and the edges after it up to the start are as well. A first cell in the
+  start cycle tells whether the round starts on its own slot from the view's registered match
+  with the pointer of the cycle before (v_at_ptr), because the round starts for exactly that
+  group and only on a slot that holds it.
 * Only an activation on an idle fabric (run clear, halted, or HALT in the window) moves the
   pointer backward or far, by loading START_TS, with cfg_activate high in the next cycle.
   The move from the pointer to the pending START_TS and the idle condition are registered
@@ -313,11 +324,21 @@ Two other decisions are judged a cycle ahead without a change of timing.
   pointer stands still and the register is used. The edge at which the fabric turns idle
   updates it together with the idle register.
 
-The slot updates take one-hot copies of their slot indices (writer, release, view, pointer,
-scrubber) rather than decoding them, and the checker holds each copy equal to its index. The
-copy of the pointer is checked where a start uses it, because it goes stale while the
-staging clock is off. A start needs the ready bit, which is set only for a closed slot, and a
-closed slot keeps the staging busy and its clock on.
+The slot updates take one-hot copies of their slot indices (writer, release, view, scrubber,
+round) rather than decoding them, and the checker holds each copy equal to its index. The
+round's copy (rnd_group_sel) is registered by euf_mode on the free clock with the round's
+group, one-hot over the 32 slots of the largest staging, and the staging folds it onto its own
+slots for the start's slot update. The view's update and the scrubber compare their slot with
+the round's group (rnd_group), which euf_mode also holds on the free clock. None of these
+depends on the staging clock at the edges before the start. Before this change the staging
+registered its own copy of the pointer's slot and both comparisons at every clocked edge,
+which was right only because busy kept that edge clocked (Design review, row S-16).
+
+The terms that are still registered from the pointer rest on busy, and the formal job
+stg_gate proves them with the staging's clock enable free in every cycle without a wake: the
+ready bit of the slot at the pointer (set only for a closed slot), the view's ages and
+v_at_ptr (the wait for an announced first cell), and the pointer-jump judgement (its own busy
+term).
 
 Barrier bits
 ~~~~~~~~~~~~

@@ -439,6 +439,42 @@ specification, and the case gap_backward_full was added for them.
      - gap_backward_full (the load falls in phase 0, so the window decides on the bits of
        the flush cycle), top_gap_load_back
 
+The staging's registered start and pointer-move terms were then checked against every gating
+pattern of its clock that its busy and wake terms allow, which found the latent fault below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - S-16
+     - The start select, the comparisons of a round start with the view's slot and the
+       scrubber's age slot, and the copies of the pointer bits that told a first cell which
+       move the pointer had made were registered on the gated staging clock from the pointer.
+       Each was right only if that clock ran at the edge before its use. A clock closed at
+       the edge before a start on a closed slot would start an old slot, and one closed
+       before a first cell that follows a pointer move would judge the held group against
+       the wrong pointer. The staging's busy term never closes the clock there (a closed
+       slot and the wait for an announced first cell keep it busy), so no failing case
+       exists with the tile's wake terms, and stg_gate_random passed on the RTL before the
+       fix.
+     - low (latent)
+     - euf_mode registers the move of the last edge (ptr_move) and the round's slot one-hot
+       (rnd_group_sel) on the free clock. The start select is that copy folded onto the
+       slots, the view and the scrubber compare their slot with the round's group, and the
+       first cell picks its age by the move code. The ready bit of the slot at the pointer and
+       the view's ages stay registered one edge ahead, because a closed slot and the wait for
+       an announced first cell keep the staging busy, and the formal job proves that.
+     - stg_gate_random and stg_gate_random_small (clock closed at random in every cycle
+       without a wake, every start and first cell checked on the free clock), the formal
+       job stg_gate (clock enable free in every cycle without a wake, unbounded) with its
+       test bugs FG1 to FG3, ``a_ptr_move`` and ``a_group_sel`` of the mode checker in every
+       test that builds the mode unit
+
 RFI flagging and requantization changed the architecture, so its plan was reviewed in the same
 way before design work, by a reviewer who had no part in it and who worked cases through the
 new units against the interface specification and the microarchitecture. The review found the

@@ -221,10 +221,34 @@ stg_gap_* (14)       an arrival in the cycle right after a pointer move, judged 
                      kept).
                      gap_flush_first: a first cell in the flush cycle (no event).
                      Every case failed on the RTL before the fix
+stg_gate_random (2)  the staging clock closed at random in every cycle in which its     passes
+                     wake lines are low, at 64 KB and at 8 KB
+                     (``stg_gate_random_small``): a frame at full rate, frames
+                     paused after every group and one frame skipped, pointer steps,
+                     frame moves and round starts with the staging empty, then a
+                     frame, the gap_step and gap_jump cases and two soak runs, with
+                     the gate open in half, a third, a quarter, an eighth, a
+                     sixteenth or none of those cycles. Every read is checked
+                     against the pattern and every group is released whole or
+                     counted. Checks on the free clock compare every round start and
+                     every first cell on a held slot with the slot registers, the
+                     round's group and the pointer in force. The case passed on the
+                     RTL before the fix as well (Design review, row S-16)
 smoke_2x2,           top level at 2x2 and 4x4: ports in reset, registers, tile          passes
 smoke_4x4            windows over VN1, refusals while pending, commit applied and
                      refused, halt, clock enables of an idle tile
 ===================  ================================================================  ========
+
+stg_gate_random was run once on the RTL before the change (commit b465062), with the bench's
+two new ports left out and its start select tap pointed at the old register. It passed at both
+sizes (37 and 35 checks), because the staging's busy term never closes the clock at an edge
+where the old registered terms are used (Design review, row S-16). On copies of the new RTL
+with the wait for an announced first cell, or the occupied slots, taken out of busy (the
+faults of FG1 and FG2), it failed at both sizes, on the staging checker's view and ready
+assertions, the bench's data checks and its free-clock checks. The gated wake case of stg_a
+counted the start select of the old RTL going stale at the one edge of a gated staging (one
+start whose select named another slot). The select now comes from the round's group, and the
+case expects none.
 
 Top-level tests (``dv/tb/top``):
 
@@ -2676,7 +2700,7 @@ sample_once       1      1,700 s   not decided: the base case passes, and the   
                                    limit stopped it
 sample_ing        4      13 s      PASS, proved unbounded by k-induction        FS13
 sample_stg        4      5 s       PASS, proved unbounded by k-induction        FS6
-sample_stg_cell   2      1,340 s   not decided: the base case passes, and the   FS14
+sample_stg_cell   2      1,340 s   not decided: the base case passes, and the   FS15
                                    induction step had no answer when it was
                                    stopped
 sample_inj0       12     76 s      PASS, proved unbounded by k-induction        FS4
@@ -2752,6 +2776,68 @@ stopped:
 
 ``make formal`` fails on the job. The next step would be a split like that of the drain jobs,
 with the slot table helpers in a job of their own.
+
+Staging with a free clock gate (``dv/formal/stg_gate.sby``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness ``euf_fml_stg_gate`` runs the staging (8 KB) behind the clock gate model of the
+RTL in multiclock mode. The gate opens in reset, on the staging's wake lines as the tile forms
+them (busy, a word, an announcement, an abort, a LATE event, the staging's own events and a
+read request), and in any other cycle as a free input decides, so every gating pattern that
+those terms allow is covered. Every input reaches the staging through a register on the
+design clock. The environment is the following.
+
+* The pointer stays, steps one group, moves to group 0 of the next frame at T = 4 or 8, or on
+  an idle fabric loads the pending START_TS with cfg_activate in the next cycle. A round
+  start takes the group that the pointer held and moves it on. The move code and the round's
+  one-hot slot are registered with the move, as in euf_mode.
+* A first cell comes three or more cycles after the announcement of its group, with no other
+  announcement between, and at most once. A LATE event comes only in the cycle after an
+  announcement, and it or an abort ends the wait without a first cell.
+* The configuration, the halt inputs, the other ingress words, the read requests and the RAM
+  data are free.
+
+It proves these properties unbounded by k-induction (depth 12 steps, 6 cycles):
+
+===================  ========================================================================
+Property             Statement
+===================  ========================================================================
+a_start_slot         at a start, the view's and the lookup's start terms are the comparison of
+                     their slot with the round's slot
+a_scrub_start        at a start, the scrubber's start term is the comparison of its age slot
+                     with the round's slot wherever the free would count
+a_start_fresh        a round starts exactly when the slot of its group is closed and holds the
+                     group, and then the staging clock is open at that edge
+a_wait               from an announcement that no flush voids to its first cell the staging
+                     waits (busy)
+a_look_announced,    the lookup and then the view name the announced slot until the first
+a_view_announced     cell
+a_first_clocked      the staging clock was open at the edge before every first cell
+a_ahead_current      the pointer-jump judgement holds the value of the cycle before (the
+                     backward term while the fabric is idle)
+===================  ========================================================================
+
+The helpers tie the ready bit of the slot at the pointer to the slot table and the pointer of
+the cycle before, and hold the one-hot selects equal to their indices. The job does not prove
+the view's contents or its ages, so the writer's start term (the view's match with the pointer,
+``a_start_writer``) and the age of a first cell (``a_first_age``) rest on the staging checker
+and on the free-clock checks of stg_gate_random. Their concurrent twins are
+``a_start_slot_match``, ``a_scrub_start_match``, ``a_start_fresh`` and ``a_start_ready_busy`` of
+the staging checker, ``a_wait_group``, ``a_gate_first_clocked``, ``a_gate_ahead_current`` and
+the ``a_gate_*`` checks of the staging bench, and ``a_ptr_move`` and ``a_group_sel`` of the mode
+checker for the environment's pointer and round.
+
+===========  =====  =====  =================================================  ==========
+Job          Depth  Time   Result                                             Test bugs
+===========  =====  =====  =================================================  ==========
+stg_gate     12     6 s    PASS, proved unbounded by k-induction              FG1 to FG3
+===========  =====  =====  =================================================  ==========
+
+The time is one run of the job alone through ``dv/formal/run.sh`` with the default limit of
+1,800 s, beside other work on this machine. sample_stg, whose harness took the two new ports,
+passed again in the same way (2 s). sample_stg_cell was not run as a proof again, only as the
+bounded check of FS15 below. Its harness drives the move code free and the round's select from
+its free round group.
 
 Drain bound (``dv/formal/drain_*.sby``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3279,7 +3365,7 @@ followed through release, count and ring read. With the checkers on, these tests
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
-``dv/formal/mutants.tsv`` holds deliberate test bugs for the sample and drain jobs, and ``dv/formal/mutants.sh``
+``dv/formal/mutants.tsv`` holds deliberate test bugs for the sample, drain and staging gate jobs, and ``dv/formal/mutants.sh``
 applies each to its own copy of the tree and runs the job, which must fail.
 
 ====  ============  ===========================================================  ==============
@@ -3310,9 +3396,23 @@ FS11  sample_rtr01  as FS5                                                      
 FS12  sample_rtr11  as FS5                                                       caught
 FS13  sample_ing    the ingress swaps the two halves of the staging word it        caught
                     writes
-FS14  sample_stg    the staging's RAM port rotates the write data by one bit       caught by a
-      _cell                                                                        helper
+FS15  sample_stg    the staging's RAM port rotates the write data by one bit       caught by a
+      _cell         (FS14 on the line that gates the write data by the write       helper
+                    buffer's valid bit)
+FG1   stg_gate      the staging's busy leaves out the wait for an announced        caught
+                    first cell
+FG2   stg_gate      the staging's busy leaves out its occupied slots               caught
+FG3   stg_gate      the staging's busy leaves out the change of its               caught
+                    pointer-jump judgement
 ====  ============  ===========================================================  ==============
+
+FS14 left the table when the write data of the staging RAM came to be gated by the write
+buffer's valid bit, which changed its line, and FS15 applies the same fault to the new line.
+FS15 was run by ``dv/formal/mutants.sh`` on a copy of the tree holding that row only, as a
+bounded check of 12 steps, and fails the helper ``h_trk_ram`` at step 6 (18 s), as FS14 did.
+FG1 to FG3 were run the same way, together, as bounded checks of 24 steps (12 cycles, as the
+job steps twice a cycle). FG1 fails ``a_view_announced`` at step 5 (10 s), FG2 fails
+``a_start_fresh`` at step 13 (13 s) and FG3 fails ``a_ahead_current`` at step 3 (10 s).
 
 F1, F3 and F4 were run by ``dv/formal/mutants.sh`` as bounded checks of 16 steps (16 cycles, as
 the drain jobs have one clock) on a copy of the tree holding those rows only. F1 and F3 fail the

@@ -205,6 +205,7 @@ out. The clock is still missed in synthesis and the layout misses hold at BC (Kn
 | line and branch coverage | release 1.0: 100% of lines and branches in every unit with the exclusions, over 129 of its 130 tests, all run in Verilator (table below). This release: euf_rfi and euf_requant 100% of lines and branches with one exclusion in their unit benches, and euf_ejc and euf_seq 100% over 45 RFI tests, on the RTL before the last timing change of euf_rfi; the whole suite was not run again | `make coverage` |
 | formal, order | proved unbounded by k-induction on the RTL of this release (same notification vector at every tile in every decision phase, same active configuration and round), 1,350 s in the full `make formal` run of Known issues | `make formal` |
 | formal, credits | proved by units and links on the 2x2 build by k-induction: the link contract at every injector, ejector, tile target and router and at the control block (17 jobs, 5 to 386 s each), and flit conservation inside each router (4 jobs, 72 to 239 s), in the full `make formal` run of Known issues | `make formal` |
+| formal, staging gating | stg_gate proved unbounded by k-induction (6 s, run alone) with the staging's clock enable free in every cycle without a wake: start terms, start readiness with the clock open, the wait for a first cell and the pointer-jump judgement; its test bugs FG1 to FG3 caught | `make formal` |
 | formal, drain bound | the ejector's release bound proved unbounded on one tile's egress side by five k-induction jobs with DRAIN free in every cycle and every other assumption asserted in every top-level test; the sequencer's own bound (drain_seq) not decided; the whole-array bound composed in `doc/verification.rst` | `make formal` |
 | formal, sample once | unit contracts, one tracked item per unit, proved unbounded by k-induction in the full `make formal` run of Known issues: the ingress link with the word stream that the staging assumes (15 s), the staging's read answers (4 s), the injector link at every tile (56 to 107 s), the router link at every router (231 to 415 s) and the sequencer link (355 s, proved again in 263 s on the sequencer with the egress skid buffer); the staging's cell link (sample_stg_cell) and the ejector link (sample_once) not decided; the contract checkers run in every top-level test | `make formal` |
 | protocol models | the barrier model passes its six scenarios and the router model passes with the hold of buffered heads. The forking router of the beamformer port passes with one and with two downstream VCs an output (79,250 and 315,430 states). The rejected rules of all three show their counterexamples | `make model` |
@@ -255,7 +256,7 @@ logic is not measured by these figures.
   the scoreboard. No job proves the receiver side of VN1 VC1 at the local output, and none
   proves that the round starts at the pointer, which the staging cell job assumes. The
   deliberate test bug FS2 of the ejector link is shown caught only by a run with the bit-level
-  engine by hand, and FS14 of the staging cell link only by a helper. The unit proofs run at
+  engine by hand, and FS15 of the staging cell link (FS14 on its changed line) only by a helper. The unit proofs run at
   FLIT_W = 64 on the 2x2 build, with reduced environments that `doc/verification.rst` lists.
   After the timing fixes only the sequencer link (sample_seq, proved again in 263 s with its
   helpers rewritten for the skid buffer), drain_seq_flits, four router and one ejector job were
@@ -321,8 +322,16 @@ logic is not measured by these figures.
 - The datapath fields that lost their reset were checked by reading every reader of them, not
   by a tool. The four-state simulation starts them unknown, and a reader that was missed and
   that only an `if` condition reads would not show.
-- The staging's start-slot matches are registered one edge ahead, which is exact only if that
-  edge was clocked. Assertions (a_start_slot_match, a_scrub_start_match) check it in every
-  test, and no proof covers it.
+- The staging's start terms and pointer-move choice now come from registers of the mode unit
+  on the free clock (Design review, row S-16). The ready bit of the slot at the pointer and
+  the view's ages are still registered one edge ahead, and rest on the staging's busy term,
+  which the formal job stg_gate proves with the clock enable free in every cycle without a
+  wake. That job does not prove the view's contents, so the writer's start term and the age
+  of a first cell rest on the staging checker and on stg_gate_random. stg_gate_random and
+  stg_gate_random_small join `make test` (183 tests). On this RTL only the 33 staging bench
+  tests, the 4 mode bench tests, 22 staging, gap, wake, skew and mode top-level tests (all
+  passed), `make lint`, `make elab`, the formal jobs stg_gate and sample_stg (passed) and the
+  formal test bugs FS15 and FG1 to FG3 (caught) were run. The rest of `make test`, `make
+  formal`, `make mutants` and `make synth` were not.
 - The ready-toggle egress tests would also pass with a one-entry skid buffer. Full rate under
   a ready that stays high rests on the checker's a_skid_room and the target 1 tests.
