@@ -119,6 +119,11 @@ module euf_mode_chk #(
       rnd_close |-> ended_q && rnd_close_num == ended_num_q && phase == 0);
 
   // POINTER
+  // The staging releases the slot that the pointer named in the cycle before a start.
+  a_round_at_pointer :
+  assert property (@(posedge clk) disable iff (chk_off)
+      rst_n_q && rnd_start |-> rnd_ts == $past(ptr_ts) && rnd_group == $past(ptr_group));
+
   a_ptr_at_decision :
   assert property (@(posedge clk) disable iff (chk_off)
       rst_n_q && !$stable(ptr) |-> $past(phase) == LAST_PHASE);
