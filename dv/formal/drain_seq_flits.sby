@@ -9,8 +9,9 @@ smtbmc yices
 read_slang -D EUF_FORMAL -I . euf_fifo.v euf_ram_sp.v euf_ejc_bank.v euf_seq.v euf_drain_chk.sv euf_fml_drain_seq.sv --top euf_fml_drain_seq
 prep -top euf_fml_drain_seq
 setundef -undriven -anyseq w:*pick
-# Proves the sequencer's flit bookkeeping (h_seq_*), which drain_seq takes as proved.
-chformal -remove t:$check n:*a_release_after_drain n:*a_blocks_once n:*a_sequencer_frees %u %u %i
+# Proves the sequencer's flit bookkeeping (h_seq_*), which the other two drain_seq jobs take as
+# proved. Every other assertion of the harness is left to those jobs.
+chformal -assert -remove t:$check n:*h_seq_* %d
 flatten
 memory_map
 opt -fast

@@ -267,4 +267,88 @@ module euf_fml_drain_seq #(
     end
   end
 
+  // BEAT ACCOUNT
+  // While the queue is full, a ready cycle loads a beat of the head block, pops a beat loaded
+  // earlier, or finds the emitter starved (room in the skid buffer and no beat). So the ready
+  // cycles stay within the head block's beats, one beat already held and the starved cycles.
+  wire queue_full = (queued == 3'd4);
+  wire [1:0] skid_count = {1'b0, u_seq.skid_valid_reg[0]} + {1'b0, u_seq.skid_valid_reg[1]};
+  wire [9:0] block_beats = 10'd1 + (emt_rq ? {3'd0, emt_srcs, 2'b00} : {2'd0, emt_srcs, 3'b000});
+  wire [9:0] slot_beats = {5'd0, emt_time} * {5'd0, emt_srcs} + {6'd0, u_seq.emt_src_reg};
+  wire [9:0] beats_done = u_seq.emt_hdr_reg ? 10'd0 : 10'd1 + ((emt_rq || emt_fmt4) ? slot_beats
+      : {slot_beats[8:0], 1'b0} + {9'd0, u_seq.emt_half_reg});
+  wire [9:0] beats_left = block_beats - beats_done;
+  wire starved = u_seq.skid_room && !u_seq.beat_valid;
+
+  reg [9:0] starve_reg;  // starved ready cycles of the full queue
+
+  always @(posedge clk) begin
+    if (!rst_n || rel_ready) begin
+      starve_reg <= 10'd0;
+    end else if (m_axis_tready && starved && (starve_reg != 10'h3FF)) begin
+      starve_reg <= starve_reg + 1'b1;
+    end
+  end
+
+  // STARVED CYCLES AHEAD
+  // The emitter starves at the header until the block's start flits are in the flit FIFO, and at
+  // a data beat while the FIFO is empty. A reader that fires in every cycle ends that within
+  // starve_ahead cycles, which only a bank stall of the block's reads raises again.
+  wire [3:0] fifo_count = u_seq.data_count;
+  wire [3:0] start_need = u_seq.start_flits;
+  wire [7:0] block_flits = {1'b0, emt_srcs, 2'b00};
+  wire [4:0] lead = {1'b0, fifo_count} + {4'd0, u_seq.r1_valid_reg};
+  wire reader_in = (ahead == 3'd0);
+  wire [4:0] header_ahead = (fifo_count < start_need)
+      ? {1'b0, start_need} - {1'b0, fifo_count} + 5'd1 - {4'd0, u_seq.r1_valid_reg} : 5'd0;
+  wire [4:0] data_ahead = reader_in ? ((lead < 5'd2) ? 5'd2 - lead : 5'd0)
+      : (((fifo_count == 4'd0) && (sent < block_flits)) ? 5'd1 : 5'd0);
+  wire [4:0] starve_ahead = u_seq.emt_hdr_reg ? header_ahead : data_ahead;
+  wire bank_stall = u_seq.rd_valid && !rd_ready;
+
+  reg [9:0] stall_reg;  // stalled reads of the head block while the queue is full
+  reg [1:0] stall_run_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || rel_ready) begin
+      stall_reg <= 10'd0;
+    end else if (reader_in && bank_stall && (stall_reg != 10'h3FF)) begin
+      stall_reg <= stall_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || !bank_stall) begin
+      stall_run_reg <= 2'd0;
+    end else if (stall_run_reg != 2'd3) begin
+      stall_run_reg <= stall_run_reg + 1'b1;
+    end
+  end
+
+  // STALLED READS
+  // No three bank writes in a row share a bank, so a read is stalled for two cycles at most. A
+  // block of four sources sees at most two stalled reads while the queue is full, which leaves
+  // the 4+4 block of four sources, the longest, within the bound.
+  wire [4:0] rdr_index = {3'd0, u_seq.rdr_flit_reg} * rdr_srcs + {1'b0, u_seq.rdr_src_reg};
+
+  always @(*) begin
+    if (rst_n && started_reg) begin
+      h_skid_entries : assert (((skid_count == 2'd1) && u_seq.skid_valid_reg[u_seq.skid_rd_reg]
+          && (u_seq.skid_wr_reg != u_seq.skid_rd_reg))
+          || ((skid_count != 2'd1) && (u_seq.skid_wr_reg == u_seq.skid_rd_reg)));
+      h_beat_account : assert (!queue_full || ({2'd0, u_chk.full_reg} + {2'd0, beats_left}
+          + {11'd0, skid_count == 2'd2} <= {2'd0, block_beats} + 12'd1 + {2'd0, starve_reg}));
+      h_beats_left : assert (!queue_full || (beats_done < block_beats));
+      h_starve_bound : assert (!queue_full
+          || ({2'd0, block_beats} + {2'd0, starve_reg} <= 12'd40));
+      h_stall_starve : assert (!queue_full || ({2'd0, starve_reg} + {7'd0, starve_ahead}
+          <= {2'd0, stall_reg} + {8'd0, start_need} + 12'd1));
+      h_stall_run : assert (stall_run_reg <= 2'd2);
+      h_stall_per_read : assert (!queue_full || !reader_in
+          || ({2'd0, stall_reg} <= {6'd0, rdr_index, 1'b0} + {10'd0, stall_run_reg}));
+      h_stall_block : assert (!queue_full || ({2'd0, stall_reg} <= {3'd0, block_flits, 1'b0}));
+      h_stall_four : assert (!queue_full || (emt_srcs != 5'd4) || (stall_reg <= 10'd2));
+    end
+  end
+
 endmodule
