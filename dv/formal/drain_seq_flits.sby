@@ -24,3 +24,4 @@ opt -fast
 ../../rtl/units/euf_seq.v
 ../checkers/euf_drain_chk.sv
 euf_fml_drain_seq.sv
+euf_fml_seq_dut.svh

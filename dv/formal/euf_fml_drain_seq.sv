@@ -36,20 +36,6 @@ module euf_fml_drain_seq #(
   always @(posedge clk) started_reg <= 1'b1;
   wire rst_n = started_reg & ~reset_in;
 
-  // DECISIONS
-  // Every release gets its decision EUF_DEC_DELAY cycles later, with a free flag and gain.
-  wire rel_ready;
-  reg [`EUF_DEC_DELAY-1:0] dec_line;
-  wire dec_valid = dec_line[`EUF_DEC_DELAY-1];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      dec_line <= {`EUF_DEC_DELAY{1'b0}};
-    end else begin
-      dec_line <= {dec_line[`EUF_DEC_DELAY-2:0], rel_valid & rel_ready};
-    end
-  end
-
   // BANKS AND SEQUENCER
   // The sequencer's beats go straight to the X-engine's ready. The requantizer between them takes
   // a beat in every cycle in which the X-engine is ready, so the bound counts the same cycles.
@@ -58,6 +44,7 @@ module euf_fml_drain_seq #(
   wire [CELL_W-1:0] rd_cell;
   wire [       1:0] rd_flit;
   wire [FLIT_W-1:0] rd_data;
+  wire              eg_ready = m_axis_tready;
 
   // verilator lint_off UNUSEDSIGNAL
   wire                         bank_busy;
@@ -93,43 +80,7 @@ module euf_fml_drain_seq #(
       .obs_ram (obs_ram)
   );
 
-  euf_seq #(
-      .P(P),
-      .FLIT_W(FLIT_W),
-      .CELL_W(CELL_W)
-  ) u_seq (
-      .clk(clk),
-      .rst_n(rst_n),
-      .rel_valid(rel_valid),
-      .rel_ready(rel_ready),
-      .rel_base(rel_base),
-      .rel_fmt(rel_fmt),
-      .rel_src_code(rel_src_code),
-      .rel_egr_code(rel_egr_code),
-      .rel_mask(rel_mask),
-      .rel_ts(rel_ts),
-      .rel_chan(rel_chan),
-      .rel_rq(rel_rq),
-      .rel_zero(rel_zero),
-      .dec_valid(dec_valid),
-      .dec_flag(dec_flag),
-      .dec_gain(dec_gain),
-      .rd_valid(rd_valid),
-      .rd_ready(rd_ready),
-      .rd_cell(rd_cell),
-      .rd_flit(rd_flit),
-      .rd_data(rd_data),
-      .free_valid(free_valid),
-      .free_cells(free_cells),
-      .eg_valid(eg_valid),
-      .eg_ready(m_axis_tready),
-      .eg_data(eg_data),
-      .eg_last(eg_last),
-      .eg_rq(eg_rq),
-      .eg_zero(eg_zero),
-      .eg_gain(eg_gain),
-      .busy(seq_busy)
-  );
+  `include "euf_fml_seq_dut.svh"
 
   // PROPERTY
   // Only a_sequencer_frees is kept, so the round inputs of the checker stay idle.

@@ -22,3 +22,4 @@ opt -fast
 ../../rtl/units/euf_seq.v
 ../checkers/euf_seq_track_chk.sv
 euf_fml_sample_seq.sv
+euf_fml_seq_dut.svh
