@@ -1,4 +1,4 @@
-// Round start proof harness: the mode unit with every input free and the staging cell checker on its outputs.
+// Round start proof harness: the mode unit with free inputs, under the staging cell checker.
 `include "euf_defs.vh"
 module euf_fml_round_start #(
     parameter int P = 4
