@@ -37,11 +37,8 @@ PY
         echo "$id	FAIL	$job	the old line is not in $file exactly once"
         return
     fi
-    # A job whose faults show only after many cycles names the steps left unchecked on a line
-    # "# mutant skip: N", so that the solver spends its time on the last steps alone.
-    skip=$(sed -n 's/^# mutant skip: //p' "$dir/dv/formal/$job.sby" | head -n 1)
-    sed -e "s/^mode .*/mode bmc/" -e "s/^depth .*/depth $depth${skip:+\\nskip $skip}/" \
-        "$dir/dv/formal/$job.sby" > "$dir/dv/formal/${job}_mutant.sby"
+    sed -e "s/^mode .*/mode bmc/" -e "s/^depth .*/depth $depth/" "$dir/dv/formal/$job.sby" \
+        > "$dir/dv/formal/${job}_mutant.sby"
     start=$(date +%s)
     (cd "$dir/dv/formal" && timeout "$limit" $formal -d "$dir/run" "${job}_mutant.sby") \
         > "$dir/run.log" 2>&1
