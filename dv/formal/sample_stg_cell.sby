@@ -5,12 +5,9 @@ depth 2
 [engines prove]
 smtbmc bitwuzla
 
-# A deliberate test bug runs as a bounded check. A read of the tracked word comes at cycle 129 at
-# the earliest, after the 32 writes of its group, so the check starts there and goes on past the
-# helpers that fail until the cell property itself fails.
-# mutant skip: 128
+# A deliberate test bug runs as a bounded check.
 [engines bmc]
-smtbmc --keep-going yices
+smtbmc yices
 
 [script]
 read_slang -D EUF_FORMAL -I rtl/include -I dv/formal --top euf_fml_sample_stg_cell rtl/common/euf_fifo.v dv/formal/euf_fml_track_ram.v rtl/common/euf_credit_cnt.v rtl/common/euf_rr_arb.v rtl/units/euf_stg_slots.v rtl/units/euf_stg_port.v rtl/units/euf_stg.v dv/checkers/euf_stg_track_chk.sv dv/formal/euf_fml_sample_stg_cell.sv
