@@ -1891,6 +1891,14 @@ bound). Every other job file, those of
 to ``prep``) to find names that the RTL no longer has. All of them build except
 ``long/drain_bound_top`` (section Whole-array run). No other job was run again.
 
+Since then the sequencer bound is proved in three jobs (section Sequencer bound), the staging
+cell job uses the bitwuzla solver, and a new job, round_start, proves the round starts that
+the staging cell job assumes (section Sample once by unit contracts). drain_seq_flits,
+drain_seq_stalls, drain_seq, sample_seq, sample_stg, sample_stg_cell and round_start were run
+one or two at a time through ``dv/formal/run.sh``, and all seven passed, proved unbounded.
+``make formal`` as a whole was not run again. It now has 45 jobs, of which sample_once is the
+one known not to decide.
+
 Every job proves properties of ``euf_top`` at 2x2 with 8 KB staging (``STG_BYTES`` = 8192,
 the smallest the specification allows), 1,024 channels and 256-bit flits, with the RAMs as
 their simulation models. The harness ``dv/formal/euf_formal_top.sv`` wraps the array, and a
@@ -2315,8 +2323,9 @@ Sample once by unit contracts (``dv/formal/sample_*.sby``)
 The property "every sample appears exactly once in its place, or is masked" is set up as a
 chain of unit contracts rather than checked on the whole array, where a bounded check of the
 2x2 array did not get past cycle 58 of the 280 it needed (section Depth, run time and what is
-left open). Of the six links, the ingress, router, injector and sequencer links are proved,
-the staging link is proved for its read answers only, and the ejector link is not decided.
+left open). Of the six links, the ingress, staging, router, injector and sequencer links are
+proved, and the ejector link is not decided. The staging's cell part proves at most one hit
+answer in place, not that the word is read.
 Each link follows one tracked item, chosen by free constants,
 through one unit. A job assumes at the unit's inputs what the unit upstream guarantees, and
 asserts at its outputs what the unit downstream assumes. Every assumption of a job is also a
@@ -2332,8 +2341,9 @@ ingress    ``euf_ing``  a tracked sample goes to its bit in its    ``sample_ing`
                         or an abort of its frame
 staging    ``euf_stg``  a cell write goes to exactly one read in   ``sample_stg``,   read answers
                         its round, a counted drop or a flush;      ``sample_stg      proved, the
-                        every read is answered once, in order      _cell``           cell part not
-                                                                                     decided
+                        every read is answered once, in order      _cell``           cell part
+                                                                                     proved for at
+                                                                                     most one read
 injector   ``euf_inj``  a cell read from the staging goes into     ``sample_inj0``   proved at every
                         the flits of its packet, with the head     to ``3``          tile
                         fields that route it
@@ -2548,7 +2558,21 @@ Staging cells (``sample_stg_cell``)
   at a position no other live cell maps to, in the youngest buffered write to its address or
   in the RAM. The job proves neither that the word is read nor that a lost word is counted,
   only that it is never read twice or wrong. Drops and flushes are left to the scoreboard and
-  the staging tests.
+  the staging tests. The harness and the staging read answer job share the staging's free
+  inputs and its instance through two includes (``euf_fml_stg_ports.svh`` and
+  ``euf_fml_stg_dut.svh``).
+
+Round start (``round_start``)
+  The harness ``euf_fml_round_start`` runs ``euf_mode`` of tile 0 at P = 4 with every input
+  free (the notification vector, the staging's barrier bits, commits, halts and the shadow
+  configuration) and reset free after the first cycle. It binds the staging cell checker to
+  the unit's round start and pointer outputs with its other inputs tied off, and the job keeps
+  only ``a_env_start_at_pointer`` of it, turned into an assertion: a round starts on the group
+  and timestamp that the pointer held in the cycle before. So the job proves the assumption of
+  the staging cell job from the same checker code. The staging registers its start select from
+  the pointer in the same way (``start_sel_reg``), which the staging cell job's helper
+  ``h_select`` follows. The mode checker asserts the same rule in every test as
+  ``a_round_at_pointer``.
 
 The assumptions of the sample jobs and where each is asserted:
 
@@ -2603,8 +2627,11 @@ word stream                 ``a_env_word_spacing``,                       the sa
                             ``a_env_first_announced``,                    ``euf_stg_track_chk``
                             ``a_env_abort_alone`` and
                             ``a_env_announce_between``
-``a_env_start_at_pointer``  a round starts on the group that the pointer  not proved;
-(sample_stg_cell)           held in the cycle before                      ``euf_stg_track_chk``
+``a_env_start_at_pointer``  a round starts on the group that the pointer  ``a_env_start_at_pointer``
+(sample_stg_cell)           held in the cycle before                      (round_start);
+                                                                          ``euf_stg_track_chk``,
+                                                                          ``a_round_at_pointer``
+                                                                          (``euf_mode_chk``)
 round fits, flit order      as in the drain jobs                          ``a_round_fits``,
 (sample_once)                                                             ``a_head_on_closed_vc``,
                                                                           ``a_payload_on_open_vc``,
@@ -2638,9 +2665,9 @@ Upstream of the ejector the links compose as follows.
   properties on the unit's outputs, from the same checker code. Both sides register their
   outputs, so the two compose by induction over the cycles. The ingress job has no
   assumption, so this link rests on no other job.
-* Staging cell to read. Once ``sample_stg_cell`` is decided, the tracked word comes back on at
-  most one hit answer, in its place. That it comes back at all, or is counted as dropped, is
-  not proved.
+* Staging cell to read. ``sample_stg_cell`` proves that the tracked word comes back on at
+  most one hit answer, in its place, given the round starts that ``round_start`` proves. That
+  it comes back at all, or is counted as dropped, is not proved.
 * Staging to injector. The injector jobs assume that the staging answers each open read once,
   in order, and ``sample_stg`` proves more: each read is answered two cycles after it, given the
   read spacing that the injector jobs prove (``a_inj_read_spacing``). Neither property depends
@@ -2664,8 +2691,8 @@ channel offset j once. That holds when the active schedule table is a permutatio
 simulation checks it with ``a_read_in_slot_order`` and ``a_active_is_permutation`` of
 ``euf_inj_chk`` (the latter holds unless a table that is not a permutation was activated).
 From the ingress port to the staging's write the ingress job proves the link. From the
-staging's write to its read the chain has no proof (the cell part of the staging link), so
-there the property rests on the SVA twins and the scoreboard.
+staging's write to its read the staging cell job proves that the word comes back at most once
+and in place, and that it comes back at all rests on the SVA twins and the scoreboard.
 
 ================  =====  ========  ===========================================  =============
 Job               Depth  Time      Result                                       Test bugs
@@ -2676,9 +2703,8 @@ sample_once       1      1,700 s   not decided: the base case passes, and the   
                                    limit stopped it
 sample_ing        4      13 s      PASS, proved unbounded by k-induction        FS13
 sample_stg        4      5 s       PASS, proved unbounded by k-induction        FS6
-sample_stg_cell   2      1,340 s   not decided: the base case passes, and the   FS14
-                                   induction step had no answer when it was
-                                   stopped
+sample_stg_cell   2      172 s     PASS, proved unbounded by k-induction        FS14
+round_start       2      1 s       PASS, proved unbounded by k-induction        FS15
 sample_inj0       12     76 s      PASS, proved unbounded by k-induction        FS4
 sample_inj1       12     57 s      PASS, proved unbounded by k-induction        FS7
 sample_inj2       12     57 s      PASS, proved unbounded by k-induction        FS8
@@ -2698,7 +2724,10 @@ so the helper now bounds that count by the last beat of the longest block. Befor
 437 s at a load of 30 to 40, and an earlier form with the checker's assertions clocked in
 about 290 s. At depth 1 the induction failed on a helper on that RTL, so depth 4 stays, and
 smaller depths were not tried on the new one. A cover run of the job (mode cover, depth 16, by
-hand) reaches ``c_seq_place``, the tracked bit leaving at the port, at step 6.
+hand) reaches ``c_seq_place``, the tracked bit leaving at the port, at step 6. After its
+harness took the sequencer instance from the include that it shares with drain_seq
+(``euf_fml_seq_dut.svh``), and on the RTL with the gain gated ahead of the skid buffer, the job
+passed again in 919 s, beside one other proof at a load average of 35 to 47.
 
 The times of the staging, injector and router jobs are one run of each through
 ``dv/formal/run.sh`` (the runner of ``make formal``) with ``FORMAL_JOBS=1``, one job after another on one core (``taskset``),
@@ -2730,28 +2759,27 @@ own, taken as proved by the tracked part) is the next step. Its layout half alon
 with the assertions clocked, had not finished after 9 minutes when it was stopped, and it was
 not run with the assertions immediate.
 
-The staging cell job is not decided. A cover run of its harness at depth 30 left
-``c_stg_cell_read`` (a hit answer to a read of the tracked cell) unreached, because a slot is
-released only once its group is complete, and the 32 words of a group at one word per four
-cycles take 125 cycles. ``dv/formal/cover/sample_stg_cell_read.sby`` runs the same harness
-inside a wrapper that narrows the inputs (no reset after the first cycle, one group and
-timestamp, no abort, flush or halt), which only removes behaviour, and reaches the cover at
-step 131 in 305 s (357 s in a second run, on three cores shared with other runs): the tracked word is the first of its group, written at cycle 4, the group
-closes at cycle 128, its round starts and its cell is read at cycle 129 and the hit answer
-comes at cycle 131. That job file sits in a folder of its own, so ``make formal`` does not run
-it, and is run by hand (``sby -f sample_stg_cell_read.sby`` in ``dv/formal/cover``). It checks
-no step before 131, to save time. The same cover without the narrowing was still in the solver at step 125
-after five minutes and was stopped. The proof was then tried in two ways, by hand and each
-stopped:
+The staging cell job passes with the bitwuzla solver: one run through ``dv/formal/run.sh``
+(``FORMAL_JOBS=1``) took 172 s, 63 s of it processor time, at a load average of about 40. Its
+files and helpers are those that did not decide with yices, where the induction step had no
+answer after 1,350 s by hand and 1,800 s in ``make formal``, and PDR (abc pdr) reached frame 6
+in 315 s. Only the solver of the proof changed, so no split was needed. A first run of the
+same job file by hand with bitwuzla, before the includes, passed in 47 s. round_start was run
+the same way and passed in 1 s.
 
-* k-induction at depth 2 (smtbmc with yices, the form in ``make formal``): the base case
-  passed in 7 s, and the induction step had no answer after 1,350 s;
-* PDR (abc pdr), with the undefined bits of out-of-range selects made free values, which only
-  adds behaviour: frame 6 after 315 s. An earlier PDR run without that step ended in an error
-  on those bits.
-
-``make formal`` fails on the job. The next step would be a split like that of the drain jobs,
-with the slot table helpers in a job of their own.
+A cover run of the harness at depth 30 left ``c_stg_cell_read`` (a hit answer to a read of the
+tracked cell) unreached, because a slot is released only once its group is complete, and the
+32 words of a group at one word per four cycles take 125 cycles.
+``dv/formal/cover/sample_stg_cell_read.sby`` runs the same harness inside a wrapper that
+narrows the inputs (no reset after the first cycle, one group and timestamp, no abort, flush or
+halt), which only removes behaviour, and reaches the cover at step 131 in 305 s (357 s in a
+second run, on three cores shared with other runs): the tracked word is the first of its
+group, written at cycle 4, the group closes at cycle 128, its round starts and its cell is read
+at cycle 129 and the hit answer comes at cycle 131. That job file sits in a folder of its own,
+so ``make formal`` does not run it, and is run by hand (``sby -f sample_stg_cell_read.sby`` in
+``dv/formal/cover``). It checks no step before 131, to save time. The same cover without the
+narrowing was still in the solver at step 125 after five minutes and was stopped. The cover
+run was not repeated after the includes. Its wrapper was only read and elaborated.
 
 Drain bound (``dv/formal/drain_*.sby``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2906,8 +2934,8 @@ What the unit proof does not cover:
   after the fix.
 * P = 4 only, and FLIT_W = 64.
 
-Sequencer bound (``dv/formal/drain_seq.sby``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Sequencer bound (``dv/formal/drain_seq*.sby``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The five jobs cut ``rel_ready`` to a free input, so ``a_sequencer_frees`` is proved in a job of
 its own. The harness (``dv/formal/euf_fml_drain_seq.sv``) holds ``euf_seq`` and the ejector's
@@ -2932,47 +2960,66 @@ a row two come from one VC and are consecutive flits of one cell, so they differ
 write stream that broke this could keep the bank's hold register on the reader's bank for any
 number of cycles and stall the reader without limit, which is why the assumption is needed.
 
-PDR alone on this harness did not converge (see below), so the proof is split as the
-ejector's jobs are. ``drain_seq_flits`` proves by k-induction that the block queue, the reader
-and the emitter agree (helpers ``h_seq_*``): the queue holds at most four blocks with the reader between the
-emitter and the writer, the reader and emitter positions lie inside their blocks, and the flit
-FIFO together with the read in flight holds exactly the flits read and not yet sent, never more
-than 8. ``drain_seq`` takes those helpers as proved and runs PDR on ``a_sequencer_frees``.
+PDR on the bound alone never converged: four runs before and after the egress skid buffer
+reached frames 36 to 46 without an answer, three of them stopped at 1,800 s and one by hand
+at 763 s, and PDR on a first split reached frame 17 in four minutes and was stopped by hand. The bound is therefore proved by k-induction
+in three jobs, each of which takes as proved only what an earlier job proves.
 
-Both jobs ran through ``dv/formal/run.sh`` on this machine with other jobs running.
+* ``drain_seq_flits`` proves that the block queue, the reader and the emitter agree (helpers
+  ``h_seq_*``): the queue holds at most four blocks with the reader between the emitter and the
+  writer, the reader and emitter positions lie inside their blocks, and the flit FIFO together
+  with the read in flight holds exactly the flits read and not yet sent, never more than 8.
+* ``drain_seq_stalls`` takes ``h_seq_*`` as proved and bounds the cycles in which the emitter
+  starves and the reads that a bank write stalls (helpers ``h_stall_*``).
+* ``drain_seq`` takes both sets as proved and proves ``a_sequencer_frees`` with the beat
+  account of the emitter and the skid buffer.
+
+The argument runs as follows. While the queue is full the emitter works on the head block
+alone, and the bound ends in the cycle after it loads that block's last beat into the skid
+buffer. In a ready cycle the buffer pops a beat if it holds one, and the emitter loads a beat if
+it has room and a beat to load. So, counted from the cycle in which the queue filled, the ready
+cycles plus the beats still to load, plus one while both entries are full, never exceed the
+block's beats plus one plus the starved ready cycles, those with room and no beat
+(``h_beat_account``). The emitter starves at the header until the block's start flits are in
+the FIFO (one flit, or one per source at 4+4) and at a data beat while the FIFO is empty. With a
+reader that fires in every cycle the starved cycles still to come are bounded by the FIFO count
+and the read in flight, and only a cycle in which a bank write stalls a read of the head block
+raises that bound again. So the starved cycles never exceed the stalled reads plus the start
+flits plus one (``h_stall_starve``). A read is stalled for two cycles at most, since no three
+bank writes in a row share a bank (``h_stall_run``, ``h_stall_per_read``, ``h_stall_block``),
+and a block of four sources sees at most two stalled reads while the queue is full
+(``h_stall_four``). The block's beats and its starved cycles together therefore stay within 40
+(``h_starve_bound``). The longest block, 4+4 with four sources, has 33 beats, 5 start cycles and
+2 stalls. With the beat account this leaves at most 40 ready cycles with the queue full, and
+1 + 8P + 8 = 41 in the cycle in which it has room again.
+
+The three jobs ran one after another through ``dv/formal/run.sh`` (``FORMAL_JOBS=1``) while
+other work kept the machine at a load average of 26 to 42, on the RTL with the sequencer's
+gain gated ahead of the skid buffer and with the sequencer instance in the include that the
+harness shares with sample_seq. They passed in the same way before those two changes (3, 3
+and 2 s, and 3, 3 and 4 s after the first). The times include reading and preparing the
+design. drain_seq_flits uses yices and the other two bitwuzla.
 
 ================  ======  =========  ===========================================================
 Job               Depth   Time       Result
 ================  ======  =========  ===========================================================
-drain_seq_flits   2       3 s        PASS, proved unbounded by k-induction
-drain_seq         none    1,800 s    FAIL, not decided: PDR reached frame 44 without a
-                                     counterexample and without converging, and
-                                     ``FORMAL_TIMEOUT`` stopped it
+drain_seq_flits   2       6 s        PASS, proved unbounded by k-induction
+drain_seq_stalls  6       3 s        PASS, proved unbounded by k-induction
+drain_seq         3       4 s        PASS, proved unbounded by k-induction
 ================  ======  =========  ===========================================================
 
-The first attempt, PDR without the helpers, reached frame 38 in 763 s and was stopped by hand
-when the second was ready. After these two attempts we stopped, so ``a_sequencer_frees`` is not
-proved and ``make formal`` fails on drain_seq as well. A PDR frame is not a cycle count of a
-bounded check, so neither run gives the property a proved depth. The job was run once more
-after the drain checker lost its DRAIN environment assertion and its busy input, which is the
-only change to its files. It again ran out its 1,800 s undecided, at frame 36 under a load of
-about 40. The bound stays checked by its concurrent twin in every top-level test.
-
-After the sequencer's egress register became a two-entry skid buffer, both jobs were run again
-through ``dv/formal/run.sh``, each alone on two cores. Their files name no egress register, so
-they are unchanged. drain_seq_flits passed, proved unbounded at depth 2 (2 s). drain_seq ran
-once, beside other runs on the same two cores, and ``FORMAL_TIMEOUT`` stopped it at 1,800 s
-with no answer after PDR had reached frame 46, so it fails as before.
-
-Each helper also runs in every top-level test as a concurrent assertion of ``euf_seq_chk``
-(``a_queue_pointers``, ``a_reader_idle``, ``a_reader_source``, ``a_emitter_position``,
-``a_emitter_half`` and ``a_flits_in_flight``), at the size of the test.
+Each ``h_seq_*`` helper also runs in every top-level test as a concurrent assertion of
+``euf_seq_chk`` (``a_queue_pointers``, ``a_reader_idle``, ``a_reader_source``,
+``a_emitter_position``, ``a_emitter_half`` and ``a_flits_in_flight``), at the size of the test.
+The beat account and the ``h_stall_*`` helpers count cycles of the harness's own full queue
+and have no concurrent twin. ``a_sequencer_frees`` itself runs in every top-level test in
+``euf_drain_chk``.
 
 Whole-array drain bound
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The bound of the interface specification (section Ejection and the drain bound) is built from
-three contracts. The ejector's and the order are proved, and the sequencer's is not decided.
+three contracts, and all three are proved.
 
 =========================  ===================================  ===================  ======================
 Contract                   Statement                            Proved by            Assumed by
@@ -2982,9 +3029,9 @@ ejector release            once a round is due, a block         drain_table,    
                            ``rel_ready`` is high                drain_timers,
                                                                 drain_order,
                                                                 drain_bound
-sequencer room             a full sequencer has room again      drain_seq (not       none
-                           within 1 + 8P + 8 cycles in which    decided), with
-                           the X-engine is ready                drain_seq_flits
+sequencer room             a full sequencer has room again      drain_seq, with      none
+                           within 1 + 8P + 8 cycles in which    drain_seq_flits and
+                           the X-engine is ready                drain_seq_stalls
 one order                  every tile has the same active       order                none
                            configuration and round count in
                            every cycle, and takes the same
@@ -3017,8 +3064,7 @@ proved by any job:
 * the round stamps of the ejector jobs, which only make block identities unique (section Drain
   bound, ``a_env_round_ids``).
 
-Until drain_seq is decided, the part of the bound spent with a full sequencer rests on
-``a_sequencer_frees`` in simulation. The unit jobs run at P = 4 on one tile's egress side with
+The unit jobs run at P = 4 on one tile's egress side with
 the plain clock (the order job at 2x2 with the gates), so at P = 16 and with clock gating the
 composed bound is shown only by the concurrent assertions in simulation.
 
@@ -3130,8 +3176,9 @@ its place in ``make formal``. The drain job's runs are below.
   contracts.
 
 Left open on the whole array: the drain property beyond the first steps (no round closing in
-the array), and the sample property from the staging's write to its read, whose unit link
-(the cell part of the staging) is not proved, and at the ejector, whose job is not decided (section Sample once by unit contracts). "At least once" is not
+the array), and the sample property at the ejector, whose job is not decided, and from the
+staging's write to its read as far as the word being read at all (section Sample once by unit
+contracts). "At least once" is not
 claimed by the sample contracts: a block that is never released is not flagged by them, and
 release within the drain bound is the drain jobs' property.
 
@@ -3312,6 +3359,8 @@ FS13  sample_ing    the ingress swaps the two halves of the staging word it     
                     writes
 FS14  sample_stg    the staging's RAM port rotates the write data by one bit       caught by a
       _cell                                                                        helper
+FS15  round_start   the mode unit starts a round on the group after the          caught
+                    pointer's
 ====  ============  ===========================================================  ==============
 
 F1, F3 and F4 were run by ``dv/formal/mutants.sh`` as bounded checks of 16 steps (16 cycles, as
@@ -3322,11 +3371,15 @@ job assumes the timer invariants that the timer job proves. After the checker to
 round-order rule, F4 was run again in the same way and failed ``a_release_after_drain`` at step
 10 (12 s). F6 runs as a bounded check of 60 cycles, because a full sequencer needs more than
 1 + 8P + 8 = 41 cycles to show the fault. Run by ``dv/formal/mutants.sh`` on a copy holding that
-row only, it failed ``a_sequencer_frees`` at step 48 (5 s, on two cores). The bounded run uses
-the job's smtbmc engine for bounded checks, and the flit helpers stay assumptions there. As a
-control, the same bounded check of the unmutated drain_seq ran by hand on a copy of the tree
-passed steps 0 to 55 (about 9 minutes) and was stopped by hand in step 56, so the bound holds
-at step 48 without the fault.
+row only, it failed ``a_sequencer_frees`` at step 48 (5 s, on two cores). As a control, the
+same bounded check of the unmutated job of that time ran by hand on a copy of the tree passed
+steps 0 to 55 (about 9 minutes) and was stopped by hand in step 56, so the bound holds at step
+48 without the fault. Since the bound is proved in three jobs, drain_seq asserts the beat
+account beside the bound, and its engine for bounded checks goes on past a failed assertion,
+so that the bound itself is shown failing. Run the same way on the split, F6 fails
+``h_beat_account`` at step 9 and ``a_sequencer_frees`` at step 48 (69 s at a load average of
+about 35, on the RTL with the sequencer's gain gated ahead of the skid buffer, and the same in
+79 s before that change). The flit and stall helpers are assumptions in that run.
 
 F6 takes the place of F5, which left the table because its line, the room of the sequencer's
 old egress register (``wire eg_room = ~eg_valid_reg | eg_ready;``), is gone with the skid
@@ -3356,9 +3409,21 @@ design, and the machine ran other work beside them. FS13 was run the same way as
 check of 16 cycles and fails ``a_ing_sample`` at step 9 (21 s), and again at step 9 (212 s, on
 three cores shared with other runs) once the job asserted the word stream as well. FS14 was run the same way as a
 bounded check of 12 cycles and fails the helper ``h_trk_ram`` (the tracked bit in the RAM word)
-at step 6 (64 s). A read of the word, where ``a_stg_cell_place`` would see the fault, needs
-about 130 cycles (section Sample once by unit contracts), so the property itself is not shown
-failing on it, and since the job is not decided the helper is not proved either.
+at step 6 (64 s, and 15 s once the job was decided with bitwuzla, its bounded check still
+using yices). The job is now proved, so the helper holds on the RTL without the fault. A read
+of the word, where ``a_stg_cell_place`` sees the fault, needs 131 cycles (section Sample once
+by unit contracts). We tried to reach it in the job's own bounded check: a check of 133 cycles
+that skipped steps 0 to 129 and went on past failed assertions found ``h_trk_ram`` at step 130
+and was then stopped by ``FORMAL_TIMEOUT`` at 1,800 s, and the same with bitwuzla was stopped
+by hand. So the row stays at 12 cycles and is caught by the helper. By hand, on a copy of the
+tree with FS14 applied, ``dv/formal/cover/sample_stg_cell_place.sby`` (the narrowed inputs of
+the cover run, only the two cell properties asserted, steps 130 to 132 checked) fails
+``a_stg_cell_place`` at step 131 in 162 s, so the property itself catches the fault on a trace
+of the harness.
+
+FS15 was run the same way as a bounded check of 40 cycles and fails ``a_env_start_at_pointer``
+at step 25 (1 s). In simulation, on a copy with FS15 applied, mode_a fails
+``a_round_at_pointer`` of the mode checker at every tile, beside the bench's own checks.
 
 After the DRAIN assumption was removed, F1, F3, F4 and F5 were run again, one row at a time, each
 by ``dv/formal/mutants.sh`` on a copy of the tree holding that row only. All four were caught:
@@ -3400,24 +3465,21 @@ Known issues
   the 16 slots. After an X-engine stall the rounds therefore run at a mean of 129.0 cycles
   (top_xeng_pause), not back to back at 128 cycles as the interface specification states in
   its barrier rule, and a backlog drains at 7 cycles per round rather than 8.
-* ``a_sequencer_frees``, the sequencer part of the drain bound, is not proved: its job
-  drain_seq is not decided within ``FORMAL_TIMEOUT`` (PDR reached frame 44 in 1,800 s), so
-  ``make formal`` fails on it. The whole-array drain bound is composed from the unit contracts
-  and the order job, with the assumptions of the unit jobs checked only in simulation (section
-  Whole-array drain bound).
-* The sample property is proved by unit contracts for the ingress, injector, router and
-  sequencer links and for the staging's read answers (section Sample once by unit contracts).
-  Two links are not decided, so ``make formal`` fails on both. The ejector link, sample_once:
-  its base case passes, and on the RTL of this release its induction step fails at once on
-  the helper ``h_full_unreleased`` (on older RTL it had no answer within 1,700 s in two
-  attempts).
-  The staging's cell link, sample_stg_cell: its cover is reached at step 131, its base case
-  passes, its induction step had no answer after 1,350 s by hand and 1,800 s in ``make
-  formal``, and PDR reached frame 6 in 315 s.
-  From the staging's write to its read and at the ejector the property rests on the SVA twins
-  and the scoreboard. That a round reads each channel offset once, the one step of
-  ``a_env_cell_once`` that no job proves, and the round starts that the staging cell job
-  assumes (``a_env_start_at_pointer``) are checked only in simulation.
+* The sequencer's bound ``a_sequencer_frees`` is proved by three jobs whose helpers (the beat
+  account and the ``h_stall_*`` bounds) have no concurrent twin in simulation. The whole-array
+  drain bound is composed from the unit contracts and the order job, with the assumptions of
+  the unit jobs checked only in simulation (section Whole-array drain bound).
+* The sample property is proved by unit contracts for the ingress, staging, injector, router
+  and sequencer links (section Sample once by unit contracts). The ejector link, sample_once,
+  is not decided, so ``make formal`` fails on it: its base case passes, and on the RTL of this
+  release its induction step fails at once on the helper ``h_full_unreleased`` (on older RTL
+  it had no answer within 1,700 s in two attempts). At the ejector the property rests on the
+  SVA twins and the scoreboard. That a round reads each channel offset once, the one step of
+  ``a_env_cell_once`` that no job proves, is checked only in simulation.
+* round_start proves the round starts of the mode unit at its outputs, on the plain clock.
+  The staging cell job runs the staging on the plain clock too, so that a start never uses a
+  start select that the staging's gated clock left stale rests on the design's argument (a
+  closed slot keeps the staging busy and its clock on) and on the assertions of every test.
 
 Not yet covered
 ---------------

@@ -205,8 +205,8 @@ out. The clock is still missed in synthesis and the layout misses hold at BC (Kn
 | line and branch coverage | release 1.0: 100% of lines and branches in every unit with the exclusions, over 129 of its 130 tests, all run in Verilator (table below). This release: euf_rfi and euf_requant 100% of lines and branches with one exclusion in their unit benches, and euf_ejc and euf_seq 100% over 45 RFI tests, on the RTL before the last timing change of euf_rfi; the whole suite was not run again | `make coverage` |
 | formal, order | proved unbounded by k-induction on the RTL of this release (same notification vector at every tile in every decision phase, same active configuration and round), 1,350 s in the full `make formal` run of Known issues | `make formal` |
 | formal, credits | proved by units and links on the 2x2 build by k-induction: the link contract at every injector, ejector, tile target and router and at the control block (17 jobs, 5 to 386 s each), and flit conservation inside each router (4 jobs, 72 to 239 s), in the full `make formal` run of Known issues | `make formal` |
-| formal, drain bound | the ejector's release bound proved unbounded on one tile's egress side by five k-induction jobs with DRAIN free in every cycle and every other assumption asserted in every top-level test; the sequencer's own bound (drain_seq) not decided; the whole-array bound composed in `doc/verification.rst` | `make formal` |
-| formal, sample once | unit contracts, one tracked item per unit, proved unbounded by k-induction in the full `make formal` run of Known issues: the ingress link with the word stream that the staging assumes (15 s), the staging's read answers (4 s), the injector link at every tile (56 to 107 s), the router link at every router (231 to 415 s) and the sequencer link (355 s, proved again in 263 s on the sequencer with the egress skid buffer); the staging's cell link (sample_stg_cell) and the ejector link (sample_once) not decided; the contract checkers run in every top-level test | `make formal` |
+| formal, drain bound | the ejector's release bound proved unbounded on one tile's egress side by five k-induction jobs with DRAIN free in every cycle and every other assumption asserted in every top-level test; the sequencer's own bound proved unbounded by three k-induction jobs (drain_seq_flits, drain_seq_stalls and drain_seq, 3 to 6 s each, in runs of their own); the whole-array bound composed in `doc/verification.rst` | `make formal` |
+| formal, sample once | unit contracts, one tracked item per unit, proved unbounded by k-induction in the full `make formal` run of Known issues: the ingress link with the word stream that the staging assumes (15 s), the staging's read answers (4 s), the injector link at every tile (56 to 107 s), the router link at every router (231 to 415 s) and the sequencer link (355 s, proved again in 263 s on the sequencer with the egress skid buffer and in 919 s at a load of about 40 after its harness took a shared include); the staging's cell link (sample_stg_cell, 172 s) and the round starts at the pointer that it assumes (round_start, 1 s), proved in runs of their own; the ejector link (sample_once) not decided; the contract checkers run in every top-level test | `make formal` |
 | protocol models | the barrier model passes its six scenarios and the router model passes with the hold of buffered heads. The forking router of the beamformer port passes with one and with two downstream VCs an output (79,250 and 315,430 states). The rejected rules of all three show their counterexamples | `make model` |
 
 The line and branch figures of the table come from one `make coverage` run on the RTL of
@@ -244,22 +244,25 @@ logic is not measured by these figures.
 
 - `make formal` fails, and it is not part of CI. One run with `FORMAL_JOBS=3` (three jobs at
   once on three cores, beside other work) took 4,569 s, and 40 of its 43 jobs passed. The aim
-  of 15 minutes on eight cores is missed: three undecided jobs alone run to their 1,800 s
-  limit, and no run on eight free cores was made. Three
-  are not decided: the sequencer's drain bound drain_seq (stopped at 1,800 s, PDR reached frame
-  46 in a run of its own on the RTL with the sequencer's skid buffer), the staging's cell link sample_stg_cell (stopped at 1,800 s, base case
-  passes, PDR reached frame 6 in 315 s by hand, its cover reached at step 131) and the
-  ejector link sample_once (its induction step fails at once on the helper
-  h_full_unreleased on the RTL of this release, base case passes, not analysed). From the
-  staging's write to its read and at the ejector the sample property rests on the checkers and
-  the scoreboard. No job proves the receiver side of VN1 VC1 at the local output, and none
-  proves that the round starts at the pointer, which the staging cell job assumes. The
-  deliberate test bug FS2 of the ejector link is shown caught only by a run with the bit-level
-  engine by hand, and FS14 of the staging cell link only by a helper. The unit proofs run at
-  FLIT_W = 64 on the 2x2 build, with reduced environments that `doc/verification.rst` lists.
-  After the timing fixes only the sequencer link (sample_seq, proved again in 263 s with its
-  helpers rewritten for the skid buffer), drain_seq_flits, four router and one ejector job were
-  run again; `make formal` as a whole and `make formal-mutants` were not.
+  of 15 minutes on eight cores is missed, and no run on eight free cores was made. Since that
+  run the sequencer's drain bound is proved in three jobs (drain_seq_flits, drain_seq_stalls
+  and drain_seq, 3 to 6 s each), the staging's cell link sample_stg_cell is proved with the
+  bitwuzla solver (172 s), and a new job, round_start (1 s), proves the round starts at the
+  pointer that the staging cell job assumes. These five jobs, sample_stg and sample_seq were
+  run one or two at a time, not as a whole `make formal`, which now has 45 jobs. The ejector
+  link sample_once is still not decided (its induction step fails at once on the helper
+  h_full_unreleased on the RTL of this release, base case passes, not analysed), so at the
+  ejector the sample property rests on the checkers and the scoreboard. No job proves the
+  receiver side of VN1 VC1 at the local output. The helpers of the sequencer bound's beat
+  account and stalls have no concurrent twin. round_start and the staging cell job run on the
+  plain clock, so they do not cover the staging's start select after its clock was off (the
+  start-slot item below). The deliberate test bug FS2 of the ejector link is shown caught
+  only by a run with the bit-level engine by hand. FS14 of the staging cell link is caught by
+  the job's helper h_trk_ram, and the cell property itself fails on it only in a narrowed
+  bounded check by hand, because the job's own bounded check of the 131 cycles to a read ran
+  out its 1,800 s. The unit proofs run at FLIT_W = 64 on the 2x2 build, with reduced
+  environments that `doc/verification.rst` lists. `make formal-mutants` as a whole was not
+  run; F6, FS14 and FS15 were run one row at a time.
 - Timing is not closed. `make synth` of the 4x4 array (commit 1908fc0) misses 425 MHz by
   46.6 ps with ideal clocks on 1,298 endpoints, all in the staging: 1,296 write-data bits of the
   staging macro in tile 5, ten levels from the release register `rel_act_reg`, and two view-map
