@@ -267,7 +267,10 @@ logic is not measured by these figures.
   46.6 ps with ideal clocks on 1,298 endpoints, all in the staging: 1,296 write-data bits of the
   staging macro in tile 5, ten levels from the release register `rel_act_reg`, and two view-map
   bits in tile 14 (-5.9 ps). That class had no endpoint within 235 ps in earlier runs and fails
-  in one tile only, so it moves between runs, and it needs an RTL fix with margin. The power
+  in one tile only, so it moves between runs. The macro write data is now gated by the write
+  buffer's valid flop instead of the read decision (`syn/README.rst`, section Staging macro
+  write data), which takes the class out of the 235 ps window of `make synth-unit` of the
+  staging, but `make synth` was not run on that RTL. The power
   detector's release read, accumulator adds and decision compare, the requantizer and the
   sequencer's egress ready were fixed in the RTL and have no failing endpoint. The 2x2 layout
   with the new port budgets routes with no DRC or antenna violation and meets setup at WC
@@ -277,7 +280,10 @@ logic is not measured by these figures.
   range of the port clocks that spans both, and that range cannot meet setup and hold on a
   path from an input port to an output port. Timed at each corner alone, the same routed
   design passes (an analysis, not a `make pnr` result). The 4x4 array is not laid out. These
-  runs came before the datapath fields lost their reset.
+  runs came before the datapath fields lost their reset. The RTL now closes both ready outputs
+  from a register (design review row T-1), so no path should run from an input port to an
+  output port. The synthesis and layout summaries count such paths, and neither `make synth`
+  nor `make pnr` has run on this RTL yet.
 - The equivalence of the synthesized and routed 2x2 netlists with the RTL is not shown on this
   RTL, and the gate-level test was not run on it.
 - The layout still adds 34,826 hold buffers (10,160 in the layout whose port clocks took the
