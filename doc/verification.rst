@@ -2023,8 +2023,10 @@ Deliberate test bugs
 
 ``make formal-mutants`` applies each row of ``dv/formal/mutants.tsv`` to its own copy of the
 tree in ``build/formal_mutants`` and runs the row's job there as a bounded check of the row's
-depth. A row passes only if the job fails on an assertion. These are deliberate test bugs and
-never part of the product.
+depth. A row passes only if the job fails on an assertion, and its line in the results lists
+every assertion that failed, since a job whose engine for bounded checks goes on past a failed
+assertion (drain_seq) can fail several. These are deliberate test bugs and never part of the
+product.
 
 =====  =======  ======================  ============================================  =====================
 Bug    Job      File                    Fault                                         Caught by
@@ -2717,7 +2719,7 @@ sample_once       1      1,700 s   not decided: the base case passes, and the   
                                    limit stopped it
 sample_ing        4      13 s      PASS, proved unbounded by k-induction        FS13
 sample_stg        4      5 s       PASS, proved unbounded by k-induction        FS6
-sample_stg_cell   2      172 s     PASS, proved unbounded by k-induction        FS14
+sample_stg_cell   2      55 s      PASS, proved unbounded by k-induction        FS16
 round_start       2      1 s       PASS, proved unbounded by k-induction        FS15
 sample_inj0       12     76 s      PASS, proved unbounded by k-induction        FS4
 sample_inj1       12     57 s      PASS, proved unbounded by k-induction        FS7
@@ -2774,7 +2776,9 @@ with the assertions clocked, had not finished after 9 minutes when it was stoppe
 not run with the assertions immediate.
 
 The staging cell job passes with the bitwuzla solver: one run through ``dv/formal/run.sh``
-(``FORMAL_JOBS=1``) took 172 s, 63 s of it processor time, at a load average of about 40. Its
+(``FORMAL_JOBS=1``) took 172 s, 63 s of it processor time, at a load average of about 40, and
+on the RTL with the RAM write data gated by the write buffer's valid bit it passed in 55 s
+beside sample_stg (4 s) at a load average of about 37. Its
 files and helpers are those that did not decide with yices, where the induction step had no
 answer after 1,350 s by hand and 1,800 s in ``make formal``, and PDR (abc pdr) reached frame 6
 in 315 s. Only the solver of the proof changed, so no split was needed. A first run of the
@@ -3371,10 +3375,10 @@ FS11  sample_rtr01  as FS5                                                      
 FS12  sample_rtr11  as FS5                                                       caught
 FS13  sample_ing    the ingress swaps the two halves of the staging word it        caught
                     writes
-FS14  sample_stg    the staging's RAM port rotates the write data by one bit       caught by a
-      _cell                                                                        helper
 FS15  round_start   the mode unit starts a round on the group after the          caught
                     pointer's
+FS16  sample_stg    the staging's RAM port rotates the write data by one bit       caught by a
+      _cell         (FS14 on the write data gated by the buffer's valid bit)       helper
 ====  ============  ===========================================================  ==============
 
 F1, F3 and F4 were run by ``dv/formal/mutants.sh`` as bounded checks of 16 steps (16 cycles, as
@@ -3429,11 +3433,18 @@ of the word, where ``a_stg_cell_place`` sees the fault, needs 131 cycles (sectio
 by unit contracts). We tried to reach it in the job's own bounded check: a check of 133 cycles
 that skipped steps 0 to 129 and went on past failed assertions found ``h_trk_ram`` at step 130
 and was then stopped by ``FORMAL_TIMEOUT`` at 1,800 s, and the same with bitwuzla was stopped
-by hand. So the row stays at 12 cycles and is caught by the helper. By hand, on a copy of the
+by hand. So the row stayed at 12 cycles and is caught by the helper. By hand, on a copy of the
 tree with FS14 applied, ``dv/formal/cover/sample_stg_cell_place.sby`` (the narrowed inputs of
 the cover run, only the two cell properties asserted, steps 130 to 132 checked) fails
 ``a_stg_cell_place`` at step 131 in 162 s, so the property itself catches the fault on a trace
 of the harness.
+
+FS14 then left the table, because its line is gone: the RAM port now gates the write data by
+the write buffer's valid bit instead of the write enable. FS16 is the same fault on the new
+line. Run by ``dv/formal/mutants.sh`` on a copy holding that row only, it fails ``h_trk_ram``
+at step 6 (27 s), and by hand with ``sample_stg_cell_place.sby`` on a copy with FS16 applied
+it fails ``a_stg_cell_place`` at step 131 (154 s). FS14's row stays in
+``dv/formal/mutants.tsv`` as a comment line.
 
 FS15 was run the same way as a bounded check of 40 cycles and fails ``a_env_start_at_pointer``
 at step 25 (1 s). In simulation, on a copy with FS15 applied, mode_a fails

@@ -206,7 +206,7 @@ out. The clock is still missed in synthesis and the layout misses hold at BC (Kn
 | formal, order | proved unbounded by k-induction on the RTL of this release (same notification vector at every tile in every decision phase, same active configuration and round), 1,350 s in the full `make formal` run of Known issues | `make formal` |
 | formal, credits | proved by units and links on the 2x2 build by k-induction: the link contract at every injector, ejector, tile target and router and at the control block (17 jobs, 5 to 386 s each), and flit conservation inside each router (4 jobs, 72 to 239 s), in the full `make formal` run of Known issues | `make formal` |
 | formal, drain bound | the ejector's release bound proved unbounded on one tile's egress side by five k-induction jobs with DRAIN free in every cycle and every other assumption asserted in every top-level test; the sequencer's own bound proved unbounded by three k-induction jobs (drain_seq_flits, drain_seq_stalls and drain_seq, 3 to 6 s each, in runs of their own); the whole-array bound composed in `doc/verification.rst` | `make formal` |
-| formal, sample once | unit contracts, one tracked item per unit, proved unbounded by k-induction in the full `make formal` run of Known issues: the ingress link with the word stream that the staging assumes (15 s), the staging's read answers (4 s), the injector link at every tile (56 to 107 s), the router link at every router (231 to 415 s) and the sequencer link (355 s, proved again in 263 s on the sequencer with the egress skid buffer and in 919 s at a load of about 40 after its harness took a shared include); the staging's cell link (sample_stg_cell, 172 s) and the round starts at the pointer that it assumes (round_start, 1 s), proved in runs of their own; the ejector link (sample_once) not decided; the contract checkers run in every top-level test | `make formal` |
+| formal, sample once | unit contracts, one tracked item per unit, proved unbounded by k-induction in the full `make formal` run of Known issues: the ingress link with the word stream that the staging assumes (15 s), the staging's read answers (4 s), the injector link at every tile (56 to 107 s), the router link at every router (231 to 415 s) and the sequencer link (355 s, proved again in 263 s on the sequencer with the egress skid buffer and in 919 s at a load of about 40 after its harness took a shared include); the staging's cell link (sample_stg_cell, 55 s) and the round starts at the pointer that it assumes (round_start, 1 s), proved in runs of their own; the ejector link (sample_once) not decided; the contract checkers run in every top-level test | `make formal` |
 | protocol models | the barrier model passes its six scenarios and the router model passes with the hold of buffered heads. The forking router of the beamformer port passes with one and with two downstream VCs an output (79,250 and 315,430 states). The rejected rules of all three show their counterexamples | `make model` |
 
 The line and branch figures of the table come from one `make coverage` run on the RTL of
@@ -247,7 +247,7 @@ logic is not measured by these figures.
   of 15 minutes on eight cores is missed, and no run on eight free cores was made. Since that
   run the sequencer's drain bound is proved in three jobs (drain_seq_flits, drain_seq_stalls
   and drain_seq, 3 to 6 s each), the staging's cell link sample_stg_cell is proved with the
-  bitwuzla solver (172 s), and a new job, round_start (1 s), proves the round starts at the
+  bitwuzla solver (55 s), and a new job, round_start (1 s), proves the round starts at the
   pointer that the staging cell job assumes. These five jobs, sample_stg and sample_seq were
   run one or two at a time, not as a whole `make formal`, which now has 45 jobs. The ejector
   link sample_once is still not decided (its induction step fails at once on the helper
@@ -257,12 +257,13 @@ logic is not measured by these figures.
   account and stalls have no concurrent twin. round_start and the staging cell job run on the
   plain clock, so they do not cover the staging's start select after its clock was off (the
   start-slot item below). The deliberate test bug FS2 of the ejector link is shown caught
-  only by a run with the bit-level engine by hand. FS14 of the staging cell link is caught by
-  the job's helper h_trk_ram, and the cell property itself fails on it only in a narrowed
-  bounded check by hand, because the job's own bounded check of the 131 cycles to a read ran
-  out its 1,800 s. The unit proofs run at FLIT_W = 64 on the 2x2 build, with reduced
-  environments that `doc/verification.rst` lists. `make formal-mutants` as a whole was not
-  run; F6, FS14 and FS15 were run one row at a time.
+  only by a run with the bit-level engine by hand. FS16 of the staging cell link (FS14 on the
+  new write data line) is caught by the job's helper h_trk_ram. The cell property itself
+  fails on it only in a narrowed bounded check by hand (step 131), because the job's own
+  bounded check of the 131 cycles to a read ran out its 1,800 s on FS14. The unit proofs run
+  at FLIT_W = 64 on the 2x2 build, with reduced environments that `doc/verification.rst`
+  lists. `make formal-mutants` as a whole was not run. F6, FS14, FS15 and FS16 were run one
+  row at a time.
 - Timing is not closed. `make synth` of the 4x4 array (commit 1908fc0) misses 425 MHz by
   46.6 ps with ideal clocks on 1,298 endpoints, all in the staging: 1,296 write-data bits of the
   staging macro in tile 5, ten levels from the release register `rel_act_reg`, and two view-map
