@@ -89,6 +89,12 @@ module euf_seq_chk #(
       rd_flit
   )));
 
+  // A read waits two cycles at most, since a held bank write goes first for one cycle and no
+  // three writes in a row share a bank.
+  a_read_stall_run :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (rd_valid && !rd_ready) [* 2] |=> rd_ready);
+
   a_flit_fifo_room :
   assert property (@(posedge clk) disable iff (chk_off) r1_valid_reg |-> (int'(data_count) < DataDepth));
 
