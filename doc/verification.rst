@@ -3030,8 +3030,10 @@ Each ``h_seq_*`` helper also runs in every top-level test as a concurrent assert
 ``euf_seq_chk`` (``a_queue_pointers``, ``a_reader_idle``, ``a_reader_source``,
 ``a_emitter_position``, ``a_emitter_half`` and ``a_flits_in_flight``), at the size of the test.
 The beat account and the ``h_stall_*`` helpers count cycles of the harness's own full queue
-and have no concurrent twin. ``a_sequencer_frees`` itself runs in every top-level test in
-``euf_drain_chk``.
+and have no concurrent twin, except ``h_stall_run``, whose twin ``a_read_stall_run`` of
+``euf_seq_chk`` asserts that a bank read waits two cycles at most (run in ejc_a, ejc_b,
+top_model, smoke_2x2 and top_e2e_2x2, all passed). ``a_sequencer_frees`` itself runs in every
+top-level test in ``euf_drain_chk``.
 
 Whole-array drain bound
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -3491,7 +3493,8 @@ Known issues
   (top_xeng_pause), not back to back at 128 cycles as the interface specification states in
   its barrier rule, and a backlog drains at 7 cycles per round rather than 8.
 * The sequencer's bound ``a_sequencer_frees`` is proved by three jobs whose helpers (the beat
-  account and the ``h_stall_*`` bounds) have no concurrent twin in simulation. The whole-array
+  account and the ``h_stall_*`` bounds, but for the stall run) have no concurrent twin in
+  simulation. The whole-array
   drain bound is composed from the unit contracts and the order job, with the assumptions of
   the unit jobs checked only in simulation (section Whole-array drain bound).
 * The sample property is proved by unit contracts for the ingress, staging, injector, router

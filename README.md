@@ -254,7 +254,7 @@ logic is not measured by these figures.
   h_full_unreleased on the RTL of this release, base case passes, not analysed), so at the
   ejector the sample property rests on the checkers and the scoreboard. No job proves the
   receiver side of VN1 VC1 at the local output. The helpers of the sequencer bound's beat
-  account and stalls have no concurrent twin. round_start and the staging cell job run on the
+  account and stalls have no concurrent twin, but for the stall run. round_start and the staging cell job run on the
   plain clock, so they do not cover the staging's start select after its clock was off (the
   start-slot item below). The deliberate test bug FS2 of the ejector link is shown caught
   only by a run with the bit-level engine by hand. FS16 of the staging cell link (FS14 on the
