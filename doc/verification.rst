@@ -3445,7 +3445,8 @@ FS14 then left the table, because its line is gone: the RAM port now gates the w
 the write buffer's valid bit instead of the write enable. FS16 is the same fault on the new
 line. Run by ``dv/formal/mutants.sh`` on a copy holding that row only, it fails ``h_trk_ram``
 at step 6 (27 s), and by hand with ``sample_stg_cell_place.sby`` on a copy with FS16 applied
-it fails ``a_stg_cell_place`` at step 131 (154 s). FS14's row stays in
+it fails ``a_stg_cell_place`` at step 131 (154 s). On the same RTL without a fault the check
+passes steps 130 to 132 (581 s). FS14's row stays in
 ``dv/formal/mutants.tsv`` as a comment line.
 
 FS15 was run the same way as a bounded check of 40 cycles and fails ``a_env_start_at_pointer``
