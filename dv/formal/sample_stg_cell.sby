@@ -2,7 +2,11 @@
 mode prove
 depth 2
 
-[engines]
+[engines prove]
+smtbmc bitwuzla
+
+# A deliberate test bug runs as a bounded check.
+[engines bmc]
 smtbmc yices
 
 [script]
