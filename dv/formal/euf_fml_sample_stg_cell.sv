@@ -157,6 +157,37 @@ module euf_fml_sample_stg_cell (
   // Pointer of the cycle before, as the checker keeps it
   wire [1:0] q_prev = u_chk.ptr_group_prev_reg[1:0];
 
+  // ROUND START SPACING
+  // Rounds never overlap, so no round starts in the cycle after a start (a_no_overlap of the
+  // mode checker).
+  logic start_prev_reg = 1'b0;
+
+  always @(posedge clk) start_prev_reg <= rst_n_reg && rnd_start;
+
+  always @(*) begin
+    if (live && start_prev_reg) begin
+      a_env_start_spacing : assume (!rnd_start);
+    end
+  end
+
+  // View of the cycle before, against which v_at_ptr_reg was registered
+  logic [15:0] v_tag_prev_reg;
+  logic [6:0] v_ghi_prev_reg;
+  logic [1:0] v_slot_prev_reg;
+  logic keep_end_prev_reg;  // a release end that kept a refill, at the last edge
+  logic [1:0] keep_slot_prev_reg;
+
+  always @(posedge clk) begin
+    v_tag_prev_reg <= u_stg.u_slots.v_tag_reg;
+    v_ghi_prev_reg <= u_stg.u_slots.v_ghi_reg;
+    v_slot_prev_reg <= v_slot;
+    keep_end_prev_reg <= u_stg.end_keep;
+    keep_slot_prev_reg <= rel_slot;
+  end
+
+  wire view_at_ptr_prev = (v_tag_prev_reg == u_chk.ptr_ts_prev_reg[15:0])
+      && ({v_ghi_prev_reg, v_slot_prev_reg} == u_chk.ptr_group_prev_reg);
+
   always @(*) begin
     if (live) begin
       // Buffer and port
@@ -196,6 +227,15 @@ module euf_fml_sample_stg_cell (
           && u_stg.u_slots.v_sel_reg == (4'd1 << v_slot)
           && u_stg.u_slots.scrub_sel_reg == (4'd1 << u_stg.u_slots.scrub_age_slot_reg)
           && u_stg.u_slots.start_sel == (4'd1 << rnd_group[1:0]));
+      if (u_chk.ptr_prev_valid_reg) begin
+        h_at_ptr : assert (u_stg.u_slots.v_at_ptr_reg == view_at_ptr_prev);
+      end
+      if (u_chk.nx_open_reg && u_chk.nx_age_reg == 2'd3
+          && !(keep_end_prev_reg && keep_slot_prev_reg == v_slot)) begin
+        h_view_steady : assert (v_slot == v_slot_prev_reg
+            && u_stg.u_slots.v_tag_reg == v_tag_prev_reg
+            && u_stg.u_slots.v_ghi_reg == v_ghi_prev_reg);
+      end
       h_start_ready : assert (!u_chk.ptr_prev_valid_reg || u_stg.u_slots.start_ready_reg
           == (state[q_prev] == SL_CLOSED && tag[q_prev] == u_chk.ptr_ts_prev_reg[15:0]
           && ghi[q_prev] == u_chk.ptr_group_prev_reg[8:2]));

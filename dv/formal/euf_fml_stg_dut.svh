@@ -7,6 +7,43 @@
 
   always @(posedge clk) rst_n_reg <= rst_n_free;
 
+  // MODE UNIT REPORTS
+  // The pointer's move at the last edge, as the mode unit reports it (a_ptr_move,
+  // a_ptr_move_known and a_ptr_move_stay of the mode checker): one group on, or group 0 of the
+  // next frame at T = 4 or 8 spectra. Any other change is a load, which reports no move. An
+  // activation at a round boundary can come with a step, so at cfg_activate a move that looks
+  // like a step or a frame is reported or not by the free input act_move_kept. The first cycle
+  // out of reset reports no move, as the mode unit's register is reset.
+  logic [`EUF_TS_W-1:0] move_ts_prev_reg;
+  logic [`EUF_GROUP_W-1:0] move_group_prev_reg;
+  logic move_prev_valid_reg = 1'b0;
+  logic [`EUF_MOVE_W-1:0] move_seen;
+
+  always @(posedge clk) begin
+    move_ts_prev_reg <= ptr_ts;
+    move_group_prev_reg <= ptr_group;
+    move_prev_valid_reg <= rst_n_reg;
+  end
+
+  always @(*) begin
+    if ((ptr_ts == move_ts_prev_reg) && (ptr_group == move_group_prev_reg + 1'b1)) begin
+      move_seen = `EUF_MOVE_GROUP;
+    end else if ((ptr_group == '0) && (ptr_ts == move_ts_prev_reg + 64'd4)) begin
+      move_seen = `EUF_MOVE_T4;
+    end else if ((ptr_group == '0) && (ptr_ts == move_ts_prev_reg + 64'd8)) begin
+      move_seen = `EUF_MOVE_T8;
+    end else begin
+      move_seen = `EUF_MOVE_STAY;
+    end
+  end
+
+  wire [`EUF_MOVE_W-1:0] ptr_move = (!move_prev_valid_reg || (cfg_activate && !act_move_kept))
+      ? `EUF_MOVE_STAY : move_seen;
+
+  // The round's slot one-hot, registered with the round's group in the mode unit (a_group_sel of
+  // the mode checker).
+  wire [`EUF_STG_SLOTS-1:0] rnd_group_sel = `EUF_STG_SLOTS'(1) << rnd_group[`EUF_STG_SLOT_W-1:0];
+
   // DESIGN
   wire  stg_rsp_valid;
   wire  stg_rsp_hit;
@@ -55,7 +92,7 @@
       .rnd_end(rnd_end),
       .rnd_ts(rnd_ts),
       .rnd_group(rnd_group),
-      .rnd_group_sel(`EUF_STG_SLOTS'(1) << rnd_group[`EUF_STG_SLOT_W-1:0]),
+      .rnd_group_sel(rnd_group_sel),
       .stg_rd_req(stg_rd_req),
       .stg_rd_group(stg_rd_group),
       .stg_rd_ts(stg_rd_ts),

@@ -22,7 +22,7 @@
     input logic  vec_halt,
     input logic [      `EUF_TS_W-1:0] ptr_ts,
     input logic [   `EUF_GROUP_W-1:0] ptr_group,
-    input logic [    `EUF_MOVE_W-1:0] ptr_move,
+    input logic  act_move_kept,
     input logic  rnd_start,
     input logic  rnd_end,
     input logic [      `EUF_TS_W-1:0] rnd_ts,
