@@ -1937,6 +1937,14 @@ one or two at a time through ``dv/formal/run.sh``, and all seven passed, proved 
 ``make formal`` as a whole was not run again. It now has 45 jobs, of which sample_once is the
 one known not to decide.
 
+The staging then took its pointer move and its round's slot one-hot from the mode unit, and
+the staging harnesses now derive both from their own pointer and round group instead of
+leaving the move free (section Sample once by unit contracts). On that RTL sample_stg_cell is
+not proved: its base case passes and its induction step fails on the helper
+``h_writer_slot``. sample_stg (3 s), stg_gate (6 s) and round_start (1 s) passed, proved
+unbounded, in one run of the four jobs through ``dv/formal/run.sh`` with two at once, at a load
+average of about 20 from other work. sample_stg_cell failed in 20 s in that run.
+
 Every job proves properties of ``euf_top`` at 2x2 with 8 KB staging (``STG_BYTES`` = 8192,
 the smallest the specification allows), 1,024 channels and 256-bit flits, with the RAMs as
 their simulation models. The harness ``dv/formal/euf_formal_top.sv`` wraps the array, and a
@@ -2584,6 +2592,16 @@ Staging cells (``sample_stg_cell``)
     before;
   * ``a_env_read_spacing``: reads three idle cycles apart.
 
+  The harness adds ``a_env_start_spacing``: no round starts in the cycle after a start. The
+  pointer move is not an input. The shared include registers the pointer and reports one group
+  on, or group 0 of the next frame at T = 4 or T = 8, when the pointer made that move at the
+  last edge, and no move otherwise, as the mode unit does for a load. With ``cfg_activate`` a
+  move that looks like a step or a frame is reported or not by a free input, since an
+  activation at a round boundary can come with a step. The first cycle out of reset reports no
+  move. Any other change of the free pointer counts as a load, which is more than the mode unit
+  does. The round's slot one-hot is the one-hot of the round group's slot bits, as the mode unit
+  registers it.
+
   The checker tracks one word that the staging takes, picked by ``trk_pick``, and one bit of it
   (a free constant). Once a round of its group has started after the write, it follows every
   read of its cell to its answer, until the same word is taken again. It asserts:
@@ -2596,8 +2614,12 @@ Staging cells (``sample_stg_cell``)
   refill, the freed positions of a release (distinct, one per read, none of them a cell not yet
   read), the write buffer, and the tracked word in its slot's map or its refill's positions,
   at a position no other live cell maps to, in the youngest buffered write to its address or
-  in the RAM. The job proves neither that the word is read nor that a lost word is counted,
-  only that it is never read twice or wrong. Drops and flushes are left to the scoreboard and
+  in the RAM. For the writer's start term, ``h_at_ptr`` holds ``v_at_ptr_reg`` equal to the
+  match of the view of the cycle before with the pointer of the cycle before, and
+  ``h_view_steady`` holds the view unchanged over the last edge while a first cell is due,
+  unless a release end that kept a refill changed its slot at that edge. The start select is
+  the fold of the round's slot one-hot, which ``h_select`` follows. The job proves neither that
+  the word is read nor that a lost word is counted, only that it is never read twice or wrong. Drops and flushes are left to the scoreboard and
   the staging tests. The harness and the staging read answer job share the staging's free
   inputs and its instance through two includes (``euf_fml_stg_ports.svh`` and
   ``euf_fml_stg_dut.svh``).
@@ -2609,10 +2631,8 @@ Round start (``round_start``)
   the unit's round start and pointer outputs with its other inputs tied off, and the job keeps
   only ``a_env_start_at_pointer`` of it, turned into an assertion: a round starts on the group
   and timestamp that the pointer held in the cycle before. So the job proves the assumption of
-  the staging cell job from the same checker code. The staging registers its start select from
-  the pointer in the same way (``start_sel_reg``), which the staging cell job's helper
-  ``h_select`` follows. The mode checker asserts the same rule in every test as
-  ``a_round_at_pointer``.
+  the staging cell job from the same checker code. The mode checker asserts the same rule in
+  every test as ``a_round_at_pointer``.
 
 The assumptions of the sample jobs and where each is asserted:
 
@@ -2672,6 +2692,15 @@ word stream                 ``a_env_word_spacing``,                       the sa
                                                                           ``euf_stg_track_chk``,
                                                                           ``a_round_at_pointer``
                                                                           (``euf_mode_chk``)
+``a_env_start_spacing``     no round starts in the cycle after a start    not proved;
+(sample_stg_cell)                                                         ``a_no_overlap``
+                                                                          (``euf_mode_chk``)
+pointer move and round      derived in the harness from the pointer and   not proved;
+select (sample_stg,         the round group                               ``a_ptr_move``,
+sample_stg_cell)                                                          ``a_ptr_move_known``,
+                                                                          ``a_ptr_move_stay``,
+                                                                          ``a_group_sel``
+                                                                          (``euf_mode_chk``)
 round fits, flit order      as in the drain jobs                          ``a_round_fits``,
 (sample_once)                                                             ``a_head_on_closed_vc``,
                                                                           ``a_payload_on_open_vc``,
@@ -2705,9 +2734,11 @@ Upstream of the ejector the links compose as follows.
   properties on the unit's outputs, from the same checker code. Both sides register their
   outputs, so the two compose by induction over the cycles. The ingress job has no
   assumption, so this link rests on no other job.
-* Staging cell to read. ``sample_stg_cell`` proves that the tracked word comes back on at
-  most one hit answer, in its place, given the round starts that ``round_start`` proves. That
-  it comes back at all, or is counted as dropped, is not proved.
+* Staging cell to read. ``sample_stg_cell`` proved that the tracked word comes back on at
+  most one hit answer, in its place, given the round starts that ``round_start`` proves, on the
+  RTL before the staging took its pointer move from the mode unit. On the RTL of now its
+  induction step fails on a helper (see the staging cell job below), so this link is not
+  proved. That the word comes back at all, or is counted as dropped, is not proved.
 * Staging to injector. The injector jobs assume that the staging answers each open read once,
   in order, and ``sample_stg`` proves more: each read is answered two cycles after it, given the
   read spacing that the injector jobs prove (``a_inj_read_spacing``). Neither property depends
@@ -2742,8 +2773,9 @@ sample_once       1      1,700 s   not decided: the base case passes, and the   
                                    induction step had no answer when the
                                    limit stopped it
 sample_ing        4      13 s      PASS, proved unbounded by k-induction        FS13
-sample_stg        4      5 s       PASS, proved unbounded by k-induction        FS6
-sample_stg_cell   2      55 s      PASS, proved unbounded by k-induction        FS16
+sample_stg        4      3 s       PASS, proved unbounded by k-induction        FS6
+sample_stg_cell   2      20 s      FAIL: the base case passes, and the          FS16
+                                   induction step fails on ``h_writer_slot``
 round_start       2      1 s       PASS, proved unbounded by k-induction        FS15
 sample_inj0       12     76 s      PASS, proved unbounded by k-induction        FS4
 sample_inj1       12     57 s      PASS, proved unbounded by k-induction        FS7
@@ -2808,6 +2840,33 @@ answer after 1,350 s by hand and 1,800 s in ``make formal``, and PDR (abc pdr) r
 in 315 s. Only the solver of the proof changed, so no split was needed. A first run of the
 same job file by hand with bitwuzla, before the includes, passed in 47 s. round_start was run
 the same way and passed in 1 s.
+
+Since the staging takes its pointer move and round select from the mode unit, the staging
+cell job is not proved. With the move left free, as the includes first had it, the induction
+step failed on ``h_lookup`` and ``h_writer_slot``. With the move derived, the start spacing
+assumed and the two view helpers added, it fails on ``h_writer_slot`` alone (20 s, section
+Formal proofs), and a run by hand at depth 4 fails on the same helper (38 s). In both
+counterexamples a release end that keeps a refill writes the refill's group into its slot at
+one edge (at depth 4 at ``rnd_end`` with every cell read), a round for that group starts on
+the slot in the next cycle, and in that cycle the first cell of another group of the same slot
+arrives. ``v_at_ptr_reg`` was registered from the view of the cycle before, which still held
+the released group, so the first cell does not see the start (``w_start`` low), is judged
+stale and is taken on the slot whose release starts at the same edge. The counterexamples were
+not traced back to reset.
+
+By our reading the tile does not reach that state, but no job proves it. The round of the
+refilled group would have to start right after the release ends, so the pointer would have to
+be on that group while the slot still releases the group before it. During a round the
+pointer holds the group after the round's own, which is on another slot, because a frame has a
+multiple of 32 groups. After the round it moves only at a decision with every done bit set,
+when the round's reads have been made or are under way, and the last of them ends the release.
+The harness models none of this: its pointer, ``rnd_start`` and ``rnd_end`` are free but for the start at the pointer and
+the start spacing. A probe on a copy of the tree, in which ``v_at_ptr_reg`` is registered from
+the view's next value (``view_tag``, ``view_ghi`` and ``view_slot`` against the pointer), was
+proved unbounded by the same harness in 52 s. That copy is not part of the RTL. To prove the
+job on this RTL, the harness needs the pointer held from a round's start to its end, a start
+that moves the pointer one group on, and the link from the round's reads to the pointer's next
+move, each asserted on the mode unit.
 
 A cover run of the harness at depth 30 left ``c_stg_cell_read`` (a hit answer to a read of the
 tracked cell) unreached, because a slot is released only once its group is complete, and the
@@ -2882,8 +2941,10 @@ stg_gate     12     6 s    PASS, proved unbounded by k-induction              FG
 The time is one run of the job alone through ``dv/formal/run.sh`` with the default limit of
 1,800 s, beside other work on this machine. sample_stg, whose harness took the two new ports,
 passed again in the same way (2 s). sample_stg_cell was not run as a proof again, only as the
-bounded check of FS15 below. Its harness drives the move code free and the round's select from
-its free round group.
+bounded check of FS15 below. Its harness then drove the move code free and the round's select
+from its free round group. Now both staging harnesses derive the move from their own pointer
+(section Sample once by unit contracts), and stg_gate passed again in 6 s beside sample_stg
+(3 s), round_start (1 s) and sample_stg_cell, which failed its induction step.
 
 Drain bound (``dv/formal/drain_*.sby``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3546,6 +3607,12 @@ at step 6 (27 s), and by hand with ``sample_stg_cell_place.sby`` on a copy with 
 it fails ``a_stg_cell_place`` at step 131 (154 s). On the same RTL without a fault the check
 passes steps 130 to 132 (581 s). FS14's row stays in
 ``dv/formal/mutants.tsv`` as a comment line.
+
+With the pointer move derived in the harness, FS16 was run again by ``dv/formal/mutants.sh`` on
+a copy of the tree holding that row only. It fails ``h_trk_ram`` at step 6 (16 s). As the job is
+no longer proved, the helper is not known to hold on the RTL without the fault. We ran the same
+bounded check of 12 steps on a copy without the fault by hand, and it passed (67 s), so no
+helper fails within those steps on the RTL. The narrowed check by hand was not run again.
 
 FS15 was run the same way as a bounded check of 40 cycles and fails ``a_env_start_at_pointer``
 at step 25 (1 s). In simulation, on a copy with FS15 applied, mode_a fails
