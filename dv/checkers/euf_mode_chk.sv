@@ -170,6 +170,26 @@ module euf_mode_chk #(
   assert property (@(posedge clk) disable iff (chk_off)
       rst_n_q && $stable(ptr) |-> ptr_move == `EUF_MOVE_STAY);
 
+  // The staging's cell proof assumes these. The pointer holds while a round runs, a start
+  // moves it one group on or from the last group of a frame to the next frame, and every move
+  // is made at a decision with every done bit set.
+  a_ptr_round_hold :
+  assert property (@(posedge clk) disable iff (chk_off)
+      rst_n_q && rnd_run && !rnd_start |-> $stable(ptr));
+
+  a_ptr_start_move :
+  assert property (@(posedge clk) disable iff (chk_off)
+      rst_n_q && rnd_start |-> (ptr_move != `EUF_MOVE_STAY) && (ptr_move == move_seen));
+
+  a_ptr_frame_last :
+  assert property (@(posedge clk) disable iff (chk_off)
+      rst_n_q && rnd_start && (ptr_move == `EUF_MOVE_T4 || ptr_move == `EUF_MOVE_T8)
+      |-> $past(ptr_group[4:0]) == 5'h1F);
+
+  a_ptr_move_done :
+  assert property (@(posedge clk) disable iff (chk_off)
+      rst_n_q && !$stable(ptr) |-> $past(phase == LAST_PHASE && (&ntf_vec[P-1:0])));
+
   a_group_sel :
   assert property (@(posedge clk) disable iff (chk_off)
       rnd_group_sel == (`EUF_STG_SLOTS'(1) << rnd_group[`EUF_STG_SLOT_W-1:0]));
