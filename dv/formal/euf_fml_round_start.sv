@@ -57,6 +57,10 @@ module euf_fml_round_start #(
   wire [   `EUF_GROUP_W-1:0] rnd_group;
   wire [      `EUF_TS_W-1:0] ptr_ts;
   wire [   `EUF_GROUP_W-1:0] ptr_group;
+  wire [    `EUF_MOVE_W-1:0] ptr_move;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [ `EUF_STG_SLOTS-1:0] rnd_group_sel;
+  // verilator lint_on UNUSEDSIGNAL
 
   euf_mode #(
       .P(P),
@@ -93,6 +97,8 @@ module euf_fml_round_start #(
       .rnd_close_num(rnd_close_num),
       .ptr_ts(ptr_ts),
       .ptr_group(ptr_group),
+      .ptr_move(ptr_move),
+      .rnd_group_sel(rnd_group_sel),
       .act_cfg(act_cfg),
       .pend_cfg(pend_cfg),
       .pend_armed(pend_armed),
@@ -106,6 +112,67 @@ module euf_fml_round_start #(
       .skip_count(skip_count),
       .obs_vec_taken(obs_vec_taken)
   );
+
+  // POINTER RULES
+  // The staging cell job assumes these of the pointer, as the mode checker asserts them
+  // (a_ptr_at_decision, a_ptr_round_hold, a_ptr_start_move and a_ptr_move_done). Its rule that
+  // a frame move at a start leaves the last group of a frame is not proved here, because the
+  // unit wraps from any group past a smaller frame that a commit brings in, and only the
+  // ingress's START_TS check keeps such a commit out.
+  localparam logic [`EUF_PHASE_W-1:0] LAST_PHASE = '1;
+
+  logic [`EUF_TS_W-1:0] ptr_ts_prev_reg;
+  logic [`EUF_GROUP_W-1:0] ptr_group_prev_reg;
+  logic prev_valid_reg = 1'b0;
+  logic decide_done_reg;  // last cycle was a decision with every done bit set
+  logic [2:0] move_gap_reg = 3'd0;
+  logic [`EUF_MOVE_W-1:0] move_seen;
+
+  wire ptr_moved = prev_valid_reg
+      && ((ptr_ts != ptr_ts_prev_reg) || (ptr_group != ptr_group_prev_reg));
+
+  always @(posedge clk) begin
+    ptr_ts_prev_reg <= ptr_ts;
+    ptr_group_prev_reg <= ptr_group;
+    prev_valid_reg <= rst_n_reg;
+    decide_done_reg <= (phase == LAST_PHASE) && (&ntf_vec[P-1:0]);
+    if (!rst_n_reg || ptr_moved) begin
+      move_gap_reg <= 3'd0;
+    end else if (move_gap_reg != 3'd7) begin
+      move_gap_reg <= move_gap_reg + 3'd1;
+    end
+  end
+
+  always @(*) begin
+    if ((ptr_ts == ptr_ts_prev_reg) && (ptr_group == ptr_group_prev_reg + 1'b1)) begin
+      move_seen = `EUF_MOVE_GROUP;
+    end else if ((ptr_group == '0) && (ptr_ts == ptr_ts_prev_reg + 64'd4)) begin
+      move_seen = `EUF_MOVE_T4;
+    end else if ((ptr_group == '0) && (ptr_ts == ptr_ts_prev_reg + 64'd8)) begin
+      move_seen = `EUF_MOVE_T8;
+    end else begin
+      move_seen = `EUF_MOVE_STAY;
+    end
+  end
+
+  always @(*) begin
+    if (rst_n_reg) begin
+      p_ptr_gap : assert ((move_gap_reg == 3'd7) || (move_gap_reg == phase - 1'b1)
+          || ((move_gap_reg == phase) && (phase != '0))
+          || (!prev_valid_reg && (move_gap_reg == 3'd0) && (phase == '0)));
+      if (ptr_moved) begin
+        p_ptr_decision : assert (move_gap_reg == 3'd7);
+        p_ptr_move_done : assert (decide_done_reg);
+      end
+      if (rnd_run && !rnd_start) begin
+        p_ptr_round_hold : assert (!ptr_moved);
+      end
+      if (rnd_start) begin
+        p_ptr_start_move : assert (prev_valid_reg && (ptr_move != `EUF_MOVE_STAY)
+            && (ptr_move == move_seen));
+      end
+    end
+  end
 
   // STAGING CELL CHECKER
   // Only its round start assumption is kept, as an assertion, by the job script. Its other
