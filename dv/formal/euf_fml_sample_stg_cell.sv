@@ -170,6 +170,109 @@ module euf_fml_sample_stg_cell (
     end
   end
 
+  // POINTER RULES OF THE MODE UNIT
+  // The pointer moves only at a decision, eight cycles apart (a_ptr_at_decision), it holds
+  // while a round runs (a_ptr_round_hold), a start moves it one group on or from the last group
+  // of a frame to group 0 of the next (a_ptr_start_move and a_ptr_frame_last), and after a
+  // round it moves only at a decision with every done bit set (a_ptr_move_done). A tile's own
+  // done bit needs every cell of the round read, so here the first move after a round waits for
+  // a request of each of the round's cells.
+  logic [`EUF_GROUP_W-1:0] round_group_reg;
+  logic [`EUF_TS_W-1:0] round_ts_reg;
+  logic round_on_reg = 1'b0;  // started, last decision not yet passed
+  logic round_over_reg = 1'b0;  // ended, pointer not yet moved since
+  logic [15:0] asked_reg;  // cells of the round's group requested since its start
+
+  logic [2:0] move_gap_reg = 3'd0;  // cycles since the last move, up to seven
+
+  wire ptr_moved = move_prev_valid_reg
+      && ((ptr_ts != move_ts_prev_reg) || (ptr_group != move_group_prev_reg));
+  wire frame_move = (move_seen == `EUF_MOVE_T4) || (move_seen == `EUF_MOVE_T8);
+  wire start_asks = stg_rd_req && (stg_rd_group == rnd_group) && (stg_rd_ts == rnd_ts);
+  wire round_asks = stg_rd_req && (stg_rd_group == round_group_reg)
+      && (stg_rd_ts == round_ts_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n_reg || ptr_moved) begin
+      move_gap_reg <= 3'd0;
+    end else if (move_gap_reg != 3'd7) begin
+      move_gap_reg <= move_gap_reg + 3'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n_reg) begin
+      round_on_reg <= 1'b0;
+      round_over_reg <= 1'b0;
+      asked_reg <= '0;
+    end else if (rnd_start) begin
+      round_on_reg <= 1'b1;
+      round_over_reg <= 1'b0;
+      round_group_reg <= rnd_group;
+      round_ts_reg <= rnd_ts;
+      asked_reg <= start_asks ? (16'd1 << stg_rd_cell) : '0;
+    end else begin
+      if (rnd_end && round_on_reg) begin
+        round_on_reg <= 1'b0;
+        round_over_reg <= 1'b1;
+      end else if (ptr_moved) begin
+        round_over_reg <= 1'b0;
+      end
+      if (round_asks) asked_reg <= asked_reg | (16'd1 << stg_rd_cell);
+    end
+  end
+
+  always @(*) begin
+    if (live) begin
+      if (ptr_moved) begin
+        a_env_ptr_decision : assume (move_gap_reg == 3'd7);
+      end
+      if (round_on_reg && !rnd_start) begin
+        a_env_ptr_round_hold : assume (!ptr_moved);
+      end
+      if (rnd_start) begin
+        a_env_ptr_start_move : assume (move_prev_valid_reg && (move_seen != `EUF_MOVE_STAY)
+            && !(cfg_activate && !act_move_kept));
+      end
+      if (rnd_start && frame_move) begin
+        a_env_ptr_frame_last : assume (move_group_prev_reg[4:0] == 5'h1F);
+      end
+      if (round_over_reg && ptr_moved) begin
+        a_env_ptr_move_done : assume (asked_reg == 16'hFFFF);
+      end
+    end
+  end
+
+  // The pointer one move on from the round's group, the release on the round's group, and its
+  // reads following the requests of the round's cells
+  wire [`EUF_GROUP_W-1:0] round_next_group = round_group_reg + 1'b1;
+  wire ptr_prev_after_round = ((move_ts_prev_reg == round_ts_reg)
+      && (move_group_prev_reg == round_next_group))
+      || ((move_group_prev_reg == '0) && (round_group_reg[4:0] == 5'h1F)
+      && ((move_ts_prev_reg == round_ts_reg + 64'd4)
+      || (move_ts_prev_reg == round_ts_reg + 64'd8)));
+  wire [15:0] rq_bit = u_stg.rq_valid_reg && u_stg.u_slots.lk_release_reg
+      && (u_stg.rq_group_reg == round_group_reg) ? (16'd1 << u_stg.rq_cell_reg) : 16'd0;
+
+  always @(*) begin
+    if (live) begin
+      if (round_on_reg || round_over_reg) begin
+        h_round_ptr : assert (move_prev_valid_reg && ptr_prev_after_round);
+      end
+      if (round_on_reg) begin
+        h_round_on : assert (!round_over_reg);
+      end
+      if (rel_act) begin
+        h_round_release : assert (rel_slot == round_group_reg[1:0]
+            && tag[rel_slot] == round_ts_reg[15:0] && ghi[rel_slot] == round_group_reg[8:2]
+            && (round_on_reg || u_stg.rel_over_reg)
+            && (round_on_reg || round_over_reg || (move_gap_reg == 3'd0
+            && u_stg.rd_mask_reg == 16'hFFFF))
+            && (asked_reg & ~(u_stg.rd_mask_reg | rq_bit)) == 16'd0);
+      end
+    end
+  end
+
   // View of the cycle before, against which v_at_ptr_reg was registered
   logic [15:0] v_tag_prev_reg;
   logic [6:0] v_ghi_prev_reg;
