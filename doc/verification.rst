@@ -1939,11 +1939,12 @@ one known not to decide.
 
 The staging then took its pointer move and its round's slot one-hot from the mode unit, and
 the staging harnesses now derive both from their own pointer and round group instead of
-leaving the move free (section Sample once by unit contracts). On that RTL sample_stg_cell is
-not proved: its base case passes and its induction step fails on the helper
-``h_writer_slot``. sample_stg (3 s), stg_gate (6 s) and round_start (1 s) passed, proved
-unbounded, in one run of the four jobs through ``dv/formal/run.sh`` with two at once, at a load
-average of about 20 from other work. sample_stg_cell failed in 20 s in that run.
+leaving the move free (section Sample once by unit contracts). On that RTL sample_stg_cell at
+first failed its induction step on the helper ``h_writer_slot``. Its harness now also assumes
+the pointer rules of the mode unit, which round_start proves but for one, and with them the job
+is proved again. sample_stg_cell (58 s), round_start (1 s), sample_stg (3 s) and stg_gate (6 s)
+passed, proved unbounded, in one run of the four jobs through ``dv/formal/run.sh`` with two at
+once, at a load average of about 18 from other work.
 
 Every job proves properties of ``euf_top`` at 2x2 with 8 KB staging (``STG_BYTES`` = 8192,
 the smallest the specification allows), 1,024 channels and 256-bit flits, with the RAMs as
@@ -2592,15 +2593,31 @@ Staging cells (``sample_stg_cell``)
     before;
   * ``a_env_read_spacing``: reads three idle cycles apart.
 
-  The harness adds ``a_env_start_spacing``: no round starts in the cycle after a start. The
-  pointer move is not an input. The shared include registers the pointer and reports one group
-  on, or group 0 of the next frame at T = 4 or T = 8, when the pointer made that move at the
-  last edge, and no move otherwise, as the mode unit does for a load. With ``cfg_activate`` a
-  move that looks like a step or a frame is reported or not by a free input, since an
-  activation at a round boundary can come with a step. The first cycle out of reset reports no
-  move. Any other change of the free pointer counts as a load, which is more than the mode unit
-  does. The round's slot one-hot is the one-hot of the round group's slot bits, as the mode unit
-  registers it.
+  The harness adds ``a_env_start_spacing``: no round starts in the cycle after a start. It also
+  assumes the pointer rules of the mode unit:
+
+  * ``a_env_ptr_decision``: the pointer moves at most once in eight cycles, as it moves only at
+    a decision;
+  * ``a_env_ptr_round_hold``: the pointer holds from the cycle after a round start to the
+    round's ``rnd_end``;
+  * ``a_env_ptr_start_move``: a round start comes with a move of one group, or of one frame to
+    group 0, at the last edge, reported as made, and never in the first cycle out of reset;
+  * ``a_env_ptr_frame_last``: a frame move at a round start leaves the last group of a frame
+    (the group's low five bits all ones);
+  * ``a_env_ptr_move_done``: the first move after a round's ``rnd_end`` comes only once each of
+    the round's 16 cells has been requested since its start.
+
+  The last stands for the rule that the pointer moves only at a decision with every done bit
+  set. A tile's own done bit at the round's last decision needs every cell of the round back
+  from the staging (the injector's done term), so every read of the round has been requested by
+  then. The pointer move is not an input. The shared include registers the pointer and reports
+  one group on, or group 0 of the next frame at T = 4 or T = 8, when the pointer made that move
+  at the last edge, and no move otherwise, as the mode unit does for a load. With
+  ``cfg_activate`` a move that looks like a step or a frame is reported or not by a free input,
+  since an activation at a round boundary can come with a step. The first cycle out of reset
+  reports no move. Any other change of the free pointer counts as a load, which is more than
+  the mode unit does. The round's slot one-hot is the one-hot of the round group's slot bits,
+  as the mode unit registers it.
 
   The checker tracks one word that the staging takes, picked by ``trk_pick``, and one bit of it
   (a free constant). Once a round of its group has started after the write, it follows every
@@ -2612,17 +2629,23 @@ Staging cells (``sample_stg_cell``)
 
   The helpers follow the slot table, its registered view and selects, the writer and the
   refill, the freed positions of a release (distinct, one per read, none of them a cell not yet
-  read), the write buffer, and the tracked word in its slot's map or its refill's positions,
-  at a position no other live cell maps to, in the youngest buffered write to its address or
-  in the RAM. For the writer's start term, ``h_at_ptr`` holds ``v_at_ptr_reg`` equal to the
-  match of the view of the cycle before with the pointer of the cycle before, and
-  ``h_view_steady`` holds the view unchanged over the last edge while a first cell is due,
-  unless a release end that kept a refill changed its slot at that edge. The start select is
-  the fold of the round's slot one-hot, which ``h_select`` follows. The job proves neither that
-  the word is read nor that a lost word is counted, only that it is never read twice or wrong. Drops and flushes are left to the scoreboard and
-  the staging tests. The harness and the staging read answer job share the staging's free
-  inputs and its instance through two includes (``euf_fml_stg_ports.svh`` and
-  ``euf_fml_stg_dut.svh``).
+  read), the write buffer, and the tracked word in its slot's map or its refill's positions, at
+  a position no other live cell maps to, in the youngest buffered write to its address or in
+  the RAM. For the writer's start term, ``h_at_ptr`` holds ``v_at_ptr_reg`` equal to the match
+  of the view of the cycle before with the pointer of the cycle before, and ``h_view_steady``
+  holds the view unchanged over the last edge while a first cell is due, unless a release end
+  that kept a refill changed its slot at that edge. The start select is the fold of the round's
+  slot one-hot, which ``h_select`` follows. For the pointer rules, ``h_round_ptr`` holds the
+  pointer one move on from the round's group from the round's start until the first move after
+  its end, and ``h_round_release`` holds an open release on the round's group and slot, past
+  its ``rnd_end`` only with ``rel_over_reg`` set, with each requested cell read or in the
+  lookup stage, and, once the pointer has moved on, in the cycle after that move with every
+  read made. So a round never starts on the slot of a release that ended in the cycle before,
+  the case that ``h_writer_slot`` failed on. The job proves neither that the word is read
+  nor that a lost word is counted, only that it is never read twice or wrong. Drops and flushes
+  are left to the scoreboard and the staging tests. The harness and the staging read answer job
+  share the staging's free inputs and its instance through two includes
+  (``euf_fml_stg_ports.svh`` and ``euf_fml_stg_dut.svh``).
 
 Round start (``round_start``)
   The harness ``euf_fml_round_start`` runs ``euf_mode`` of tile 0 at P = 4 with every input
@@ -2633,6 +2656,17 @@ Round start (``round_start``)
   and timestamp that the pointer held in the cycle before. So the job proves the assumption of
   the staging cell job from the same checker code. The mode checker asserts the same rule in
   every test as ``a_round_at_pointer``.
+
+  The harness also asserts the pointer rules that the staging cell job assumes, on the unit's
+  own pointer: at most one move in eight cycles, a hold while ``rnd_run`` is set outside a
+  start, a move of one group or one frame at every start, reported by ``ptr_move``, and every
+  move in the cycle after a decision with every done bit of the vector set. A helper,
+  ``p_ptr_gap``, ties the cycles since the last move to the phase. The job runs its induction at
+  depth 12, so that one step spans a whole slot. The frame rule of a start
+  (``a_env_ptr_frame_last``) is not proved. With its inputs free the unit fails it: a commit of
+  fewer channels can be accepted while the pointer is past the smaller frame, and the next start
+  then wraps from that group. In the tile the ingress's START_TS check refuses such a commit,
+  which no job proves. The mode checker asserts the rule in every test.
 
 The assumptions of the sample jobs and where each is asserted:
 
@@ -2701,6 +2735,26 @@ sample_stg_cell)                                                          ``a_pt
                                                                           ``a_ptr_move_stay``,
                                                                           ``a_group_sel``
                                                                           (``euf_mode_chk``)
+``a_env_ptr_decision``      the pointer moves at most once in eight       round_start;
+(sample_stg_cell)           cycles                                        ``a_ptr_at_decision``
+                                                                          (``euf_mode_chk``)
+``a_env_ptr_round_hold``    the pointer holds during a round              round_start;
+(sample_stg_cell)                                                         ``a_ptr_round_hold``
+                                                                          (``euf_mode_chk``)
+``a_env_ptr_start_move``    a start moves the pointer one group or one    round_start;
+(sample_stg_cell)           frame on                                      ``a_ptr_start_move``
+                                                                          (``euf_mode_chk``)
+``a_env_ptr_frame_last``    a frame move at a start leaves a frame's      not proved;
+(sample_stg_cell)           last group                                    ``a_ptr_frame_last``
+                                                                          (``euf_mode_chk``)
+``a_env_ptr_move_done``     the first move after a round waits for a      the mode unit's part
+(sample_stg_cell)           request of each of its cells                  (every move at a decision
+                                                                          with every done bit) by
+                                                                          round_start and
+                                                                          ``a_ptr_move_done``
+                                                                          (``euf_mode_chk``); the
+                                                                          injector's done term not
+                                                                          proved or asserted
 round fits, flit order      as in the drain jobs                          ``a_round_fits``,
 (sample_once)                                                             ``a_head_on_closed_vc``,
                                                                           ``a_payload_on_open_vc``,
@@ -2734,11 +2788,11 @@ Upstream of the ejector the links compose as follows.
   properties on the unit's outputs, from the same checker code. Both sides register their
   outputs, so the two compose by induction over the cycles. The ingress job has no
   assumption, so this link rests on no other job.
-* Staging cell to read. ``sample_stg_cell`` proved that the tracked word comes back on at
-  most one hit answer, in its place, given the round starts that ``round_start`` proves, on the
-  RTL before the staging took its pointer move from the mode unit. On the RTL of now its
-  induction step fails on a helper (see the staging cell job below), so this link is not
-  proved. That the word comes back at all, or is counted as dropped, is not proved.
+* Staging cell to read. ``sample_stg_cell`` proves that the tracked word comes back on at
+  most one hit answer, in its place, given the round starts and pointer rules that
+  ``round_start`` proves, the frame rule of a start, which only the mode checker asserts, and
+  the reads of a round made before the pointer moves on, which rests on the injector's done
+  term by reading. That the word comes back at all, or is counted as dropped, is not proved.
 * Staging to injector. The injector jobs assume that the staging answers each open read once,
   in order, and ``sample_stg`` proves more: each read is answered two cycles after it, given the
   read spacing that the injector jobs prove (``a_inj_read_spacing``). Neither property depends
@@ -2774,9 +2828,8 @@ sample_once       1      1,700 s   not decided: the base case passes, and the   
                                    limit stopped it
 sample_ing        4      13 s      PASS, proved unbounded by k-induction        FS13
 sample_stg        4      3 s       PASS, proved unbounded by k-induction        FS6
-sample_stg_cell   2      20 s      FAIL: the base case passes, and the          FS16
-                                   induction step fails on ``h_writer_slot``
-round_start       2      1 s       PASS, proved unbounded by k-induction        FS15
+sample_stg_cell   2      58 s      PASS, proved unbounded by k-induction        FS16
+round_start       12     1 s       PASS, proved unbounded by k-induction        FS15
 sample_inj0       12     76 s      PASS, proved unbounded by k-induction        FS4
 sample_inj1       12     57 s      PASS, proved unbounded by k-induction        FS7
 sample_inj2       12     57 s      PASS, proved unbounded by k-induction        FS8
@@ -2842,31 +2895,29 @@ same job file by hand with bitwuzla, before the includes, passed in 47 s. round_
 the same way and passed in 1 s.
 
 Since the staging takes its pointer move and round select from the mode unit, the staging
-cell job is not proved. With the move left free, as the includes first had it, the induction
+cell job first failed. With the move left free, as the includes first had it, the induction
 step failed on ``h_lookup`` and ``h_writer_slot``. With the move derived, the start spacing
-assumed and the two view helpers added, it fails on ``h_writer_slot`` alone (20 s, section
-Formal proofs), and a run by hand at depth 4 fails on the same helper (38 s). In both
-counterexamples a release end that keeps a refill writes the refill's group into its slot at
-one edge (at depth 4 at ``rnd_end`` with every cell read), a round for that group starts on
-the slot in the next cycle, and in that cycle the first cell of another group of the same slot
-arrives. ``v_at_ptr_reg`` was registered from the view of the cycle before, which still held
-the released group, so the first cell does not see the start (``w_start`` low), is judged
-stale and is taken on the slot whose release starts at the same edge. The counterexamples were
-not traced back to reset.
+assumed and the two view helpers added, it failed on ``h_writer_slot`` alone (20 s), and a run
+by hand at depth 4 failed on the same helper (38 s). In both counterexamples a release end that
+keeps a refill writes the refill's group into its slot at one edge, a round for that group
+starts on the slot in the next cycle, and in that cycle the first cell of another group of the
+same slot arrives. ``v_at_ptr_reg`` was registered from the view of the cycle before, which
+still held the released group, so the first cell does not see the start (``w_start`` low), is
+judged stale and is taken on the slot whose release starts at the same edge.
 
-By our reading the tile does not reach that state, but no job proves it. The round of the
-refilled group would have to start right after the release ends, so the pointer would have to
-be on that group while the slot still releases the group before it. During a round the
-pointer holds the group after the round's own, which is on another slot, because a frame has a
-multiple of 32 groups. After the round it moves only at a decision with every done bit set,
-when the round's reads have been made or are under way, and the last of them ends the release.
-The harness models none of this: its pointer, ``rnd_start`` and ``rnd_end`` are free but for the start at the pointer and
-the start spacing. A probe on a copy of the tree, in which ``v_at_ptr_reg`` is registered from
-the view's next value (``view_tag``, ``view_ghi`` and ``view_slot`` against the pointer), was
-proved unbounded by the same harness in 52 s. That copy is not part of the RTL. To prove the
-job on this RTL, the harness needs the pointer held from a round's start to its end, a start
-that moves the pointer one group on, and the link from the round's reads to the pointer's next
-move, each asserted on the mode unit.
+The tile does not reach that state because of the pointer. During a round it holds the group
+after the round's own, on another slot, and the next start is for that group. After the round
+it moves on only once every read of the round is requested, so a release that runs past
+``rnd_end`` ends in the cycle after that move at the latest, and the next move comes eight
+cycles later. The harness now assumes these rules (section Sample once by unit contracts), and
+round_start proves them on the mode unit but for the frame rule of a start. With only the hold,
+the start move and the wait for the reads assumed, the induction step still failed on
+``h_writer_slot`` (25 s), at a release that ran past ``rnd_end`` with the harness's round
+registers out of step with it and a frame move from a group that is not a frame's last. The
+decision spacing, the frame rule and the helpers ``h_round_ptr`` and ``h_round_release`` closed
+it, and the job was proved in 60 s alone and in 58 s beside the other three staging jobs (section
+Formal proofs). The probe copy of the earlier run, with ``v_at_ptr_reg`` registered from the
+view's next value, is not needed and is not in the RTL.
 
 A cover run of the harness at depth 30 left ``c_stg_cell_read`` (a hit answer to a read of the
 tracked cell) unreached, because a slot is released only once its group is complete, and the
@@ -2944,7 +2995,8 @@ passed again in the same way (2 s). sample_stg_cell was not run as a proof again
 bounded check of FS15 below. Its harness then drove the move code free and the round's select
 from its free round group. Now both staging harnesses derive the move from their own pointer
 (section Sample once by unit contracts), and stg_gate passed again in 6 s beside sample_stg
-(3 s), round_start (1 s) and sample_stg_cell, which failed its induction step.
+(3 s), round_start (1 s) and sample_stg_cell (58 s), whose harness now also assumes the
+pointer rules of the mode unit. The stg_gate harness does not take those rules.
 
 Drain bound (``dv/formal/drain_*.sby``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3609,14 +3661,15 @@ passes steps 130 to 132 (581 s). FS14's row stays in
 ``dv/formal/mutants.tsv`` as a comment line.
 
 With the pointer move derived in the harness, FS16 was run again by ``dv/formal/mutants.sh`` on
-a copy of the tree holding that row only. It fails ``h_trk_ram`` at step 6 (16 s). As the job is
-no longer proved, the helper is not known to hold on the RTL without the fault. We ran the same
-bounded check of 12 steps on a copy without the fault by hand, and it passed (67 s), so no
-helper fails within those steps on the RTL. The narrowed check by hand was not run again.
+a copy of the tree holding that row only, and it failed ``h_trk_ram`` at step 6 (16 s) while
+the job was not proved. Once the harness took the pointer rules and the job was proved again,
+FS16 was run the same way and fails ``h_trk_ram`` at step 6 (15 s), a helper that the proof
+now shows to hold on the RTL without the fault. The narrowed check by hand was not run again.
 
 FS15 was run the same way as a bounded check of 40 cycles and fails ``a_env_start_at_pointer``
-at step 25 (1 s). In simulation, on a copy with FS15 applied, mode_a fails
-``a_round_at_pointer`` of the mode checker at every tile, beside the bench's own checks.
+at step 25 (1 s), and again at step 25 (7 s) with the pointer rules in the job. In simulation,
+on a copy with FS15 applied, mode_a fails ``a_round_at_pointer`` of the mode checker at every
+tile, beside the bench's own checks.
 
 After the DRAIN assumption was removed, F1, F3, F4 and F5 were run again, one row at a time, each
 by ``dv/formal/mutants.sh`` on a copy of the tree holding that row only. All four were caught:
@@ -3674,6 +3727,15 @@ Known issues
   The staging cell job runs the staging on the plain clock too, so that a start never uses a
   start select that the staging's gated clock left stale rests on the design's argument (a
   closed slot keeps the staging busy and its clock on) and on the assertions of every test.
+* The staging cell job assumes two pointer rules that no job proves. A frame move at a start
+  leaves a frame's last group, which the mode unit keeps only while the ingress refuses a
+  commit of fewer channels once START_TS has passed, and is asserted by ``a_ptr_frame_last``
+  in every test. The first move after a round waits for a request of each of its cells, which
+  rests on the injector's done term by reading and is not asserted. The mode checker's new
+  assertions (``a_ptr_round_hold``, ``a_ptr_start_move``, ``a_ptr_frame_last`` and
+  ``a_ptr_move_done``) passed in mode_a, mode_b, mode_random_state, mode_shrink_behind,
+  top_e2e_2x2 and top_gap_step, and mode_a fired ``a_ptr_start_move`` and ``a_ptr_frame_last``
+  on copies with each one's expected value changed, so both are reached there.
 
 Not yet covered
 ---------------

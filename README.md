@@ -207,7 +207,7 @@ out. The clock is still missed in synthesis and the layout misses hold at BC (Kn
 | formal, credits | proved by units and links on the 2x2 build by k-induction: the link contract at every injector, ejector, tile target and router and at the control block (17 jobs, 5 to 386 s each), and flit conservation inside each router (4 jobs, 72 to 239 s), in the full `make formal` run of Known issues | `make formal` |
 | formal, staging gating | stg_gate proved unbounded by k-induction (6 s, run alone) with the staging's clock enable free in every cycle without a wake: start terms, start readiness with the clock open, the wait for a first cell and the pointer-jump judgement; its test bugs FG1 to FG3 caught | `make formal` |
 | formal, drain bound | the ejector's release bound proved unbounded on one tile's egress side by five k-induction jobs with DRAIN free in every cycle and every other assumption asserted in every top-level test; the sequencer's own bound proved unbounded by three k-induction jobs (drain_seq_flits, drain_seq_stalls and drain_seq, 3 to 6 s each, in runs of their own); the whole-array bound composed in `doc/verification.rst` | `make formal` |
-| formal, sample once | unit contracts, one tracked item per unit, proved unbounded by k-induction in the full `make formal` run of Known issues: the ingress link with the word stream that the staging assumes (15 s), the staging's read answers (4 s), the injector link at every tile (56 to 107 s), the router link at every router (231 to 415 s) and the sequencer link (355 s, proved again in 263 s on the sequencer with the egress skid buffer and in 919 s at a load of about 40 after its harness took a shared include); the round starts at the pointer that the staging's cell link assumes (round_start, 1 s) and the staging's read answers again (sample_stg, 3 s), proved in runs of their own on the RTL with the staging's pointer move from the mode unit; the staging's cell link (sample_stg_cell) proved in 55 s before that change and not proved on it (induction fails on a helper, see Known issues); the ejector link (sample_once) not decided; the contract checkers run in every top-level test | `make formal` |
+| formal, sample once | unit contracts, one tracked item per unit, proved unbounded by k-induction in the full `make formal` run of Known issues: the ingress link with the word stream that the staging assumes (15 s), the staging's read answers (4 s), the injector link at every tile (56 to 107 s), the router link at every router (231 to 415 s) and the sequencer link (355 s, proved again in 263 s on the sequencer with the egress skid buffer and in 919 s at a load of about 40 after its harness took a shared include); the staging's cell link (sample_stg_cell, 58 s), the round starts and pointer rules of the mode unit that it assumes (round_start, 1 s) and the staging's read answers again (sample_stg, 3 s), proved in runs of their own on the RTL with the staging's pointer move from the mode unit, with two pointer rules of the cell link left to simulation and reading (see Known issues); the ejector link (sample_once) not decided; the contract checkers run in every top-level test | `make formal` |
 | protocol models | the barrier model passes its six scenarios and the router model passes with the hold of buffered heads. The forking router of the beamformer port passes with one and with two downstream VCs an output (79,250 and 315,430 states). The rejected rules of all three show their counterexamples | `make model` |
 
 The line and branch figures of the table come from one `make coverage` run on the RTL of
@@ -251,19 +251,18 @@ logic is not measured by these figures.
   bitwuzla solver (55 s), and a new job, round_start (1 s), proves the round starts at the
   pointer that the staging cell job assumes. These five jobs, sample_stg and sample_seq were
   run one or two at a time, not as a whole `make formal`, which now has 45 jobs.
-- sample_stg_cell is not proved on the RTL in which the staging takes its pointer move and
-  round select from the mode unit. Its harness now derives the move from its own pointer and
-  assumes no start in the cycle after a start (a_no_overlap of the mode checker). The base case
-  passes and the induction step fails on the helper h_writer_slot (20 s, and 38 s at depth 4
-  by hand): a release end that keeps a refill changes the slot at one edge, a round of the
-  refilled group starts on it in the next cycle with a first cell of that slot, and
-  v_at_ptr_reg, registered from the view of the cycle before, misses the start. By our reading
-  the tile cannot reach this, since the pointer holds during a round and moves on only with
-  every done bit set, but the harness does not model that and no job proves it (section Sample
-  once by unit contracts of `doc/verification.rst`). A probe copy with v_at_ptr_reg registered
-  from the view's next value was proved in 52 s by the same harness and is not in the RTL.
-  sample_stg (3 s), stg_gate (6 s) and round_start (1 s) passed on this RTL. `make formal`
-  therefore also fails on sample_stg_cell. The ejector
+- sample_stg_cell is proved (58 s) on the RTL in which the staging takes its pointer move and
+  round select from the mode unit, with its harness assuming the mode unit's pointer rules:
+  moves eight cycles apart, a hold during a round, a start moving one group or one frame on,
+  a frame move at a start only from a frame's last group, and the first move after a round only
+  once each of its cells was requested. round_start proves the first three on the mode unit
+  (depth 12, 1 s). The frame rule fails there with free inputs (a commit of fewer channels with
+  the pointer past the smaller frame) and holds in the tile only while the ingress refuses such
+  a commit, so it rests on the mode checker's a_ptr_frame_last in simulation. The wait for the
+  reads rests on the mode unit's rule that every move needs every done bit, which round_start
+  proves and a_ptr_move_done asserts, and on the injector's done term by reading, which nothing
+  asserts. sample_stg (3 s), stg_gate (6 s) and round_start passed in the same run (section
+  Sample once by unit contracts of `doc/verification.rst`). The ejector
   link sample_once is still not decided (its induction step fails at once on the helper
   h_full_unreleased on the RTL of this release, base case passes, not analysed), so at the
   ejector the sample property rests on the checkers and the scoreboard. No job proves the
@@ -272,9 +271,8 @@ logic is not measured by these figures.
   plain clock, so they do not cover the staging's start select after its clock was off (the
   start-slot item below). The deliberate test bug FS2 of the ejector link is shown caught
   only by a run with the bit-level engine by hand. FS16 of the staging cell link (FS14 on the
-  new write data line) is caught by the job's helper h_trk_ram (step 6, 16 s, on the harness
-  with the derived move). That helper is no longer backed by a proof, but the same 12-step
-  bounded check passes without the fault (67 s). The cell property itself
+  new write data line) is caught by the job's helper h_trk_ram (step 6, 15 s), which the proof
+  shows to hold without the fault. The cell property itself
   fails on it only in a narrowed bounded check by hand (step 131, on the harness before the
   derived move), because the job's own
   bounded check of the 131 cycles to a read ran out its 1,800 s on FS14. The unit proofs run
