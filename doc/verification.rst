@@ -2930,8 +2930,11 @@ group, written at cycle 4, the group closes at cycle 128, its round starts and i
 at cycle 129 and the hit answer comes at cycle 131. That job file sits in a folder of its own,
 so ``make formal`` does not run it, and is run by hand (``sby -f sample_stg_cell_read.sby`` in
 ``dv/formal/cover``). It checks no step before 131, to save time. The same cover without the
-narrowing was still in the solver at step 125 after five minutes and was stopped. The cover
-run was not repeated after the includes. Its wrapper was only read and elaborated.
+narrowing was still in the solver at step 125 after five minutes and was stopped. Once the
+harness took the pointer rules, the wrapper lets the pointer step from group 0 to group 1,
+since a start must now move it, and the cover was run again by hand on a copy of the tree. It
+is reached at step 132 (228 s, beside one other run), one cycle later than before. The trace
+was not read to find which of the changes since the first run takes that cycle.
 
 Staging with a free clock gate (``dv/formal/stg_gate.sby``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3664,7 +3667,10 @@ With the pointer move derived in the harness, FS16 was run again by ``dv/formal/
 a copy of the tree holding that row only, and it failed ``h_trk_ram`` at step 6 (16 s) while
 the job was not proved. Once the harness took the pointer rules and the job was proved again,
 FS16 was run the same way and fails ``h_trk_ram`` at step 6 (15 s), a helper that the proof
-now shows to hold on the RTL without the fault. The narrowed check by hand was not run again.
+now shows to hold on the RTL without the fault. By hand, on a copy with FS16 applied,
+``sample_stg_cell_place.sby`` with the new wrapper fails ``a_stg_cell_place`` at step 132
+(346 s, beside the cover run). The narrowed check was not run again on the RTL without the
+fault, where the proof covers it.
 
 FS15 was run the same way as a bounded check of 40 cycles and fails ``a_env_start_at_pointer``
 at step 25 (1 s), and again at step 25 (7 s) with the pointer rules in the job. In simulation,
@@ -3734,8 +3740,9 @@ Known issues
   rests on the injector's done term by reading and is not asserted. The mode checker's new
   assertions (``a_ptr_round_hold``, ``a_ptr_start_move``, ``a_ptr_frame_last`` and
   ``a_ptr_move_done``) passed in mode_a, mode_b, mode_random_state, mode_shrink_behind,
-  top_e2e_2x2 and top_gap_step, and mode_a fired ``a_ptr_start_move`` and ``a_ptr_frame_last``
-  on copies with each one's expected value changed, so both are reached there.
+  top_e2e_2x2 and top_gap_step. With the expected value of ``a_ptr_start_move``, and in a
+  second run that of ``a_ptr_frame_last``, changed by hand in the checker and then restored,
+  mode_a failed on that assertion, so a start and a frame move at a start are reached there.
 
 Not yet covered
 ---------------

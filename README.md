@@ -272,9 +272,8 @@ logic is not measured by these figures.
   start-slot item below). The deliberate test bug FS2 of the ejector link is shown caught
   only by a run with the bit-level engine by hand. FS16 of the staging cell link (FS14 on the
   new write data line) is caught by the job's helper h_trk_ram (step 6, 15 s), which the proof
-  shows to hold without the fault. The cell property itself
-  fails on it only in a narrowed bounded check by hand (step 131, on the harness before the
-  derived move), because the job's own
+  shows to hold without the fault. The cell property itself fails on it only in a narrowed
+  bounded check by hand (step 132 with the pointer rules, 346 s), because the job's own
   bounded check of the 131 cycles to a read ran out its 1,800 s on FS14. The unit proofs run
   at FLIT_W = 64 on the 2x2 build, with reduced environments that `doc/verification.rst`
   lists. `make formal-mutants` as a whole was not run. F6, FS14, FS15 and FS16 were run one
