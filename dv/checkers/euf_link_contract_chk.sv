@@ -144,7 +144,9 @@ module euf_mesh_contract_chk #(
     parameter int MESH_Y = 4,
     parameter int FLIT_W = 256
 ) (
-    input logic clk
+    input logic                                                  clk,
+    input logic [MESH_X*MESH_Y*(`EUF_LF_CTRL_W+`EUF_V1_W)-1:0] tile_v1_rsp_flit,
+    input logic [                             MESH_X*MESH_Y-1:0] tile_v1_rsp_credit
 );
 
   localparam int P = MESH_X * MESH_Y;
@@ -176,6 +178,60 @@ module euf_mesh_contract_chk #(
             .credit(gen_tile[B].u_tile.u_rtr.in_credit[OPP*CR_W+:CR_W])
         );
       end
+    end
+  end
+
+  // RESPONSE SINKS
+  // Twins of the credits_rsp job. Every tile hands a VN1 response on its local output to its
+  // response port alone, and tiles 1 and up return its credit in the arrival cycle.
+  localparam int RSP_W = `EUF_LF_CTRL_W + `EUF_V1_W;
+  localparam int PORT_L = 4;
+  localparam int VN1_VC1 = 3;
+
+  for (genvar t = 0; t < P; t++) begin : gen_rsp
+    wire [LNK_W-1:0] local_flit = gen_tile[t].u_tile.rtr_out_flit[PORT_L*LNK_W+:LNK_W];
+    wire [RSP_W-1:0] rsp_flit = tile_v1_rsp_flit[t*RSP_W+:RSP_W];
+    wire rsp_credit = tile_v1_rsp_credit[t];
+    wire rsp_on = local_flit[`EUF_LF_VALID] && local_flit[`EUF_LF_VN] && local_flit[`EUF_LF_VC];
+    wire ej_on = local_flit[`EUF_LF_VALID] && !local_flit[`EUF_LF_VN];
+    wire tgt_on = local_flit[`EUF_LF_VALID] && local_flit[`EUF_LF_VN] && !local_flit[`EUF_LF_VC];
+    wire tile_rst_n = gen_tile[t].u_tile.rst_n;
+    // Payload fields have no reset, so the packet bits are compared with their unknown values.
+    logic rst_last_reg = 1'b0;
+    logic live = 1'b0;  // the tile's units start unknown until its reset
+    logic [2:0] owed_reg;
+
+    always @(posedge clk) begin
+      rst_last_reg <= (tile_rst_n === 1'b0);
+      if (!tile_rst_n) begin
+        live <= live | rst_last_reg;
+        owed_reg <= '0;
+      end else begin
+        owed_reg <= owed_reg + 3'(rsp_flit[`EUF_LF_VALID]) - 3'(rsp_credit);
+      end
+    end
+
+    a_rsp_split :
+    assert property (@(posedge clk) disable iff (!live)
+        rsp_flit[`EUF_LF_VALID] == rsp_on && rsp_flit[RSP_W-1:1] === local_flit[RSP_W-1:1]
+        && gen_tile[t].u_tile.ej_flit[`EUF_LF_VALID] == ej_on
+        && gen_tile[t].u_tile.tgt_flit[`EUF_LF_VALID] == tgt_on)
+    else $error("%m: local output flit not handed to its own sink alone");
+
+    a_rsp_credit_routed :
+    assert property (@(posedge clk) disable iff (!live)
+        gen_tile[t].u_tile.rtr_out_credit[PORT_L*CR_W+VN1_VC1] == rsp_credit)
+    else $error("%m: VN1 response credit not returned to the local output");
+
+    if (t != 0) begin : gen_sink
+      a_rsp_credit_per_flit :
+      assert property (@(posedge clk) disable iff (!live || !tile_rst_n)
+          rsp_credit == rsp_flit[`EUF_LF_VALID])
+      else $error("%m: response credit %b with response valid %b", rsp_credit, rsp_flit[`EUF_LF_VALID]);
+
+      a_rsp_no_debt :
+      assert property (@(posedge clk) disable iff (!live || !tile_rst_n) owed_reg == '0)
+      else $error("%m: response port owes %0d credits", owed_reg);
     end
   end
 
@@ -316,5 +372,7 @@ bind euf_top euf_mesh_contract_chk #(
     .MESH_Y(MESH_Y),
     .FLIT_W(FLIT_W)
 ) u_mesh_contract_chk (
-    .clk(clk)
+    .clk(clk),
+    .tile_v1_rsp_flit(tile_v1_rsp_flit),
+    .tile_v1_rsp_credit(tile_v1_rsp_credit)
 );
