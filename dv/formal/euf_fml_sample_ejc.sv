@@ -274,20 +274,12 @@ module euf_fml_sample_ejc #(
   wire [5:0] trk_span = u_ejc.ring_head_reg - u_chk.trk_pos_reg;
   wire [6:0] trk_dist = (trk_span == 6'd0) ? 7'd64 : {1'b0, trk_span};
 
-  // cells of the rounds held and not yet released
-  reg [10:0] unreleased;
-  integer e;
-  always @(*) begin
-    unreleased = 11'd0;
-    for (e = 0; e < 16; e = e + 1) begin
-      if (u_ejc.tbl_valid_reg[e]) begin
-        unreleased = unreleased + {4'd0, need_of(u_ejc.tbl_src_reg[e], u_ejc.tbl_egr_reg[e])};
-      end
-    end
-    if (u_ejc.order_valid) begin
-      unreleased = unreleased - ({8'd0, u_ejc.rel_blk_reg} << head_l2s);
-    end
-  end
+  // Cells of the rounds held and not yet released, taken from the used count less the cells
+  // released and not yet freed. The helpers place every held round inside that span, entry by
+  // entry, which the induction takes far more easily than a sum over the table.
+  wire [6:0] unreleased = u_ejc.used_reg - u_chk.held_cells_reg[6:0];
+  wire [6:0] head_left = need_of(u_ejc.tbl_src_reg[u_ejc.order_idx], u_ejc.tbl_egr_reg[u_ejc.order_idx])
+      - ({4'd0, u_ejc.rel_blk_reg} << head_l2s);
 
   // bank word and read register of the tracked flit's bank
   reg [FLIT_W-1:0] trk_word;
@@ -344,6 +336,9 @@ module euf_fml_sample_ejc #(
       wire [3:0] pos = k[3:0] - order_head;
       wire [3:0] back = u_ejc.last_idx_reg - k[3:0];
       wire [3:0] next = k[3:0] + 4'd1;
+      wire [5:0] entry_back = u_ejc.ring_head_reg - u_ejc.tbl_base_reg[k];
+      wire [6:0] entry_dist = (entry_back == 6'd0) ? 7'd64 : {1'b0, entry_back};
+      wire [6:0] entry_need = need_of(u_ejc.tbl_src_reg[k], u_ejc.tbl_egr_reg[k]);
       always @(*) begin
         if (rst_n) begin
           if (k < order_count) begin
@@ -355,9 +350,30 @@ module euf_fml_sample_ejc #(
             h_entry_stamp : assert (u_ejc.tbl_ts_reg[k] == {{(`EUF_TS_W - `EUF_RND_W) {1'b0}}, u_ejc.tbl_rnd_reg[k]});
             h_entry_group : assert (u_ejc.tbl_group_reg[k] == {`EUF_GROUP_W{1'b0}});
           end
+          // Rounds behind the head are placed by their distance back from the ring head, which
+          // no release changes.
+          if (u_ejc.tbl_valid_reg[k] && (k[3:0] != order_head)) begin
+            h_entry_room : assert (entry_dist >= entry_need);
+            h_entry_ahead : assert (entry_dist + head_left <= unreleased);
+            h_entry_last : assert ((k[3:0] != u_ejc.last_idx_reg) || (entry_dist == entry_need));
+          end
           if (u_ejc.tbl_valid_reg[k] && u_ejc.tbl_valid_reg[next] && (next != order_head)) begin
             h_base_chain : assert (u_ejc.tbl_base_reg[next] == u_ejc.tbl_base_reg[k]
                 + step_of(u_ejc.tbl_src_reg[k], u_ejc.tbl_egr_reg[k]));
+          end
+        end
+      end
+    end
+
+    // A round placed behind another in the order is nearer the ring head by at least the
+    // other's cells. Stated for every pair, so that the head's pop needs no chain.
+    for (k = 0; k < 16; k = k + 1) begin : g_pair_a
+      for (v = 0; v < 16; v = v + 1) begin : g_pair_b
+        wire [3:0] pos_a = k[3:0] - order_head;
+        wire [3:0] pos_b = v[3:0] - order_head;
+        always @(*) begin
+          if (rst_n && u_ejc.tbl_valid_reg[k] && u_ejc.tbl_valid_reg[v] && (pos_a != 4'd0) && (pos_a < pos_b)) begin
+            h_entry_order : assert (g_order[v].entry_dist + g_order[k].entry_need <= g_order[k].entry_dist);
           end
         end
       end
@@ -367,7 +383,7 @@ module euf_fml_sample_ejc #(
       wire [5:0] offset = k[5:0] - block_base;
       always @(*) begin
         if (rst_n && u_ejc.cell_full_reg[k]) begin
-          h_full_unreleased : assert (u_ejc.order_valid && ({5'd0, offset} < unreleased));
+          h_full_unreleased : assert (u_ejc.order_valid && ({1'b0, offset} < unreleased));
         end
       end
     end
@@ -392,7 +408,7 @@ module euf_fml_sample_ejc #(
                 && ({1'b0, tag_src} < (5'd1 << l2s)) && ({1'b0, u_ejc.vc_blk_reg[v]} == (tag_j >> l2e))
                 && (u_ejc.vc_cell_reg[v] == u_ejc.tbl_base_reg[idx] + ({3'd0, u_ejc.vc_blk_reg[v]} << l2s) + tag_src)
                 && !((u_ejc.order_idx == idx) && (u_ejc.vc_blk_reg[v] < u_ejc.rel_blk_reg)));
-            h_vc_live_region : assert ({5'd0, offset} < unreleased);
+            h_vc_live_region : assert ({1'b0, offset} < unreleased);
           end
           if (u_chk.armed_reg && u_ejc.vc_live_reg[v] && !u_chk.vc_trk_reg[v]) begin
             h_vc_other_cell : assert (u_ejc.vc_cell_reg[v] != u_chk.trk_pos_reg);
@@ -403,6 +419,40 @@ module euf_fml_sample_ejc #(
                 && (u_ejc.vc_live_reg[v] == !u_chk.released_reg)
                 && (u_chk.seen_reg == (!u_ejc.vc_open_reg[v] || (u_ejc.vc_flit_reg[v] > trk_flit)))
                 && (u_ejc.vc_open_reg[v] == (!u_chk.counted_reg && (u_chk.tail_pipe_reg == '0))));
+            h_vc_trk_cell : assert (!u_ejc.vc_live_reg[v] || ((u_ejc.vc_cell_reg[v] == u_chk.trk_pos_reg)
+                && (idx == trk_idx) && (u_ejc.vc_blk_reg[v] == trk_blk)));
+          end
+        end
+      end
+    end
+
+    // A live tail sets its cell's fill bit at the last stage, so it must belong to a block
+    // that is held and not yet released, as the cell under ejection on its VC did.
+    for (k = 0; k < `EUF_PD_DEPTH; k = k + 1) begin : g_tail
+      wire [3:0] idx = u_ejc.tail_idx_reg[k];
+      wire [2:0] blk = u_ejc.tail_blk_reg[k];
+      wire [2:0] l2s = l2s_of(u_ejc.tbl_src_reg[idx]);
+      wire [2:0] l2e = l2e_of(u_ejc.tbl_egr_reg[idx]);
+      wire [5:0] in_block = u_ejc.tail_cell_reg[k] - u_ejc.tbl_base_reg[idx] - ({3'd0, blk} << l2s);
+      wire [5:0] offset = u_ejc.tail_cell_reg[k] - block_base;
+      wire trk_here = u_chk.tail_pipe_reg[k+1];
+      always @(*) begin
+        if (rst_n) begin
+          h_tail_live_valid : assert (!u_ejc.tail_live_reg[k] || u_ejc.tail_valid_reg[k]);
+          if (u_ejc.tail_live_reg[k]) begin
+            h_tail_live_round : assert (u_ejc.tbl_valid_reg[idx] && ({1'b0, blk} <= (4'd15 >> l2e))
+                && ({1'b0, in_block} < (7'd1 << l2s))
+                && !((u_ejc.order_idx == idx) && (blk < u_ejc.rel_blk_reg)));
+            h_tail_live_region : assert ({1'b0, offset} < unreleased);
+          end
+          if (u_chk.armed_reg && u_ejc.tail_live_reg[k] && !trk_here) begin
+            h_tail_other_cell : assert (u_ejc.tail_cell_reg[k] != u_chk.trk_pos_reg);
+          end
+          if (u_chk.armed_reg && trk_here) begin
+            h_tail_trk : assert (u_ejc.tail_valid_reg[k] && (u_ejc.tail_live_reg[k] == !u_chk.released_reg)
+                && (!u_ejc.tail_live_reg[k] || ((u_ejc.tail_cell_reg[k] == u_chk.trk_pos_reg)
+                && (idx == trk_idx) && (blk == trk_blk))));
+            h_tail_trk_written : assert (!u_ejc.tail_live_reg[k] || trk_written_reg || w2_trk_word);
           end
         end
       end
@@ -428,7 +478,7 @@ module euf_fml_sample_ejc #(
       h_ring_head : assert (u_chk.ring_head_reg == u_ejc.ring_head_reg);
       h_base_last : assert ((order_count == 5'd0) || (u_ejc.ring_head_reg == u_ejc.tbl_base_reg[u_ejc.last_idx_reg]
           + step_of(u_ejc.tbl_src_reg[u_ejc.last_idx_reg], u_ejc.tbl_egr_reg[u_ejc.last_idx_reg])));
-      h_used : assert ((u_chk.held_cells_reg <= 8'd64) && (unreleased <= 11'd64) && ({4'd0, u_ejc.used_reg} == {3'd0, u_chk.held_cells_reg} + unreleased) && (u_ejc.used_reg <= 7'd64));
+      h_used : assert ((u_chk.held_cells_reg <= {1'b0, u_ejc.used_reg}) && (u_ejc.used_reg <= 7'd64));
       h_next_base : assert (u_chk.next_base_reg == (u_ejc.order_valid ? block_base : u_ejc.ring_head_reg));
       // write stage and bank hold register
       h_w1 : assert (!u_ejc.w1_valid_reg || ((u_ejc.w1_cell_reg == u_ejc.vc_cell_reg[w1_vc])
@@ -436,8 +486,9 @@ module euf_fml_sample_ejc #(
           && (u_ejc.w1_tail_reg == !u_ejc.vc_open_reg[w1_vc])));
       h_w1_data : assert (!w1_trk_word || (u_chk.seen_reg && (u_ejc.w1_data_reg[trk_bit] == u_chk.value_reg)));
       h_tail_pipe0 : assert (!u_chk.armed_reg || (u_chk.tail_pipe_reg[0] == (w1_trk && u_ejc.w1_tail_reg)));
-      h_span : assert (!u_ejc.order_valid || (u_ejc.ring_head_reg == block_base + unreleased[5:0]));
-      h_w2_region : assert (!u_ejc.u_bank.w2_valid_reg || ({5'd0, w2_offset} < unreleased));
+      h_span : assert (u_ejc.order_valid ? ((head_left != 7'd0) && (head_left <= unreleased)
+          && (u_ejc.ring_head_reg == block_base + unreleased[5:0])) : (unreleased == 7'd0));
+      h_w2_region : assert (!u_ejc.u_bank.w2_valid_reg || ({1'b0, w2_offset} < unreleased));
       h_rd_hit_armed : assert (!u_chk.rd_hit_reg || (u_chk.armed_reg && u_chk.released_reg && u_chk.rel_mask_reg));
       h_tail_pipe1 : assert (!u_chk.armed_reg || !u_chk.tail_pipe_reg[`EUF_PD_DEPTH+1] || (u_ejc.ev_cell_recv_reg != u_ejc.ev_late_cell_reg));
       if (u_chk.armed_reg) begin
