@@ -1,3 +1,4 @@
+# Made by sample_once_jobs.py, which holds the group table.
 [options]
 mode prove
 depth 1
@@ -22,6 +23,9 @@ cutpoint w:u_ejc.block_expired
 # The checker's environment: the sequencer's free bound, proved in sample_seq, and the single
 # arrival of the tracked cell, checked in simulation only.
 chformal -assert2assume t:$check n:*a_env_* %i
+# Proves the link contract, with every other assertion assumed one cycle late.
+chformal -assert -delay 1 t:$check n:*a_ejc_place n:*a_ejc_mask n:*a_ejc_counted n:*a_ejc_ring_word %u %u %u %d
+chformal -assert -assert2assume t:$check n:*a_ejc_place n:*a_ejc_mask n:*a_ejc_counted n:*a_ejc_ring_word %u %u %u %d
 memory_map
 opt -fast
 
