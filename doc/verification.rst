@@ -1879,8 +1879,12 @@ held to three cores of this machine while other work ran beside it) took 4,569 s
 43 jobs passed. Three failed. drain_seq and sample_stg_cell were stopped by
 ``FORMAL_TIMEOUT`` at 1,800 s with no answer from the induction step. sample_once ended after
 8 s on a counterexample to induction at the helper ``h_full_unreleased`` of its harness, with
-the base case passing, where runs on older RTL had waited 1,700 s for the induction step. We
-did not analyse that counterexample. The README lists the times of the other jobs in that run.
+the base case passing, where runs on older RTL had waited 1,700 s for the induction step. The
+README lists the times of the other jobs in that run. Since then the ejector link has been
+reworked and split into 36 jobs (section Sample once by unit contracts), and ``credits_rsp``
+has been added (section Credits and flits by unit), so ``make formal`` now runs 79 jobs. Only
+those jobs were run since, each as that section gives, and ``make formal`` as a whole was not
+run again.
 
 After the sequencer's egress register became a two-entry skid buffer, we ran the sequencer's
 jobs again, each alone through ``dv/formal/run.sh`` on two cores. sample_seq passed, proved
@@ -2099,15 +2103,42 @@ Job                    Unit                        Proves                       
 ``credits_csr``        ``euf_csr``                 receiver side and                     sender side of the local output
                                                    ``receiver_occupancy`` on VN1 VC1     of tile 0, VN1 VC1 only; the
                                                    of the local output of tile 0         reset of tile 0
+``credits_rsp``        the local output split of   ``rsp_split`` and                     sender side of the local output of
+                       every tile, and the         ``rsp_credit_routed`` at every tile;  tiles 1 to 3, VN1 VC1 only; reset
+                       response port of tiles 1    receiver side,                        low in the first three cycles
+                       to 3 in ``euf_top``         ``receiver_occupancy`` and
+                                                   ``rsp_credit_per_flit`` on VN1 VC1
+                                                   of the local output of tiles 1 to 3
 =====================  ==========================  ====================================  ==================================
 
-There are 21 jobs: t is 0 to 3 and (x, y) each corner of the 2x2 mesh. An edge port of a
+There are 22 jobs: t is 0 to 3 and (x, y) each corner of the 2x2 mesh. An edge port of a
 router is tied off as in the array, and ``edge_silent`` proves that no lookahead or flit
 leaves towards the edge. The router jobs open the input buffers' clock gate (``test_en``
 high, ``dv/formal/euf_cg_open.v``) so that they run on one clock, and ``gate_transparent``
 proves that every buffer write, read and reset falls in a cycle whose gate enable is high,
 so the gated clock would have reached the buffers whenever they change. The injector,
 ejector and target jobs see every clock edge.
+
+The response sink job ``credits_rsp`` reads the whole 2x2 array (FLIT_W = 64, 8 KB staging)
+with every unit read as a black box and cut to free outputs, so only the glue of ``euf_top``
+and ``euf_tile`` and the reset pipes remain, and the router's local output is constrained by
+the sender side of its contract alone. At every tile it proves that a VN1 VC1 flit on the local
+output reaches the tile's response port with its control bits and packet while neither the
+ejector nor the target sees it (``rsp_split``), and that the port's credit is the credit of
+the local output's VN1 VC1 (``rsp_credit_routed``). At tiles 1 to 3 the response port is a wire
+of the top level that takes every response and returns its credit in the arrival cycle. There
+the job proves the receiver side of the contract, ``rsp_credit_per_flit`` (a credit with every
+response and in no other cycle) and ``receiver_occupancy`` (the port never owes a credit, so
+it always has room for what its credits allow). A response that reaches tiles 1 to 3 has no
+consumer and is dropped with its credit, as the top level intends. Targets address their
+responses to the requester's tile, which is the control block's tile 0, but no job proves that
+no response is addressed to tiles 1 to 3. The twins ``a_rsp_split``, ``a_rsp_credit_routed``,
+``a_rsp_credit_per_flit`` and ``a_rsp_no_debt`` are in ``euf_mesh_contract_chk``
+(``dv/checkers/euf_link_contract_chk.sv``), which every top-level test binds into ``euf_top``.
+``smoke_2x2`` and ``top_e2e_2x2`` pass with them. With the fault of FC21 (below) in a scratch
+copy of the tree, ``smoke_2x2`` failed ``a_rsp_split`` 18 times, and ``a_link_in_budget`` of
+the local link as well. The job was run alone through ``dv/formal/run.sh`` on this machine
+beside other work.
 
 The chain of contracts
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2227,6 +2258,7 @@ Job                         Result                                              
 ``credits_ejc0`` to ``3``   proved unbounded by k-induction at depth 4            3 to 4 s
 ``credits_tgt0`` to ``3``   proved unbounded by k-induction at depth 4            3 s
 ``credits_csr``             proved unbounded by k-induction at depth 4            3 s
+``credits_rsp``             proved unbounded by k-induction at depth 4            4 s
 ==========================  ====================================================  ==========
 
 The flits jobs first counted flits per VN over the whole router, with every assertion of the
@@ -2296,6 +2328,10 @@ FC7    ``credits_ejc3``         ``euf_ejc.v``           as FC4                  
 FC8    ``credits_tgt1``         ``euf_tgt.v``           as FM1                                     as FM1
 FC9    ``credits_tgt2``         ``euf_tgt.v``           as FM1                                     as FM1
 FC10   ``credits_tgt3``         ``euf_tgt.v``           as FM1                                     as FM1
+FC20   ``credits_rsp``          ``euf_top.v``           the response port of tiles 1 to 3          ``rsp_credit_per_flit``,
+                                                        returns no credit                          tile 3, step 8
+FC21   ``credits_rsp``          ``euf_tile.v``          the local output hands a VN1 request to    ``rsp_split``, tile 0,
+                                                        the response port as well                  step 0
 =====  =======================  ======================  =========================================  ============================
 
 A step is a clock cycle in these jobs. The unit rows run as bounded checks of 12 cycles (8 for
@@ -2305,6 +2341,8 @@ FC13, FC15, FC17 and FC19) with Bitwuzla, which found each failure in 12 to 14 s
 193 to 320 s, most of the rest writing the trace. We also ran FC18 (2 s) and the links rows
 FM3, FC12, FC14 and FC16 (43 to 51 s), each caught by the same assertion at the same step as
 before. We did not run the injector, ejector and target rows again. Every row was caught.
+The rows of ``credits_rsp`` run as bounded checks of 12 cycles: FC20 was caught in 6 s and FC21
+in 2 s, each run alone by ``dv/formal/mutants.sh`` on a copy of the tree holding that row.
 
 Proofs of samples and of the drain bound
 ----------------------------------------
@@ -2316,7 +2354,8 @@ The property "every sample appears exactly once in its place, or is masked" is s
 chain of unit contracts rather than checked on the whole array, where a bounded check of the
 2x2 array did not get past cycle 58 of the 280 it needed (section Depth, run time and what is
 left open). Of the six links, the ingress, router, injector and sequencer links are proved,
-the staging link is proved for its read answers only, and the ejector link is not decided.
+the staging link is proved for its read answers only, and the ejector link is proved but for
+three of its helper jobs, which are not decided.
 Each link follows one tracked item, chosen by free constants,
 through one unit. A job assumes at the unit's inputs what the unit upstream guarantees, and
 asserts at its outputs what the unit downstream assumes. Every assumption of a job is also a
@@ -2339,9 +2378,10 @@ injector   ``euf_inj``  a cell read from the staging goes into     ``sample_inj0
                         fields that route it
 router     ``euf_rtr``  a flit in leaves exactly once on its XY    ``sample_rtr00``  proved at every
                         port, and none is created                  to ``11``         router
-ejector    ``euf_ejc``  a flit goes to its ring word and one       ``sample_once``   not decided
-                        release, or a counted drop, or a masked
-                        zero
+ejector    ``euf_ejc``  a flit goes to its ring word and one       ``sample_once``   contract
+                        release, or a counted drop, or a masked    and its helper    proved, 3 of
+                        zero                                       jobs              35 helper jobs
+                                                                                     not decided
 sequencer  ``euf_seq``  a ring word goes to its egress beat and    ``sample_seq``    proved
                         bit position
 =========  ===========  =========================================  ================  ===============
@@ -2413,8 +2453,31 @@ Ejector (``sample_once``)
   round starts, which constrains only the proof's own free constant. The helpers cover the
   round table and order queue (as in the drain jobs), the ring layout of the rounds held and
   the used count, the cells under ejection on each VC, the head block registers, the fill
-  bits, and where the tracked flit sits: the write stage, the bank's hold register or its
-  word.
+  bits, the tails in the fill pipeline, and where the tracked flit sits: the write stage, the
+  tail pipeline, the bank's hold register or its word.
+
+  Since a tail passes three stages before its fill bit is set (``EUF_PD_DEPTH``), the tail
+  helpers place every live tail in a held block that is not yet released
+  (``h_tail_live_valid``, ``h_tail_live_round``, ``h_tail_live_region``), keep other tails off
+  the tracked cell (``h_tail_other_cell``), and follow the tracked tail through the stages
+  (``h_tail_trk``, ``h_tail_trk_written``). ``h_vc_trk_cell`` ties a live tracked cell on its VC
+  to its ring position. The cells of the rounds held and not yet released are counted as the
+  used count less the cells released and not yet freed, and every round behind the head is
+  placed by its distance back from the ring head, which no release changes: it has room for
+  its cells (``h_entry_room``), lies behind what is left of the head round
+  (``h_entry_ahead``), ends at the ring head when it is the last round (``h_entry_last``), and
+  lies behind every round ahead of it in the order by that round's cells (``h_entry_order``).
+
+  The ejector link is split into 36 jobs over the same harness, which
+  ``dv/formal/sample_once_jobs.py`` writes from one script and a group table. ``sample_once``
+  proves four of the five assertions of the checker, and ``sample_once_table`` proves
+  ``a_ejc_rel_contiguous`` with the table helpers. Every other job proves one group of helpers,
+  most of them one helper each. Each job takes every assertion of the harness that it
+  does not prove as an assumption one cycle late (``chformal -delay 1``). So each shows, by
+  induction at depth 1, that its group holds in a cycle whenever all the assertions held in the
+  cycle before, and its base case shows the group in the first cycle. Together the jobs make the
+  whole set an invariant. The generator must list every assertion of the harness in exactly one
+  group, since an assertion that no job proves would be assumed unproved.
 
 Router (``sample_rtr<xy>``)
   The harness ``euf_fml_sample_rtr`` runs one router between the link contracts of its
@@ -2623,10 +2686,11 @@ received, and that the bank returns the flit's bit for cell base + s, flit f, un
 is freed. The sequencer job takes these as its environment (``a_env_rel_contiguous`` and
 ``a_env_ring_word_kept``, and the bit it records is the bank's answer) and proves that the bit
 leaves in its place in the block with that identity, or as zero when the mask bit is clear. It
-also proves the free bound that the ejector job assumes. So, once the ejector job is decided,
-every flit that reaches the ejector appears exactly once in its place on the egress stream, or
-is masked (and, when it arrived late, counted). Until then only the sequencer link is proved,
-under assumptions that the ejector job states and that simulation checks.
+also proves the free bound that the ejector job assumes. So, once the three undecided helper
+jobs of the ejector link are decided, every flit that reaches the ejector appears exactly once
+in its place on the egress stream, or is masked (and, when it arrived late, counted). Until
+then the ejector link rests on those three helpers, which simulation does not check, since
+they are assertions of the proof harness only.
 
 Upstream of the ejector the links compose as follows.
 
@@ -2671,9 +2735,10 @@ there the property rests on the SVA twins and the scoreboard.
 Job               Depth  Time      Result                                       Test bugs
 ================  =====  ========  ===========================================  =============
 sample_seq        4      263 s     PASS, proved unbounded by k-induction        FS1
-sample_once       1      1,700 s   not decided: the base case passes, and the   F2, FS2, FS3
-                                   induction step had no answer when the
-                                   limit stopped it
+sample_once       1      52 s      PASS by k-induction, with the helpers        F2, FS2, FS3
+                                   assumed one cycle late
+sample_once_*     1      8 to      32 of 35 helper jobs PASS, 3 not decided     none
+                         471 s     (see below)
 sample_ing        4      13 s      PASS, proved unbounded by k-induction        FS13
 sample_stg        4      5 s       PASS, proved unbounded by k-induction        FS6
 sample_stg_cell   2      1,340 s   not decided: the base case passes, and the   FS14
@@ -2717,18 +2782,36 @@ it by hand at depth 24 reaches ``c_ing_sample`` (the tracked sample's word writt
 ``c_ing_sample_late`` (the sample dropped with its group's LATE) at step 7 and
 ``c_ing_sample_abort`` (the sample dropped with an abort of its frame) at step 6.
 
-The ejector job was run twice to its end, each time with a limit of 1,700 s. With the
-checker's assertions clocked and depth 2, the base case passed within a minute and the
-induction step was still waiting for the solver when the limit stopped it. With the assertions
-immediate and depth 1, the base case again passed within a minute and the induction step was
-still waiting after 27 minutes. The runs before these found missing helpers, each ending in a
-counterexample to induction within a minute, and the last two ended on none. Every assertion
-of the job holds in the base cases (one and two cycles from reset), and the cover
-``c_ejc_word_read`` (a read of the tracked word after its release) is reached at cycle 10 in a
-cover run of the job, but the job is not decided, and ``make formal`` fails on it. A split like that of the drain jobs (the ring layout helpers in a job of their
-own, taken as proved by the tracked part) is the next step. Its layout half alone, at depth 2
-with the assertions clocked, had not finished after 9 minutes when it was stopped, and it was
-not run with the assertions immediate.
+The ejector link was reworked for the tail pipeline of release 1.1. Run alone through
+``dv/formal/run.sh``, its single job failed the induction step in 4 s on
+``h_full_unreleased``. In the counterexample a live tail in the last stage of the fill pipeline
+belonged to no round held, so its fill bit would land outside the rounds held, which no helper
+excluded. With the tail helpers the step no longer failed at once, but it had no answer after
+10 minutes. We then looked for the hard part by proving groups of helpers with the rest
+assumed. The round table, order queue, head block and ring chain proved together in 42 s in
+a run by hand. The ring helpers that count the cells not yet released left yices without an
+answer, first as a sum over the table and then in the form above, and so did Bitwuzla and
+Boolector (stopped after 1 to 3 minutes), abc pdr (frame 11 to 22 with outputs timing out,
+stopped after 3 to 4 minutes) and yices with the round configuration fixed or with no frees,
+in runs by hand. Proved one at a time, with the rest assumed one cycle late, most helpers
+decided in seconds. The job was therefore split by assertion as described above.
+
+The 36 jobs were run through ``dv/formal/run.sh`` with ``FORMAL_JOBS=2`` on this machine
+beside other work (load average about 28). A first run with the limit of ``make formal``
+(1,800 s) was stopped once ``sample_once_entry_ahead`` had run for more than three minutes,
+after nine jobs had passed: ``sample_once`` in 52 s and eight helper jobs in 11 to 75 s. The
+other 26 jobs then ran with ``FORMAL_TIMEOUT=240``, and 22 of them passed in 8 to 174 s
+(``sample_once_table`` 152 s, ``sample_once_rounds_after`` 174 s). Four were stopped at 240 s
+with no answer from the induction step: ``sample_once_live``, ``sample_once_vc_live_region``,
+``sample_once_tail_live_region`` and ``sample_once_vc_other_cell``. Run again with longer
+limits, two at a time, ``sample_once_entry_ahead`` passed in 160 s and ``sample_once_live`` in
+471 s (limit 1,200 s), ``sample_once_vc_other_cell`` was stopped by its limit of 1,080 s, and
+``sample_once_tail_live_region`` was stopped by hand after 15 minutes in the induction step.
+``sample_once_vc_live_region`` was not run again. Every job passed its base case, the
+undecided ones included. Until every helper job is decided, the proof of the ejector link is
+not complete, because each job assumes the helpers of the others, and ``make formal`` fails
+on the undecided ones. ``make formal`` as a whole was not run, and the cover ``c_ejc_word_read``
+was not run on the new harness.
 
 The staging cell job is not decided. A cover run of its harness at depth 30 left
 ``c_stg_cell_read`` (a hit answer to a read of the tracked cell) unreached, because a slot is
@@ -3295,7 +3378,7 @@ F6    drain_seq     the sequencer's skid buffer takes a beat only when both     
                     second cycle
 FS1   sample_seq    the sequencer sends the low half of a flit in place of the     caught
                     high half in 8+8
-FS2   sample_once   the bank returns a read from the next bank                     caught by hand
+FS2   sample_once   the bank returns a read from the next bank                     caught
 FS3   sample_once   the ejector reports every source of a block present            caught
 FS4   sample_inj0   the injector keeps the low half of the first staging         caught
                     word as payload flit 1
@@ -3338,12 +3421,19 @@ the job name sample_once. The sample rows were run by ``dv/formal/mutants.sh`` o
 tree holding one row each, one or two at a time, on the machine with other jobs running. F2
 fails ``a_ejc_place`` at step 4 (18 s), FS1 fails ``a_seq_place`` at step 7 (46 s) and FS3 fails
 ``a_ejc_mask`` at step 4 (22 s). With the sample_seq helpers for the skid buffer, FS1 was run
-again the same way and fails ``a_seq_place`` at step 7 (5 s, on two cores). FS2 needs a
-complete cell, its release and a read, about ten cycles, and the script's run (the job's
-smtbmc engine as a bounded check of 30 steps) was stopped after about four minutes in step 6. The same mutated copy and job file, with the engine
-changed to abc bmc3 and run by hand, fails ``a_ejc_ring_word`` at step 10 (332 s). So FS2 is
-shown caught only by that hand run. The script copies ``dv/checkers`` into each copy as well,
-which both kinds of job read.
+again the same way and fails ``a_seq_place`` at step 7 (5 s, on two cores). The script copies
+``dv/checkers`` into each copy as well, which both kinds of job read.
+
+Once the ejector link was split into the sample_once jobs (section Sample once by unit
+contracts), F2, FS2 and FS3 were run again by ``dv/formal/mutants.sh``, one row at a time on a
+copy of the tree holding that row, against the new ``sample_once``, which asserts the four
+contract properties and takes the helpers as assumptions one cycle late. FS2 fails
+``a_ejc_ring_word`` at step 13 (76 s), F2 fails ``a_ejc_place`` at step 4 (12 s) and FS3 fails
+``a_ejc_mask`` at step 4 (11 s). FS2 needs a complete cell, its fill decision three cycles
+after its tail, its release and a read. Before the split, the same bounded check of 30 steps
+had been stopped in step 6 after about four minutes, and FS2 was shown caught only by a run
+with the bit-level engine by hand. An assumption can only remove traces, so each failure
+found is a trace of the faulty design.
 
 FS4 to FS12 were run by ``dv/formal/mutants.sh`` on copies of the tree holding one row each,
 as bounded checks of 16 cycles (the injector rows) and 8 cycles (the router and staging rows). FS4 fails the helper
@@ -3387,9 +3477,9 @@ the tree and run in simulation with the SVA twins (seed 1):
 Known issues
 ------------
 
-* The credit property is proved by units (section Credits and flits by unit). The receiver
-  side of VN1 VC1 at the local output of tiles 1 to 3, a wire at the top level that returns
-  the credit with the flit, has no job and is checked only in simulation.
+* The credit property is proved by units (section Credits and flits by unit). At tiles 1 to
+  3 a VN1 response has no consumer and is dropped with its credit. No job proves that no
+  response is addressed to those tiles.
 * top_gap_jump passes on this release. A frame jump leaves no slot whose judgement differs
   between the old and the new pointer in any state we could build, so the test shows arrivals
   at a jump kept but cannot show the staging fault there.
@@ -3407,10 +3497,12 @@ Known issues
   Whole-array drain bound).
 * The sample property is proved by unit contracts for the ingress, injector, router and
   sequencer links and for the staging's read answers (section Sample once by unit contracts).
-  Two links are not decided, so ``make formal`` fails on both. The ejector link, sample_once:
-  its base case passes, and on the RTL of this release its induction step fails at once on
-  the helper ``h_full_unreleased`` (on older RTL it had no answer within 1,700 s in two
-  attempts).
+  Two links are not fully decided, so ``make formal`` fails on both. The ejector link is
+  split into 36 jobs: ``sample_once`` proves the contract with the helpers assumed one cycle
+  late, and 32 of the 35 helper jobs pass, but ``sample_once_vc_live_region`` (240 s),
+  ``sample_once_tail_live_region`` (15 minutes) and ``sample_once_vc_other_cell`` (1,080 s)
+  had no answer from the induction step within the limits we gave them (section Sample once by
+  unit contracts).
   The staging's cell link, sample_stg_cell: its cover is reached at step 131, its base case
   passes, its induction step had no answer after 1,350 s by hand and 1,800 s in ``make
   formal``, and PDR reached frame 6 in 315 s.

@@ -204,9 +204,9 @@ out. The clock is still missed in synthesis and the layout misses hold at BC (Kn
 | functional coverage | 88 of 88 bins of release 1.0 over the 130 logs of its two-core CI run; of the 17 RFI bins, 15 hit over the logs of 24 RFI top-level tests, and 2 never hit (Known issues) | `make fcov` |
 | line and branch coverage | release 1.0: 100% of lines and branches in every unit with the exclusions, over 129 of its 130 tests, all run in Verilator (table below). This release: euf_rfi and euf_requant 100% of lines and branches with one exclusion in their unit benches, and euf_ejc and euf_seq 100% over 45 RFI tests, on the RTL before the last timing change of euf_rfi; the whole suite was not run again | `make coverage` |
 | formal, order | proved unbounded by k-induction on the RTL of this release (same notification vector at every tile in every decision phase, same active configuration and round), 1,350 s in the full `make formal` run of Known issues | `make formal` |
-| formal, credits | proved by units and links on the 2x2 build by k-induction: the link contract at every injector, ejector, tile target and router and at the control block (17 jobs, 5 to 386 s each), and flit conservation inside each router (4 jobs, 72 to 239 s), in the full `make formal` run of Known issues | `make formal` |
+| formal, credits | proved by units and links on the 2x2 build by k-induction: the link contract at every injector, ejector, tile target and router and at the control block (17 jobs, 5 to 386 s each), and flit conservation inside each router (4 jobs, 72 to 239 s), in the full `make formal` run of Known issues; the VN1 response sinks at the local output of every tile (credits_rsp, 4 s, run alone) | `make formal` |
 | formal, drain bound | the ejector's release bound proved unbounded on one tile's egress side by five k-induction jobs with DRAIN free in every cycle and every other assumption asserted in every top-level test; the sequencer's own bound (drain_seq) not decided; the whole-array bound composed in `doc/verification.rst` | `make formal` |
-| formal, sample once | unit contracts, one tracked item per unit, proved unbounded by k-induction in the full `make formal` run of Known issues: the ingress link with the word stream that the staging assumes (15 s), the staging's read answers (4 s), the injector link at every tile (56 to 107 s), the router link at every router (231 to 415 s) and the sequencer link (355 s, proved again in 263 s on the sequencer with the egress skid buffer); the staging's cell link (sample_stg_cell) and the ejector link (sample_once) not decided; the contract checkers run in every top-level test | `make formal` |
+| formal, sample once | unit contracts, one tracked item per unit, proved unbounded by k-induction in the full `make formal` run of Known issues: the ingress link with the word stream that the staging assumes (15 s), the staging's read answers (4 s), the injector link at every tile (56 to 107 s), the router link at every router (231 to 415 s) and the sequencer link (355 s, proved again in 263 s on the sequencer with the egress skid buffer); the staging's cell link (sample_stg_cell) not decided; the ejector link split into 36 jobs with the other assertions assumed one cycle late, its contract (sample_once) proved in 52 s and 32 of its 35 helper jobs in 8 to 471 s, 3 helper jobs not decided (Known issues); the contract checkers run in every top-level test | `make formal` |
 | protocol models | the barrier model passes its six scenarios and the router model passes with the hold of buffered heads. The forking router of the beamformer port passes with one and with two downstream VCs an output (79,250 and 315,430 states). The rejected rules of all three show their counterexamples | `make model` |
 
 The line and branch figures of the table come from one `make coverage` run on the RTL of
@@ -246,16 +246,24 @@ logic is not measured by these figures.
   once on three cores, beside other work) took 4,569 s, and 40 of its 43 jobs passed. The aim
   of 15 minutes on eight cores is missed: three undecided jobs alone run to their 1,800 s
   limit, and no run on eight free cores was made. Three
-  are not decided: the sequencer's drain bound drain_seq (stopped at 1,800 s, PDR reached frame
+  were not decided in that run: the sequencer's drain bound drain_seq (stopped at 1,800 s, PDR reached frame
   46 in a run of its own on the RTL with the sequencer's skid buffer), the staging's cell link sample_stg_cell (stopped at 1,800 s, base case
-  passes, PDR reached frame 6 in 315 s by hand, its cover reached at step 131) and the
-  ejector link sample_once (its induction step fails at once on the helper
-  h_full_unreleased on the RTL of this release, base case passes, not analysed). From the
-  staging's write to its read and at the ejector the sample property rests on the checkers and
-  the scoreboard. No job proves the receiver side of VN1 VC1 at the local output, and none
-  proves that the round starts at the pointer, which the staging cell job assumes. The
-  deliberate test bug FS2 of the ejector link is shown caught only by a run with the bit-level
-  engine by hand, and FS14 of the staging cell link only by a helper. The unit proofs run at
+  passes, PDR reached frame 6 in 315 s by hand, its cover reached at step 131) and the ejector
+  link sample_once. That run
+  predates the rework of the ejector link and the new job credits_rsp, and `make formal` now
+  holds 79 jobs. The ejector link's single job failed its induction step at once on the helper
+  h_full_unreleased, because no helper placed the tails of the fill pipeline that release 1.1
+  added. With tail helpers and a new count of the cells not yet released, it is now split into
+  36 jobs, each proving a group of assertions with the others assumed one cycle late, run two at
+  a time beside other work: the contract job sample_once passes in 52 s and 32 of the 35
+  helper jobs pass in 8 to 471 s, but sample_once_vc_live_region (240 s),
+  sample_once_tail_live_region (15 minutes) and sample_once_vc_other_cell (1,080 s) had no
+  answer from the induction step, so the link is not yet proved and `make formal` fails on
+  them. From the
+  staging's write to its read the sample property rests on the checkers and the scoreboard.
+  No job proves that the round starts at the pointer, which the staging cell job assumes, or
+  that no VN1 response is addressed to tiles 1 to 3, where it would be dropped with its
+  credit. FS14 of the staging cell link is shown caught only by a helper. The unit proofs run at
   FLIT_W = 64 on the 2x2 build, with reduced environments that `doc/verification.rst` lists.
   After the timing fixes only the sequencer link (sample_seq, proved again in 263 s with its
   helpers rewritten for the skid buffer), drain_seq_flits, four router and one ejector job were
