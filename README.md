@@ -204,10 +204,10 @@ out. The clock is still missed in synthesis and the layout misses hold at BC (Kn
 | functional coverage | 88 of 88 bins of release 1.0 over the 130 logs of its two-core CI run; of the 17 RFI bins, 15 hit over the logs of 24 RFI top-level tests, and 2 never hit (Known issues) | `make fcov` |
 | line and branch coverage | release 1.0: 100% of lines and branches in every unit with the exclusions, over 129 of its 130 tests, all run in Verilator (table below). This release: euf_rfi and euf_requant 100% of lines and branches with one exclusion in their unit benches, and euf_ejc and euf_seq 100% over 45 RFI tests, on the RTL before the last timing change of euf_rfi; the whole suite was not run again | `make coverage` |
 | formal, order | proved unbounded by k-induction on the RTL of this release (same notification vector at every tile in every decision phase, same active configuration and round), 1,350 s in the full `make formal` run of Known issues | `make formal` |
-| formal, credits | proved by units and links on the 2x2 build by k-induction: the link contract at every injector, ejector, tile target and router and at the control block (17 jobs, 5 to 386 s each), and flit conservation inside each router (4 jobs, 72 to 239 s), in the full `make formal` run of Known issues | `make formal` |
+| formal, credits | proved by units and links on the 2x2 build by k-induction: the link contract at every injector, ejector, tile target and router and at the control block (17 jobs, 5 to 386 s each), and flit conservation inside each router (4 jobs, 72 to 239 s), in the full `make formal` run of Known issues; the VN1 response sinks at the local output of every tile (credits_rsp, 4 s, run alone) | `make formal` |
 | formal, staging gating | stg_gate proved unbounded by k-induction (6 s, run alone) with the staging's clock enable free in every cycle without a wake: start terms, start readiness with the clock open, the wait for a first cell and the pointer-jump judgement; its test bugs FG1 to FG3 caught | `make formal` |
 | formal, drain bound | the ejector's release bound proved unbounded on one tile's egress side by five k-induction jobs with DRAIN free in every cycle and every other assumption asserted in every top-level test; the sequencer's own bound proved unbounded by three k-induction jobs (drain_seq_flits, drain_seq_stalls and drain_seq, 3 to 6 s each, in runs of their own); the whole-array bound composed in `doc/verification.rst` | `make formal` |
-| formal, sample once | unit contracts, one tracked item per unit, proved unbounded by k-induction in the full `make formal` run of Known issues: the ingress link with the word stream that the staging assumes (15 s), the staging's read answers (4 s), the injector link at every tile (56 to 107 s), the router link at every router (231 to 415 s) and the sequencer link (355 s, proved again in 263 s on the sequencer with the egress skid buffer and in 919 s at a load of about 40 after its harness took a shared include); the staging's cell link (sample_stg_cell, 58 s), the round starts and pointer rules of the mode unit that it assumes (round_start, 1 s) and the staging's read answers again (sample_stg, 3 s), proved in runs of their own on the RTL with the staging's pointer move from the mode unit, with two pointer rules of the cell link left to simulation and reading (see Known issues); the ejector link (sample_once) not decided; the contract checkers run in every top-level test | `make formal` |
+| formal, sample once | unit contracts, one tracked item per unit, proved unbounded by k-induction in the full `make formal` run of Known issues: the ingress link with the word stream that the staging assumes (15 s), the staging's read answers (4 s), the injector link at every tile (56 to 107 s), the router link at every router (231 to 415 s) and the sequencer link (355 s, proved again in 263 s on the sequencer with the egress skid buffer and in 919 s at a load of about 40 after its harness took a shared include); the staging's cell link (sample_stg_cell, 58 s), the round starts and pointer rules of the mode unit that it assumes (round_start, 1 s) and the staging's read answers again (sample_stg, 3 s), proved in runs of their own on the RTL with the staging's pointer move from the mode unit, with two pointer rules of the cell link left to simulation and reading (see Known issues); the ejector link split into 36 jobs with the other assertions assumed one cycle late, its contract (sample_once) proved in 52 s and 32 of its 35 helper jobs in 8 to 471 s, 3 helper jobs not decided (Known issues); the contract checkers run in every top-level test | `make formal` |
 | protocol models | the barrier model passes its six scenarios and the router model passes with the hold of buffered heads. The forking router of the beamformer port passes with one and with two downstream VCs an output (79,250 and 315,430 states). The rejected rules of all three show their counterexamples | `make model` |
 
 The line and branch figures of the table come from one `make coverage` run on the RTL of
@@ -243,41 +243,40 @@ logic is not measured by these figures.
 
 ## Known issues
 
-- `make formal` fails, and it is not part of CI. One run with `FORMAL_JOBS=3` (three jobs at
-  once on three cores, beside other work) took 4,569 s, and 40 of its 43 jobs passed. The aim
-  of 15 minutes on eight cores is missed, and no run on eight free cores was made. Since that
-  run the sequencer's drain bound is proved in three jobs (drain_seq_flits, drain_seq_stalls
-  and drain_seq, 3 to 6 s each), the staging's cell link sample_stg_cell was proved with the
-  bitwuzla solver (55 s), and a new job, round_start (1 s), proves the round starts at the
-  pointer that the staging cell job assumes. These five jobs, sample_stg and sample_seq were
-  run one or two at a time, not as a whole `make formal`, which now has 45 jobs.
-- sample_stg_cell is proved (58 s) on the RTL in which the staging takes its pointer move and
-  round select from the mode unit, with its harness assuming the mode unit's pointer rules:
-  moves eight cycles apart, a hold during a round, a start moving one group or one frame on,
-  a frame move at a start only from a frame's last group, and the first move after a round only
-  once each of its cells was requested. round_start proves the first three on the mode unit
-  (depth 12, 1 s). The frame rule fails there with free inputs (a commit of fewer channels with
-  the pointer past the smaller frame) and holds in the tile only while the ingress refuses such
-  a commit, so it rests on the mode checker's a_ptr_frame_last in simulation. The wait for the
-  reads rests on the mode unit's rule that every move needs every done bit, which round_start
-  proves and a_ptr_move_done asserts, and on the injector's done term by reading, which nothing
-  asserts. sample_stg (3 s), stg_gate (6 s) and round_start passed in the same run (section
-  Sample once by unit contracts of `doc/verification.rst`). The ejector
-  link sample_once is still not decided (its induction step fails at once on the helper
-  h_full_unreleased on the RTL of this release, base case passes, not analysed), so at the
-  ejector the sample property rests on the checkers and the scoreboard. No job proves the
-  receiver side of VN1 VC1 at the local output. The helpers of the sequencer bound's beat
-  account and stalls have no concurrent twin, but for the stall run. round_start and the staging cell job run on the
-  plain clock, so they do not cover the staging's start select after its clock was off (the
-  start-slot item below). The deliberate test bug FS2 of the ejector link is shown caught
-  only by a run with the bit-level engine by hand. FS16 of the staging cell link (FS14 on the
-  new write data line) is caught by the job's helper h_trk_ram (step 6, 15 s), which the proof
-  shows to hold without the fault. The cell property itself fails on it only in a narrowed
-  bounded check by hand (step 132 with the pointer rules, 346 s), because the job's own
-  bounded check of the 131 cycles to a read ran out its 1,800 s on FS14. The unit proofs run
-  at FLIT_W = 64 on the 2x2 build, with reduced environments that `doc/verification.rst`
-  lists. `make formal-mutants` as a whole was not run. F6, FS14, FS15 and FS16 were run one
-  row at a time.
+- `make formal` fails, and it is not part of CI. It holds 82 jobs and was not run as a whole
+  on this RTL; its last whole run, on release 1.1 before the timing fixes (`FORMAL_JOBS=3` beside
+  other work), took 4,569 s with 40 of its 43 jobs passing, so the aim of 15 minutes on eight
+  cores is missed and no run on eight free cores was made. Since then every job that had no
+  answer was reworked and run alone or two at a time beside other work:
+  - the sequencer's drain bound is proved in three jobs (drain_seq_flits, drain_seq_stalls and
+    drain_seq, 3 to 6 s each). Their helpers for the beat account and the stalls have no
+    concurrent twin, but for the stall run;
+  - the staging's cell link sample_stg_cell is proved (58 s, bitwuzla) on the RTL in which the
+    staging takes its pointer move and round select from the mode unit. Its harness assumes the
+    mode unit's pointer rules, which round_start proves on the mode unit (depth 12) except two.
+    The frame rule (a frame move at a start leaves a frame's last group) fails on the mode unit
+    with free inputs and holds in the tile while the ingress refuses a commit of fewer channels
+    once START_TS has passed, so it rests on the mode checker's a_ptr_frame_last in simulation.
+    The wait of the first move after a round for a request of each of its cells rests on the
+    injector's done term by reading, which nothing asserts;
+  - the ejector link is split into 36 jobs, each proving a group of assertions with the others
+    assumed one cycle late. The contract job sample_once passes (52 s) and 32 of the 35 helper
+    jobs pass (8 to 471 s), but sample_once_vc_live_region (240 s), sample_once_tail_live_region
+    (15 minutes) and sample_once_vc_other_cell (1,080 s) had no answer from the induction step,
+    so the link is not proved and at the ejector the sample property rests on the checkers and
+    the scoreboard. Their run times vary between runs;
+  - the new job credits_rsp proves the VN1 response sinks at the local output of every tile (4
+    s). No job proves that no VN1 response is addressed to tiles 1 to 3, where it would be
+    dropped with its credit.
+  round_start and the staging cell job run on the plain clock, so a start that would use a start
+  select left stale by the staging's gated clock is covered by stg_gate and the staging
+  checker, not by the cell job. Test bug FS2 of the ejector link is caught by a_ejc_ring_word
+  in its job (step 13). FS16 of the staging cell link (FS14 on the new write data line) is
+  caught by the helper h_trk_ram (step 6); the cell property itself fails on it only in a
+  narrowed bounded check by hand (step 132, 346 s). The unit proofs run at FLIT_W = 64 on the
+  2x2 build, with reduced environments that `doc/verification.rst` lists. `make formal-mutants`
+  as a whole was not run; F6, FS2, FS15, FS16, FC20, FC21 and FG1 to FG3 were run one row at a
+  time, all caught.
 - Timing is not closed. `make synth` of the 4x4 array (commit 1908fc0) misses 425 MHz by
   46.6 ps with ideal clocks on 1,298 endpoints, all in the staging: 1,296 write-data bits of the
   staging macro in tile 5, ten levels from the release register `rel_act_reg`, and two view-map
