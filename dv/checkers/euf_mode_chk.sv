@@ -19,6 +19,8 @@ module euf_mode_chk #(
     input logic [     `EUF_RND_W-1:0] rnd_close_num,
     input logic [      `EUF_TS_W-1:0] ptr_ts,
     input logic [   `EUF_GROUP_W-1:0] ptr_group,
+    input logic [    `EUF_MOVE_W-1:0] ptr_move,
+    input logic [ `EUF_STG_SLOTS-1:0] rnd_group_sel,
     input logic                       cfg_activate,
     input logic                       st_commit_taken,
     input logic                       csr_commit,
@@ -121,6 +123,11 @@ module euf_mode_chk #(
       rnd_close |-> ended_q && rnd_close_num == ended_num_q && phase == 0);
 
   // POINTER
+  // The staging releases the slot that the pointer named in the cycle before a start.
+  a_round_at_pointer :
+  assert property (@(posedge clk) disable iff (chk_off)
+      rst_n_q && rnd_start |-> rnd_ts == $past(ptr_ts) && rnd_group == $past(ptr_group));
+
   a_ptr_at_decision :
   assert property (@(posedge clk) disable iff (chk_off)
       rst_n_q && !$stable(ptr) |-> $past(phase) == LAST_PHASE);
@@ -162,6 +169,66 @@ module euf_mode_chk #(
   c_bf_selected :
   cover property (@(posedge clk) disable iff (chk_off) rnd_start && bf_sel);
 
+  // The move reported to the staging is the one the pointer made at the last edge. Every move
+  // that is not a load is one group or one frame on, and a load reports no move.
+  logic [`EUF_TS_W-1:0] ptr_ts_prev;
+  logic [`EUF_GROUP_W-1:0] ptr_group_prev;
+  logic [`EUF_MOVE_W-1:0] move_seen;
+
+  always_ff @(posedge clk) begin
+    ptr_ts_prev <= ptr_ts;
+    ptr_group_prev <= ptr_group;
+  end
+
+  always_comb begin
+    if ((ptr_ts == ptr_ts_prev) && (ptr_group == ptr_group_prev + 1'b1)) begin
+      move_seen = `EUF_MOVE_GROUP;
+    end else if ((ptr_group == '0) && (ptr_ts == ptr_ts_prev + 64'd4)) begin
+      move_seen = `EUF_MOVE_T4;
+    end else if ((ptr_group == '0) && (ptr_ts == ptr_ts_prev + 64'd8)) begin
+      move_seen = `EUF_MOVE_T8;
+    end else begin
+      move_seen = `EUF_MOVE_STAY;
+    end
+  end
+
+  a_ptr_move :
+  assert property (@(posedge clk) disable iff (chk_off)
+      rst_n_q && (ptr_move != `EUF_MOVE_STAY) |-> ptr_move == move_seen);
+
+  a_ptr_move_known :
+  assert property (@(posedge clk) disable iff (chk_off)
+      rst_n_q && !$stable(ptr) && !cfg_activate |-> (ptr_move != `EUF_MOVE_STAY)
+      && (ptr_move == move_seen));
+
+  a_ptr_move_stay :
+  assert property (@(posedge clk) disable iff (chk_off)
+      rst_n_q && $stable(ptr) |-> ptr_move == `EUF_MOVE_STAY);
+
+  // The staging's cell proof assumes these. The pointer holds while a round runs, a start
+  // moves it one group on or from the last group of a frame to the next frame, and every move
+  // is made at a decision with every done bit set.
+  a_ptr_round_hold :
+  assert property (@(posedge clk) disable iff (chk_off)
+      rst_n_q && rnd_run && !rnd_start |-> $stable(ptr));
+
+  a_ptr_start_move :
+  assert property (@(posedge clk) disable iff (chk_off)
+      rst_n_q && rnd_start |-> (ptr_move != `EUF_MOVE_STAY) && (ptr_move == move_seen));
+
+  a_ptr_frame_last :
+  assert property (@(posedge clk) disable iff (chk_off)
+      rst_n_q && rnd_start && (ptr_move == `EUF_MOVE_T4 || ptr_move == `EUF_MOVE_T8)
+      |-> $past(ptr_group[4:0]) == 5'h1F);
+
+  a_ptr_move_done :
+  assert property (@(posedge clk) disable iff (chk_off)
+      rst_n_q && !$stable(ptr) |-> $past(phase == LAST_PHASE && (&ntf_vec[P-1:0])));
+
+  a_group_sel :
+  assert property (@(posedge clk) disable iff (chk_off)
+      rnd_group_sel == (`EUF_STG_SLOTS'(1) << rnd_group[`EUF_STG_SLOT_W-1:0]));
+
   // COMMIT REQUESTS
   a_commit_idle :
   assert property (@(posedge clk) disable iff (chk_off)
@@ -192,6 +259,8 @@ bind euf_mode euf_mode_chk #(
     .rnd_close_num  (rnd_close_num),
     .ptr_ts         (ptr_ts),
     .ptr_group      (ptr_group),
+    .ptr_move       (ptr_move),
+    .rnd_group_sel  (rnd_group_sel),
     .cfg_activate   (cfg_activate),
     .st_commit_taken(st_commit_taken),
     .csr_commit     (csr_commit),

@@ -1,123 +1,11 @@
 // Sample proof harness of the staging: a tracked cell word comes back on at most one hit read.
 `include "euf_defs.vh"
 module euf_fml_sample_stg_cell (
-    input logic clk,
-    input logic rst_n_free,
-    input logic  ing_wr_valid,
-    input logic [`EUF_STG_WORD_W-1:0] ing_wr_data,
-    input logic [   `EUF_GROUP_W-1:0] ing_wr_group,
-    input logic [ `EUF_STG_TAG_W-1:0] ing_wr_tag,
-    input logic [`EUF_CELL_IDX_W-1:0] ing_wr_cell,
-    input logic  ing_wr_word,
-    input logic  ing_wr_abort,
-    input logic  ing_wr_late,
-    input logic  ing_nx_valid,
-    input logic [   `EUF_GROUP_W-1:0] ing_nx_group,
-    input logic  ing_up,
-    input logic  ing_behind,
-    input logic  ing_same,
-    input logic [   `EUF_GROUP_W-1:0] ing_group,
-    input logic [     `EUF_CFG_W-1:0] act_cfg,
-    input logic [     `EUF_CFG_W-1:0] pend_cfg,
-    input logic  pend_armed,
-    input logic  cfg_activate,
-    input logic  halted,
-    input logic  vec_halt,
-    input logic [      `EUF_TS_W-1:0] ptr_ts,
-    input logic [   `EUF_GROUP_W-1:0] ptr_group,
-    input logic  rnd_start,
-    input logic  rnd_end,
-    input logic [      `EUF_TS_W-1:0] rnd_ts,
-    input logic [   `EUF_GROUP_W-1:0] rnd_group,
-    input logic  stg_rd_req,
-    input logic [   `EUF_GROUP_W-1:0] stg_rd_group,
-    input logic [      `EUF_TS_W-1:0] stg_rd_ts,
-    input logic [`EUF_CELL_IDX_W-1:0] stg_rd_cell,
+    `include "euf_fml_stg_ports.svh",
     input logic trk_pick
 );
 
-  localparam int P = 4;
-  localparam int STG_BYTES = 8192;  // smallest staging of the specification
-
-  // RESET
-  // The staging starts in reset, and the reset input is free afterwards.
-  logic rst_n_reg = 1'b0;
-
-  always @(posedge clk) rst_n_reg <= rst_n_free;
-
-  // DESIGN
-  wire  stg_rsp_valid;
-  wire  stg_rsp_hit;
-  wire  stg_rsp_last;
-  wire [`EUF_STG_WORD_W-1:0] stg_rsp_data;
-  wire  stg_have;
-  wire  stg_wait;
-  wire  stg_near;
-  wire  stg_past;
-  wire  stg_force;
-  wire  ev_late;
-  wire  ev_overflow;
-  wire  busy;
-
-  euf_stg #(
-      .P(P),
-      .TILE(0),
-      .STG_BYTES(STG_BYTES)
-  ) u_stg (
-      .clk(clk),
-      .rst_n(rst_n_reg),
-      .ing_wr_valid(ing_wr_valid),
-      .ing_wr_data(ing_wr_data),
-      .ing_wr_group(ing_wr_group),
-      .ing_wr_tag(ing_wr_tag),
-      .ing_wr_cell(ing_wr_cell),
-      .ing_wr_word(ing_wr_word),
-      .ing_wr_abort(ing_wr_abort),
-      .ing_wr_late(ing_wr_late),
-      .ing_nx_valid(ing_nx_valid),
-      .ing_nx_group(ing_nx_group),
-      .ing_up(ing_up),
-      .ing_behind(ing_behind),
-      .ing_same(ing_same),
-      .ing_group(ing_group),
-      .act_cfg(act_cfg),
-      .pend_cfg(pend_cfg),
-      .pend_armed(pend_armed),
-      .cfg_activate(cfg_activate),
-      .halted(halted),
-      .vec_halt(vec_halt),
-      .ptr_ts(ptr_ts),
-      .ptr_group(ptr_group),
-      .rnd_start(rnd_start),
-      .rnd_end(rnd_end),
-      .rnd_ts(rnd_ts),
-      .rnd_group(rnd_group),
-      .stg_rd_req(stg_rd_req),
-      .stg_rd_group(stg_rd_group),
-      .stg_rd_ts(stg_rd_ts),
-      .stg_rd_cell(stg_rd_cell),
-      .stg_rsp_valid(stg_rsp_valid),
-      .stg_rsp_hit(stg_rsp_hit),
-      .stg_rsp_last(stg_rsp_last),
-      .stg_rsp_data(stg_rsp_data),
-      .stg_have(stg_have),
-      .stg_wait(stg_wait),
-      .stg_near(stg_near),
-      .stg_past(stg_past),
-      .stg_force(stg_force),
-      .ev_late(ev_late),
-      .ev_overflow(ev_overflow),
-      .busy(busy)
-  );
-
-  // CHECKS LIVE
-  logic reset_seen_reg = 1'b0;
-
-  always @(posedge clk) begin
-    if (!rst_n_reg) reset_seen_reg <= 1'b1;
-  end
-
-  wire live = reset_seen_reg && rst_n_reg;
+  `include "euf_fml_stg_dut.svh"
 
   always @(posedge clk) begin
     if (!reset_seen_reg) begin
@@ -269,6 +157,140 @@ module euf_fml_sample_stg_cell (
   // Pointer of the cycle before, as the checker keeps it
   wire [1:0] q_prev = u_chk.ptr_group_prev_reg[1:0];
 
+  // ROUND START SPACING
+  // Rounds never overlap, so no round starts in the cycle after a start (a_no_overlap of the
+  // mode checker).
+  logic start_prev_reg = 1'b0;
+
+  always @(posedge clk) start_prev_reg <= rst_n_reg && rnd_start;
+
+  always @(*) begin
+    if (live && start_prev_reg) begin
+      a_env_start_spacing : assume (!rnd_start);
+    end
+  end
+
+  // POINTER RULES OF THE MODE UNIT
+  // The pointer moves only at a decision, eight cycles apart (a_ptr_at_decision), it holds
+  // while a round runs (a_ptr_round_hold), a start moves it one group on or from the last group
+  // of a frame to group 0 of the next (a_ptr_start_move and a_ptr_frame_last), and after a
+  // round it moves only at a decision with every done bit set (a_ptr_move_done). A tile's own
+  // done bit needs every cell of the round read, so here the first move after a round waits for
+  // a request of each of the round's cells.
+  logic [`EUF_GROUP_W-1:0] round_group_reg;
+  logic [`EUF_TS_W-1:0] round_ts_reg;
+  logic round_on_reg = 1'b0;  // started, last decision not yet passed
+  logic round_over_reg = 1'b0;  // ended, pointer not yet moved since
+  logic [15:0] asked_reg;  // cells of the round's group requested since its start
+
+  logic [2:0] move_gap_reg = 3'd0;  // cycles since the last move, up to seven
+
+  wire ptr_moved = move_prev_valid_reg
+      && ((ptr_ts != move_ts_prev_reg) || (ptr_group != move_group_prev_reg));
+  wire frame_move = (move_seen == `EUF_MOVE_T4) || (move_seen == `EUF_MOVE_T8);
+  wire start_asks = stg_rd_req && (stg_rd_group == rnd_group) && (stg_rd_ts == rnd_ts);
+  wire round_asks = stg_rd_req && (stg_rd_group == round_group_reg)
+      && (stg_rd_ts == round_ts_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n_reg || ptr_moved) begin
+      move_gap_reg <= 3'd0;
+    end else if (move_gap_reg != 3'd7) begin
+      move_gap_reg <= move_gap_reg + 3'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n_reg) begin
+      round_on_reg <= 1'b0;
+      round_over_reg <= 1'b0;
+      asked_reg <= '0;
+    end else if (rnd_start) begin
+      round_on_reg <= 1'b1;
+      round_over_reg <= 1'b0;
+      round_group_reg <= rnd_group;
+      round_ts_reg <= rnd_ts;
+      asked_reg <= start_asks ? (16'd1 << stg_rd_cell) : '0;
+    end else begin
+      if (rnd_end && round_on_reg) begin
+        round_on_reg <= 1'b0;
+        round_over_reg <= 1'b1;
+      end else if (ptr_moved) begin
+        round_over_reg <= 1'b0;
+      end
+      if (round_asks) asked_reg <= asked_reg | (16'd1 << stg_rd_cell);
+    end
+  end
+
+  always @(*) begin
+    if (live) begin
+      if (ptr_moved) begin
+        a_env_ptr_decision : assume (move_gap_reg == 3'd7);
+      end
+      if (round_on_reg && !rnd_start) begin
+        a_env_ptr_round_hold : assume (!ptr_moved);
+      end
+      if (rnd_start) begin
+        a_env_ptr_start_move : assume (move_prev_valid_reg && (move_seen != `EUF_MOVE_STAY)
+            && !(cfg_activate && !act_move_kept));
+      end
+      if (rnd_start && frame_move) begin
+        a_env_ptr_frame_last : assume (move_group_prev_reg[4:0] == 5'h1F);
+      end
+      if (round_over_reg && ptr_moved) begin
+        a_env_ptr_move_done : assume (asked_reg == 16'hFFFF);
+      end
+    end
+  end
+
+  // The pointer one move on from the round's group, the release on the round's group, and its
+  // reads following the requests of the round's cells
+  wire [`EUF_GROUP_W-1:0] round_next_group = round_group_reg + 1'b1;
+  wire ptr_prev_after_round = ((move_ts_prev_reg == round_ts_reg)
+      && (move_group_prev_reg == round_next_group))
+      || ((move_group_prev_reg == '0) && (round_group_reg[4:0] == 5'h1F)
+      && ((move_ts_prev_reg == round_ts_reg + 64'd4)
+      || (move_ts_prev_reg == round_ts_reg + 64'd8)));
+  wire [15:0] rq_bit = u_stg.rq_valid_reg && u_stg.u_slots.lk_release_reg
+      && (u_stg.rq_group_reg == round_group_reg) ? (16'd1 << u_stg.rq_cell_reg) : 16'd0;
+
+  always @(*) begin
+    if (live) begin
+      if (round_on_reg || round_over_reg) begin
+        h_round_ptr : assert (move_prev_valid_reg && ptr_prev_after_round);
+      end
+      if (round_on_reg) begin
+        h_round_on : assert (!round_over_reg);
+      end
+      if (rel_act) begin
+        h_round_release : assert (rel_slot == round_group_reg[1:0]
+            && tag[rel_slot] == round_ts_reg[15:0] && ghi[rel_slot] == round_group_reg[8:2]
+            && (round_on_reg || u_stg.rel_over_reg)
+            && (round_on_reg || round_over_reg || (move_gap_reg == 3'd0
+            && u_stg.rd_mask_reg == 16'hFFFF))
+            && (asked_reg & ~(u_stg.rd_mask_reg | rq_bit)) == 16'd0);
+      end
+    end
+  end
+
+  // View of the cycle before, against which v_at_ptr_reg was registered
+  logic [15:0] v_tag_prev_reg;
+  logic [6:0] v_ghi_prev_reg;
+  logic [1:0] v_slot_prev_reg;
+  logic keep_end_prev_reg;  // a release end that kept a refill, at the last edge
+  logic [1:0] keep_slot_prev_reg;
+
+  always @(posedge clk) begin
+    v_tag_prev_reg <= u_stg.u_slots.v_tag_reg;
+    v_ghi_prev_reg <= u_stg.u_slots.v_ghi_reg;
+    v_slot_prev_reg <= v_slot;
+    keep_end_prev_reg <= u_stg.end_keep;
+    keep_slot_prev_reg <= rel_slot;
+  end
+
+  wire view_at_ptr_prev = (v_tag_prev_reg == u_chk.ptr_ts_prev_reg[15:0])
+      && ({v_ghi_prev_reg, v_slot_prev_reg} == u_chk.ptr_group_prev_reg);
+
   always @(*) begin
     if (live) begin
       // Buffer and port
@@ -307,7 +329,16 @@ module euf_fml_sample_stg_cell (
           && u_stg.u_slots.rel_sel_reg == (4'd1 << rel_slot)
           && u_stg.u_slots.v_sel_reg == (4'd1 << v_slot)
           && u_stg.u_slots.scrub_sel_reg == (4'd1 << u_stg.u_slots.scrub_age_slot_reg)
-          && (!u_chk.ptr_prev_valid_reg || u_stg.u_slots.start_sel_reg == (4'd1 << q_prev)));
+          && u_stg.u_slots.start_sel == (4'd1 << rnd_group[1:0]));
+      if (u_chk.ptr_prev_valid_reg) begin
+        h_at_ptr : assert (u_stg.u_slots.v_at_ptr_reg == view_at_ptr_prev);
+      end
+      if (u_chk.nx_open_reg && u_chk.nx_age_reg == 2'd3
+          && !(keep_end_prev_reg && keep_slot_prev_reg == v_slot)) begin
+        h_view_steady : assert (v_slot == v_slot_prev_reg
+            && u_stg.u_slots.v_tag_reg == v_tag_prev_reg
+            && u_stg.u_slots.v_ghi_reg == v_ghi_prev_reg);
+      end
       h_start_ready : assert (!u_chk.ptr_prev_valid_reg || u_stg.u_slots.start_ready_reg
           == (state[q_prev] == SL_CLOSED && tag[q_prev] == u_chk.ptr_ts_prev_reg[15:0]
           && ghi[q_prev] == u_chk.ptr_group_prev_reg[8:2]));
