@@ -1111,6 +1111,162 @@
     check_monitors(1'b0);
   endtask
 
+  // TABLE WRITE WINDOWS
+  // One RFI_ENTRY write per round at the last tile, each aimed at the release of the tile's first
+  // block of that round, predicted from the releases of earlier rounds. The release is swept
+  // across the access one cycle per write, from 3 cycles before the setup phase to 9 cycles past
+  // the PREADY of an access that meets no traffic, so that some release falls in every cycle of
+  // the access, the request's arrival at the table and the PREADY cycle among them. The delay
+  // from the start of a transfer to its setup cycle is measured on each write and taken off the
+  // next target.
+  // The last tile is used because at tile 0, beside the control block, a write whose release fell
+  // late in the access always ended 3 cycles after that release, so no release came in the
+  // PREADY cycle there.
+  task automatic test_rfi_write_windows();
+    localparam int Frames = 3;
+    localparam int Tile = P - 1;
+    localparam int Blocks = 16 / P;  // blocks of a round at the tile, E = P
+    localparam int Groups = Channels / 16;
+    longint w_setup[$];
+    longint w_done[$];
+    longint projections[$];
+    int w_round[$];
+    int w_entry[$];
+    bit w_flip[$];
+    bit w_new_force[$];
+    int seen_offset[int];
+    int early, at_setup, between, at_pready, late, order_bad, skipped, unchecked;
+    int span, sweep, lag, shortest;
+    if (!(P inside {4, 16})) $fatal(1, "test %s needs the 2x2 or the 4x4 array", test_name);
+    cfg = ctl_cfg(1'b0, 1, 0, 1'b1, 1'b1, 1'b1);
+    watchdog_limit = longint'(Frames + 3) * 8704 + 40000;
+    reset_dut();
+    ctl_forget();
+    ctl_start_run(cfg);
+    clear_plan();
+    plan_streams(cfg.sources, StartTs, Frames, cfg.fmt, Channels);
+    random_skew(32);
+    predict_from_plan(cfg);
+    ctl_egress_clear();
+    ctl_latency_clear();
+    ctl_tail_sources = cfg.sources;
+    ctl_watch = 1'b1;
+
+    // Sweep width from one tile-window access
+    ctl_set_index(Tile, 0);
+    span = int'(ctl_done_cycle - ctl_setup_cycle);
+    sweep = span + 13;
+    lag = 0;
+    skipped = 0;
+    feng_go = 1'b1;
+
+    for (int n = 2; n < Frames * Groups; n++) begin
+      longint previous, period, predicted, target;
+      int offset, entry;
+      bit [31:0] value, old;
+      while (ctl_rel_cycle[Tile].size() <= Blocks * (n - 1) && cycle < watchdog_limit)
+        @(posedge clk);
+      if (ctl_rel_cycle[Tile].size() <= Blocks * (n - 1)) break;
+      // A release lands up to two cycles off the round's grid, so the target is the median of
+      // the last five releases of block 0, each carried on at the mean period.
+      previous = ctl_rel_cycle[Tile][Blocks*(n-1)];
+      period = (previous - ctl_rel_cycle[Tile][0]) / (n - 1);
+      projections.delete();
+      for (int m = (n > 5) ? n - 5 : 0; m < n; m++) begin
+        projections.push_back(ctl_rel_cycle[Tile][Blocks*m] + longint'(n - m) * period);
+      end
+      projections.sort();
+      predicted = projections[projections.size()/2];
+      entry = (16 * (n % Groups) + Tile) / (P / 2);
+      ctl_set_index(Tile, entry);
+      offset = (n - 2) % sweep - 3;
+      target = predicted - offset - lag;
+      if (target <= cycle) begin
+        skipped++;
+        continue;
+      end
+      wait_until(target);
+      old = ctl_expected(Tile, entry);
+      value = ((n / Groups) % 2 == 0) ? ctl_word(1'b1, 0, 16'h00E0 + entry % 32) :
+          ctl_word(1'b0, 0, 16'h0100 + entry % 32);
+      ctl_write_next(Tile, value);
+      lag = int'(ctl_setup_cycle - target);
+      w_setup.push_back(ctl_setup_cycle);
+      w_done.push_back(ctl_done_cycle);
+      w_round.push_back(n);
+      w_entry.push_back(entry);
+      w_flip.push_back(old[`EUF_RT_FORCE_BIT] != value[`EUF_RT_FORCE_BIT]);
+      w_new_force.push_back(value[`EUF_RT_FORCE_BIT]);
+    end
+    wait_traffic();
+    ctl_watch = 1'b0;
+
+    // Each write against the release it was aimed at. The header flag shows the value used,
+    // since threshold 0 never detects and each write flips force where its old value differs.
+    early = 0;
+    at_setup = 0;
+    between = 0;
+    at_pready = 0;
+    late = 0;
+    order_bad = 0;
+    unchecked = 0;
+    shortest = 1 << 30;
+    foreach (w_setup[i]) begin
+      longint r;
+      int k, seen;
+      bit used_new;
+      k = Blocks * w_round[i];
+      if (k >= ctl_rel_cycle[Tile].size()) begin
+        note_fail($sformatf("write %0d: no release of round %0d at tile %0d", i, w_round[i], Tile));
+        continue;
+      end
+      check(ctl_rel_entry[Tile][k] == w_entry[i],
+            $sformatf("release %0d used entry %0d, write %0d aimed at entry %0d", k,
+                      ctl_rel_entry[Tile][k], i, w_entry[i]));
+      r = ctl_rel_cycle[Tile][k];
+      if (w_done[i] - w_setup[i] < shortest) shortest = int'(w_done[i] - w_setup[i]);
+      seen = euf_scoreboard::seen_flag(Tile, StartTs + longint'(4 * (w_round[i] / Groups)),
+                                       16 * (w_round[i] % Groups) + Tile);
+      if (seen < 0) note_fail($sformatf("write %0d: block of entry %0d never checked", i,
+                                        w_entry[i]));
+      used_new = (seen == int'(w_new_force[i]));
+      if (!w_flip[i]) unchecked++;
+      if (r < w_setup[i]) begin
+        early++;
+        if (w_flip[i] && used_new) order_bad++;
+      end else if (r >= w_done[i]) begin
+        if (r == w_done[i]) at_pready++;
+        else late++;
+        if (w_flip[i] && !used_new) order_bad++;
+      end else begin
+        int o;
+        o = int'(r - w_setup[i]);
+        if (o == 0) at_setup++;
+        else between++;
+        seen_offset[o] = seen_offset.exists(o) ? seen_offset[o] + 1 : 1;
+      end
+    end
+    $display("rfi write windows: %0d writes at tile %0d (%0d targets already past), access %0d to PREADY; release before the setup phase %0d, in the setup cycle %0d, between %0d, in the PREADY cycle %0d, after %0d; %0d writes left the force bit unchanged",
+             w_setup.size(), Tile, skipped, span, early, at_setup, between, at_pready, late,
+             unchecked);
+    check(w_setup.size() >= 2 * sweep,
+          $sformatf("%0d writes, fewer than two sweeps of %0d", w_setup.size(), sweep));
+    check(order_bad == 0, $sformatf("%0d releases used the value the ordering rule forbids",
+                                    order_bad));
+    check(early > 0, "no release just before a write's setup phase");
+    check(at_setup > 0, "no release in a write's setup cycle");
+    check(at_pready > 0, "no release in a write's PREADY cycle");
+    check(late > 0, "no release just after a write's PREADY");
+    for (int o = 1; o < shortest; o++) begin
+      check(seen_offset.exists(o), $sformatf("no release %0d cycles after a write's setup", o));
+    end
+    check_counters(1'b1, 1'b1);
+    ctl_check_counters(1'b0, 1'b1);
+    check(ctl_flagged[Tile] > 0, "no block flagged at the tile under test");
+    ctl_check_access_bound();
+    check_monitors(1'b0);
+  endtask
+
   // REGISTERS
   // CTRL legality with rq, ACTIVE read-back, ID, RFI_INDEX and RFI_ENTRY with a full pass and
   // its wrap, unwritten entries, refusals in the tile window, and counters that take no write.
@@ -1347,5 +1503,6 @@
   `EUF_TOP_TEST("rfi_commit_modes", test_rfi_commit_modes())
   `EUF_TOP_TEST("rfi_reset", test_rfi_reset())
   `EUF_TOP_TEST("rfi_table_race", test_rfi_table_race())
+  `EUF_TOP_TEST("rfi_write_windows", test_rfi_write_windows())
   `EUF_TOP_TEST("rfi_regs", test_rfi_regs())
   `EUF_TOP_TEST("rfi_counters_irq", test_rfi_counters_irq())
