@@ -865,6 +865,14 @@ top_rfi_table_race      4x4    4 sources into 8 egress ports with rq, detect and
                                the new one, by its header flag, with at least 20
                                releases during a write and 10 within 16 cycles
                                on either side
+top_rfi_write\_         2x2    2 sources into 4 egress ports with rq, detect and     passes
+windows_2x2                    zero, one table write per round at tile 3 aimed at
+                               the release of its entry and swept from 3 cycles
+                               before the setup phase to 9 after an unhindered
+                               PREADY: the ordering rule by the header flag as in
+                               top_rfi_table_race, and releases before the setup
+                               phase, in its cycle, in every cycle up to the
+                               shortest access, in the PREADY cycle and after it
 top_rfi_regs,           4x4,   CTRL with rq and 4+4 refused whole and by a merged    passes
 top_rfi_regs_2x2        2x2    byte write, the other combinations taken, ACTIVE
                                after commits of each bit, RFI_INDEX width at every
@@ -1214,6 +1222,24 @@ top_rfi      ctrl_rq_44_refused                    8        hit     top_rfi_regs
   a write request of an entry in the cycle of that entry's release (``rfi_table``, the case of a
   request in the cycle of a release), and its model checks the decision against the old value,
   but that bench has no cover module, so the bin stays missed.
+
+Both bins were then aimed at by top_rfi_write_windows_2x2, and their definitions are unchanged.
+We ran ``make test TESTS=top_rfi_write_windows_2x2`` and then ``make fcov`` with ``TESTS`` and
+``FCOV_TESTS`` naming that test. Over its log alone the four window bins are hit:
+``release_in_write_setup_cycle`` 7 times, ``release_during_write`` 102,
+``release_in_write_pready_cycle`` 36 and ``table_write_meets_release_same_entry`` 6 (each of
+those 6 also counts under ``table_write_meets_release``). In each of the 188 writes of 190 that
+changed the force bit, a release before the setup phase took the old value and one from PREADY
+on the new one. The detector bench still has no cover module, and ``make fcov`` over the logs of
+a whole ``make test`` was not run again. The test was not run at 4x4.
+
+The test writes at the last tile. A first form of it wrote at tile 0, the tile beside the
+control block, with a sweep that ended 3 cycles past PREADY, and in 190 writes no release fell
+in the PREADY cycle there. Every write
+whose release came 11 to 16 cycles after its setup phase ended exactly 3 cycles after that
+release, apart from one whose release at 15 cycles came a cycle after its PREADY. The ordering
+rule held in all of them. We did not trace what holds the access there. The 4x4
+``top_rfi_table_race`` also writes at tile 0, which may be why it never hit the PREADY bin.
 
 The cover modules read these signals besides the ports and the observation points. Each is a
 unit port or a signal that a bound checker already reads, and no check depends on them.
