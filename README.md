@@ -199,9 +199,9 @@ out. The clock is still missed in synthesis and the layout misses hold at BC (Kn
 
 | check | result | target |
 | --- | --- | --- |
-| tests | `make test` runs 181 unit and top-level tests: every unit bench test, the top-level tests at the smallest array that shows their purpose, and every target at 4x4 with its full window. All 181 passed in the two-core CI run of section Build and test (commit c5468c2). `make regress` adds the 31 tests that run only there, 212 in all, and those 31 passed in a run of their own on the same commit. None is a known failure | `make test`, `make regress` |
+| tests | `make test` runs 181 unit and top-level tests: every unit bench test, the top-level tests at the smallest array that shows their purpose, and every target at 4x4 with its full window. All 181 passed in the two-core CI run of section Build and test (commit c5468c2). `make regress` adds the 31 tests that run only there, 212 in all, and those 31 passed in a run of their own on the same commit. None is a known failure. top_rfi_write_windows_2x2, added since, passed in a run of its own (`make test TESTS=top_rfi_write_windows_2x2`) | `make test`, `make regress` |
 | mutants | 47 deliberate test bugs, all killed by their tests, each now run against its fastest killing test (a unit bench for 41 of them, a 2x2 top-level test for the other 6), in the two-core CI run of section Build and test. M02 and M56 to M59, which had survived as proved equivalent, left the table because their lines are gone: they set the reset value of datapath fields, which have no reset now. No row is waived | `make mutants` |
-| functional coverage | 88 of 88 bins of release 1.0 over the 130 logs of its two-core CI run; of the 17 RFI bins, 15 hit over the logs of 24 RFI top-level tests, and 2 never hit (Known issues) | `make fcov` |
+| functional coverage | 88 of 88 bins of release 1.0 over the 130 logs of its two-core CI run; of the 17 RFI bins, 15 hit over the logs of 24 RFI top-level tests, and the other 2 (release_in_write_pready_cycle, table_write_meets_release_same_entry) hit over the log of top_rfi_write_windows_2x2 alone; no whole `make test` was merged since | `make fcov` |
 | line and branch coverage | release 1.0: 100% of lines and branches in every unit with the exclusions, over 129 of its 130 tests, all run in Verilator (table below). This release: euf_rfi and euf_requant 100% of lines and branches with one exclusion in their unit benches, and euf_ejc and euf_seq 100% over 45 RFI tests, on the RTL before the last timing change of euf_rfi; the whole suite was not run again | `make coverage` |
 | formal, order | proved unbounded by k-induction on the RTL of this release (same notification vector at every tile in every decision phase, same active configuration and round), 1,350 s in the full `make formal` run of Known issues | `make formal` |
 | formal, credits | proved by units and links on the 2x2 build by k-induction: the link contract at every injector, ejector, tile target and router and at the control block (17 jobs, 5 to 386 s each), and flit conservation inside each router (4 jobs, 72 to 239 s), in the full `make formal` run of Known issues | `make formal` |
@@ -312,9 +312,10 @@ logic is not measured by these figures.
   with cells in flight), and every mode table at 2x2 is the rotation, so the 2x2 mode tests
   commit no new table. `make fcov` was not run over the new tier, and `make regress` keeps the
   4x4 forms.
-- Two RFI cover bins, release_in_write_pready_cycle and table_write_meets_release_same_entry,
-  were never hit (`doc/verification.rst`, section Functional coverage). The detector bench
-  drives both cases, but it has no cover module.
+- The RFI cover bin release_in_write_pready_cycle is hit only by table writes at the last tile.
+  At tile 0, beside the control block, a write whose release fell late in the access ended 3
+  cycles after it, and the cause was not traced (`doc/verification.rst`, section Functional
+  coverage). The detector bench has no cover module.
 - The datapath fields that lost their reset were checked by reading every reader of them, not
   by a tool. The four-state simulation starts them unknown, and a reader that was missed and
   that only an `if` condition reads would not show.
