@@ -695,6 +695,12 @@ module euf_cov_top #(
     endcase
   endfunction
 
+  // A string function, because a ?: of two literals is a packed value that Verilator prints
+  // with a leading space for the shorter one.
+  function automatic string egr_name(int e);
+    return e ? "P2" : "P";
+  endfunction
+
   function automatic string commit_name(int c);
     case (c)
       COMMIT_LAND_IDLE: return "landing_no_cells_in_flight";
@@ -783,7 +789,7 @@ module euf_cov_top #(
       for (int s = 0; s < 3; s++) begin
         for (int e = 0; e < 2; e++) begin
           $display("cover top_mode fmt%s_src%s_egr%s hits %0d", fmt_name(f), src_name(s),
-                   e ? "P2" : "P", mode_hits[f][s][e]);
+                   egr_name(e), mode_hits[f][s][e]);
         end
       end
     end
