@@ -140,9 +140,10 @@ $(BUILD)/test/builds.tsv: FORCE
 
 # FUNCTIONAL COVERAGE
 # Merges the cover lines of the logs that make test (or make regress, with TIER=regress) left,
-# so run that first. It fails on a missing log or when no log holds a cover line. FCOV_LOGS
-# takes the logs of another run (those of make coverage, which runs the whole suite, are in
-# $(COV_DIR)/tests and want TIER=regress), and FCOV_TESTS names a subset for a partial table.
+# so run that first. It fails on a missing log, on a cover line it cannot read, or when no log
+# holds a cover line. FCOV_LOGS takes the logs of another run (those of make coverage, which
+# runs the whole suite, are in $(COV_DIR)/tests and want TIER=regress), and FCOV_TESTS names a
+# subset for a partial table.
 FCOV_LOGS ?= $(BUILD)/test
 FCOV_TESTS ?= $(RUN_TESTS)
 

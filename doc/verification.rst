@@ -986,7 +986,8 @@ also has a counter of its own. At the end of a run each module prints one line p
 
 ``make fcov`` merges these lines over the logs that ``make test`` leaves in ``build/test`` and
 writes the table to ``build/fcov/bins.rst``. Hits count only from tests that passed. It fails
-when a test of the suite has no log or when no log holds a cover line.
+when a test of the suite has no log, when a line that begins with ``cover`` is not in that form,
+or when no log holds a cover line.
 
 The bins are these.
 

@@ -5,6 +5,7 @@ import re
 import sys
 
 COVER_LINE = re.compile(r"^cover (\S+) (\S+) hits (\d+)\s*$")
+COVER_START = re.compile(r"^cover ")
 PASS_LINE = re.compile(r"\b\d+ passed, 0 failed\b")
 FAIL_LINE = re.compile(r"\b\d+ passed, [1-9]\d* failed\b")
 TESTS_SHOWN = 3
@@ -23,6 +24,7 @@ def read_logs(log_dir, tests):
     bins = {}
     order = []
     missing = []
+    unparsed = []
     cover_lines = 0
     for test in tests:
         path = os.path.join(log_dir, test + ".log")
@@ -36,6 +38,8 @@ def read_logs(log_dir, tests):
         for line in text.splitlines():
             match = COVER_LINE.match(line)
             if not match:
+                if COVER_START.match(line):
+                    unparsed.append("%s: %s" % (test, line.rstrip()))
                 continue
             cover_lines += 1
             key = (match.group(1), match.group(2))
@@ -50,7 +54,7 @@ def read_logs(log_dir, tests):
                 bins[key]["tests"].append(test)
             else:
                 bins[key]["failing"].append(test)
-    return bins, order, missing, cover_lines
+    return bins, order, missing, unparsed, cover_lines
 
 
 def test_list(names):
@@ -79,7 +83,11 @@ def main():
     parser.add_argument("tests", nargs="+", help="test names of the suite")
     args = parser.parse_args()
 
-    bins, order, missing, cover_lines = read_logs(args.logs, args.tests)
+    bins, order, missing, unparsed, cover_lines = read_logs(args.logs, args.tests)
+    if unparsed:
+        print("fcov: %d cover lines not in the form 'cover GROUP BIN hits N', first: %s" %
+              (len(unparsed), unparsed[0]), file=sys.stderr)
+        return 1
     if missing:
         print("fcov: no log for %d tests: %s" % (len(missing), " ".join(missing)), file=sys.stderr)
         if not args.partial:
