@@ -1717,6 +1717,12 @@ open. A frame holds a multiple of 32 groups and the slot count divides 32.
        index only after every block of its old round is released, and a release drops the
        kept bit of that block's cells, so this never happens. ``euf_rfi_chk`` asserts it at the
        unit's inputs (``a_clear_apart_from_add``) in every bench that builds the unit.
+   * - rtl/units/euf_tgt.v
+     - ``default:     cnt_rdata = {CNT_W{1'b0}};``
+     - line
+     - The 16 counters (CELLS_SENT to SATURATED, offsets 0x00 to 0x3C) take every value of the
+       4-bit word index, so a counter read never selects the default arm. It has been dead since
+       the RFI counters filled the last three words.
 
 The last three rows follow from the ingress. The view of the slot table loads the slot of an
 announced group (``ing_nx_valid``) and, in ``look_take_reg``, whether a first word took that
