@@ -201,21 +201,23 @@ out. The clock is still missed in synthesis and the layout misses hold at BC (Kn
 | --- | --- | --- |
 | tests | `make test` runs 181 unit and top-level tests: every unit bench test, the top-level tests at the smallest array that shows their purpose, and every target at 4x4 with its full window. All 181 passed in the two-core CI run of section Build and test (commit c5468c2). `make regress` adds the 31 tests that run only there, 212 in all, and those 31 passed in a run of their own on the same commit. None is a known failure. top_rfi_write_windows_2x2, added since, passed in a run of its own (`make test TESTS=top_rfi_write_windows_2x2`) | `make test`, `make regress` |
 | mutants | 47 deliberate test bugs, all killed by their tests, each now run against its fastest killing test (a unit bench for 41 of them, a 2x2 top-level test for the other 6), in the two-core CI run of section Build and test. M02 and M56 to M59, which had survived as proved equivalent, left the table because their lines are gone: they set the reset value of datapath fields, which have no reset now. No row is waived | `make mutants` |
-| functional coverage | 88 of 88 bins of release 1.0 over the 130 logs of its two-core CI run; of the 17 RFI bins, 15 hit over the logs of 24 RFI top-level tests, and the other 2 (release_in_write_pready_cycle, table_write_meets_release_same_entry) hit over the log of top_rfi_write_windows_2x2 alone; no whole `make test` was merged since | `make fcov` |
-| line and branch coverage | release 1.0: 100% of lines and branches in every unit with the exclusions, over 129 of its 130 tests, all run in Verilator (table below). This release: euf_rfi and euf_requant 100% of lines and branches with one exclusion in their unit benches, and euf_ejc and euf_seq 100% over 45 RFI tests, on the RTL before the last timing change of euf_rfi; the whole suite was not run again | `make coverage` |
+| functional coverage | 88 of 88 bins of release 1.0 over the 130 logs of its two-core CI run; of the 17 RFI bins, 15 hit over the logs of 24 RFI top-level tests, and the other 2 (release_in_write_pready_cycle, table_write_meets_release_same_entry) hit over the log of top_rfi_write_windows_2x2 alone; no whole `make test` was merged since. Over the 205 passing Verilator logs of the coverage run, 97 of 99 bins hit (the 2 above missed), and six mode bins were unreadable there because of a print in the cover module, fixed since (`doc/verification.rst`, section Coverage) | `make fcov` |
+| line and branch coverage | 100% of lines and branches in every unit with the exclusions, euf_rfi and euf_requant included, on the RTL of commit b465062 (table below). Every test of the suite ran in Verilator, 205 of the 212 passed and were merged, and 7 failed on the reset finding of Known issues | `make coverage` |
 | formal, order | proved unbounded by k-induction on the RTL of this release (same notification vector at every tile in every decision phase, same active configuration and round), 1,350 s in the full `make formal` run of Known issues | `make formal` |
 | formal, credits | proved by units and links on the 2x2 build by k-induction: the link contract at every injector, ejector, tile target and router and at the control block (17 jobs, 5 to 386 s each), and flit conservation inside each router (4 jobs, 72 to 239 s), in the full `make formal` run of Known issues | `make formal` |
 | formal, drain bound | the ejector's release bound proved unbounded on one tile's egress side by five k-induction jobs with DRAIN free in every cycle and every other assumption asserted in every top-level test; the sequencer's own bound (drain_seq) not decided; the whole-array bound composed in `doc/verification.rst` | `make formal` |
 | formal, sample once | unit contracts, one tracked item per unit, proved unbounded by k-induction in the full `make formal` run of Known issues: the ingress link with the word stream that the staging assumes (15 s), the staging's read answers (4 s), the injector link at every tile (56 to 107 s), the router link at every router (231 to 415 s) and the sequencer link (355 s, proved again in 263 s on the sequencer with the egress skid buffer); the staging's cell link (sample_stg_cell) and the ejector link (sample_once) not decided; the contract checkers run in every top-level test | `make formal` |
 | protocol models | the barrier model passes its six scenarios and the router model passes with the hold of buffered heads. The forking router of the beamformer port passes with one and with two downstream VCs an output (79,250 and 315,430 states). The rejected rules of all three show their counterexamples | `make model` |
 
-The line and branch figures of the table come from one `make coverage` run on the RTL of
-release 1.0, with five jobs, in 52 minutes beside other work on this machine. Of its 130 tests, 129 passed in
-Verilator. top_gap_step failed there on its old expectation, which has since been corrected
-to the interface specification. stg_gap_read0 and top_gap_step_after were added after the run.
-The three `look_take_reg` arms of the staging, which only a random start state reaches, are
-excluded with their reason, and an exclusion fails `make coverage` only when a run from reset
-reaches it.
+The line and branch figures of the table come from `make coverage` on the RTL of commit
+b465062, run in two parts on a machine shared with other work (load average 17 to 63 on 8
+cores): the unit benches and 2x2 tests with three and then four jobs, and the 61 tests of the
+4x4 bench with four jobs and `COV_ONLY`, 2 hours 18 minutes in all. `make coverage-report`
+merged the 205 passing runs. The 150 passing runs without the 4x4 bench gave the same table.
+The three `look_take_reg` arms of the staging and the accumulator clear of `euf_rfi`, which
+only a random start state reaches, and the default arm of the tile target's counter read, which
+no address selects, are excluded with their reason. An exclusion fails `make coverage` only
+when a run from reset reaches it.
 
 Verilator puts no coverage point on a continuous assignment, except the arms of a `?:`
 operator. 483 of the 836 continuous assignments of the RTL hold logic (572 lines), most of
@@ -226,18 +228,20 @@ logic is not measured by these figures.
 | Unit | Lines | Branches | Lines, with exclusions | Branches, with exclusions |
 |---|---|---|---|---|
 | euf_ing | 100.0% (237/237) | 100.0% (78/78) | 100.0% (237/237) | 100.0% (78/78) |
-| euf_stg | 99.5% (410/412) | 100.0% (186/186) | 100.0% (410/410) | 100.0% (183/183) |
+| euf_stg | 99.5% (415/417) | 100.0% (188/188) | 100.0% (415/415) | 100.0% (185/185) |
 | euf_inj | 100.0% (239/239) | 100.0% (102/102) | 100.0% (239/239) | 100.0% (102/102) |
-| euf_rtr | 100.0% (210/210) | 100.0% (80/80) | 100.0% (210/210) | 100.0% (80/80) |
+| euf_rtr | 100.0% (210/210) | 100.0% (82/82) | 100.0% (210/210) | 100.0% (82/82) |
 | euf_ntf | 100.0% (12/12) | 100.0% (2/2) | 100.0% (12/12) | 100.0% (2/2) |
-| euf_ejc | 100.0% (182/182) | 100.0% (74/74) | 100.0% (182/182) | 100.0% (74/74) |
-| euf_seq | 100.0% (113/113) | 100.0% (40/40) | 100.0% (113/113) | 100.0% (40/40) |
+| euf_ejc | 100.0% (213/213) | 100.0% (78/78) | 100.0% (213/213) | 100.0% (78/78) |
+| euf_seq | 100.0% (151/151) | 100.0% (62/62) | 100.0% (151/151) | 100.0% (62/62) |
 | euf_mode | 100.0% (133/133) | 100.0% (40/40) | 100.0% (133/133) | 100.0% (40/40) |
+| euf_rfi | 100.0% (153/153) | 100.0% (62/62) | 100.0% (153/153) | 100.0% (61/61) |
+| euf_requant | 100.0% (48/48) | 100.0% (28/28) | 100.0% (48/48) | 100.0% (28/28) |
 | euf_pwr | 100.0% (10/10) | 100.0% (4/4) | 100.0% (10/10) | 100.0% (4/4) |
-| euf_csr | 100.0% (205/205) | 100.0% (60/60) | 100.0% (205/205) | 100.0% (60/60) |
-| euf_tgt | 100.0% (88/88) | 100.0% (16/16) | 100.0% (88/88) | 100.0% (16/16) |
+| euf_csr | 100.0% (208/208) | 100.0% (60/60) | 100.0% (208/208) | 100.0% (60/60) |
+| euf_tgt | 99.1% (113/114) | 100.0% (24/24) | 100.0% (113/113) | 100.0% (24/24) |
 | euf_tile | 100.0% (5/5) | 100.0% (2/2) | 100.0% (5/5) | 100.0% (2/2) |
-| euf_top | 100.0% (5/5) | 100.0% (2/2) | 100.0% (5/5) | 100.0% (2/2) |
+| euf_top | 100.0% (3/3) | no points | 100.0% (3/3) | no points |
 | common | 100.0% (62/62) | 100.0% (28/28) | 100.0% (62/62) | 100.0% (28/28) |
 
 ## Known issues
@@ -312,6 +316,13 @@ logic is not measured by these figures.
   with cells in flight), and every mode table at 2x2 is the rotation, so the 2x2 mode tests
   commit no new table. `make fcov` was not run over the new tier, and `make regress` keeps the
   4x4 forms.
+- Every test that resets the array under traffic fails on the RTL of commit b465062: top_reset
+  and top_rfi_reset in the simulator and in Verilator, and top_sched_reset_short,
+  top_rfi_target2, top_rfi_latency, top_rfi_latency_s8 and top_rfi_latency_s16 in Verilator
+  (not run in the simulator). At the first edge that samples `rst_n` low, `s_axis_tready` and
+  `s_apb_pready` are still high, because the ports are now closed by a register
+  (`ports_open_reg`) one edge later. The interface specification (section Reset) has them low
+  from the first cycle in which `rst_n` is low. Neither was changed.
 - The RFI cover bin release_in_write_pready_cycle is hit only by table writes at the last tile.
   At tile 0, beside the control block, a write whose release fell late in the access ended 3
   cycles after it, and the cause was not traced (`doc/verification.rst`, section Functional
