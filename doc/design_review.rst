@@ -439,6 +439,42 @@ specification, and the case gap_backward_full was added for them.
      - gap_backward_full (the load falls in phase 0, so the window decides on the bits of
        the flush cycle), top_gap_load_back
 
+The staging's registered start and pointer-move terms were then checked against every gating
+pattern of its clock that its busy and wake terms allow, which found the latent fault below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - S-16
+     - The start select, the comparisons of a round start with the view's slot and the
+       scrubber's age slot, and the copies of the pointer bits that told a first cell which
+       move the pointer had made were registered on the gated staging clock from the pointer.
+       Each was right only if that clock ran at the edge before its use. A clock closed at
+       the edge before a start on a closed slot would start an old slot, and one closed
+       before a first cell that follows a pointer move would judge the held group against
+       the wrong pointer. The staging's busy term never closes the clock there (a closed
+       slot and the wait for an announced first cell keep it busy), so no failing case
+       exists with the tile's wake terms, and stg_gate_random passed on the RTL before the
+       fix.
+     - low (latent)
+     - euf_mode registers the move of the last edge (ptr_move) and the round's slot one-hot
+       (rnd_group_sel) on the free clock. The start select is that copy folded onto the
+       slots, the view and the scrubber compare their slot with the round's group, and the
+       first cell picks its age by the move code. The ready bit of the slot at the pointer and
+       the view's ages stay registered one edge ahead, because a closed slot and the wait for
+       an announced first cell keep the staging busy, and the formal job proves that.
+     - stg_gate_random and stg_gate_random_small (clock closed at random in every cycle
+       without a wake, every start and first cell checked on the free clock), the formal
+       job stg_gate (clock enable free in every cycle without a wake, unbounded) with its
+       test bugs FG1 to FG3, ``a_ptr_move`` and ``a_group_sel`` of the mode checker in every
+       test that builds the mode unit
+
 RFI flagging and requantization changed the architecture, so its plan was reviewed in the same
 way before design work, by a reviewer who had no part in it and who worked cases through the
 new units against the interface specification and the microarchitecture. The review found the
@@ -602,3 +638,31 @@ planned and not yet written.
        configuration and the occupancy of the beamformer units.
      - Planned, not yet written. The idle-tile enable measurement with the beamformer on in
        8-source mode, and a commit that sets BF_EN followed at once by a selected round.
+
+A reading of the RTL and the 2x2 layout found the fault below in release 1.1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - T-1
+     - The top ANDed ``s_axis_tready`` and ``s_apb_pready`` with the ``rst_n`` input, so a
+       path ran from an input port to five output ports with no register on it. The 2x2
+       layout missed hold at BC by 188.6 ps on exactly those outputs, and an integrator who
+       takes every output of the block from a register would see ``rst_n`` reach the ready
+       outputs in the same cycle.
+     - medium (sign-off)
+     - Both ready outputs close from a register that samples ``rst_n``, in cycle L+1, one
+       cycle later than before and still two edges before the units are in reset. They open
+       in the same cycles as before. The interface specification (section Reset) gives every
+       port's cycles and states that every output comes from registers.
+     - top_reset and top_reset_4x4 (resets of 20 cycles and of one cycle in traffic and a
+       reset alone, a header on every port and an APB read in cycle H of each), the bench
+       reset monitor and ``a_tready_reset_cycles``, ``a_pready_reset_cycles``,
+       ``a_pready_opens`` and ``a_egress_valid_reset_cycles`` in every top-level test. The
+       input-to-output count of make synth and make pnr is not yet run on this RTL.

@@ -33,6 +33,17 @@ The bench (``dv/tb/top``) is module based, with tasks and bus functional models.
 * A monitor measures cell latency from head injection to tail ejection at the observation points
   and checks that every tile takes, at the end of each window, the OR of the own bits loaded at
   its start. It also counts ingress ready low cycles and per-port throughput.
+* A reset monitor in the bench and the bound checker each hold the port cycles of every reset
+  that the interface specification gives (section Reset): ``s_axis_tready`` low in cycles L+1
+  to H+1 and high in every other cycle, PREADY low in L+1 to H+2 and high in H+3 unless a
+  tile-window access was set up in H+2, and egress valid low in L+3 to H+2
+  (``a_tready_reset_cycles``, ``a_pready_reset_cycles``, ``a_pready_opens``,
+  ``a_egress_valid_reset_cycles``). The X-engine models skip the egress cycles L to H+2, and
+  the cell monitor and the link checks restart after H+1, because the units run to edge L+1 and
+  are in reset to edge H+1. After a reset of one cycle that lies past the cycles with ``rst_n``
+  low. With the ready outputs of the earlier RTL (gated by ``rst_n``) and with a copy that
+  opened them one edge early, top_reset failed on these checks (deliberate test bugs on
+  copies, not kept).
 * The bound checker ``dv/checkers/euf_top_chk.sv`` holds the port handshakes, the reset
   behaviour at the ports, equal phase, vector, round count and active configuration at every
   tile, and the credit balance and flit counts of every mesh link, injector link and local
@@ -221,10 +232,34 @@ stg_gap_* (14)       an arrival in the cycle right after a pointer move, judged 
                      kept).
                      gap_flush_first: a first cell in the flush cycle (no event).
                      Every case failed on the RTL before the fix
+stg_gate_random (2)  the staging clock closed at random in every cycle in which its     passes
+                     wake lines are low, at 64 KB and at 8 KB
+                     (``stg_gate_random_small``): a frame at full rate, frames
+                     paused after every group and one frame skipped, pointer steps,
+                     frame moves and round starts with the staging empty, then a
+                     frame, the gap_step and gap_jump cases and two soak runs, with
+                     the gate open in half, a third, a quarter, an eighth, a
+                     sixteenth or none of those cycles. Every read is checked
+                     against the pattern and every group is released whole or
+                     counted. Checks on the free clock compare every round start and
+                     every first cell on a held slot with the slot registers, the
+                     round's group and the pointer in force. The case passed on the
+                     RTL before the fix as well (Design review, row S-16)
 smoke_2x2,           top level at 2x2 and 4x4: ports in reset, registers, tile          passes
 smoke_4x4            windows over VN1, refusals while pending, commit applied and
                      refused, halt, clock enables of an idle tile
 ===================  ================================================================  ========
+
+stg_gate_random was run once on the RTL before the change (commit b465062), with the bench's
+two new ports left out and its start select tap pointed at the old register. It passed at both
+sizes (37 and 35 checks), because the staging's busy term never closes the clock at an edge
+where the old registered terms are used (Design review, row S-16). On copies of the new RTL
+with the wait for an announced first cell, or the occupied slots, taken out of busy (the
+faults of FG1 and FG2), it failed at both sizes, on the staging checker's view and ready
+assertions, the bench's data checks and its free-clock checks. The gated wake case of stg_a
+counted the start select of the old RTL going stale at the one edge of a gated staging (one
+start whose select named another slot). The select now comes from the round's group, and the
+case expects none.
 
 Top-level tests (``dv/tb/top``):
 
@@ -247,9 +282,12 @@ top_target2_ref         4x4    target 2 with the reference schedule: cell latenc
 top_target1,            4x4    targets 1 and 2 with the rotation schedule, written   known
 top_target1_44,                into every tile over APB (``+SCHED=rot``)             issue
 top_target2
-top_reset               2x2    reset in mid-traffic, ready low in reset and after    passes
-                               release as specified, first-cycle accesses, reset
-                               values, traffic again
+top_reset               2x2    resets of 20 cycles and of one cycle in traffic and   passes
+                               a reset alone, a header on every port and a CTRL or
+                               tile read set up in cycle H of each: headers taken
+                               at H+2, the CTRL read done in H+3, a stalled egress
+                               beat held to L+2, reset values, traffic again
+top_reset_4x4           4x4    the same at 4x4, in make regress                      passes
 top_errors              2x2    a flipped sync bit and a duplicate frame per port     passes
 top_skew                2x2    port 1 starts 3,000 cycles late, nothing lost         passes
 top_dead                2x2    port 3 stops in mid-frame, its cells masked           passes
@@ -1985,8 +2023,12 @@ held to three cores of this machine while other work ran beside it) took 4,569 s
 43 jobs passed. Three failed. drain_seq and sample_stg_cell were stopped by
 ``FORMAL_TIMEOUT`` at 1,800 s with no answer from the induction step. sample_once ended after
 8 s on a counterexample to induction at the helper ``h_full_unreleased`` of its harness, with
-the base case passing, where runs on older RTL had waited 1,700 s for the induction step. We
-did not analyse that counterexample. The README lists the times of the other jobs in that run.
+the base case passing, where runs on older RTL had waited 1,700 s for the induction step. The
+README lists the times of the other jobs in that run. Since then the ejector link has been
+reworked and split into 36 jobs (section Sample once by unit contracts), and ``credits_rsp``
+has been added (section Credits and flits by unit), so ``make formal`` now runs 79 jobs. Only
+those jobs were run since, each as that section gives, and ``make formal`` as a whole was not
+run again.
 
 After the sequencer's egress register became a two-entry skid buffer, we ran the sequencer's
 jobs again, each alone through ``dv/formal/run.sh`` on two cores. sample_seq passed, proved
@@ -1996,6 +2038,23 @@ bound). Every other job file, those of
 ``dv/formal/cover`` and ``dv/formal/long`` included, was read and prepared only (its script up
 to ``prep``) to find names that the RTL no longer has. All of them build except
 ``long/drain_bound_top`` (section Whole-array run). No other job was run again.
+
+Since then the sequencer bound is proved in three jobs (section Sequencer bound), the staging
+cell job uses the bitwuzla solver, and a new job, round_start, proves the round starts that
+the staging cell job assumes (section Sample once by unit contracts). drain_seq_flits,
+drain_seq_stalls, drain_seq, sample_seq, sample_stg, sample_stg_cell and round_start were run
+one or two at a time through ``dv/formal/run.sh``, and all seven passed, proved unbounded.
+``make formal`` as a whole was not run again. It now has 45 jobs, of which sample_once is the
+one known not to decide.
+
+The staging then took its pointer move and its round's slot one-hot from the mode unit, and
+the staging harnesses now derive both from their own pointer and round group instead of
+leaving the move free (section Sample once by unit contracts). On that RTL sample_stg_cell at
+first failed its induction step on the helper ``h_writer_slot``. Its harness now also assumes
+the pointer rules of the mode unit, which round_start proves but for one, and with them the job
+is proved again. sample_stg_cell (58 s), round_start (1 s), sample_stg (3 s) and stg_gate (6 s)
+passed, proved unbounded, in one run of the four jobs through ``dv/formal/run.sh`` with two at
+once, at a load average of about 18 from other work.
 
 Every job proves properties of ``euf_top`` at 2x2 with 8 KB staging (``STG_BYTES`` = 8192,
 the smallest the specification allows), 1,024 channels and 256-bit flits, with the RAMs as
@@ -2107,8 +2166,10 @@ Deliberate test bugs
 
 ``make formal-mutants`` applies each row of ``dv/formal/mutants.tsv`` to its own copy of the
 tree in ``build/formal_mutants`` and runs the row's job there as a bounded check of the row's
-depth. A row passes only if the job fails on an assertion. These are deliberate test bugs and
-never part of the product.
+depth. A row passes only if the job fails on an assertion, and its line in the results lists
+every assertion that failed, since a job whose engine for bounded checks goes on past a failed
+assertion (drain_seq) can fail several. These are deliberate test bugs and never part of the
+product.
 
 =====  =======  ======================  ============================================  =====================
 Bug    Job      File                    Fault                                         Caught by
@@ -2205,15 +2266,42 @@ Job                    Unit                        Proves                       
 ``credits_csr``        ``euf_csr``                 receiver side and                     sender side of the local output
                                                    ``receiver_occupancy`` on VN1 VC1     of tile 0, VN1 VC1 only; the
                                                    of the local output of tile 0         reset of tile 0
+``credits_rsp``        the local output split of   ``rsp_split`` and                     sender side of the local output of
+                       every tile, and the         ``rsp_credit_routed`` at every tile;  tiles 1 to 3, VN1 VC1 only; reset
+                       response port of tiles 1    receiver side,                        low in the first three cycles
+                       to 3 in ``euf_top``         ``receiver_occupancy`` and
+                                                   ``rsp_credit_per_flit`` on VN1 VC1
+                                                   of the local output of tiles 1 to 3
 =====================  ==========================  ====================================  ==================================
 
-There are 21 jobs: t is 0 to 3 and (x, y) each corner of the 2x2 mesh. An edge port of a
+There are 22 jobs: t is 0 to 3 and (x, y) each corner of the 2x2 mesh. An edge port of a
 router is tied off as in the array, and ``edge_silent`` proves that no lookahead or flit
 leaves towards the edge. The router jobs open the input buffers' clock gate (``test_en``
 high, ``dv/formal/euf_cg_open.v``) so that they run on one clock, and ``gate_transparent``
 proves that every buffer write, read and reset falls in a cycle whose gate enable is high,
 so the gated clock would have reached the buffers whenever they change. The injector,
 ejector and target jobs see every clock edge.
+
+The response sink job ``credits_rsp`` reads the whole 2x2 array (FLIT_W = 64, 8 KB staging)
+with every unit read as a black box and cut to free outputs, so only the glue of ``euf_top``
+and ``euf_tile`` and the reset pipes remain, and the router's local output is constrained by
+the sender side of its contract alone. At every tile it proves that a VN1 VC1 flit on the local
+output reaches the tile's response port with its control bits and packet while neither the
+ejector nor the target sees it (``rsp_split``), and that the port's credit is the credit of
+the local output's VN1 VC1 (``rsp_credit_routed``). At tiles 1 to 3 the response port is a wire
+of the top level that takes every response and returns its credit in the arrival cycle. There
+the job proves the receiver side of the contract, ``rsp_credit_per_flit`` (a credit with every
+response and in no other cycle) and ``receiver_occupancy`` (the port never owes a credit, so
+it always has room for what its credits allow). A response that reaches tiles 1 to 3 has no
+consumer and is dropped with its credit, as the top level intends. Targets address their
+responses to the requester's tile, which is the control block's tile 0, but no job proves that
+no response is addressed to tiles 1 to 3. The twins ``a_rsp_split``, ``a_rsp_credit_routed``,
+``a_rsp_credit_per_flit`` and ``a_rsp_no_debt`` are in ``euf_mesh_contract_chk``
+(``dv/checkers/euf_link_contract_chk.sv``), which every top-level test binds into ``euf_top``.
+``smoke_2x2`` and ``top_e2e_2x2`` pass with them. With the fault of FC21 (below) in a scratch
+copy of the tree, ``smoke_2x2`` failed ``a_rsp_split`` 18 times, and ``a_link_in_budget`` of
+the local link as well. The job was run alone through ``dv/formal/run.sh`` on this machine
+beside other work.
 
 The chain of contracts
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2333,6 +2421,7 @@ Job                         Result                                              
 ``credits_ejc0`` to ``3``   proved unbounded by k-induction at depth 4            3 to 4 s
 ``credits_tgt0`` to ``3``   proved unbounded by k-induction at depth 4            3 s
 ``credits_csr``             proved unbounded by k-induction at depth 4            3 s
+``credits_rsp``             proved unbounded by k-induction at depth 4            4 s
 ==========================  ====================================================  ==========
 
 The flits jobs first counted flits per VN over the whole router, with every assertion of the
@@ -2402,6 +2491,10 @@ FC7    ``credits_ejc3``         ``euf_ejc.v``           as FC4                  
 FC8    ``credits_tgt1``         ``euf_tgt.v``           as FM1                                     as FM1
 FC9    ``credits_tgt2``         ``euf_tgt.v``           as FM1                                     as FM1
 FC10   ``credits_tgt3``         ``euf_tgt.v``           as FM1                                     as FM1
+FC20   ``credits_rsp``          ``euf_top.v``           the response port of tiles 1 to 3          ``rsp_credit_per_flit``,
+                                                        returns no credit                          tile 3, step 8
+FC21   ``credits_rsp``          ``euf_tile.v``          the local output hands a VN1 request to    ``rsp_split``, tile 0,
+                                                        the response port as well                  step 0
 =====  =======================  ======================  =========================================  ============================
 
 A step is a clock cycle in these jobs. The unit rows run as bounded checks of 12 cycles (8 for
@@ -2411,6 +2504,8 @@ FC13, FC15, FC17 and FC19) with Bitwuzla, which found each failure in 12 to 14 s
 193 to 320 s, most of the rest writing the trace. We also ran FC18 (2 s) and the links rows
 FM3, FC12, FC14 and FC16 (43 to 51 s), each caught by the same assertion at the same step as
 before. We did not run the injector, ejector and target rows again. Every row was caught.
+The rows of ``credits_rsp`` run as bounded checks of 12 cycles: FC20 was caught in 6 s and FC21
+in 2 s, each run alone by ``dv/formal/mutants.sh`` on a copy of the tree holding that row.
 
 Proofs of samples and of the drain bound
 ----------------------------------------
@@ -2421,8 +2516,10 @@ Sample once by unit contracts (``dv/formal/sample_*.sby``)
 The property "every sample appears exactly once in its place, or is masked" is set up as a
 chain of unit contracts rather than checked on the whole array, where a bounded check of the
 2x2 array did not get past cycle 58 of the 280 it needed (section Depth, run time and what is
-left open). Of the six links, the ingress, router, injector and sequencer links are proved,
-the staging link is proved for its read answers only, and the ejector link is not decided.
+left open). Of the six links, the ingress, staging, router, injector and sequencer links are
+proved, and the ejector link is proved but for three of its helper jobs, which are not
+decided. The staging's cell part proves at most one hit answer in place, not that the word
+is read.
 Each link follows one tracked item, chosen by free constants,
 through one unit. A job assumes at the unit's inputs what the unit upstream guarantees, and
 asserts at its outputs what the unit downstream assumes. Every assumption of a job is also a
@@ -2438,16 +2535,18 @@ ingress    ``euf_ing``  a tracked sample goes to its bit in its    ``sample_ing`
                         or an abort of its frame
 staging    ``euf_stg``  a cell write goes to exactly one read in   ``sample_stg``,   read answers
                         its round, a counted drop or a flush;      ``sample_stg      proved, the
-                        every read is answered once, in order      _cell``           cell part not
-                                                                                     decided
+                        every read is answered once, in order      _cell``           cell part
+                                                                                     proved for at
+                                                                                     most one read
 injector   ``euf_inj``  a cell read from the staging goes into     ``sample_inj0``   proved at every
                         the flits of its packet, with the head     to ``3``          tile
                         fields that route it
 router     ``euf_rtr``  a flit in leaves exactly once on its XY    ``sample_rtr00``  proved at every
                         port, and none is created                  to ``11``         router
-ejector    ``euf_ejc``  a flit goes to its ring word and one       ``sample_once``   not decided
-                        release, or a counted drop, or a masked
-                        zero
+ejector    ``euf_ejc``  a flit goes to its ring word and one       ``sample_once``   contract
+                        release, or a counted drop, or a masked    and its helper    proved, 3 of
+                        zero                                       jobs              35 helper jobs
+                                                                                     not decided
 sequencer  ``euf_seq``  a ring word goes to its egress beat and    ``sample_seq``    proved
                         bit position
 =========  ===========  =========================================  ================  ===============
@@ -2519,8 +2618,31 @@ Ejector (``sample_once``)
   round starts, which constrains only the proof's own free constant. The helpers cover the
   round table and order queue (as in the drain jobs), the ring layout of the rounds held and
   the used count, the cells under ejection on each VC, the head block registers, the fill
-  bits, and where the tracked flit sits: the write stage, the bank's hold register or its
-  word.
+  bits, the tails in the fill pipeline, and where the tracked flit sits: the write stage, the
+  tail pipeline, the bank's hold register or its word.
+
+  Since a tail passes three stages before its fill bit is set (``EUF_PD_DEPTH``), the tail
+  helpers place every live tail in a held block that is not yet released
+  (``h_tail_live_valid``, ``h_tail_live_round``, ``h_tail_live_region``), keep other tails off
+  the tracked cell (``h_tail_other_cell``), and follow the tracked tail through the stages
+  (``h_tail_trk``, ``h_tail_trk_written``). ``h_vc_trk_cell`` ties a live tracked cell on its VC
+  to its ring position. The cells of the rounds held and not yet released are counted as the
+  used count less the cells released and not yet freed, and every round behind the head is
+  placed by its distance back from the ring head, which no release changes: it has room for
+  its cells (``h_entry_room``), lies behind what is left of the head round
+  (``h_entry_ahead``), ends at the ring head when it is the last round (``h_entry_last``), and
+  lies behind every round ahead of it in the order by that round's cells (``h_entry_order``).
+
+  The ejector link is split into 36 jobs over the same harness, which
+  ``dv/formal/sample_once_jobs.py`` writes from one script and a group table. ``sample_once``
+  proves four of the five assertions of the checker, and ``sample_once_table`` proves
+  ``a_ejc_rel_contiguous`` with the table helpers. Every other job proves one group of helpers,
+  most of them one helper each. Each job takes every assertion of the harness that it
+  does not prove as an assumption one cycle late (``chformal -delay 1``). So each shows, by
+  induction at depth 1, that its group holds in a cycle whenever all the assertions held in the
+  cycle before, and its base case shows the group in the first cycle. Together the jobs make the
+  whole set an invariant. The generator must list every assertion of the harness in exactly one
+  group, since an assertion that no job proves would be assumed unproved.
 
 Router (``sample_rtr<xy>``)
   The harness ``euf_fml_sample_rtr`` runs one router between the link contracts of its
@@ -2640,6 +2762,32 @@ Staging cells (``sample_stg_cell``)
     before;
   * ``a_env_read_spacing``: reads three idle cycles apart.
 
+  The harness adds ``a_env_start_spacing``: no round starts in the cycle after a start. It also
+  assumes the pointer rules of the mode unit:
+
+  * ``a_env_ptr_decision``: the pointer moves at most once in eight cycles, as it moves only at
+    a decision;
+  * ``a_env_ptr_round_hold``: the pointer holds from the cycle after a round start to the
+    round's ``rnd_end``;
+  * ``a_env_ptr_start_move``: a round start comes with a move of one group, or of one frame to
+    group 0, at the last edge, reported as made, and never in the first cycle out of reset;
+  * ``a_env_ptr_frame_last``: a frame move at a round start leaves the last group of a frame
+    (the group's low five bits all ones);
+  * ``a_env_ptr_move_done``: the first move after a round's ``rnd_end`` comes only once each of
+    the round's 16 cells has been requested since its start.
+
+  The last stands for the rule that the pointer moves only at a decision with every done bit
+  set. A tile's own done bit at the round's last decision needs every cell of the round back
+  from the staging (the injector's done term), so every read of the round has been requested by
+  then. The pointer move is not an input. The shared include registers the pointer and reports
+  one group on, or group 0 of the next frame at T = 4 or T = 8, when the pointer made that move
+  at the last edge, and no move otherwise, as the mode unit does for a load. With
+  ``cfg_activate`` a move that looks like a step or a frame is reported or not by a free input,
+  since an activation at a round boundary can come with a step. The first cycle out of reset
+  reports no move. Any other change of the free pointer counts as a load, which is more than
+  the mode unit does. The round's slot one-hot is the one-hot of the round group's slot bits,
+  as the mode unit registers it.
+
   The checker tracks one word that the staging takes, picked by ``trk_pick``, and one bit of it
   (a free constant). Once a round of its group has started after the write, it follows every
   read of its cell to its answer, until the same word is taken again. It asserts:
@@ -2650,11 +2798,44 @@ Staging cells (``sample_stg_cell``)
 
   The helpers follow the slot table, its registered view and selects, the writer and the
   refill, the freed positions of a release (distinct, one per read, none of them a cell not yet
-  read), the write buffer, and the tracked word in its slot's map or its refill's positions,
-  at a position no other live cell maps to, in the youngest buffered write to its address or
-  in the RAM. The job proves neither that the word is read nor that a lost word is counted,
-  only that it is never read twice or wrong. Drops and flushes are left to the scoreboard and
-  the staging tests.
+  read), the write buffer, and the tracked word in its slot's map or its refill's positions, at
+  a position no other live cell maps to, in the youngest buffered write to its address or in
+  the RAM. For the writer's start term, ``h_at_ptr`` holds ``v_at_ptr_reg`` equal to the match
+  of the view of the cycle before with the pointer of the cycle before, and ``h_view_steady``
+  holds the view unchanged over the last edge while a first cell is due, unless a release end
+  that kept a refill changed its slot at that edge. The start select is the fold of the round's
+  slot one-hot, which ``h_select`` follows. For the pointer rules, ``h_round_ptr`` holds the
+  pointer one move on from the round's group from the round's start until the first move after
+  its end, and ``h_round_release`` holds an open release on the round's group and slot, past
+  its ``rnd_end`` only with ``rel_over_reg`` set, with each requested cell read or in the
+  lookup stage, and, once the pointer has moved on, in the cycle after that move with every
+  read made. So a round never starts on the slot of a release that ended in the cycle before,
+  the case that ``h_writer_slot`` failed on. The job proves neither that the word is read
+  nor that a lost word is counted, only that it is never read twice or wrong. Drops and flushes
+  are left to the scoreboard and the staging tests. The harness and the staging read answer job
+  share the staging's free inputs and its instance through two includes
+  (``euf_fml_stg_ports.svh`` and ``euf_fml_stg_dut.svh``).
+
+Round start (``round_start``)
+  The harness ``euf_fml_round_start`` runs ``euf_mode`` of tile 0 at P = 4 with every input
+  free (the notification vector, the staging's barrier bits, commits, halts and the shadow
+  configuration) and reset free after the first cycle. It binds the staging cell checker to
+  the unit's round start and pointer outputs with its other inputs tied off, and the job keeps
+  only ``a_env_start_at_pointer`` of it, turned into an assertion: a round starts on the group
+  and timestamp that the pointer held in the cycle before. So the job proves the assumption of
+  the staging cell job from the same checker code. The mode checker asserts the same rule in
+  every test as ``a_round_at_pointer``.
+
+  The harness also asserts the pointer rules that the staging cell job assumes, on the unit's
+  own pointer: at most one move in eight cycles, a hold while ``rnd_run`` is set outside a
+  start, a move of one group or one frame at every start, reported by ``ptr_move``, and every
+  move in the cycle after a decision with every done bit of the vector set. A helper,
+  ``p_ptr_gap``, ties the cycles since the last move to the phase. The job runs its induction at
+  depth 12, so that one step spans a whole slot. The frame rule of a start
+  (``a_env_ptr_frame_last``) is not proved. With its inputs free the unit fails it: a commit of
+  fewer channels can be accepted while the pointer is past the smaller frame, and the next start
+  then wraps from that group. In the tile the ingress's START_TS check refuses such a commit,
+  which no job proves. The mode checker asserts the rule in every test.
 
 The assumptions of the sample jobs and where each is asserted:
 
@@ -2709,8 +2890,40 @@ word stream                 ``a_env_word_spacing``,                       the sa
                             ``a_env_first_announced``,                    ``euf_stg_track_chk``
                             ``a_env_abort_alone`` and
                             ``a_env_announce_between``
-``a_env_start_at_pointer``  a round starts on the group that the pointer  not proved;
-(sample_stg_cell)           held in the cycle before                      ``euf_stg_track_chk``
+``a_env_start_at_pointer``  a round starts on the group that the pointer  ``a_env_start_at_pointer``
+(sample_stg_cell)           held in the cycle before                      (round_start);
+                                                                          ``euf_stg_track_chk``,
+                                                                          ``a_round_at_pointer``
+                                                                          (``euf_mode_chk``)
+``a_env_start_spacing``     no round starts in the cycle after a start    not proved;
+(sample_stg_cell)                                                         ``a_no_overlap``
+                                                                          (``euf_mode_chk``)
+pointer move and round      derived in the harness from the pointer and   not proved;
+select (sample_stg,         the round group                               ``a_ptr_move``,
+sample_stg_cell)                                                          ``a_ptr_move_known``,
+                                                                          ``a_ptr_move_stay``,
+                                                                          ``a_group_sel``
+                                                                          (``euf_mode_chk``)
+``a_env_ptr_decision``      the pointer moves at most once in eight       round_start;
+(sample_stg_cell)           cycles                                        ``a_ptr_at_decision``
+                                                                          (``euf_mode_chk``)
+``a_env_ptr_round_hold``    the pointer holds during a round              round_start;
+(sample_stg_cell)                                                         ``a_ptr_round_hold``
+                                                                          (``euf_mode_chk``)
+``a_env_ptr_start_move``    a start moves the pointer one group or one    round_start;
+(sample_stg_cell)           frame on                                      ``a_ptr_start_move``
+                                                                          (``euf_mode_chk``)
+``a_env_ptr_frame_last``    a frame move at a start leaves a frame's      not proved;
+(sample_stg_cell)           last group                                    ``a_ptr_frame_last``
+                                                                          (``euf_mode_chk``)
+``a_env_ptr_move_done``     the first move after a round waits for a      the mode unit's part
+(sample_stg_cell)           request of each of its cells                  (every move at a decision
+                                                                          with every done bit) by
+                                                                          round_start and
+                                                                          ``a_ptr_move_done``
+                                                                          (``euf_mode_chk``); the
+                                                                          injector's done term not
+                                                                          proved or asserted
 round fits, flit order      as in the drain jobs                          ``a_round_fits``,
 (sample_once)                                                             ``a_head_on_closed_vc``,
                                                                           ``a_payload_on_open_vc``,
@@ -2729,10 +2942,11 @@ received, and that the bank returns the flit's bit for cell base + s, flit f, un
 is freed. The sequencer job takes these as its environment (``a_env_rel_contiguous`` and
 ``a_env_ring_word_kept``, and the bit it records is the bank's answer) and proves that the bit
 leaves in its place in the block with that identity, or as zero when the mask bit is clear. It
-also proves the free bound that the ejector job assumes. So, once the ejector job is decided,
-every flit that reaches the ejector appears exactly once in its place on the egress stream, or
-is masked (and, when it arrived late, counted). Until then only the sequencer link is proved,
-under assumptions that the ejector job states and that simulation checks.
+also proves the free bound that the ejector job assumes. So, once the three undecided helper
+jobs of the ejector link are decided, every flit that reaches the ejector appears exactly once
+in its place on the egress stream, or is masked (and, when it arrived late, counted). Until
+then the ejector link rests on those three helpers, which simulation does not check, since
+they are assertions of the proof harness only.
 
 Upstream of the ejector the links compose as follows.
 
@@ -2744,9 +2958,11 @@ Upstream of the ejector the links compose as follows.
   properties on the unit's outputs, from the same checker code. Both sides register their
   outputs, so the two compose by induction over the cycles. The ingress job has no
   assumption, so this link rests on no other job.
-* Staging cell to read. Once ``sample_stg_cell`` is decided, the tracked word comes back on at
-  most one hit answer, in its place. That it comes back at all, or is counted as dropped, is
-  not proved.
+* Staging cell to read. ``sample_stg_cell`` proves that the tracked word comes back on at
+  most one hit answer, in its place, given the round starts and pointer rules that
+  ``round_start`` proves, the frame rule of a start, which only the mode checker asserts, and
+  the reads of a round made before the pointer moves on, which rests on the injector's done
+  term by reading. That the word comes back at all, or is counted as dropped, is not proved.
 * Staging to injector. The injector jobs assume that the staging answers each open read once,
   in order, and ``sample_stg`` proves more: each read is answered two cycles after it, given the
   read spacing that the injector jobs prove (``a_inj_read_spacing``). Neither property depends
@@ -2770,21 +2986,21 @@ channel offset j once. That holds when the active schedule table is a permutatio
 simulation checks it with ``a_read_in_slot_order`` and ``a_active_is_permutation`` of
 ``euf_inj_chk`` (the latter holds unless a table that is not a permutation was activated).
 From the ingress port to the staging's write the ingress job proves the link. From the
-staging's write to its read the chain has no proof (the cell part of the staging link), so
-there the property rests on the SVA twins and the scoreboard.
+staging's write to its read the staging cell job proves that the word comes back at most once
+and in place, and that it comes back at all rests on the SVA twins and the scoreboard.
 
 ================  =====  ========  ===========================================  =============
 Job               Depth  Time      Result                                       Test bugs
 ================  =====  ========  ===========================================  =============
 sample_seq        4      263 s     PASS, proved unbounded by k-induction        FS1
-sample_once       1      1,700 s   not decided: the base case passes, and the   F2, FS2, FS3
-                                   induction step had no answer when the
-                                   limit stopped it
+sample_once       1      52 s      PASS by k-induction, with the helpers        F2, FS2, FS3
+                                   assumed one cycle late
+sample_once_*     1      8 to      32 of 35 helper jobs PASS, 3 not decided     none
+                         471 s     (see below)
 sample_ing        4      13 s      PASS, proved unbounded by k-induction        FS13
-sample_stg        4      5 s       PASS, proved unbounded by k-induction        FS6
-sample_stg_cell   2      1,340 s   not decided: the base case passes, and the   FS14
-                                   induction step had no answer when it was
-                                   stopped
+sample_stg        4      3 s       PASS, proved unbounded by k-induction        FS6
+sample_stg_cell   2      58 s      PASS, proved unbounded by k-induction        FS16
+round_start       12     1 s       PASS, proved unbounded by k-induction        FS15
 sample_inj0       12     76 s      PASS, proved unbounded by k-induction        FS4
 sample_inj1       12     57 s      PASS, proved unbounded by k-induction        FS7
 sample_inj2       12     57 s      PASS, proved unbounded by k-induction        FS8
@@ -2804,7 +3020,10 @@ so the helper now bounds that count by the last beat of the longest block. Befor
 437 s at a load of 30 to 40, and an earlier form with the checker's assertions clocked in
 about 290 s. At depth 1 the induction failed on a helper on that RTL, so depth 4 stays, and
 smaller depths were not tried on the new one. A cover run of the job (mode cover, depth 16, by
-hand) reaches ``c_seq_place``, the tracked bit leaving at the port, at step 6.
+hand) reaches ``c_seq_place``, the tracked bit leaving at the port, at step 6. After its
+harness took the sequencer instance from the include that it shares with drain_seq
+(``euf_fml_seq_dut.svh``), and on the RTL with the gain gated ahead of the skid buffer, the job
+passed again in 919 s, beside one other proof at a load average of 35 to 47.
 
 The times of the staging, injector and router jobs are one run of each through
 ``dv/formal/run.sh`` (the runner of ``make formal``) with ``FORMAL_JOBS=1``, one job after another on one core (``taskset``),
@@ -2823,41 +3042,153 @@ it by hand at depth 24 reaches ``c_ing_sample`` (the tracked sample's word writt
 ``c_ing_sample_late`` (the sample dropped with its group's LATE) at step 7 and
 ``c_ing_sample_abort`` (the sample dropped with an abort of its frame) at step 6.
 
-The ejector job was run twice to its end, each time with a limit of 1,700 s. With the
-checker's assertions clocked and depth 2, the base case passed within a minute and the
-induction step was still waiting for the solver when the limit stopped it. With the assertions
-immediate and depth 1, the base case again passed within a minute and the induction step was
-still waiting after 27 minutes. The runs before these found missing helpers, each ending in a
-counterexample to induction within a minute, and the last two ended on none. Every assertion
-of the job holds in the base cases (one and two cycles from reset), and the cover
-``c_ejc_word_read`` (a read of the tracked word after its release) is reached at cycle 10 in a
-cover run of the job, but the job is not decided, and ``make formal`` fails on it. A split like that of the drain jobs (the ring layout helpers in a job of their
-own, taken as proved by the tracked part) is the next step. Its layout half alone, at depth 2
-with the assertions clocked, had not finished after 9 minutes when it was stopped, and it was
-not run with the assertions immediate.
+The ejector link was reworked for the tail pipeline of release 1.1. Run alone through
+``dv/formal/run.sh``, its single job failed the induction step in 4 s on
+``h_full_unreleased``. In the counterexample a live tail in the last stage of the fill pipeline
+belonged to no round held, so its fill bit would land outside the rounds held, which no helper
+excluded. With the tail helpers the step no longer failed at once, but it had no answer after
+10 minutes. We then looked for the hard part by proving groups of helpers with the rest
+assumed. The round table, order queue, head block and ring chain proved together in 42 s in
+a run by hand. The ring helpers that count the cells not yet released left yices without an
+answer, first as a sum over the table and then in the form above, and so did Bitwuzla and
+Boolector (stopped after 1 to 3 minutes), abc pdr (frame 11 to 22 with outputs timing out,
+stopped after 3 to 4 minutes) and yices with the round configuration fixed or with no frees,
+in runs by hand. Proved one at a time, with the rest assumed one cycle late, most helpers
+decided in seconds. The job was therefore split by assertion as described above.
 
-The staging cell job is not decided. A cover run of its harness at depth 30 left
-``c_stg_cell_read`` (a hit answer to a read of the tracked cell) unreached, because a slot is
-released only once its group is complete, and the 32 words of a group at one word per four
-cycles take 125 cycles. ``dv/formal/cover/sample_stg_cell_read.sby`` runs the same harness
-inside a wrapper that narrows the inputs (no reset after the first cycle, one group and
-timestamp, no abort, flush or halt), which only removes behaviour, and reaches the cover at
-step 131 in 305 s (357 s in a second run, on three cores shared with other runs): the tracked word is the first of its group, written at cycle 4, the group
-closes at cycle 128, its round starts and its cell is read at cycle 129 and the hit answer
-comes at cycle 131. That job file sits in a folder of its own, so ``make formal`` does not run
-it, and is run by hand (``sby -f sample_stg_cell_read.sby`` in ``dv/formal/cover``). It checks
-no step before 131, to save time. The same cover without the narrowing was still in the solver at step 125
-after five minutes and was stopped. The proof was then tried in two ways, by hand and each
-stopped:
+The 36 jobs were run through ``dv/formal/run.sh`` with ``FORMAL_JOBS=2`` on this machine
+beside other work (load average about 28). A first run with the limit of ``make formal``
+(1,800 s) was stopped once ``sample_once_entry_ahead`` had run for more than three minutes,
+after nine jobs had passed: ``sample_once`` in 52 s and eight helper jobs in 11 to 75 s. The
+other 26 jobs then ran with ``FORMAL_TIMEOUT=240``, and 22 of them passed in 8 to 174 s
+(``sample_once_table`` 152 s, ``sample_once_rounds_after`` 174 s). Four were stopped at 240 s
+with no answer from the induction step: ``sample_once_live``, ``sample_once_vc_live_region``,
+``sample_once_tail_live_region`` and ``sample_once_vc_other_cell``. Run again with longer
+limits, two at a time, ``sample_once_entry_ahead`` passed in 160 s and ``sample_once_live`` in
+471 s (limit 1,200 s), ``sample_once_vc_other_cell`` was stopped by its limit of 1,080 s, and
+``sample_once_tail_live_region`` was stopped by hand after 15 minutes in the induction step.
+``sample_once_vc_live_region`` was not run again. Every job passed its base case, the
+undecided ones included. Until every helper job is decided, the proof of the ejector link is
+not complete, because each job assumes the helpers of the others, and ``make formal`` fails
+on the undecided ones. ``make formal`` as a whole was not run, and the cover ``c_ejc_word_read``
+was not run on the new harness.
 
-* k-induction at depth 2 (smtbmc with yices, the form in ``make formal``): the base case
-  passed in 7 s, and the induction step had no answer after 1,350 s;
-* PDR (abc pdr), with the undefined bits of out-of-range selects made free values, which only
-  adds behaviour: frame 6 after 315 s. An earlier PDR run without that step ended in an error
-  on those bits.
+The staging cell job passes with the bitwuzla solver: one run through ``dv/formal/run.sh``
+(``FORMAL_JOBS=1``) took 172 s, 63 s of it processor time, at a load average of about 40, and
+on the RTL with the RAM write data gated by the write buffer's valid bit it passed in 55 s
+beside sample_stg (4 s) at a load average of about 37. Its
+files and helpers are those that did not decide with yices, where the induction step had no
+answer after 1,350 s by hand and 1,800 s in ``make formal``, and PDR (abc pdr) reached frame 6
+in 315 s. Only the solver of the proof changed, so no split was needed. A first run of the
+same job file by hand with bitwuzla, before the includes, passed in 47 s. round_start was run
+the same way and passed in 1 s.
 
-``make formal`` fails on the job. The next step would be a split like that of the drain jobs,
-with the slot table helpers in a job of their own.
+Since the staging takes its pointer move and round select from the mode unit, the staging
+cell job first failed. With the move left free, as the includes first had it, the induction
+step failed on ``h_lookup`` and ``h_writer_slot``. With the move derived, the start spacing
+assumed and the two view helpers added, it failed on ``h_writer_slot`` alone (20 s), and a run
+by hand at depth 4 failed on the same helper (38 s). In both counterexamples a release end that
+keeps a refill writes the refill's group into its slot at one edge, a round for that group
+starts on the slot in the next cycle, and in that cycle the first cell of another group of the
+same slot arrives. ``v_at_ptr_reg`` was registered from the view of the cycle before, which
+still held the released group, so the first cell does not see the start (``w_start`` low), is
+judged stale and is taken on the slot whose release starts at the same edge.
+
+The tile does not reach that state because of the pointer. During a round it holds the group
+after the round's own, on another slot, and the next start is for that group. After the round
+it moves on only once every read of the round is requested, so a release that runs past
+``rnd_end`` ends in the cycle after that move at the latest, and the next move comes eight
+cycles later. The harness now assumes these rules (section Sample once by unit contracts), and
+round_start proves them on the mode unit but for the frame rule of a start. With only the hold,
+the start move and the wait for the reads assumed, the induction step still failed on
+``h_writer_slot`` (25 s), at a release that ran past ``rnd_end`` with the harness's round
+registers out of step with it and a frame move from a group that is not a frame's last. The
+decision spacing, the frame rule and the helpers ``h_round_ptr`` and ``h_round_release`` closed
+it, and the job was proved in 60 s alone and in 58 s beside the other three staging jobs (section
+Formal proofs). The probe copy of the earlier run, with ``v_at_ptr_reg`` registered from the
+view's next value, is not needed and is not in the RTL.
+
+A cover run of the harness at depth 30 left ``c_stg_cell_read`` (a hit answer to a read of the
+tracked cell) unreached, because a slot is released only once its group is complete, and the
+32 words of a group at one word per four cycles take 125 cycles.
+``dv/formal/cover/sample_stg_cell_read.sby`` runs the same harness inside a wrapper that
+narrows the inputs (no reset after the first cycle, one group and timestamp, no abort, flush or
+halt), which only removes behaviour, and reaches the cover at step 131 in 305 s (357 s in a
+second run, on three cores shared with other runs): the tracked word is the first of its
+group, written at cycle 4, the group closes at cycle 128, its round starts and its cell is read
+at cycle 129 and the hit answer comes at cycle 131. That job file sits in a folder of its own,
+so ``make formal`` does not run it, and is run by hand (``sby -f sample_stg_cell_read.sby`` in
+``dv/formal/cover``). It checks no step before 131, to save time. The same cover without the
+narrowing was still in the solver at step 125 after five minutes and was stopped. Once the
+harness took the pointer rules, the wrapper lets the pointer step from group 0 to group 1,
+since a start must now move it, and the cover was run again by hand on a copy of the tree. It
+is reached at step 132 (228 s, beside one other run), one cycle later than before. The trace
+was not read to find which of the changes since the first run takes that cycle.
+
+Staging with a free clock gate (``dv/formal/stg_gate.sby``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness ``euf_fml_stg_gate`` runs the staging (8 KB) behind the clock gate model of the
+RTL in multiclock mode. The gate opens in reset, on the staging's wake lines as the tile forms
+them (busy, a word, an announcement, an abort, a LATE event, the staging's own events and a
+read request), and in any other cycle as a free input decides, so every gating pattern that
+those terms allow is covered. Every input reaches the staging through a register on the
+design clock. The environment is the following.
+
+* The pointer stays, steps one group, moves to group 0 of the next frame at T = 4 or 8, or on
+  an idle fabric loads the pending START_TS with cfg_activate in the next cycle. A round
+  start takes the group that the pointer held and moves it on. The move code and the round's
+  one-hot slot are registered with the move, as in euf_mode.
+* A first cell comes three or more cycles after the announcement of its group, with no other
+  announcement between, and at most once. A LATE event comes only in the cycle after an
+  announcement, and it or an abort ends the wait without a first cell.
+* The configuration, the halt inputs, the other ingress words, the read requests and the RAM
+  data are free.
+
+It proves these properties unbounded by k-induction (depth 12 steps, 6 cycles):
+
+===================  ========================================================================
+Property             Statement
+===================  ========================================================================
+a_start_slot         at a start, the view's and the lookup's start terms are the comparison of
+                     their slot with the round's slot
+a_scrub_start        at a start, the scrubber's start term is the comparison of its age slot
+                     with the round's slot wherever the free would count
+a_start_fresh        a round starts exactly when the slot of its group is closed and holds the
+                     group, and then the staging clock is open at that edge
+a_wait               from an announcement that no flush voids to its first cell the staging
+                     waits (busy)
+a_look_announced,    the lookup and then the view name the announced slot until the first
+a_view_announced     cell
+a_first_clocked      the staging clock was open at the edge before every first cell
+a_ahead_current      the pointer-jump judgement holds the value of the cycle before (the
+                     backward term while the fabric is idle)
+===================  ========================================================================
+
+The helpers tie the ready bit of the slot at the pointer to the slot table and the pointer of
+the cycle before, and hold the one-hot selects equal to their indices. The job does not prove
+the view's contents or its ages, so the writer's start term (the view's match with the pointer,
+``a_start_writer``) and the age of a first cell (``a_first_age``) rest on the staging checker
+and on the free-clock checks of stg_gate_random. Their concurrent twins are
+``a_start_slot_match``, ``a_scrub_start_match``, ``a_start_fresh`` and ``a_start_ready_busy`` of
+the staging checker, ``a_wait_group``, ``a_gate_first_clocked``, ``a_gate_ahead_current`` and
+the ``a_gate_*`` checks of the staging bench, and ``a_ptr_move`` and ``a_group_sel`` of the mode
+checker for the environment's pointer and round.
+
+===========  =====  =====  =================================================  ==========
+Job          Depth  Time   Result                                             Test bugs
+===========  =====  =====  =================================================  ==========
+stg_gate     12     6 s    PASS, proved unbounded by k-induction              FG1 to FG3
+===========  =====  =====  =================================================  ==========
+
+The time is one run of the job alone through ``dv/formal/run.sh`` with the default limit of
+1,800 s, beside other work on this machine. sample_stg, whose harness took the two new ports,
+passed again in the same way (2 s). sample_stg_cell was not run as a proof again, only as the
+bounded check of FS15 below. Its harness then drove the move code free and the round's select
+from its free round group. Now both staging harnesses derive the move from their own pointer
+(section Sample once by unit contracts), and stg_gate passed again in 6 s beside sample_stg
+(3 s), round_start (1 s) and sample_stg_cell (58 s), whose harness now also assumes the
+pointer rules of the mode unit. The stg_gate harness does not take those rules.
 
 Drain bound (``dv/formal/drain_*.sby``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3012,8 +3343,8 @@ What the unit proof does not cover:
   after the fix.
 * P = 4 only, and FLIT_W = 64.
 
-Sequencer bound (``dv/formal/drain_seq.sby``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Sequencer bound (``dv/formal/drain_seq*.sby``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The five jobs cut ``rel_ready`` to a free input, so ``a_sequencer_frees`` is proved in a job of
 its own. The harness (``dv/formal/euf_fml_drain_seq.sv``) holds ``euf_seq`` and the ejector's
@@ -3038,47 +3369,68 @@ a row two come from one VC and are consecutive flits of one cell, so they differ
 write stream that broke this could keep the bank's hold register on the reader's bank for any
 number of cycles and stall the reader without limit, which is why the assumption is needed.
 
-PDR alone on this harness did not converge (see below), so the proof is split as the
-ejector's jobs are. ``drain_seq_flits`` proves by k-induction that the block queue, the reader
-and the emitter agree (helpers ``h_seq_*``): the queue holds at most four blocks with the reader between the
-emitter and the writer, the reader and emitter positions lie inside their blocks, and the flit
-FIFO together with the read in flight holds exactly the flits read and not yet sent, never more
-than 8. ``drain_seq`` takes those helpers as proved and runs PDR on ``a_sequencer_frees``.
+PDR on the bound alone never converged: four runs before and after the egress skid buffer
+reached frames 36 to 46 without an answer, three of them stopped at 1,800 s and one by hand
+at 763 s, and PDR on a first split reached frame 17 in four minutes and was stopped by hand. The bound is therefore proved by k-induction
+in three jobs, each of which takes as proved only what an earlier job proves.
 
-Both jobs ran through ``dv/formal/run.sh`` on this machine with other jobs running.
+* ``drain_seq_flits`` proves that the block queue, the reader and the emitter agree (helpers
+  ``h_seq_*``): the queue holds at most four blocks with the reader between the emitter and the
+  writer, the reader and emitter positions lie inside their blocks, and the flit FIFO together
+  with the read in flight holds exactly the flits read and not yet sent, never more than 8.
+* ``drain_seq_stalls`` takes ``h_seq_*`` as proved and bounds the cycles in which the emitter
+  starves and the reads that a bank write stalls (helpers ``h_stall_*``).
+* ``drain_seq`` takes both sets as proved and proves ``a_sequencer_frees`` with the beat
+  account of the emitter and the skid buffer.
+
+The argument runs as follows. While the queue is full the emitter works on the head block
+alone, and the bound ends in the cycle after it loads that block's last beat into the skid
+buffer. In a ready cycle the buffer pops a beat if it holds one, and the emitter loads a beat if
+it has room and a beat to load. So, counted from the cycle in which the queue filled, the ready
+cycles plus the beats still to load, plus one while both entries are full, never exceed the
+block's beats plus one plus the starved ready cycles, those with room and no beat
+(``h_beat_account``). The emitter starves at the header until the block's start flits are in
+the FIFO (one flit, or one per source at 4+4) and at a data beat while the FIFO is empty. With a
+reader that fires in every cycle the starved cycles still to come are bounded by the FIFO count
+and the read in flight, and only a cycle in which a bank write stalls a read of the head block
+raises that bound again. So the starved cycles never exceed the stalled reads plus the start
+flits plus one (``h_stall_starve``). A read is stalled for two cycles at most, since no three
+bank writes in a row share a bank (``h_stall_run``, ``h_stall_per_read``, ``h_stall_block``),
+and a block of four sources sees at most two stalled reads while the queue is full
+(``h_stall_four``). The block's beats and its starved cycles together therefore stay within 40
+(``h_starve_bound``). The longest block, 4+4 with four sources, has 33 beats, 5 start cycles and
+2 stalls. With the beat account this leaves at most 40 ready cycles with the queue full, and
+1 + 8P + 8 = 41 in the cycle in which it has room again.
+
+The three jobs ran one after another through ``dv/formal/run.sh`` (``FORMAL_JOBS=1``) while
+other work kept the machine at a load average of 26 to 42, on the RTL with the sequencer's
+gain gated ahead of the skid buffer and with the sequencer instance in the include that the
+harness shares with sample_seq. They passed in the same way before those two changes (3, 3
+and 2 s, and 3, 3 and 4 s after the first). The times include reading and preparing the
+design. drain_seq_flits uses yices and the other two bitwuzla.
 
 ================  ======  =========  ===========================================================
 Job               Depth   Time       Result
 ================  ======  =========  ===========================================================
-drain_seq_flits   2       3 s        PASS, proved unbounded by k-induction
-drain_seq         none    1,800 s    FAIL, not decided: PDR reached frame 44 without a
-                                     counterexample and without converging, and
-                                     ``FORMAL_TIMEOUT`` stopped it
+drain_seq_flits   2       6 s        PASS, proved unbounded by k-induction
+drain_seq_stalls  6       3 s        PASS, proved unbounded by k-induction
+drain_seq         3       4 s        PASS, proved unbounded by k-induction
 ================  ======  =========  ===========================================================
 
-The first attempt, PDR without the helpers, reached frame 38 in 763 s and was stopped by hand
-when the second was ready. After these two attempts we stopped, so ``a_sequencer_frees`` is not
-proved and ``make formal`` fails on drain_seq as well. A PDR frame is not a cycle count of a
-bounded check, so neither run gives the property a proved depth. The job was run once more
-after the drain checker lost its DRAIN environment assertion and its busy input, which is the
-only change to its files. It again ran out its 1,800 s undecided, at frame 36 under a load of
-about 40. The bound stays checked by its concurrent twin in every top-level test.
-
-After the sequencer's egress register became a two-entry skid buffer, both jobs were run again
-through ``dv/formal/run.sh``, each alone on two cores. Their files name no egress register, so
-they are unchanged. drain_seq_flits passed, proved unbounded at depth 2 (2 s). drain_seq ran
-once, beside other runs on the same two cores, and ``FORMAL_TIMEOUT`` stopped it at 1,800 s
-with no answer after PDR had reached frame 46, so it fails as before.
-
-Each helper also runs in every top-level test as a concurrent assertion of ``euf_seq_chk``
-(``a_queue_pointers``, ``a_reader_idle``, ``a_reader_source``, ``a_emitter_position``,
-``a_emitter_half`` and ``a_flits_in_flight``), at the size of the test.
+Each ``h_seq_*`` helper also runs in every top-level test as a concurrent assertion of
+``euf_seq_chk`` (``a_queue_pointers``, ``a_reader_idle``, ``a_reader_source``,
+``a_emitter_position``, ``a_emitter_half`` and ``a_flits_in_flight``), at the size of the test.
+The beat account and the ``h_stall_*`` helpers count cycles of the harness's own full queue
+and have no concurrent twin, except ``h_stall_run``, whose twin ``a_read_stall_run`` of
+``euf_seq_chk`` asserts that a bank read waits two cycles at most (run in ejc_a, ejc_b,
+top_model, smoke_2x2 and top_e2e_2x2, all passed). ``a_sequencer_frees`` itself runs in every
+top-level test in ``euf_drain_chk``.
 
 Whole-array drain bound
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The bound of the interface specification (section Ejection and the drain bound) is built from
-three contracts. The ejector's and the order are proved, and the sequencer's is not decided.
+three contracts, and all three are proved.
 
 =========================  ===================================  ===================  ======================
 Contract                   Statement                            Proved by            Assumed by
@@ -3088,9 +3440,9 @@ ejector release            once a round is due, a block         drain_table,    
                            ``rel_ready`` is high                drain_timers,
                                                                 drain_order,
                                                                 drain_bound
-sequencer room             a full sequencer has room again      drain_seq (not       none
-                           within 1 + 8P + 8 cycles in which    decided), with
-                           the X-engine is ready                drain_seq_flits
+sequencer room             a full sequencer has room again      drain_seq, with      none
+                           within 1 + 8P + 8 cycles in which    drain_seq_flits and
+                           the X-engine is ready                drain_seq_stalls
 one order                  every tile has the same active       order                none
                            configuration and round count in
                            every cycle, and takes the same
@@ -3123,8 +3475,7 @@ proved by any job:
 * the round stamps of the ejector jobs, which only make block identities unique (section Drain
   bound, ``a_env_round_ids``).
 
-Until drain_seq is decided, the part of the bound spent with a full sequencer rests on
-``a_sequencer_frees`` in simulation. The unit jobs run at P = 4 on one tile's egress side with
+The unit jobs run at P = 4 on one tile's egress side with
 the plain clock (the order job at 2x2 with the gates), so at P = 16 and with clock gating the
 composed bound is shown only by the concurrent assertions in simulation.
 
@@ -3236,8 +3587,9 @@ its place in ``make formal``. The drain job's runs are below.
   contracts.
 
 Left open on the whole array: the drain property beyond the first steps (no round closing in
-the array), and the sample property from the staging's write to its read, whose unit link
-(the cell part of the staging) is not proved, and at the ejector, whose job is not decided (section Sample once by unit contracts). "At least once" is not
+the array), and the sample property at the ejector, whose job is not decided, and from the
+staging's write to its read as far as the word being read at all (section Sample once by unit
+contracts). "At least once" is not
 claimed by the sample contracts: a block that is never released is not flagged by them, and
 release within the drain bound is the drain jobs' property.
 
@@ -3385,7 +3737,7 @@ followed through release, count and ring read. With the checkers on, these tests
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
-``dv/formal/mutants.tsv`` holds deliberate test bugs for the sample and drain jobs, and ``dv/formal/mutants.sh``
+``dv/formal/mutants.tsv`` holds deliberate test bugs for the sample, drain and staging gate jobs, and ``dv/formal/mutants.sh``
 applies each to its own copy of the tree and runs the job, which must fail.
 
 ====  ============  ===========================================================  ==============
@@ -3401,7 +3753,7 @@ F6    drain_seq     the sequencer's skid buffer takes a beat only when both     
                     second cycle
 FS1   sample_seq    the sequencer sends the low half of a flit in place of the     caught
                     high half in 8+8
-FS2   sample_once   the bank returns a read from the next bank                     caught by hand
+FS2   sample_once   the bank returns a read from the next bank                     caught
 FS3   sample_once   the ejector reports every source of a block present            caught
 FS4   sample_inj0   the injector keeps the low half of the first staging         caught
                     word as payload flit 1
@@ -3416,9 +3768,23 @@ FS11  sample_rtr01  as FS5                                                      
 FS12  sample_rtr11  as FS5                                                       caught
 FS13  sample_ing    the ingress swaps the two halves of the staging word it        caught
                     writes
-FS14  sample_stg    the staging's RAM port rotates the write data by one bit       caught by a
-      _cell                                                                        helper
+FS15  round_start   the mode unit starts a round on the group after the          caught
+                    pointer's
+FS16  sample_stg    the staging's RAM port rotates the write data by one bit       caught by a
+      _cell         (FS14 on the write data gated by the buffer's valid bit)       helper
+FG1   stg_gate      the staging's busy leaves out the wait for an announced        caught
+                    first cell
+FG2   stg_gate      the staging's busy leaves out its occupied slots               caught
+FG3   stg_gate      the staging's busy leaves out the change of its               caught
+                    pointer-jump judgement
 ====  ============  ===========================================================  ==============
+
+FS14 left the table when the write data of the staging RAM came to be gated by the write
+buffer's valid bit, which changed its line, and FS16 applies the same fault to the new line
+(its run is given with the staging cell job above).
+FG1 to FG3 were run the same way, together, as bounded checks of 24 steps (12 cycles, as the
+job steps twice a cycle). FG1 fails ``a_view_announced`` at step 5 (10 s), FG2 fails
+``a_start_fresh`` at step 13 (13 s) and FG3 fails ``a_ahead_current`` at step 3 (10 s).
 
 F1, F3 and F4 were run by ``dv/formal/mutants.sh`` as bounded checks of 16 steps (16 cycles, as
 the drain jobs have one clock) on a copy of the tree holding those rows only. F1 and F3 fail the
@@ -3428,11 +3794,15 @@ job assumes the timer invariants that the timer job proves. After the checker to
 round-order rule, F4 was run again in the same way and failed ``a_release_after_drain`` at step
 10 (12 s). F6 runs as a bounded check of 60 cycles, because a full sequencer needs more than
 1 + 8P + 8 = 41 cycles to show the fault. Run by ``dv/formal/mutants.sh`` on a copy holding that
-row only, it failed ``a_sequencer_frees`` at step 48 (5 s, on two cores). The bounded run uses
-the job's smtbmc engine for bounded checks, and the flit helpers stay assumptions there. As a
-control, the same bounded check of the unmutated drain_seq ran by hand on a copy of the tree
-passed steps 0 to 55 (about 9 minutes) and was stopped by hand in step 56, so the bound holds
-at step 48 without the fault.
+row only, it failed ``a_sequencer_frees`` at step 48 (5 s, on two cores). As a control, the
+same bounded check of the unmutated job of that time ran by hand on a copy of the tree passed
+steps 0 to 55 (about 9 minutes) and was stopped by hand in step 56, so the bound holds at step
+48 without the fault. Since the bound is proved in three jobs, drain_seq asserts the beat
+account beside the bound, and its engine for bounded checks goes on past a failed assertion,
+so that the bound itself is shown failing. Run the same way on the split, F6 fails
+``h_beat_account`` at step 9 and ``a_sequencer_frees`` at step 48 (69 s at a load average of
+about 35, on the RTL with the sequencer's gain gated ahead of the skid buffer, and the same in
+79 s before that change). The flit and stall helpers are assumptions in that run.
 
 F6 takes the place of F5, which left the table because its line, the room of the sequencer's
 old egress register (``wire eg_room = ~eg_valid_reg | eg_ready;``), is gone with the skid
@@ -3444,12 +3814,19 @@ the job name sample_once. The sample rows were run by ``dv/formal/mutants.sh`` o
 tree holding one row each, one or two at a time, on the machine with other jobs running. F2
 fails ``a_ejc_place`` at step 4 (18 s), FS1 fails ``a_seq_place`` at step 7 (46 s) and FS3 fails
 ``a_ejc_mask`` at step 4 (22 s). With the sample_seq helpers for the skid buffer, FS1 was run
-again the same way and fails ``a_seq_place`` at step 7 (5 s, on two cores). FS2 needs a
-complete cell, its release and a read, about ten cycles, and the script's run (the job's
-smtbmc engine as a bounded check of 30 steps) was stopped after about four minutes in step 6. The same mutated copy and job file, with the engine
-changed to abc bmc3 and run by hand, fails ``a_ejc_ring_word`` at step 10 (332 s). So FS2 is
-shown caught only by that hand run. The script copies ``dv/checkers`` into each copy as well,
-which both kinds of job read.
+again the same way and fails ``a_seq_place`` at step 7 (5 s, on two cores). The script copies
+``dv/checkers`` into each copy as well, which both kinds of job read.
+
+Once the ejector link was split into the sample_once jobs (section Sample once by unit
+contracts), F2, FS2 and FS3 were run again by ``dv/formal/mutants.sh``, one row at a time on a
+copy of the tree holding that row, against the new ``sample_once``, which asserts the four
+contract properties and takes the helpers as assumptions one cycle late. FS2 fails
+``a_ejc_ring_word`` at step 13 (76 s), F2 fails ``a_ejc_place`` at step 4 (12 s) and FS3 fails
+``a_ejc_mask`` at step 4 (11 s). FS2 needs a complete cell, its fill decision three cycles
+after its tail, its release and a read. Before the split, the same bounded check of 30 steps
+had been stopped in step 6 after about four minutes, and FS2 was shown caught only by a run
+with the bit-level engine by hand. An assumption can only remove traces, so each failure
+found is a trace of the faulty design.
 
 FS4 to FS12 were run by ``dv/formal/mutants.sh`` on copies of the tree holding one row each,
 as bounded checks of 16 cycles (the injector rows) and 8 cycles (the router and staging rows). FS4 fails the helper
@@ -3462,9 +3839,39 @@ design, and the machine ran other work beside them. FS13 was run the same way as
 check of 16 cycles and fails ``a_ing_sample`` at step 9 (21 s), and again at step 9 (212 s, on
 three cores shared with other runs) once the job asserted the word stream as well. FS14 was run the same way as a
 bounded check of 12 cycles and fails the helper ``h_trk_ram`` (the tracked bit in the RAM word)
-at step 6 (64 s). A read of the word, where ``a_stg_cell_place`` would see the fault, needs
-about 130 cycles (section Sample once by unit contracts), so the property itself is not shown
-failing on it, and since the job is not decided the helper is not proved either.
+at step 6 (64 s, and 15 s once the job was decided with bitwuzla, its bounded check still
+using yices). The job is now proved, so the helper holds on the RTL without the fault. A read
+of the word, where ``a_stg_cell_place`` sees the fault, needs 131 cycles (section Sample once
+by unit contracts). We tried to reach it in the job's own bounded check: a check of 133 cycles
+that skipped steps 0 to 129 and went on past failed assertions found ``h_trk_ram`` at step 130
+and was then stopped by ``FORMAL_TIMEOUT`` at 1,800 s, and the same with bitwuzla was stopped
+by hand. So the row stayed at 12 cycles and is caught by the helper. By hand, on a copy of the
+tree with FS14 applied, ``dv/formal/cover/sample_stg_cell_place.sby`` (the narrowed inputs of
+the cover run, only the two cell properties asserted, steps 130 to 132 checked) fails
+``a_stg_cell_place`` at step 131 in 162 s, so the property itself catches the fault on a trace
+of the harness.
+
+FS14 then left the table, because its line is gone: the RAM port now gates the write data by
+the write buffer's valid bit instead of the write enable. FS16 is the same fault on the new
+line. Run by ``dv/formal/mutants.sh`` on a copy holding that row only, it fails ``h_trk_ram``
+at step 6 (27 s), and by hand with ``sample_stg_cell_place.sby`` on a copy with FS16 applied
+it fails ``a_stg_cell_place`` at step 131 (154 s). On the same RTL without a fault the check
+passes steps 130 to 132 (581 s). FS14's row stays in
+``dv/formal/mutants.tsv`` as a comment line.
+
+With the pointer move derived in the harness, FS16 was run again by ``dv/formal/mutants.sh`` on
+a copy of the tree holding that row only, and it failed ``h_trk_ram`` at step 6 (16 s) while
+the job was not proved. Once the harness took the pointer rules and the job was proved again,
+FS16 was run the same way and fails ``h_trk_ram`` at step 6 (15 s), a helper that the proof
+now shows to hold on the RTL without the fault. By hand, on a copy with FS16 applied,
+``sample_stg_cell_place.sby`` with the new wrapper fails ``a_stg_cell_place`` at step 132
+(346 s, beside the cover run). The narrowed check was not run again on the RTL without the
+fault, where the proof covers it.
+
+FS15 was run the same way as a bounded check of 40 cycles and fails ``a_env_start_at_pointer``
+at step 25 (1 s), and again at step 25 (7 s) with the pointer rules in the job. In simulation,
+on a copy with FS15 applied, mode_a fails ``a_round_at_pointer`` of the mode checker at every
+tile, beside the bench's own checks.
 
 After the DRAIN assumption was removed, F1, F3, F4 and F5 were run again, one row at a time, each
 by ``dv/formal/mutants.sh`` on a copy of the tree holding that row only. All four were caught:
@@ -3493,9 +3900,9 @@ the tree and run in simulation with the SVA twins (seed 1):
 Known issues
 ------------
 
-* The credit property is proved by units (section Credits and flits by unit). The receiver
-  side of VN1 VC1 at the local output of tiles 1 to 3, a wire at the top level that returns
-  the credit with the flit, has no job and is checked only in simulation.
+* The credit property is proved by units (section Credits and flits by unit). At tiles 1 to
+  3 a VN1 response has no consumer and is dropped with its credit. No job proves that no
+  response is addressed to those tiles.
 * top_gap_jump passes on this release. A frame jump leaves no slot whose judgement differs
   between the old and the new pointer in any state we could build, so the test shows arrivals
   at a jump kept but cannot show the staging fault there.
@@ -3506,24 +3913,34 @@ Known issues
   the 16 slots. After an X-engine stall the rounds therefore run at a mean of 129.0 cycles
   (top_xeng_pause), not back to back at 128 cycles as the interface specification states in
   its barrier rule, and a backlog drains at 7 cycles per round rather than 8.
-* ``a_sequencer_frees``, the sequencer part of the drain bound, is not proved: its job
-  drain_seq is not decided within ``FORMAL_TIMEOUT`` (PDR reached frame 44 in 1,800 s), so
-  ``make formal`` fails on it. The whole-array drain bound is composed from the unit contracts
-  and the order job, with the assumptions of the unit jobs checked only in simulation (section
-  Whole-array drain bound).
-* The sample property is proved by unit contracts for the ingress, injector, router and
-  sequencer links and for the staging's read answers (section Sample once by unit contracts).
-  Two links are not decided, so ``make formal`` fails on both. The ejector link, sample_once:
-  its base case passes, and on the RTL of this release its induction step fails at once on
-  the helper ``h_full_unreleased`` (on older RTL it had no answer within 1,700 s in two
-  attempts).
-  The staging's cell link, sample_stg_cell: its cover is reached at step 131, its base case
-  passes, its induction step had no answer after 1,350 s by hand and 1,800 s in ``make
-  formal``, and PDR reached frame 6 in 315 s.
-  From the staging's write to its read and at the ejector the property rests on the SVA twins
-  and the scoreboard. That a round reads each channel offset once, the one step of
-  ``a_env_cell_once`` that no job proves, and the round starts that the staging cell job
-  assumes (``a_env_start_at_pointer``) are checked only in simulation.
+* The sequencer's bound ``a_sequencer_frees`` is proved by three jobs whose helpers (the beat
+  account and the ``h_stall_*`` bounds, but for the stall run) have no concurrent twin in
+  simulation. The whole-array
+  drain bound is composed from the unit contracts and the order job, with the assumptions of
+  the unit jobs checked only in simulation (section Whole-array drain bound).
+* The sample property is proved by unit contracts for the ingress, staging, injector, router
+  and sequencer links (section Sample once by unit contracts). The ejector link is split into
+  36 jobs: ``sample_once`` proves the contract with the helpers assumed one cycle late, and
+  32 of the 35 helper jobs pass, but ``sample_once_vc_live_region`` (240 s),
+  ``sample_once_tail_live_region`` (15 minutes) and ``sample_once_vc_other_cell`` (1,080 s)
+  had no answer from the induction step within the limits we gave them, so ``make formal``
+  fails on them. At the ejector the property rests on the SVA twins and the scoreboard. That
+  a round reads each channel offset once, the one step of ``a_env_cell_once`` that no job
+  proves, is checked only in simulation.
+* round_start proves the round starts of the mode unit at its outputs, on the plain clock.
+  The staging cell job runs the staging on the plain clock too, so that a start never uses a
+  start select that the staging's gated clock left stale rests on the design's argument (a
+  closed slot keeps the staging busy and its clock on) and on the assertions of every test.
+* The staging cell job assumes two pointer rules that no job proves. A frame move at a start
+  leaves a frame's last group, which the mode unit keeps only while the ingress refuses a
+  commit of fewer channels once START_TS has passed, and is asserted by ``a_ptr_frame_last``
+  in every test. The first move after a round waits for a request of each of its cells, which
+  rests on the injector's done term by reading and is not asserted. The mode checker's new
+  assertions (``a_ptr_round_hold``, ``a_ptr_start_move``, ``a_ptr_frame_last`` and
+  ``a_ptr_move_done``) passed in mode_a, mode_b, mode_random_state, mode_shrink_behind,
+  top_e2e_2x2 and top_gap_step. With the expected value of ``a_ptr_start_move``, and in a
+  second run that of ``a_ptr_frame_last``, changed by hand in the checker and then restored,
+  mode_a failed on that assertion, so a start and a frame move at a start are reached there.
 
 Not yet covered
 ---------------

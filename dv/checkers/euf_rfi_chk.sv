@@ -37,7 +37,13 @@ module euf_rfi_chk #(
     input logic [                31:0] tbl_rsp_rdata,
     input logic                        ev_detected,
     input logic                        ev_forced,
-    input logic                        busy
+    input logic                        busy,
+    input logic                        req_serve,
+    input logic                        req_entry_reg,
+    input logic                        req_write_reg,
+    input logic [        $clog2(16384/P)-1:0] index_reg,
+    input logic                        mark_valid_reg,
+    input logic [        $clog2(16384/P)-1:0] mark_index_reg
 );
 
   // CHECKS LIVE
@@ -341,6 +347,13 @@ module euf_rfi_chk #(
   a_busy_with_flit :
   assert property (@(posedge clk) disable iff (chk_off) (delay_valid[0] || delay_valid[PdDepth-2]) |-> busy);
 
+  // WRITTEN BITS
+  // A written bit is set in the cycle after its entry's write, so no entry read may meet the
+  // pending mark of its own entry.
+  a_written_mark_landed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark_valid_reg |-> !(req_serve && req_entry_reg && !req_write_reg && index_reg == mark_index_reg));
+
 endmodule
 
 // The ejector's taps: a fill decision exactly PD_DEPTH cycles after every tail's write stage,
@@ -438,8 +451,14 @@ module euf_rfi_tap_chk #(
   a_flit_of_live_cell :
   assert property (@(posedge clk) disable iff (chk_off) pd_valid |-> w1_live);
 
+  // A reset clears the tail pipeline, so the look back starts after it. A short reset would
+  // otherwise ask for busy after a tail written before it. The disable condition sees the
+  // registers after the edge, so the history spans one edge more than the look back.
+  logic [3:0] tail_live_reg;
+  always @(posedge clk) tail_live_reg <= {tail_live_reg[2:0], rst_n === 1'b1};
+
   a_busy_with_tail :
-  assert property (@(posedge clk) disable iff (chk_off) (w1_done || $past(
+  assert property (@(posedge clk) disable iff (chk_off || tail_live_reg !== 4'hF) (w1_done || $past(
       w1_done
   ) || $past(
       w1_done, 2
@@ -485,7 +504,13 @@ bind euf_rfi euf_rfi_chk #(
     .tbl_rsp_rdata(tbl_rsp_rdata),
     .ev_detected(ev_detected),
     .ev_forced(ev_forced),
-    .busy(busy)
+    .busy(busy),
+    .req_serve(req_serve),
+    .req_entry_reg(req_entry_reg),
+    .req_write_reg(req_write_reg),
+    .index_reg(index_reg),
+    .mark_valid_reg(mark_valid_reg),
+    .mark_index_reg(mark_index_reg)
 );
 
 bind euf_ejc euf_rfi_tap_chk #(

@@ -89,6 +89,12 @@ module euf_seq_chk #(
       rd_flit
   )));
 
+  // A read waits two cycles at most, since a held bank write goes first for one cycle and no
+  // three writes in a row share a bank.
+  a_read_stall_run :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (rd_valid && !rd_ready) [* 2] |=> rd_ready);
+
   a_flit_fifo_room :
   assert property (@(posedge clk) disable iff (chk_off) r1_valid_reg |-> (int'(data_count) < DataDepth));
 
@@ -277,6 +283,11 @@ module euf_seq_chk #(
   a_skid_order :
   assert property (@(posedge clk) disable iff (chk_off)
       eg_valid |-> ({eg_data, eg_last, eg_rq, eg_zero, eg_gain} == skid_head));
+
+  // The requantizer's multiplier is isolated by a zero gain outside rq beats.
+  a_gain_isolated :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (eg_valid && !eg_rq) |-> (eg_gain == '0));
 
   a_skid_room :
   assert property (@(posedge clk) disable iff (chk_off)

@@ -43,7 +43,8 @@ PY
     (cd "$dir/dv/formal" && timeout "$limit" $formal -d "$dir/run" "${job}_mutant.sby") \
         > "$dir/run.log" 2>&1
     secs=$(( $(date +%s) - start ))
-    failed=$(grep -m 1 "failed assertion" "$dir/run.log" | sed 's/.*failed assertion //')
+    failed=$(grep "failed assertion" "$dir/run.log" | sed 's/.*failed assertion \([^ ]*\).*/\1/' \
+        | sort -u | paste -sd ' ')
     if grep -q "DONE (FAIL, rc=2)" "$dir/run.log" && [ -n "$failed" ]; then
         echo "$id	caught	$job	$secs s	$failed"
     else

@@ -36,6 +36,7 @@ module euf_stg #(
     input  wire                       vec_halt,
     input  wire [      `EUF_TS_W-1:0] ptr_ts,
     input  wire [   `EUF_GROUP_W-1:0] ptr_group,
+    input  wire [    `EUF_MOVE_W-1:0] ptr_move,
     input  wire                       rnd_start,
     input  wire                       rnd_end,
     // verilator lint_off UNUSEDSIGNAL
@@ -44,6 +45,7 @@ module euf_stg #(
     input  wire [      `EUF_TS_W-1:0] rnd_ts,
     input  wire [   `EUF_GROUP_W-1:0] rnd_group,
     // verilator lint_on UNUSEDSIGNAL
+    input  wire [ `EUF_STG_SLOTS-1:0] rnd_group_sel,
     input  wire                       stg_rd_req,
     input  wire [   `EUF_GROUP_W-1:0] stg_rd_group,
     // verilator lint_off UNUSEDSIGNAL
@@ -226,13 +228,16 @@ module euf_stg #(
   // The slot table keeps a registered view of the slot of the announced group (v_*), which the
   // first cell decides from.
   // verilator lint_off UNUSEDSIGNAL
-  wire [SLOT_W-1:0] v_slot;  // for the checker and the bench, since a start takes v_start
+  // The view's slot and its comparison with the round's slot are for the checker and the
+  // bench, since a first cell tells a start on its slot from v_at_ptr.
+  wire [SLOT_W-1:0] v_slot;
+  wire v_start;
   // verilator lint_on UNUSEDSIGNAL
   wire [1:0] v_state;
   wire [MAP_W-1:0] v_map;
   wire v_map_ok;
   wire v_older_now;
-  wire v_start;
+  wire v_at_ptr;
   reg v_live_reg;  // announced, first cell not yet taken
   reg v_void_reg;  // the announced group was judged before a flush
 
@@ -252,13 +257,16 @@ module euf_stg #(
   wire w_next = ing_wr_valid && !w_head && wr_act_reg;
 
   // The slot a round starts on this cycle counts as releasing, so a group arriving into it
-  // takes the refill path and finds read 0 not yet made.
-  wire w_start = start_hit && v_start;
+  // takes the refill path and finds read 0 not yet made. A round starts for the group that the
+  // pointer held in the cycle before, and only on a slot that holds it, so it starts on the
+  // view's slot exactly when the view holds that group (v_at_ptr). That bit is registered with
+  // the view's ages, which are current at every first cell.
+  wire w_start = start_hit && v_at_ptr;
   wire [1:0] w_state = w_start ? SL_RELEASE : v_state;
   wire w_held = (w_state == SL_FILL) || (w_state == SL_CLOSED);
   // The age is taken against the pointer in force in this cycle. The slot table registers it
   // against the pointer of the cycle before and against each pointer that a move can bring,
-  // and picks by the move that the pointer made at the last edge (see v_older_now).
+  // and picks by the move that the mode unit reports for the last edge (see v_older_now).
   wire w_stale = w_held && v_older_now;
   wire w_take = w_first && ((w_state == SL_EMPTY) || w_stale);
   wire w_refill_ok = rel_act_reg && (rel_slot_reg == w_slot) && !rf_act_reg && v_map_ok
@@ -392,8 +400,10 @@ module euf_stg #(
       .stg_rd_cell   (stg_rd_cell),
       .ptr_tag       (ptr_tag),
       .ptr_group     (ptr_group),
+      .ptr_move      (ptr_move),
       .pend_tag      (pend_sts[TAG_W-1:0]),
       .ptr_load      (ptr_load),
+      .rnd_group_sel (rnd_group_sel),
       .start_ready   (start_ready),
       .v_slot        (v_slot),
       .v_state       (v_state),
@@ -401,6 +411,7 @@ module euf_stg #(
       .v_map_ok      (v_map_ok),
       .v_older_now   (v_older_now),
       .v_start       (v_start),
+      .v_at_ptr      (v_at_ptr),
       .scrub_free    (scrub_free),
       .rq_release    (rq_release),
       .rq_hit        (rq_hit),

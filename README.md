@@ -204,9 +204,10 @@ out. The clock is still missed in synthesis and the layout misses hold at BC (Kn
 | functional coverage | 88 of 88 bins of release 1.0 over the 130 logs of its two-core CI run; of the 17 RFI bins, 15 hit over the logs of 24 RFI top-level tests, and the other 2 (release_in_write_pready_cycle, table_write_meets_release_same_entry) hit over the log of top_rfi_write_windows_2x2 alone; no whole `make test` was merged since. Over the 205 passing Verilator logs of the coverage run, 97 of 99 bins hit (the 2 above missed), and six mode bins were unreadable there because of a print in the cover module, fixed since (`doc/verification.rst`, section Coverage) | `make fcov` |
 | line and branch coverage | 100% of lines and branches in every unit with the exclusions, euf_rfi and euf_requant included, on the RTL of commit b465062 (table below). Every test of the suite ran in Verilator, 205 of the 212 passed and were merged, and 7 failed on the reset finding of Known issues | `make coverage` |
 | formal, order | proved unbounded by k-induction on the RTL of this release (same notification vector at every tile in every decision phase, same active configuration and round), 1,350 s in the full `make formal` run of Known issues | `make formal` |
-| formal, credits | proved by units and links on the 2x2 build by k-induction: the link contract at every injector, ejector, tile target and router and at the control block (17 jobs, 5 to 386 s each), and flit conservation inside each router (4 jobs, 72 to 239 s), in the full `make formal` run of Known issues | `make formal` |
-| formal, drain bound | the ejector's release bound proved unbounded on one tile's egress side by five k-induction jobs with DRAIN free in every cycle and every other assumption asserted in every top-level test; the sequencer's own bound (drain_seq) not decided; the whole-array bound composed in `doc/verification.rst` | `make formal` |
-| formal, sample once | unit contracts, one tracked item per unit, proved unbounded by k-induction in the full `make formal` run of Known issues: the ingress link with the word stream that the staging assumes (15 s), the staging's read answers (4 s), the injector link at every tile (56 to 107 s), the router link at every router (231 to 415 s) and the sequencer link (355 s, proved again in 263 s on the sequencer with the egress skid buffer); the staging's cell link (sample_stg_cell) and the ejector link (sample_once) not decided; the contract checkers run in every top-level test | `make formal` |
+| formal, credits | proved by units and links on the 2x2 build by k-induction: the link contract at every injector, ejector, tile target and router and at the control block (17 jobs, 5 to 386 s each), and flit conservation inside each router (4 jobs, 72 to 239 s), in the full `make formal` run of Known issues; the VN1 response sinks at the local output of every tile (credits_rsp, 4 s, run alone) | `make formal` |
+| formal, staging gating | stg_gate proved unbounded by k-induction (6 s, run alone) with the staging's clock enable free in every cycle without a wake: start terms, start readiness with the clock open, the wait for a first cell and the pointer-jump judgement; its test bugs FG1 to FG3 caught | `make formal` |
+| formal, drain bound | the ejector's release bound proved unbounded on one tile's egress side by five k-induction jobs with DRAIN free in every cycle and every other assumption asserted in every top-level test; the sequencer's own bound proved unbounded by three k-induction jobs (drain_seq_flits, drain_seq_stalls and drain_seq, 3 to 6 s each, in runs of their own); the whole-array bound composed in `doc/verification.rst` | `make formal` |
+| formal, sample once | unit contracts, one tracked item per unit, proved unbounded by k-induction in the full `make formal` run of Known issues: the ingress link with the word stream that the staging assumes (15 s), the staging's read answers (4 s), the injector link at every tile (56 to 107 s), the router link at every router (231 to 415 s) and the sequencer link (355 s, proved again in 263 s on the sequencer with the egress skid buffer and in 919 s at a load of about 40 after its harness took a shared include); the staging's cell link (sample_stg_cell, 58 s), the round starts and pointer rules of the mode unit that it assumes (round_start, 1 s) and the staging's read answers again (sample_stg, 3 s), proved in runs of their own on the RTL with the staging's pointer move from the mode unit, with two pointer rules of the cell link left to simulation and reading (see Known issues); the ejector link split into 36 jobs with the other assertions assumed one cycle late, its contract (sample_once) proved in 52 s and 32 of its 35 helper jobs in 8 to 471 s, 3 helper jobs not decided (Known issues); the contract checkers run in every top-level test | `make formal` |
 | protocol models | the barrier model passes its six scenarios and the router model passes with the hold of buffered heads. The forking router of the beamformer port passes with one and with two downstream VCs an output (79,250 and 315,430 states). The rejected rules of all three show their counterexamples | `make model` |
 
 The line and branch figures of the table come from `make coverage` on the RTL of commit
@@ -246,29 +247,48 @@ logic is not measured by these figures.
 
 ## Known issues
 
-- `make formal` fails, and it is not part of CI. One run with `FORMAL_JOBS=3` (three jobs at
-  once on three cores, beside other work) took 4,569 s, and 40 of its 43 jobs passed. The aim
-  of 15 minutes on eight cores is missed: three undecided jobs alone run to their 1,800 s
-  limit, and no run on eight free cores was made. Three
-  are not decided: the sequencer's drain bound drain_seq (stopped at 1,800 s, PDR reached frame
-  46 in a run of its own on the RTL with the sequencer's skid buffer), the staging's cell link sample_stg_cell (stopped at 1,800 s, base case
-  passes, PDR reached frame 6 in 315 s by hand, its cover reached at step 131) and the
-  ejector link sample_once (its induction step fails at once on the helper
-  h_full_unreleased on the RTL of this release, base case passes, not analysed). From the
-  staging's write to its read and at the ejector the sample property rests on the checkers and
-  the scoreboard. No job proves the receiver side of VN1 VC1 at the local output, and none
-  proves that the round starts at the pointer, which the staging cell job assumes. The
-  deliberate test bug FS2 of the ejector link is shown caught only by a run with the bit-level
-  engine by hand, and FS14 of the staging cell link only by a helper. The unit proofs run at
-  FLIT_W = 64 on the 2x2 build, with reduced environments that `doc/verification.rst` lists.
-  After the timing fixes only the sequencer link (sample_seq, proved again in 263 s with its
-  helpers rewritten for the skid buffer), drain_seq_flits, four router and one ejector job were
-  run again; `make formal` as a whole and `make formal-mutants` were not.
+- `make formal` fails, and it is not part of CI. It holds 82 jobs and was not run as a whole
+  on this RTL; its last whole run, on release 1.1 before the timing fixes (`FORMAL_JOBS=3` beside
+  other work), took 4,569 s with 40 of its 43 jobs passing, so the aim of 15 minutes on eight
+  cores is missed and no run on eight free cores was made. Since then every job that had no
+  answer was reworked and run alone or two at a time beside other work:
+  - the sequencer's drain bound is proved in three jobs (drain_seq_flits, drain_seq_stalls and
+    drain_seq, 3 to 6 s each). Their helpers for the beat account and the stalls have no
+    concurrent twin, but for the stall run;
+  - the staging's cell link sample_stg_cell is proved (58 s, bitwuzla) on the RTL in which the
+    staging takes its pointer move and round select from the mode unit. Its harness assumes the
+    mode unit's pointer rules, which round_start proves on the mode unit (depth 12) except two.
+    The frame rule (a frame move at a start leaves a frame's last group) fails on the mode unit
+    with free inputs and holds in the tile while the ingress refuses a commit of fewer channels
+    once START_TS has passed, so it rests on the mode checker's a_ptr_frame_last in simulation.
+    The wait of the first move after a round for a request of each of its cells rests on the
+    injector's done term by reading, which nothing asserts;
+  - the ejector link is split into 36 jobs, each proving a group of assertions with the others
+    assumed one cycle late. The contract job sample_once passes (52 s) and 32 of the 35 helper
+    jobs pass (8 to 471 s), but sample_once_vc_live_region (240 s), sample_once_tail_live_region
+    (15 minutes) and sample_once_vc_other_cell (1,080 s) had no answer from the induction step,
+    so the link is not proved and at the ejector the sample property rests on the checkers and
+    the scoreboard. Their run times vary between runs;
+  - the new job credits_rsp proves the VN1 response sinks at the local output of every tile (4
+    s). No job proves that no VN1 response is addressed to tiles 1 to 3, where it would be
+    dropped with its credit.
+  round_start and the staging cell job run on the plain clock, so a start that would use a start
+  select left stale by the staging's gated clock is covered by stg_gate and the staging
+  checker, not by the cell job. Test bug FS2 of the ejector link is caught by a_ejc_ring_word
+  in its job (step 13). FS16 of the staging cell link (FS14 on the new write data line) is
+  caught by the helper h_trk_ram (step 6); the cell property itself fails on it only in a
+  narrowed bounded check by hand (step 132, 346 s). The unit proofs run at FLIT_W = 64 on the
+  2x2 build, with reduced environments that `doc/verification.rst` lists. `make formal-mutants`
+  as a whole was not run; F6, FS2, FS15, FS16, FC20, FC21 and FG1 to FG3 were run one row at a
+  time, all caught.
 - Timing is not closed. `make synth` of the 4x4 array (commit 1908fc0) misses 425 MHz by
   46.6 ps with ideal clocks on 1,298 endpoints, all in the staging: 1,296 write-data bits of the
   staging macro in tile 5, ten levels from the release register `rel_act_reg`, and two view-map
   bits in tile 14 (-5.9 ps). That class had no endpoint within 235 ps in earlier runs and fails
-  in one tile only, so it moves between runs, and it needs an RTL fix with margin. The power
+  in one tile only, so it moves between runs. The macro write data is now gated by the write
+  buffer's valid flop instead of the read decision (`syn/README.rst`, section Staging macro
+  write data), which takes the class out of the 235 ps window of `make synth-unit` of the
+  staging, but `make synth` was not run on that RTL. The power
   detector's release read, accumulator adds and decision compare, the requantizer and the
   sequencer's egress ready were fixed in the RTL and have no failing endpoint. The 2x2 layout
   with the new port budgets routes with no DRC or antenna violation and meets setup at WC
@@ -278,7 +298,10 @@ logic is not measured by these figures.
   range of the port clocks that spans both, and that range cannot meet setup and hold on a
   path from an input port to an output port. Timed at each corner alone, the same routed
   design passes (an analysis, not a `make pnr` result). The 4x4 array is not laid out. These
-  runs came before the datapath fields lost their reset.
+  runs came before the datapath fields lost their reset. The RTL now closes both ready outputs
+  from a register (design review row T-1), so no path should run from an input port to an
+  output port. The synthesis and layout summaries count such paths, and neither `make synth`
+  nor `make pnr` has run on this RTL yet.
 - The equivalence of the synthesized and routed 2x2 netlists with the RTL is not shown on this
   RTL, and the gate-level test was not run on it.
 - The layout still adds 34,826 hold buffers (10,160 in the layout whose port clocks took the
@@ -330,8 +353,16 @@ logic is not measured by these figures.
 - The datapath fields that lost their reset were checked by reading every reader of them, not
   by a tool. The four-state simulation starts them unknown, and a reader that was missed and
   that only an `if` condition reads would not show.
-- The staging's start-slot matches are registered one edge ahead, which is exact only if that
-  edge was clocked. Assertions (a_start_slot_match, a_scrub_start_match) check it in every
-  test, and no proof covers it.
+- The staging's start terms and pointer-move choice now come from registers of the mode unit
+  on the free clock (Design review, row S-16). The ready bit of the slot at the pointer and
+  the view's ages are still registered one edge ahead, and rest on the staging's busy term,
+  which the formal job stg_gate proves with the clock enable free in every cycle without a
+  wake. That job does not prove the view's contents, so the writer's start term and the age
+  of a first cell rest on the staging checker and on stg_gate_random. stg_gate_random and
+  stg_gate_random_small join `make test` (183 tests). On this RTL only the 33 staging bench
+  tests, the 4 mode bench tests, 22 staging, gap, wake, skew and mode top-level tests (all
+  passed), `make lint`, `make elab`, the formal jobs stg_gate and sample_stg (passed) and the
+  formal test bugs FS15 and FG1 to FG3 (caught) were run. The rest of `make test`, `make
+  formal`, `make mutants` and `make synth` were not.
 - The ready-toggle egress tests would also pass with a one-entry skid buffer. Full rate under
   a ready that stays high rests on the checker's a_skid_room and the target 1 tests.
