@@ -1986,15 +1986,15 @@ The 7 failed runs are ``top_reset`` (2x2) and the 4x4 tests ``top_rfi_reset``,
 ``top_sched_reset_short``, ``top_rfi_target2``, ``top_rfi_latency``, ``top_rfi_latency_s8`` and
 ``top_rfi_latency_s16``. Each stops on the top checker's ``a_pready_low_in_reset`` at a reset
 under traffic, and ``top_reset`` and ``top_rfi_reset`` fail in the simulator as well, so this
-is a finding on the RTL and not a matter of the bench. At the first rising edge that samples
-``rst_n`` low, the registered gate of commit b465062 (``ports_open_reg``) still holds its value
-from the edge before, so ``s_axis_tready`` of every port and ``s_apb_pready`` are high at that
-edge. ``top_reset`` drives ``rst_n`` low at a falling edge and ``top_rfi_reset`` at a rising
-one, and both fail. In the simulator ``a_tready_low_in_reset`` fails at the same edge, and the
-bench's own reset check reports ``tready 1111, PREADY 1`` in ``top_reset``. The interface
-specification (section Reset) has both ready outputs low from the first cycle in which ``rst_n``
-is low, and the RTL before that commit gated them with ``rst_n`` itself. We did not change the
-RTL or the specification. ``top_sched_reset`` passes in the simulator on that RTL and in
+is not a matter of Verilator. At the first rising edge that samples ``rst_n`` low, the
+registered gate of commit b465062 (``ports_open_reg``) still holds its value from the edge
+before, so ``s_axis_tready`` of every port and ``s_apb_pready`` are high at that edge, which
+the top checker of that commit did not allow. That commit closes the ports one cycle later on
+purpose, so that no output follows an input in the same cycle, and the interface
+specification (section Reset), the top checker and the reset tests were brought to the new
+cycles in the commits after it (Design review, row T-1). On the merged RTL ``top_reset`` and
+``top_rfi_reset`` pass.
+``top_sched_reset`` passes in the simulator on that RTL and in
 Verilator. Apart from these three and top_rfi_write_windows_2x2, no test was run in the
 simulator on that RTL.
 

@@ -202,7 +202,7 @@ out. The clock is still missed in synthesis and the layout misses hold at BC (Kn
 | tests | `make test` runs 181 unit and top-level tests: every unit bench test, the top-level tests at the smallest array that shows their purpose, and every target at 4x4 with its full window. All 181 passed in the two-core CI run of section Build and test (commit c5468c2). `make regress` adds the 31 tests that run only there, 212 in all, and those 31 passed in a run of their own on the same commit. None is a known failure. top_rfi_write_windows_2x2, added since, passed in a run of its own (`make test TESTS=top_rfi_write_windows_2x2`) | `make test`, `make regress` |
 | mutants | 47 deliberate test bugs, all killed by their tests, each now run against its fastest killing test (a unit bench for 41 of them, a 2x2 top-level test for the other 6), in the two-core CI run of section Build and test. M02 and M56 to M59, which had survived as proved equivalent, left the table because their lines are gone: they set the reset value of datapath fields, which have no reset now. No row is waived | `make mutants` |
 | functional coverage | 88 of 88 bins of release 1.0 over the 130 logs of its two-core CI run; of the 17 RFI bins, 15 hit over the logs of 24 RFI top-level tests, and the other 2 (release_in_write_pready_cycle, table_write_meets_release_same_entry) hit over the log of top_rfi_write_windows_2x2 alone; no whole `make test` was merged since. Over the 205 passing Verilator logs of the coverage run, 97 of 99 bins hit (the 2 above missed), and six mode bins were unreadable there because of a print in the cover module, fixed since (`doc/verification.rst`, section Coverage) | `make fcov` |
-| line and branch coverage | 100% of lines and branches in every unit with the exclusions, euf_rfi and euf_requant included, on the RTL of commit b465062 (table below). Every test of the suite ran in Verilator, 205 of the 212 passed and were merged, and 7 failed on the reset finding of Known issues | `make coverage` |
+| line and branch coverage | 100% of lines and branches in every unit with the exclusions, euf_rfi and euf_requant included, on the RTL of commit b465062 (table below). Every test of the suite ran in Verilator, 205 of the 212 passed and were merged, and 7 failed on the old reset assertions of the top checker, which expected the ready outputs low in the first cycle of a reset; commit b465062 moved that close one cycle later and the specification, the checker and the reset tests followed in the next commits (design review row T-1). The RTL changes after b465062 (the staging, the power detector's written bits, the requantizer's gain, the beamformer port) were not measured in Verilator | `make coverage` |
 | formal, order | proved unbounded by k-induction on the RTL of this release (same notification vector at every tile in every decision phase, same active configuration and round), 1,350 s in the full `make formal` run of Known issues | `make formal` |
 | formal, credits | proved by units and links on the 2x2 build by k-induction: the link contract at every injector, ejector, tile target and router and at the control block (17 jobs, 5 to 386 s each), and flit conservation inside each router (4 jobs, 72 to 239 s), in the full `make formal` run of Known issues; the VN1 response sinks at the local output of every tile (credits_rsp, 4 s, run alone) | `make formal` |
 | formal, staging gating | stg_gate proved unbounded by k-induction (6 s, run alone) with the staging's clock enable free in every cycle without a wake: start terms, start readiness with the clock open, the wait for a first cell and the pointer-jump judgement; its test bugs FG1 to FG3 caught | `make formal` |
@@ -339,13 +339,6 @@ logic is not measured by these figures.
   with cells in flight), and every mode table at 2x2 is the rotation, so the 2x2 mode tests
   commit no new table. `make fcov` was not run over the new tier, and `make regress` keeps the
   4x4 forms.
-- Every test that resets the array under traffic fails on the RTL of commit b465062: top_reset
-  and top_rfi_reset in the simulator and in Verilator, and top_sched_reset_short,
-  top_rfi_target2, top_rfi_latency, top_rfi_latency_s8 and top_rfi_latency_s16 in Verilator
-  (not run in the simulator). At the first edge that samples `rst_n` low, `s_axis_tready` and
-  `s_apb_pready` are still high, because the ports are now closed by a register
-  (`ports_open_reg`) one edge later. The interface specification (section Reset) has them low
-  from the first cycle in which `rst_n` is low. Neither was changed.
 - The RFI cover bin release_in_write_pready_cycle is hit only by table writes at the last tile.
   At tile 0, beside the control block, a write whose release fell late in the access ended 3
   cycles after it, and the cause was not traced (`doc/verification.rst`, section Functional
