@@ -930,6 +930,14 @@ top_rfi_table_race      4x4    4 sources into 8 egress ports with rq, detect and
                                the new one, by its header flag, with at least 20
                                releases during a write and 10 within 16 cycles
                                on either side
+top_rfi_write\_         2x2    2 sources into 4 egress ports with rq, detect and     passes
+windows_2x2                    zero, one table write per round at tile 3 aimed at
+                               the release of its entry and swept from 3 cycles
+                               before the setup phase to 9 after an unhindered
+                               PREADY: the ordering rule by the header flag as in
+                               top_rfi_table_race, and releases before the setup
+                               phase, in its cycle, in every cycle up to the
+                               shortest access, in the PREADY cycle and after it
 top_rfi_regs,           4x4,   CTRL with rq and 4+4 refused whole and by a merged    passes
 top_rfi_regs_2x2        2x2    byte write, the other combinations taken, ACTIVE
                                after commits of each bit, RFI_INDEX width at every
@@ -1214,7 +1222,8 @@ also has a counter of its own. At the end of a run each module prints one line p
 
 ``make fcov`` merges these lines over the logs that ``make test`` leaves in ``build/test`` and
 writes the table to ``build/fcov/bins.rst``. Hits count only from tests that passed. It fails
-when a test of the suite has no log or when no log holds a cover line.
+when a test of the suite has no log, when a line that begins with ``cover`` is not in that form,
+or when no log holds a cover line.
 
 The bins are these.
 
@@ -1457,6 +1466,24 @@ top_rfi      ctrl_rq_44_refused                    8        hit     top_rfi_regs
   request in the cycle of a release), and its model checks the decision against the old value,
   but that bench has no cover module, so the bin stays missed.
 
+Both bins were then aimed at by top_rfi_write_windows_2x2, and their definitions are unchanged.
+We ran ``make test TESTS=top_rfi_write_windows_2x2`` and then ``make fcov`` with ``TESTS`` and
+``FCOV_TESTS`` naming that test. Over its log alone the four window bins are hit:
+``release_in_write_setup_cycle`` 7 times, ``release_during_write`` 102,
+``release_in_write_pready_cycle`` 36 and ``table_write_meets_release_same_entry`` 6 (each of
+those 6 also counts under ``table_write_meets_release``). In each of the 188 writes of 190 that
+changed the force bit, a release before the setup phase took the old value and one from PREADY
+on the new one. The detector bench still has no cover module, and ``make fcov`` over the logs of
+a whole ``make test`` was not run again. The test was not run at 4x4.
+
+The test writes at the last tile. A first form of it wrote at tile 0, the tile beside the
+control block, with a sweep that ended 3 cycles past PREADY, and in 190 writes no release fell
+in the PREADY cycle there. Every write
+whose release came 11 to 16 cycles after its setup phase ended exactly 3 cycles after that
+release, apart from one whose release at 15 cycles came a cycle after its PREADY. The ordering
+rule held in all of them. We did not trace what holds the access there. The 4x4
+``top_rfi_table_race`` also writes at tile 0, which may be why it never hit the PREADY bin.
+
 The cover modules read these signals besides the ports and the observation points. Each is a
 unit port or a signal that a bound checker already reads, and no check depends on them.
 
@@ -1496,8 +1523,9 @@ The cover points have these limits.
   setup cycle. They are sound only because one tile-window access is in flight at a time.
 
 Verilator 5.052 lints both benches with the cover modules (``--lint-only --timing``) without an
-error. The ``top_rfi`` bins were counted in the Verilator runs of ``make coverage`` (section
-Coverage), and the other bins were not yet counted in a Verilator run.
+error. The ``top_rfi`` bins were first counted in the Verilator runs of ``make coverage`` for
+the RFI release, and all bins over the 150 passing runs of the run on commit b465062 (section
+Coverage, subsection Run on commit b465062).
 
 Mutants
 -------
@@ -1932,6 +1960,12 @@ open. A frame holds a multiple of 32 groups and the slot count divides 32.
        index only after every block of its old round is released, and a release drops the
        kept bit of that block's cells, so this never happens. ``euf_rfi_chk`` asserts it at the
        unit's inputs (``a_clear_apart_from_add``) in every bench that builds the unit.
+   * - rtl/units/euf_tgt.v
+     - ``default:     cnt_rdata = {CNT_W{1'b0}};``
+     - line
+     - The 16 counters (CELLS_SENT to SATURATED, offsets 0x00 to 0x3C) take every value of the
+       4-bit word index, so a counter read never selects the default arm. It has been dead since
+       the RFI counters filled the last three words.
 
 The last three rows follow from the ingress. The view of the slot table loads the slot of an
 announced group (``ing_nx_valid``) and, in ``look_take_reg``, whether a first word took that
@@ -1948,7 +1982,7 @@ that ``look_take_reg`` holds before its first load, so Verilator counts them as 
 and the run lists them as notes. The same start state can mark other arms of registers without
 reset as reached.
 
-The figures in the README come from a run of ``make coverage`` on the RTL of the previous
+The figures of release 1.0 came from a run of ``make coverage`` on the RTL of the previous
 release (commit 176b4f0, before the staging was split), in which all 96 tests then in the suite
 ran in Verilator (unit benches, smoke tests, 2x2 and 4x4 top-level tests). 93 runs passed and
 were merged, and 3 failed:
@@ -2105,6 +2139,78 @@ the unit run the two staging rows of the exclusion table match no point, because
 not built. In the top-level runs and the merge, units outside the RFI feature stay under 90% on
 these tests alone (``euf_ing`` branches, ``euf_stg`` lines and branches, ``euf_csr`` lines, and
 in the 2x2 run ``euf_rtr``).
+
+Run on commit b465062
+~~~~~~~~~~~~~~~~~~~~~
+
+The README's figures now come from ``make coverage`` on the RTL of commit b465062, run in an
+export of that commit so that later edits of the tree could not reach it. The machine was shared
+with synthesis, layout, proofs and other simulations (load average 17 to 63 on 8 cores), and
+every test of the suite ran, in two parts:
+
+* ``COV_JOBS=3``, with a fourth job slot added to the running pool after 23 minutes: the unit
+  benches, both smoke builds and every 2x2 top-level test, 151 tests, from 23:50 to 01:05. The compile of the 4x4 bench had reached 32 of its 336 C++ files
+  after about 30 minutes on one job slot, and we stopped it so that the 2x2 runs could have the
+  slot, which left its 61 tests without a build.
+* ``COV_JOBS=4`` with ``COV_ONLY`` naming those 61 tests, from 01:06 to 02:08. The compile
+  reused the 32 files and took 15 minutes, and each passing run took 1.5 to 7 minutes.
+
+``make coverage-report`` then merged both parts: 205 of the 212 runs passed, and 7 failed, all
+on the same assertion (below). With the exclusion table every unit reaches 100% of its lines and
+branches. Before the row of the tile target's counter read was added, ``euf_tgt`` had 99.1% of
+its lines (113 of 114), and that default arm was the only point left. The 150 passing runs of
+the first part alone gave the same table, so the 4x4 tests reach no point that the unit benches
+and the 2x2 tests miss. The three excluded branches of the staging view and the excluded branch
+of the RFI accumulator were reached only by runs from a random start state, and no run from
+reset reached an excluded point. ``make coverage-report`` exits with an error because of the 7
+failed runs.
+
+===========  ================  ================  ======================  =========================
+Unit         Lines             Branches          Lines, with exclusions  Branches, with exclusions
+===========  ================  ================  ======================  =========================
+euf_ing      100.0% (237/237)  100.0% (78/78)    100.0% (237/237)        100.0% (78/78)
+euf_stg      99.5% (415/417)   100.0% (188/188)  100.0% (415/415)        100.0% (185/185)
+euf_inj      100.0% (239/239)  100.0% (102/102)  100.0% (239/239)        100.0% (102/102)
+euf_rtr      100.0% (210/210)  100.0% (82/82)    100.0% (210/210)        100.0% (82/82)
+euf_ntf      100.0% (12/12)    100.0% (2/2)      100.0% (12/12)          100.0% (2/2)
+euf_ejc      100.0% (213/213)  100.0% (78/78)    100.0% (213/213)        100.0% (78/78)
+euf_seq      100.0% (151/151)  100.0% (62/62)    100.0% (151/151)        100.0% (62/62)
+euf_mode     100.0% (133/133)  100.0% (40/40)    100.0% (133/133)        100.0% (40/40)
+euf_rfi      100.0% (153/153)  100.0% (62/62)    100.0% (153/153)        100.0% (61/61)
+euf_requant  100.0% (48/48)    100.0% (28/28)    100.0% (48/48)          100.0% (28/28)
+euf_pwr      100.0% (10/10)    100.0% (4/4)      100.0% (10/10)          100.0% (4/4)
+euf_csr      100.0% (208/208)  100.0% (60/60)    100.0% (208/208)        100.0% (60/60)
+euf_tgt      99.1% (113/114)   100.0% (24/24)    100.0% (113/113)        100.0% (24/24)
+euf_tile     100.0% (5/5)      100.0% (2/2)      100.0% (5/5)            100.0% (2/2)
+euf_top      100.0% (3/3)      no points         100.0% (3/3)            no points
+common       100.0% (62/62)    100.0% (28/28)    100.0% (62/62)          100.0% (28/28)
+===========  ================  ================  ======================  =========================
+
+The 7 failed runs are ``top_reset`` (2x2) and the 4x4 tests ``top_rfi_reset``,
+``top_sched_reset_short``, ``top_rfi_target2``, ``top_rfi_latency``, ``top_rfi_latency_s8`` and
+``top_rfi_latency_s16``. Each stops on the top checker's ``a_pready_low_in_reset`` at a reset
+under traffic, and ``top_reset`` and ``top_rfi_reset`` fail in the simulator as well, so this
+is not a matter of Verilator. At the first rising edge that samples ``rst_n`` low, the
+registered gate of commit b465062 (``ports_open_reg``) still holds its value from the edge
+before, so ``s_axis_tready`` of every port and ``s_apb_pready`` are high at that edge, which
+the top checker of that commit did not allow. That commit closes the ports one cycle later on
+purpose, so that no output follows an input in the same cycle, and the interface
+specification (section Reset), the top checker and the reset tests were brought to the new
+cycles in the commits after it (Design review, row T-1). On the merged RTL ``top_reset`` and
+``top_rfi_reset`` pass.
+``top_sched_reset`` passes in the simulator on that RTL and in
+Verilator. Apart from these three and top_rfi_write_windows_2x2, no test was run in the
+simulator on that RTL.
+
+``make fcov FCOV_LOGS=build/coverage/tests TIER=regress`` with ``FCOV_TESTS`` naming the 205
+passing tests read 99 bins and hit 97. Six bins of ``top_mode`` were missing from it, because
+the cover module printed their egress count from a ``?:`` of two string literals, which
+Verilator prints as ``egr P`` with a space, and ``make fcov`` skipped those lines. The cover
+module now takes the name from a string function (checked in the simulator on
+top_rfi_write_windows_2x2 and in a small Verilator case), and ``make fcov`` now fails on such a
+line. The logs were not made again. The two bins missed are ``release_in_write_pready_cycle``
+and ``table_write_meets_release_same_entry``, which only top_rfi_write_windows_2x2 hits, and it
+was added after the export.
 
 Formal proofs
 -------------
