@@ -25,7 +25,7 @@
 #define EUF_BF_SEL_ACT    0x0048u
 #define EUF_BF_RANGE_ACT  0x004Cu
 
-#define EUF_ID_VALUE      0x45554611u  /* "EUF", release 1.1 */
+#define EUF_ID_VALUE      0x45554612u  /* "EUF", release 1.2 */
 
 /* CTRL AND ACTIVE */
 #define EUF_CTRL_RUN_SHIFT   0u
