@@ -566,8 +566,8 @@ Replication of selected channels to a beamformer port changes the network, so it
 reviewed in the same way before design work, by a reviewer who had no part in it and who worked
 cases through the new section against the interface specification and the microarchitecture. The
 review found the five faults below, and both documents carry the fixes (section Beamformer port).
-The last column gives the tests as they were planned before the RTL. The tests written from
-them and their results are listed in Verification, section Beamformer port (release 1.2).
+The last column gives the tests that cover each row. Their results are listed in
+Verification, section Beamformer port (release 1.2).
 
 .. list-table::
    :header-rows: 1
@@ -590,10 +590,11 @@ them and their results are listed in Verification, section Beamformer port (rele
        is tagged with its round, and a copy of another round is discarded. The tag keeps the
        8 round bits of the head and an accept bit that a later round with the same 8 bits
        clears, so it stands for the full round number without a wrap.
-     - Planned, not yet written. A beamformer stall of several thousand cycles at S = 4 on
-       the 2x2 array and at S = 8 and S = 16 on the 4x4 array, then release. Each block that
-       reaches the port matches the reference model, and each missing one is counted once
-       in BF_DROPPED. One stall in it lasts more than 256 rounds, for the accept bit.
+     - top_bf_stall_2x2 (S = 4, stalls of 8,000 and 36,000 cycles, the second past the
+       256-round tag wrap) and top_bf_stall (4x4, S = 16 and S = 8): each block that reaches
+       the port matches the reference model, and each missing one is counted once in
+       BF_DROPPED. Ejector bench ejc_bf_a and ejc_bf_b (a copy of a round with no slot while an
+       older block holds the entry is discarded).
    * - B-2
      - A head that bypassed router R reached router R + 1, where it should fork. R had
        computed the route at R + 1 from a lookahead that carried no kind, so R + 1 let it
@@ -602,9 +603,9 @@ them and their results are listed in Verification, section Beamformer port (rele
      - high
      - The lookahead carries the kind, the injector's included. The router computes both
        next outputs from it, and a lookahead whose two outputs differ is refused the bypass.
-     - Planned, not yet written. A router bench case with a forking cell against a free output in
-       every cycle of its approach, both branches delivered whole. At the top level without
-       contention, every selected block reaches the port with a full mask.
+     - Router bench rtr_fork_free_path and rtr_fork_free_late (a forking cell against a free
+       output in every cycle of its approach, both branches whole), rtr_fork_payload_la;
+       top_bf_nofork_2x2 (no contention, every selected block with a full mask).
    * - B-3
      - The second ejector, reused as it stood, added its BUSY to the vector, so a stalled
        beamformer stopped every round. With a beamformer that never stalls, its sequencer
@@ -615,9 +616,9 @@ them and their results are listed in Verification, section Beamformer port (rele
      - A beamformer mode of the ejector and the sequencer, with no BUSY or done bit, a fixed
        decision (no flag, unity gain), rq off, no egress filter and one block per round at
        block index 0, with the channel offset recorded at round start.
-     - Planned, not yet written. A full-load test with the beamformer on and never stalling
-       at E = 16 and at E = 8, with rq and detect set on the X-engine ports, and a beamformer
-       stall test in which the X-engine ports keep target 1.
+     - top_bf_target1 and top_bf_target1_44 (4x4, beamformer never stalling, rq and detect
+       on the X-engine ports), top_bf_e2e_e8_2x2 (E = P/2), and the stall tests above, in
+       which the X-engine ports keep target 1.
    * - B-4
      - A format commit at L = 32 with a beamformer that never stalls. The last selected block
        before the commit was still in the ring about 300 cycles into its round when the next
@@ -626,9 +627,8 @@ them and their results are listed in Verification, section Beamformer port (rele
      - medium
      - Rounds record their own layout, as the X-engine ejector already does. The beamformer
        ejector keeps the layout per round and drops nothing at a commit.
-     - Planned, not yet written. Commits of the format, the source count, the egress count
-       and the selection under traffic with the beamformer on. With a beamformer that never
-       stalls, no beamformer block is lost.
+     - top_bf_commits_2x2 (format, source, egress and selection commits at L = 32 under
+       traffic, no drop with a beamformer that never stalls).
    * - B-5
      - BF_TILE = 3 at 2x2 lay outside the tiles in use at S = E = P/2, so the copies kept the
        units of an otherwise idle tile clocked. Enables taken from the active configuration
@@ -636,8 +636,8 @@ them and their results are listed in Verification, section Beamformer port (rele
      - low
      - BF_TILE = 1 at 2x2. The enables follow BF_EN of the active or armed pending
        configuration and the occupancy of the beamformer units.
-     - Planned, not yet written. The idle-tile enable measurement with the beamformer on in
-       8-source mode, and a commit that sets BF_EN followed at once by a selected round.
+     - top_bf_target3 (idle-tile enables in 8-source mode with the beamformer on),
+       top_bf_commits_2x2 (BF_EN set by a commit with group 0 selected at once), pwr_bf.
 
 A reading of the RTL and the 2x2 layout found the fault below in release 1.1.
 
@@ -664,5 +664,6 @@ A reading of the RTL and the 2x2 layout found the fault below in release 1.1.
      - top_reset and top_reset_4x4 (resets of 20 cycles and of one cycle in traffic and a
        reset alone, a header on every port and an APB read in cycle H of each), the bench
        reset monitor and ``a_tready_reset_cycles``, ``a_pready_reset_cycles``,
-       ``a_pready_opens`` and ``a_egress_valid_reset_cycles`` in every top-level test. The
-       input-to-output count of make synth and make pnr is not yet run on this RTL.
+       ``a_pready_opens`` and ``a_egress_valid_reset_cycles`` in every top-level test. make
+       synth and make pnr of commit 9f24233 count no path from an input port to an output
+       port, and the 2x2 layout meets hold at BC on every output (+23.8 ps).

@@ -1,6 +1,7 @@
 # Eufaula-CT
 
-Release 1.1 (ID register 0x45554611).
+Release 1.2 (ID register 0x45554612), with the beamformer port built and tested in simulation
+and its synthesis and layout not yet run (Known issues).
 
 Eufaula-CT is a 16-port corner-turn cell fabric for the correlator ASIC of a large-N radio
 array. It takes channelized samples from 16 F-engine links in time order and delivers them to
@@ -8,7 +9,8 @@ array. It takes channelized samples from 16 F-engine links in time order and del
 or 4+4 bits over 400 MHz. A 4x4 mesh of tiles moves the samples in cells under a deterministic
 all-to-all schedule, and a one-bit-per-tile notification mesh gives every tile the same global
 order. Every egress can flag channels hit by RFI, zero the flagged blocks and requantize 8+8
-samples to 4+4.
+samples to 4+4. The routers can copy a comb of selected channels to a seventeenth egress port
+for a beamformer, which never holds back the X-engine ports.
 
 ```
             APB4 ──► euf_csr ──── configuration bus ─────────────┐
@@ -21,6 +23,7 @@ samples to 4+4.
                   │ rfi  rq    │         │                       │
                   │ mode ntf   │   ┌─────▼──────┐                │
                   └─────▲──────┘   │ tile 5     │  4 x 4 mesh ◄──┘
+                        │          │ bf ejc seq ├──► beamformer
                         │          └────────────┘
                         ▼  data links (VN0, VN1) and notification links
 ```
@@ -43,12 +46,16 @@ Each tile holds one ingress and one egress port:
 | euf_tgt | tile register window and statistics counters |
 | euf_csr | APB4 registers, commit and halt control, interrupt |
 
+At BF_TILE (tile 5 at 4x4, tile 1 at 2x2) the router has a sixth output, to a second ejector
+and sequencer in their beamformer mode, which drive `m_axis_bf`.
+
 ## Ports and modes
 
 | port | width | use |
 | --- | --- | --- |
 | `s_axis_*` | 16 x 128-bit AXI4-Stream | F-engine links, 8 antennas x 2 pol per port, spectra in channel order behind a 64-bit timestamp header |
 | `m_axis_*` | 16 x 128-bit AXI4-Stream | X-engine links, per channel block one header beat (channel, timestamp, 16-bit source-valid mask, RFI flag and rq bits) then T time samples of 128 antennas x 2 pol |
+| `m_axis_bf_*` | 1 x 128-bit AXI4-Stream | beamformer link, one block per round with a selected channel, in the X-engine block format with the bf header bit set |
 | `s_apb_*`, `irq` | APB4, 32 bits, one level interrupt | configuration, commit and halt, statistics, tile windows |
 | `clk`, `rst_n`, `test_en` | 1 each | one 425 MHz clock, synchronous reset, clock-gate override |
 
@@ -62,6 +69,8 @@ same round boundary at every tile:
 - 1,024 to 8,192 channels per spectrum, in steps of 512;
 - RFI detection, zeroing of flagged blocks and requantization to 4+4 (the rq, detect and zero
   bits of CTRL; rq needs 8+8 input);
+- the beamformer selection: a comb of one channel in 32, 64, 128 or 256 over a channel range
+  (BF_SEL and BF_RANGE);
 - the 16-slot schedule table of every tile, loaded through a shadow copy.
 
 `doc/interface.rst` specifies every port, format, register, error case and ordering rule.
@@ -87,10 +96,17 @@ same round boundary at every tile:
   tile at 4x4 (4,096 at 2x2) in an SRAM macro. Flagged blocks can be zeroed. 8+8 blocks can be
   requantized to 4+4 with a per-channel 4.12 gain, rounding half away from zero and a clamp to
   +/-7, which halves the egress rate. The header carries the flag and rq bits.
+- Replication of selected channels to a beamformer port: the injector marks the cells of the
+  round's selected channel, and a router forks such a cell in its input VC where the paths to
+  its X-engine and to BF_TILE part, with one read position per branch. The beamformer ejector
+  takes a slot at each selected round start or drops the whole block and counts it, tags its
+  entries with the full round number, and never adds to BUSY, so a stalled beamformer loses
+  only its own blocks.
 - Clock enables per unit from the running mode and occupancy, router buffer gating and operand
   isolation of idle datapaths.
 - Statistics (cells, flit-hops, bypassed flit-hops, late, dropped, masked, RFI detected,
-  forced and clipped components) per tile through the tile windows, and one interrupt.
+  forced and clipped components, forks, beamformer blocks, drops and masked sources) per tile
+  through the tile windows, and one interrupt.
 
 ## Documents
 
@@ -178,22 +194,25 @@ are budgeted against the clock as the chip around the array delivers it, one clo
 the clock port, and the layout times them from the arrival of its own tree. `syn/README.rst`
 gives the budgets, the constraints with the reason for every exception, and the full tables.
 
-The figures below are of the RTL after the timing fixes of the power detector, the requantizer,
-the sequencer's egress ready and the staging (commit 1908fc0), with the port budgets of this
-tree. The datapath fields that lost their reset after that commit were not synthesized or laid
-out. The clock is still missed in synthesis and the layout misses hold at BC (Known issues).
+The figures below are of the RTL of commit 9f24233: release 1.1 with the ready outputs driven
+from a register of the top, the staging's write data and start terms, the power detector's
+written bits and the requantizer's gain gated in the sequencer (`syn/README.rst`, sections Staging
+macro write data, Staging start terms from the mode unit, and Power detector written bits and
+requantizer gain). The beamformer port came in after it and has been neither synthesized nor
+laid out (Known issues).
 
 | item | result | target |
 | --- | --- | --- |
-| 4x4 array cells | 2,748,461 (634,305 registers), 902,699 um2 with 208 SRAM macros | `make synth` |
-| 4x4 array worst setup slack, slow corner, ideal clocks | -46.6 ps, 1,298 failing endpoints, all in the staging (1,296 macro write-data bits of tile 5, 2 view-map bits of tile 14), total -54,963.5 ps; no failing endpoint in the power detector, the requantizer or the sequencer | `make synth` |
-| 2x2 synthesis | 678,127 cells (154,954 registers), 32 SRAM macros, +284.1 ps with ideal clocks | `make pnr-synth` |
-| 2x2 die | 659.35 x 659.35 um, 42.1% utilization, 802,606 cells, 34,826 hold buffers | `make pnr` |
-| 2x2 setup slack at WC, hold slack at BC | +56.1 ps, -188.6 ps on 5 outputs (`s_axis_tready[0..3]` and `s_apb_pready`, which `rst_n` gates in the top) and +15.2 ps on every register | `make pnr` |
-| 2x2 power at WC | 118.0 mW | `make pnr` |
+| 4x4 array cells | 2,775,208 (637,137 registers), 906,585 um2 with 208 SRAM macros | `make synth` |
+| 4x4 array worst setup slack, slow corner, ideal clocks | +147.4 ps, no failing endpoint; the requantizer's worst +169.2 ps, no endpoint of the power detector within 235 ps | `make synth` |
+| paths from an input port to an output port | 0 in the 4x4 synthesis, 0 in the 2x2 synthesis and 0 in the routed 2x2 array at WC | `make synth`, `make pnr` |
+| 2x2 synthesis | 682,854 cells (155,901 registers), 32 SRAM macros, +241.3 ps with ideal clocks | `make pnr-synth` |
+| 2x2 die | 662.11 x 662.11 um, 41.7% utilization, 793,176 cells, 18,585 hold buffers | `make pnr` |
+| 2x2 setup slack at WC, hold slack at BC | +100.5 ps, +11.2 ps (outputs +23.8 ps) | `make pnr` |
+| 2x2 power at WC | 131.0 mW | `make pnr` |
 | router DRC and antenna violations | 0 and 0 | `make pnr` |
-| 2x2 netlists against the RTL | not run on this RTL | `make gates` |
-| gate-level test | not run on this RTL. On the RTL of release 1.1: routed 2x2 array, `top_e2e` from unknown values, 3,072 blocks matched, 116 checks passed, no unknown control output and no difference to the RTL in 28,990 cycles | `make gates` |
+| 2x2 netlists against the RTL | @@EQUIV@@ | `make gates` |
+| gate-level test | @@GATESIM@@ | `make gates` |
 
 ## Verification
 
@@ -281,32 +300,11 @@ logic is not measured by these figures.
   2x2 build, with reduced environments that `doc/verification.rst` lists. `make formal-mutants`
   as a whole was not run; F6, FS2, FS15, FS16, FC20, FC21 and FG1 to FG3 were run one row at a
   time, all caught.
-- Timing is not closed. `make synth` of the 4x4 array (commit 1908fc0) misses 425 MHz by
-  46.6 ps with ideal clocks on 1,298 endpoints, all in the staging: 1,296 write-data bits of the
-  staging macro in tile 5, ten levels from the release register `rel_act_reg`, and two view-map
-  bits in tile 14 (-5.9 ps). That class had no endpoint within 235 ps in earlier runs and fails
-  in one tile only, so it moves between runs. The macro write data is now gated by the write
-  buffer's valid flop instead of the read decision (`syn/README.rst`, section Staging macro
-  write data), which takes the class out of the 235 ps window of `make synth-unit` of the
-  staging, but `make synth` was not run on that RTL. The power
-  detector's release read, accumulator adds and decision compare, the requantizer and the
-  sequencer's egress ready were fixed in the RTL and have no failing endpoint. The 2x2 layout
-  with the new port budgets routes with no DRC or antenna violation and meets setup at WC
-  (+56.1 ps) and hold on every register, but misses hold at BC by 188.6 ps on five outputs
-  (`s_axis_tready[0..3]` and `s_apb_pready`), which `rst_n` gates in the top so that no port
-  accepts a transfer in reset. The layout flow times both corners in one mode, with one latency
-  range of the port clocks that spans both, and that range cannot meet setup and hold on a
-  path from an input port to an output port. Timed at each corner alone, the same routed
-  design passes (an analysis, not a `make pnr` result). The 4x4 array is not laid out. These
-  runs came before the datapath fields lost their reset. The RTL now closes both ready outputs
-  from a register (design review row T-1), so no path should run from an input port to an
-  output port. The synthesis and layout summaries count such paths, and neither `make synth`
-  nor `make pnr` has run on this RTL yet.
-- The equivalence of the synthesized and routed 2x2 netlists with the RTL is not shown on this
-  RTL, and the gate-level test was not run on it.
-- The layout still adds 34,826 hold buffers (10,160 in the layout whose port clocks took the
-  latencies of the SDC, before they followed the tree), most of them on the outputs, against
-  the spread of the port clocks' latency range over the two corners.
+- The timing figures of section Implementation are single runs on commit 9f24233, before the
+  beamformer port. Synthesis moves a path by up to about 150 ps between runs, so the staging's
+  +147.4 ps in `make synth` is one reading. The 4x4 array is not laid out.
+- The layout adds 18,585 hold buffers, most of them on the outputs, against the minimum output
+  delay and the spread of the clock tree's latency over the two corners.
 - The staging reads of a release wait while every injector entry holds an unsent cell, which
   only link backpressure causes. A first cell that meets such a delayed read 0 is kept or
   dropped, as the specification allows, and no test delays read 0 that way.
@@ -331,9 +329,20 @@ logic is not measured by these figures.
 - `make model` takes about ten minutes in all, although each single run stays under five. The
   two-VC run of the forking router model takes up to 214 s on one loaded core, close to that
   limit, and the barrier runs do not finish within five minutes on one thread.
-- The beamformer port of release 1.2 is specified (`doc/interface.rst`, section Beamformer
-  port) and its forking router is model-checked (`doc/models.rst`), but it is not built: the
-  RTL has no `m_axis_bf` port, and the tests of review rows B-1 to B-5 are not written.
+- The beamformer port is built and its tests pass in simulation, at 2x2 and its targets at 4x4
+  (section Measured results), but it is not yet closed as a release feature. `make synth`,
+  `make pnr` and `make gates` have not run on the RTL with it. The fork's flit conservation is
+  proved only to 10 cycles (fork_rtr10_flits, bounded), and the router's other proofs assume
+  heads of kind 0. No mutant rows are drawn on its lines, `make coverage` has not run on it,
+  and its cover bins (`euf_cov_bf`) were not merged by `make fcov`. The router's VN0 buffers
+  moved from the generic FIFO to `euf_rtr_vcbuf` for the second read position, so the FIFO
+  checker no longer covers them, and the router checker's occupancy, overflow and held-place
+  assertions do. The beamformer ejector relies on copies arriving within 256 rounds of their
+  round's start, which the benches keep to and nothing asserts. Two points of the
+  specification were read by the bench in one way and are not stated: whether copies that
+  arrive while the beamformer is stalled and its queue is full give a full mask (the stall
+  tests accept any subset), and whether HOPS at BF_TILE counts the beamformer output (read as
+  yes).
 - The 2x2 forms that `make test` runs in place of 4x4 tests hit fewer cover bins than their
   4x4 forms (the router's lookahead refusals, a VN1 flit beside VN0 traffic, a schedule reload
   with cells in flight), and every mode table at 2x2 is the rotation, so the 2x2 mode tests
@@ -346,16 +355,13 @@ logic is not measured by these figures.
 - The datapath fields that lost their reset were checked by reading every reader of them, not
   by a tool. The four-state simulation starts them unknown, and a reader that was missed and
   that only an `if` condition reads would not show.
-- The staging's start terms and pointer-move choice now come from registers of the mode unit
-  on the free clock (Design review, row S-16). The ready bit of the slot at the pointer and
-  the view's ages are still registered one edge ahead, and rest on the staging's busy term,
-  which the formal job stg_gate proves with the clock enable free in every cycle without a
-  wake. That job does not prove the view's contents, so the writer's start term and the age
-  of a first cell rest on the staging checker and on stg_gate_random. stg_gate_random and
-  stg_gate_random_small join `make test` (183 tests). On this RTL only the 33 staging bench
-  tests, the 4 mode bench tests, 22 staging, gap, wake, skew and mode top-level tests (all
-  passed), `make lint`, `make elab`, the formal jobs stg_gate and sample_stg (passed) and the
-  formal test bugs FS15 and FG1 to FG3 (caught) were run. The rest of `make test`, `make
-  formal`, `make mutants` and `make synth` were not.
+- The staging's start terms and pointer-move choice come from registers of the mode unit on
+  the free clock (Design review, row S-16). The ready bit of the slot at the pointer and the
+  view's ages are still registered one edge ahead, and rest on the staging's busy term, which
+  the formal job stg_gate proves with the clock enable free in every cycle without a wake. That
+  job does not prove the view's contents, so the writer's start term and the age of a first
+  cell rest on the staging checker and on stg_gate_random. The random clock-gate case
+  stg_gate_random also passed on the RTL before the change, so it shows no fault that the
+  earlier RTL had under the tile's wake terms.
 - The ready-toggle egress tests would also pass with a one-entry skid buffer. Full rate under
   a ready that stays high rests on the checker's a_skid_room and the target 1 tests.
