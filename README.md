@@ -211,8 +211,8 @@ laid out (Known issues).
 | 2x2 setup slack at WC, hold slack at BC | +100.5 ps, +11.2 ps (outputs +23.8 ps) | `make pnr` |
 | 2x2 power at WC | 131.0 mW | `make pnr` |
 | router DRC and antenna violations | 0 and 0 | `make pnr` |
-| 2x2 netlists against the RTL | @@EQUIV@@ | `make gates` |
-| gate-level test | @@GATESIM@@ | `make gates` |
+| 2x2 netlists against the RTL | the synthesized and the routed 2x2 netlists each equivalent to the RTL as a whole array (559 outputs, 6,800 macro pins compared) | `make gates` |
+| gate-level test | routed 2x2 array, `top_e2e` from unknown values: 3,072 blocks matched, 116 checks passed, no unknown control output and no difference to the RTL in 28,990 cycles | `make gates` |
 
 ## Verification
 
