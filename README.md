@@ -181,6 +181,20 @@ the tests named, 4x4, 50,000 cycles after 5,000 of warm-up, same run and commit)
 | 2, egress latency | release to header valid into an idle port, as the specification states | 6 cycles at 8+8 with and without rq, 9 at 4+4 with 4 sources, 11 at 4+4 with 8 and 16 sources, every block | top_rfi_latency, top_rfi_latency_s8, top_rfi_latency_s16 |
 | 3, idle tiles | 8 sources, 8 egress ports, rq and detect | staging, ejector, sequencer, power detector and requantizer enables of tiles 8 to 15 high in 1, 0, 0, 0 and 0 of 50,000 cycles | top_rfi_target3_idle |
 
+With the beamformer port on, at the densest selection (L = 32 over the whole band), the same
+targets were measured at 4x4 over 50,000 cycles after warm-up with a beamformer that never
+stalls (`make test`, the tests named, in a run of the beamformer branch before its merge with
+the last staging and proof changes of main, which change no beamformer path):
+
+| target | with | measured | test |
+| --- | --- | --- | --- |
+| 1, throughput | 8+8 with rq and detect on the X-engine ports | tready low in 0 cycles, 51.20 Gb/s in per port, 25.97 Gb/s out per X-engine port, 8,192 blocks matched, 0 lost; beamformer 25.77 Gb/s (25.80 for one 129-beat block per two groups), 256 of 256 selected blocks matched, 0 dropped | top_bf_target1 |
+| 1, throughput | 4+4 | as above, 51.59 Gb/s out per X-engine port, beamformer 25.78 Gb/s, 0 dropped | top_bf_target1_44 |
+| 2, latency | cells and copies | cells 15 cycles worst, copies 11 worst (9.0 mean over 1,365), 5,125 notification windows with no disagreement | top_bf_target2 |
+| 3, bypass | 8+8 | 96.4% of VN0 flit-hops (1,622,954 of 1,683,662); the beamformer output took the bypass for 0 of its 14,686 flit-hops (Known issues) | top_bf_target3 |
+| 3, idle tiles | 8 sources, beamformer on | staging, ejector and sequencer enables of tiles 8 to 15 high in 0.00% of 50,000 cycles | top_bf_target3 |
+| stall | 6,000-cycle beamformer stall at S = 16 and S = 8 | X-engine ports 4,096 blocks matched, 0 missing; beamformer 109 and 112 blocks matched, 19 and 16 dropped, each counted once at its round start | top_bf_stall |
+
 The reference schedule (`sw/euf_ref_sched.h`, made by `sw/gen_ref_sched.py`) is the reset value
 of every schedule table at 4x4. The rotation schedule also meets targets 1 and 2. The
 8-source, 8-egress mode runs on a variant schedule made by the same generator.
@@ -342,7 +356,9 @@ logic is not measured by these figures.
   specification were read by the bench in one way and are not stated: whether copies that
   arrive while the beamformer is stalled and its queue is full give a full mask (the stall
   tests accept any subset), and whether HOPS at BF_TILE counts the beamformer output (read as
-  yes).
+  yes). In top_bf_target3 the beamformer output took the bypass for none of its 14,686
+  flit-hops, which the specification allows but does not lead one to expect; the cause was not
+  traced.
 - The 2x2 forms that `make test` runs in place of 4x4 tests hit fewer cover bins than their
   4x4 forms (the router's lookahead refusals, a VN1 flit beside VN0 traffic, a schedule reload
   with cells in flight), and every mode table at 2x2 is the rotation, so the 2x2 mode tests
