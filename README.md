@@ -148,7 +148,11 @@ make -j$(nproc) -k lint test elab mutants
 
 `.ci/run` on a fresh clone with an empty `HOME` passed in 57.5 minutes on two cores (`taskset -c
 0,1`, commit c5468c2) and in 20.6 minutes on eight (commit 1faf4c5), each run once
-(`doc/verification.rst`, section CI with the test tiers).
+(`doc/verification.rst`, section CI with the test tiers). On commit 8ec20bd, before the
+beamformer merge, a run on eight cores beside a layout and an equivalence run passed lint, elab,
+all 46 mutant rows and the 29 longest tests before it was stopped to free memory for the
+equivalence run. The tree now adds 42 tests, five of them 50,000-cycle beamformer runs at 4x4,
+and its CI time was not measured to the end.
 
 ## Measured results
 
