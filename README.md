@@ -152,7 +152,9 @@ make -j$(nproc) -k lint test elab mutants
 beamformer merge, a run on eight cores beside a layout and an equivalence run passed lint, elab,
 all 46 mutant rows and the 29 longest tests before it was stopped to free memory for the
 equivalence run. The tree now adds 42 tests, five of them 50,000-cycle beamformer runs at 4x4,
-and its CI time was not measured to the end.
+and its CI time was not measured to the end. A run on eight cores of commit 7e9960f passed
+lint, elab, all 45 mutant rows and the first 64 tests, none failing, before the session's time
+ran out.
 
 ## Measured results
 
@@ -237,7 +239,7 @@ laid out (Known issues).
 | check | result | target |
 | --- | --- | --- |
 | tests | `make test` runs 223 unit and top-level tests: every unit bench test, the top-level tests at the smallest array that shows their purpose, and every target at 4x4 with its full window. `make regress` adds the 32 tests that run only there, 255 in all. The 42 tests added since release 1.1 (beamformer, router forks, reset cycles, staging clock gating, RFI table windows) passed in runs of their own; the results of the whole `make test` on this tree are given in section Build and test. None is a known failure | `make test`, `make regress` |
-| mutants | 45 deliberate test bugs in the table, each run against its fastest killing test. M67 (the power detector's written bit) and M52 (a router line) left the table because their lines are gone. All 46 rows of the table before the beamformer merge were killed in a `.ci/run` of commit 8ec20bd; no row is waived, and no row is drawn on the beamformer's lines yet | `make mutants` |
+| mutants | 45 deliberate test bugs in the table, each run against its fastest killing test. M67 (the power detector's written bit) and M52 (a router line) left the table because their lines are gone. All 45 were killed in a `.ci/run` of commit 7e9960f, as were the 46 rows of the table before the beamformer merge in one of commit 8ec20bd; no row is waived, and no row is drawn on the beamformer's lines yet | `make mutants` |
 | functional coverage | 88 of 88 bins of release 1.0 over the 130 logs of its two-core CI run; of the 17 RFI bins, 15 hit over the logs of 24 RFI top-level tests, and the other 2 (release_in_write_pready_cycle, table_write_meets_release_same_entry) hit over the log of top_rfi_write_windows_2x2 alone; no whole `make test` was merged since. Over the 205 passing Verilator logs of the coverage run, 97 of 99 bins hit (the 2 above missed), and six mode bins were unreadable there because of a print in the cover module, fixed since (`doc/verification.rst`, section Coverage) | `make fcov` |
 | line and branch coverage | 100% of lines and branches in every unit with the exclusions, euf_rfi and euf_requant included, on the RTL of commit b465062 (table below). Every test of the suite ran in Verilator, 205 of the 212 passed and were merged, and 7 failed on the old reset assertions of the top checker, which expected the ready outputs low in the first cycle of a reset; commit b465062 moved that close one cycle later and the specification, the checker and the reset tests followed in the next commits (design review row T-1). The RTL changes after b465062 (the staging, the power detector's written bits, the requantizer's gain, the beamformer port) were not measured in Verilator | `make coverage` |
 | formal, order | proved unbounded by k-induction on the RTL of this release (same notification vector at every tile in every decision phase, same active configuration and round), 1,350 s in the full `make formal` run of Known issues | `make formal` |
