@@ -179,12 +179,16 @@ G = N / 16 groups. A group is named by (ts, g).
 Ingress stream rules
 --------------------
 
+After reset and after the port went down, beats are discarded without an event until one carries
+the sync word, and that beat is taken as the header.
+
 The ingress checks every header in this order.
 
 #. Sync word and port id. A mismatch is a header error.
 #. The configuration for the frame's timestamp is the armed pending one when ts is at or past its
    START_TS, otherwise the active one. A port that is not a source under it drops the frame
-   silently, without an event.
+   silently, without an event. Under a configuration with run clear no port is a source, so only
+   step 1 counts a header error and every other frame is dropped silently.
 #. Format and channel count must match that configuration. A mismatch is a header error.
 #. Window. A header more than one frame ahead of the pointer's frame (ts - ptr_ts > T) is a
    header error. T here is that of the configuration for ptr_ts, taken by the rule of step 2, so
@@ -218,10 +222,15 @@ Frame length:
   beats that follow are discarded up to the next beat that carries a valid sync word and the
   port's id, which is taken as a header.
 
-An active source port is presumed up from reset release and from every activation, and until it
-has accepted a header it waits for the group at the pointer. It goes down when no beat arrives
-for the link timeout (LINK_DOWN, one event, exactly link timeout + 2 cycles after the last beat,
-0 disables the timer). The group in progress is dropped. A down port never reports WAIT or
+A port without a stream (after reset or after it went down) is presumed up from reset release and
+from every activation, and until it has accepted a header it waits for the group at the pointer.
+Every other port keeps its stream position across an activation and a load, so the pointer can
+move on to that position before the port's next header, and a stream that restarts behind it
+loses the groups that the pointer has passed (LATE). An active source port goes down when no
+beat arrives for the link timeout (LINK_DOWN, one event, exactly link timeout + 2 cycles after
+the last beat, 0 disables the timer). The group in progress and the rest of the frame are
+dropped, the frame's tlast counts no LEN_ERR, and the next header is found by its sync word as
+after reset. A down port never reports WAIT or
 PAST, and it still reports HAVE, NEAR and FORCE for the groups it holds, so they are sent. It is
 up again when a header is accepted. Sources report nothing while run is clear.
 
@@ -305,7 +314,9 @@ format          8+8 or 4+4
 sources S       P, P/2 or P/4 (codes 0, 1, 2)
 egress E        P or P/2 (codes 0, 1)
 channels N      512 x cblk, cblk from 2 to 16
-START_TS        first timestamp to which the configuration applies
+START_TS        first timestamp to which the configuration applies, a timestamp
+                that the streams' frames carry (a commit that loads the pointer
+                with any other value makes every group of the streams late)
 drain bound     cycles after a round closes before its blocks release incomplete (default 96)
 link timeout    cycles without an ingress beat before a port is down (default 8192)
 schedule        per tile, 16 entries, a permutation of 0 to 15
@@ -334,7 +345,10 @@ rate, and otherwise the staging overflows and the ingress drops whole groups, co
 holds with rq as well: a requantized block is 1 + 4P beats, but the local output of the egress
 tile's router must still deliver 2 x 5P flits per group, more than a group's 136 cycles allow.
 
-The drain bound must exceed the worst cell latency (64 cycles at full load). With a dead source
+The drain bound must exceed the worst cell latency (64 cycles at full load with the reset
+schedules and the rotation). A schedule that puts several cells of one slot on a link or into one
+ejector has a longer latency, and cells that miss the drain bound are masked and counted in
+LATE_CELL. With a dead source
 every block waits for the drain bound, and at S = 16 the four block slots of the ejector keep
 full rate only while the bound stays under about 250 cycles. The range 96 to 250 is therefore
 the one that keeps full rate with a dead source.
@@ -454,7 +468,9 @@ Staging and lateness
 Each port buffers 32 groups (64 KB), slot g mod 32. The fabric absorbs 4,096 cycles of skew
 between F-engines: a port that runs ahead fills its slots while the pointer waits for a slower
 port, and only when its staging is within 4 cells of full and it holds q does it force the round
-without the slow port.
+without the slow port. This holds for streams of whole frames. After a short frame of k whole
+groups the next frame's groups reuse the slots g mod 32, so a port more than about k groups ahead
+of the pointer can lose groups of the next frame, each counted OVERFLOW.
 
 Every arrival is judged against the pointer in force in its own cycle: a group at its first
 beat, in the cycle in which the ingress checks that beat, and the group held in the slot at the
@@ -478,7 +494,9 @@ whose first beats it checked before the load, under (ts0, 40), were late.
   load or later is judged against the loaded (START_TS, 0) like any other: kept if it is at or
   after it, LATE otherwise. A load that moves the timestamp back by a frame thus empties the
   staging, and a group of the old pointer's frame whose first beat falls in the cycle after the
-  load is kept.
+  load is kept. F-engines that restart behind the position their streams had reached must first
+  stay silent for the link timeout while run is set, so that their ports go down and wait for the
+  loaded pointer (section Ingress stream rules).
 * A group arriving into a slot whose unreleased group is at or after the pointer and has not
   begun release is dropped whole (OVERFLOW). This and the stale case are judged at the first
   cell against the pointer in force in its cycle. A first cell in the cycle after a step, round
@@ -780,7 +798,8 @@ Offset   Name         Access  Reset       Fields
 0x028    ROUNDS       RO      0           data rounds started
 0x02C    SKIPS        RO      0           groups skipped by the pointer
 0x030    PTR_TS_LO    RO      0           pointer timestamp bits 31:0
-0x034    PTR_TS_HI    RO      0           pointer timestamp bits 63:32
+0x034    PTR_TS_HI    RO      0           pointer timestamp bits 63:32 captured by the last
+                                          PTR_TS_LO read (zero after reset)
 0x038    PTR_GROUP    RO      0           [8:0] pointer group
 0x03C    ACTIVE       RO      0x00000200  active configuration, CTRL layout
 =======  ===========  ======  ==========  ====================================================
@@ -793,8 +812,8 @@ DRAIN, LTO and any tile's schedule entries, and a CMD write with the commit bit,
 PSLVERR and change nothing (a CMD write with both bits is refused whole). A CMD write with only
 the halt bit is accepted at any time, and the halt request is held for one slot, so exactly one
 window sees it. STATUS.refused and STATUS.applied stay set until the next accepted commit.
-STATUS.running is the active run bit with the fabric not halted. Reading PTR_TS_LO captures the
-high word, which PTR_TS_HI then returns, so a low-then-high read pair is consistent.
+STATUS.running is the active run bit with the fabric not halted. A low-then-high read pair of
+PTR_TS_LO and PTR_TS_HI is therefore consistent.
 
 Interrupt causes, in IRQ_STATUS and IRQ_ENABLE:
 
@@ -824,7 +843,7 @@ A tile-window access completes within 256 cycles, counted from the setup phase o
 the cycle with PREADY high, at every tile, at full load and during an X-engine stall of any length.
 Only one tile-window access is in flight at a time, and VN1 has its own virtual channels, buffers
 and credits, so cells that a stalled X-engine holds in the network never block it. Without other
-traffic an access to tile 15 takes 49 wait states (test smoke_4x4).
+traffic an access to tile 15 takes 21 wait states (test smoke_4x4).
 
 A flit-hop is one flit leaving a router on any of its five outputs, the local output into the
 ejector included. HOPS counts the VN0 flit-hops of the tile's router and BYPASS those of them
@@ -839,7 +858,8 @@ uses bits 3:0. SCHED and SCHED_ACT reset to the tile's row of the reset schedule
 Offset   Name          Access  Meaning
 =======  ============  ======  ====================================================
 0x00     CELLS_SENT    RO      cells injected by the tile
-0x04     CELLS_RECV    RO      cells received by the tile's ejector
+0x04     CELLS_RECV    RO      cells taken into blocks by the tile's ejector (a cell counted
+                               in LATE_CELL is not)
 0x08     BYPASS        RO      VN0 flit-hops of the tile's router that took the bypass
 0x0C     HOPS          RO      VN0 flit-hops of the tile's router
 0x10     LATE          RO      late groups
@@ -1160,6 +1180,8 @@ per round.
 * A copy is judged 4 cycles after its tail leaves the router for the beamformer ejector
   (``gen_bf.u_bf_ejc.obs_tail``), as a cell is in section Detection and flags. A block released
   5 or more cycles after that tail includes the copy, and one released earlier masks it.
+* A block's mask holds every copy that arrived whole before its release, also when the release
+  waits for a stalled beamformer.
 
 The two ejectors judge cells separately. A cell that reaches its X-engine in time can have a copy
 that misses the beamformer block, or the reverse, so the masks of one channel on the two ports

@@ -358,11 +358,10 @@ logic is not measured by these figures.
   moved from the generic FIFO to `euf_rtr_vcbuf` for the second read position, so the FIFO
   checker no longer covers them, and the router checker's occupancy, overflow and held-place
   assertions do. The beamformer ejector relies on copies arriving within 256 rounds of their
-  round's start, which the benches keep to and nothing asserts. Two points of the
-  specification were read by the bench in one way and are not stated: whether copies that
-  arrive while the beamformer is stalled and its queue is full give a full mask (the stall
-  tests accept any subset), and whether HOPS at BF_TILE counts the beamformer output (read as
-  yes). In top_bf_target3 the beamformer output took the bypass for none of its 14,686
+  round's start, which the benches keep to and nothing asserts. The stall tests accept any
+  subset of the sources in the mask of a beamformer block, although the specification puts in it
+  every copy that arrived whole before the release, also when the release waits for a stalled
+  beamformer. In top_bf_target3 the beamformer output took the bypass for none of its 14,686
   flit-hops, which the specification allows but does not lead one to expect; the cause was not
   traced.
 - The 2x2 forms that `make test` runs in place of 4x4 tests hit fewer cover bins than their
