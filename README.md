@@ -173,7 +173,7 @@ same as on the RTL of release 1.1 but the bypass count, which moved by a few hun
 | 2, notification | at most 8 cycles | 8 cycles by construction; every tile took the OR of every tile's own bits in all 4,987 windows checked | top_target2_ref |
 | 3, bypass | at least 70% of VN0 flit-hops at full load | 98.1% (1,637,612 of 1,668,776 VN0 flit-hops over 50,000 cycles), in 8+8 and 4+4 | top_target3_bypass, top_target3_bypass_44 |
 | 3, idle tiles | staging, ejector and sequencer enables of idle tiles low in at least 99% of cycles in 8-source mode | enables of tiles 8 to 15 high in 0 of 50,000 cycles (ejector, sequencer) and 1 of 50,000 (staging: the one edge that brings its pointer-jump judgement up to date as the pointer leaves the loaded frame), no RAM input or wide register of theirs moved | top_target3_idle |
-| 4, skew | 4,096 cycles absorbed without loss | 4,096 cycles between ports 0 to 7 and 8 to 15 at full rate, 0 of 3,072 groups lost; one group past the window loses exactly group 0 of each late port, counted once as LATE | top_target4_skew, top_skew_past |
+| 4, skew | 4,096 cycles absorbed without loss | 4,096 cycles between ports 0 to 7 and 8 to 15 at full rate with streams of whole frames, 0 of 3,072 groups lost; a port that stays more than the window behind loses every group that the pointer passes before the group arrives, each counted once as LATE (group 0 of each late port in top_skew_past, where the early ports pause for one group time before group 32) | top_target4_skew, top_skew_past |
 
 With the RFI units the same targets were measured with rq, detect and zero set (`make test`,
 the tests named, 4x4, 50,000 cycles after 5,000 of warm-up, same run and commit):
