@@ -365,8 +365,9 @@ waits for port B.
    ingress pipeline and the window alignment, about 4,170 cycles of skew are absorbed, against
    the 4,096 required.
 
-One group past the window (about 4,232 cycles) the round is forced without B. The group from B
-then arrives late and is dropped and counted, and its cells are masked at the egress.
+One group past the window (about 4,232 cycles) the round is forced without B. While B stays more
+than the window behind, it loses every group that the pointer passes before the group arrives,
+each dropped and counted once as LATE, and its cells are masked at the egress.
 
 Injector
 --------
