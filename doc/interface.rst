@@ -470,7 +470,8 @@ between F-engines: a port that runs ahead fills its slots while the pointer wait
 port, and only when its staging is within 4 cells of full and it holds q does it force the round
 without the slow port. This holds for streams of whole frames. After a short frame of k whole
 groups the next frame's groups reuse the slots g mod 32, so a port more than about k groups ahead
-of the pointer can lose groups of the next frame, each counted OVERFLOW.
+of the pointer can lose groups of the next frame, each counted OVERFLOW. At 2x2 even ports in step
+can lose group 0 of the next frame when k is 1.
 
 Every arrival is judged against the pointer in force in its own cycle: a group at its first
 beat, in the cycle in which the ingress checks that beat, and the group held in the slot at the
