@@ -496,8 +496,9 @@ whose first beats it checked before the load, under (ts0, 40), were late.
   after it, LATE otherwise. A load that moves the timestamp back by a frame thus empties the
   staging, and a group of the old pointer's frame whose first beat falls in the cycle after the
   load is kept. F-engines that restart behind the position their streams had reached must first
-  stay silent for the link timeout while run is set, so that their ports go down and wait for the
-  loaded pointer (section Ingress stream rules).
+  stay silent for the link timeout with run set (a halted fabric, because the timer stops while
+  run is clear), so that their ports go down and wait for the loaded pointer (section Ingress
+  stream rules).
 * A group arriving into a slot whose unreleased group is at or after the pointer and has not
   begun release is dropped whole (OVERFLOW). This and the stale case are judged at the first
   cell against the pointer in force in its cycle. A first cell in the cycle after a step, round
