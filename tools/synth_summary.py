@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import argparse
 import collections
 import re
 import sys
@@ -183,10 +184,14 @@ def parse_margin(folder, period):
 
 
 def main():
-    if len(sys.argv) != 2:
-        print("usage: synth_summary.py FOLDER", file=sys.stderr)
-        return 2
-    folder = sys.argv[1]
+    parser = argparse.ArgumentParser()
+    parser.add_argument("folder")
+    parser.add_argument("--fail-on-setup", action="store_true",
+                        help="fail on a negative worst setup slack")
+    parser.add_argument("--fail-on-port-paths", action="store_true",
+                        help="fail on any path from an input port to an output port")
+    options = parser.parse_args()
+    folder = options.folder
     try:
         results = parse_results(folder)
         macros = parse_macros(folder)
@@ -237,7 +242,22 @@ def main():
     print("ten worst paths (slack ps, logic levels, start, end):")
     for path in paths:
         print(f"  {path['slack']:9.1f} {path['levels']:3d}  {path['start']}  ->  {path['end']}")
-    return 0
+
+    # RULE
+    misses = []
+    worst = float(results["worst"])
+    if options.fail_on_setup and not worst >= 0:
+        misses.append(f"worst setup slack {worst:.1f} ps")
+    if options.fail_on_port_paths and port_paths:
+        misses.append(f"{len(port_paths)} input-to-output paths")
+    rules = [name for name, given in (("setup slack", options.fail_on_setup),
+                                      ("input-to-output paths", options.fail_on_port_paths)) if given]
+    if rules:
+        print(f"judged                      {', '.join(rules)}: " +
+              ("missed, " + ", ".join(misses) if misses else "met"))
+    else:
+        print("judged                      nothing (figures only)")
+    return 1 if misses else 0
 
 
 if __name__ == "__main__":
