@@ -153,7 +153,8 @@ fcov:
 
 # SYNTHESIS
 # The full-size array at the slow corner of the ASAP7 platform, outside CI. The settings are
-# those of the layout flow (syn/config.mk); the summary fails on a missing or unread report.
+# those of the layout flow (syn/config.mk). The summary fails on a missing or unread report, on
+# a negative worst setup slack and on any path from an input port to an output port.
 include syn/config.mk
 SYNTH_DIR := $(BUILD)/synth
 SYNTH_THREADS ?= 4
@@ -167,14 +168,15 @@ synth:
 	@SYN_TOP=$(DESIGN_NAME) SYN_PARAMS="$(VERILOG_TOP_PARAMS)" SYN_OUT=$(SYNTH_DIR) $(SYN_SETTINGS) \
 	  EUF_IDEAL_RESET=1 $(SYNTH) > $(SYNTH_DIR)/synth.log 2>&1 \
 	  || { tail -n 20 $(SYNTH_DIR)/synth.log; exit 1; }
-	@$(SYNTH_SUMMARY) $(SYNTH_DIR) > $(SYNTH_DIR)/summary.txt \
+	@$(SYNTH_SUMMARY) --fail-on-setup --fail-on-port-paths $(SYNTH_DIR) > $(SYNTH_DIR)/summary.txt \
 	  || { cat $(SYNTH_DIR)/summary.txt; exit 1; }
 	@cat $(SYNTH_DIR)/summary.txt
 
 # UNIT SYNTHESIS
 # One unit, SYNTH_UNIT with the parameters SYNTH_UNIT_PARAMS (name and value pairs), under the
 # constraints of the array, outside CI. Every port takes the budget of an array port and the
-# reset is timed as an input, so a path from a port is an estimate.
+# reset is timed as an input, so a path from a port is an estimate, and the summary judges no
+# figure.
 SYNTH_UNIT ?= euf_rfi
 SYNTH_UNIT_PARAMS ?= P 16
 SYNTH_UNIT_DIR = $(BUILD)/synth_unit/$(subst $(space),_,$(strip $(SYNTH_UNIT) $(SYNTH_UNIT_PARAMS)))
@@ -192,6 +194,8 @@ synth-unit:
 # LAYOUT SYNTHESIS
 # The 2x2 array for the layout flow, by the same script, settings and constraints as make synth,
 # with the array size of rtl/euf_top_2x2.f. The inner stages are kept for equivalence checking.
+# The summary fails on any path from an input port to an output port. Its setup slack is taken
+# before the layout's repair and is judged after layout, by make pnr.
 PNR_SYNTH_DIR := $(BUILD)/pnr/synth
 
 pnr-synth: $(PNR_SYNTH_DIR)/summary.txt
@@ -203,7 +207,7 @@ $(PNR_SYNTH_DIR)/summary.txt: $(VERILOG_FILES) $(SDC_FILE) syn/config.mk rtl/euf
 	  SYN_STAGES=$(abspath $(PNR_SYNTH_DIR))/stages \
 	  EUF_IDEAL_RESET=1 $(SYNTH) > $(PNR_SYNTH_DIR)/synth.log 2>&1 \
 	  || { tail -n 20 $(PNR_SYNTH_DIR)/synth.log; exit 1; }
-	@$(SYNTH_SUMMARY) $(PNR_SYNTH_DIR) > $(PNR_SYNTH_DIR)/summary.tmp \
+	@$(SYNTH_SUMMARY) --fail-on-port-paths $(PNR_SYNTH_DIR) > $(PNR_SYNTH_DIR)/summary.tmp \
 	  || { cat $(PNR_SYNTH_DIR)/summary.tmp; exit 1; }
 	@mv $(PNR_SYNTH_DIR)/summary.tmp $@
 	@cat $@
@@ -212,7 +216,9 @@ $(PNR_SYNTH_DIR)/summary.txt: $(VERILOG_FILES) $(SDC_FILE) syn/config.mk rtl/euf
 # The stock flow takes the 2x2 netlist from the floorplan to GDS in its own folder, outside
 # the repository. Its synthesis stages are skipped by naming their outputs as old (-o), which
 # would also keep the stages after them from a run on an older netlist, so every run starts in
-# an empty folder.
+# an empty folder. The summary fails on negative setup or hold slack at WC or BC, on a path
+# from an input port to an output port at either corner, on an unrouted net, and on a DRC or
+# antenna violation of the router.
 PNR_DIR := $(BUILD)/pnr
 PNR_FLOW_DIR := $(PNR_DIR)/flow
 PNR_RESULTS = $(abspath $(PNR_FLOW_DIR))/results/$(PLATFORM)/$(DESIGN_NAME)/base

@@ -33,6 +33,29 @@ foreach inst [$block getInsts] {
   }
 }
 
+# ROUTING
+# A signal net with two or more pins and no wire is unrouted. The first of them are listed.
+set routed_nets 0
+set unrouted_nets 0
+set unrouted_list [open $::env(REPORTS_DIR)/unrouted_nets.rpt w]
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[$net getITermCount] + [$net getBTermCount] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    if {$unrouted_nets < 100} {
+      puts $unrouted_list [$net getName]
+    }
+    incr unrouted_nets
+  } else {
+    incr routed_nets
+  }
+}
+close $unrouted_list
+
 set core_area [box_area $core $dbu]
 set out [open $::env(REPORTS_DIR)/signoff.rpt w]
 puts $out [format "die_area_um2 %.1f" [box_area $die $dbu]]
@@ -48,23 +71,36 @@ puts $out [format "setup_total_negative_slack_wc_ps %.1f" [total_negative_slack 
 puts $out [format "hold_worst_slack_bc_ps %.1f" [worst_slack -min -corner BC]]
 puts $out [format "setup_worst_slack_bc_ps %.1f" [worst_slack -max -corner BC]]
 puts $out [format "hold_worst_slack_wc_ps %.1f" [worst_slack -min -corner WC]]
+puts $out "routed_nets $routed_nets"
+puts $out "unrouted_nets $unrouted_nets"
 
 # PORT TO PORT
-# Outputs that an input reaches with no register between them, one path end each.
-set port_ends [find_timing_paths -path_delay max -corner WC -from [all_inputs] -to [all_outputs] \
-  -group_path_count 1000000 -endpoint_path_count 1]
-puts $out "port_paths_wc [llength $port_ends]"
+# Outputs that an input reaches with no register between them, one path end each, as late
+# paths at WC and early paths at BC. Unconstrained paths count too.
+foreach {corner delay} {WC max BC min} {
+  set port_ends [find_timing_paths -path_delay $delay -corner $corner -from [all_inputs] \
+    -to [all_outputs] -unconstrained -group_path_count 1000000 -endpoint_path_count 1]
+  puts $out "port_paths_[string tolower $corner] [llength $port_ends]"
+  report_checks -path_delay $delay -corner $corner -from [all_inputs] -to [all_outputs] \
+    -unconstrained -group_path_count 1000000 -format end \
+    > $::env(REPORTS_DIR)/port_paths_[string tolower $corner].rpt
+}
 close $out
-report_checks -path_delay max -corner WC -from [all_inputs] -to [all_outputs] \
-  -group_path_count 1000000 -format end > $::env(REPORTS_DIR)/port_paths_wc.rpt
 
 report_power -corner WC > $::env(REPORTS_DIR)/power_wc.rpt
 report_checks -path_delay max -corner WC -group_path_count 10 -format end \
   > $::env(REPORTS_DIR)/setup_ends_wc.rpt
 report_checks -path_delay min -corner BC -group_path_count 10 -format end \
   > $::env(REPORTS_DIR)/hold_ends_bc.rpt
+report_checks -path_delay max -corner BC -group_path_count 10 -format end \
+  > $::env(REPORTS_DIR)/setup_ends_bc.rpt
+report_checks -path_delay min -corner WC -group_path_count 10 -format end \
+  > $::env(REPORTS_DIR)/hold_ends_wc.rpt
 report_checks -path_delay max -corner WC > $::env(REPORTS_DIR)/setup_path_wc.rpt
 report_checks -path_delay max -corner WC -from [all_inputs] \
   > $::env(REPORTS_DIR)/input_path_wc.rpt
 report_checks -path_delay min -corner BC -from [all_inputs] \
   > $::env(REPORTS_DIR)/input_hold_path_bc.rpt
+report_checks -path_delay min -corner BC > $::env(REPORTS_DIR)/hold_path_bc.rpt
+report_checks -path_delay min -corner WC > $::env(REPORTS_DIR)/hold_path_wc.rpt
+report_checks -path_delay max -corner BC > $::env(REPORTS_DIR)/setup_path_bc.rpt

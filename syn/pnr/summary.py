@@ -17,7 +17,10 @@ SIGNOFF_KEYS = {
     "hold_worst_slack_bc_ps": 1,
     "setup_worst_slack_bc_ps": 1,
     "hold_worst_slack_wc_ps": 1,
+    "routed_nets": 1,
+    "unrouted_nets": 1,
     "port_paths_wc": 1,
+    "port_paths_bc": 1,
 }
 
 
@@ -53,27 +56,28 @@ def parse_signoff(reports):
     return values
 
 
-def parse_port_paths(reports):
-    """Output ports that an input port reaches, from the end-format path report at WC."""
-    path = f"{reports}/port_paths_wc.rpt"
+def parse_port_paths(reports, corner):
+    """Output ports that an input port reaches, from the end-format path report of a corner."""
+    path = f"{reports}/port_paths_{corner.lower()}.rpt"
     lines = [line.strip() for line in read_lines(path)]
     text = [line for line in lines if line]
     if text == ["No paths found."]:
         return []
     ends = []
     rules = [
-        r"(max_delay/setup) group \S+",
+        r"(max_delay/setup|min_delay/hold) group \S+",
         r"Required\s+Actual",
         r"Endpoint\s+Delay\s+Delay\s+Slack",
         r"-+",
     ]
+    value = rf"({NUMBER[1:-1]}|INF|-INF)"
     for number, line in enumerate(lines, 1):
         if not line or any(re.fullmatch(rule, line) for rule in rules):
             continue
-        match = re.fullmatch(rf"(\S+) \(output\)\s+{NUMBER}\s+{NUMBER}\s+{NUMBER} \((MET|VIOLATED)\)", line)
+        match = re.fullmatch(rf"(\S+) \(output\)\s+{value}\s+{value}\s+{value} \((MET|VIOLATED)\)", line)
         if not match:
             unread(path, number, line)
-        ends.append((match.group(1), float(match.group(4))))
+        ends.append((match.group(1), match.group(4)))
     if not ends:
         raise ReportError(f"{path}: no path and no statement that there is none")
     return ends
@@ -174,10 +178,13 @@ def main():
     try:
         signoff = parse_signoff(reports)
         power = parse_power(reports)
-        port_paths = parse_port_paths(reports)
-        if len(port_paths) != figure_count(signoff, "port_paths_wc"):
-            raise ReportError(f"port_paths_wc.rpt lists {len(port_paths)} outputs and signoff.rpt "
-                              f"counts {figure_count(signoff, 'port_paths_wc')}")
+        port_paths = {}
+        for corner in ("WC", "BC"):
+            port_paths[corner] = parse_port_paths(reports, corner)
+            key = f"port_paths_{corner.lower()}"
+            if len(port_paths[corner]) != figure_count(signoff, key):
+                raise ReportError(f"{key}.rpt lists {len(port_paths[corner])} outputs and signoff.rpt "
+                                  f"counts {figure_count(signoff, key)}")
         drc = parse_drc(reports)
         logged, nets, pins = parse_route_log(logs)
         hold_buffers = parse_hold_buffers(logs)
@@ -204,19 +211,37 @@ def main():
     print(f"hold buffers                {sum(hold_buffers.values())} ({steps})")
     print(f"setup WNS at WC             {figure('setup_worst_slack_wc_ps'):.1f} ps")
     print(f"setup TNS at WC             {figure('setup_total_negative_slack_wc_ps'):.1f} ps")
-    print(f"hold WNS at BC              {figure('hold_worst_slack_bc_ps'):.1f} ps")
     print(f"setup WNS at BC             {figure('setup_worst_slack_bc_ps'):.1f} ps")
     print(f"hold WNS at WC              {figure('hold_worst_slack_wc_ps'):.1f} ps")
+    print(f"hold WNS at BC              {figure('hold_worst_slack_bc_ps'):.1f} ps")
     print(f"power at WC                 {power * 1000:.1f} mW")
+    print(f"routed nets                 {figure_count(signoff, 'routed_nets')}")
+    print(f"unrouted nets               {figure_count(signoff, 'unrouted_nets')}")
     print(f"router DRC violations       {drc}")
     print(f"antenna violations          {nets} nets, {pins} pins")
-    print(f"input-to-output paths       {len(port_paths)} at WC (outputs reached from an input port)")
-    for end, slack in port_paths:
-        print(f"  {end}  {slack:.1f} ps")
-    met = (figure("setup_worst_slack_wc_ps") >= 0 and figure("hold_worst_slack_bc_ps") >= 0
-           and drc == 0)
-    print("sign-off                    " + ("met" if met else "missed"))
-    return 0 if met else 1
+    for corner in ("WC", "BC"):
+        print(f"input-to-output paths       {len(port_paths[corner])} at {corner} "
+              "(outputs reached from an input port)")
+        for end, slack in port_paths[corner]:
+            print(f"  {end}  {slack} ps")
+
+    # SIGN-OFF RULE
+    misses = []
+    for check, key in (("setup", "setup_worst_slack_wc_ps"), ("setup", "setup_worst_slack_bc_ps"),
+                       ("hold", "hold_worst_slack_wc_ps"), ("hold", "hold_worst_slack_bc_ps")):
+        if not figure(key) >= 0:
+            misses.append(f"{check} slack at {key.split('_')[-2].upper()} {figure(key):.1f} ps")
+    for corner in ("WC", "BC"):
+        if port_paths[corner]:
+            misses.append(f"{len(port_paths[corner])} input-to-output paths at {corner}")
+    if figure_count(signoff, "unrouted_nets"):
+        misses.append(f"{figure_count(signoff, 'unrouted_nets')} unrouted nets")
+    if drc:
+        misses.append(f"{drc} router DRC violations")
+    if nets or pins:
+        misses.append(f"antenna violations on {nets} nets and {pins} pins")
+    print("sign-off                    " + ("missed: " + ", ".join(misses) if misses else "met"))
+    return 1 if misses else 0
 
 
 if __name__ == "__main__":
