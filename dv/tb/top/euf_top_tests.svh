@@ -398,14 +398,22 @@
     euf_ref_model::predict(cfg);
   endtask
 
+  // First APB access after a reset
+  typedef enum int {
+    FIRST_CTRL,
+    FIRST_RFI_INDEX,
+    FIRST_SCHED
+  } first_access_t;
+
   // Holds rst_n low for low_edges edges from the next negative edge and releases it. In cycle H
-  // every F-engine offers the header of a new stream and an APB read of CTRL, or of RFI_INDEX at
-  // the last tile, is set up. The F-engines stop at the reset, or one cycle before a reset of one
-  // cycle, which leaves them no time to stop inside it.
-  task automatic reset_and_offer(string what, int low_edges, bit tile_read,
+  // every F-engine offers the header of a new stream and an APB read of CTRL, or of RFI_INDEX or
+  // SCHED[1] at the last tile, is set up. The F-engines stop at the reset, or one cycle before a
+  // reset of one cycle, which leaves them no time to stop inside it.
+  task automatic reset_and_offer(string what, int low_edges, first_access_t first,
                                  longint unsigned restart_ts);
     bit [31:0] value;
     bit err;
+    int sched_reset;
     @(negedge clk);
     feng_abort = 1'b1;
     if (low_edges == 1) begin
@@ -426,10 +434,19 @@
     rst_n <= 1'b1;
     feng_abort = 1'b0;
     feng_go = 1'b1;
-    if (tile_read) begin
+    if (first == FIRST_RFI_INDEX) begin
       u_apb.read(u_apb.tile_addr(P - 1, `EUF_TA_RFI_INDEX), value, err);
       check(!err && value == 0, $sformatf("%s: first read RFI_INDEX 0x%08h err %0d, expected 0",
                                           what, value, err));
+    end else if (first == FIRST_SCHED) begin
+      sched_reset = sched_entry(P == 16, P - 1, 1);
+      u_apb.read(u_apb.tile_addr(P - 1, `EUF_TA_SCHED + 8'd4), value, err);
+      check(!err && value == 32'(sched_reset),
+            $sformatf("%s: first read SCHED[1] 0x%08h err %0d, expected %0d", what, value, err,
+                      sched_reset));
+      check(u_apb.last_cycles <= 256,
+            $sformatf("%s: first read from setup in cycle H to PREADY took %0d cycles, bound 256",
+                      what, u_apb.last_cycles));
     end else begin
       u_apb.read(`EUF_RA_CTRL, value, err);
       check(!err && value == `EUF_CTRL_RST,
@@ -475,7 +492,7 @@
     end
     resets = reset_count;
     restart_ts = StartTs + 64'h100;
-    reset_and_offer("reset in traffic", 20, 1'b0, restart_ts);
+    reset_and_offer("reset in traffic", 20, FIRST_CTRL, restart_ts);
     egress_hold = 1'b0;
     check(reset_count == resets + 1, "reset in traffic not seen by the monitor");
     held = 0;
@@ -504,7 +521,7 @@
 
     // Reset of one cycle in traffic
     restart_ts = restart_ts + 64'h100;
-    reset_and_offer("reset of one cycle", 1, 1'b0, restart_ts);
+    reset_and_offer("reset of one cycle", 1, FIRST_CTRL, restart_ts);
     start_run(cfg);
     wait_traffic();
     check_counters(1'b0, 1'b0);
@@ -513,14 +530,27 @@
     u_apb.write_ok(u_apb.tile_addr(P - 1, `EUF_TA_RFI_INDEX), 32'd5);
     u_apb.read_expect(u_apb.tile_addr(P - 1, `EUF_TA_RFI_INDEX), 32'd5, "RFI_INDEX before reset");
     restart_ts = restart_ts + 64'h100;
-    reset_and_offer("reset alone", 16, 1'b1, restart_ts);
+    reset_and_offer("reset alone", 16, FIRST_RFI_INDEX, restart_ts);
+    start_run(cfg);
+    wait_traffic();
+    check_counters(1'b0, 1'b0);
+
+    // Reset of one cycle alone, with SCHED[1] of the last tile written before it. The control
+    // block still runs in cycle H, so the read set up there is forwarded and then cut by the
+    // reset of the control block, and must start again at edge H+2.
+    u_apb.write_ok(u_apb.tile_addr(P - 1, `EUF_TA_SCHED + 8'd4),
+                   32'((sched_entry(P == 16, P - 1, 1) + 1) % 16));
+    u_apb.read_expect(u_apb.tile_addr(P - 1, `EUF_TA_SCHED + 8'd4),
+                      32'((sched_entry(P == 16, P - 1, 1) + 1) % 16), "SCHED[1] before reset");
+    restart_ts = restart_ts + 64'h100;
+    reset_and_offer("reset of one cycle alone", 1, FIRST_SCHED, restart_ts);
     start_run(cfg);
     wait_traffic();
     check_counters(1'b0, 1'b0);
     check_monitors(1'b0);
-    check(reset_count == resets + 3, $sformatf("%0d resets seen, expected %0d", reset_count,
-                                               resets + 3));
-    check(reset_cycles_checked >= 20 + 1 + 16, "ready checked during reset");
+    check(reset_count == resets + 4, $sformatf("%0d resets seen, expected %0d", reset_count,
+                                               resets + 4));
+    check(reset_cycles_checked >= 20 + 1 + 16 + 1, "ready checked during reset");
   endtask
 
   // Header errors and duplicates on every port, so the ports stay aligned: frame 1 has a
