@@ -73,6 +73,10 @@ module euf_csr_chk (
   end
 
   // PREVIOUS CYCLE
+  // The samples of the block's own outputs are cleared at an edge at which the block is in
+  // reset. After a reset of one cycle that edge is the only one, and what the block drove in
+  // the cycle before it was rightly discarded by the reset. The APB master is not reset with
+  // the block, so its samples are kept.
   logic                 held_access;
   logic                 held_request;
   logic [         15:0] prev_paddr;
@@ -85,16 +89,27 @@ module euf_csr_chk (
   logic                 prev_halt_req;
 
   always_ff @(posedge clk) begin
-    held_access       <= s_apb_psel && s_apb_penable && !s_apb_pready;
-    held_request      <= v1_req_valid && !v1_req_ready;
-    prev_paddr        <= s_apb_paddr;
-    prev_pwrite       <= s_apb_pwrite;
-    prev_pwdata       <= s_apb_pwdata;
-    prev_req_data     <= v1_req_data;
-    prev_rsp_valid    <= rsp_valid;
-    prev_commit_req   <= commit_req;
-    prev_commit_taken <= st_commit_taken;
-    prev_halt_req     <= halt_req;
+    held_access   <= s_apb_psel && s_apb_penable && !s_apb_pready;
+    prev_paddr    <= s_apb_paddr;
+    prev_pwrite   <= s_apb_pwrite;
+    prev_pwdata   <= s_apb_pwdata;
+    prev_req_data <= v1_req_data;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_request      <= 1'b0;
+      prev_rsp_valid    <= 1'b0;
+      prev_commit_req   <= 1'b0;
+      prev_commit_taken <= 1'b0;
+      prev_halt_req     <= 1'b0;
+    end else begin
+      held_request      <= v1_req_valid && !v1_req_ready;
+      prev_rsp_valid    <= rsp_valid;
+      prev_commit_req   <= commit_req;
+      prev_commit_taken <= st_commit_taken;
+      prev_halt_req     <= halt_req;
+    end
   end
 
   // CTRL WRITE AFTER THE BYTE MERGE
@@ -133,6 +148,11 @@ module euf_csr_chk (
   endclocking
 
   default disable iff (rst_n !== 1'b1);
+
+  // An attempt that starts at the last edge of a reset is not disabled, and the block ignores
+  // what it sees at that edge. Every property that looks one edge ahead, or one edge back, from
+  // a sample of the block therefore starts only at an edge at which the block is out of reset.
+  wire running = (rst_n === 1'b1);
 
   // RESET
   a_pready_reset :
@@ -187,7 +207,7 @@ module euf_csr_chk (
   assert property (!(ctrl_reg[`EUF_CTRL_RQ_BIT] && ctrl_reg[`EUF_CTRL_FMT_BIT] == `EUF_FMT_4B));
 
   a_cfg_rfi_bits :
-  assert property (##1 1'b1 |-> cfg_bus[`EUF_CFG_RQ_BIT] == $past(
+  assert property (running |=> cfg_bus[`EUF_CFG_RQ_BIT] == $past(
       ctrl_reg[`EUF_CTRL_RQ_BIT]
   ) && cfg_bus[`EUF_CFG_DETECT_BIT] == $past(
       ctrl_reg[`EUF_CTRL_DETECT_BIT]
@@ -196,7 +216,7 @@ module euf_csr_chk (
   ));
 
   a_active_rfi_bits :
-  assert property (setup && !s_apb_pwrite && s_apb_paddr == `EUF_RA_ACTIVE |=>
+  assert property (running && setup && !s_apb_pwrite && s_apb_paddr == `EUF_RA_ACTIVE |=>
       s_apb_prdata[`EUF_CTRL_RQ_BIT] == $past(
       act_cfg[`EUF_CFG_RQ_BIT]
   ) && s_apb_prdata[`EUF_CTRL_DETECT_BIT] == $past(
@@ -228,16 +248,16 @@ module euf_csr_chk (
   assert property ((bf_range_reg & ~32'h1FFF_1FFF) == 32'd0 && range_lo <= range_hi);
 
   a_bf_locked_while_pending :
-  assert property (pending_reg |=> $stable(bf_sel_reg) && $stable(bf_range_reg));
+  assert property (running && pending_reg |=> $stable(bf_sel_reg) && $stable(bf_range_reg));
 
   a_bf_pending_refused :
-  assert property (bf_shadow_write && pending_reg |=> complete && s_apb_pslverr);
+  assert property (running && bf_shadow_write && pending_reg |=> complete && s_apb_pslverr);
 
   a_bf_act_refused :
-  assert property (bf_act_write |=> complete && s_apb_pslverr);
+  assert property (running && bf_act_write |=> complete && s_apb_pslverr);
 
   a_cfg_bf_fields :
-  assert property (##1 1'b1 |->
+  assert property (running |=>
       cfg_bus[`EUF_CFG_BF_EN_BIT] == $past(bf_sel_reg[`EUF_BF_EN_BIT])
       && cfg_bus[`EUF_CFG_BF_STRIDE_LSB+:2] == $past(sel_stride)
       && cfg_bus[`EUF_CFG_BF_OFFSET_LSB+:8] == $past(sel_offset)
@@ -245,12 +265,12 @@ module euf_csr_chk (
       && cfg_bus[`EUF_CFG_BF_HI_LSB+:13] == $past(range_hi));
 
   a_bf_sel_act_read :
-  assert property (setup && !s_apb_pwrite && s_apb_paddr == `EUF_RA_BF_SEL_ACT |=>
+  assert property (running && setup && !s_apb_pwrite && s_apb_paddr == `EUF_RA_BF_SEL_ACT |=>
       s_apb_prdata == $past({16'd0, act_cfg[`EUF_CFG_BF_OFFSET_LSB+:8], 5'd0,
                              act_cfg[`EUF_CFG_BF_STRIDE_LSB+:2], act_cfg[`EUF_CFG_BF_EN_BIT]}));
 
   a_bf_range_act_read :
-  assert property (setup && !s_apb_pwrite && s_apb_paddr == `EUF_RA_BF_RANGE_ACT |=>
+  assert property (running && setup && !s_apb_pwrite && s_apb_paddr == `EUF_RA_BF_RANGE_ACT |=>
       s_apb_prdata == $past({3'd0, act_cfg[`EUF_CFG_BF_HI_LSB+:13], 3'd0,
                              act_cfg[`EUF_CFG_BF_LO_LSB+:13]}));
 
@@ -259,7 +279,7 @@ module euf_csr_chk (
 
   // COMMIT AND HALT
   a_commit_held :
-  assert property (commit_req && !st_commit_taken |=> commit_req);
+  assert property (running && commit_req && !st_commit_taken |=> commit_req);
 
   a_commit_drop :
   assert property (!commit_req && prev_commit_req |-> prev_commit_taken);
