@@ -465,11 +465,134 @@
              what, low_edges, reset_low_edge, reset_high_edge, u_apb.last_cycles);
   endtask
 
+  // Holds rst_n low for exactly one edge, with the F-engines idle, and sets up an APB transfer
+  // in cycle H + delay.
+  task automatic reset_one_cycle_access(int delay, bit write, bit [15:0] addr, bit [31:0] wdata,
+                                        output bit [31:0] rdata, output bit err);
+    @(negedge clk);
+    rst_n = 1'b0;
+    euf_ref_model::clear();
+    euf_scoreboard::abandon();
+    @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (delay) @(posedge clk);
+    u_apb.transfer(write, addr, wdata, write ? 4'hF : 4'h0, rdata, err);
+  endtask
+
+  // Waits for a commit to leave STATUS.pending and returns STATUS.
+  task automatic commit_status(output bit [31:0] status);
+    int polls = 0;
+    do begin
+      u_apb.read_ok(`EUF_RA_STATUS, status);
+      polls++;
+    end while (status[`EUF_ST_PENDING_BIT] && polls < 500);
+  endtask
+
+  // Resets of one cycle with the F-engines idle and a central access set up in cycle H or H+1.
+  // The control block takes an access set up in cycle H at edge H, is reset at edge H+1 and
+  // takes it again at edge H+2. Before each reset the shadow and the active registers read in
+  // it hold other than their reset values.
+  task automatic reset_central_accesses();
+    bit [31:0] value;
+    bit [31:0] status;
+    bit err;
+    bit [31:0] detect_ctrl = `EUF_CTRL_RST | (32'h1 << `EUF_CTRL_DETECT_BIT);
+
+    // Commit written in cycle H
+    u_apb.write_ok(`EUF_RA_CTRL, detect_ctrl);
+    u_apb.write_ok(`EUF_RA_BF_SEL, 32'h1 << `EUF_BF_OFFSET_LSB);
+    reset_one_cycle_access(0, 1'b1, `EUF_RA_CMD, 32'h1 << `EUF_CMD_COMMIT_BIT, value, err);
+    check(!err && u_apb.last_cycles == 4,
+          $sformatf("commit in cycle H: err %0d, %0d cycles from setup to PREADY, expected 4", err,
+                    u_apb.last_cycles));
+    commit_status(status);
+    check(!status[`EUF_ST_PENDING_BIT] && status[`EUF_ST_APPLIED_BIT],
+          $sformatf("commit in cycle H: STATUS 0x%08h, expected applied", status));
+    u_apb.read_expect(`EUF_RA_CTRL, `EUF_CTRL_RST, "CTRL after a reset of one cycle");
+    u_apb.read_expect(`EUF_RA_BF_SEL, `EUF_BF_SEL_RST, "BF_SEL after a reset of one cycle");
+    u_apb.read_expect(`EUF_RA_ACTIVE, `EUF_CTRL_RST, "ACTIVE after a commit in cycle H");
+
+    // ACTIVE read set up in cycle H+1, with the detect bit active before the reset
+    u_apb.write_ok(`EUF_RA_CTRL, detect_ctrl);
+    u_apb.commit(1'b1, status);
+    u_apb.read_expect(`EUF_RA_ACTIVE, detect_ctrl, "ACTIVE with the detect bit");
+    reset_one_cycle_access(1, 1'b0, `EUF_RA_ACTIVE, 32'd0, value, err);
+    check(!err && value == `EUF_CTRL_RST && u_apb.last_cycles == 3,
+          $sformatf("ACTIVE read in cycle H+1: 0x%08h err %0d, %0d cycles, expected 0x%08h in 3",
+                    value, err, u_apb.last_cycles, `EUF_CTRL_RST));
+
+    // BF_RANGE_ACT read set up in cycle H+1
+    reset_one_cycle_access(1, 1'b0, `EUF_RA_BF_RANGE_ACT, 32'd0, value, err);
+    check(!err && value == `EUF_BF_RANGE_RST && u_apb.last_cycles == 3,
+          $sformatf("BF_RANGE_ACT read in cycle H+1: 0x%08h err %0d, %0d cycles, expected 0x%08h in 3",
+                    value, err, u_apb.last_cycles, `EUF_BF_RANGE_RST));
+
+    // BF_SEL_ACT write set up in cycle H+1, refused as at any other time
+    reset_one_cycle_access(1, 1'b1, `EUF_RA_BF_SEL_ACT, 32'd1, value, err);
+    check(err && u_apb.last_cycles == 3,
+          $sformatf("BF_SEL_ACT write in cycle H+1: err %0d, %0d cycles, expected refused in 3",
+                    err, u_apb.last_cycles));
+
+    // Halt written in cycle H
+    reset_one_cycle_access(0, 1'b1, `EUF_RA_CMD, 32'h1 << `EUF_CMD_HALT_BIT, value, err);
+    check(!err && u_apb.last_cycles == 4,
+          $sformatf("halt in cycle H: err %0d, %0d cycles from setup to PREADY, expected 4", err,
+                    u_apb.last_cycles));
+    repeat (64) @(posedge clk);
+    u_apb.read_ok(`EUF_RA_STATUS, status);
+    check(status[`EUF_ST_HALTED_BIT], $sformatf("halt in cycle H: STATUS 0x%08h, not halted", status));
+    $display("reset of one cycle: commit and halt in cycle H, ACTIVE, BF_RANGE_ACT and BF_SEL_ACT in cycle H+1");
+  endtask
+
+  // A read of SCHED[1] at the last tile with a reset of one cycle at each edge from its setup
+  // to its completion, with the F-engines idle. A read that completes by edge L returns the
+  // written entry, and one that the reset cuts is taken again after it and returns the reset
+  // value. Returns the number of resets.
+  task automatic reset_tile_read_sweep(output int resets);
+    bit [15:0] addr = u_apb.tile_addr(P - 1, `EUF_TA_SCHED + 8'd4);
+    int reset_value = sched_entry(P == 16, P - 1, 1);
+    int written = (reset_value + 1) % 16;
+    int quiet_cycles;
+    int cut = 0;
+    bit [31:0] value;
+    bit err;
+    u_apb.write_ok(addr, 32'(written));
+    u_apb.read(addr, value, err);
+    quiet_cycles = u_apb.last_cycles;
+    for (int offset = 0; offset < quiet_cycles; offset++) begin
+      u_apb.write_ok(addr, 32'(written));
+      @(posedge clk);
+      fork
+        u_apb.read(addr, value, err);
+        begin
+          repeat (offset + 1) @(negedge clk);
+          rst_n = 1'b0;
+          euf_ref_model::clear();
+          euf_scoreboard::abandon();
+          @(posedge clk);
+          rst_n <= 1'b1;
+        end
+      join
+      if (u_apb.last_cycles != quiet_cycles) cut++;
+      check(!err && value == 32'((u_apb.last_cycles == quiet_cycles) ? written : reset_value),
+            $sformatf("SCHED[1] read with edge L at setup + %0d: 0x%08h err %0d in %0d cycles", offset,
+                      value, err, u_apb.last_cycles));
+      repeat (8) @(posedge clk);
+    end
+    check(cut == quiet_cycles - 1,
+          $sformatf("%0d of %0d reads cut by the reset, expected all but the last", cut,
+                    quiet_cycles));
+    resets = quiet_cycles;
+    $display("reset of one cycle at each edge of a SCHED[1] read of %0d cycles: %0d cut", quiet_cycles,
+             cut);
+  endtask
+
   // Resets in traffic and alone, each followed by a beat on every port and an APB read in its
   // first cycle, against the port cycles of the interface specification (section Reset) that
   // the reset monitor and the bound checker hold.
   task automatic test_reset();
     longint unsigned restart_ts;
+    int swept;
     int held;
     int resets;
     int blocks;
@@ -547,10 +670,12 @@
     start_run(cfg);
     wait_traffic();
     check_counters(1'b0, 1'b0);
+    reset_tile_read_sweep(swept);
+    reset_central_accesses();
     check_monitors(1'b0);
-    check(reset_count == resets + 4, $sformatf("%0d resets seen, expected %0d", reset_count,
-                                               resets + 4));
-    check(reset_cycles_checked >= 20 + 1 + 16 + 1, "ready checked during reset");
+    check(reset_count == resets + 4 + swept + 5,
+          $sformatf("%0d resets seen, expected %0d", reset_count, resets + 4 + swept + 5));
+    check(reset_cycles_checked >= 20 + 1 + 16 + 1 + swept + 5, "ready checked during reset");
   endtask
 
   // Header errors and duplicates on every port, so the ports stay aligned: frame 1 has a
