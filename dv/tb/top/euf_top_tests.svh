@@ -592,6 +592,7 @@
   // the reset monitor and the bound checker hold.
   task automatic test_reset();
     longint unsigned restart_ts;
+    longint forks;
     int swept;
     int held;
     int resets;
@@ -660,17 +661,33 @@
 
     // Reset of one cycle alone, with SCHED[1] of the last tile written before it. The control
     // block still runs in cycle H, so the read set up there is forwarded and then cut by the
-    // reset of the control block, and must start again at edge H+2.
+    // reset of the control block, and must start again at edge H+2. The run after it has the
+    // beamformer on, so that the resets of one cycle below find FORKS counted in every tile.
     u_apb.write_ok(u_apb.tile_addr(P - 1, `EUF_TA_SCHED + 8'd4),
                    32'((sched_entry(P == 16, P - 1, 1) + 1) % 16));
     u_apb.read_expect(u_apb.tile_addr(P - 1, `EUF_TA_SCHED + 8'd4),
                       32'((sched_entry(P == 16, P - 1, 1) + 1) % 16), "SCHED[1] before reset");
     restart_ts = restart_ts + 64'h100;
+    cfg = with_bf(cfg, 0, BfOffset);
+    bf_bench_clear(1'b1);
     reset_and_offer("reset of one cycle alone", 1, FIRST_SCHED, restart_ts);
-    start_run(cfg);
+    start_bf_run(cfg);
     wait_traffic();
     check_counters(1'b0, 1'b0);
+    check_bf(1'b1, 1'b1);
+    forks = 0;
+    for (int t = 0; t < P; t++) begin
+      bit [31:0] value;
+      u_apb.read_tile(t, `EUF_TA_FORKS, value);
+      forks += value;
+    end
+    check(forks > 0, "no fork counted before the resets of one cycle");
     reset_tile_read_sweep(swept);
+    for (int t = 0; t < P; t++) begin
+      bit [31:0] value;
+      u_apb.read_tile(t, `EUF_TA_FORKS, value);
+      check(value == 0, $sformatf("tile %0d FORKS %0d after a reset of one cycle", t, value));
+    end
     reset_central_accesses();
     check_monitors(1'b0);
     check(reset_count == resets + 4 + swept + 5,
