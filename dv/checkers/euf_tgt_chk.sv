@@ -157,19 +157,24 @@ module euf_tgt_chk #(
   ) && (addr_q[0] == `EUF_TA_RFI_INDEX || addr_q[0] == `EUF_TA_RFI_ENTRY));
 
   // INTERRUPT CAUSE
+  // The causes and FORKS follow the unit at the edge before, and are clear after an edge at
+  // which the unit was in reset. After a reset of one cycle that edge comes right before the
+  // first checked edge, and what the unit held at it was discarded by the reset.
   a_rfi_cause :
-  assert property (@(posedge clk) disable iff (chk_off) ev_irq[`EUF_IRQ_RFI] == $past(
+  assert property (@(posedge clk) disable iff (chk_off) ev_irq[`EUF_IRQ_RFI] == ($past(
+      rst_n
+  ) && $past(
       ev[`EUF_EV_DETECTED] || ev[`EUF_EV_FORCED]
-  ));
+  )));
 
   // BEAMFORMER COUNTERS AND CAUSE
   a_bf_drop_cause :
   assert property (@(posedge clk) disable iff (chk_off)
-      ev_irq[`EUF_IRQ_BF_DROP] == (HAS_BF != 0 && $past(ev_bf_drop)));
+      ev_irq[`EUF_IRQ_BF_DROP] == (HAS_BF != 0 && $past(rst_n) && $past(ev_bf_drop)));
 
   a_forks_count :
   assert property (@(posedge clk) disable iff (chk_off)
-      forks == $past(forks) + 32'($past(fork_inc)));
+      forks == ($past(rst_n) ? $past(forks) + 32'($past(fork_inc)) : 32'd0));
 
   a_bf_counters_zero :
   assert property (@(posedge clk) disable iff (chk_off)
