@@ -182,7 +182,7 @@ module euf_inj_chk #(
   )));
 
   a_flit_had_la :
-  assert property (@(posedge clk) disable iff (chk_off) f_valid |-> $past(la_valid));
+  assert property (@(posedge clk) disable iff (chk_off) f_valid |-> $past(rst_n) && $past(la_valid));
 
   a_la_port_head :
   assert property (@(posedge clk) disable iff (chk_off) (f_valid && f_head) |-> la_port_q == xy_port(

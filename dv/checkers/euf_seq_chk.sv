@@ -326,7 +326,8 @@ module euf_seq_chk #(
   end
 
   a_free_with_last :
-  assert property (@(posedge clk) disable iff (chk_off) free_valid |-> $past(beat_load && beat_last));
+  assert property (@(posedge clk) disable iff (chk_off)
+      free_valid |-> $past(rst_n) && $past(beat_load && beat_last));
 
   // HEADER MODE BITS
   // The bf bit tells the two kinds of port apart. A beamformer block is never flagged or
