@@ -1,5 +1,6 @@
   localparam longint unsigned StartTs = 64'h0000_0012_3456_7800;
   localparam int Channels = 1024;
+  localparam int ResetBfOffset = 5;  // channel that the reset test selects for the beamformer
 
   euf_ref_model::cfg_t cfg;
   string               cases_dir;
@@ -668,7 +669,7 @@
     u_apb.read_expect(u_apb.tile_addr(P - 1, `EUF_TA_SCHED + 8'd4),
                       32'((sched_entry(P == 16, P - 1, 1) + 1) % 16), "SCHED[1] before reset");
     restart_ts = restart_ts + 64'h100;
-    cfg = with_bf(cfg, 0, BfOffset);
+    cfg = with_bf(cfg, 0, ResetBfOffset);
     bf_bench_clear(1'b1);
     reset_and_offer("reset of one cycle alone", 1, FIRST_SCHED, restart_ts);
     start_bf_run(cfg);
