@@ -44,6 +44,13 @@ The bench (``dv/tb/top``) is module based, with tasks and bus functional models.
   low. With the ready outputs of the earlier RTL (gated by ``rst_n``) and with a copy that
   opened them one edge early, top_reset failed on these checks (deliberate test bugs on
   copies, not kept).
+* No bound checker uses a sample of its unit taken at an edge at which the unit is in reset.
+  Such a sample is cleared at that edge, or the property that reads it starts only at an edge
+  at which the unit is out of reset. A disable on the unit's reset does not cover it, because
+  the attempt that starts at the last edge of a reset already sees the reset released. After a
+  reset of one cycle that edge (H+1) is the only reset edge, and what the unit drove in cycle
+  H+1 was discarded by its reset. top_reset carries such resets with a tile-window read in
+  flight at each edge, with central accesses in cycles H and H+1 and with FORKS counted.
 * The bound checker ``dv/checkers/euf_top_chk.sv`` holds the port handshakes, the reset
   behaviour at the ports, equal phase, vector, round count and active configuration at every
   tile, and the credit balance and flit counts of every mesh link, injector link and local
@@ -309,11 +316,18 @@ top_target2_ref         4x4    target 2 with the reference schedule: cell latenc
 top_target1,            4x4    targets 1 and 2 with the rotation schedule, written   known
 top_target1_44,                into every tile over APB (``+SCHED=rot``)             issue
 top_target2
-top_reset               2x2    resets of 20 cycles and of one cycle in traffic and   passes
-                               a reset alone, a header on every port and a CTRL or
-                               tile read set up in cycle H of each: headers taken
-                               at H+2, the CTRL read done in H+3, a stalled egress
-                               beat held to L+2, reset values, traffic again
+top_reset               2x2    resets of 20 cycles and of one cycle in traffic, of   passes
+                               16 cycles and of one cycle alone, a header on every
+                               port and a CTRL, RFI_INDEX or SCHED[1] read set up
+                               in cycle H of each: headers taken at H+2, the CTRL
+                               read done in H+3, SCHED[1] at its reset value within
+                               the tile-window bound, a stalled egress beat held to
+                               L+2, reset values, traffic again. Then, after a run
+                               with the beamformer on, a reset of one cycle at each
+                               edge of a SCHED[1] read (the written entry if done
+                               by edge L, else the reset value, FORKS zero after),
+                               a commit and a halt written in cycle H, and ACTIVE,
+                               BF_RANGE_ACT and BF_SEL_ACT accessed in cycle H+1
 top_reset_4x4           4x4    the same at 4x4, in make regress                      passes
 top_errors              2x2    a flipped sync bit and a duplicate frame per port     passes
 top_skew                2x2    port 1 starts 3,000 cycles late, nothing lost         passes
