@@ -349,6 +349,7 @@ module euf_stg #(
   wire [SLOT_W-1:0] nx_slot = ing_nx_group[SLOT_W-1:0];
   wire scrub_free;
   wire q_match;
+  wire q_fill;
   wire [SLOTS-1:0] occupied;
   wire hold_near;
 
@@ -417,6 +418,7 @@ module euf_stg #(
       .rq_hit        (rq_hit),
       .rq_pos        (rq_pos),
       .q_match       (q_match),
+      .q_fill        (q_fill),
       .occupied      (occupied),
       .hold_near     (hold_near)
   );
@@ -568,7 +570,14 @@ module euf_stg #(
   wire q_source = q_pend ? cfg_source(
       pend_cfg[`EUF_CFG_RUN_BIT], pend_cfg[`EUF_CFG_SRC_LSB+:2]
   ) : act_source;
-  wire q_past = !ing_behind && !(ing_same && (ing_group <= ptr_group));
+  // The stream position passes a group at its last beat, a cycle before its last word closes
+  // the slot, and a refill is decided only at the end of its release. The staging still
+  // writing q therefore counts as expecting it, so the pointer never passes a group that is
+  // about to be held. A flush empties both.
+  wire q_refill = rf_act_reg && (rel_slot_reg == ptr_group[SLOT_W-1:0]) && (rf_tag_reg == ptr_tag)
+      && (rf_ghi_reg == ptr_group[GROUP_W-1:SLOT_W]);
+  wire q_open = (q_fill || q_refill) && !ptr_jump;
+  wire q_past = !q_open && !ing_behind && !(ing_same && (ing_group <= ptr_group));
   wire q_expect = ing_behind || ing_same;
 
   // OCCUPANCY

@@ -77,6 +77,7 @@ module euf_stg_slots #(
     output wire                                        rq_hit,
     output wire [                 `EUF_CELL_IDX_W-1:0] rq_pos,
     output wire                                        q_match,
+    output wire                                        q_fill,
     output reg  [                           SLOTS-1:0] occupied,
     output reg                                         hold_near
 );
@@ -617,6 +618,7 @@ module euf_stg_slots #(
 
   // BARRIER LOOKUPS
   assign q_match = slot_closed[q_slot] && q_tag_match;
+  assign q_fill  = (slot_state_reg[q_slot] == SL_FILL) && q_tag_match;
 
   integer near_index;
 
