@@ -341,6 +341,7 @@ module euf_ing #(
   reg up_reg;
   reg stream_reg;  // a header was taken since the port was last down
   reg pos_valid_reg;
+  reg pos_ended_reg;  // the frame at the stream position has no more beats to take
   reg [GROUP_W-1:0] pos_group_reg;
   reg [CHAN_W-1:0] chan_reg;
   reg [2:0] beat_reg;
@@ -457,6 +458,7 @@ module euf_ing #(
       up_reg <= 1'b1;
       stream_reg <= 1'b0;
       pos_valid_reg <= 1'b0;
+      pos_ended_reg <= 1'b0;
       pos_ts_reg <= {TS_W{1'b0}};
       pos_group_reg <= {GROUP_W{1'b0}};
       chan_reg <= {CHAN_W{1'b0}};
@@ -484,6 +486,7 @@ module euf_ing #(
           up_reg <= 1'b1;
           stream_reg <= 1'b1;
           pos_valid_reg <= 1'b1;
+          pos_ended_reg <= !h_accept || h_last_reg;
           pos_ts_reg <= h_ts;
           pos_group_reg <= {GROUP_W{1'b0}};
         end
@@ -505,6 +508,9 @@ module euf_ing #(
           frame_state_reg <= ST_HEAD;
         end else if (long_frame) begin
           frame_state_reg <= ST_SKIP;
+        end
+        if (h_last_reg || last_expected) begin
+          pos_ended_reg <= 1'b1;
         end
       end else if (skip_beat && h_last_reg) begin
         frame_state_reg <= stream_reg ? ST_HEAD : ST_HUNT;
@@ -687,11 +693,13 @@ module euf_ing #(
   assign ing_wr_late = late_reg;
   assign ing_nx_valid = nx_valid_reg;
   assign ing_nx_group = nx_group_reg;
-  // A port presumed up without a stream expects every group, so it reports q as ahead of it.
+  // A port presumed up without a stream expects every group, so it reports q as ahead of it. The
+  // group is the next one the stream expects, which the channel count reaches at the last beat
+  // of a group, and a frame that has ended is no longer the pointer's frame for the stream.
   assign ing_up = up_reg;
   assign ing_behind = frame_behind || !stream_reg;
-  assign ing_same = frame_same && stream_reg;
-  assign ing_group = pos_group_reg;
+  assign ing_same = frame_same && stream_reg && !pos_ended_reg;
+  assign ing_group = group;
   assign ing_start_passed = start_passed_reg;
   assign ing_start_far = start_far_reg;
   assign ev_gap = gap_reg;
