@@ -12,10 +12,14 @@ module euf_ing_chk (
     input logic                       ing_wr_abort,
     input logic                       ing_nx_valid,
     input logic                       ing_up,
+    input logic                       ing_same,
+    input logic [   `EUF_GROUP_W-1:0] ing_group,
+    input logic                       pos_ended,
     input logic                       cfg_activate,
     input logic                       ev_gap,
     input logic                       ev_dup,
     input logic                       ev_hdr_err,
+    input logic                       ev_len_err,
     input logic                       ev_link_down,
     input logic [     `EUF_CFG_W-1:0] cfg_shadow,
     input logic [      `EUF_TS_W-1:0] pos_ts,
@@ -63,6 +67,11 @@ module euf_ing_chk (
       && (last_cell == ing_wr_cell);
   wire cell_ok = (ing_wr_cell == '0) || (last_valid && last_word && (last_group == ing_wr_group)
       && (last_cell + 1'b1 == ing_wr_cell));
+
+  // STREAM POSITION
+  // The position expects the next group from the last beat of a group on, one cycle before the
+  // last word of the group reaches the staging, and no earlier.
+  wire group_last_word = ing_wr_valid && ing_wr_word && (ing_wr_cell == '1);
 
   // START BIT REFERENCE
   // The bits are registered from a split compare, so they are checked once the stream position
@@ -159,6 +168,39 @@ module euf_ing_chk (
     $error("a_words_when_up");
   end
 
+  // STREAM POSITION
+  a_pos_past_group :
+  assert property (@(posedge clk) disable iff (chk_off)
+      group_last_word |-> pos_ended || (ing_group == ing_wr_group + 1'b1))
+  else begin
+    errors++;
+    $error("a_pos_past_group");
+  end
+
+  a_pos_in_group :
+  assert property (@(posedge clk) disable iff (chk_off)
+      ing_wr_valid && !group_last_word |-> !pos_ended && (ing_group == ing_wr_group))
+  else begin
+    errors++;
+    $error("a_pos_in_group");
+  end
+
+  // A length error and a group cut short both end the frame for the position.
+  a_pos_frame_ended :
+  assert property (@(posedge clk) disable iff (chk_off)
+      ev_len_err || (ing_wr_abort && ing_up) |-> pos_ended)
+  else begin
+    errors++;
+    $error("a_pos_frame_ended");
+  end
+
+  a_pos_ended_not_same :
+  assert property (@(posedge clk) disable iff (chk_off) pos_ended |-> !ing_same)
+  else begin
+    errors++;
+    $error("a_pos_ended_not_same");
+  end
+
   // EVENTS
   a_header_events :
   assert property (@(posedge clk) disable iff (chk_off) $onehot0({ev_gap, ev_dup, ev_hdr_err}))
@@ -211,10 +253,14 @@ bind euf_ing euf_ing_chk u_ing_chk (
     .ing_wr_abort    (ing_wr_abort),
     .ing_nx_valid    (ing_nx_valid),
     .ing_up          (ing_up),
+    .ing_same        (ing_same),
+    .ing_group       (ing_group),
+    .pos_ended       (pos_ended_reg),
     .cfg_activate    (cfg_activate),
     .ev_gap          (ev_gap),
     .ev_dup          (ev_dup),
     .ev_hdr_err      (ev_hdr_err),
+    .ev_len_err      (ev_len_err),
     .ev_link_down    (ev_link_down),
     .cfg_shadow      (cfg_shadow),
     .pos_ts          (pos_ts_reg),

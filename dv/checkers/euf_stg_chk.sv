@@ -24,6 +24,10 @@ module euf_stg_chk #(
     input logic                       rel_act,
     input logic [         SLOT_W-1:0] rel_slot,
     input logic                       rf_act,
+    input logic [ `EUF_STG_TAG_W-1:0] rf_tag,
+    input logic [          GHI_W-1:0] rf_ghi,
+    input logic                       q_live,
+    input logic                       ptr_jump,
     input logic                       w_enqueue,
     input logic                       buf_ready,
     input logic                       buf_pop,
@@ -475,6 +479,22 @@ module euf_stg_chk #(
   end
 
   // BARRIER
+  // A live source still writing q, into its slot or as a refill, has not decided q, so it
+  // waits for it whatever its stream position says.
+  wire [SLOT_W-1:0] q_slot = ptr_group[SLOT_W-1:0];
+  wire q_in_slot = (slot_tag[q_slot] == ptr_ts[15:0]) && ({slot_ghi[q_slot], q_slot} == ptr_group);
+  wire q_writing = ((slot_state[q_slot] == SL_FILL) && q_in_slot)
+      || (rf_act && (rel_slot == q_slot) && (rf_tag == ptr_ts[15:0])
+      && ({rf_ghi, q_slot} == ptr_group));
+
+  a_wait_while_written :
+  assert property (@(posedge clk) disable iff (chk_off)
+      q_live && !ptr_jump && q_writing |-> stg_wait && !stg_past && !stg_have)
+  else begin
+    errors++;
+    $error("a_wait_while_written");
+  end
+
   a_force_have :
   assert property (@(posedge clk) disable iff (chk_off) stg_force |-> stg_have)
   else begin
@@ -515,6 +535,10 @@ bind euf_stg euf_stg_chk #(
     .rel_act        (rel_act_reg),
     .rel_slot       (rel_slot_reg),
     .rf_act         (rf_act_reg),
+    .rf_tag         (rf_tag_reg),
+    .rf_ghi         (rf_ghi_reg),
+    .q_live         (q_live),
+    .ptr_jump       (ptr_jump),
     .w_enqueue      (w_enqueue),
     .buf_ready      (u_port.buf_ready),
     .buf_pop        (u_port.buf_pop),
