@@ -658,7 +658,7 @@ module tb_stg #(
       skips++;
       advance_ptr();
     end else if (seen_past) begin
-      skips++;
+      skips += GROUPS - int'(ptr_group);
       ptr_group <= '0;
       ptr_ts <= ptr_ts + T;
     end
@@ -1385,7 +1385,7 @@ module tb_stg #(
     send_frame(START_TS + 4 * T, 128 + 64);
     repeat (4) @(negedge clk);
     check(ing_start_passed, "pending: start passed");
-    check(stg_wait && !stg_have, "pending: active for q at START_TS");
+    check(stg_past && !stg_wait && !stg_have, "pending: active for q at START_TS, past its frame");
     ptr_ts = START_TS + 3 * T;
     @(negedge clk);
     check(!stg_wait && !stg_past && !stg_near, "pending: inactive before START_TS");
@@ -1770,6 +1770,110 @@ module tb_stg #(
           "long next: no other events");
     expect_full(START_TS, 0, GROUPS - 1, "long next frame F");
     expect_full(START_TS + T, 0, GROUPS - 1, "long next frame F + T");
+  endtask
+
+  // A port that has finished a group or a frame no longer expects it, and the pointer moves on
+  // without waiting for its next beat. No cycle may let the pointer pass a group that the port
+  // is still writing (n_pass_open, counted while watch_open is set).
+  bit watch_open = 1'b0;
+  int n_pass_open = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && watch_open && !stg_wait && !stg_have && (stg_near || stg_past)) n_pass_open++;
+  end
+
+  task automatic test_stream_end();
+    $display("test_stream_end");
+
+    // one group written whole, then silence
+    restart();
+    watch_open = 1'b1;
+    put_beat(header_value(START_TS, TILE, CBLK), 1'b0);
+    send_part(START_TS, 0, 128);
+    settle();
+    watch_open = 1'b0;
+    check(n_pass_open == 0, $sformatf(
+          "stream end: %0d cycles would pass the group being written", n_pass_open));
+    check(stg_have && stg_past && !stg_wait, "stream end: group held, stream past it");
+    ptr_group = 9'd1;
+    @(negedge clk);
+    check(stg_wait && stg_near && !stg_past && !stg_have, "stream end: waits for the next group");
+
+    // the last group sent overflows
+    restart();
+    obey_force = 1'b0;
+    put_beat(header_value(START_TS, TILE, CBLK), 1'b0);
+    send_part(START_TS, 0, (SLOTS + 1) * 128);
+    settle();
+    check(n_overflow == 1, $sformatf("stream end: %0d overflows", n_overflow));
+    auto_mode = 1'b1;
+    wait_rounds_idle(SLOTS * 140 + 400);
+    check(
+        (rounds == SLOTS) && (skips == 1) && (ptr_ts == START_TS)
+          && (int'(ptr_group) == SLOTS + 1) && stg_wait && !stg_past,
+        $sformatf(
+        "stream end: dropped last group stepped over (rounds %0d skips %0d ptr %h/%0d)",
+        rounds,
+        skips,
+        ptr_ts,
+        ptr_group
+        ));
+
+    // a whole frame whose later groups overflow
+    restart();
+    obey_force = 1'b0;
+    send_frame(START_TS);
+    settle();
+    auto_mode = 1'b1;
+    wait_rounds_idle(SLOTS * 140 + 1000);
+    check(
+        (rounds == SLOTS) && (skips == GROUPS - SLOTS) && (ptr_ts == START_TS + T)
+          && (ptr_group == '0) && stg_wait,
+        $sformatf(
+        "stream end: ended frame passed (rounds %0d skips %0d ptr %h/%0d)",
+        rounds,
+        skips,
+        ptr_ts,
+        ptr_group
+        ));
+
+    // a short frame ending in group 7
+    restart();
+    auto_mode = 1'b1;
+    send_frame(START_TS, 7 * 128 + 1);
+    wait_rounds_idle(1000);
+    expect_full(START_TS, 0, 6, "stream end short frame head");
+    check(
+        (n_len_err == 1) && (rounds == 7) && (skips == GROUPS - 7) && (ptr_ts == START_TS + T)
+          && (ptr_group == '0) && stg_wait,
+        $sformatf(
+        "stream end: short frame passed (len %0d rounds %0d skips %0d ptr %h/%0d)",
+        n_len_err,
+        rounds,
+        skips,
+        ptr_ts,
+        ptr_group
+        ));
+
+    // a short frame, then frames of a commit that leaves the port out
+    restart();
+    pend_cfg   = make_cfg(1'b1, `EUF_SRC_QUARTER, START_TS + T);
+    cfg_shadow = pend_cfg;
+    pend_armed = 1'b1;
+    auto_mode  = 1'b1;
+    send_frame(START_TS, 3 * 128 + 10);
+    send_frame(START_TS + T);
+    send_frame(START_TS + 2 * T);
+    wait_rounds_idle(600);
+    check(
+        (rounds == 3) && (ptr_ts == START_TS + T) && (ptr_group == '0) && !stg_wait
+          && !stg_past && !stg_near && !stg_have && (n_hdr_err == 0),
+        $sformatf(
+        "stream end: dropped source passed its short frame (rounds %0d ptr %h/%0d)",
+        rounds,
+        ptr_ts,
+        ptr_group
+        ));
   endtask
 
   // Data beats first to first + count - 1 of frame ts, without the header and without tlast.
@@ -3018,6 +3122,8 @@ module tb_stg #(
     test_never_up();
     show_counts();
     test_long_next();
+    show_counts();
+    test_stream_end();
     show_counts();
     check((n_view_take > 0) && (n_view_close > 0), $sformatf(
           "view: %0d takes and %0d closes while held", n_view_take, n_view_close));
