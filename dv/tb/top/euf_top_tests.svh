@@ -693,6 +693,7 @@
   `include "euf_top_weak_tests.svh"
   `include "euf_top_fcov_tests.svh"
   `include "euf_top_gap_tests.svh"
+  `include "euf_top_stream_tests.svh"
   `include "euf_top_rfi_ctl_tests.svh"
   `include "euf_top_rfi_tests.svh"
   `include "euf_top_rfi_rand_tests.svh"

@@ -1,0 +1,432 @@
+  // STREAM POSITION AFTER SHORT FRAMES AND DROPPED GROUPS
+  // A port that has taken the last beat of group q, or has ended its frame inside q, no longer
+  // expects q (interface specification, sections Notification vector and Error cases), so the
+  // pointer must leave q by NEAR or PAST once no other source holds or expects it.
+  localparam int StreamGroups = Channels / 16;
+  localparam int StreamGroupBeats = 128;
+  localparam int StreamGroupCycles = 136;  // one group at 16 beats in every 17 cycles
+  localparam int StreamHold = 2000;  // cycles the pointer is watched after it settles
+
+  // Handshakes with tlast, per port
+  longint stream_tlast_at[P];
+  int     stream_tlasts[P];
+
+  always @(posedge clk) begin : stream_tlast_watch
+    if (rst_n !== 1'b1) begin
+      for (int p = 0; p < P; p++) begin
+        stream_tlast_at[p] = -1;
+        stream_tlasts[p] = 0;
+      end
+    end else begin
+      for (int p = 0; p < P; p++) begin
+        if (s_axis_tvalid[p] === 1'b1 && s_axis_tready[p] === 1'b1
+            && s_axis_tlast[p] === 1'b1) begin
+          stream_tlast_at[p] = cycle;
+          stream_tlasts[p]++;
+        end
+      end
+    end
+  end
+
+  function automatic longint stream_last_tlast();
+    longint last;
+    last = -1;
+    for (int p = 0; p < P; p++) if (stream_tlast_at[p] > last) last = stream_tlast_at[p];
+    return last;
+  endfunction
+
+  // Barrier bits of the vector that tile 0 took in the last window, for the failure messages.
+  function automatic string stream_vector();
+    logic [NV-1:0] v;
+    v = obs_vec_taken[0+:NV];
+    return $sformatf("done %b HAVE %b WAIT %b NEAR %b PAST %b FORCE %b BUSY %b COMMIT %b NACK %b",
+                     v[P-1:0], v[P+`EUF_NV_HAVE], v[P+`EUF_NV_WAIT], v[P+`EUF_NV_NEAR],
+                     v[P+`EUF_NV_PAST], v[P+`EUF_NV_FORCE], v[P+`EUF_NV_BUSY],
+                     v[P+`EUF_NV_COMMIT], v[P+`EUF_NV_NACK]);
+  endfunction
+
+  task automatic stream_state(output string text);
+    longint unsigned ts;
+    int group;
+    bit [31:0] rounds, skips, status;
+    read_pointer(ts, group);
+    u_apb.read_ok(`EUF_RA_ROUNDS, rounds);
+    u_apb.read_ok(`EUF_RA_SKIPS, skips);
+    u_apb.read_ok(`EUF_RA_STATUS, status);
+    text = $sformatf("pointer (%0h, %0d), ROUNDS %0d, SKIPS %0d, STATUS 0x%02h, vector at tile 0: %s",
+                     ts, group, rounds, skips, status, stream_vector());
+  endtask
+
+  // Polls the pointer until it reads (ts, group) or the deadline passes. Returns the cycle of
+  // the first read that saw it, or -1.
+  task automatic stream_wait_pointer(longint unsigned ts, int group, longint deadline,
+                                     string what, output longint seen_at);
+    longint unsigned now_ts;
+    int now_group;
+    string text;
+    seen_at = -1;
+    do begin
+      read_pointer(now_ts, now_group);
+      if (now_ts == ts && now_group == group) seen_at = cycle;
+    end while (seen_at < 0 && cycle < deadline);
+    if (seen_at < 0) begin
+      stream_state(text);
+      note_fail($sformatf("%s: pointer not at (%0h, %0d) by cycle %0d; at cycle %0d %s", what, ts,
+                          group, deadline, cycle, text));
+    end
+  endtask
+
+  // The pointer stays at (ts, group), with ROUNDS and SKIPS unchanged, for StreamHold cycles.
+  task automatic stream_check_held(longint unsigned ts, int group, string what);
+    bit [31:0] rounds_a, skips_a, rounds_b, skips_b;
+    longint unsigned now_ts;
+    int now_group;
+    string text;
+    u_apb.read_ok(`EUF_RA_ROUNDS, rounds_a);
+    u_apb.read_ok(`EUF_RA_SKIPS, skips_a);
+    repeat (StreamHold) @(posedge clk);
+    read_pointer(now_ts, now_group);
+    u_apb.read_ok(`EUF_RA_ROUNDS, rounds_b);
+    u_apb.read_ok(`EUF_RA_SKIPS, skips_b);
+    if (now_ts != ts || now_group != group || rounds_a != rounds_b || skips_a != skips_b) begin
+      stream_state(text);
+      note_fail($sformatf("%s: %0d cycles after the pointer reached (%0h, %0d), ROUNDS %0d to %0d, SKIPS %0d to %0d; %s",
+                          what, StreamHold, ts, group, rounds_a, rounds_b, skips_a, skips_b,
+                          text));
+    end else begin
+      n_pass++;
+    end
+  endtask
+
+  // Error counters of every tile against their expected values, -1 leaving one unchecked.
+  localparam int StreamCounters = 8;
+
+  task automatic stream_check_errors(int expected[P][StreamCounters], string what);
+    bit [7:0] offsets[StreamCounters];
+    string names[StreamCounters];
+    bit [31:0] value;
+    offsets = '{`EUF_TA_LATE, `EUF_TA_OVERFLOW, `EUF_TA_GAP, `EUF_TA_DUP, `EUF_TA_HDR_ERR,
+                `EUF_TA_LINK_DOWN, `EUF_TA_LATE_CELL, `EUF_TA_LEN_ERR};
+    names = '{"LATE", "OVERFLOW", "GAP", "DUP", "HDR_ERR", "LINK_DOWN", "LATE_CELL", "LEN_ERR"};
+`ifndef EUF_TB_IDEAL
+    for (int t = 0; t < P; t++) begin
+      for (int k = 0; k < StreamCounters; k++) begin
+        if (expected[t][k] < 0) continue;
+        u_apb.read_tile(t, offsets[k], value);
+        check(value == expected[t][k], $sformatf("%s: tile %0d %s %0d, expected %0d", what, t,
+                                                 names[k], value, expected[t][k]));
+      end
+    end
+`endif
+  endtask
+
+  localparam int StreamLate = 0;
+  localparam int StreamOverflow = 1;
+  localparam int StreamLinkDown = 5;
+  localparam int StreamLenErr = 7;
+
+  // SHORT FRAME, THEN SILENCE
+  // Every F-engine sends the header of frame 0, the whole groups before ShortGroup and one beat
+  // of ShortGroup with tlast, and then nothing, with the link timer off. The incomplete group is
+  // not held and every port waits for the next header, so the pointer leaves (ts0, ShortGroup)
+  // by PAST for (ts0 + 4, 0) and skips the rest of frame 0. There the ports expect the next
+  // header, so WAIT holds the pointer for as long as the links are silent.
+  task automatic test_stream_short();
+    int short_group;
+    int expected[P][StreamCounters];
+    longint deadline;
+    longint seen_at;
+    frame_t f;
+    short_group = (P == 16) ? 7 : 2;
+    cfg = make_cfg(1'b0, 0, 0, Channels, StartTs);
+    watchdog_limit = 40000;
+    reset_dut();
+    start_run(cfg, 96, 0);
+    clear_plan();
+    for (int p = 0; p < P; p++) begin
+      f = normal_frame(StartTs, 1'b0, Channels);
+      f.length_delta = (1 + StreamGroupBeats * short_group + 1) - (1 + 8 * Channels);
+      plan[p].push_back(f);
+    end
+    predict_from_plan(cfg);
+    check(euf_ref_model::predicted_rounds == short_group
+          && euf_ref_model::skipped_groups == StreamGroups - short_group,
+          $sformatf("model: %0d rounds and %0d skips, expected %0d and %0d",
+                    euf_ref_model::predicted_rounds, euf_ref_model::skipped_groups, short_group,
+                    StreamGroups - short_group));
+    foreach (expected[t, k]) expected[t][k] = (k == StreamLenErr) ? 1 : 0;
+    feng_go = 1'b1;
+    wait (feng_done === {P{1'b1}});
+    check(stream_last_tlast() >= 0, "no tlast taken");
+
+    // The round of the last whole group starts within two windows of its last cell and takes
+    // 16 slots, and the jump is decided at its close, so the pointer is in frame 1 within two
+    // group times of the last tlast.
+    deadline = stream_last_tlast() + 2 * StreamGroupCycles;
+    stream_wait_pointer(StartTs + 4, 0, deadline, "short frame", seen_at);
+    if (seen_at >= 0)
+      $display("short frame: pointer at (%0h, 0) at most %0d cycles after the last tlast",
+               StartTs + 4, seen_at - stream_last_tlast());
+    if (seen_at >= 0) stream_check_held(StartTs + 4, 0, "short frame");
+    u_apb.read_expect(`EUF_RA_ROUNDS, short_group, "ROUNDS after the short frame");
+    u_apb.read_expect(`EUF_RA_SKIPS, StreamGroups - short_group, "SKIPS after the short frame");
+
+    wait_traffic(500, 3000);
+    check_counters(1'b1, 1'b0);
+    stream_check_errors(expected, "short frame");
+    check_monitors(1'b0);
+  endtask
+
+  // LAST GROUP SENT DROPPED
+  // Every F-engine sends frame 0 whole and then LastGroups groups of frame 1 at full rate, with
+  // the link timer off. X-engine port 3 holds tready low long enough that the staging
+  // overflows, and group (ts0 + 4, LastGroups - 1), the last one sent, is dropped at every port.
+  // Every port has taken its last beat and expects (ts0 + 4, LastGroups) next, so NEAR steps
+  // the pointer there, where WAIT holds it.
+  localparam int LastGroups = 5;
+  localparam int LastStallFrom = 900;
+  localparam int LastStallCycles = 5000;
+
+  task automatic test_stream_last_drop();
+    localparam int Sent = StreamGroups + LastGroups;
+    longint unsigned ts1;
+    longint go_cycle;
+    longint last_beat;
+    longint deadline;
+    longint seen_at;
+    int delivered;
+    int with_source[P];
+    int expected[P][StreamCounters];
+    bit [79:0] k;
+    bit [31:0] value, rounds, skips, overflow_sum;
+    ts1 = StartTs + 4;
+    cfg = make_cfg(1'b0, 0, 0, Channels, StartTs);
+    watchdog_limit = 80000;
+    reset_dut();
+    start_run(cfg, 96, 0);
+    clear_plan();
+    plan_streams(P, StartTs, 2, cfg.fmt, Channels);
+    for (int p = 0; p < P; p++) begin
+      plan[p][1].action = FRAME_DIE;
+      plan[p][1].die_beat = 1 + StreamGroupBeats * LastGroups;
+    end
+    predict_from_plan(cfg);
+    euf_scoreboard::loss_allowed = 1'b1;
+    gen_port[3].u_xeng.mode = READY_LONG_STALL;
+    gen_port[3].u_xeng.stall_start = gen_port[3].u_xeng.cycle + LastStallFrom;
+    gen_port[3].u_xeng.stall_cycles = LastStallCycles;
+    feng_go = 1'b1;
+    go_cycle = cycle;
+    wait (feng_done === {P{1'b1}});
+    last_beat = -1;
+    for (int p = 0; p < P; p++)
+      if (feng_last_beat_cycle[p] > last_beat) last_beat = feng_last_beat_cycle[p];
+    $display("last drop: streams ended at cycle %0d, %0d cycles after the start", last_beat,
+             last_beat - go_cycle);
+
+    // At most 32 groups are held when the streams end, each with one round within two group
+    // times, and every other group is passed in one window.
+    deadline = last_beat + 32 * 2 * StreamGroupCycles + Sent * 8;
+    stream_wait_pointer(ts1, LastGroups, deadline, "last group dropped", seen_at);
+    if (seen_at >= 0)
+      $display("last drop: pointer at (%0h, %0d) at most %0d cycles after the last beat", ts1,
+               LastGroups, seen_at - last_beat);
+    if (seen_at >= 0) stream_check_held(ts1, LastGroups, "last group dropped");
+
+    // Groups delivered, each with its 16 blocks and one mask
+    delivered = 0;
+    foreach (with_source[s]) with_source[s] = 0;
+    for (int f = 0; f < 2; f++) begin
+      for (int g = 0; g < ((f == 0) ? StreamGroups : LastGroups); g++) begin
+        k = euf_scoreboard::group_key(StartTs + longint'(4 * f), 16 * g);
+        if (!euf_scoreboard::group_mask.exists(k)) continue;
+        delivered++;
+        check(euf_scoreboard::group_blocks[k] == 16,
+              $sformatf("group (%0h, %0d): %0d blocks, expected 16", StartTs + 4 * f, g,
+                        euf_scoreboard::group_blocks[k]));
+        check(euf_scoreboard::group_mask[k] == euf_scoreboard::group_mask_any[k],
+              $sformatf("group (%0h, %0d): blocks with masks %04h and %04h", StartTs + 4 * f, g,
+                        euf_scoreboard::group_mask[k], euf_scoreboard::group_mask_any[k]));
+        for (int s = 0; s < P; s++) with_source[s] += euf_scoreboard::group_mask[k][s] ? 1 : 0;
+      end
+    end
+    k = euf_scoreboard::group_key(ts1, 16 * (LastGroups - 1));
+    check(!euf_scoreboard::group_mask.exists(k),
+          $sformatf("stimulus: group (%0h, %0d) was delivered, the case needs it dropped at every port",
+                    ts1, LastGroups - 1));
+    u_apb.read_ok(`EUF_RA_ROUNDS, rounds);
+    u_apb.read_ok(`EUF_RA_SKIPS, skips);
+    $display("last drop: %0d of %0d groups delivered, ROUNDS %0d, SKIPS %0d", delivered, Sent,
+             rounds, skips);
+    check(rounds == delivered, $sformatf("ROUNDS %0d, %0d groups delivered", rounds, delivered));
+    check(skips == Sent - delivered,
+          $sformatf("SKIPS %0d, expected %0d (%0d groups sent, %0d delivered)", skips,
+                    Sent - delivered, Sent, delivered));
+
+    // Every group a source sent is in a block under its mask bit or counted once as dropped.
+    overflow_sum = 0;
+`ifndef EUF_TB_IDEAL
+    for (int t = 0; t < P; t++) begin
+      bit [31:0] late, overflow;
+      u_apb.read_tile(t, `EUF_TA_LATE, late);
+      u_apb.read_tile(t, `EUF_TA_OVERFLOW, overflow);
+      overflow_sum += overflow;
+      check(with_source[t] + int'(overflow) + int'(late) == Sent,
+            $sformatf("source %0d: %0d groups delivered, OVERFLOW %0d, LATE %0d, %0d sent", t,
+                      with_source[t], overflow, late, Sent));
+      u_apb.read_tile(t, `EUF_TA_CELLS_SENT, value);
+      check(value == 16 * with_source[t],
+            $sformatf("tile %0d CELLS_SENT %0d, expected %0d", t, value, 16 * with_source[t]));
+    end
+    $display("last drop: OVERFLOW %0d over all ports", overflow_sum);
+    check(overflow_sum > 0, "stimulus: the staging never overflowed");
+`endif
+    // The pointer never passes a group before every port has it or has gone past it, so
+    // nothing is late.
+    foreach (expected[t, c]) expected[t][c] = (c == StreamOverflow) ? -1 : 0;
+    stream_check_errors(expected, "last group dropped");
+    check_monitors(1'b0);
+  endtask
+
+  // SHORT FRAMES INTO A COMMIT THAT DROPS SOURCES
+  // The fabric runs at S = P, and software commits S = P/2 from START_TS = A + T while frame A
+  // streams. Every port ends frame A with a short frame (tlast inside group CommitShort(p), 2 to
+  // 9) and goes on at once with CommitGroups groups of frame A + T. Ports P/2 to P - 1 are no
+  // sources for A + T, so their frames are dropped without an event, but they have ended frame
+  // A and no longer expect any group of it. Once the last whole group of frame A has had its
+  // round the pointer jumps to (A + T, 0), the commit applies there, and the remaining sources
+  // lose nothing.
+  localparam int CommitGroups = 44;
+
+  function automatic int commit_short(int port);
+    return 2 + (port * 5) % 8;
+  endfunction
+
+  // Beats of group commit_short(port) sent before the frame ends, never the whole group
+  function automatic int commit_short_beats(int port);
+    return 1 + (port * 37) % (StreamGroupBeats - 1);
+  endfunction
+
+  task automatic test_stream_commit(int lto);
+    euf_ref_model::cfg_t next;
+    longint unsigned ts_next;
+    int expected[P][StreamCounters];
+    int skips_a;
+    int last_short;
+    longint deadline;
+    longint applied_at;
+    longint commit_at;
+    longint unsigned now_ts;
+    int now_group;
+    bit [31:0] status;
+    string text;
+    frame_t f;
+    ts_next = StartTs + 4;
+    cfg = make_cfg(1'b0, 0, 0, Channels, StartTs);
+    next = make_cfg(1'b0, 1, 0, Channels, ts_next);
+    watchdog_limit = 60000;
+    reset_dut();
+    start_run(cfg, 96, lto);
+    clear_plan();
+    last_short = 0;
+    for (int p = 0; p < P; p++) begin
+      f = normal_frame(StartTs, 1'b0, Channels);
+      f.length_delta = (1 + StreamGroupBeats * commit_short(p) + commit_short_beats(p))
+          - (1 + 8 * Channels);
+      plan[p].push_back(f);
+      f = normal_frame(ts_next, 1'b0, Channels);
+      f.action = FRAME_DIE;
+      f.die_beat = 1 + StreamGroupBeats * CommitGroups;
+      plan[p].push_back(f);
+      if (commit_short(p) > last_short) last_short = commit_short(p);
+    end
+
+    // Frame A by the first configuration, frame A + T by the second. The walk of the second
+    // would skip the groups after the last one sent, where the streams stop, so the skips of
+    // frame A alone are expected.
+    euf_ref_model::clear();
+    euf_ref_model::hold_from_plan(P);
+    euf_ref_model::predict(cfg, ts_next);
+    skips_a = euf_ref_model::skipped_groups;
+    euf_ref_model::predict(next);
+    $display("model: %0d blocks predicted, %0d rounds, %0d groups of frame A skipped",
+             euf_ref_model::predicted_blocks, euf_ref_model::predicted_rounds, skips_a);
+    check(skips_a == StreamGroups - last_short,
+          $sformatf("model: %0d skips in frame A, expected %0d", skips_a,
+                    StreamGroups - last_short));
+    check(euf_ref_model::predicted_rounds == last_short + CommitGroups,
+          $sformatf("model: %0d rounds, expected %0d", euf_ref_model::predicted_rounds,
+                    last_short + CommitGroups));
+    foreach (expected[t, k]) expected[t][k] = (k == StreamLenErr) ? 1 : 0;
+
+    // Shadow configuration first, then the commit in the first group of frame A
+    u_apb.configure(1'b1, next.fmt, euf_ref_model::scode(next), euf_ref_model::ecode(next),
+                    next.channels, next.start_ts, 96, lto);
+    feng_go = 1'b1;
+    repeat (16) @(posedge clk);
+    u_apb.write_ok(`EUF_RA_CMD, 32'h1 << `EUF_CMD_COMMIT_BIT);
+    commit_at = cycle;
+    u_apb.read_ok(`EUF_RA_STATUS, status);
+    check(status[`EUF_ST_PENDING_BIT], $sformatf("STATUS 0x%02h after the commit", status));
+    for (int p = 0; p < P; p++)
+      check(stream_tlasts[p] == 0, $sformatf("port %0d ended frame A before the commit", p));
+
+    // The commit waits for the pointer to reach (A + T, 0). The round of the last whole group
+    // of frame A, with its start and close windows, the frame jump and the activation at the
+    // next boundary take less than three group times after the last tlast of frame A.
+    wait (stream_tlasts.sum() == P);
+    deadline = stream_last_tlast() + 3 * StreamGroupCycles;
+    applied_at = -1;
+    do begin
+      u_apb.read_ok(`EUF_RA_STATUS, status);
+      if (!status[`EUF_ST_PENDING_BIT]) applied_at = cycle;
+    end while (applied_at < 0 && cycle < deadline);
+    if (applied_at < 0) begin
+      stream_state(text);
+      note_fail($sformatf("commit still pending at cycle %0d, %0d cycles after the last tlast of frame A (bound %0d); %s",
+                          cycle, cycle - stream_last_tlast(), 3 * StreamGroupCycles, text));
+    end else begin
+      $display("commit applied at most %0d cycles after the last tlast of frame A, %0d after the commit",
+               applied_at - stream_last_tlast(), applied_at - commit_at);
+      check(status[`EUF_ST_APPLIED_BIT] && !status[`EUF_ST_REFUSED_BIT],
+            $sformatf("commit not applied, STATUS 0x%02h", status));
+      u_apb.read_expect(`EUF_RA_ACTIVE, cfg_ctrl(next, 1'b1), "ACTIVE after the commit");
+      read_pointer(now_ts, now_group);
+      check(now_ts == ts_next, $sformatf("pointer (%0h, %0d) after the commit, expected frame %0h",
+                                         now_ts, now_group, ts_next));
+      u_apb.read_expect(`EUF_RA_SKIPS, skips_a, "SKIPS after the commit");
+      // Every port still streams here, so none is down.
+      for (int t = 0; t < P; t++) begin
+        bit [31:0] value;
+`ifndef EUF_TB_IDEAL
+        u_apb.read_tile(t, `EUF_TA_LINK_DOWN, value);
+        check(value == 0, $sformatf("tile %0d LINK_DOWN %0d after the commit", t, value));
+`endif
+      end
+    end
+
+    // The remaining sources end at group CommitGroups of A + T, where they wait or are down.
+    wait_traffic(500, 3000);
+    stream_wait_pointer(ts_next, CommitGroups, cycle + 2 * StreamGroupCycles, "end of A + T",
+                        applied_at);
+    if (applied_at >= 0) stream_check_held(ts_next, CommitGroups, "end of A + T");
+    check_counters(1'b0, 1'b0);
+    u_apb.read_expect(`EUF_RA_SKIPS, skips_a, "SKIPS at the end");
+    // With the timer on, the remaining sources go down after their last beat. The dropped ports
+    // are no sources then, and their link state is not part of the case.
+    if (lto != 0)
+      for (int p = 0; p < P; p++) expected[p][StreamLinkDown] = (p < P / 2) ? 1 : -1;
+    stream_check_errors(expected, "short frames into the commit");
+    check_monitors(1'b0);
+  endtask
+
+  `EUF_TOP_TEST("stream_short", test_stream_short())
+  `EUF_TOP_TEST("stream_last_drop", test_stream_last_drop())
+  // +LTO= sets the link timeout of the commit case, 0 by default.
+  function automatic int stream_lto();
+    int value;
+    if (!$value$plusargs("LTO=%d", value)) value = 0;
+    return value;
+  endfunction
+
+  `EUF_TOP_TEST("stream_commit", test_stream_commit(stream_lto()))

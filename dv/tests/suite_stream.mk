@@ -1,0 +1,13 @@
+# The pointer after a short frame, after a dropped last group and after short frames into a
+# commit that drops sources. Each runs at 2x2 in make test and at 4x4 in make regress.
+STREAM_TESTS := top_stream_short top_stream_last_drop top_stream_commit top_stream_commit_lto
+STREAM_2X2_TESTS := $(STREAM_TESTS:%=%_2x2)
+TESTS += $(STREAM_TESTS) $(STREAM_2X2_TESTS)
+$(foreach t,$(STREAM_TESTS) $(STREAM_2X2_TESTS),$(eval BENCH_$(t) := dv/tb/top/top.f)$(eval TOP_$(t) := tb_top))
+ARGS_top_stream_short := +TEST=stream_short
+ARGS_top_stream_last_drop := +TEST=stream_last_drop
+ARGS_top_stream_commit := +TEST=stream_commit +LTO=0
+# The link timer on, with every dropped port still streaming
+ARGS_top_stream_commit_lto := +TEST=stream_commit +LTO=300
+$(foreach t,$(STREAM_TESTS),$(eval ARGS_$(t)_2x2 := $(MESH_2X2) $(ARGS_$(t))))
+REGRESS_ONLY += $(STREAM_TESTS)
