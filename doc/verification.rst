@@ -726,6 +726,51 @@ release and overflowed, and group 51 was kept there in t + 7. Every counter and 
 rules predict. Only the case's own check that both placements hit one group failed, as it must
 for that pair of cycles.
 
+The tests below (``dv/tests/suite_stream.mk``) check where the pointer goes once a port no
+longer expects the group at the pointer, because it has taken the group's last beat or ended
+its frame inside it. The ports then report NEAR or PAST for that group, never WAIT. Each test
+runs at 2x2 in ``make test`` and at 4x4 in ``make regress``, with N = 1,024, 8+8 and E = P. The
+bounds are taken from the barrier rule. A round starts within two windows of its last cell, takes
+16 slots, and a step or jump is decided at its close, so the pointer leaves a frame within two
+group times (272 cycles) of its last tlast. A commit applies at the boundary after the jump,
+within three group times. The bench polls the pointer registers and STATUS against these bounds
+and prints the vector that tile 0 took when a bound is missed.
+
+=========================  ============================================================
+make test name             What it checks
+=========================  ============================================================
+top_stream_short_2x2       every port sends the header of frame 0, the whole groups
+                           before group 2 (group 7 at 4x4) and one beat of it with
+                           tlast, then nothing, with the link timer off. The pointer
+                           reaches (ts0 + 4, 0) within 272 cycles of the last tlast
+                           and stays there for 2,000 cycles (WAIT for the next
+                           header). ROUNDS 2 and SKIPS 62 (7 and 57 at 4x4), LEN_ERR
+                           1 and every other error counter zero at every port, every
+                           block and cell count from the model
+top_stream_last_drop_2x2   frame 0 whole and five groups of frame 1, with the link
+                           timer off, and X-engine 3 stalled for 5,000 cycles from
+                           cycle 900, so the staging overflows and group (ts0 + 4, 4),
+                           the last one sent, is dropped at every port (checked). The
+                           pointer reaches (ts0 + 4, 5) within the drain bound of a
+                           full staging and stays there. ROUNDS equals the groups
+                           delivered and SKIPS the rest of the 69 sent. For every
+                           source the groups under its mask bit plus OVERFLOW and
+                           LATE make 69, LATE is zero, CELLS_SENT is 16 per group
+                           delivered, and every block matches under its mask
+top_stream_commit_2x2      S = P, and a commit to S = P/2 from START_TS = A + T armed
+                           in the first group of frame A. Port p ends frame A inside
+                           group 2 + 5p mod 8 and goes on at once with 44 groups of
+                           A + T, link timer off. The commit applies within three
+                           group times of the last tlast of frame A, with the pointer
+                           in frame A + T, SKIPS of frame A only (55) and no port
+                           down. Every block of frame A and of the remaining sources
+                           arrives and matches the model, no OVERFLOW or LATE, LEN_ERR
+                           1 at every port, and the pointer ends at (A + T, 44)
+top_stream_commit_lto_2x2  as top_stream_commit with a link timeout of 300 cycles, so
+                           the dropped ports, which keep streaming, never go down. At
+                           the end the remaining sources are down once each
+=========================  ============================================================
+
 RFI flagging and requantization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -4226,6 +4271,10 @@ top_rfi_counters_irq              top_rfi_counters_irq_2x2         counters and 
 top_rfi_commit_modes              top_rfi_commit_modes_2x2         commits of rq, detect, zero, format and E
                                                                    under traffic at P/2 sources, with the table
                                                                    entries of tiles e and e + P/2
+top_stream_short,                 the same names with ``_2x2``     the stream position and the barrier bits are
+top_stream_last_drop,                                              per port, and the pointer waits for every
+top_stream_commit,                                                 source alike
+top_stream_commit_lto
 top_target1, top_target1_44,      top_target1_ref,                 targets 1 and 2 are measured on the reference
 top_target2                       top_target1_44_ref,              schedule, and the rotation schedule is the reset
                                   top_target2_ref at 4x4           schedule of every 2x2 test
