@@ -88,6 +88,9 @@ release pointer. As built, the own bits mean the following.
   A port that is up but has taken no header since reset or activation waits for any group.
 * NEAR comes from a source that holds or expects a group of q's frame at or after q.
 * PAST comes from a source that is up and already past q in its stream.
+* A port no longer expects a group once it has taken the group's last beat, and no longer
+  expects any group of a frame that it has ended (see Barrier bits). It keeps expecting a group
+  that its staging is still writing.
 * FORCE comes only from a source that holds q itself and whose staging is within 4 cells of
   full.
 * COMMIT, NACK and HALT serve the commit and halt (see Configuration).
@@ -293,7 +296,9 @@ The barrier bits are not delayed. They are loaded in phase 0, the cycle after th
 so they take the slot at q and the pointer combinationally. In the cycle of a load that
 flushes, the held groups do not count for HAVE, NEAR or FORCE, since the flush empties their
 slots at the end of that cycle. The stream position then counts for NEAR only when it is inside
-the loaded frame, because a stream behind that frame sets WAIT in the same cycle. Without that
+the loaded frame, because a stream behind that frame sets WAIT in the same cycle. A stream that
+has ended the loaded frame is past it and sets PAST alone. A group that the staging is writing
+no longer counts as expected in that cycle either, since the flush drops it. Without that
 term a backward load within a frame, with the stream past group 0, would leave PAST alone and
 move the pointer on to the next frame.
 
@@ -349,6 +354,28 @@ refill, and the filling slot as the cells written so far. FORCE needs 508 cells,
 slots and 12 cells of the next. Every slot's tag is compared with the pointer's tag once, and
 that one vector serves both the readiness of the slot at the pointer for a start and the held
 groups at or after q that NEAR reports.
+
+The ingress reports the stream position as its frame relation to the pointer (ing_behind,
+ing_same) and the next group that it expects in that frame (ing_group). A port is past q when
+its frame is after q's, or is q's frame with an expected group above q.
+
+* ing_group is the group of the channel count, so it moves to g + 1 at the last beat of group
+  g, whether the group was kept or dropped, and to 0 at an accepted header.
+* A register marks the frame as ended at its last expected beat (also of a long frame), at a
+  short frame and at a header that leaves no data to take (a header-only frame, or a
+  resynchronising header outside the window). A header that starts a frame with data clears
+  it. While it is set ing_same is clear, so the port is past every group of that frame and
+  expects none of them for NEAR.
+
+A port that a commit removes from the sources drops its later frames at the header, so its
+position stays at the end of its last frame, which is past every group of that frame.
+
+The position passes a group one cycle before the group's last word closes its slot, and a
+refill of q is decided only at the end of its release. The staging therefore does not count a
+port as past q while the slot at q is filling with q or the refill registers hold q, outside
+the flush cycle of a jump. In those cycles the port sets WAIT and not PAST, so the pointer
+never passes a group that is about to be held. These terms are registers compared with the
+pointer, beside the tag compares above, and add no path ahead of the phase-0 load.
 
 Skew arithmetic
 ~~~~~~~~~~~~~~~
