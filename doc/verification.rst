@@ -651,13 +651,15 @@ top_gap_step_after      2x2    as top_gap_step with the first words of group 50 
                                ROUNDS 118, SKIPS 10)
 top_gap_jump            2x2    frames 0 and 1 end with tlast on the first beat of    passes
                                group 40 (LEN_ERR twice per port), so the pointer
-                               jumps to the next frame once its header arrives.
-                               The jump into frame 1 sets the distance from the
-                               header, and in frame 2 the first cell of group 0 is
-                               complete in the last cycle before the jump, its
-                               first cycle and the cycle after, and port 3 begins
-                               the group in the cycle after: every sample, SKIPS
-                               48, every counter
+                               jumps to the next frame at the close of the round
+                               of group 39, ahead of the next header. The jump
+                               into frame 1 sets the distance from that round's
+                               start (128 cycles). The header of frame 2 comes
+                               early in the last round of frame 1, and the first
+                               cell of its group 0 is complete in the last cycle
+                               before the jump, its first cycle and the cycle
+                               after, and port 3 begins the group in the cycle
+                               after: every sample, SKIPS 48, every counter
 top_gap_wake            2x2    two sources and two egress ports, so tiles 2 and 3    passes
                                are idle and ports 2 and 3 silent. A halt and a
                                commit load the pointer 16,384 spectra ahead with

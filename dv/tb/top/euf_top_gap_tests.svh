@@ -848,11 +848,12 @@
   endtask
 
   // Frame jump. Every port ends frames 0 and 1 with tlast on the first beat of group 40, so
-  // groups 0 to 39 are delivered and the rest of each frame is skipped. The ports stop after
-  // each short frame, and the pointer waits at group 40 until the next header makes every port
-  // past it, then jumps to group 0 of the next frame. The jump into frame 1 gives its distance
-  // from the header. Frame 2 is sent with its header in the same phase, so its jump comes at the
-  // same distance, and each port holds back group 0. Ports 0, 1 and 2 complete its first cell
+  // groups 0 to 39 are delivered and the rest of each frame is skipped. A port that has ended
+  // its frame inside group 40 no longer expects it, so the pointer jumps to group 0 of the next
+  // frame at the close of the round of group 39, ahead of the next header. The jump into frame 1
+  // gives its distance from the start of that round. The header of frame 2 comes early in the
+  // last round of frame 1, whose jump comes at the same distance, and each port holds back
+  // group 0. Ports 0, 1 and 2 complete its first cell
   // in the last cycle of the old pointer, the first cycle of the new one and the cycle after,
   // and port 3 sends its first beat in the cycle after. That group is on time and must be kept.
   // Run 3 sends at the line rate, one beat in every cycle, so that the hold-back is exact.
@@ -860,9 +861,12 @@
     localparam int ShortGroups = 40;
     localparam int FullFrames = 2;
     localparam int HeaderAfter = 300;  // cycles from the start of the last round of a frame
+    localparam int HeaderLead = 24;  // frame 2 header after the start of the last round of frame 1
     euf_ref_model::cfg_t c;
     longint now;
     longint round_at;
+    longint round_first;  // start of the last round of frame 0
+    longint planned_jump;
     longint header[2];
     longint jump_at[2];
     longint distance;
@@ -907,6 +911,7 @@
       feng_go = 1'b1;
       while (gap_count(GAP_ROUND) < (k + 1) * ShortGroups && cycle < 60000) @(posedge clk);
       round_at = gap_events[$].at;
+      if (k == 0) round_first = round_at;
       check(gap_events[$].ts == frame_ts(k) && gap_events[$].group == ShortGroups - 1,
             $sformatf("round %0d carries (%0h, %0d), expected group %0d of frame %0d",
                       gap_count(GAP_ROUND), gap_events[$].ts, gap_events[$].group,
@@ -917,22 +922,23 @@
     end
     jump_at[0] = -1;
     foreach (gap_events[i]) if (gap_events[i].kind == GAP_JUMP && jump_at[0] < 0) jump_at[0] = gap_events[i].at;
-    distance = jump_at[0] - header[1];
-    $display("jump into frame 1 in cycle %0d, %0d cycles after its header", jump_at[0],
-             distance);
-    check(jump_at[0] > header[1], "no jump into frame 1 after its header");
+    distance = jump_at[0] - round_first;
+    $display("jump into frame 1 in cycle %0d, %0d cycles after the last round of frame 0 began and %0d before the header of frame 1",
+             jump_at[0], distance, header[1] - jump_at[0]);
+    check(jump_at[0] > round_first && jump_at[0] < header[1],
+          "no jump into frame 1 between the last round of frame 0 and the header of frame 1");
 
-    // Frames 2 and 3, header in the phase of frame 1's, group 0 held back
+    // Frames 2 and 3, header in the last round of frame 1, group 0 held back to the jump
     @(posedge clk);
     now = cycle;
-    header[1] = round_at + HeaderAfter;
-    while ((header[1] - (jump_at[0] - distance)) % 8 != 0) header[1]++;
+    planned_jump = round_at + distance;
+    header[1] = round_at + HeaderLead;
     clear_plan();
     plan_streams(P, frame_ts(2), FullFrames, 1'b0, Channels);
     for (int p = 0; p < P; p++) begin
       plan[p][0].stall_group = 0;
-      plan[p][0].stall_cycles = (p == P - 1) ? int'(distance) :
-          int'(distance) + p - 1 - `EUF_CELL_BEATS;
+      plan[p][0].stall_cycles = (p == P - 1) ? int'(planned_jump - header[1]) :
+          int'(planned_jump - header[1]) + p - 1 - `EUF_CELL_BEATS;
       port_strict_rate[p] = 1'b0;
       port_start_delay[p] = int'(header[1] - now - 1);
     end
@@ -952,9 +958,8 @@
     check(jumps == 2, $sformatf("%0d frame jumps seen, expected 2", jumps));
     $display("jump into frame 2 in cycle %0d, %0d cycles after its header", jump_at[1],
              jump_at[1] - header[1]);
-    check(jump_at[1] == header[1] + distance,
-          $sformatf("jump into frame 2 in cycle %0d, planned %0d", jump_at[1],
-                    header[1] + distance));
+    check(jump_at[1] == planned_jump,
+          $sformatf("jump into frame 2 in cycle %0d, planned %0d", jump_at[1], planned_jump));
     for (int p = 0; p < P; p++) begin
       $display("port %0d: group 0 of frame 2 begins %0d cycles and has its first cell %0d cycles after the jump",
                p, gap_beat_at(p, frame_ts(2), 0) - jump_at[1],
