@@ -736,12 +736,13 @@ bounds are taken from the barrier rule. A round starts within two windows of its
 16 slots, and a step or jump is decided at its close, so the pointer leaves a frame within two
 group times (272 cycles) of its last tlast. A commit applies at the boundary after the jump,
 within three group times. The bench polls the pointer registers and STATUS against these bounds
-and prints the vector that tile 0 took when a bound is missed.
+and prints the vector that tile 0 took when a bound is missed. The 4x4 forms, under the same
+names without ``_2x2``, pass as well.
 
-=========================  ============================================================
-make test name             What it checks
-=========================  ============================================================
-top_stream_short_2x2       every port sends the header of frame 0, the whole groups
+=========================  ============================================================  ========
+make test name             What it checks                                                Status
+=========================  ============================================================  ========
+top_stream_short_2x2       every port sends the header of frame 0, the whole groups      passes
                            before group 2 (group 7 at 4x4) and one beat of it with
                            tlast, then nothing, with the link timer off. The pointer
                            reaches (ts0 + 4, 0) within 272 cycles of the last tlast
@@ -749,29 +750,29 @@ top_stream_short_2x2       every port sends the header of frame 0, the whole gro
                            header). ROUNDS 2 and SKIPS 62 (7 and 57 at 4x4), LEN_ERR
                            1 and every other error counter zero at every port, every
                            block and cell count from the model
-top_stream_last_drop_2x2   frame 0 whole and five groups of frame 1, with the link
+top_stream_last_drop_2x2   frame 0 whole and five groups of frame 1, with the link       passes
                            timer off, and X-engine 3 stalled for 5,000 cycles from
                            cycle 900, so the staging overflows and group (ts0 + 4, 4),
                            the last one sent, is dropped at every port (checked). The
-                           pointer reaches (ts0 + 4, 5) within the drain bound of a
-                           full staging and stays there. ROUNDS equals the groups
-                           delivered and SKIPS the rest of the 69 sent. For every
-                           source the groups under its mask bit plus OVERFLOW and
+                           pointer reaches (ts0 + 4, 5) within 32 rounds of two group
+                           times after the last beat and stays there. ROUNDS equals the
+                           groups delivered and SKIPS the rest of the 69 sent. For
+                           every source the groups under its mask bit plus OVERFLOW and
                            LATE make 69, LATE is zero, CELLS_SENT is 16 per group
                            delivered, and every block matches under its mask
-top_stream_commit_2x2      S = P, and a commit to S = P/2 from START_TS = A + T armed
+top_stream_commit_2x2      S = P, and a commit to S = P/2 from START_TS = A + T armed    passes
                            in the first group of frame A. Port p ends frame A inside
-                           group 2 + 5p mod 8 and goes on at once with 44 groups of
+                           group 2 + (5p mod 8) and goes on at once with 44 groups of
                            A + T, link timer off. The commit applies within three
                            group times of the last tlast of frame A, with the pointer
                            in frame A + T, SKIPS of frame A only (55) and no port
                            down. Every block of frame A and of the remaining sources
                            arrives and matches the model, no OVERFLOW or LATE, LEN_ERR
                            1 at every port, and the pointer ends at (A + T, 44)
-top_stream_commit_lto_2x2  as top_stream_commit with a link timeout of 300 cycles, so
+top_stream_commit_lto_2x2  as top_stream_commit with a link timeout of 300 cycles, so    passes
                            the dropped ports, which keep streaming, never go down. At
                            the end the remaining sources are down once each
-=========================  ============================================================
+=========================  ============================================================  ========
 
 RFI flagging and requantization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
