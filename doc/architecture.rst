@@ -357,7 +357,8 @@ groups at or after q that NEAR reports.
 
 The ingress reports the stream position as its frame relation to the pointer (ing_behind,
 ing_same) and the next group that it expects in that frame (ing_group). A port is past q when
-its frame is after q's, or is q's frame with an expected group above q.
+its frame is after q's, when it has ended q's frame, or when it is inside q's frame and expects
+a group above q.
 
 * ing_group is the group of the channel count, so it moves to g + 1 at the last beat of group
   g, whether the group was kept or dropped, and to 0 at an accepted header.
