@@ -164,10 +164,11 @@
     // group times of the last tlast.
     deadline = stream_last_tlast() + 2 * StreamGroupCycles;
     stream_wait_pointer(StartTs + 4, 0, deadline, "short frame", seen_at);
-    if (seen_at >= 0)
+    if (seen_at >= 0) begin
       $display("short frame: pointer at (%0h, 0) at most %0d cycles after the last tlast",
                StartTs + 4, seen_at - stream_last_tlast());
-    if (seen_at >= 0) stream_check_held(StartTs + 4, 0, "short frame");
+      stream_check_held(StartTs + 4, 0, "short frame");
+    end
     u_apb.read_expect(`EUF_RA_ROUNDS, short_group, "ROUNDS after the short frame");
     u_apb.read_expect(`EUF_RA_SKIPS, StreamGroups - short_group, "SKIPS after the short frame");
 
@@ -228,10 +229,11 @@
     // times, and every other group is passed in one window.
     deadline = last_beat + 32 * 2 * StreamGroupCycles + Sent * 8;
     stream_wait_pointer(ts1, LastGroups, deadline, "last group dropped", seen_at);
-    if (seen_at >= 0)
+    if (seen_at >= 0) begin
       $display("last drop: pointer at (%0h, %0d) at most %0d cycles after the last beat", ts1,
                LastGroups, seen_at - last_beat);
-    if (seen_at >= 0) stream_check_held(ts1, LastGroups, "last group dropped");
+      stream_check_held(ts1, LastGroups, "last group dropped");
+    end
 
     // Groups delivered, each with its 16 blocks and one mask
     delivered = 0;
