@@ -667,3 +667,64 @@ A reading of the RTL and the 2x2 layout found the fault below in release 1.1.
        ``a_pready_opens`` and ``a_egress_valid_reset_cycles`` in every top-level test. make
        synth and make pnr of commit 9f24233 count no path from an input port to an output
        port, and the 2x2 layout meets hold at BC on every output (+23.8 ps).
+
+Tests written from the interface specification against release 1.2, and a reading of the
+sign-off scripts, found the faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - S-17
+     - The stream position moved only at an accepted header or at a group's first beat, so a
+       port that had taken the last beat of group q, or had ended its frame inside q, still
+       reported WAIT for q until its next beat. After a short frame the pointer waited at the
+       cut group for as long as the links were silent. When the last group sent was dropped at
+       every port, the pointer stayed on it for good. After a commit that drops sources, the
+       dropped ports' later frames are discarded at their headers, so those ports reported WAIT
+       for good and the commit never applied, or with a link timeout the remaining sources
+       overflowed (96 groups lost at 4x4).
+     - high (hang, loss)
+     - The ingress reports the next group that the stream expects, taken from its channel
+       count, which reaches g + 1 at the last beat of group g, and a frame-ended register takes
+       the port off the pointer's frame at a short frame, at the frame's last beat and at a
+       header that leaves no data. The staging still counts q as expected while its slot is
+       filling with q or a refill of q is pending, so the pointer never passes a group that is
+       about to be held.
+     - top_stream_short_2x2, top_stream_last_drop_2x2, top_stream_commit_2x2 and
+       top_stream_commit_lto_2x2 with their 4x4 forms in make regress, each failing on the old
+       RTL; test_stream_end in stg_a, stg_small and stg_random_state; ``a_pos_past_group``,
+       ``a_pos_in_group``, ``a_pos_frame_ended``, ``a_pos_ended_not_same`` and
+       ``a_wait_while_written``; top_gap_jump now times the jump from the end of the short frame
+   * - V-1
+     - After a reset of one cycle the control block still runs in cycle H and forwards a
+       tile-window read set up there, and its reset at edge H+1 removes the request. The APB
+       checker kept its sample of the request from that edge, so ``a_req_hold`` demanded the
+       request at edge H+2 and stopped the simulation, although the read completed with the
+       reset value. Twelve more assertions of the APB and target checkers used a sample or a
+       look-back taken at an edge of their unit's reset.
+     - medium (verification)
+     - A checker's samples of a unit are cleared at every edge of that unit's reset, and
+       properties that look one edge back or ahead start only at an edge out of reset or expect
+       the reset values after one. No RTL change.
+     - top_reset and top_reset_4x4: a reset of one cycle with a SCHED[1] read set up in cycle H,
+       one at each edge of such a read, a commit and a halt written in cycle H, the active
+       selection registers read in cycle H+1 and FORKS zero after a beamformer run. Both failed
+       on the old checkers
+   * - T-2
+     - The layout summary judged setup at WC and hold at BC only. A layout with negative hold
+       slack at WC, negative setup slack at BC or a path from an input port to an output port
+       passed make pnr, and make synth and make pnr-synth printed their port paths and setup
+       slack without judging them.
+     - medium (sign-off)
+     - make pnr fails on negative setup or hold slack at either corner, on a path from an input
+       port to an output port at either corner (unconstrained paths included), on an unrouted
+       net and on a DRC or antenna violation. make synth fails on negative setup slack and on a
+       port path, and make pnr-synth on a port path.
+     - the summaries checked against reports with each failure planted; make synth, make pnr
+       and make gates on the release 1.2 RTL (Synthesis notes, sections Results and Layout)
