@@ -3,7 +3,8 @@
 # top, and until then fail at their build.
 
 BF_TESTS := top_bf_e2e_2x2 top_bf_e2e_e8_2x2 top_bf_nofork_2x2 top_bf_stall_2x2 top_bf_stall \
-  top_bf_target1 top_bf_target1_44 top_bf_target2 top_bf_target3 top_bf_commits_2x2 \
+  top_bf_target1 top_bf_target1_44 top_bf_target1_o6 top_bf_target1_44_o22 top_bf_sweep \
+  top_bf_sweep_44 top_bf_sweep_2x2 top_bf_sweep_44_2x2 top_bf_target2 top_bf_target3 top_bf_commits_2x2 \
   top_bf_reset_2x2
 TESTS += $(BF_TESTS)
 $(foreach t,$(BF_TESTS),$(eval BENCH_$(t) := dv/tb/top/top.f)$(eval TOP_$(t) := tb_top))
@@ -14,6 +15,12 @@ ARGS_top_bf_stall_2x2 := $(MESH_2X2) +TEST=bf_stall
 ARGS_top_bf_stall := +TEST=bf_stall +SCHED=ref
 ARGS_top_bf_target1 := +TEST=bf_target1 +SCHED=ref
 ARGS_top_bf_target1_44 := +TEST=bf_target1 +FMT=44 +SCHED=ref
+ARGS_top_bf_target1_o6 := +TEST=bf_target1 +BF_OFFSET=6 +SCHED=ref
+ARGS_top_bf_target1_44_o22 := +TEST=bf_target1 +FMT=44 +BF_OFFSET=22 +SCHED=ref
+ARGS_top_bf_sweep := +TEST=bf_sweep +SCHED=ref
+ARGS_top_bf_sweep_44 := +TEST=bf_sweep +FMT=44 +SCHED=ref
+ARGS_top_bf_sweep_2x2 := $(MESH_2X2) +TEST=bf_sweep
+ARGS_top_bf_sweep_44_2x2 := $(MESH_2X2) +TEST=bf_sweep +FMT=44
 ARGS_top_bf_target2 := +TEST=bf_target2 +SCHED=ref
 ARGS_top_bf_target3 := +TEST=bf_target3
 ARGS_top_bf_commits_2x2 := $(MESH_2X2) +TEST=bf_commits

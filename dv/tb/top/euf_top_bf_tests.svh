@@ -243,18 +243,143 @@
   endtask
 
   // TARGET 1
+  // The F-engines deliver a frame of 1 + 8N beats at 16 beats in every 17 cycles, which is one
+  // group every 136 cycles and a little more for the frame header. A fabric that keeps up starts
+  // its rounds at that pace. The densest comb selects a channel in every second group, so rounds
+  // are taken in pairs, from the first round start of a window to the last start that closes a
+  // pair. A round starts on a slot boundary, so that span may exceed the delivery time of its
+  // groups by one slot.
+  function automatic real delivery_cycles(int channels);
+    return real'(1 + 8 * channels) * 17.0 / 16.0 / real'(channels / 16);
+  endfunction
+
+  // Round starts at tile 0 while round_measure is set, with the intervals between them by length
+  bit     round_measure = 1'b0;
+  longint round_count = 0;
+  longint round_first = 0;
+  longint round_last = 0;
+  longint round_pair_last = 0;  // last start that closes a pair
+  int     round_lengths[int];
+
+  always @(posedge clk) begin
+    if (round_measure && obs_rnd_start === 1'b1) begin
+      if (round_count > 0) begin
+        int length;
+        length = int'(cycle - round_last);
+        if (round_lengths.exists(length)) round_lengths[length]++;
+        else round_lengths[length] = 1;
+      end else begin
+        round_first = cycle;
+      end
+      if (round_count % 2 == 0) round_pair_last = cycle;
+      round_last = cycle;
+      round_count++;
+    end
+  end
+
+  function automatic longint round_pairs();
+    return (round_count > 0) ? (round_count - 1) / 2 : 0;
+  endfunction
+
+  function automatic real round_mean();
+    return (round_pairs() > 0) ? real'(round_pair_last - round_first) / real'(2 * round_pairs())
+                               : 0.0;
+  endfunction
+
+  function automatic string round_histogram();
+    string text;
+    text = "";
+    foreach (round_lengths[length])
+      text = {text, (text == "") ? "" : ", ", $sformatf("%0d x%0d", length, round_lengths[length])};
+    return text;
+  endfunction
+
+  // Throughput window over the ingress, the X-engine ports, the beamformer port and the rounds
+  longint bf_window_start;
+
+  task automatic open_bf_window();
+    for (int p = 0; p < P; p++) begin
+      ingress_beats[p] = 0;
+      egress_beats[p] = 0;
+    end
+    window_cycles = 0;
+    bf_window_start = u_bf.beats;
+    round_count = 0;
+    round_lengths.delete();
+    measure_window = 1'b1;
+    round_measure = 1'b1;
+  endtask
+
+  task automatic close_bf_window();
+    measure_window = 1'b0;
+    round_measure = 1'b0;
+  endtask
+
+  // Rates of the last window against target 1. Every X-engine port carries one block per group
+  // delivered and the beamformer port one block of 1 + 8S beats per two groups, at one group per
+  // 136 cycles, and the rounds keep the delivery pace.
+  task automatic check_bf_window(euf_ref_model::cfg_t c, string what, bit verbose,
+                                 output real xeng_worst, output real bf_rate, output real cycles);
+    real in_rate, out_rate, out_expected, bf_expected, bound;
+    out_expected = 128.0 * real'(euf_ref_model::block_beats(c) * (16 / c.egress)) / 136.0 /
+                   (real'(ClkPeriodPs) / 1000.0);
+    bf_expected = 128.0 * real'(1 + 8 * c.sources) / 272.0 / (real'(ClkPeriodPs) / 1000.0);
+    xeng_worst = 1.0e9;
+    for (int p = 0; p < P; p++) begin
+      in_rate = gbps(ingress_beats[p], window_cycles);
+      out_rate = gbps(egress_beats[p], window_cycles);
+      if (out_rate < xeng_worst) xeng_worst = out_rate;
+      if (verbose)
+        $display("  port %2d: ingress %6.2f Gb/s, egress %6.2f Gb/s", p, in_rate, out_rate);
+      check(in_rate > 51.1, $sformatf("%s: port %0d ingress %0.2f Gb/s below 51.2", what, p,
+                                      in_rate));
+      check(out_rate > 0.99 * out_expected,
+            $sformatf("%s: port %0d egress %0.2f Gb/s, expected %0.2f", what, p, out_rate,
+                      out_expected));
+    end
+    bf_rate = gbps(u_bf.beats - bf_window_start, window_cycles);
+    check(bf_rate > 0.98 * bf_expected,
+          $sformatf("%s: beamformer egress %0.2f Gb/s, expected %0.2f", what, bf_rate,
+                    bf_expected));
+    cycles = round_mean();
+    bound = delivery_cycles(c.channels);
+    $display("%s: %0d cycles, X-engine egress %6.2f Gb/s worst port (%0.2f expected), beamformer %6.2f Gb/s (%0.2f for one %0d-beat block per two groups)",
+             what, window_cycles, xeng_worst, out_expected, bf_rate, bf_expected,
+             1 + 8 * c.sources);
+`ifndef EUF_TB_IDEAL
+    $display("%s: %0d round starts, %0.2f cycles per round over %0d pairs (a group delivered every %0.2f), intervals %s",
+             what, round_count, cycles, round_pairs(), bound, round_histogram());
+    check(round_pairs() > 0, $sformatf("%s: %0d round starts in the window", what, round_count));
+    check(real'(round_pair_last - round_first) <=
+          real'(2 * round_pairs()) * bound + real'(`EUF_SLOT_CYCLES),
+          $sformatf("%s: %0d rounds in %0d cycles, %0.2f cycles per round against a group delivered every %0.2f",
+                    what, 2 * round_pairs(), round_pair_last - round_first, cycles, bound));
+`else
+    $display("%s: round time not checked, the stand-in has no round starts", what);
+`endif
+  endtask
+
+  function automatic euf_ref_model::cfg_t bf_target_cfg(bit fmt, int offset);
+    euf_ref_model::cfg_t c;
+    c = with_bf(make_cfg(fmt, 0, 0, Channels, StartTs), 0, offset);
+    c.rq = !fmt;
+    c.detect = 1'b1;
+    return c;
+  endfunction
+
   // All 16 X-engine ports and the beamformer port at full load for 50,000 cycles after warm-up,
-  // with rq (8+8 only) and detect set on the X-engine ports and the densest comb.
+  // with rq (8+8 only) and detect set on the X-engine ports and the densest comb at the offset
+  // given by +BF_OFFSET.
   task automatic test_bf_target1(bit fmt);
     localparam int Warmup = 5000;
     localparam int Window = 50000;
     int frames;
-    longint bf_beats_start;
-    real in_rate, out_rate, out_expected, bf_rate, bf_expected;
+    int offset;
+    real xeng_worst, bf_rate, cycles;
+    string what;
+    if (!$value$plusargs("BF_OFFSET=%d", offset)) offset = BfOffset;
     frames = (Warmup + Window) / 8704 + 2;
-    cfg = with_bf(make_cfg(fmt, 0, 0, Channels, StartTs), 0, BfOffset);
-    cfg.rq = !fmt;
-    cfg.detect = 1'b1;
+    cfg = bf_target_cfg(fmt, offset);
     watchdog_limit = longint'(frames + 3) * 8704 + 20000;
     reset_dut();
     bf_bench_clear(1'b1);
@@ -266,34 +391,13 @@
     u_mon.count_ready = 1'b1;
     feng_go = 1'b1;
     repeat (Warmup) @(posedge clk);
-    for (int p = 0; p < P; p++) begin
-      ingress_beats[p] = 0;
-      egress_beats[p] = 0;
-    end
-    window_cycles = 0;
-    bf_beats_start = u_bf.beats;
-    measure_window = 1'b1;
+    open_bf_window();
     while (window_cycles < Window) @(posedge clk);
-    measure_window = 1'b0;
-    out_expected = 128.0 * real'(euf_ref_model::block_beats(cfg) * (16 / cfg.egress)) / 136.0 /
-                   (real'(ClkPeriodPs) / 1000.0);
-    // One selected channel in every second group
-    bf_expected = 128.0 * real'(1 + 8 * cfg.sources) / 272.0 / (real'(ClkPeriodPs) / 1000.0);
-    $display("target 1 (beamformer on, %s%s): %0d cycles measured, ingress tready low in %0d cycles (all ports)",
-             fmt ? "4+4" : "8+8, rq", ", detect", window_cycles, u_mon.ready_low_cycles);
-    for (int p = 0; p < P; p++) begin
-      in_rate = gbps(ingress_beats[p], window_cycles);
-      out_rate = gbps(egress_beats[p], window_cycles);
-      $display("  port %2d: ingress %6.2f Gb/s, egress %6.2f Gb/s", p, in_rate, out_rate);
-      check(in_rate > 51.1, $sformatf("port %0d ingress %0.2f Gb/s below 51.2", p, in_rate));
-      check(out_rate > 0.99 * out_expected,
-            $sformatf("port %0d egress %0.2f Gb/s, expected %0.2f", p, out_rate, out_expected));
-    end
-    bf_rate = gbps(u_bf.beats - bf_beats_start, window_cycles);
-    $display("  beamformer: egress %6.2f Gb/s, one block of %0d beats per two groups gives %6.2f",
-             bf_rate, 1 + 8 * cfg.sources, bf_expected);
-    check(bf_rate > 0.98 * bf_expected,
-          $sformatf("beamformer egress %0.2f Gb/s, expected %0.2f", bf_rate, bf_expected));
+    close_bf_window();
+    what = $sformatf("target 1 (beamformer on, %s, detect, offset %0d)", fmt ? "4+4" : "8+8, rq",
+                     offset);
+    $display("%s: ingress tready low in %0d cycles (all ports)", what, u_mon.ready_low_cycles);
+    check_bf_window(cfg, what, 1'b1, xeng_worst, bf_rate, cycles);
     check(u_mon.ready_low_cycles == 0,
           $sformatf("ingress tready low in %0d cycles", u_mon.ready_low_cycles));
     wait_traffic();
@@ -302,6 +406,93 @@
     check_monitors(1'b0);
     $display("target 1 (beamformer on): blocks lost %0d, beamformer blocks dropped %0d (see scoreboard lines)",
              euf_scoreboard::pending(P), euf_scoreboard::bf_skipped);
+  endtask
+
+  // TARGET 1 AT EVERY OFFSET
+  // One frame for each offset of the densest comb, 0 to 31 in turn, each committed under
+  // traffic to take effect at its frame's first group. After its activation the next commit is
+  // requested, and a window of whole two-group periods is measured once the blocks of the
+  // previous offset have left. Nothing may be lost or dropped over the run.
+  task automatic test_bf_sweep(bit fmt);
+    localparam int Offsets = 32;
+    localparam int FirstSettle = 1200;  // start to window, past the first blocks
+    localparam int Settle = 800;  // activation to window, past the blocks of the last offset
+    localparam int SweepWindow = 272 * 26;
+    euf_ref_model::cfg_t segment[$];
+    euf_ref_model::cfg_t c;
+    bit [31:0] status;
+    real xeng_worst[Offsets], bf_rate[Offsets], cycles[Offsets];
+    int worst_round, best_round, worst_xeng, best_xeng, worst_bf, best_bf;
+    for (int k = 0; k < Offsets; k++) begin
+      c = bf_target_cfg(fmt, k);
+      c.start_ts = StartTs + longint'(k * tsamples(fmt));
+      segment.push_back(c);
+    end
+    watchdog_limit = cycle + longint'(Offsets + 2) * frame_cycles_of(Channels) + 80000;
+    reset_dut();
+    euf_scoreboard::clear();
+    bf_bench_clear(1'b1);
+    start_bf_run(segment[0]);
+    clear_plan();
+    for (int p = 0; p < P; p++)
+      foreach (segment[k]) plan[p].push_back(normal_frame(segment[k].start_ts, fmt, Channels));
+    random_skew(32);
+    euf_ref_model::clear();
+    euf_ref_model::hold_from_plan(P);
+    euf_ref_model::predict_sequence(segment);
+    $display("model: %0d blocks and %0d beamformer blocks predicted",
+             euf_ref_model::predicted_blocks, euf_ref_model::bf_rounds);
+    u_mon.count_ready = 1'b1;
+    feng_go = 1'b1;
+
+    for (int k = 0; k < Offsets; k++) begin
+      string what;
+      if (k > 0) begin
+        await_commit(1'b1, 2 * frame_cycles_of(Channels), status);
+        u_apb.read_expect(`EUF_RA_BF_SEL_ACT, cfg_bf_sel(segment[k]),
+                          $sformatf("BF_SEL_ACT for offset %0d", k));
+      end
+      if (k + 1 < Offsets) begin
+        c = segment[k+1];
+        write_bf_selection(c);
+        u_apb.configure(1'b1, c.fmt, euf_ref_model::scode(c), euf_ref_model::ecode(c),
+                        c.channels, c.start_ts, 96, 65535);
+        u_apb.write_ok(`EUF_RA_CTRL, cfg_ctrl(c, 1'b1));
+        u_apb.request_commit();
+      end
+      repeat ((k == 0) ? FirstSettle : Settle) @(posedge clk);
+      open_bf_window();
+      while (window_cycles < SweepWindow) @(posedge clk);
+      close_bf_window();
+      what = $sformatf("sweep (%s, detect) offset %2d", fmt ? "4+4" : "8+8, rq", k);
+      check_bf_window(segment[k], what, 1'b0, xeng_worst[k], bf_rate[k], cycles[k]);
+    end
+
+    worst_round = 0;
+    best_round = 0;
+    worst_xeng = 0;
+    best_xeng = 0;
+    worst_bf = 0;
+    best_bf = 0;
+    for (int k = 1; k < Offsets; k++) begin
+      if (cycles[k] > cycles[worst_round]) worst_round = k;
+      if (cycles[k] < cycles[best_round]) best_round = k;
+      if (xeng_worst[k] < xeng_worst[worst_xeng]) worst_xeng = k;
+      if (xeng_worst[k] > xeng_worst[best_xeng]) best_xeng = k;
+      if (bf_rate[k] < bf_rate[worst_bf]) worst_bf = k;
+      if (bf_rate[k] > bf_rate[best_bf]) best_bf = k;
+    end
+    $display("sweep (%s, detect) over offsets 0 to %0d, %0d cycles each: cycles per round %0.2f worst (offset %0d) to %0.2f best (offset %0d); X-engine egress %0.2f Gb/s worst port worst (offset %0d) to %0.2f best (offset %0d); beamformer %0.2f Gb/s worst (offset %0d) to %0.2f best (offset %0d)",
+             fmt ? "4+4" : "8+8, rq", Offsets - 1, SweepWindow, cycles[worst_round],
+             worst_round, cycles[best_round], best_round, xeng_worst[worst_xeng], worst_xeng,
+             xeng_worst[best_xeng], best_xeng, bf_rate[worst_bf], worst_bf, bf_rate[best_bf],
+             best_bf);
+    check(u_mon.ready_low_cycles == 0,
+          $sformatf("ingress tready low in %0d cycles", u_mon.ready_low_cycles));
+    wait_traffic();
+    check_counters(1'b1, 1'b1);
+    check_bf(1'b1, 1'b1);
+    check_monitors(1'b0);
   endtask
 
   // TARGET 2
@@ -693,6 +884,7 @@
   `EUF_TOP_TEST("bf_nofork", test_bf_nofork())
   `EUF_TOP_TEST("bf_stall", test_bf_stall())
   `EUF_TOP_TEST("bf_target1", test_bf_target1(arg_fmt == 44))
+  `EUF_TOP_TEST("bf_sweep", test_bf_sweep(arg_fmt == 44))
   `EUF_TOP_TEST("bf_target2", test_bf_target2())
   `EUF_TOP_TEST("bf_target3", test_bf_target3())
   `EUF_TOP_TEST("bf_commits", test_bf_commits())
