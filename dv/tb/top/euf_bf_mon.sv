@@ -37,6 +37,8 @@ module euf_bf_mon #(
   longint copy_latency_count;
   longint copy_latency_sum;
   int     orphan_copies;
+  bit [15:0] last_head_tag[256];  // latest head by source tile and channel offset
+  longint last_head_cycle[256];
   bit     measure_latency;
 
   // BEAMFORMER OUTPUT OF THE ROUTER
@@ -105,14 +107,20 @@ module euf_bf_mon #(
       // Every head is kept, since the tag alone does not say whether its cell forks. Heads
       // older than TagLife are dropped at each round start to bound the table.
       for (int t = 0; t < P; t++) begin
-        if (inj_head[t] === 1'b1) head_cycle[inj_tag[t*16+:16]] = cycle;
+        if (inj_head[t] === 1'b1) begin
+          head_cycle[inj_tag[t*16+:16]] = cycle;
+          last_head_tag[inj_tag[t*16+:8]] = inj_tag[t*16+:16];
+          last_head_cycle[inj_tag[t*16+:8]] = cycle;
+        end
       end
       if (tail === 1'b1) begin
         copy_tails++;
         if (!head_cycle.exists(tail_tag)) begin
           orphan_copies++;
           if (orphan_copies <= 5)
-            $display("%0t copy tail with tag %04h has no head", $time, tail_tag);
+            $display("%0t copy tail with tag %04h has no head; the last head of its source and offset had tag %04h, %0d cycles before",
+                     $time, tail_tag, last_head_tag[tail_tag[7:0]],
+                     cycle - last_head_cycle[tail_tag[7:0]]);
         end else if (measure_latency) begin
           int latency;
           latency = int'(cycle - head_cycle[tail_tag]);
@@ -121,8 +129,10 @@ module euf_bf_mon #(
           copy_latency_count++;
         end
       end
+      // The list is static in this block, so it is emptied before each use.
       if (rnd_start === 1'b1) begin
         bit [15:0] old[$];
+        old.delete();
         foreach (head_cycle[k]) if (cycle - head_cycle[k] > TagLife) old.push_back(k);
         foreach (old[i]) head_cycle.delete(old[i]);
       end
