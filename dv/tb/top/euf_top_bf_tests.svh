@@ -408,11 +408,12 @@
              euf_scoreboard::pending(P), euf_scoreboard::bf_skipped);
   endtask
 
-  // TARGET 1 AT EVERY OFFSET
+  // TARGETS 1 AND 2 AT EVERY OFFSET
   // One frame for each offset of the densest comb, 0 to 31 in turn, each committed under
   // traffic to take effect at its frame's first group. After its activation the next commit is
   // requested, and a window of whole two-group periods is measured once the blocks of the
-  // previous offset have left. Nothing may be lost or dropped over the run.
+  // previous offset have left, for the rates and round time of target 1 and the cell and copy
+  // latency of target 2. Nothing may be lost or dropped over the run.
   task automatic test_bf_sweep(bit fmt);
     localparam int Offsets = 32;
     localparam int FirstSettle = 1200;  // start to window, past the first blocks
@@ -422,6 +423,7 @@
     euf_ref_model::cfg_t c;
     bit [31:0] status;
     real xeng_worst[Offsets], bf_rate[Offsets], cycles[Offsets];
+    int cell_latency[Offsets], copy_latency[Offsets];
     int worst_round, best_round, worst_xeng, best_xeng, worst_bf, best_bf;
     for (int k = 0; k < Offsets; k++) begin
       c = bf_target_cfg(fmt, k);
@@ -462,10 +464,30 @@
       end
       repeat ((k == 0) ? FirstSettle : Settle) @(posedge clk);
       open_bf_window();
+`ifndef EUF_TB_IDEAL
+      u_mon.clear_latency();
+      u_bf_mon.clear_latency();
+`endif
       while (window_cycles < SweepWindow) @(posedge clk);
       close_bf_window();
       what = $sformatf("sweep (%s, detect) offset %2d", fmt ? "4+4" : "8+8, rq", k);
       check_bf_window(segment[k], what, 1'b0, xeng_worst[k], bf_rate[k], cycles[k]);
+`ifndef EUF_TB_IDEAL
+      // Target 2 over the same window
+      cell_latency[k] = u_mon.latency_max;
+      copy_latency[k] = u_bf_mon.copy_latency_max;
+      $display("%s: latency %0d cycles worst over %0d cells, %0d worst over %0d copies, limit %0d",
+               what, cell_latency[k], u_mon.latency_count, copy_latency[k],
+               u_bf_mon.copy_latency_count, BfCopyLimit);
+      check(u_mon.latency_count > 0 && u_bf_mon.copy_latency_count > 0,
+            $sformatf("%s: no cell or no copy latency measured", what));
+      check(cell_latency[k] <= BfCopyLimit,
+            $sformatf("%s: cell latency %0d cycles exceeds %0d", what, cell_latency[k],
+                      BfCopyLimit));
+      check(copy_latency[k] <= BfCopyLimit,
+            $sformatf("%s: copy latency %0d cycles exceeds %0d", what, copy_latency[k],
+                      BfCopyLimit));
+`endif
     end
 
     worst_round = 0;
@@ -487,6 +509,20 @@
              worst_round, cycles[best_round], best_round, xeng_worst[worst_xeng], worst_xeng,
              xeng_worst[best_xeng], best_xeng, bf_rate[worst_bf], worst_bf, bf_rate[best_bf],
              best_bf);
+`ifndef EUF_TB_IDEAL
+    begin
+      int worst_cell, worst_copy;
+      worst_cell = 0;
+      worst_copy = 0;
+      for (int k = 1; k < Offsets; k++) begin
+        if (cell_latency[k] > cell_latency[worst_cell]) worst_cell = k;
+        if (copy_latency[k] > copy_latency[worst_copy]) worst_copy = k;
+      end
+      $display("sweep (%s, detect) over offsets 0 to %0d: latency %0d cycles worst for cells (offset %0d), %0d for copies (offset %0d), limit %0d",
+               fmt ? "4+4" : "8+8, rq", Offsets - 1, cell_latency[worst_cell], worst_cell,
+               copy_latency[worst_copy], worst_copy, BfCopyLimit);
+    end
+`endif
     check(u_mon.ready_low_cycles == 0,
           $sformatf("ingress tready low in %0d cycles", u_mon.ready_low_cycles));
     wait_traffic();
