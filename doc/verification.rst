@@ -1127,6 +1127,15 @@ At the end of every test with the port on, once it has drained, ``check_bf`` ask
 Every test, the older ones included, also fails on a block at the beamformer port that the model
 does not predict, so with BF_EN clear the port must stay silent.
 
+The target 1 tests with the port on also measure the round time at ``rnd_start`` of tile 0. The
+F-engines deliver a frame of 1 + 8N beats at 16 beats in every 17 cycles, one group in 136.02
+cycles at N = 1,024, and a fabric that keeps up starts its rounds at that pace. The densest comb
+selects a channel in every second group, so the rounds are taken in whole pairs: over 2n
+rounds the span from the first round start to the last may not exceed 2n delivery intervals by
+more than one slot, since a round starts on a slot boundary. The tests print the intervals
+between round starts by length, and the X-engine and beamformer rates of the same window are
+checked against one block per group delivered and one block of 1 + 8S beats per two groups.
+
 =====================  =====  ==========================================================  ========
 make test name         Mesh   What it checks                                              Status
 =====================  =====  ==========================================================  ========
@@ -1147,8 +1156,20 @@ top_bf_stall_2x2       2x2    S = 4, beamformer stalls of 8,000 and 36,000 cycle
 top_bf_stall           4x4    the same at S = 16 and at S = 8, each with a stall of       passes
                               6,000 cycles (B-1, B-3)
 top_bf_target1,        4x4    target 1 on all 17 ports over 50,000 cycles after warm-up,  passes
-top_bf_target1_44             8+8 with rq and 4+4, detect set, densest comb, beamformer
-                              never stalls, no block dropped (B-3)
+top_bf_target1_44             8+8 with rq and 4+4, detect set, densest comb at offset 5,
+                              beamformer never stalls, no block dropped, and the round
+                              time (below) (B-3)
+top_bf_target1_o6,     4x4    the same at offset 6 in 8+8 with rq and at offset 22 in     fails
+top_bf_target1_44_o22         4+4, whose selected channel goes to egress tile 6
+top_bf_sweep_2x2,      2x2    every offset 0 to 31 of the densest comb in turn, one       passes
+top_bf_sweep_44_2x2           frame each, committed under traffic for its frame's first
+                              group; for each a window of 7,072 cycles from 800 cycles
+                              after its activation, with the X-engine rate of every
+                              port, the beamformer rate and the round time against
+                              target 1 and the cell and copy latency against target 2;
+                              nothing lost or dropped over the run
+top_bf_sweep,          4x4    the same at 4x4 on the reference schedule, 8+8 with rq and  fails
+top_bf_sweep_44               4+4, detect set (make regress)
 top_bf_target2         4x4    target 2 for every cell and every copy, 64 cycles from      passes
                               head injection to last-flit ejection, and the
                               notification windows
@@ -1169,7 +1190,9 @@ top_bf_reset_2x2       2x2    a reset inside a beamformer block, tvalid low in c
                               mask accounted
 =====================  =====  ==========================================================  ========
 
-The 4x4 runs measured these figures with the densest comb (L = 32 over the whole band).
+The 4x4 runs measured these figures with the densest comb (L = 32 over the whole band). The
+runs of top_bf_target1_o6, top_bf_target1_44_o22 and the sweeps were made on the RTL of commit
+8a6867e, and top_bf_sweep was run before its target 2 check was added.
 
 =====================  ============================================================================
 make test name         Result
@@ -1177,6 +1200,23 @@ make test name         Result
 top_bf_target1         8+8 with rq and detect, 50,000 cycles, ingress ready never low, no block
                        lost, no beamformer block dropped
 top_bf_target1_44      the same in 4+4 with detect, 256 beamformer blocks matched
+top_bf_target1_o6      offset 6: every second round takes 160 cycles and the others 128, 144.00
+                       cycles per round over 173 pairs against a group delivered every 136.02,
+                       X-engine ports 24.54 Gb/s against 26.00, beamformer 24.37 against 25.80,
+                       ingress ready never low, no block lost or dropped
+top_bf_target1_44_o22  the same at offset 22 in 4+4, X-engine ports 48.72 Gb/s against 51.60,
+                       beamformer 24.37 against 25.80
+top_bf_sweep           8+8 with rq: 144.00 cycles per round at offsets 6 and 22 (128 and 160
+                       in turn), X-engine ports 24.50 Gb/s and beamformer 24.19 and 24.61
+                       there; 136.00 cycles per round, 26.00 and 25.80 Gb/s at every other
+                       offset but 7 and 23, which work off the backlog at 128 cycles per round
+                       (27.65 and 27.62 Gb/s); rounds of 128 and 144 cycles in turn at offsets
+                       0, 3, 11, 16, 19 and 27; 1,024 beamformer blocks matched, none dropped
+top_bf_sweep_44        4+4: the same offsets, 144.00 cycles per round at 6 and 22, X-engine
+                       ports 48.63 Gb/s against 51.60, beamformer 24.23 and 24.58 against
+                       25.80; target 2 missed at offsets 0, 3, 6, 11, 16, 19, 22 and 27, with
+                       cells up to 89 cycles (offsets 0 and 16) and copies up to 84 (11 and
+                       27), while the other offsets stay within 11 to 63 cycles
 top_bf_target2         cells at most 15 cycles (mean 7.9) over 43,851 cells, copies at most 11
                        cycles (mean 9.0) over 1,365 copies, 5,125 notification windows agreed
 top_bf_target3         96.4% of 1,683,662 VN0 flit-hops on the bypass, the staging, ejector and
@@ -4235,6 +4275,11 @@ top_window_reads_44               top_window_reads at 4x4          the cells of 
 top_random_state_full             top_random_state_a,              a start from random state, run at 2x2 from two
                                   top_random_state_b,              draws, and for a router with all five ports in
                                   rtr_random_state                 the router bench
+top_bf_target1,                   top_bf_target1_o6,               the same task and window at offsets 6 and 22,
+top_bf_target1_44                 top_bf_target1_44_o22 at 4x4     and offset 5 is a window of the 4x4 sweeps
+top_bf_sweep, top_bf_sweep_44,    top_bf_sweep_44_2x2,             each 4x4 sweep runs 32 frames. At 2x2 no offset
+top_bf_sweep_2x2                  top_bf_target1_o6 and            falls behind, so the 4x4 offsets 6 and 22 run in
+                                  top_bf_target1_44_o22 at 4x4     make test with the full window
 ================================  ===============================  ================================================
 
 These 4x4 tests stay in ``make test``, each for its reason:

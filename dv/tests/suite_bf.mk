@@ -29,3 +29,6 @@ ARGS_top_bf_reset_2x2 := $(MESH_2X2) +TEST=bf_reset
 # The full target 1 window runs in make test at offsets 6 and 22 and the sweep of every offset
 # at 2x2 in 4+4. The 4x4 sweeps take 32 frames each, and offset 5 is one of their windows.
 REGRESS_ONLY += top_bf_target1 top_bf_target1_44 top_bf_sweep top_bf_sweep_44 top_bf_sweep_2x2
+
+# The comb at offsets 6 and 22 holds back every selected round (README, Known issues).
+KNOWN_FAIL += top_bf_target1_o6 top_bf_target1_44_o22 top_bf_sweep top_bf_sweep_44
