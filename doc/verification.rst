@@ -1192,7 +1192,7 @@ top_bf_reset_2x2       2x2    a reset inside a beamformer block, tvalid low in c
 
 The 4x4 runs measured these figures with the densest comb (L = 32 over the whole band). The
 runs of top_bf_target1_o6, top_bf_target1_44_o22 and the sweeps were made on the RTL of commit
-8a6867e, and top_bf_sweep was run before its target 2 check was added.
+8a6867e.
 
 =====================  ============================================================================
 make test name         Result
@@ -1211,7 +1211,8 @@ top_bf_sweep           8+8 with rq: 144.00 cycles per round at offsets 6 and 22 
                        there; 136.00 cycles per round, 26.00 and 25.80 Gb/s at every other
                        offset but 7 and 23, which work off the backlog at 128 cycles per round
                        (27.65 and 27.62 Gb/s); rounds of 128 and 144 cycles in turn at offsets
-                       0, 3, 11, 16, 19 and 27; 1,024 beamformer blocks matched, none dropped
+                       0, 3, 11, 16, 19 and 27; 1,024 beamformer blocks matched, none dropped;
+                       target 2 as in 4+4 below, offset by offset
 top_bf_sweep_44        4+4: the same offsets, 144.00 cycles per round at 6 and 22, X-engine
                        ports 48.63 Gb/s against 51.60, beamformer 24.23 and 24.58 against
                        25.80; target 2 missed at offsets 0, 3, 6, 11, 16, 19, 22 and 27, with

@@ -212,7 +212,7 @@ round starts over whole pairs of rounds, against a group delivered every 136.02 
 | 1, offset 22 | 4+4 with detect, 50,000 cycles | 144.00 cycles per round (160 and 128 in turn), 48.72 Gb/s out per X-engine port against 51.60, beamformer 24.37 Gb/s against 25.80, tready low in 0 cycles, 0 blocks lost or dropped | top_bf_target1_44_o22 |
 | 1, every offset | 8+8 with rq and detect | cycles per round 144.00 worst (offsets 6 and 22) and 136.00 at the others but 7 and 23, which work off the backlog at 128.00; X-engine port 24.50 Gb/s worst (offsets 6 and 22), 26.00 elsewhere and 27.65 at offset 7; beamformer 24.19 Gb/s worst (offset 6), 25.80 elsewhere and 27.62 at offset 23 | top_bf_sweep (make regress) |
 | 1, every offset | 4+4 with detect | cycles per round 144.00 worst (offsets 6 and 22), 136.00 elsewhere, 128.00 at offsets 7 and 23; X-engine port 48.63 Gb/s worst (offset 6), 51.60 elsewhere and 54.40 at offset 7; beamformer 24.23 Gb/s worst (offset 6), 25.80 elsewhere and 27.66 at offset 23 | top_bf_sweep_44 (make regress) |
-| 2, every offset | 4+4 | cells 89 cycles worst (offsets 0 and 16), copies 84 worst (offsets 11 and 27), over 64 at offsets 0, 3, 6, 11, 16, 19, 22 and 27; 11 to 63 cycles at the others | top_bf_sweep_44 (make regress) |
+| 2, every offset | 8+8 with rq and 4+4, the same in both | cells 89 cycles worst (offsets 0 and 16), copies 84 worst (offsets 11 and 27), over 64 at offsets 0, 3, 6, 11, 16, 19, 22 and 27; 11 to 63 cycles at the others | top_bf_sweep, top_bf_sweep_44 (make regress) |
 | 1 and 2, every offset at 2x2 | 8+8 with rq and 4+4 | 136.00 cycles per round at every offset, 27.20 Gb/s (8+8 with rq) and 52.80 (4+4) per X-engine port, 6.60 for the beamformer; in 4+4 cells 11 cycles worst and copies 13 | top_bf_sweep_2x2 (make regress), top_bf_sweep_44_2x2 |
 
 The reference schedule (`sw/euf_ref_sched.h`, made by `sw/gen_ref_sched.py`) is the reset value
@@ -405,7 +405,6 @@ logic is not measured by these figures.
   top_bf_target1_o6, top_bf_target1_44_o22, top_bf_sweep and top_bf_sweep_44 fail on it. At
   offsets 0, 3, 11, 16, 19 and 27 the selected round takes 144 cycles, so the rounds keep the
   delivery pace with no margin, and at these offsets and at 6 and 22 cells and copies exceed
-  the 64 cycles of target 2 in 4+4 (top_bf_sweep_44). The 8+8 sweep was run before its target
-  2 check was added.
+  the 64 cycles of target 2 in both formats (top_bf_sweep, top_bf_sweep_44).
 - The ready-toggle egress tests would also pass with a one-entry skid buffer. Full rate under
   a ready that stays high rests on the checker's a_skid_room and the target 1 tests.
