@@ -4342,11 +4342,11 @@ top_window_reads_44               top_window_reads at 4x4          the cells of 
 top_random_state_full             top_random_state_a,              a start from random state, run at 2x2 from two
                                   top_random_state_b,              draws, and for a router with all five ports in
                                   rtr_random_state                 the router bench
-top_bf_target1,                   top_bf_target1_o6,               the same task and window at offsets 6 and 22,
-top_bf_target1_44                 top_bf_target1_44_o22 at 4x4     and offset 5 is a window of the 4x4 sweeps
-top_bf_sweep, top_bf_sweep_44,    top_bf_sweep_44_2x2,             each 4x4 sweep runs 32 frames. At 2x2 no offset
-top_bf_sweep_2x2                  top_bf_target1_o6 and            falls behind, so the 4x4 offsets 6 and 22 run in
-                                  top_bf_target1_44_o22 at 4x4     make test with the full window
+top_bf_target1_o6,                top_bf_target1,                  the same task and window at offset 5, while
+top_bf_target1_44_o22             top_bf_target1_44 at 4x4         offsets 6 and 22 are known failures
+top_bf_sweep, top_bf_sweep_44,    top_bf_sweep_44_2x2,             each 4x4 sweep runs 32 frames, and at 2x2 no
+top_bf_sweep_2x2                  top_bf_target1 and               offset falls behind
+                                  top_bf_target1_44 at 4x4
 ================================  ===============================  ================================================
 
 These 4x4 tests stay in ``make test``, each for its reason:

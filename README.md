@@ -208,8 +208,8 @@ round starts over whole pairs of rounds, against a group delivered every 136.02 
 
 | target | with | measured | test |
 | --- | --- | --- | --- |
-| 1, offset 6 | 8+8 with rq and detect, 50,000 cycles | 144.00 cycles per round (160 and 128 in turn), 24.54 Gb/s out per X-engine port against 26.00, beamformer 24.37 Gb/s against 25.80, tready low in 0 cycles, 0 blocks lost or dropped | top_bf_target1_o6 |
-| 1, offset 22 | 4+4 with detect, 50,000 cycles | 144.00 cycles per round (160 and 128 in turn), 48.72 Gb/s out per X-engine port against 51.60, beamformer 24.37 Gb/s against 25.80, tready low in 0 cycles, 0 blocks lost or dropped | top_bf_target1_44_o22 |
+| 1, offset 6 | 8+8 with rq and detect, 50,000 cycles | 144.00 cycles per round (160 and 128 in turn), 24.54 Gb/s out per X-engine port against 26.00, beamformer 24.37 Gb/s against 25.80, tready low in 0 cycles, 0 blocks lost or dropped | top_bf_target1_o6 (make regress) |
+| 1, offset 22 | 4+4 with detect, 50,000 cycles | 144.00 cycles per round (160 and 128 in turn), 48.72 Gb/s out per X-engine port against 51.60, beamformer 24.37 Gb/s against 25.80, tready low in 0 cycles, 0 blocks lost or dropped | top_bf_target1_44_o22 (make regress) |
 | 1, every offset | 8+8 with rq and detect | cycles per round 144.00 worst (offsets 6 and 22) and 136.00 at the others but 7 and 23, which work off the backlog at 128.00; X-engine port 24.50 Gb/s worst (offsets 6 and 22), 26.00 elsewhere and 27.65 at offset 7; beamformer 24.19 Gb/s worst (offset 6), 25.80 elsewhere and 27.62 at offset 23 | top_bf_sweep (make regress) |
 | 1, every offset | 4+4 with detect | cycles per round 144.00 worst (offsets 6 and 22), 136.00 elsewhere, 128.00 at offsets 7 and 23; X-engine port 48.63 Gb/s worst (offset 6), 51.60 elsewhere and 54.40 at offset 7; beamformer 24.23 Gb/s worst (offset 6), 25.80 elsewhere and 27.66 at offset 23 | top_bf_sweep_44 (make regress) |
 | 2, every offset | 8+8 with rq and 4+4, the same in both | cells 89 cycles worst (offsets 0 and 16), copies 84 worst (offsets 11 and 27), over 64 at offsets 0, 3, 6, 11, 16, 19, 22 and 27; 11 to 63 cycles at the others | top_bf_sweep, top_bf_sweep_44 (make regress) |
