@@ -232,8 +232,11 @@ The figures below are of the RTL of commit 9f24233: release 1.1 with the ready o
 from a register of the top, the staging's write data and start terms, the power detector's
 written bits and the requantizer's gain gated in the sequencer (`syn/README.rst`, sections Staging
 macro write data, Staging start terms from the mode unit, and Power detector written bits and
-requantizer gain). The beamformer port came in after it and has been neither synthesized nor
-laid out (Known issues).
+requantizer gain). The beamformer port came in after it. The second table gives the 2x2 layout
+of commit 8a6867e, release 1.2 with the beamformer port, under the sign-off rule of
+`syn/README.rst` (section Layout), which judges setup and hold at both corners. `make synth` and
+`make gates` have not run on the beamformer port, and the ingress and staging have changed
+since 8a6867e (Known issues).
 
 | item | result | target |
 | --- | --- | --- |
@@ -247,6 +250,16 @@ laid out (Known issues).
 | router DRC and antenna violations | 0 and 0 | `make pnr` |
 | 2x2 netlists against the RTL | the synthesized and the routed 2x2 netlists each equivalent to the RTL as a whole array (559 outputs, 6,800 macro pins compared) | `make gates` |
 | gate-level test | routed 2x2 array, `top_e2e` from unknown values: 3,072 blocks matched, 116 checks passed, no unknown control output and no difference to the RTL in 28,990 cycles | `make gates` |
+
+| item, RTL of commit 8a6867e | result | target |
+| --- | --- | --- |
+| 2x2 synthesis | 732,846 cells (165,515 registers), 36 SRAM macros, +152.8 ps with ideal clocks, no path from an input port to an output port | `make pnr-synth` |
+| 2x2 die | 685.87 x 685.87 um, 42.0% utilization, 860,911 cells, 27,105 hold buffers | `make pnr` |
+| 2x2 setup slack at WC and at BC | +150.1 ps, +615.8 ps | `make pnr` |
+| 2x2 hold slack at WC and at BC | +34.8 ps, +14.8 ps (outputs +42.6 ps) | `make pnr` |
+| paths from an input port to an output port | 0 at WC and 0 at BC | `make pnr` |
+| 2x2 power at WC | 136.0 mW | `make pnr` |
+| unrouted nets, router DRC and antenna violations | 0, 0 and 0 | `make pnr` |
 
 ## Verification
 
