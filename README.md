@@ -1,7 +1,8 @@
 # Eufaula-CT
 
-Release 1.2 (ID register 0x45554612), with the beamformer port built and tested in simulation
-and its synthesis and layout not yet run (Known issues).
+Release 1.2 (ID register 0x45554612), with the beamformer port built and tested in simulation,
+laid out at 2x2 before the last ingress and staging change, and not yet synthesized at 4x4
+(Known issues).
 
 Eufaula-CT is a 16-port corner-turn cell fabric for the correlator ASIC of a large-N radio
 array. It takes channelized samples from 16 F-engine links in time order and delivers them to
@@ -143,7 +144,7 @@ make -j$(nproc) -k lint test elab mutants
 | `make synth` | synthesis of the full 4x4 array at the slow corner of ASAP7 (outside CI, 10 to 16 minutes, 7 GB) |
 | `make synth-unit` | synthesis of one unit (`SYNTH_UNIT`, `SYNTH_UNIT_PARAMS`) under the array's constraints, for a first look at its paths (outside CI) |
 | `make pnr-synth` | synthesis of the 2x2 array with 8 KB of staging for the layout, with the stages that equivalence checking needs (outside CI) |
-| `make pnr` | synthesis and layout of the 2x2 array with 8 KB of staging to GDS at the WC and BC corners (outside CI, about 30 minutes on four cores) |
+| `make pnr` | synthesis and layout of the 2x2 array with 8 KB of staging to GDS at the WC and BC corners (outside CI, 25 to 55 minutes on four cores) |
 | `make gates` | equivalence of the synthesized and routed 2x2 netlists with the RTL, and the end-to-end test at 2x2 on the routed netlist from unknown values (outside CI, after `make pnr`, about 11 minutes) |
 
 `.ci/run` on a fresh clone with an empty `HOME` passed in 57.5 minutes on two cores (`taskset -c
@@ -376,9 +377,10 @@ logic is not measured by these figures.
 - `make model` takes about ten minutes in all, although each single run stays under five. The
   two-VC run of the forking router model takes up to 214 s on one loaded core, close to that
   limit, and the barrier runs do not finish within five minutes on one thread.
-- The beamformer port is built and its tests pass in simulation, at 2x2 and its targets at 4x4
-  (section Measured results), but it is not yet closed as a release feature. `make synth`,
-  `make pnr` and `make gates` have not run on the RTL with it. The fork's flit conservation is
+- The beamformer port is built and its tests pass in simulation at 2x2, and its targets at 4x4
+  at all but the offsets below (section Measured results), but it is not yet closed as a release
+  feature. `make pnr` ran on it once, on commit 8a6867e before the ingress and staging change of
+  design review row S-17, and `make synth` and `make gates` have not run on it. The fork's flit conservation is
   proved only to 10 cycles (fork_rtr10_flits, bounded), and the router's other proofs assume
   heads of kind 0. No mutant rows are drawn on its lines, `make coverage` has not run on it,
   and its cover bins (`euf_cov_bf`) were not merged by `make fcov`. The router's VN0 buffers
