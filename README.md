@@ -422,3 +422,17 @@ logic is not measured by these figures.
   the 64 cycles of target 2 in both formats (top_bf_sweep, top_bf_sweep_44).
 - The ready-toggle egress tests would also pass with a one-entry skid buffer. Full rate under
   a ready that stays high rests on the checker's a_skid_room and the target 1 tests.
+- A port that drops group q at its first cell (OVERFLOW) still reports WAIT for q until the
+  group's last beat has passed, about 136 cycles, because the stream position passes a group
+  only at its last beat.
+- The nack rule names a port whose stream is more than one frame past START_TS. The ingress
+  keeps the timestamp of its last accepted header until reset, also after the port went down,
+  so an idle commit more than a frame behind the last header of a port that has since gone down
+  is refused until reset, while the specification treats such a port as one without a stream.
+- The reference model counts the rest of a frame as skipped when its stream stops without
+  tlast, while the pointer waits there. The stream tests of a commit after short frames
+  (top_stream_commit and its forms) therefore check the skip count of that frame themselves.
+- After a reset of one cycle the APB checker restarts its access tracking, so an access that
+  starts again at edge H+2 is not checked by `a_wait_has_request`. `a_req_hold` sees a held
+  request only where VN1 backpressure holds one, which among the tests run for it happened in
+  top_window_reads (4x4) and not in top_mode_stall_2x2.
