@@ -728,3 +728,15 @@ sign-off scripts, found the faults below.
        port path, and make pnr-synth on a port path.
      - the summaries checked against reports with each failure planted; make synth, make pnr
        and make gates on the release 1.2 RTL (Synthesis notes, sections Results and Layout)
+   * - B-6
+     - At 4x4 with the densest comb, the link from tile 9 to BF_TILE carries 16 cells and the 8
+       copies of rows 2 and 3 in a selected round, 120 flits in 128 cycles. When heads queue at
+       an output, two cells leave with alternating flits, both tails leave together and both
+       VCs wait out the credit loop, so the link moves 10 flits in 12 cycles. At offsets 6 and
+       22 a copy held in tile 9's east input blocks tile 10's west output, tile 10's local VCs
+       fill, done[10] misses four windows and every selected round takes 160 cycles. The
+       X-engine ports carry 94.4% of the ingress rate and the staging overflows.
+     - high (target 1 missed, loss over time)
+     - none yet (README, Known issues)
+     - top_bf_target1_o6, top_bf_target1_44_o22, top_bf_sweep and top_bf_sweep_44 in make
+       regress, known failures; top_bf_sweep_44_2x2 passes at every offset

@@ -152,10 +152,10 @@ make -j$(nproc) -k lint test elab mutants
 (`doc/verification.rst`, section CI with the test tiers). On commit 8ec20bd, before the
 beamformer merge, a run on eight cores beside a layout and an equivalence run passed lint, elab,
 all 46 mutant rows and the 29 longest tests before it was stopped to free memory for the
-equivalence run. The tree now adds 42 tests, five of them 50,000-cycle beamformer runs at 4x4,
-and its CI time was not measured to the end. A run on eight cores of commit 7e9960f passed
-lint, elab, all 45 mutant rows and the first 64 tests, none failing, before the session's time
-ran out.
+equivalence run. On commit 1a78480, which adds the beamformer port and its tests, the stream
+position tests and the one-cycle reset cases, a run on eight cores passed in 86.8 minutes
+(lint, elab, 228 tests and 45 mutant rows, none failing), beside other simulations and a layout
+that kept the load average between 15 and 40. Its time on two cores was not measured.
 
 ## Measured results
 
@@ -266,7 +266,7 @@ since 8a6867e (Known issues).
 
 | check | result | target |
 | --- | --- | --- |
-| tests | `make test` runs 223 unit and top-level tests: every unit bench test, the top-level tests at the smallest array that shows their purpose, and every target at 4x4 with its full window. `make regress` adds the 32 tests that run only there, 255 in all. The 42 tests added since release 1.1 (beamformer, router forks, reset cycles, staging clock gating, RFI table windows) passed in runs of their own; the results of the whole `make test` on this tree are given in section Build and test. None is a known failure | `make test`, `make regress` |
+| tests | `make test` runs 228 unit and top-level tests: every unit bench test, the top-level tests at the smallest array that shows their purpose, and every target at 4x4 with its full window. `make regress` adds the 41 tests that run only there, 269 in all. All 228 passed in the `.ci/run` of commit 1a78480 (section Build and test). Four tests of `make regress` are known failures, the beamformer targets at offsets 6 and 22 and the two 4x4 sweeps (Known issues); the other regress-only tests added here passed in runs of their own | `make test`, `make regress` |
 | mutants | 45 deliberate test bugs in the table, each run against its fastest killing test. M67 (the power detector's written bit) and M52 (a router line) left the table because their lines are gone. All 45 were killed in a `.ci/run` of commit 7e9960f, as were the 46 rows of the table before the beamformer merge in one of commit 8ec20bd; no row is waived, and no row is drawn on the beamformer's lines yet | `make mutants` |
 | functional coverage | 88 of 88 bins of release 1.0 over the 130 logs of its two-core CI run; of the 17 RFI bins, 15 hit over the logs of 24 RFI top-level tests, and the other 2 (release_in_write_pready_cycle, table_write_meets_release_same_entry) hit over the log of top_rfi_write_windows_2x2 alone; no whole `make test` was merged since. Over the 205 passing Verilator logs of the coverage run, 97 of 99 bins hit (the 2 above missed), and six mode bins were unreadable there because of a print in the cover module, fixed since (`doc/verification.rst`, section Coverage) | `make fcov` |
 | line and branch coverage | 100% of lines and branches in every unit with the exclusions, euf_rfi and euf_requant included, on the RTL of commit b465062 (table below). Every test of the suite ran in Verilator, 205 of the 212 passed and were merged, and 7 failed on the old reset assertions of the top checker, which expected the ready outputs low in the first cycle of a reset; commit b465062 moved that close one cycle later and the specification, the checker and the reset tests followed in the next commits (design review row T-1). The RTL changes after b465062 (the staging, the power detector's written bits, the requantizer's gain, the beamformer port) were not measured in Verilator | `make coverage` |
@@ -419,7 +419,11 @@ logic is not measured by these figures.
   top_bf_target1_o6, top_bf_target1_44_o22, top_bf_sweep and top_bf_sweep_44 fail on it. At
   offsets 0, 3, 11, 16, 19 and 27 the selected round takes 144 cycles, so the rounds keep the
   delivery pace with no margin, and at these offsets and at 6 and 22 cells and copies exceed
-  the 64 cycles of target 2 in both formats (top_bf_sweep, top_bf_sweep_44).
+  the 64 cycles of target 2 in both formats (top_bf_sweep, top_bf_sweep_44). The link from tile 9 to BF_TILE
+  carries 16 cells and 8 copies in a selected round, 120 flits in 128 cycles. When heads queue
+  at an output, its round-robin priority and the input's VC pick move at every flit, so two
+  cells leave with alternating flits, their tails leave together and both VCs wait out the
+  credit loop, and the link moves 10 flits in 12 cycles. No mend is in this tree.
 - The ready-toggle egress tests would also pass with a one-entry skid buffer. Full rate under
   a ready that stays high rests on the checker's a_skid_room and the target 1 tests.
 - A port that drops group q at its first cell (OVERFLOW) still reports WAIT for q until the
