@@ -459,6 +459,16 @@ after the entry is read, and a credit comes back for reuse five cycles after it 
 is below the six entries of a VN0 VC, so one VC streams a cell at one flit per cycle. The tile
 sinks return credits as a router would.
 
+The SA-O arbiter of an output moves its round-robin priority on only when it grants a tail, so
+an output sends one cell at a time while that cell's input keeps requesting. SA-I does the same
+among the VCs of an input: the VC of the last pick stays first until its tail is picked. Two
+cells whose flits alternated would end together and then both wait out the credit loop of their
+tails, and with heads queued the link would carry 10 flits in 12 cycles. Sent one at a time,
+each tail's credit loop is hidden behind the other VC's cell, and the link carries a flit in
+every cycle from the first queued head to the last tail (router bench, rtr_queue). Another input
+still wins in any cycle in which the holder does not request, and every tail passes the priority
+on, so no input is starved.
+
 Deadlock freedom rests on four facts.
 
 * XY routing has no cyclic channel dependency within a VN.

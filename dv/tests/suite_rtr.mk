@@ -13,6 +13,12 @@ ARGS_rtr_la_local := +PATTERN=la_local +SEED=1
 ARGS_rtr_la_reset := +PATTERN=la_reset +SEED=1
 ARGS_rtr_bypass_random := +PATTERN=bypass_random +SEED=4
 
+# Cells queued at one output from two inputs, which must leave no idle cycle on its link
+TESTS += rtr_queue
+BENCH_rtr_queue := dv/tb/rtr/rtr.f
+TOP_rtr_queue := tb_rtr
+ARGS_rtr_queue := +PATTERN=queue +SEED=1
+
 # Random traffic from a random start state of every router register
 TESTS += rtr_random_state
 BENCH_rtr_random_state := dv/tb/rtr/rtr.f

@@ -515,7 +515,14 @@ module euf_rtr_input #(
   reg [NOUT-1:0] sel_req_reg;
   reg sel_need_va_reg;
   reg sel_need_va1_reg;
-  wire [CR_W-1:0] sai_mask = sel_any_reg ? ~((4'b0010 << sel_vcid_reg) - 4'b0001) : 4'b1111;
+  // The VC last picked stays first until its tail is picked, so the input sends one cell at a
+  // time, as the outputs do. Both priorities come from the register, and the tail bit of the
+  // selected flit, which the requests use already, only selects between them.
+  wire sel_tail;
+  wire sai_stay = sel_valid_reg & ~sel_tail;
+  wire [CR_W-1:0] sai_mask_stay = ~((4'b0001 << sel_vcid_reg) - 4'b0001);
+  wire [CR_W-1:0] sai_mask_move = ~((4'b0010 << sel_vcid_reg) - 4'b0001);
+  wire [CR_W-1:0] sai_mask = ~sel_any_reg ? 4'b1111 : sai_stay ? sai_mask_stay : sai_mask_move;
   reg [CR_W*CR_W-1:0] sai_ahead;  // bit u of group v: VC u goes before VC v
   reg [CR_W-1:0] sai_grant;
   reg [NOUT-1:0] sai_out0;
@@ -588,6 +595,7 @@ module euf_rtr_input #(
   assign sa_need_va = sel_need_va_reg;
   assign sa_head = sel_vn | sel_vn0_entry[VN0_HEAD];
   assign sa_tail = sel_vn | sel_vn0_entry[VN0_TAIL];
+  assign sel_tail = sa_tail;
   assign sa_ovc = sel_vn ? sel_vc : vn0_ovc[sel_vc];
   assign sa_dest = sel_vn ? sel_vn1_entry[0+:2*XY_W] : vn0_dest[sel_vc*2*XY_W+:2*XY_W];
   assign sa_kind = sel_vn ? `EUF_KIND_NORMAL : vn0_kind[sel_vc*KIND_W+:KIND_W];

@@ -88,6 +88,11 @@ module euf_rtr_output #(
   wire va_vc = vn0_free[1] & ~vn0_free[0];
 
   // SA-O
+  // The round-robin priority moves on only at a tail, so an output sends one cell at a time.
+  // Two cells that alternate flits both end together and then both wait out the credit loop of
+  // their tails, which leaves the link idle for two cycles in twelve.
+  wire grant_tail;
+
   // SA-I works from the state after the buffered grants only, so it may pick a head whose VC a
   // lookahead head took in the same cycle. Buffered heads are therefore held for the one cycle
   // after such a take. The hold is a register to keep the credit counters off this path.
@@ -100,7 +105,7 @@ module euf_rtr_output #(
       .clk(clk),
       .rst_n(rst_n),
       .req(req_ok),
-      .advance(1'b1),
+      .advance(grant_tail),
       .grant(grant)
   );
 
@@ -145,7 +150,7 @@ module euf_rtr_output #(
   wire grant_ovc = |(grant & req_ovc);
   wire grant_need_va = |(grant & req_need_va);
   wire grant_head = |(grant & req_head);
-  wire grant_tail = |(grant & req_tail);
+  assign grant_tail = |(grant & req_tail);
   reg [PORT_W-1:0] grant_la_port;
   reg [DEST_W-1:0] grant_dest;
   reg [KIND_W-1:0] grant_kind;

@@ -1508,6 +1508,57 @@ module tb_rtr;
     finish_phase("two lookaheads for one output");
   endtask
 
+  // QUEUED CELLS
+  // Two inputs each send four cells to one output, on both VCs in turn, so heads queue at the
+  // output behind cells in flight. The output sends one cell at a time and hides the credit loop
+  // of each tail behind the other VC's cell, so its link carries a flit in every cycle from the
+  // first head to the last tail (microarchitecture, section Router).
+  task automatic queue_case(int pa, int pb, int o);
+    int seq[2][4];
+    int t;
+    int first;
+    int last;
+    int flits;
+    string what;
+    what = $sformatf("cells queued from %0d and %0d to %0d", pa, pb, o);
+    t = cyc + 3;
+    for (int c = 0; c < 4; c++) begin
+      plan_packet(pa, 0, c % 2, o, `EUF_CELL_FLITS + 1, t + c * (`EUF_CELL_FLITS + 1), seq[0][c]);
+      plan_packet(pb, 0, c % 2, o, `EUF_CELL_FLITS + 1, t + c * (`EUF_CELL_FLITS + 1), seq[1][c]);
+    end
+    wait_quiet(what);
+    first = 1 << 30;
+    last  = 0;
+    flits = 0;
+    for (int c = 0; c < 4; c++) begin
+      for (int i = 0; i <= `EUF_CELL_FLITS; i++) begin
+        for (int s = 0; s < 2; s++) begin
+          int at;
+          at = flit_out[s ? pb : pa][seq[s][c]*MAXLEN+i];
+          if (at < 0) fail($sformatf("%s: flit %0d of cell %0d not delivered", what, i, c));
+          first = (at < first) ? at : first;
+          last  = (at > last) ? at : last;
+          flits++;
+        end
+      end
+    end
+    $display("tb_rtr: %s: %0d flits on the output from cycle %0d to %0d", what, flits, first, last);
+    if (last - first + 1 != flits) begin
+      fail($sformatf("%s: %0d flits took %0d cycles on the output, %0d idle", what, flits,
+                     last - first + 1, last - first + 1 - flits));
+    end
+  endtask
+
+  task automatic run_queue();
+    defaults();
+    scripted = 1'b1;
+    queue_case(PW, PE, PN);
+    queue_case(PE, PL, PW);
+    queue_case(PS, PW, PN);
+    queue_case(PN, PL, PS);
+    finish_phase("cells queued at one output");
+  endtask
+
   // CONTENDING BUFFERED FLIT
   // A VN1 flit from input cp waits in the router for a credit of output o, which the sink
   // holds. When the sink frees one entry, the flit requests the output as a buffered flit,
@@ -2012,6 +2063,7 @@ module tb_rtr;
     if (pattern == "reset" || pattern == "all") run_reset();
     if (pattern == "la_free") run_la_free();
     if (pattern == "la_two") run_la_two();
+    if (pattern == "queue") run_queue();
     if (pattern == "la_vs_buf") run_la_vs_buf();
     if (pattern == "la_nocredit") run_la_nocredit();
     if (pattern == "la_swap") run_la_swap();
