@@ -138,6 +138,10 @@ rtr_la_reset         reset in each of eight cycles of a cell's crossing, with th
                      reset cycle, no flit from before the reset appears after it,
                      buffers are empty and credits full, and a lookahead in the
                      first cycle after reset takes the bypass
+rtr_va_turn          input E streams an 8-flit packet to N, a flit every six cycles,    passes
+                     while S, W and local send eight cells each to N back to back; a
+                     cell from E on its other VC must take a VC of N before the slow
+                     packet ends, after at most four heads of other inputs
 rtr_bypass_random,   random traffic at three loads and once with test_en high, both     passes
 rtr_bypass_random_b  paths taken (bypassed share 57%, 37% and 27% of VN0 flit-hops,
                      35% with test_en high, seed 4; _b runs seed 7)

@@ -1,7 +1,7 @@
 # Router lookahead bypass: directed cases and random traffic with the bypass counted.
 
 RTR_BYPASS_TESTS := rtr_la_free rtr_la_two rtr_la_vs_buf rtr_la_nocredit rtr_la_swap \
-  rtr_la_local rtr_la_reset rtr_bypass_random
+  rtr_la_local rtr_la_reset rtr_va_turn rtr_bypass_random
 TESTS += $(RTR_BYPASS_TESTS)
 $(foreach t,$(RTR_BYPASS_TESTS),$(eval BENCH_$(t) := dv/tb/rtr/rtr.f)$(eval TOP_$(t) := tb_rtr))
 ARGS_rtr_la_free := +PATTERN=la_free +SEED=1
@@ -11,6 +11,7 @@ ARGS_rtr_la_nocredit := +PATTERN=la_nocredit +SEED=1
 ARGS_rtr_la_swap := +PATTERN=la_swap +SEED=1
 ARGS_rtr_la_local := +PATTERN=la_local +SEED=1
 ARGS_rtr_la_reset := +PATTERN=la_reset +SEED=1
+ARGS_rtr_va_turn := +PATTERN=va_turn +SEED=1
 ARGS_rtr_bypass_random := +PATTERN=bypass_random +SEED=4
 
 # Cells queued at one output from two inputs, which must leave no idle cycle on its link

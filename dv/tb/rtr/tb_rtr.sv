@@ -1304,6 +1304,27 @@ module tb_rtr;
     end
   endtask
 
+  // Puts the unsent plan of input p in time order, keeping the order of flits planned together.
+  task automatic plan_sort(int p);
+    int seq;
+    int idx;
+    int at;
+    int j;
+    for (int i = plan_rd[p] + 1; i < plan_n[p]; i++) begin
+      seq = plan_seq[p][i];
+      idx = plan_idx[p][i];
+      at  = plan_at[p][i];
+      for (j = i; j > plan_rd[p] && plan_at[p][j-1] > at; j--) begin
+        plan_seq[p][j] = plan_seq[p][j-1];
+        plan_idx[p][j] = plan_idx[p][j-1];
+        plan_at[p][j]  = plan_at[p][j-1];
+      end
+      plan_seq[p][j] = seq;
+      plan_idx[p][j] = idx;
+      plan_at[p][j]  = at;
+    end
+  endtask
+
   function automatic bit plans_sent();
     for (int p = 0; p < NPORT; p++) if (plan_rd[p] < plan_n[p]) return 1'b0;
     return 1'b1;
@@ -1971,6 +1992,64 @@ module tb_rtr;
 
   // Random traffic at three loads. The bench counts the bypassed hops from link timing and
   // the statistics outputs must agree in every cycle.
+  // VC ALLOCATION ORDER
+  // Input E streams a long packet to N on one output VC with its flits spaced out, so its
+  // body flits win SA-O again and again. Inputs S, W and L send cells to N back to back and
+  // take turns on the other output VC. A cell from E on its other input VC waits for that VC.
+  // The waiting head must not starve while the slow packet streams: it has to leave before
+  // that packet ends, after at most four heads of the other three inputs.
+  localparam int TurnSpacing = 6;  // cycles between flits of the long packet
+  localparam int TurnCells = 8;  // cells from each of the other inputs
+
+  task automatic run_va_turn();
+    int slow;
+    int wait_seq;
+    int seqs[NPORT][TurnCells];
+    int senders[3];
+    int t;
+    int arrive;
+    int leave;
+    int passed_by;
+    defaults();
+    scripted = 1'b1;
+    senders = '{PS, PW, PL};
+    t = cyc + 4;
+    plan_packet(PE, 0, 1, PN, MAXLEN, t, slow);
+    for (int i = 0; i < MAXLEN; i++) plan_at[PE][plan_n[PE]-MAXLEN+i] = t + i * TurnSpacing;
+    foreach (senders[s]) begin
+      for (int k = 0; k < TurnCells; k++) begin
+        plan_packet(senders[s], 0, k % 2, PN, `EUF_CELL_FLITS + 1, t + 2 + s, seqs[senders[s]][k]);
+      end
+    end
+    plan_packet(PE, 0, 0, PN, `EUF_CELL_FLITS + 1, t + 12, wait_seq);
+    plan_sort(PE);
+    wait_quiet("VC allocation order");
+
+    arrive = flit_time[PE][wait_seq*MAXLEN];
+    leave = flit_out[PE][wait_seq*MAXLEN];
+    passed_by = 0;
+    foreach (senders[s]) begin
+      for (int k = 0; k < TurnCells; k++) begin
+        int out_at;
+        out_at = flit_out[senders[s]][seqs[senders[s]][k]*MAXLEN];
+        if (out_at > arrive && out_at < leave) passed_by++;
+      end
+    end
+    $display(
+        "tb_rtr: VC allocation order: head from E arrived in cycle %0d, left in %0d on VC %0d, %0d heads of other inputs left on N between",
+        arrive, leave, pkt_ovc[PE][wait_seq], passed_by);
+    if (flit_out[PE][slow*MAXLEN+MAXLEN-1] < leave) begin
+      fail("VC allocation order: the long packet ended before the waiting head left");
+    end
+    if (passed_by > 4) begin
+      fail($sformatf(
+           "VC allocation order: %0d heads of other inputs took a VC of N while the head from E waited",
+           passed_by
+           ));
+    end
+    finish_phase("VC allocation order");
+  endtask
+
   task automatic random_load(string name, int rate, int pop);
     longint hops0;
     longint bypass0;
@@ -2071,6 +2150,7 @@ module tb_rtr;
     if (pattern == "la_reset") run_la_reset();
     if (pattern == "bypass_random") run_bypass_random();
     if (pattern == "gate_wake") run_gate_wake();
+    if (pattern == "va_turn") run_va_turn();
 
     // Statistics against the bench's own count
     $display("tb_rtr: %0d of %0d VN0 flit-hops bypassed; statistics outputs %0d of %0d",
