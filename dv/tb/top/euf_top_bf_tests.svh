@@ -253,13 +253,22 @@
     return real'(1 + 8 * channels) * 17.0 / 16.0 / real'(channels / 16);
   endfunction
 
-  // Round starts at tile 0 while round_measure is set, with the intervals between them by length
+  // Round starts at tile 0 while round_measure is set, with the intervals between them by length.
+  // A round is selected when BF_TILE takes a slot or drops a block at its start, and its length
+  // runs to the next start.
   bit     round_measure = 1'b0;
   longint round_count = 0;
   longint round_first = 0;
   longint round_last = 0;
   longint round_pair_last = 0;  // last start that closes a pair
+  bit     round_last_selected = 1'b0;
   int     round_lengths[int];
+  int     selected_lengths[int];
+  int     unselected_lengths[int];
+  longint selected_sum = 0;
+  longint selected_count = 0;
+  longint unselected_sum = 0;
+  longint unselected_count = 0;
 
   always @(posedge clk) begin
     if (round_measure && obs_rnd_start === 1'b1) begin
@@ -268,11 +277,23 @@
         length = int'(cycle - round_last);
         if (round_lengths.exists(length)) round_lengths[length]++;
         else round_lengths[length] = 1;
+        if (round_last_selected) begin
+          if (selected_lengths.exists(length)) selected_lengths[length]++;
+          else selected_lengths[length] = 1;
+          selected_sum += longint'(length);
+          selected_count++;
+        end else begin
+          if (unselected_lengths.exists(length)) unselected_lengths[length]++;
+          else unselected_lengths[length] = 1;
+          unselected_sum += longint'(length);
+          unselected_count++;
+        end
       end else begin
         round_first = cycle;
       end
       if (round_count % 2 == 0) round_pair_last = cycle;
       round_last = cycle;
+      round_last_selected = (bf_obs_slot === 1'b1 || bf_obs_drop === 1'b1);
       round_count++;
     end
   end
@@ -286,12 +307,20 @@
                                : 0.0;
   endfunction
 
-  function automatic string round_histogram();
+  function automatic string histogram_text(int lengths[int]);
     string text;
     text = "";
-    foreach (round_lengths[length])
-      text = {text, (text == "") ? "" : ", ", $sformatf("%0d x%0d", length, round_lengths[length])};
-    return text;
+    foreach (lengths[length])
+      text = {text, (text == "") ? "" : ", ", $sformatf("%0d x%0d", length, lengths[length])};
+    return (text == "") ? "none" : text;
+  endfunction
+
+  function automatic string round_histogram();
+    return histogram_text(round_lengths);
+  endfunction
+
+  function automatic real length_mean(longint sum, longint count);
+    return (count > 0) ? real'(sum) / real'(count) : 0.0;
   endfunction
 
   // Throughput window over the ingress, the X-engine ports, the beamformer port and the rounds
@@ -306,6 +335,12 @@
     bf_window_start = u_bf.beats;
     round_count = 0;
     round_lengths.delete();
+    selected_lengths.delete();
+    unselected_lengths.delete();
+    selected_sum = 0;
+    selected_count = 0;
+    unselected_sum = 0;
+    unselected_count = 0;
     measure_window = 1'b1;
     round_measure = 1'b1;
   endtask
@@ -321,14 +356,17 @@
   task automatic check_bf_window(euf_ref_model::cfg_t c, string what, bit verbose,
                                  output real xeng_worst, output real bf_rate, output real cycles);
     real in_rate, out_rate, out_expected, bf_expected, bound;
+    string port_rates;
     out_expected = 128.0 * real'(euf_ref_model::block_beats(c) * (16 / c.egress)) / 136.0 /
                    (real'(ClkPeriodPs) / 1000.0);
     bf_expected = 128.0 * real'(1 + 8 * c.sources) / 272.0 / (real'(ClkPeriodPs) / 1000.0);
     xeng_worst = 1.0e9;
+    port_rates = "";
     for (int p = 0; p < P; p++) begin
       in_rate = gbps(ingress_beats[p], window_cycles);
       out_rate = gbps(egress_beats[p], window_cycles);
       if (out_rate < xeng_worst) xeng_worst = out_rate;
+      port_rates = {port_rates, $sformatf(" %0.2f", out_rate)};
       if (verbose)
         $display("  port %2d: ingress %6.2f Gb/s, egress %6.2f Gb/s", p, in_rate, out_rate);
       check(in_rate > 51.1, $sformatf("%s: port %0d ingress %0.2f Gb/s below 51.2", what, p,
@@ -347,8 +385,13 @@
              what, window_cycles, xeng_worst, out_expected, bf_rate, bf_expected,
              1 + 8 * c.sources);
 `ifndef EUF_TB_IDEAL
+    if (!verbose) $display("%s: X-engine egress by port (Gb/s)%s", what, port_rates);
     $display("%s: %0d round starts, %0.2f cycles per round over %0d pairs (a group delivered every %0.2f), intervals %s",
              what, round_count, cycles, round_pairs(), bound, round_histogram());
+    $display("%s: selected rounds %0.2f cycles mean over %0d (%s), unselected rounds %0.2f cycles mean over %0d (%s)",
+             what, length_mean(selected_sum, selected_count), selected_count,
+             histogram_text(selected_lengths), length_mean(unselected_sum, unselected_count),
+             unselected_count, histogram_text(unselected_lengths));
     check(round_pairs() > 0, $sformatf("%s: %0d round starts in the window", what, round_count));
     check(real'(round_pair_last - round_first) <=
           real'(2 * round_pairs()) * bound + real'(`EUF_SLOT_CYCLES),
@@ -413,7 +456,8 @@
   // traffic to take effect at its frame's first group. After its activation the next commit is
   // requested, and a window of whole two-group periods is measured once the blocks of the
   // previous offset have left, for the rates and round time of target 1 and the cell and copy
-  // latency of target 2. Nothing may be lost or dropped over the run.
+  // latency of target 2. Nothing may be lost or dropped over the run. Each offset ends with a
+  // verdict per target, so that a target 2 miss does not hide the state of target 1.
   task automatic test_bf_sweep(bit fmt);
     localparam int Offsets = 32;
     localparam int FirstSettle = 1200;  // start to window, past the first blocks
@@ -425,6 +469,9 @@
     real xeng_worst[Offsets], bf_rate[Offsets], cycles[Offsets];
     int cell_latency[Offsets], copy_latency[Offsets];
     int worst_round, best_round, worst_xeng, best_xeng, worst_bf, best_bf;
+    int target1_fails[Offsets], target2_fails[Offsets];
+    longint ready_low_before;
+    string target1_failed, target2_failed;
     for (int k = 0; k < Offsets; k++) begin
       c = bf_target_cfg(fmt, k);
       c.start_ts = StartTs + longint'(k * tsamples(fmt));
@@ -446,9 +493,11 @@
              euf_ref_model::predicted_blocks, euf_ref_model::bf_rounds);
     u_mon.count_ready = 1'b1;
     feng_go = 1'b1;
+    ready_low_before = 0;
 
     for (int k = 0; k < Offsets; k++) begin
       string what;
+      int fails_before;
       if (k > 0) begin
         await_commit(1'b1, 2 * frame_cycles_of(Channels), status);
         u_apb.read_expect(`EUF_RA_BF_SEL_ACT, cfg_bf_sel(segment[k]),
@@ -471,9 +520,21 @@
       while (window_cycles < SweepWindow) @(posedge clk);
       close_bf_window();
       what = $sformatf("sweep (%s, detect) offset %2d", fmt ? "4+4" : "8+8, rq", k);
+
+      // Target 1 over the window, with tready since the last offset
+      fails_before = n_fail;
       check_bf_window(segment[k], what, 1'b0, xeng_worst[k], bf_rate[k], cycles[k]);
+      $display("%s: ingress tready low in %0d cycles since the last offset", what,
+               u_mon.ready_low_cycles - ready_low_before);
+      check(u_mon.ready_low_cycles == ready_low_before,
+            $sformatf("%s: ingress tready low in %0d cycles", what,
+                      u_mon.ready_low_cycles - ready_low_before));
+      ready_low_before = u_mon.ready_low_cycles;
+      target1_fails[k] = n_fail - fails_before;
+      target2_fails[k] = 0;
 `ifndef EUF_TB_IDEAL
       // Target 2 over the same window
+      fails_before = n_fail;
       cell_latency[k] = u_mon.latency_max;
       copy_latency[k] = u_bf_mon.copy_latency_max;
       $display("%s: latency %0d cycles worst over %0d cells, %0d worst over %0d copies, limit %0d",
@@ -487,7 +548,11 @@
       check(copy_latency[k] <= BfCopyLimit,
             $sformatf("%s: copy latency %0d cycles exceeds %0d", what, copy_latency[k],
                       BfCopyLimit));
+      target2_fails[k] = n_fail - fails_before;
 `endif
+      $display("%s: target 1 %s, target 2 %s", what,
+               (target1_fails[k] == 0) ? "met" : $sformatf("FAILED (%0d checks)", target1_fails[k]),
+               (target2_fails[k] == 0) ? "met" : $sformatf("FAILED (%0d checks)", target2_fails[k]));
     end
 
     worst_round = 0;
@@ -523,6 +588,15 @@
                copy_latency[worst_copy], worst_copy, BfCopyLimit);
     end
 `endif
+    target1_failed = "";
+    target2_failed = "";
+    for (int k = 0; k < Offsets; k++) begin
+      if (target1_fails[k] != 0) target1_failed = {target1_failed, $sformatf(" %0d", k)};
+      if (target2_fails[k] != 0) target2_failed = {target2_failed, $sformatf(" %0d", k)};
+    end
+    $display("sweep (%s, detect) by target: target 1 failed at offsets%s, target 2 failed at offsets%s",
+             fmt ? "4+4" : "8+8, rq", (target1_failed == "") ? " none" : target1_failed,
+             (target2_failed == "") ? " none" : target2_failed);
     check(u_mon.ready_low_cycles == 0,
           $sformatf("ingress tready low in %0d cycles", u_mon.ready_low_cycles));
     wait_traffic();
