@@ -1225,17 +1225,20 @@ top_bf_target1,        4x4    target 1 on all 17 ports over 50,000 cycles after 
 top_bf_target1_44             8+8 with rq and 4+4, detect set, densest comb at offset 5,
                               beamformer never stalls, no block dropped, and the round
                               time (below) (B-3)
-top_bf_target1_o6,     4x4    the same at offset 6 in 8+8 with rq and at offset 22 in     fails
+top_bf_target1_o6,     4x4    the same at offset 6 in 8+8 with rq and at offset 22 in     passes
 top_bf_target1_44_o22         4+4, whose selected channel goes to egress tile 6
+                              (make regress)
 top_bf_sweep_2x2,      2x2    every offset 0 to 31 of the densest comb in turn, one       passes
 top_bf_sweep_44_2x2           frame each, committed under traffic for its frame's first
                               group; for each a window of 7,072 cycles from 800 cycles
                               after its activation, with the X-engine rate of every
                               port, the beamformer rate and the round time against
-                              target 1 and the cell and copy latency against target 2;
-                              nothing lost or dropped over the run
+                              target 1 and the cell and copy latency against target 2,
+                              ingress ready per offset, and a verdict per target and
+                              offset; nothing lost or dropped over the run
 top_bf_sweep,          4x4    the same at 4x4 on the reference schedule, 8+8 with rq and  fails
-top_bf_sweep_44               4+4, detect set (make regress)
+top_bf_sweep_44               4+4, detect set (make regress); target 1 met at every
+                              offset, target 2 missed at eight
 top_bf_target2         4x4    target 2 for every cell and every copy, 64 cycles from      passes
                               head injection to last-flit ejection, and the
                               notification windows
@@ -1258,7 +1261,7 @@ top_bf_reset_2x2       2x2    a reset inside a beamformer block, tvalid low in c
 
 The 4x4 runs measured these figures with the densest comb (L = 32 over the whole band). The
 runs of top_bf_target1_o6, top_bf_target1_44_o22 and the sweeps were made on the RTL of commit
-8a6867e.
+710bcb7, seed 1, each by ``make test TESTS=NAME``.
 
 =====================  ============================================================================
 make test name         Result
@@ -1266,24 +1269,22 @@ make test name         Result
 top_bf_target1         8+8 with rq and detect, 50,000 cycles, ingress ready never low, no block
                        lost, no beamformer block dropped
 top_bf_target1_44      the same in 4+4 with detect, 256 beamformer blocks matched
-top_bf_target1_o6      offset 6: every second round takes 160 cycles and the others 128, 144.00
-                       cycles per round over 173 pairs against a group delivered every 136.02,
-                       X-engine ports 24.54 Gb/s against 26.00, beamformer 24.37 against 25.80,
-                       ingress ready never low, no block lost or dropped
-top_bf_target1_44_o22  the same at offset 22 in 4+4, X-engine ports 48.72 Gb/s against 51.60,
-                       beamformer 24.37 against 25.80
-top_bf_sweep           8+8 with rq: 144.00 cycles per round at offsets 6 and 22 (128 and 160
-                       in turn), X-engine ports 24.50 Gb/s and beamformer 24.19 and 24.61
-                       there; 136.00 cycles per round, 26.00 and 25.80 Gb/s at every other
-                       offset but 7 and 23, which work off the backlog at 128 cycles per round
-                       (27.65 and 27.62 Gb/s); rounds of 128 and 144 cycles in turn at offsets
-                       0, 3, 11, 16, 19 and 27; 1,024 beamformer blocks matched, none dropped;
-                       target 2 as in 4+4 below, offset by offset
-top_bf_sweep_44        4+4: the same offsets, 144.00 cycles per round at 6 and 22, X-engine
-                       ports 48.63 Gb/s against 51.60, beamformer 24.23 and 24.58 against
-                       25.80; target 2 missed at offsets 0, 3, 6, 11, 16, 19, 22 and 27, with
-                       cells up to 89 cycles (offsets 0 and 16) and copies up to 84 (11 and
-                       27), while the other offsets stay within 11 to 63 cycles
+top_bf_target1_o6      offset 6: selected rounds of 144 cycles and the others 128, 136.02
+                       cycles per round over 183 pairs against a group delivered every 136.02,
+                       X-engine ports 25.96 Gb/s worst against 26.00, beamformer 25.78 against
+                       25.80, ingress ready never low, no block lost or dropped
+top_bf_target1_44_o22  the same at offset 22 in 4+4, selected rounds 144 cycles, X-engine ports
+                       51.59 Gb/s worst against 51.60, beamformer 25.81 against 25.80
+top_bf_sweep           8+8 with rq: 136.00 cycles per round at every offset, selected rounds of
+                       144 and the others 128 at offsets 0, 6, 16 and 22, selected rounds of
+                       128 to 168 at offsets 2 and 18; X-engine ports 25.91 Gb/s worst (offset
+                       19) against 26.00, beamformer 25.73 worst (offset 2) against 25.80;
+                       ingress ready never low; 1,024 beamformer blocks matched, none dropped;
+                       target 2 missed at offsets 0 and 16 (cells 86 cycles), 2 and 18 (cells
+                       96), 6 and 22 (copies 65) and 10 and 26 (copies 69)
+top_bf_sweep_44        4+4: the same round times and the same target 2 figures offset by offset,
+                       X-engine ports 51.48 Gb/s worst (offset 2) against 51.60, beamformer
+                       25.73 worst (offset 2)
 top_bf_target2         cells at most 15 cycles (mean 7.9) over 43,851 cells, copies at most 11
                        cycles (mean 9.0) over 1,365 copies, 5,125 notification windows agreed
 top_bf_target3         96.4% of 1,683,662 VN0 flit-hops on the bypass, the staging, ejector and
@@ -4346,8 +4347,8 @@ top_window_reads_44               top_window_reads at 4x4          the cells of 
 top_random_state_full             top_random_state_a,              a start from random state, run at 2x2 from two
                                   top_random_state_b,              draws, and for a router with all five ports in
                                   rtr_random_state                 the router bench
-top_bf_target1_o6,                top_bf_target1,                  the same task and window at offset 5, while
-top_bf_target1_44_o22             top_bf_target1_44 at 4x4         offsets 6 and 22 are known failures
+top_bf_target1_o6,                top_bf_target1,                  the same task and window at offset 5, and
+top_bf_target1_44_o22             top_bf_target1_44 at 4x4         every offset in the 4x4 sweeps
 top_bf_sweep, top_bf_sweep_44,    top_bf_sweep_44_2x2,             each 4x4 sweep runs 32 frames, and at 2x2 no
 top_bf_sweep_2x2                  top_bf_target1 and               offset falls behind
                                   top_bf_target1_44 at 4x4
