@@ -1129,7 +1129,8 @@ top_bf_regs             4x4    each of two resets, writes of all ones, BF_OFFSET
 ======================  =====  =======================================================  ========
 
 On the RTL with the beamformer port wired, top_bf_regs_2x2 passed 294 checks (``make test
-TESTS=top_bf_regs_2x2``, seed 1). The 4x4 form has not been run on it.
+TESTS=top_bf_regs_2x2``, seed 1), and top_bf_regs passed 456 checks in a two-core run of
+``.ci/run`` at commit 0d343ec.
 
 The checkers add these assertions:
 
@@ -4351,6 +4352,8 @@ top_bf_target1_44_o22             top_bf_target1_44 at 4x4         offsets 6 and
 top_bf_sweep, top_bf_sweep_44,    top_bf_sweep_44_2x2,             each 4x4 sweep runs 32 frames, and at 2x2 no
 top_bf_sweep_2x2                  top_bf_target1 and               offset falls behind
                                   top_bf_target1_44 at 4x4
+top_bf_regs                       top_bf_regs_2x2                  the same task reads the registers and the
+                                                                   selection of every tile at both sizes
 ================================  ===============================  ================================================
 
 These 4x4 tests stay in ``make test``, each for its reason:
