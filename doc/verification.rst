@@ -1855,6 +1855,34 @@ M66  ejc      ejc_a             6.8    ejc_b                      3.5    asserti
 M67  rfi      rfi_random_b      1.0    rfi_random_b               1.0    check, rfi_model
 ===  =======  ================  =====  =========================  =====  ============================
 
+Rows on the router's priority hold
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+M68 to M70 are not drawn. They are placed on the lines that keep a router output and a router
+input on one cell at a time, and each puts back the priority move of the router before that
+change. M69 and M70 plant the same fault in two ways, so they live or die together.
+
+===  =====================  ==================================================  ===========  ================================
+Row  File                   Fault                                               Test         Result
+===  =====================  ==================================================  ===========  ================================
+M68  ``euf_rtr_output.v``   SA-O priority moves at every grant (advance 1)      rtr_va_turn  killed (check, tb_rtr)
+M69  ``euf_rtr_input.v``    SA-I never holds its VC (``sai_stay`` forced to 0)  rtr_queue    survived every router bench test
+M70  ``euf_rtr_input.v``    SA-I hold mask equal to the move mask               rtr_queue    survived every router bench test
+===  =====================  ==================================================  ===========  ================================
+
+Each row was run alone with ``dv/mutants/run.sh`` (``MUTANT_IDS`` set to the row) and then with
+``dv/mutants/pick.py`` against all 39 tests of the router benches (``rtr.f`` and
+``rtr_fork.f``), one test at a time. M68 is killed by rtr_va_turn (six heads of other inputs
+take a VC of N before the waiting head from E) and by rtr_queue (46 cycles for 40 flits), in
+0.9 s of CPU each. M69 and M70 pass all 39 tests, and M69 also passes ``smoke_2x2``. No other
+top-level test was tried. By our reading of the bench and of SA-I, the SA-I order only
+matters while one input holds two cells for the same output on both of its VCs and both can
+bid. In rtr_queue the output's two VCs are held by the cells of the two inputs, so an input
+never has a second cell able to bid, and no other bench case loads one input that way and
+checks the pace of the link.
+The two rows stay in the table, and ``make mutants`` fails on them until a router bench case
+kills them (README, Known issues).
+
 
 Run time
 ~~~~~~~~
