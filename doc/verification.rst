@@ -2395,6 +2395,32 @@ is proved again. sample_stg_cell (58 s), round_start (1 s), sample_stg (3 s) and
 passed, proved unbounded, in one run of the four jobs through ``dv/formal/run.sh`` with two at
 once, at a load average of about 18 from other work.
 
+After the router's SA-O and SA-I began to hold an output and an input on one cell at a time,
+we ran 81 of the 83 job files through ``dv/formal/run.sh`` (``--one`` per job, two jobs at once,
+on six cores shared with other work at a load average of about 30). Each job whose files hold
+the router, the injector or the tile ran first.
+
+============================================  ==========  ==========================================
+Jobs                                          Time        Result
+============================================  ==========  ==========================================
+credits_rtr00 to 11, flits and links (8)      40-335 s    PASS, proved unbounded
+sample_rtr00, 01, 10, 11                      282-426 s   PASS, proved unbounded
+credits_rsp                                   7 s         PASS, proved unbounded
+fork_rtr10_flits                              1,800 s     FAIL, timed out in step 9 of its 10
+order                                         529 s       FAIL, its prep killed out of memory (twice)
+credits_inj0 to 3, credits_tgt0 to 3          2-6 s       PASS, proved unbounded
+sample_inj0 to 3                              64-77 s     PASS, proved unbounded
+53 other jobs                                 2-1,205 s   PASS (keep_ejc bounded to 24 cycles)
+sample_once_vc_live_region                    298 s       FAIL, stopped by hand to free a slot
+============================================  ==========  ==========================================
+
+fork_rtr10_flits also timed out at 1,800 s in step 9 on a copy of the RTL before the change,
+run beside it. The prep of order was killed by the kernel's out-of-memory killer at 6.4 GB and
+then at 10.9 GB, while other work held most of the memory. The 53 other jobs include
+sample_once_live (1,205 s) and sample_seq (667 s). sample_once_vc_other_cell and
+sample_once_tail_live_region were not run, nor were the jobs of ``dv/formal/cover`` and
+``dv/formal/long``.
+
 Every job proves properties of ``euf_top`` at 2x2 with 8 KB staging (``STG_BYTES`` = 8192,
 the smallest the specification allows), 1,024 channels and 256-bit flits, with the RAMs as
 their simulation models. The harness ``dv/formal/euf_formal_top.sv`` wraps the array, and a
