@@ -1857,6 +1857,34 @@ M66  ejc      ejc_a             6.8    ejc_b                      3.5    asserti
 M67  rfi      rfi_random_b      1.0    rfi_random_b               1.0    check, rfi_model
 ===  =======  ================  =====  =========================  =====  ============================
 
+Rows on the router's priority hold
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+M68 to M70 are not drawn. They are placed on the lines that keep a router output and a router
+input on one cell at a time, and each puts back the priority move of the router before that
+change. M69 and M70 plant the same fault in two ways, so they live or die together.
+
+===  =====================  ==================================================  ===========  ================================
+Row  File                   Fault                                               Test         Result
+===  =====================  ==================================================  ===========  ================================
+M68  ``euf_rtr_output.v``   SA-O priority moves at every grant (advance 1)      rtr_va_turn  killed (check, tb_rtr)
+M69  ``euf_rtr_input.v``    SA-I never holds its VC (``sai_stay`` forced to 0)  rtr_queue    survived every router bench test
+M70  ``euf_rtr_input.v``    SA-I hold mask equal to the move mask               rtr_queue    survived every router bench test
+===  =====================  ==================================================  ===========  ================================
+
+Each row was run alone with ``dv/mutants/run.sh`` (``MUTANT_IDS`` set to the row) and then with
+``dv/mutants/pick.py`` against all 39 tests of the router benches (``rtr.f`` and
+``rtr_fork.f``), one test at a time. M68 is killed by rtr_va_turn (six heads of other inputs
+take a VC of N before the waiting head from E) and by rtr_queue (46 cycles for 40 flits), in
+0.9 s of CPU each. M69 and M70 pass all 39 tests, and M69 also passes ``smoke_2x2``. No other
+top-level test was tried. By our reading of the bench and of SA-I, the SA-I order only
+matters while one input holds two cells for the same output on both of its VCs and both can
+bid. In rtr_queue the output's two VCs are held by the cells of the two inputs, so an input
+never has a second cell able to bid, and no other bench case loads one input that way and
+checks the pace of the link.
+The two rows stay in the table, and ``make mutants`` fails on them until a router bench case
+kills them (README, Known issues).
+
 
 Run time
 ~~~~~~~~
@@ -2368,6 +2396,32 @@ the pointer rules of the mode unit, which round_start proves but for one, and wi
 is proved again. sample_stg_cell (58 s), round_start (1 s), sample_stg (3 s) and stg_gate (6 s)
 passed, proved unbounded, in one run of the four jobs through ``dv/formal/run.sh`` with two at
 once, at a load average of about 18 from other work.
+
+After the router's SA-O and SA-I began to hold an output and an input on one cell at a time,
+we ran 81 of the 83 job files through ``dv/formal/run.sh`` (``--one`` per job, two jobs at once,
+on six cores shared with other work at a load average of about 30). Each job whose files hold
+the router, the injector or the tile ran first.
+
+============================================  ==========  ==========================================
+Jobs                                          Time        Result
+============================================  ==========  ==========================================
+credits_rtr00 to 11, flits and links (8)      40-335 s    PASS, proved unbounded
+sample_rtr00, 01, 10, 11                      282-426 s   PASS, proved unbounded
+credits_rsp                                   7 s         PASS, proved unbounded
+fork_rtr10_flits                              1,800 s     FAIL, timed out in step 9 of its 10
+order                                         529 s       FAIL, its prep killed out of memory (twice)
+credits_inj0 to 3, credits_tgt0 to 3          2-6 s       PASS, proved unbounded
+sample_inj0 to 3                              64-77 s     PASS, proved unbounded
+53 other jobs                                 2-1,205 s   PASS (keep_ejc bounded to 24 cycles)
+sample_once_vc_live_region                    298 s       FAIL, stopped by hand to free a slot
+============================================  ==========  ==========================================
+
+fork_rtr10_flits also timed out at 1,800 s in step 9 on a copy of the RTL before the change,
+run beside it. The prep of order was killed by the kernel's out-of-memory killer at 6.4 GB and
+then at 10.9 GB, while other work held most of the memory. The 53 other jobs include
+sample_once_live (1,205 s) and sample_seq (667 s). sample_once_vc_other_cell and
+sample_once_tail_live_region were not run, nor were the jobs of ``dv/formal/cover`` and
+``dv/formal/long``.
 
 Every job proves properties of ``euf_top`` at 2x2 with 8 KB staging (``STG_BYTES`` = 8192,
 the smallest the specification allows), 1,024 channels and 256-bit flits, with the RAMs as
