@@ -1,9 +1,9 @@
 # Cases written for functional cover points that the other tests left missed.
 
-FCOV_TESTS := top_drain_short top_drain_short_s1 top_dead_two top_apb_refusals \
+COVER_CASE_TESTS := top_drain_short top_drain_short_s1 top_dead_two top_apb_refusals \
   top_commit_stall_small top_mode_steps_small
-TESTS += $(FCOV_TESTS)
-$(foreach t,$(FCOV_TESTS),$(eval BENCH_$(t) := dv/tb/top/top.f)$(eval TOP_$(t) := tb_top))
+TESTS += $(COVER_CASE_TESTS)
+$(foreach t,$(COVER_CASE_TESTS),$(eval BENCH_$(t) := dv/tb/top/top.f)$(eval TOP_$(t) := tb_top))
 
 # A drain bound of zero, with all sources and with one source, so that whole blocks go masked.
 ARGS_top_drain_short := $(MESH_2X2) +TEST=drain_short
@@ -23,9 +23,9 @@ ARGS_top_mode_steps_small := $(MESH_2X2) +TEST=mode_steps_small
 
 # The halt and resume case on two more skew seeds, each a chance for an arrival to free a stale
 # slot ahead of the scrubber.
-FCOV_TESTS_HALT := top_halt_resume_b top_halt_resume_c
-TESTS += $(FCOV_TESTS_HALT)
-$(foreach t,$(FCOV_TESTS_HALT),$(eval BENCH_$(t) := dv/tb/top/top.f)$(eval TOP_$(t) := tb_top))
+HALT_COVER_TESTS := top_halt_resume_b top_halt_resume_c
+TESTS += $(HALT_COVER_TESTS)
+$(foreach t,$(HALT_COVER_TESTS),$(eval BENCH_$(t) := dv/tb/top/top.f)$(eval TOP_$(t) := tb_top))
 ARGS_top_halt_resume_b := $(MESH_2X2) +TEST=halt_resume
 SEED_top_halt_resume_b := 2
 ARGS_top_halt_resume_c := $(MESH_2X2) +TEST=halt_resume
