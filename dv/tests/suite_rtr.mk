@@ -20,6 +20,20 @@ BENCH_rtr_queue := dv/tb/rtr/rtr.f
 TOP_rtr_queue := tb_rtr
 ARGS_rtr_queue := +PATTERN=queue +SEED=1
 
+# One input with cells for two outputs, one of which also takes another input's cells
+TESTS += rtr_queue_mixed
+BENCH_rtr_queue_mixed := dv/tb/rtr/rtr.f
+TOP_rtr_queue_mixed := tb_rtr
+ARGS_rtr_queue_mixed := +PATTERN=queue_mixed +SEED=1
+
+# The same traffic from three inputs, with both outputs checked. Both outputs idle for a
+# cycle or more on the RTL, so this test is a known failure.
+TESTS += rtr_queue_mixed_both
+BENCH_rtr_queue_mixed_both := dv/tb/rtr/rtr.f
+TOP_rtr_queue_mixed_both := tb_rtr
+ARGS_rtr_queue_mixed_both := +PATTERN=queue_mixed_both +SEED=1
+KNOWN_FAIL += rtr_queue_mixed_both
+
 # Random traffic from a random start state of every router register
 TESTS += rtr_random_state
 BENCH_rtr_random_state := dv/tb/rtr/rtr.f

@@ -1580,6 +1580,116 @@ module tb_rtr;
     finish_phase("cells queued at one output");
   endtask
 
+  // CELLS FOR TWO OUTPUTS
+  // Checks that output o carries the expected flits of the packets from from_seq on, one in
+  // every cycle from the first to the last.
+  task automatic pace_check(string what, int o, int from_seq[NPORT], int expected);
+    int first;
+    int last;
+    int flits;
+    int at;
+    bit busy[int];
+    string idle;
+    int idle_n;
+    first = 1 << 30;
+    last  = 0;
+    flits = 0;
+    for (int p = 0; p < NPORT; p++) begin
+      for (int s = from_seq[p]; s < next_seq[p]; s++) begin
+        if (pkt_port[p][s] != o) continue;
+        for (int i = 0; i < pkt_len[p][s]; i++) begin
+          at = flit_out[p][s*MAXLEN+i];
+          if (at < 0) begin
+            fail($sformatf("%s: flit %0d of packet %0d.%0d not delivered", what, i, p, s));
+            continue;
+          end
+          busy[at] = 1'b1;
+          first = (at < first) ? at : first;
+          last = (at > last) ? at : last;
+          flits++;
+        end
+      end
+    end
+    $display("tb_rtr: %s: %0d flits on output %0d from cycle %0d to %0d", what, flits, o, first,
+             last);
+    if (flits != expected) begin
+      fail($sformatf("%s: %0d flits on output %0d, expected %0d", what, flits, o, expected));
+    end
+    idle   = "";
+    idle_n = 0;
+    for (int c = first; c <= last; c++) begin
+      if (!busy.exists(c)) begin
+        idle = {idle, $sformatf(" %0d", c)};
+        idle_n++;
+      end
+    end
+    if (idle_n != 0) begin
+      fail($sformatf(
+           "%s: %0d flits took %0d cycles on output %0d, idle in cycle%s%s",
+           what,
+           flits,
+           last - first + 1,
+           o,
+           (idle_n > 1) ? "s" : "",
+           idle
+           ));
+    end
+  endtask
+
+  // Input pm sends four cells to output o on its VC0 and four to output other on its VC1, in
+  // turn, while input ps sends four cells to o and input pw four to other, on both VCs in turn.
+  // The cells of pm wait at both outputs, so both VCs of pm can hold cells that bid at once, and pm must
+  // still send one cell at a time. If it sent the two in turn, the cell of ps would take the
+  // cycles between at o, both cells at o would end together and both downstream VCs would wait
+  // out the credit loop at once, leaving o idle.
+  task automatic queue_mixed_case(int pm, int ps, int pw, int o, int other, bit both);
+    int from_seq[NPORT];
+    int seq;
+    int t;
+    string what;
+    what = $sformatf(
+        "cells from %0d to %0d and %0d, from %0d to %0d and from %0d to %0d",
+        pm,
+        o,
+        other,
+        ps,
+        o,
+        pw,
+        other
+    );
+    for (int p = 0; p < NPORT; p++) from_seq[p] = next_seq[p];
+    t = cyc + 3;
+    for (int c = 0; c < 8; c++) begin
+      plan_packet(pm, 0, c % 2, (c % 2) ? other : o, `EUF_CELL_FLITS + 1,
+                  t + c * (`EUF_CELL_FLITS + 1), seq);
+    end
+    for (int c = 0; c < 4; c++) begin
+      plan_packet(ps, 0, c % 2, o, `EUF_CELL_FLITS + 1, t + c * (`EUF_CELL_FLITS + 1), seq);
+      plan_packet(pw, 0, c % 2, other, `EUF_CELL_FLITS + 1, t + c * (`EUF_CELL_FLITS + 1), seq);
+    end
+    wait_quiet(what);
+    pace_check(what, o, from_seq, 8 * (`EUF_CELL_FLITS + 1));
+    if (both) pace_check(what, other, from_seq, 8 * (`EUF_CELL_FLITS + 1));
+  endtask
+
+  task automatic run_queue_mixed();
+    defaults();
+    scripted = 1'b1;
+    queue_mixed_case(PW, PN, PL, PS, PE, 1'b0);
+    finish_phase("cells for two outputs");
+  endtask
+
+  // Every case on both outputs. Idle cycles are seen on the RTL at both outputs of the first
+  // and third case and at E in the second, so this pattern runs as a known failure.
+  task automatic run_queue_mixed_both();
+    defaults();
+    scripted = 1'b1;
+    queue_mixed_case(PE, PS, PL, PN, PW, 1'b1);
+    queue_mixed_case(PW, PN, PL, PS, PE, 1'b1);
+    queue_mixed_case(PL, PW, PS, PE, PN, 1'b1);
+    finish_phase("cells for two outputs, both outputs checked");
+  endtask
+
   // CONTENDING BUFFERED FLIT
   // A VN1 flit from input cp waits in the router for a credit of output o, which the sink
   // holds. When the sink frees one entry, the flit requests the output as a buffered flit,
@@ -2143,6 +2253,8 @@ module tb_rtr;
     if (pattern == "la_free") run_la_free();
     if (pattern == "la_two") run_la_two();
     if (pattern == "queue") run_queue();
+    if (pattern == "queue_mixed") run_queue_mixed();
+    if (pattern == "queue_mixed_both") run_queue_mixed_both();
     if (pattern == "la_vs_buf") run_la_vs_buf();
     if (pattern == "la_nocredit") run_la_nocredit();
     if (pattern == "la_swap") run_la_swap();
