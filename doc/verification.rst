@@ -113,6 +113,14 @@ rtr_la_two           two heads for one output in one cycle, six input pairs: exa
                      lookahead; the output is busy in every cycle until both cells
                      have left; the same for two VN1 flits; of eight ties of one
                      pair neither input wins all
+rtr_queue_mixed      input W sends four cells to S on its VC0 and four to E on its     passes
+                     VC1, in turn, while N sends four cells to S and local four to E,
+                     all at full rate: the link of S carries a flit in every cycle
+                     from its first head to its last tail (40 flits in 40 cycles),
+                     and a failure names the idle cycles
+rtr_queue_mixed      the same traffic from E (to N and W), W (to S and E) and local    fails,
+_both                (to E and N), with both outputs of each case checked: one to      known
+                     four idle cycles at N, W and E (README, Known issues)             issue
 rtr_la_vs_buf        a head's lookahead in the cycle in which a buffered VN1 flit       passes
                      requests the output (outputs E, S and local): the buffered flit
                      leaves as if alone, and the whole cell goes through the buffer
@@ -1868,22 +1876,22 @@ change. M69 and M70 plant the same fault in two ways, so they live or die togeth
 Row  File                   Fault                                               Test         Result
 ===  =====================  ==================================================  ===========  ================================
 M68  ``euf_rtr_output.v``   SA-O priority moves at every grant (advance 1)      rtr_va_turn  killed (check, tb_rtr)
-M69  ``euf_rtr_input.v``    SA-I never holds its VC (``sai_stay`` forced to 0)  rtr_queue    survived every router bench test
-M70  ``euf_rtr_input.v``    SA-I hold mask equal to the move mask               rtr_queue    survived every router bench test
+M69  ``euf_rtr_input.v``    SA-I never holds its VC (``sai_stay`` forced to 0)  rtr_queue    killed (check, tb_rtr)
+                                                                                _mixed
+M70  ``euf_rtr_input.v``    SA-I hold mask equal to the move mask               rtr_queue    killed (check, tb_rtr)
+                                                                                _mixed
 ===  =====================  ==================================================  ===========  ================================
 
-Each row was run alone with ``dv/mutants/run.sh`` (``MUTANT_IDS`` set to the row) and then with
-``dv/mutants/pick.py`` against all 39 tests of the router benches (``rtr.f`` and
-``rtr_fork.f``), one test at a time. M68 is killed by rtr_va_turn (six heads of other inputs
-take a VC of N before the waiting head from E) and by rtr_queue (46 cycles for 40 flits), in
-0.9 s of CPU each. M69 and M70 pass all 39 tests, and M69 also passes ``smoke_2x2``. No other
-top-level test was tried. By our reading of the bench and of SA-I, the SA-I order only
-matters while one input holds two cells for the same output on both of its VCs and both can
-bid. In rtr_queue the output's two VCs are held by the cells of the two inputs, so an input
-never has a second cell able to bid, and no other bench case loads one input that way and
-checks the pace of the link.
-The two rows stay in the table, and ``make mutants`` fails on them until a router bench case
-kills them (README, Known issues).
+Each row was run alone with ``dv/mutants/run.sh`` (``MUTANT_IDS`` set to the row). M68 is
+killed by rtr_va_turn (six heads of other inputs take a VC of N before the waiting head from
+E), and with ``dv/mutants/pick.py`` also by rtr_queue (46 cycles for 40 flits), in 0.9 s of CPU
+each. M69 and M70 passed the 39 older tests of the router benches (``rtr.f`` and
+``rtr_fork.f``) with ``pick.py``, one test at a time, and M69 also passed ``smoke_2x2``. The
+SA-I order matters only while one input holds cells on both VCs that can bid at once, and in
+rtr_queue each input holds only one of the output's two VCs. Both rows are killed by
+rtr_queue_mixed, in which input W can hold a cell for S and a cell for E at once while the
+cells of N wait at S. With either row, W sends its two cells in turn and the link of S is idle
+in cycles 33, 48, 49 and 50 (40 flits in 44 cycles).
 
 
 Run time

@@ -267,7 +267,7 @@ since 8a6867e (Known issues).
 | check | result | target |
 | --- | --- | --- |
 | tests | `make test` runs 228 unit and top-level tests: every unit bench test, the top-level tests at the smallest array that shows their purpose, and every target at 4x4 with its full window. `make regress` adds the 41 tests that run only there, 269 in all. All 228 passed in the `.ci/run` of commit 1a78480 (section Build and test). Four tests of `make regress` are known failures, the beamformer targets at offsets 6 and 22 and the two 4x4 sweeps (Known issues); the other regress-only tests added here passed in runs of their own | `make test`, `make regress` |
-| mutants | 48 deliberate test bugs in the table, each run against its fastest killing test. M67 (the power detector's written bit) and M52 (a router line) left the table because their lines are gone. The 45 drawn rows were all killed in a `.ci/run` of commit 7e9960f, as were the 46 rows of the table before the beamformer merge in one of commit 8ec20bd; no row is waived, and no row is drawn on the beamformer's lines yet. M68 to M70 are placed on the router's priority hold and were run alone: M68 is killed by rtr_va_turn, and M69 and M70 survive every router bench test (Known issues) | `make mutants` |
+| mutants | 48 deliberate test bugs in the table, each run against its fastest killing test. M67 (the power detector's written bit) and M52 (a router line) left the table because their lines are gone. The 45 drawn rows were all killed in a `.ci/run` of commit 7e9960f, as were the 46 rows of the table before the beamformer merge in one of commit 8ec20bd; no row is waived, and no row is drawn on the beamformer's lines yet. M68 to M70 are placed on the router's priority hold and were run alone: M68 is killed by rtr_va_turn, and M69 and M70 by rtr_queue_mixed | `make mutants` |
 | functional coverage | 88 of 88 bins of release 1.0 over the 130 logs of its two-core CI run; of the 17 RFI bins, 15 hit over the logs of 24 RFI top-level tests, and the other 2 (release_in_write_pready_cycle, table_write_meets_release_same_entry) hit over the log of top_rfi_write_windows_2x2 alone; no whole `make test` was merged since. Over the 205 passing Verilator logs of the coverage run, 97 of 99 bins hit (the 2 above missed), and six mode bins were unreadable there because of a print in the cover module, fixed since (`doc/verification.rst`, section Coverage) | `make fcov` |
 | line and branch coverage | 100% of lines and branches in every unit with the exclusions, euf_rfi and euf_requant included, on the RTL of commit b465062 (table below). Every test of the suite ran in Verilator, 205 of the 212 passed and were merged, and 7 failed on the old reset assertions of the top checker, which expected the ready outputs low in the first cycle of a reset; commit b465062 moved that close one cycle later and the specification, the checker and the reset tests followed in the next commits (design review row T-1). The RTL changes after b465062 (the staging, the power detector's written bits, the requantizer's gain, the beamformer port) were not measured in Verilator | `make coverage` |
 | formal, order | proved unbounded by k-induction on the RTL of this release (same notification vector at every tile in every decision phase, same active configuration and round), 1,350 s in the full `make formal` run of Known issues | `make formal` |
@@ -372,12 +372,14 @@ logic is not measured by these figures.
   it. Its proof helpers count the blocks of tile 0 only.
 - Mutant M48 is caught only by the staging checker's view assertion, and M41 only with a
   reset of one cycle.
-- `make mutants` fails on M69 and M70, which put back the old SA-I pick of a router input (its
-  priority moves at every flit). Both pass all 39 router bench tests, and M69 also passes
-  smoke_2x2. No bench case has one input hold two cells for one output on both VCs and check
-  the pace of the link, so no test of `make test` is known to check the input's hold. The 4x4
-  beamformer sweeps of `make regress` were not run on these rows (`doc/verification.rst`,
-  section Mutants).
+- rtr_queue_mixed_both fails. When one input sends cells to two outputs in turn and another
+  input sends cells to each of those outputs, the links idle for one to four cycles at five
+  of the six outputs checked. By the flit times of the first case, the cell from E took an
+  output VC of N only after S's cell had started, then went ahead of it (the SA-O priority
+  had passed to E) and ended two cycles before it, so both VCs of N waited out the credit
+  loop together and N was idle for one cycle. The other idle cycles were not traced, and
+  some of those near the end of a case may be cycles with no flit for the output in the
+  router. rtr_queue_mixed checks the one output without an idle cycle (S in the second case).
 - At 2x2 with half the egress ports and all sources the ejector holds rounds back (about 270
   cycles per round), as the specification expects for that combination.
 - `make model` takes about ten minutes in all, although each single run stays under five. The
