@@ -3,10 +3,11 @@ import argparse
 import re
 import sys
 
-# Outputs whose every bit must be known after reset; the rest is data.
+# Outputs whose every bit must be known after reset; the rest is data. The beamformer port's
+# tlast has no reset and is read only with its tvalid, so it is data.
 CONTROL_PORTS = ["s_axis_tready", "m_axis_tvalid", "m_axis_tlast", "m_axis_bf_tvalid",
-                 "m_axis_bf_tlast", "s_apb_pready", "s_apb_pslverr", "irq"]
-DATA_PORTS = ["m_axis_tdata", "m_axis_bf_tdata", "s_apb_prdata"]
+                 "s_apb_pready", "s_apb_pslverr", "irq"]
+DATA_PORTS = ["m_axis_tdata", "m_axis_bf_tdata", "m_axis_bf_tlast", "s_apb_prdata"]
 
 
 def header_end(text):
