@@ -465,7 +465,10 @@ among the VCs of an input: the VC of the last pick stays first until its tail is
 cells whose flits alternated would end together and then both wait out the credit loop of their
 tails, and with heads queued the link would carry 10 flits in 12 cycles. Sent one at a time,
 each tail's credit loop is hidden behind the other VC's cell, and the link carries a flit in
-every cycle from the first queued head to the last tail (router bench, rtr_queue). Another input
+every cycle from the first queued head to the last tail (router bench, rtr_queue). Where the
+inputs also feed other outputs, a head that gets its VC after another input's cell has started
+can still take the output over, both cells end close together, and the link can idle for one
+to four cycles (rtr_queue_mixed_both, a known failure). Another input
 still wins in any cycle in which the holder does not request, and every tail passes the priority
 on, so no input is starved.
 

@@ -730,13 +730,33 @@ sign-off scripts, found the faults below.
        and make gates on the release 1.2 RTL (Synthesis notes, sections Results and Layout)
    * - B-6
      - At 4x4 with the densest comb, the link from tile 9 to BF_TILE carries 16 cells and the 8
-       copies of rows 2 and 3 in a selected round, 120 flits in 128 cycles. When heads queue at
-       an output, two cells leave with alternating flits, both tails leave together and both
-       VCs wait out the credit loop, so the link moves 10 flits in 12 cycles. At offsets 6 and
-       22 a copy held in tile 9's east input blocks tile 10's west output, tile 10's local VCs
-       fill, done[10] misses four windows and every selected round takes 160 cycles. The
-       X-engine ports carry 94.4% of the ingress rate and the staging overflows.
+       copies of rows 2 and 3 in a selected round, 120 flits in 128 cycles. When heads queued
+       at an output, SA-O's round-robin priority and the input's SA-I pick moved at every
+       flit, so two cells left with alternating flits, both tails left together and both VCs
+       waited out the credit loop: the link moved 10 flits in 12 cycles. At offsets 6 and 22 a
+       copy held in tile 9's east input blocked tile 10's west output, tile 10's local VCs
+       filled, done[10] missed four windows and every selected round took 160 cycles. The
+       X-engine ports carried 94.4% of the ingress rate and the staging overflowed.
      - high (target 1 missed, loss over time)
-     - none yet (README, Known issues)
-     - top_bf_target1_o6, top_bf_target1_44_o22, top_bf_sweep and top_bf_sweep_44 in make
-       regress, known failures; top_bf_sweep_44_2x2 passes at every offset
+     - SA-O moves its priority on only at a tail grant, and SA-I keeps the VC of its last pick
+       first until that pick is a tail, so an output and an input send one cell at a time and
+       each tail's credit loop is hidden behind the other VC's cell. Target 2 at the densest
+       comb is row B-7.
+     - rtr_queue (40 flits of 8 cells in 40 cycles, 46 before the change) and rtr_va_turn, both
+       failing on the old router; top_bf_target1_o6 and top_bf_target1_44_o22 pass (136.02
+       cycles per round), and top_bf_sweep and top_bf_sweep_44 meet target 1 at every offset
+       (136.00 cycles per round); make synth, make pnr and make gates on this RTL (Synthesis
+       notes, sections Results and Layout)
+   * - B-7
+     - At 4x4 with the densest comb, cells and copies exceed the 64 cycles of target 2 at 8 of
+       the 32 offsets in both formats (cells 86 cycles at offsets 0 and 16 and 96 at 2 and 18,
+       copies 65 at 6 and 22 and 69 at 10 and 26). Traced at offset 2: SA-I keeps its VC first
+       only while it picks in every cycle, so a later cell in the other VC of an input can take
+       a free VC ahead of a waiting head, and the link from tile 9 to BF_TILE is shared cell by
+       cell among four inputs while its south input carries half its cells, so the backlog
+       runs back into row 3.
+     - medium (target 2 missed at the densest comb; target 1 holds)
+     - none in this tree (README, Known issues). An SA-O that grants the oldest request first
+       met target 2 in the 8+8 sweep but broke the stimulus of two router bench cases and was
+       not synthesized.
+     - top_bf_sweep and top_bf_sweep_44 in make regress, known failures on target 2 only

@@ -2417,7 +2417,8 @@ credits_rtr00 to 11, flits and links (8)      40-335 s    PASS, proved unbounded
 sample_rtr00, 01, 10, 11                      282-426 s   PASS, proved unbounded
 credits_rsp                                   7 s         PASS, proved unbounded
 fork_rtr10_flits                              1,800 s     FAIL, timed out in step 9 of its 10
-order                                         529 s       FAIL, its prep killed out of memory (twice)
+order                                         529 s       FAIL, its prep killed out of memory (twice);
+                                              PASS run alone afterwards, 665 s, unbounded
 credits_inj0 to 3, credits_tgt0 to 3          2-6 s       PASS, proved unbounded
 sample_inj0 to 3                              64-77 s     PASS, proved unbounded
 53 other jobs                                 2-1,205 s   PASS (keep_ejc bounded to 24 cycles)

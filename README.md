@@ -141,11 +141,11 @@ make -j$(nproc) -k lint test elab mutants
 | `make coverage` | every test of the suite again in Verilator with line and branch coverage, figures per unit (outside CI) |
 | `make formal` | the SymbiYosys jobs on the 2x2 array (outside CI) |
 | `make model` | the Murphi protocol models (outside CI, needs the `rumur` package) |
-| `make synth` | synthesis of the full 4x4 array at the slow corner of ASAP7 (outside CI, 10 to 16 minutes, 7 GB) |
+| `make synth` | synthesis of the full 4x4 array at the slow corner of ASAP7 (outside CI, 10 to 16 minutes, 7 to 9 GB) |
 | `make synth-unit` | synthesis of one unit (`SYNTH_UNIT`, `SYNTH_UNIT_PARAMS`) under the array's constraints, for a first look at its paths (outside CI) |
 | `make pnr-synth` | synthesis of the 2x2 array with 8 KB of staging for the layout, with the stages that equivalence checking needs (outside CI) |
 | `make pnr` | synthesis and layout of the 2x2 array with 8 KB of staging to GDS at the WC and BC corners (outside CI, 25 to 55 minutes on four cores) |
-| `make gates` | equivalence of the synthesized and routed 2x2 netlists with the RTL, and the end-to-end test at 2x2 on the routed netlist from unknown values (outside CI, after `make pnr`, about 11 minutes) |
+| `make gates` | equivalence of the synthesized and routed 2x2 netlists with the RTL, and the end-to-end test at 2x2 on the routed netlist from unknown values (outside CI, after `make pnr`, 11 to 25 minutes, 11 GB; run it without `-j`) |
 
 `.ci/run` on a fresh clone with an empty `HOME` passed in 57.5 minutes on two cores (`taskset -c
 0,1`, commit c5468c2) and in 20.6 minutes on eight (commit 1faf4c5), each run once
@@ -190,31 +190,29 @@ the tests named, 4x4, 50,000 cycles after 5,000 of warm-up, same run and commit)
 
 With the beamformer port on, at the densest selection (L = 32 over the whole band), the same
 targets were measured at 4x4 over 50,000 cycles after warm-up with a beamformer that never
-stalls (`make test`, the tests named, in a run of the beamformer branch before its merge with
-the last staging and proof changes of main, which change no beamformer path):
+stalls. Each figure is from one run of the test named on the RTL of commit 0d343ec, the RTL of
+this tree (`make test`, in a two-core CI run of that commit, or `make test TESTS=NAME` for the
+tests of `make regress`).
 
 | target | with | measured | test |
 | --- | --- | --- | --- |
-| 1, throughput | 8+8 with rq and detect on the X-engine ports | tready low in 0 cycles, 51.20 Gb/s in per port, 25.97 Gb/s out per X-engine port, 8,192 blocks matched, 0 lost; beamformer 25.77 Gb/s (25.80 for one 129-beat block per two groups), 256 of 256 selected blocks matched, 0 dropped | top_bf_target1 |
-| 1, throughput | 4+4 | as above, 51.59 Gb/s out per X-engine port, beamformer 25.78 Gb/s, 0 dropped | top_bf_target1_44 |
-| 2, latency | cells and copies | cells 15 cycles worst, copies 11 worst (9.0 mean over 1,365), 5,125 notification windows with no disagreement | top_bf_target2 |
-| 3, bypass | 8+8 | 96.4% of VN0 flit-hops (1,622,954 of 1,683,662); the beamformer output took the bypass for 0 of its 14,686 flit-hops (Known issues) | top_bf_target3 |
+| 1, throughput | 8+8 with rq and detect on the X-engine ports, offset 5 | tready low in 0 cycles, 51.20 Gb/s in per port, 25.96 Gb/s out per X-engine port worst (25.97 at the others), 8,192 blocks matched, 0 lost; beamformer 25.77 Gb/s (25.80 for one 129-beat block per two groups), 0 dropped | top_bf_target1 |
+| 1, throughput | 4+4, offset 5 | as above, 51.59 Gb/s out per X-engine port worst, beamformer 25.78 Gb/s, 0 dropped | top_bf_target1_44 |
+| 1, offset 6 | 8+8 with rq and detect | 136.02 cycles per round (selected rounds 144, the others 128) against a group delivered every 136.02, 25.96 Gb/s out per X-engine port worst, beamformer 25.78 Gb/s against 25.80, tready low in 0 cycles, 0 blocks lost or dropped | top_bf_target1_o6 (make regress) |
+| 1, offset 22 | 4+4 with detect | selected rounds 144 cycles, 51.59 Gb/s out per X-engine port worst, beamformer 25.81 Gb/s | top_bf_target1_44_o22 (make regress) |
+| 1, every offset | 8+8 with rq and detect, 7,072 cycles an offset | 136.00 cycles per round at every offset; X-engine port 25.91 Gb/s worst (offset 19) against 26.00, beamformer 25.73 worst (offset 2) against 25.80, tready low in 0 cycles, 1,024 beamformer blocks matched, 0 dropped | top_bf_sweep (make regress) |
+| 1, every offset | 4+4 with detect, 7,072 cycles an offset | 136.00 cycles per round at every offset; X-engine port 51.48 Gb/s worst (offset 2) against 51.60, beamformer 25.73 worst (offset 2) | top_bf_sweep_44 (make regress) |
+| 2, latency | cells and copies, offset 5 | cells 15 cycles worst (7.9 mean over 43,851), copies 11 worst (9.0 mean over 1,365), 5,125 notification windows with no disagreement | top_bf_target2 |
+| 2, every offset | 8+8 with rq and 4+4, the same in both | missed at 8 of 32 offsets: cells 86 cycles worst at offsets 0 and 16 and 96 at 2 and 18, copies 65 at 6 and 22 and 69 at 10 and 26; 11 to 64 cycles at the others (Known issues) | top_bf_sweep, top_bf_sweep_44 (make regress) |
+| 3, bypass | 8+8, offset 5 | 96.4% of VN0 flit-hops (1,622,944 of 1,683,665); the beamformer output took the bypass for 0 of its 14,686 flit-hops (Known issues) | top_bf_target3 |
 | 3, idle tiles | 8 sources, beamformer on | staging, ejector and sequencer enables of tiles 8 to 15 high in 0.00% of 50,000 cycles | top_bf_target3 |
 | stall | 6,000-cycle beamformer stall at S = 16 and S = 8 | X-engine ports 4,096 blocks matched, 0 missing; beamformer 109 and 112 blocks matched, 19 and 16 dropped, each counted once at its round start | top_bf_stall |
+| 1 and 2, every offset at 2x2 | 8+8 with rq and 4+4 | 136.00 cycles per round at every offset | top_bf_sweep_2x2 (make regress), top_bf_sweep_44_2x2 |
 
-At the other offsets of the densest comb the RTL of commit 8a6867e misses targets 1 and 2 (Known
-issues). Each figure below is from one run of `make test TESTS=NAME` on it. The sweeps measure
-each offset over 7,072 cycles of its own frame, and the round time is the mean interval between
-round starts over whole pairs of rounds, against a group delivered every 136.02 cycles.
-
-| target | with | measured | test |
-| --- | --- | --- | --- |
-| 1, offset 6 | 8+8 with rq and detect, 50,000 cycles | 144.00 cycles per round (160 and 128 in turn), 24.54 Gb/s out per X-engine port against 26.00, beamformer 24.37 Gb/s against 25.80, tready low in 0 cycles, 0 blocks lost or dropped | top_bf_target1_o6 (make regress) |
-| 1, offset 22 | 4+4 with detect, 50,000 cycles | 144.00 cycles per round (160 and 128 in turn), 48.72 Gb/s out per X-engine port against 51.60, beamformer 24.37 Gb/s against 25.80, tready low in 0 cycles, 0 blocks lost or dropped | top_bf_target1_44_o22 (make regress) |
-| 1, every offset | 8+8 with rq and detect | cycles per round 144.00 worst (offsets 6 and 22) and 136.00 at the others but 7 and 23, which work off the backlog at 128.00; X-engine port 24.50 Gb/s worst (offsets 6 and 22), 26.00 elsewhere and 27.65 at offset 7; beamformer 24.19 Gb/s worst (offset 6), 25.80 elsewhere and 27.62 at offset 23 | top_bf_sweep (make regress) |
-| 1, every offset | 4+4 with detect | cycles per round 144.00 worst (offsets 6 and 22), 136.00 elsewhere, 128.00 at offsets 7 and 23; X-engine port 48.63 Gb/s worst (offset 6), 51.60 elsewhere and 54.40 at offset 7; beamformer 24.23 Gb/s worst (offset 6), 25.80 elsewhere and 27.66 at offset 23 | top_bf_sweep_44 (make regress) |
-| 2, every offset | 8+8 with rq and 4+4, the same in both | cells 89 cycles worst (offsets 0 and 16), copies 84 worst (offsets 11 and 27), over 64 at offsets 0, 3, 6, 11, 16, 19, 22 and 27; 11 to 63 cycles at the others | top_bf_sweep, top_bf_sweep_44 (make regress) |
-| 1 and 2, every offset at 2x2 | 8+8 with rq and 4+4 | 136.00 cycles per round at every offset, 27.20 Gb/s (8+8 with rq) and 52.80 (4+4) per X-engine port, 6.60 for the beamformer; in 4+4 cells 11 cycles worst and copies 13 | top_bf_sweep_2x2 (make regress), top_bf_sweep_44_2x2 |
+The sweeps measure each offset over 7,072 cycles of its own frame, and the round time is the
+mean interval between round starts over whole pairs of rounds. At offsets 0, 6, 16 and 22 a
+pair of rounds takes exactly the 272 cycles in which the F-engines deliver two groups, so the
+rounds keep the pace there with no margin.
 
 The reference schedule (`sw/euf_ref_sched.h`, made by `sw/gen_ref_sched.py`) is the reset value
 of every schedule table at 4x4. The rotation schedule also meets targets 1 and 2. The
@@ -229,38 +227,25 @@ are budgeted against the clock as the chip around the array delivers it, one clo
 the clock port, and the layout times them from the arrival of its own tree. `syn/README.rst`
 gives the budgets, the constraints with the reason for every exception, and the full tables.
 
-The figures below are of the RTL of commit 9f24233: release 1.1 with the ready outputs driven
-from a register of the top, the staging's write data and start terms, the power detector's
-written bits and the requantizer's gain gated in the sequencer (`syn/README.rst`, sections Staging
-macro write data, Staging start terms from the mode unit, and Power detector written bits and
-requantizer gain). The beamformer port came in after it. The second table gives the 2x2 layout
-of commit 8a6867e, release 1.2 with the beamformer port, under the sign-off rule of
-`syn/README.rst` (section Layout), which judges setup and hold at both corners. `make synth` and
-`make gates` have not run on the beamformer port, and the ingress and staging have changed
-since 8a6867e (Known issues).
+The figures below are of the RTL of commit 0d343ec, release 1.2 with the beamformer port, the
+stream position of the ingress and staging and the router's SA-O and SA-I holding an output
+and an input on one cell at a time (`doc/design_review.rst`, rows S-17 and B-6). The layout is
+judged by the sign-off rule of `syn/README.rst` (section Layout), setup and hold at both
+corners. Each figure is from one run.
 
 | item | result | target |
 | --- | --- | --- |
-| 4x4 array cells | 2,775,208 (637,137 registers), 906,585 um2 with 208 SRAM macros | `make synth` |
-| 4x4 array worst setup slack, slow corner, ideal clocks | +147.4 ps, no failing endpoint; the requantizer's worst +169.2 ps, no endpoint of the power detector within 235 ps | `make synth` |
-| paths from an input port to an output port | 0 in the 4x4 synthesis, 0 in the 2x2 synthesis and 0 in the routed 2x2 array at WC | `make synth`, `make pnr` |
-| 2x2 synthesis | 682,854 cells (155,901 registers), 32 SRAM macros, +241.3 ps with ideal clocks | `make pnr-synth` |
-| 2x2 die | 662.11 x 662.11 um, 41.7% utilization, 793,176 cells, 18,585 hold buffers | `make pnr` |
-| 2x2 setup slack at WC, hold slack at BC | +100.5 ps, +11.2 ps (outputs +23.8 ps) | `make pnr` |
-| 2x2 power at WC | 131.0 mW | `make pnr` |
-| router DRC and antenna violations | 0 and 0 | `make pnr` |
-| 2x2 netlists against the RTL | the synthesized and the routed 2x2 netlists each equivalent to the RTL as a whole array (559 outputs, 6,800 macro pins compared) | `make gates` |
-| gate-level test | routed 2x2 array, `top_e2e` from unknown values: 3,072 blocks matched, 116 checks passed, no unknown control output and no difference to the RTL in 28,990 cycles | `make gates` |
-
-| item, RTL of commit 8a6867e | result | target |
-| --- | --- | --- |
-| 2x2 synthesis | 732,846 cells (165,515 registers), 36 SRAM macros, +152.8 ps with ideal clocks, no path from an input port to an output port | `make pnr-synth` |
-| 2x2 die | 685.87 x 685.87 um, 42.0% utilization, 860,911 cells, 27,105 hold buffers | `make pnr` |
-| 2x2 setup slack at WC and at BC | +150.1 ps, +615.8 ps | `make pnr` |
-| 2x2 hold slack at WC and at BC | +34.8 ps, +14.8 ps (outputs +42.6 ps) | `make pnr` |
-| paths from an input port to an output port | 0 at WC and 0 at BC | `make pnr` |
-| 2x2 power at WC | 136.0 mW | `make pnr` |
+| 4x4 array cells | 2,861,057 (651,380 registers), 922,620 um2 with 212 SRAM macros | `make synth` |
+| 4x4 array worst setup slack, slow corner, ideal clocks | +90.7 ps (the staging's view map), no failing endpoint; router +119.3 ps, requantizer +162.8 ps | `make synth` |
+| paths from an input port to an output port | 0 in the 4x4 synthesis, 0 in the 2x2 synthesis, and 0 at WC and 0 at BC in the routed 2x2 array | `make synth`, `make pnr` |
+| 2x2 synthesis | 731,811 cells (165,519 registers), 36 SRAM macros, +169.6 ps with ideal clocks | `make pnr-synth` |
+| 2x2 die | 685.72 x 685.72 um, 41.9% utilization, 859,217 cells, 26,542 hold buffers | `make pnr` |
+| 2x2 setup slack at WC and at BC | +164.7 ps, +639.0 ps | `make pnr` |
+| 2x2 hold slack at WC and at BC | +41.0 ps, +16.5 ps (outputs +60.6 ps) | `make pnr` |
+| 2x2 power at WC | 130.0 mW | `make pnr` |
 | unrouted nets, router DRC and antenna violations | 0, 0 and 0 | `make pnr` |
+| 2x2 netlists against the RTL | the synthesized and the routed 2x2 netlists each equivalent to the RTL as a whole array (689 outputs, the 36 macros compared at their pins) | `make gates` |
+| gate-level test | routed 2x2 array, `top_e2e` from unknown values: 3,072 blocks matched, 120 checks passed, no unknown control output and no difference to the RTL in 28,998 cycles; the beamformer port carries no block in this test | `make gates` |
 
 ## Verification
 
@@ -268,9 +253,9 @@ since 8a6867e (Known issues).
 | --- | --- | --- |
 | tests | `make test` runs 228 unit and top-level tests: every unit bench test, the top-level tests at the smallest array that shows their purpose, and every target at 4x4 with its full window. `make regress` adds the 41 tests that run only there, 269 in all. All 228 passed in the `.ci/run` of commit 1a78480 (section Build and test). Four tests of `make regress` are known failures, the beamformer targets at offsets 6 and 22 and the two 4x4 sweeps (Known issues); the other regress-only tests added here passed in runs of their own | `make test`, `make regress` |
 | mutants | 48 deliberate test bugs in the table, each run against its fastest killing test. M67 (the power detector's written bit) and M52 (a router line) left the table because their lines are gone. The 45 drawn rows were all killed in a `.ci/run` of commit 7e9960f, as were the 46 rows of the table before the beamformer merge in one of commit 8ec20bd; no row is waived, and no row is drawn on the beamformer's lines yet. M68 to M70 are placed on the router's priority hold and were run alone: M68 is killed by rtr_va_turn, and M69 and M70 by rtr_queue_mixed | `make mutants` |
-| functional coverage | 88 of 88 bins of release 1.0 over the 130 logs of its two-core CI run; of the 17 RFI bins, 15 hit over the logs of 24 RFI top-level tests, and the other 2 (release_in_write_pready_cycle, table_write_meets_release_same_entry) hit over the log of top_rfi_write_windows_2x2 alone; no whole `make test` was merged since. Over the 205 passing Verilator logs of the coverage run, 97 of 99 bins hit (the 2 above missed), and six mode bins were unreadable there because of a print in the cover module, fixed since (`doc/verification.rst`, section Coverage) | `make fcov` |
+| functional coverage | 88 of 88 bins of release 1.0 over the 130 logs of its two-core CI run; of the 17 RFI bins, 15 hit over the logs of 24 RFI top-level tests, and the other 2 (release_in_write_pready_cycle, table_write_meets_release_same_entry) hit over the log of top_rfi_write_windows_2x2 alone; no whole `make test` was merged since. Over the 205 passing Verilator logs of the coverage run, 97 of 99 bins hit (the 2 above missed), and six mode bins were unreadable there because of a print in the cover module, fixed since (`doc/verification.rst`, section Coverage). Until this tree, a list of the cover-case tests in `dv/tests` had the name of the make variable that sets the logs to merge, so `make fcov` without `FCOV_TESTS` on its command line merged those six logs only; whether the figures above were merged that way was not checked, and `make fcov` has not run over a whole `make test` since | `make fcov` |
 | line and branch coverage | 100% of lines and branches in every unit with the exclusions, euf_rfi and euf_requant included, on the RTL of commit b465062 (table below). Every test of the suite ran in Verilator, 205 of the 212 passed and were merged, and 7 failed on the old reset assertions of the top checker, which expected the ready outputs low in the first cycle of a reset; commit b465062 moved that close one cycle later and the specification, the checker and the reset tests followed in the next commits (design review row T-1). The RTL changes after b465062 (the staging, the power detector's written bits, the requantizer's gain, the beamformer port) were not measured in Verilator | `make coverage` |
-| formal, order | proved unbounded by k-induction on the RTL of this release (same notification vector at every tile in every decision phase, same active configuration and round), 1,350 s in the full `make formal` run of Known issues | `make formal` |
+| formal, order | proved unbounded by k-induction on the RTL of this release (same notification vector at every tile in every decision phase, same active configuration and round), 665 s run alone on the RTL of commit 0d343ec | `make formal` |
 | formal, credits | proved by units and links on the 2x2 build by k-induction: the link contract at every injector, ejector, tile target and router and at the control block (17 jobs, 5 to 386 s each), and flit conservation inside each router (4 jobs, 72 to 239 s), in the full `make formal` run of Known issues; the VN1 response sinks at the local output of every tile (credits_rsp, 4 s, run alone) | `make formal` |
 | formal, staging gating | stg_gate proved unbounded by k-induction (6 s, run alone) with the staging's clock enable free in every cycle without a wake: start terms, start readiness with the clock open, the wait for a first cell and the pointer-jump judgement; its test bugs FG1 to FG3 caught | `make formal` |
 | formal, drain bound | the ejector's release bound proved unbounded on one tile's egress side by five k-induction jobs with DRAIN free in every cycle and every other assumption asserted in every top-level test; the sequencer's own bound proved unbounded by three k-induction jobs (drain_seq_flits, drain_seq_stalls and drain_seq, 3 to 6 s each, in runs of their own); the whole-array bound composed in `doc/verification.rst` | `make formal` |
@@ -314,8 +299,13 @@ logic is not measured by these figures.
 
 ## Known issues
 
-- `make formal` fails, and it is not part of CI. It holds 82 jobs and was not run as a whole
-  on this RTL; its last whole run, on release 1.1 before the timing fixes (`FORMAL_JOBS=3` beside
+- `make formal` fails, and it is not part of CI. It holds 83 jobs and was not run as a whole
+  on this RTL. On the RTL of commit 0d343ec 81 of them ran one or two at a time on six shared
+  cores (`doc/verification.rst`, section Formal proofs): 78 passed, fork_rtr10_flits timed out
+  in step 9 of its 10 at 1,800 s (as it does on the router before the change of row B-6),
+  order was killed twice out of memory beside other work and then passed run alone (665 s,
+  unbounded), and sample_once_vc_live_region was stopped after 298 s without an answer;
+  sample_once_vc_other_cell and sample_once_tail_live_region were not run. Its last whole run, on release 1.1 before the timing fixes (`FORMAL_JOBS=3` beside
   other work), took 4,569 s with 40 of its 43 jobs passing, so the aim of 15 minutes on eight
   cores is missed and no run on eight free cores was made. Since then every job that had no
   answer was reworked and run alone or two at a time beside other work:
@@ -348,10 +338,10 @@ logic is not measured by these figures.
   2x2 build, with reduced environments that `doc/verification.rst` lists. `make formal-mutants`
   as a whole was not run; F6, FS2, FS15, FS16, FC20, FC21 and FG1 to FG3 were run one row at a
   time, all caught.
-- The timing figures of section Implementation are single runs on commit 9f24233, before the
-  beamformer port. Synthesis moves a path by up to about 150 ps between runs, so the staging's
-  +147.4 ps in `make synth` is one reading. The 4x4 array is not laid out.
-- The layout adds 18,585 hold buffers, most of them on the outputs, against the minimum output
+- The timing figures of section Implementation are single runs. Synthesis moves a path by up to
+  about 150 ps between runs, so the staging's +90.7 ps in `make synth` is one reading. The 4x4
+  array is not laid out.
+- The layout adds 26,542 hold buffers, most of them on the outputs, against the minimum output
   delay and the spread of the clock tree's latency over the two corners.
 - The staging reads of a release wait while every injector entry holds an unsent cell, which
   only link backpressure causes. A first cell that meets such a delayed read 0 is kept or
@@ -421,17 +411,27 @@ logic is not measured by these figures.
   cell rest on the staging checker and on stg_gate_random. The random clock-gate case
   stg_gate_random also passed on the RTL before the change, so it shows no fault that the
   earlier RTL had under the tile's wake terms.
-- With the densest comb at offset 6 or 22 every selected round takes 160 cycles against 128,
-  so two rounds take 288 cycles against the 272 in which the F-engines deliver two groups, and
-  target 1 is missed at the X-engine and beamformer ports (section Measured results).
-  top_bf_target1_o6, top_bf_target1_44_o22, top_bf_sweep and top_bf_sweep_44 fail on it. At
-  offsets 0, 3, 11, 16, 19 and 27 the selected round takes 144 cycles, so the rounds keep the
-  delivery pace with no margin, and at these offsets and at 6 and 22 cells and copies exceed
-  the 64 cycles of target 2 in both formats (top_bf_sweep, top_bf_sweep_44). The link from tile 9 to BF_TILE
-  carries 16 cells and 8 copies in a selected round, 120 flits in 128 cycles. When heads queue
-  at an output, its round-robin priority and the input's VC pick move at every flit, so two
-  cells leave with alternating flits, their tails leave together and both VCs wait out the
-  credit loop, and the link moves 10 flits in 12 cycles. No mend is in this tree.
+- With the densest comb at 4x4, cells and copies exceed the 64 cycles of target 2 at 8 of the
+  32 offsets in both formats: cells 86 cycles at offsets 0 and 16 and 96 at 2 and 18, copies 65
+  at 6 and 22 and 69 at 10 and 26 (top_bf_sweep and top_bf_sweep_44, known failures of `make
+  regress`). Target 1 holds at every offset. Traced at offset 2, the late cells run from rows 3
+  to tile 9 and tile 8 and wait in tile 13's east input, for two reasons. SA-I keeps its VC
+  first only while it picks in every cycle, so after a cycle without a pick a later cell in the
+  other VC of the same input takes the next free VC of the output first. And tile 9's north
+  output, the link into BF_TILE, is shared cell by cell among four inputs while its south input
+  carries half of its cells, so the backlog runs back into row 3. An SA-O that grants the
+  oldest request first, with SA-I keeping its VC across cycles without a pick, brought the 8+8
+  sweep within 57 cycles at every offset, but it breaks the stimulus of the router bench cases
+  rtr_fork_free_late and rtr_fork_free_late_link, it adds a comparison of waiting ages ahead
+  of the SA-O grant, and it was neither synthesized nor run in 4+4. It is not in this tree.
+- The sweeps measure target 2 only inside each offset's 7,072-cycle window, not in the rounds
+  that settle after each commit, and check the notification vectors for agreement, not against
+  the 8-cycle bound. At 4x4, target 2 is measured over a full window only at offset 5
+  (top_bf_target2), and target 1 over 50,000 cycles only at offsets 5, 6 and 22.
+- The gate-level test (`make gates`) runs `top_e2e`, which leaves the beamformer port idle, so
+  the port's gates are checked by equivalence only. Its `m_axis_bf_tlast` has no reset and is
+  read only with `m_axis_bf_tvalid`, unlike `m_axis_tlast`, and is unknown until the port's
+  first beat.
 - The ready-toggle egress tests would also pass with a one-entry skid buffer. Full rate under
   a ready that stays high rests on the checker's a_skid_room and the target 1 tests.
 - A port that drops group q at its first cell (OVERFLOW) still reports WAIT for q until the
