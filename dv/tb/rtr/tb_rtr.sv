@@ -1535,39 +1535,19 @@ module tb_rtr;
   // of each tail behind the other VC's cell, so its link carries a flit in every cycle from the
   // first head to the last tail (microarchitecture, section Router).
   task automatic queue_case(int pa, int pb, int o);
-    int seq[2][4];
+    int from_seq[NPORT];
+    int seq;
     int t;
-    int first;
-    int last;
-    int flits;
     string what;
     what = $sformatf("cells queued from %0d and %0d to %0d", pa, pb, o);
+    for (int p = 0; p < NPORT; p++) from_seq[p] = next_seq[p];
     t = cyc + 3;
     for (int c = 0; c < 4; c++) begin
-      plan_packet(pa, 0, c % 2, o, `EUF_CELL_FLITS + 1, t + c * (`EUF_CELL_FLITS + 1), seq[0][c]);
-      plan_packet(pb, 0, c % 2, o, `EUF_CELL_FLITS + 1, t + c * (`EUF_CELL_FLITS + 1), seq[1][c]);
+      plan_packet(pa, 0, c % 2, o, `EUF_CELL_FLITS + 1, t + c * (`EUF_CELL_FLITS + 1), seq);
+      plan_packet(pb, 0, c % 2, o, `EUF_CELL_FLITS + 1, t + c * (`EUF_CELL_FLITS + 1), seq);
     end
     wait_quiet(what);
-    first = 1 << 30;
-    last  = 0;
-    flits = 0;
-    for (int c = 0; c < 4; c++) begin
-      for (int i = 0; i <= `EUF_CELL_FLITS; i++) begin
-        for (int s = 0; s < 2; s++) begin
-          int at;
-          at = flit_out[s ? pb : pa][seq[s][c]*MAXLEN+i];
-          if (at < 0) fail($sformatf("%s: flit %0d of cell %0d not delivered", what, i, c));
-          first = (at < first) ? at : first;
-          last  = (at > last) ? at : last;
-          flits++;
-        end
-      end
-    end
-    $display("tb_rtr: %s: %0d flits on the output from cycle %0d to %0d", what, flits, first, last);
-    if (last - first + 1 != flits) begin
-      fail($sformatf("%s: %0d flits took %0d cycles on the output, %0d idle", what, flits,
-                     last - first + 1, last - first + 1 - flits));
-    end
+    pace_check(what, o, from_seq, 8 * (`EUF_CELL_FLITS + 1));
   endtask
 
   task automatic run_queue();
@@ -2100,8 +2080,6 @@ module tb_rtr;
     finish_phase("gated buffers woken by VN0 flits");
   endtask
 
-  // Random traffic at three loads. The bench counts the bypassed hops from link timing and
-  // the statistics outputs must agree in every cycle.
   // VC ALLOCATION ORDER
   // Input E streams a long packet to N on one output VC with its flits spaced out, so its
   // body flits win SA-O again and again. Inputs S, W and L send cells to N back to back and
@@ -2160,6 +2138,8 @@ module tb_rtr;
     finish_phase("VC allocation order");
   endtask
 
+  // Random traffic at three loads. The bench counts the bypassed hops from link timing and
+  // the statistics outputs must agree in every cycle.
   task automatic random_load(string name, int rate, int pop);
     longint hops0;
     longint bypass0;
