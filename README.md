@@ -251,7 +251,7 @@ corners. Each figure is from one run.
 
 | check | result | target |
 | --- | --- | --- |
-| tests | `make test` runs 228 unit and top-level tests: every unit bench test, the top-level tests at the smallest array that shows their purpose, and every target at 4x4 with its full window. `make regress` adds the 41 tests that run only there, 269 in all. All 228 passed in the `.ci/run` of commit 1a78480 (section Build and test). Four tests of `make regress` are known failures, the beamformer targets at offsets 6 and 22 and the two 4x4 sweeps (Known issues); the other regress-only tests added here passed in runs of their own | `make test`, `make regress` |
+| tests | `make test` runs 231 unit and top-level tests: every unit bench test, the top-level tests at the smallest array that shows their purpose, and every target at 4x4 with its full window. `make regress` adds the 42 tests that run only there, 273 in all. CI_TESTS One test of `make test` is a known failure, the router bench case rtr_queue_mixed_both, and two of `make regress`, the 4x4 sweeps of the beamformer comb, which miss target 2 at 8 offsets (Known issues). `make regress` was not run as a whole on this RTL: a run stopped after 80 of its tests had ended, 74 of them passing, the two sweeps failing on target 2 and four stopped by hand for memory; the beamformer targets at offsets 6 and 22 passed in it | `make test`, `make regress` |
 | mutants | 48 deliberate test bugs in the table, each run against its fastest killing test. M67 (the power detector's written bit) and M52 (a router line) left the table because their lines are gone. The 45 drawn rows were all killed in a `.ci/run` of commit 7e9960f, as were the 46 rows of the table before the beamformer merge in one of commit 8ec20bd; no row is waived, and no row is drawn on the beamformer's lines yet. M68 to M70 are placed on the router's priority hold and were run alone: M68 is killed by rtr_va_turn, and M69 and M70 by rtr_queue_mixed | `make mutants` |
 | functional coverage | 88 of 88 bins of release 1.0 over the 130 logs of its two-core CI run; of the 17 RFI bins, 15 hit over the logs of 24 RFI top-level tests, and the other 2 (release_in_write_pready_cycle, table_write_meets_release_same_entry) hit over the log of top_rfi_write_windows_2x2 alone; no whole `make test` was merged since. Over the 205 passing Verilator logs of the coverage run, 97 of 99 bins hit (the 2 above missed), and six mode bins were unreadable there because of a print in the cover module, fixed since (`doc/verification.rst`, section Coverage). Until this tree, a list of the cover-case tests in `dv/tests` had the name of the make variable that sets the logs to merge, so `make fcov` without `FCOV_TESTS` on its command line merged those six logs only; whether the figures above were merged that way was not checked, and `make fcov` has not run over a whole `make test` since | `make fcov` |
 | line and branch coverage | 100% of lines and branches in every unit with the exclusions, euf_rfi and euf_requant included, on the RTL of commit b465062 (table below). Every test of the suite ran in Verilator, 205 of the 212 passed and were merged, and 7 failed on the old reset assertions of the top checker, which expected the ready outputs low in the first cycle of a reset; commit b465062 moved that close one cycle later and the specification, the checker and the reset tests followed in the next commits (design review row T-1). The RTL changes after b465062 (the staging, the power detector's written bits, the requantizer's gain, the beamformer port) were not measured in Verilator | `make coverage` |
