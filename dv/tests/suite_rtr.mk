@@ -14,24 +14,14 @@ ARGS_rtr_la_reset := +PATTERN=la_reset +SEED=1
 ARGS_rtr_va_turn := +PATTERN=va_turn +SEED=1
 ARGS_rtr_bypass_random := +PATTERN=bypass_random +SEED=4
 
-# Cells queued at one output from two inputs, which must leave no idle cycle on its link
-TESTS += rtr_queue
-BENCH_rtr_queue := dv/tb/rtr/rtr.f
-TOP_rtr_queue := tb_rtr
-ARGS_rtr_queue := +PATTERN=queue +SEED=1
-
-# One input with cells for two outputs, one of which also takes another input's cells
-TESTS += rtr_queue_mixed
-BENCH_rtr_queue_mixed := dv/tb/rtr/rtr.f
-TOP_rtr_queue_mixed := tb_rtr
-ARGS_rtr_queue_mixed := +PATTERN=queue_mixed +SEED=1
-
-# The same traffic from three inputs, with both outputs checked. Both outputs idle for a
-# cycle or more on the RTL, so this test is a known failure.
-TESTS += rtr_queue_mixed_both
-BENCH_rtr_queue_mixed_both := dv/tb/rtr/rtr.f
-TOP_rtr_queue_mixed_both := tb_rtr
-ARGS_rtr_queue_mixed_both := +PATTERN=queue_mixed_both +SEED=1
+# Cells queued at one output from two inputs (queue), and from one input with cells for two
+# outputs, one of which also takes another input's cells, with that output's link checked
+# (queue_mixed) and with both links of three such cases checked (queue_mixed_both). Every link
+# must carry a flit in every cycle from the first head to the last tail. Both outputs idle for
+# a cycle or more on the RTL in queue_mixed_both, so that test is a known failure.
+RTR_QUEUE_PATTERNS := queue queue_mixed queue_mixed_both
+TESTS += $(RTR_QUEUE_PATTERNS:%=rtr_%)
+$(foreach p,$(RTR_QUEUE_PATTERNS),$(eval BENCH_rtr_$(p) := dv/tb/rtr/rtr.f)$(eval TOP_rtr_$(p) := tb_rtr)$(eval ARGS_rtr_$(p) := +PATTERN=$(p) +SEED=1))
 KNOWN_FAIL += rtr_queue_mixed_both
 
 # Random traffic from a random start state of every router register
