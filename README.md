@@ -147,15 +147,11 @@ make -j$(nproc) -k lint test elab mutants
 | `make pnr` | synthesis and layout of the 2x2 array with 8 KB of staging to GDS at the WC and BC corners (outside CI, 25 to 55 minutes on four cores) |
 | `make gates` | equivalence of the synthesized and routed 2x2 netlists with the RTL, and the end-to-end test at 2x2 on the routed netlist from unknown values (outside CI, after `make pnr`, 11 to 25 minutes, 11 GB; run it without `-j`) |
 
-`.ci/run` on a fresh clone with an empty `HOME` passed in 57.5 minutes on two cores (`taskset -c
-0,1`, commit c5468c2) and in 20.6 minutes on eight (commit 1faf4c5), each run once
-(`doc/verification.rst`, section CI with the test tiers). On commit 8ec20bd, before the
-beamformer merge, a run on eight cores beside a layout and an equivalence run passed lint, elab,
-all 46 mutant rows and the 29 longest tests before it was stopped to free memory for the
-equivalence run. On commit 1a78480, which adds the beamformer port and its tests, the stream
-position tests and the one-cycle reset cases, a run on eight cores passed in 86.8 minutes
-(lint, elab, 228 tests and 45 mutant rows, none failing), beside other simulations and a layout
-that kept the load average between 15 and 40. Its time on two cores was not measured.
+`.ci/run` on a fresh clone with an empty `HOME` passed on two cores (`taskset -c 0,1`) in
+57.5 minutes on commit c5468c2, before the beamformer port, and in 183 minutes on commit
+cd79b5c, which has the RTL of this tree (lint, elab, 230 tests passed and 1 known failure, 48
+mutant rows killed), each run once. The second run is far over the aim of 90 minutes (Known
+issues).
 
 ## Measured results
 
@@ -251,7 +247,7 @@ corners. Each figure is from one run.
 
 | check | result | target |
 | --- | --- | --- |
-| tests | `make test` runs 231 unit and top-level tests: every unit bench test, the top-level tests at the smallest array that shows their purpose, and every target at 4x4 with its full window. `make regress` adds the 42 tests that run only there, 273 in all. CI_TESTS One test of `make test` is a known failure, the router bench case rtr_queue_mixed_both, and two of `make regress`, the 4x4 sweeps of the beamformer comb, which miss target 2 at 8 offsets (Known issues). `make regress` was not run as a whole on this RTL: a run stopped after 80 of its tests had ended, 74 of them passing, the two sweeps failing on target 2 and four stopped by hand for memory; the beamformer targets at offsets 6 and 22 passed in it | `make test`, `make regress` |
+| tests | `make test` runs 231 unit and top-level tests: every unit bench test, the top-level tests at the smallest array that shows their purpose, and every target at 4x4 with its full window. `make regress` adds the 42 tests that run only there, 273 in all. All 230 tests of `make test` but the known failure passed in the two-core `.ci/run` of commit cd79b5c (section Build and test). One test of `make test` is a known failure, the router bench case rtr_queue_mixed_both, and two of `make regress`, the 4x4 sweeps of the beamformer comb, which miss target 2 at 8 offsets (Known issues). `make regress` was not run as a whole on this RTL: a run stopped after 80 of its tests had ended, 74 of them passing, the two sweeps failing on target 2 and four stopped by hand for memory; the beamformer targets at offsets 6 and 22 passed in it | `make test`, `make regress` |
 | mutants | 48 deliberate test bugs in the table, each run against its fastest killing test. M67 (the power detector's written bit) and M52 (a router line) left the table because their lines are gone. The 45 drawn rows were all killed in a `.ci/run` of commit 7e9960f, as were the 46 rows of the table before the beamformer merge in one of commit 8ec20bd; no row is waived, and no row is drawn on the beamformer's lines yet. M68 to M70 are placed on the router's priority hold and were run alone: M68 is killed by rtr_va_turn, and M69 and M70 by rtr_queue_mixed | `make mutants` |
 | functional coverage | 88 of 88 bins of release 1.0 over the 130 logs of its two-core CI run; of the 17 RFI bins, 15 hit over the logs of 24 RFI top-level tests, and the other 2 (release_in_write_pready_cycle, table_write_meets_release_same_entry) hit over the log of top_rfi_write_windows_2x2 alone; no whole `make test` was merged since. Over the 205 passing Verilator logs of the coverage run, 97 of 99 bins hit (the 2 above missed), and six mode bins were unreadable there because of a print in the cover module, fixed since (`doc/verification.rst`, section Coverage). Until this tree, a list of the cover-case tests in `dv/tests` had the name of the make variable that sets the logs to merge, so `make fcov` without `FCOV_TESTS` on its command line merged those six logs only; whether the figures above were merged that way was not checked, and `make fcov` has not run over a whole `make test` since | `make fcov` |
 | line and branch coverage | 100% of lines and branches in every unit with the exclusions, euf_rfi and euf_requant included, on the RTL of commit b465062 (table below). Every test of the suite ran in Verilator, 205 of the 212 passed and were merged, and 7 failed on the old reset assertions of the top checker, which expected the ready outputs low in the first cycle of a reset; commit b465062 moved that close one cycle later and the specification, the checker and the reset tests followed in the next commits (design review row T-1). The RTL changes after b465062 (the staging, the power detector's written bits, the requantizer's gain, the beamformer port) were not measured in Verilator | `make coverage` |
@@ -432,6 +428,14 @@ logic is not measured by these figures.
   the port's gates are checked by equivalence only. Its `m_axis_bf_tlast` has no reset and is
   read only with `m_axis_bf_tvalid`, unlike `m_axis_tlast`, and is unknown until the port's
   first beat.
+- `.ci/run` took 183 minutes on two cores on commit cd79b5c, over the aim of 90 minutes and
+  the 120 minutes that CI allows. The 20 target tests at 4x4 with their full windows take about
+  9,400 CPU seconds of its 20,700 (78 minutes of the two cores) and the 15 other 4x4 tests of
+  `make test` about 5,300. The machine ran slow that day: top_recycle of commit b6b741e, before
+  the beamformer port, took 200 s there against the 68 s that `dv/tests/times.tsv` holds from
+  an earlier run, and 228 s on this RTL, so the port adds about a seventh to a 4x4 run and most
+  of the rise comes from the machine. No tier was changed for it, and the time on a machine at
+  its usual speed was not measured.
 - The ready-toggle egress tests would also pass with a one-entry skid buffer. Full rate under
   a ready that stays high rests on the checker's a_skid_room and the target 1 tests.
 - A port that drops group q at its first cell (OVERFLOW) still reports WAIT for q until the
