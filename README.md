@@ -186,9 +186,9 @@ the tests named, 4x4, 50,000 cycles after 5,000 of warm-up, same run and commit)
 
 With the beamformer port on, at the densest selection (L = 32 over the whole band), the same
 targets were measured at 4x4 over 50,000 cycles after warm-up with a beamformer that never
-stalls. Each figure is from one run of the test named on the RTL of commit 0d343ec, the RTL of
-this tree (`make test`, in a two-core CI run of that commit, or `make test TESTS=NAME` for the
-tests of `make regress`).
+stalls. Each figure is from one run of the test named on the RTL of this tree (commit 0d343ec):
+the tests of `make test` in the two-core `.ci/run` of commit cd79b5c (section Build and test),
+and those of `make regress` by `make test TESTS=NAME`.
 
 | target | with | measured | test |
 | --- | --- | --- | --- |
