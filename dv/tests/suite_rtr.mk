@@ -20,8 +20,10 @@ ARGS_rtr_bypass_random := +PATTERN=bypass_random +SEED=4
 # must carry a flit in every cycle from the first head to the last tail. Both outputs idle for
 # a cycle or more on the RTL in queue_mixed_both, so that test is a known failure.
 RTR_QUEUE_PATTERNS := queue queue_mixed queue_mixed_both
-TESTS += $(RTR_QUEUE_PATTERNS:%=rtr_%)
-$(foreach p,$(RTR_QUEUE_PATTERNS),$(eval BENCH_rtr_$(p) := dv/tb/rtr/rtr.f)$(eval TOP_rtr_$(p) := tb_rtr)$(eval ARGS_rtr_$(p) := +PATTERN=$(p) +SEED=1))
+RTR_QUEUE_TESTS := $(RTR_QUEUE_PATTERNS:%=rtr_%)
+TESTS += $(RTR_QUEUE_TESTS)
+$(foreach t,$(RTR_QUEUE_TESTS),$(eval BENCH_$(t) := dv/tb/rtr/rtr.f)$(eval TOP_$(t) := tb_rtr))
+$(foreach p,$(RTR_QUEUE_PATTERNS),$(eval ARGS_rtr_$(p) := +PATTERN=$(p) +SEED=1))
 KNOWN_FAIL += rtr_queue_mixed_both
 
 # Random traffic from a random start state of every router register
