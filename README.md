@@ -152,7 +152,8 @@ make -j$(nproc) -k lint test elab mutants
 cd79b5c, which has the RTL of this tree (lint, elab, 230 tests passed and 1 known failure, 48
 mutant rows killed), each run once. The second run is far over the aim of 90 minutes (Known
 issues). On commit 3a2f355, which adds test and document changes to it, a run on six cores
-(`taskset -c 2-7`, beside the two-core run) passed the same checks in 98 minutes.
+(`taskset -c 2-7`, its first quarter of an hour beside the end of the two-core run) passed
+the same checks in 98 minutes.
 
 ## Measured results
 
