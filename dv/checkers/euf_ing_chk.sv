@@ -24,6 +24,7 @@ module euf_ing_chk (
     input logic [     `EUF_CFG_W-1:0] cfg_shadow,
     input logic [      `EUF_TS_W-1:0] pos_ts,
     input logic                       pos_valid,
+    input logic                       pos_update,
     input logic                       ing_start_passed,
     input logic                       ing_start_far
 );
@@ -73,15 +74,29 @@ module euf_ing_chk (
   // last word of the group reaches the staging, and no earlier.
   wire group_last_word = ing_wr_valid && ing_wr_word && (ing_wr_cell == '1);
 
+  // STREAM
+  // A port has no stream from reset and from its link loss on, and a header taken as the stream
+  // position starts one. It ends at the edge that raises LINK_DOWN.
+  logic ref_stream_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ref_stream_reg <= 1'b0;
+    else if (pos_update) ref_stream_reg <= 1'b1;
+    else if (ev_link_down) ref_stream_reg <= 1'b0;
+  end
+
+  wire ref_stream = ref_stream_reg && !ev_link_down;
+
   // START BIT REFERENCE
-  // The bits are registered from a split compare, so they are checked once the stream position
-  // has held for a cycle and the shadow START_TS and format for two.
+  // The bits are registered from a split compare, so they are checked once the stream and its
+  // position have held for a cycle and the shadow START_TS and format for two. The passed bit
+  // is history and keeps the last position after a link loss, while the far bit needs a stream.
   localparam int TS_W = `EUF_TS_W;
   wire [TS_W-1:0] shadow_sts = cfg_shadow[`EUF_CFG_STS_LSB+:TS_W];
   wire shadow_fmt = cfg_shadow[`EUF_CFG_FMT_BIT];
   wire [TS_W-1:0] start_t = (shadow_fmt == `EUF_FMT_4B) ? TS_W'(8) : TS_W'(4);
   wire ref_passed = pos_valid && (pos_ts >= shadow_sts);
-  wire ref_far = ref_passed && (pos_ts - shadow_sts > start_t);
+  wire ref_far = ref_stream && ref_passed && (pos_ts - shadow_sts > start_t);
 
   logic [TS_W-1:0] sts_d1;
   logic [TS_W-1:0] sts_d2;
@@ -89,22 +104,24 @@ module euf_ing_chk (
   logic fmt_d1;
   logic fmt_d2;
   logic valid_d1;
+  logic ref_stream_d1;
   logic [1:0] history;
 
   always_ff @(posedge clk) begin
-    sts_d1   <= shadow_sts;
-    sts_d2   <= sts_d1;
-    fmt_d1   <= shadow_fmt;
-    fmt_d2   <= fmt_d1;
-    pos_d1   <= pos_ts;
+    sts_d1 <= shadow_sts;
+    sts_d2 <= sts_d1;
+    fmt_d1 <= shadow_fmt;
+    fmt_d2 <= fmt_d1;
+    pos_d1 <= pos_ts;
     valid_d1 <= pos_valid;
+    ref_stream_d1 <= ref_stream;
     if (!rst_n) history <= '0;
     else if (history != 2'd2) history <= history + 1'b1;
   end
 
   wire start_settled = (history == 2'd2) && (sts_d1 == shadow_sts) && (sts_d2 == shadow_sts)
       && (fmt_d1 == shadow_fmt) && (fmt_d2 == shadow_fmt) && (pos_d1 == pos_ts)
-      && (valid_d1 == pos_valid);
+      && (valid_d1 == pos_valid) && (ref_stream_d1 == ref_stream);
 
   // READY
   a_ready_in_reset :
@@ -265,6 +282,7 @@ bind euf_ing euf_ing_chk u_ing_chk (
     .cfg_shadow      (cfg_shadow),
     .pos_ts          (pos_ts_reg),
     .pos_valid       (pos_valid_reg),
+    .pos_update      (seq_update),
     .ing_start_passed(ing_start_passed),
     .ing_start_far   (ing_start_far)
 );

@@ -92,6 +92,14 @@ ARGS_stg_small := -G STG_BYTES=8192
 BENCH_stg_random_state := dv/tb/stg/stg.f
 TOP_stg_random_state := tb_stg
 ARGS_stg_random_state = $(call SIM_RANDOM_STATE,3,euf_stg)
+# A stream past START_TS that goes down on a halted fabric, then a load two frames back
+TESTS += stg_start_far_down stg_start_far_down_small
+BENCH_stg_start_far_down := dv/tb/stg/stg.f
+TOP_stg_start_far_down := tb_stg
+ARGS_stg_start_far_down := +CASE=start_far_down
+BENCH_stg_start_far_down_small := dv/tb/stg/stg.f
+TOP_stg_start_far_down_small := tb_stg
+ARGS_stg_start_far_down_small := -G STG_BYTES=8192 +CASE=start_far_down
 
 # TOP LEVEL
 # The NumPy vectors are made at build time in dv/tests/cases and are not committed.

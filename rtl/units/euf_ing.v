@@ -651,7 +651,9 @@ module euf_ing #(
   wire start_reached = pos_valid_reg && !start_join[J_BORROW];
   wire start_beyond = !start_join[J_ZERO] || (start_join[3:0] > shadow_t);
 
-  wire start_far_next = start_reached && start_beyond;
+  // The position outlives a link loss, which the layout check needs, but a port that went down
+  // has no stream and so never refuses a load.
+  wire start_far_next = stream_reg && start_reached && start_beyond;
 
   always @(posedge clk) begin
     if (!rst_n) begin

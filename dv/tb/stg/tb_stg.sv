@@ -1672,6 +1672,93 @@ module tb_stg #(
     cfg_shadow = act_cfg;
   endtask
 
+  // On a halted fabric the stream stops two groups and a part into frame A and the port goes
+  // down. It keeps its position, so the layout check still counts the header it took, but it
+  // has no stream, so a load two to four frames back is not far in either format. The load
+  // back by two frames empties the staging, and the frame at the loaded START_TS is kept whole.
+  task automatic test_start_far_down();
+    logic [`EUF_CFG_W-1:0] cfg;
+    logic [63:0] load_ts;
+    $display("test_start_far_down");
+    restart(`EUF_SRC_FULL, LTO_SHORT);
+    halted = 1'b1;
+    send_frame(START_TS, 2 * 128 + 40);
+    load_shadow(make_cfg(1'b1, `EUF_SRC_FULL, START_TS - 2 * T));
+    check(ing_up && ing_start_passed && ing_start_far, "far down: far while the stream runs");
+
+    // link loss
+    while (!ev_link_down) @(negedge clk);
+    @(negedge clk);
+    check(down_cycle - last_beat_cycle == longint'(LTO_SHORT) + 64'd2, $sformatf(
+          "far down: LINK_DOWN %0d cycles after the last beat", down_cycle - last_beat_cycle));
+    check(!ing_up && ing_start_passed && !ing_start_far, $sformatf(
+          "far down: far clear from the cycle after LINK_DOWN (passed %b far %b)",
+          ing_start_passed,
+          ing_start_far
+          ));
+    idle_cycles(150);
+    check(n_link_down == 1, "far down: one link loss");
+
+    // loads back, both formats
+    for (int back = 2; back <= 4; back++) begin
+      load_shadow(make_cfg(1'b1, `EUF_SRC_FULL, START_TS - 64'(back) * T));
+      check(ing_start_passed && !ing_start_far, $sformatf(
+            "far down: %0d frames back at 8+8 (passed %b far %b)",
+            back,
+            ing_start_passed,
+            ing_start_far
+            ));
+      cfg = make_cfg(1'b1, `EUF_SRC_FULL, START_TS - 64'(back) * 64'd8);
+      cfg[`EUF_CFG_FMT_BIT] = `EUF_FMT_4B;
+      load_shadow(cfg);
+      check(ing_start_passed && !ing_start_far, $sformatf(
+            "far down: %0d frames back at 4+4 (passed %b far %b)",
+            back,
+            ing_start_passed,
+            ing_start_far
+            ));
+    end
+
+    // load of the halted fabric at the edge into phase 0, as the mode unit makes it
+    load_ts = START_TS - 2 * T;
+    cfg = make_cfg(1'b1, `EUF_SRC_FULL, load_ts);
+    cfg[`EUF_CFG_LTO_LSB+:16] = 16'(LTO_SHORT);
+    load_shadow(cfg);
+    pend_cfg = cfg;
+    act_cfg = cfg;
+    hook_kind = HOOK_PHASE_LOAD;
+    while (hook_kind != HOOK_NONE) @(negedge clk);
+    halted = 1'b0;
+    auto_mode = 1'b1;
+    @(negedge clk);
+    check(ing_up && !ing_start_far && stg_wait && !stg_have && (u_stg.occupied == '0), $sformatf(
+          "far down: after the load up %b far %b wait %b have %b occupied %h",
+          ing_up,
+          ing_start_far,
+          stg_wait,
+          stg_have,
+          u_stg.occupied
+          ));
+    send_frame(load_ts);
+    settle();
+    check(ing_start_passed && !ing_start_far, "far down: the new stream at START_TS is not far");
+    wait_rounds_idle(1000);
+    expect_full(load_ts, 0, GROUPS - 1, "far down frame at the loaded START_TS");
+    check(
+        (n_late == 0) && (n_overflow == 0) && (n_gap == 0) && (n_dup == 0) && (n_hdr_err == 0)
+          && (n_len_err == 1) && (skips == 0),
+        $sformatf(
+        "far down: late %0d overflow %0d gap %0d dup %0d header %0d length %0d skips %0d",
+        n_late,
+        n_overflow,
+        n_gap,
+        n_dup,
+        n_hdr_err,
+        n_len_err,
+        skips
+        ));
+  endtask
+
   // The port starts 3,000 cycles after a second source that delivers a group every 136
   // cycles from the activation. The port is presumed up and waits, so nothing is late.
   task automatic test_startup();
@@ -3048,6 +3135,7 @@ module tb_stg #(
       "gap_gated_load": test_gap_gated_load();
       "gap_flush_first": test_gap_flush_first();
       "take_next": test_take_next();
+      "start_far_down": test_start_far_down();
       "gate_random": test_gate_random();
       default: check(1'b0, $sformatf("no case named %s", name));
     endcase
