@@ -69,6 +69,44 @@ package euf_ref_model;
   longint unsigned load_to_ts;
   int              lost_groups[MaxPorts];  // per source, groups lost to the load
 
+  // STREAMS IN THE NACK WINDOW
+  // A port has a stream from the first header it accepts until it goes down or is reset, and
+  // the stream stands at the timestamp of its last accepted header. A commit on an idle or
+  // halted fabric is refused when some port's stream is more than one frame past START_TS. A
+  // port that went down has no stream, so it refuses no load, however far back.
+  bit              stream_on[MaxPorts];
+  longint unsigned stream_ts[MaxPorts];
+  bit              stream_fmt[MaxPorts];
+
+  function automatic void stream_clear();
+    for (int p = 0; p < MaxPorts; p++) begin
+      stream_on[p] = 1'b0;
+      stream_ts[p] = 0;
+      stream_fmt[p] = 1'b0;
+    end
+  endfunction
+
+  function automatic void stream_header(int port, longint unsigned ts, bit fmt);
+    stream_on[port] = 1'b1;
+    stream_ts[port] = ts;
+    stream_fmt[port] = fmt;
+  endfunction
+
+  // An active source port goes down link timeout + 2 cycles after its last beat, and never with
+  // the timer off (0).
+  function automatic void stream_silence(int port, longint cycles, int link_timeout);
+    if (link_timeout != 0 && cycles >= longint'(link_timeout) + 2) stream_on[port] = 1'b0;
+  endfunction
+
+  function automatic bit idle_commit_refused(int ports, longint unsigned start_ts);
+    for (int p = 0; p < ports; p++) begin
+      if (stream_on[p] && stream_ts[p] > start_ts &&
+          stream_ts[p] - start_ts > longint'(tsamples(stream_fmt[p])))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // ROUND TIMING
   localparam int RoundCycles = 128;  // 16 slots of 8 cycles
   localparam int GroupCycles = 136;  // 128 ingress beats at 16 in every 17 cycles
@@ -321,6 +359,7 @@ package euf_ref_model;
     bf_expected.delete();
     bf_rounds = 0;
     bf_branch_hops = 0;
+    stream_clear();
     rfi_reset();
   endfunction
 

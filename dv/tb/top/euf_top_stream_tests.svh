@@ -422,6 +422,216 @@
     check_monitors(1'b0);
   endtask
 
+  // LOAD BEHIND STREAMS THAT WENT DOWN
+  // Frame A is committed on the idle fabric, which is then halted. Every F-engine sends the
+  // header of A, groups 0 and 1 and NackTailBeats beats of group 2 with tlast, and stays silent
+  // until every port has gone down. A commit to START_TS = A - kT then finds no stream at any
+  // port, so the nack window has nothing to refuse it for: it is applied, the pointer is loaded
+  // with (START_TS, 0) and the halt is cleared. Frame START_TS, sent next by every F-engine, is
+  // delivered whole. Each k from 1 to NackBackMax runs after a reset of its own, and k = 1 is
+  // the control, which holds even with the streams kept.
+  localparam int NackLinkTimeout = 300;
+  localparam int NackSilence = NackLinkTimeout + 150;  // from the last beat to the commit
+  localparam int NackWholeGroups = 2;
+  localparam int NackTailBeats = 40;
+  localparam int NackBackMax = 4;
+  localparam bit [31:0] NackIrqMask = (32'h1 << `EUF_IRQ_APPLIED) | (32'h1 << `EUF_IRQ_REFUSED);
+
+  // Link-down events per port against its last beat taken
+  bit     nack_watch = 1'b0;
+  longint nack_last_beat[P];
+  longint nack_down_at[P][$];
+
+`ifndef EUF_TB_IDEAL
+  logic [P-1:0] nack_link_down;
+
+  for (genvar t = 0; t < P; t++) begin : gen_nack_obs
+    assign nack_link_down[t] = u_dut.gen_tile[t].u_tile.u_ing.ev_link_down;
+  end
+`endif
+
+  always @(posedge clk) begin : nack_link_watch
+    if (rst_n !== 1'b1 || !nack_watch) begin
+      for (int p = 0; p < P; p++) begin
+        nack_last_beat[p] = -1;
+        nack_down_at[p].delete();
+      end
+    end else begin
+      for (int p = 0; p < P; p++) begin
+        if (s_axis_tvalid[p] === 1'b1 && s_axis_tready[p] === 1'b1) nack_last_beat[p] = cycle;
+`ifndef EUF_TB_IDEAL
+        if (nack_link_down[p] === 1'b1) nack_down_at[p].push_back(cycle);
+`endif
+      end
+    end
+  end
+
+  // Every port down exactly `downs` times so far, the last time link timeout + 2 cycles after
+  // its last beat.
+  task automatic nack_check_downs(int downs, string what);
+`ifndef EUF_TB_IDEAL
+    for (int p = 0; p < P; p++) begin
+      if (nack_down_at[p].size() != downs) begin
+        note_fail($sformatf("%s: port %0d went down %0d times, expected %0d", what, p,
+                            nack_down_at[p].size(), downs));
+      end else begin
+        check(nack_down_at[p][downs-1] - nack_last_beat[p] == NackLinkTimeout + 2,
+              $sformatf("%s: port %0d down %0d cycles after its last beat, expected %0d", what,
+                        p, nack_down_at[p][downs-1] - nack_last_beat[p], NackLinkTimeout + 2));
+      end
+    end
+`endif
+  endtask
+
+  task automatic nack_after_down_case(bit fmt, int back);
+    euf_ref_model::cfg_t next;
+    longint unsigned ts_a;
+    longint unsigned ts_start;
+    longint unsigned ts;
+    longint last_beat;
+    longint deadline;
+    longint applied_at;
+    int group;
+    int expected[P][StreamCounters];
+    int blocks_before;
+    int bad_before;
+    bit refused_if_kept;
+    bit expect_refused;
+    bit [31:0] status;
+    bit [31:0] value;
+    string label;
+    frame_t f;
+    ts_a = StartTs;
+    ts_start = ts_a - longint'(back * tsamples(fmt));
+    label = $sformatf("%s START_TS = A - %0dT", fmt ? "4+4" : "8+8", back);
+    next = make_cfg(fmt, 0, 0, Channels, ts_start);
+    reset_dut();
+    nack_watch = 1'b1;
+
+    // Frame A committed on the idle fabric, then the halt. The F-engines start at once, so that
+    // no port goes down before its first header.
+    u_apb.configure(1'b1, fmt, 0, 0, Channels, ts_a, 96, NackLinkTimeout);
+    u_apb.commit(1'b1, status);
+    gap_halt();
+    clear_plan();
+    for (int p = 0; p < P; p++) begin
+      f = normal_frame(ts_a, fmt, Channels);
+      f.length_delta = (1 + StreamGroupBeats * NackWholeGroups + NackTailBeats) - (1 + 8 * Channels);
+      plan[p].push_back(f);
+      port_start_delay[p] = 3 * p;
+    end
+    feng_go = 1'b1;
+    read_pointer(ts, group);
+    check(ts == ts_a && group == 0,
+          $sformatf("%s: pointer (%0h, %0d) after the first commit, expected (%0h, 0)", label, ts,
+                    group, ts_a));
+    gap_stop_engines();
+
+    // Silence past the link timeout at every port
+    last_beat = -1;
+    for (int p = 0; p < P; p++) if (nack_last_beat[p] > last_beat) last_beat = nack_last_beat[p];
+    wait_until(last_beat + NackSilence);
+    nack_check_downs(1, {label, ", silence"});
+    u_apb.read_ok(`EUF_RA_STATUS, status);
+    check(status[`EUF_ST_HALTED_BIT] && !status[`EUF_ST_RUNNING_BIT],
+          $sformatf("%s: STATUS 0x%02h before the load, expected halted", label, status));
+    read_pointer(ts, group);
+    check(ts == ts_a && group == 0,
+          $sformatf("%s: pointer (%0h, %0d) before the load, expected (%0h, 0)", label, ts, group,
+                    ts_a));
+    u_apb.read_expect(`EUF_RA_ROUNDS, 0, {label, ": ROUNDS before the load"});
+    u_apb.read_expect(`EUF_RA_SKIPS, 0, {label, ": SKIPS before the load"});
+    foreach (expected[t, k])
+      expected[t][k] = (k == StreamLinkDown || k == StreamLenErr) ? 1 : 0;
+    stream_check_errors(expected, {label, ", before the load"});
+
+    // Model: the ports took header A and then went down, so no stream refuses the load. With
+    // the streams kept, a load more than one frame back would be refused.
+    euf_ref_model::clear();
+    for (int p = 0; p < P; p++) euf_ref_model::stream_header(p, ts_a, fmt);
+    refused_if_kept = euf_ref_model::idle_commit_refused(P, ts_start);
+    check(refused_if_kept == (back > 1),
+          $sformatf("%s: model refuses the load with the streams kept: %0d", label,
+                    refused_if_kept));
+    for (int p = 0; p < P; p++)
+      euf_ref_model::stream_silence(p, cycle - nack_last_beat[p], NackLinkTimeout);
+    expect_refused = euf_ref_model::idle_commit_refused(P, ts_start);
+
+    // Frame START_TS on every port, predicted before the commit
+    euf_ref_model::clear();
+    clear_plan();
+    plan_streams(P, ts_start, 1, fmt, Channels);
+    euf_ref_model::hold_from_plan(P);
+    euf_ref_model::predict(next);
+    check(euf_ref_model::predicted_rounds == StreamGroups && euf_ref_model::skipped_groups == 0,
+          $sformatf("%s: model predicts %0d rounds and %0d skips", label,
+                    euf_ref_model::predicted_rounds, euf_ref_model::skipped_groups));
+
+    // Commit to START_TS, CTRL, DRAIN and LTO unchanged
+    u_apb.write_ok(`EUF_RA_IRQ_STATUS, 32'h3FF);
+    u_apb.write_ok(`EUF_RA_IRQ_ENABLE, NackIrqMask);
+    u_apb.write_ok(`EUF_RA_STS_LO, ts_start[31:0]);
+    u_apb.write_ok(`EUF_RA_STS_HI, ts_start[63:32]);
+    u_apb.request_commit();
+    deadline = cycle + 2000;
+    do u_apb.read_ok(`EUF_RA_STATUS, status);
+    while (status[`EUF_ST_PENDING_BIT] && cycle < deadline);
+    applied_at = cycle;
+    if (!status[`EUF_ST_PENDING_BIT] && status[`EUF_ST_APPLIED_BIT]) feng_go = 1'b1;
+    u_apb.read_ok(`EUF_RA_IRQ_STATUS, value);
+    if (status[`EUF_ST_PENDING_BIT] || status[`EUF_ST_APPLIED_BIT] == expect_refused
+        || status[`EUF_ST_REFUSED_BIT] != expect_refused) begin
+      note_fail($sformatf("%s: commit %s, STATUS 0x%02h, IRQ_STATUS 0x%03h, expected %s",
+                          label, status[`EUF_ST_PENDING_BIT] ? "still pending" :
+                          (status[`EUF_ST_REFUSED_BIT] ? "refused" : "applied"), status, value,
+                          expect_refused ? "refused" : "applied"));
+    end else begin
+      n_pass++;
+    end
+    if (!feng_go) begin
+      note_fail($sformatf("%s: frame START_TS not sent, the load was not applied", label));
+      euf_ref_model::clear();
+      return;
+    end
+    read_pointer(ts, group);
+    check(ts == ts_start && group == 0,
+          $sformatf("%s: pointer (%0h, %0d) after the load, expected (%0h, 0)", label, ts, group,
+                    ts_start));
+    check(status[`EUF_ST_RUNNING_BIT] && !status[`EUF_ST_HALTED_BIT],
+          $sformatf("%s: STATUS 0x%02h after the load, expected running", label, status));
+    check(value == (32'h1 << `EUF_IRQ_APPLIED) && irq === 1'b1,
+          $sformatf("%s: IRQ_STATUS 0x%03h, irq %b after the load, expected APPLIED alone and irq high",
+                    label, value, irq));
+    u_apb.read_expect(`EUF_RA_ACTIVE, cfg_ctrl(next, 1'b1), {label, ": ACTIVE after the load"});
+
+    // Frame START_TS whole, then every port down a second time
+    blocks_before = euf_scoreboard::blocks_ok.sum();
+    bad_before = euf_scoreboard::blocks_bad.sum() + euf_scoreboard::unexpected.sum();
+    wait_traffic(NackLinkTimeout + 200, 3000);
+    check(euf_scoreboard::pending(P) == 0,
+          $sformatf("%s: %0d blocks of frame START_TS missing", label, euf_scoreboard::pending(P)));
+    check(euf_scoreboard::blocks_bad.sum() + euf_scoreboard::unexpected.sum() == bad_before,
+          $sformatf("%s: %0d blocks mismatched or unexpected", label,
+                    euf_scoreboard::blocks_bad.sum() + euf_scoreboard::unexpected.sum()
+                    - bad_before));
+    check_counters(1'b1, 1'b0);
+    foreach (expected[t, k])
+      expected[t][k] = (k == StreamLinkDown) ? 2 : ((k == StreamLenErr) ? 1 : 0);
+    stream_check_errors(expected, {label, ", after frame START_TS"});
+    nack_check_downs(2, {label, ", after frame START_TS"});
+    $display("%s: applied, frame START_TS began %0d cycles after the STATUS read, %0d blocks matched, %0d rounds, no skip",
+             label, feng_header_cycle[0][0] - applied_at,
+             euf_scoreboard::blocks_ok.sum() - blocks_before, euf_ref_model::predicted_rounds);
+    euf_ref_model::clear();
+  endtask
+
+  task automatic test_nack_after_down(bit fmt);
+    if (P != 16 && P != 4) $fatal(1, "test %s runs on the 4x4 or the 2x2 array", test_name);
+    watchdog_limit = longint'(NackBackMax) * 40000;
+    for (int back = 1; back <= NackBackMax; back++) nack_after_down_case(fmt, back);
+    check_monitors(1'b0);
+  endtask
+
   `EUF_TOP_TEST("stream_short", test_stream_short())
   `EUF_TOP_TEST("stream_last_drop", test_stream_last_drop())
   // +LTO= sets the link timeout of the commit case, 0 by default.
@@ -432,3 +642,4 @@
   endfunction
 
   `EUF_TOP_TEST("stream_commit", test_stream_commit(stream_lto()))
+  `EUF_TOP_TEST("nack_after_down", test_nack_after_down(arg_fmt == 44))
