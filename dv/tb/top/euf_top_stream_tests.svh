@@ -429,9 +429,11 @@
   // port, so the nack window has nothing to refuse it for: it is applied, the pointer is loaded
   // with (START_TS, 0) and the halt is cleared. Frame START_TS, sent next by every F-engine, is
   // delivered whole. Each k from 1 to NackBackMax runs after a reset of its own, and k = 1 is
-  // the control, which holds even with the streams kept.
+  // the control, which holds even with the streams kept. A last case commits A - 2T while the
+  // ports are still up, which the nack window must refuse without a change.
   localparam int NackLinkTimeout = 300;
   localparam int NackSilence = NackLinkTimeout + 150;  // from the last beat to the commit
+  localparam int NackKeptSilence = 100;  // the same, with every stream kept
   localparam int NackWholeGroups = 2;
   localparam int NackTailBeats = 40;
   localparam int NackBackMax = 4;
@@ -474,16 +476,18 @@
       if (nack_down_at[p].size() != downs) begin
         note_fail($sformatf("%s: port %0d went down %0d times, expected %0d", what, p,
                             nack_down_at[p].size(), downs));
-      end else begin
+      end else if (downs > 0) begin
         check(nack_down_at[p][downs-1] - nack_last_beat[p] == NackLinkTimeout + 2,
               $sformatf("%s: port %0d down %0d cycles after its last beat, expected %0d", what,
                         p, nack_down_at[p][downs-1] - nack_last_beat[p], NackLinkTimeout + 2));
+      end else begin
+        n_pass++;
       end
     end
 `endif
   endtask
 
-  task automatic nack_after_down_case(bit fmt, int back);
+  task automatic nack_after_down_case(bit fmt, int back, bit kept);
     euf_ref_model::cfg_t next;
     longint unsigned ts_a;
     longint unsigned ts_start;
@@ -492,6 +496,7 @@
     longint deadline;
     longint applied_at;
     int group;
+    int downs;
     int expected[P][StreamCounters];
     int blocks_before;
     int bad_before;
@@ -503,8 +508,10 @@
     frame_t f;
     ts_a = StartTs;
     ts_start = ts_a - longint'(back * tsamples(fmt));
-    label = $sformatf("%s START_TS = A - %0dT", fmt ? "4+4" : "8+8", back);
+    label = $sformatf("%s START_TS = A - %0dT%s", fmt ? "4+4" : "8+8", back,
+                      kept ? ", streams kept" : "");
     next = make_cfg(fmt, 0, 0, Channels, ts_start);
+    downs = kept ? 0 : 1;
     reset_dut();
     nack_watch = 1'b1;
 
@@ -527,11 +534,11 @@
                     group, ts_a));
     gap_stop_engines();
 
-    // Silence past the link timeout at every port
+    // Silence, past the link timeout at every port unless the streams are kept
     last_beat = -1;
     for (int p = 0; p < P; p++) if (nack_last_beat[p] > last_beat) last_beat = nack_last_beat[p];
-    wait_until(last_beat + NackSilence);
-    nack_check_downs(1, {label, ", silence"});
+    wait_until(last_beat + (kept ? NackKeptSilence : NackSilence));
+    nack_check_downs(downs, {label, ", silence"});
     u_apb.read_ok(`EUF_RA_STATUS, status);
     check(status[`EUF_ST_HALTED_BIT] && !status[`EUF_ST_RUNNING_BIT],
           $sformatf("%s: STATUS 0x%02h before the load, expected halted", label, status));
@@ -541,12 +548,14 @@
                     ts_a));
     u_apb.read_expect(`EUF_RA_ROUNDS, 0, {label, ": ROUNDS before the load"});
     u_apb.read_expect(`EUF_RA_SKIPS, 0, {label, ": SKIPS before the load"});
-    foreach (expected[t, k])
-      expected[t][k] = (k == StreamLinkDown || k == StreamLenErr) ? 1 : 0;
-    stream_check_errors(expected, {label, ", before the load"});
+    if (!kept) begin
+      foreach (expected[t, k])
+        expected[t][k] = (k == StreamLinkDown || k == StreamLenErr) ? 1 : 0;
+      stream_check_errors(expected, {label, ", before the load"});
+    end
 
-    // Model: the ports took header A and then went down, so no stream refuses the load. With
-    // the streams kept, a load more than one frame back would be refused.
+    // Model: the ports took header A and, after a long enough silence, went down. Only a port
+    // with its stream kept refuses a load more than one frame back.
     euf_ref_model::clear();
     for (int p = 0; p < P; p++) euf_ref_model::stream_header(p, ts_a, fmt);
     refused_if_kept = euf_ref_model::idle_commit_refused(P, ts_start);
@@ -556,16 +565,18 @@
     for (int p = 0; p < P; p++)
       euf_ref_model::stream_silence(p, cycle - nack_last_beat[p], NackLinkTimeout);
     expect_refused = euf_ref_model::idle_commit_refused(P, ts_start);
+    euf_ref_model::clear();
 
     // Frame START_TS on every port, predicted before the commit
-    euf_ref_model::clear();
     clear_plan();
-    plan_streams(P, ts_start, 1, fmt, Channels);
-    euf_ref_model::hold_from_plan(P);
-    euf_ref_model::predict(next);
-    check(euf_ref_model::predicted_rounds == StreamGroups && euf_ref_model::skipped_groups == 0,
-          $sformatf("%s: model predicts %0d rounds and %0d skips", label,
-                    euf_ref_model::predicted_rounds, euf_ref_model::skipped_groups));
+    if (!expect_refused) begin
+      plan_streams(P, ts_start, 1, fmt, Channels);
+      euf_ref_model::hold_from_plan(P);
+      euf_ref_model::predict(next);
+      check(euf_ref_model::predicted_rounds == StreamGroups && euf_ref_model::skipped_groups == 0,
+            $sformatf("%s: model predicts %0d rounds and %0d skips", label,
+                      euf_ref_model::predicted_rounds, euf_ref_model::skipped_groups));
+    end
 
     // Commit to START_TS, CTRL, DRAIN and LTO unchanged
     u_apb.write_ok(`EUF_RA_IRQ_STATUS, 32'h3FF);
@@ -587,6 +598,28 @@
                           expect_refused ? "refused" : "applied"));
     end else begin
       n_pass++;
+    end
+
+    // A refused load changes nothing
+    if (expect_refused) begin
+      if (feng_go) begin
+        note_fail($sformatf("%s: frame START_TS sent after a load the model refuses", label));
+        feng_go = 1'b0;
+        return;
+      end
+      read_pointer(ts, group);
+      check(ts == ts_a && group == 0,
+            $sformatf("%s: pointer (%0h, %0d) after the refused load, expected (%0h, 0)", label,
+                      ts, group, ts_a));
+      check(status[`EUF_ST_HALTED_BIT] && !status[`EUF_ST_RUNNING_BIT],
+            $sformatf("%s: STATUS 0x%02h after the refused load, expected halted", label,
+                      status));
+      check(value == (32'h1 << `EUF_IRQ_REFUSED) && irq === 1'b1,
+            $sformatf("%s: IRQ_STATUS 0x%03h, irq %b after the refused load, expected REFUSED alone and irq high",
+                      label, value, irq));
+      nack_check_downs(0, {label, ", refused"});
+      $display("%s: refused, pointer (%0h, %0d), STATUS 0x%02h", label, ts, group, status);
+      return;
     end
     if (!feng_go) begin
       note_fail($sformatf("%s: frame START_TS not sent, the load was not applied", label));
@@ -627,8 +660,9 @@
 
   task automatic test_nack_after_down(bit fmt);
     if (P != 16 && P != 4) $fatal(1, "test %s runs on the 4x4 or the 2x2 array", test_name);
-    watchdog_limit = longint'(NackBackMax) * 40000;
-    for (int back = 1; back <= NackBackMax; back++) nack_after_down_case(fmt, back);
+    watchdog_limit = longint'(NackBackMax + 1) * 40000;
+    for (int back = 1; back <= NackBackMax; back++) nack_after_down_case(fmt, back, 1'b0);
+    nack_after_down_case(fmt, 2, 1'b1);
     check_monitors(1'b0);
   endtask
 
