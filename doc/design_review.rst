@@ -701,6 +701,24 @@ sign-off scripts, found the faults below.
        RTL; test_stream_end in stg_a, stg_small and stg_random_state; ``a_pos_past_group``,
        ``a_pos_in_group``, ``a_pos_frame_ended``, ``a_pos_ended_not_same`` and
        ``a_wait_while_written``; top_gap_jump now times the jump from the end of the short frame
+   * - S-18
+     - On a halted fabric every port went down after a last header of frame A, as the
+       specification asks of F-engines that restart behind their streams. A commit with
+       START_TS two to four frames behind A was refused every time with STATUS.refused and the
+       REFUSED interrupt, and only a reset recovered. The far term of the nack window compared
+       START_TS with the last header taken, which the ingress keeps until reset, so a port
+       without a stream was judged by its old position.
+     - high (documented restart refused)
+     - The far term needs the ingress's stream flag, which the link timeout clears. The passed
+       term of the layout check keeps the last header taken, as the specification words it.
+       The drop of the flag is a change of the far bit, so the unit's busy term keeps its
+       clock until the bit has settled. The ingress checker's reference of the start bits
+       tracks the stream from the header decisions and LINK_DOWN.
+     - top_nack_after_down_2x2 and top_nack_after_down_44_2x2 (loads one to four frames
+       back after every port went down, and a load two frames back with the streams kept,
+       which stays refused), their 4x4 form top_nack_after_down in make regress,
+       stg_start_far_down and stg_start_far_down_small, each failing on the old RTL;
+       ``a_start_bits`` in every bench
    * - V-1
      - After a reset of one cycle the control block still runs in cycle H and forwards a
        tile-window read set up there, and its reset at edge H+1 removes the request. The APB

@@ -798,6 +798,17 @@ top_stream_commit_2x2      S = P, and a commit to S = P/2 from START_TS = A + T 
 top_stream_commit_lto_2x2  as top_stream_commit with a link timeout of 300 cycles, so    passes
                            the dropped ports, which keep streaming, never go down. At
                            the end the remaining sources are down once each
+top_nack_after_down_2x2    a halted fabric at pointer (A, 0), every port sends the       passes
+                           header of A, groups 0 and 1 and 40 beats of group 2 with
+                           tlast, then is silent for LTO + 150 cycles (LTO 300). Every
+                           port goes down once, LTO + 2 cycles after its last beat.
+                           Loads of START_TS = A - kT for k = 1 to 4 are applied
+                           (STATUS, IRQ APPLIED, pointer (A - kT, 0), halt cleared)
+                           and frame A - kT sent by every port is delivered whole with
+                           no LATE and no skip. A load two frames back 100 cycles after
+                           the last beat, with the streams kept, is refused and leaves
+                           the pointer and the halt. Run at 4+4 as
+                           top_nack_after_down_44_2x2
 =========================  ============================================================  ========
 
 RFI flagging and requantization
@@ -4382,6 +4393,9 @@ top_commit_halve                  top_commit_halve_2x2             the commit fr
                                                                    flight takes the same codes at 2x2 (4 to 2)
 top_skew_past, top_late_groups    top_skew_past_2x2,               the staging window and lateness are per port
                                   top_late_groups_2x2
+top_nack_after_down               top_nack_after_down_2x2,         the link timeout, the stream and the nack bits
+                                  top_nack_after_down_44_2x2       are per port, and the commit is decided alike
+                                                                   at every tile
 top_mode_88_16_16_1k and the      the same names with ``_2x2``     the modes are codes of P (P, P/2 and P/4
 other five mode tests                                              sources, P and P/2 egress ports), and every
                                                                    check of the test is made at 2x2 as well

@@ -443,10 +443,11 @@ logic is not measured by these figures.
 - A port that drops group q at its first cell (OVERFLOW) still reports WAIT for q until the
   group's last beat has passed, about 136 cycles, because the stream position passes a group
   only at its last beat.
-- The nack rule names a port whose stream is more than one frame past START_TS. The ingress
-  keeps the timestamp of its last accepted header until reset, also after the port went down,
-  so an idle commit more than a frame behind the last header of a port that has since gone down
-  is refused until reset, while the specification treats such a port as one without a stream.
+- The layout check of the nack window (a port that has already accepted a header at or past
+  START_TS) compares START_TS with the last stream position only. A port that reached
+  START_TS, went down and restarted behind it reads as not past START_TS, and a header that
+  resynchronizes a stream after an error moves that position although the header is not
+  accepted. Both were found by reading the ingress, and no test covers either case.
 - The reference model counts the rest of a frame as skipped when its stream stops without
   tlast, while the pointer waits there. The stream tests of a commit after short frames
   (top_stream_commit and its forms) therefore check the skip count of that frame themselves.
