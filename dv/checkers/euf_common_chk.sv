@@ -68,12 +68,14 @@ module euf_credit_cnt_chk #(
 endmodule
 
 module euf_rr_arb_chk #(
-    parameter N = 4
+    parameter N = 4,
+    parameter RANK_W = 1
 ) (
-    input logic         clk,
-    input logic         rst_n,
-    input logic [N-1:0] req,
-    input logic [N-1:0] grant
+    input logic                clk,
+    input logic                rst_n,
+    input logic [     N-1:0]   req,
+    input logic [N*RANK_W-1:0] rank,
+    input logic [     N-1:0]   grant
 );
 
   // CHECKS LIVE
@@ -92,6 +94,35 @@ module euf_rr_arb_chk #(
 
   a_work_conserving :
   assert property (@(posedge clk) disable iff (chk_off) (|req) |-> (|grant));
+
+  // RANK ORDER
+  // Every requester's rank is a thermometer code, and no requester outranks the grantee.
+  function automatic bit thermometer(logic [RANK_W-1:0] r);
+    return ((r + 1'b1) & r) == '0;
+  endfunction
+
+  function automatic bit outranked(logic [N-1:0] rq, logic [N-1:0] gr, logic [N*RANK_W-1:0] rk);
+    logic [RANK_W-1:0] granted_rank;
+    granted_rank = '0;
+    for (int i = 0; i < N; i++) if (gr[i]) granted_rank = rk[i*RANK_W+:RANK_W];
+    for (int i = 0; i < N; i++) begin
+      if (rq[i] && (rk[i*RANK_W+:RANK_W] & ~granted_rank) != '0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit ranks_ok(logic [N-1:0] rq, logic [N*RANK_W-1:0] rk);
+    for (int i = 0; i < N; i++) begin
+      if (rq[i] && !thermometer(rk[i*RANK_W+:RANK_W])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_rank_code :
+  assert property (@(posedge clk) disable iff (chk_off) ranks_ok(req, rank));
+
+  a_rank_order :
+  assert property (@(posedge clk) disable iff (chk_off) (|grant) |-> !outranked(req, grant, rank));
 
 endmodule
 
@@ -121,10 +152,12 @@ bind euf_credit_cnt euf_credit_cnt_chk #(
 );
 
 bind euf_rr_arb euf_rr_arb_chk #(
-    .N(N)
+    .N(N),
+    .RANK_W(RANK_W)
 ) u_rr_arb_chk (
     .clk(clk),
     .rst_n(rst_n),
     .req(req),
+    .rank(rank),
     .grant(grant)
 );

@@ -715,6 +715,21 @@ module euf_rtr_chk #(
         bypass_in |-> fi[`EUF_LF_VALID] && in_occupancy[(p*CR_W+vcid)*OCC_W+:OCC_W] == '0
         && (vcid[1] || !cell_buf[vcid[0]]))
     else $error("%m: input %0d bypass into VC %0d, busy or without its flit", p, vcid);
+
+    // The SA-I hold stays on a VN0 cell whose tail has not left: some flit of it is still
+    // buffered, or one of its branches holds a downstream VC.
+    wire hold = gen_in[p].u_in.hold_reg;
+    wire [1:0] hold_vcid = gen_in[p].u_in.hold_vcid_reg;
+    wire [1:0] vn0_alloc = {gen_in[p].u_in.gen_vn0[1].alloc_reg,
+                            gen_in[p].u_in.gen_vn0[0].alloc_reg};
+    wire [1:0] vn0_alloc1 = {gen_in[p].u_in.gen_vn0[1].alloc1_reg,
+                             gen_in[p].u_in.gen_vn0[0].alloc1_reg};
+
+    a_hold_cell_open :
+    assert property (@(posedge clk) disable iff (chk_off)
+        hold |-> !hold_vcid[1] && (in_occupancy[(p*CR_W+hold_vcid)*OCC_W+:OCC_W] != '0
+        || vn0_alloc[hold_vcid[0]] || vn0_alloc1[hold_vcid[0]]))
+    else $error("%m: input %0d holds VC %0d with no cell open in it", p, hold_vcid);
   end
 
   // FLITS HELD

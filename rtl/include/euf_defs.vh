@@ -135,6 +135,9 @@
 `define EUF_VN0_DEPTH 6
 `define EUF_VN1_DEPTH 2
 
+// SA-O AGE CLASSES, thermometer code of the wait of a VN0 head in its input VC
+`define EUF_AGE_W 4
+
 // HEAD FLIT FIELDS
 `define EUF_HF_DX_LSB 0
 `define EUF_HF_DY_LSB 2

@@ -74,6 +74,7 @@ module euf_rtr #(
   wire [NPORT*PORT_W-1:0] sa_la_port;
   wire [NPORT*DEST_W-1:0] sa_dest;
   wire [NPORT*KIND_W-1:0] sa_kind;
+  wire [NPORT*`EUF_AGE_W-1:0] sa_age;
   wire [NPORT-1:0] sa_br1;
   wire [NPORT-1:0] sa_ovc1;
   wire [NPORT-1:0] sa_need_va1;
@@ -146,6 +147,7 @@ module euf_rtr #(
           .sa_la_port(sa_la_port[port_i*PORT_W+:PORT_W]),
           .sa_dest(sa_dest[port_i*DEST_W+:DEST_W]),
           .sa_kind(sa_kind[port_i*KIND_W+:KIND_W]),
+          .sa_age(sa_age[port_i*`EUF_AGE_W+:`EUF_AGE_W]),
           .sa_br1(sa_br1[port_i]),
           .sa_ovc1(sa_ovc1[port_i]),
           .sa_need_va1(sa_need_va1[port_i]),
@@ -216,6 +218,7 @@ module euf_rtr #(
           .req_la_port(req_la_port),
           .req_dest(req_dest),
           .req_kind(req_kind),
+          .req_age(sa_age),
           .grant(out_grant[port_i*NPORT+:NPORT]),
           .grant_vc(out_grant_vc[port_i]),
           .la_req(la_req),

@@ -30,6 +30,7 @@ module euf_rtr_input #(
     output wire [  `EUF_PORT_W-1:0] sa_la_port,
     output wire [  2*`EUF_XY_W-1:0] sa_dest,
     output wire [  `EUF_KIND_W-1:0] sa_kind,
+    output wire [   `EUF_AGE_W-1:0] sa_age,       // wait class of the selected head
     output wire                     sa_br1,       // the request toward BF_TILE is branch two
     output wire                     sa_ovc1,
     output wire                     sa_need_va1,
@@ -80,6 +81,10 @@ module euf_rtr_input #(
   localparam VN0_TAIL = FLIT_W + 1;
   localparam VN0_HEAD = FLIT_W;
   localparam [VN0_PTR_W-1:0] VN0_LAST = `EUF_VN0_DEPTH - 1;
+  localparam AGE_W = `EUF_AGE_W;
+  localparam WAIT_W = 6;
+  localparam [WAIT_W-1:0] WAIT_MAX = {WAIT_W{1'b1}};
+  localparam [4*WAIT_W-1:0] AGE_STEP = {6'd32, 6'd16, 6'd8, 6'd4};  // cycles of each age class
 
   // Neighbour coordinates. An edge router clamps the missing neighbour, whose route is never used.
   localparam integer HOME_X_INT = X;
@@ -242,6 +247,7 @@ module euf_rtr_input #(
   wire [2*2*XY_W-1:0] vn0_dest;
   wire [1:0] vn0_cell_buf;
   wire [1:0] vn0_fork_written;
+  wire [CR_W*AGE_W-1:0] vc_age;
   wire buf_clk;
 
   // VN0 VIRTUAL CHANNELS
@@ -266,6 +272,9 @@ module euf_rtr_input #(
       reg [VN0_CNT_W-1:0] pend1_reg;
       reg [VN0_PTR_W-1:0] pos0_reg;  // read position of each branch
       reg [VN0_PTR_W-1:0] pos1_reg;
+      reg [WAIT_W-1:0] wait_reg;  // cycles since the head arrived, saturating
+      reg [AGE_W-1:0] age_reg;
+      wire [WAIT_W-1:0] wait_next;
       localparam [0:0] VC_ID = vc_i;
       wire arrive_head = arrive[vc_i] & in_head;
       wire bypass_take = bypass_grant & ~la_vn & (la_vc == VC_ID) & la_head;
@@ -317,6 +326,29 @@ module euf_rtr_input #(
           .peek_data(entry),
           .count(count)
       );
+
+      // AGE OF THE HEAD
+      // The wait count restarts with every head and runs while the VC holds flits, so an empty
+      // VC does not toggle it. The age classes are registered from the next count, so SA-I only
+      // selects them.
+      integer age_k;
+
+      assign wait_next = arrive_head ? {WAIT_W{1'b0}}
+          : (vc_busy[vc_i] & (wait_reg != WAIT_MAX)) ? wait_reg + 1'b1 : wait_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          wait_reg <= {WAIT_W{1'b0}};
+          age_reg  <= {AGE_W{1'b0}};
+        end else begin
+          wait_reg <= wait_next;
+          for (age_k = 0; age_k < AGE_W; age_k = age_k + 1) begin
+            age_reg[age_k] <= (wait_next >= AGE_STEP[age_k*WAIT_W+:WAIT_W]);
+          end
+        end
+      end
+
+      assign vc_age[vc_i*AGE_W+:AGE_W] = age_reg;
 
       // PLACE FREED
       assign deq[vc_i] = fork_reg ? ((g0 & g1) | (g0 & (pend0_reg > pend1_reg))
@@ -476,6 +508,7 @@ module euf_rtr_input #(
       assign vc_need_va1[2+vc_i] = 1'b0;
 
       assign vn1_entry[vc_i*VN1_W+:VN1_W] = entry;
+      assign vc_age[(2+vc_i)*AGE_W+:AGE_W] = {AGE_W{1'b0}};
       assign vc_busy[2+vc_i] = (count != {VN1_CNT_W{1'b0}});
       assign occupancy[(2+vc_i)*OCC_W+:OCC_W] = {{(OCC_W - VN1_CNT_W) {1'b0}}, count};
     end
@@ -515,20 +548,28 @@ module euf_rtr_input #(
   reg [NOUT-1:0] sel_req_reg;
   reg sel_need_va_reg;
   reg sel_need_va1_reg;
-  // The VC last picked stays first until its tail is picked, so the input sends one cell at a
-  // time, as the outputs do. Both priorities come from the register, and the tail bit of the
-  // selected flit, which the requests use already, only selects between them.
+  // A VN0 cell once picked stays first until its tail is granted, also across cycles in which
+  // the input picks nothing or picks the other VC, so the input sends one cell at a time, as the
+  // outputs do, and a later cell in the other VC never takes a downstream VC ahead of it. The
+  // hold is a register, and in the cycle that sets it the selection gives the same order.
   wire sel_tail;
+  reg hold_reg;  // a picked cell has not had its tail granted
+  reg [1:0] hold_vcid_reg;
   wire sai_stay = sel_valid_reg & ~sel_tail;
+  wire [CR_W-1:0] sai_mask_hold = ~((4'b0001 << hold_vcid_reg) - 4'b0001);
   wire [CR_W-1:0] sai_mask_stay = ~((4'b0001 << sel_vcid_reg) - 4'b0001);
   wire [CR_W-1:0] sai_mask_move = ~((4'b0010 << sel_vcid_reg) - 4'b0001);
-  wire [CR_W-1:0] sai_mask = ~sel_any_reg ? 4'b1111 : sai_stay ? sai_mask_stay : sai_mask_move;
+  wire [CR_W-1:0] sai_mask = ~sel_any_reg ? 4'b1111 : hold_reg ? sai_mask_hold
+      : sai_stay ? sai_mask_stay : sai_mask_move;
+  wire hold_end = granted & sel_tail & (sel_vcid_reg == hold_vcid_reg);
   reg [CR_W*CR_W-1:0] sai_ahead;  // bit u of group v: VC u goes before VC v
   reg [CR_W-1:0] sai_grant;
   reg [NOUT-1:0] sai_out0;
   reg sai_pick1;
   reg sai_need_va0;
   reg sai_need_va1;
+  reg [AGE_W-1:0] sai_age;
+  reg [AGE_W-1:0] sel_age_reg;
   integer vc_k;
   integer vc_u;
 
@@ -546,12 +587,14 @@ module euf_rtr_input #(
     sai_pick1 = 1'b0;
     sai_need_va0 = 1'b0;
     sai_need_va1 = 1'b0;
+    sai_age = {AGE_W{1'b0}};
     for (vc_k = 0; vc_k < CR_W; vc_k = vc_k + 1) begin
       sai_grant[vc_k] = sai_req[vc_k] & ~(|(sai_req & sai_ahead[vc_k*CR_W+:CR_W]));
       sai_out0 = sai_out0 | ({NOUT{sai_grant[vc_k]}} & vc_out0[vc_k*NOUT+:NOUT]);
       sai_pick1 = sai_pick1 | (sai_grant[vc_k] & vc_pick1[vc_k]);
       sai_need_va0 = sai_need_va0 | (sai_grant[vc_k] & vc_need_va0[vc_k]);
       sai_need_va1 = sai_need_va1 | (sai_grant[vc_k] & vc_need_va1[vc_k]);
+      sai_age = sai_age | ({AGE_W{sai_grant[vc_k]}} & vc_age[vc_k*AGE_W+:AGE_W]);
     end
   end
 
@@ -566,6 +609,7 @@ module euf_rtr_input #(
       sel_br1_reg <= 1'b0;
       sel_need_va_reg <= 1'b0;
       sel_need_va1_reg <= 1'b0;
+      sel_age_reg <= {AGE_W{1'b0}};
     end else begin
       sel_valid_reg <= |sai_req;
       sel_req_reg <= sai_out0 | ({{(NOUT - 1) {1'b0}}, sai_pick1} << BF_OUT);
@@ -574,10 +618,24 @@ module euf_rtr_input #(
       sel_br1_reg <= sai_pick1;
       sel_need_va_reg <= sai_need_va0;
       sel_need_va1_reg <= sai_need_va1;
+      sel_age_reg <= sai_age;
       if (|sai_req) begin
         sel_vcid_reg <= {sai_grant[3] | sai_grant[2], sai_grant[3] | sai_grant[1]};
         sel_any_reg  <= 1'b1;
       end
+    end
+  end
+
+  // HOLD
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_reg <= 1'b0;
+      hold_vcid_reg <= 2'd0;
+    end else if (hold_reg) begin
+      hold_reg <= ~hold_end;
+    end else if (sai_stay) begin
+      hold_reg <= 1'b1;
+      hold_vcid_reg <= sel_vcid_reg;
     end
   end
 
@@ -599,6 +657,7 @@ module euf_rtr_input #(
   assign sa_ovc = sel_vn ? sel_vc : vn0_ovc[sel_vc];
   assign sa_dest = sel_vn ? sel_vn1_entry[0+:2*XY_W] : vn0_dest[sel_vc*2*XY_W+:2*XY_W];
   assign sa_kind = sel_vn ? `EUF_KIND_NORMAL : vn0_kind[sel_vc*KIND_W+:KIND_W];
+  assign sa_age = sel_age_reg;
   assign sa_br1 = sel_br1_reg;
   assign sa_ovc1 = vn0_ovc1[sel_vc];
   assign sa_need_va1 = sel_need_va1_reg;

@@ -21,6 +21,7 @@ module euf_rtr_output #(
     input  wire [`EUF_NPORT*`EUF_PORT_W-1:0] req_la_port,
     input  wire [`EUF_NPORT*2*`EUF_XY_W-1:0] req_dest,
     input  wire [`EUF_NPORT*`EUF_KIND_W-1:0] req_kind,
+    input  wire [ `EUF_NPORT*`EUF_AGE_W-1:0] req_age,
     output wire [            `EUF_NPORT-1:0] grant,
     output wire                              grant_vc,
 
@@ -90,8 +91,13 @@ module euf_rtr_output #(
   // SA-O
   // The round-robin priority moves on only at a tail, so an output sends one cell at a time.
   // Two cells that alternate flits both end together and then both wait out the credit loop of
-  // their tails, which leaves the link idle for two cycles in twelve.
+  // their tails, which leaves the link idle for two cycles in twelve. Flits of cells that hold a
+  // downstream VC go before heads, and among heads the one that has waited longest in its input
+  // goes first, to the resolution of the age classes.
+  localparam AGE_W = `EUF_AGE_W;
+  localparam RANK_W = AGE_W + 1;
   wire grant_tail;
+  wire [NPORT*RANK_W-1:0] rank;
 
   // SA-I works from the state after the buffered grants only, so it may pick a head whose VC a
   // lookahead head took in the same cycle. Buffered heads are therefore held for the one cycle
@@ -99,12 +105,22 @@ module euf_rtr_output #(
   reg la_took_vc_reg;
   wire [NPORT-1:0] req_ok = req & ~(req_need_va &{NPORT{la_took_vc_reg}});
 
+  genvar rank_g;
+  generate
+    for (rank_g = 0; rank_g < NPORT; rank_g = rank_g + 1) begin : gen_rank
+      assign rank[rank_g*RANK_W+:RANK_W] = req_need_va[rank_g]
+          ? {1'b0, req_age[rank_g*AGE_W+:AGE_W]} : {RANK_W{1'b1}};
+    end
+  endgenerate
+
   euf_rr_arb #(
-      .N(NPORT)
+      .N(NPORT),
+      .RANK_W(RANK_W)
   ) u_sao_arb (
       .clk(clk),
       .rst_n(rst_n),
       .req(req_ok),
+      .rank(rank),
       .advance(grant_tail),
       .grant(grant)
   );
@@ -136,6 +152,7 @@ module euf_rtr_output #(
       .clk(clk),
       .rst_n(rst_n),
       .req(la_hit),
+      .rank({NPORT{1'b0}}),
       .advance(~any_req),
       .grant(la_pick)
   );
