@@ -116,11 +116,14 @@ rtr_la_two           two heads for one output in one cycle, six input pairs: exa
 rtr_queue_mixed      input W sends four cells to S on its VC0 and four to E on its     passes
                      VC1, in turn, while N sends four cells to S and local four to E,
                      all at full rate: the link of S carries a flit in every cycle
-                     from its first head to its last tail (40 flits in 40 cycles),
-                     and a failure names the idle cycles
+                     from its first head to its last tail in which a flit for S has
+                     waited three cycles or more in the router (40 flits in 41
+                     cycles, one cycle with no flit for S in the router), and a
+                     failure names the idle cycles
 rtr_queue_mixed      the same traffic from E (to N and W), W (to S and E) and local    fails,
-_both                (to E and N), with both outputs of each case checked: one to      known
-                     four idle cycles at N, W and E (README, Known issues)             issue
+_both                (to E and N), with both outputs of each case checked: five idle   known
+                     cycles at W, E and N near the end of each case, with a flit of    issue
+                     the input that feeds both outputs waiting (README, Known issues)
 rtr_la_vs_buf        a head's lookahead in the cycle in which a buffered VN1 flit       passes
                      requests the output (outputs E, S and local): the buffered flit
                      leaves as if alone, and the whole cell goes through the buffer
@@ -148,8 +151,18 @@ rtr_la_reset         reset in each of eight cycles of a cell's crossing, with th
                      first cycle after reset takes the bypass
 rtr_va_turn          input E streams an 8-flit packet to N, a flit every six cycles,    passes
                      while S, W and local send eight cells each to N back to back; a
-                     cell from E on its other VC must take a VC of N before the slow
-                     packet ends, after at most four heads of other inputs
+                     cell from E on its other VC, whose head comes after the first
+                     cell of each other input and ahead of their second, must take a
+                     VC of N before the slow packet ends, after at most four heads of
+                     other inputs
+rtr_head_order       heads waiting for N leave oldest first: a head of W VC0 that bid   passes
+                     and lost leaves ahead of a later head of W VC1, across cycles in
+                     which W picks nothing; a head of W that waited 24 cycles longer
+                     leaves ahead of a head of E that the round-robin order favours;
+                     and a buffered cell of W for N leaves in five consecutive cycles
+                     while W also holds a cell for E whose VC frees 0 to 7 cycles
+                     after one of N. The first two fail on the router before the
+                     SA-I hold and the SA-O age classes
 rtr_bypass_random,   random traffic at three loads and once with test_en high, both     passes
 rtr_bypass_random_b  paths taken (bypassed share 57%, 37% and 27% of VN0 flit-hops,
                      35% with test_en high, seed 4; _b runs seed 7)
@@ -1878,8 +1891,8 @@ Row  File                   Fault                                               
 M68  ``euf_rtr_output.v``   SA-O priority moves at every grant (advance 1)      rtr_va_turn  killed (check, tb_rtr)
 M69  ``euf_rtr_input.v``    SA-I never holds its VC (``sai_stay`` forced to 0)  rtr_queue    killed (check, tb_rtr)
                                                                                 _mixed
-M70  ``euf_rtr_input.v``    SA-I hold mask equal to the move mask               rtr_queue    killed (check, tb_rtr)
-                                                                                _mixed
+M70  ``euf_rtr_input.v``    SA-I hold mask equal to the move mask               rtr_head     killed (check, tb_rtr)
+                                                                                _order
 ===  =====================  ==================================================  ===========  ================================
 
 Each row was run alone with ``dv/mutants/run.sh`` (``MUTANT_IDS`` set to the row). M68 is
@@ -1892,6 +1905,13 @@ rtr_queue each input holds only one of the output's two VCs. Both rows are kille
 rtr_queue_mixed, in which input W can hold a cell for S and a cell for E at once while the
 cells of N wait at S. With either row, W sends its two cells in turn and the link of S is idle
 in cycles 33, 48, 49 and 50 (40 flits in 44 cycles).
+
+Since the SA-I hold register (Design review, row B-7) the stay mask of M70 is used only in the
+cycle after a cell's first pick, before the hold takes over. M70 then passed every router
+bench test of that tree but the known failure rtr_queue_mixed_both, rtr_queue_mixed among
+them. rtr_head_order got a case for it and became its test. There the cell for E takes that
+cycle, and the cell for N leaves flit 1 five cycles after its head. M68, M69 and M70 were run again with ``dv/mutants/run.sh`` on that tree and are killed by
+the tests in the table.
 
 
 Run time

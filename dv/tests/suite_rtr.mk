@@ -17,8 +17,9 @@ ARGS_rtr_bypass_random := +PATTERN=bypass_random +SEED=4
 # Cells queued at one output from two inputs (queue), and from one input with cells for two
 # outputs, one of which also takes another input's cells, with that output's link checked
 # (queue_mixed) and with both links of three such cases checked (queue_mixed_both). Every link
-# must carry a flit in every cycle from the first head to the last tail. Both outputs idle for
-# a cycle or more on the RTL in queue_mixed_both, so that test is a known failure.
+# must carry a flit in every cycle from the first head to the last tail in which a flit for it
+# waits in the router. In each case of queue_mixed_both the second output idles for five cycles
+# near the end on the RTL, so that test is a known failure.
 RTR_QUEUE_PATTERNS := queue queue_mixed queue_mixed_both
 RTR_QUEUE_TESTS := $(RTR_QUEUE_PATTERNS:%=rtr_%)
 TESTS += $(RTR_QUEUE_TESTS)
@@ -65,3 +66,10 @@ ARGS_rtr_fork_random_link := $(RTR_FORK_BESIDE) +PATTERN=random +SEED=13
 ARGS_rtr_fork_random_far := $(RTR_FORK_FAR) +PATTERN=random +SEED=14
 ARGS_rtr_fork_random_east := $(RTR_FORK_EAST) +PATTERN=random +SEED=15
 ARGS_rtr_fork_random_south := $(RTR_FORK_SOUTH) +PATTERN=random +SEED=16
+
+# Heads waiting for one output leave oldest first: two heads of one input across cycles in
+# which the input picks nothing, and heads of two inputs against the round-robin order
+TESTS += rtr_head_order
+BENCH_rtr_head_order := dv/tb/rtr/rtr.f
+TOP_rtr_head_order := tb_rtr
+ARGS_rtr_head_order := +PATTERN=head_order +SEED=1

@@ -1562,15 +1562,20 @@ module tb_rtr;
 
   // CELLS FOR TWO OUTPUTS
   // Checks that output o carries the expected flits of the packets from from_seq on, one in
-  // every cycle from the first to the last.
+  // every cycle from the first to the last in which one of them could have left. A cycle counts
+  // as idle when a flit for o had been on its input link for three cycles or more, long enough
+  // to cross through the buffer, and had not left. A cycle in which no such flit was in the
+  // router is a gap of the upstream and is only reported.
   task automatic pace_check(string what, int o, int from_seq[NPORT], int expected);
     int first;
     int last;
     int flits;
     int at;
     bit busy[int];
+    bit waiting[int];
     string idle;
     int idle_n;
+    int gaps;
     first = 1 << 30;
     last  = 0;
     flits = 0;
@@ -1584,28 +1589,34 @@ module tb_rtr;
             continue;
           end
           busy[at] = 1'b1;
+          for (int c = flit_time[p][s*MAXLEN+i] + 3; c < at; c++) waiting[c] = 1'b1;
           first = (at < first) ? at : first;
-          last = (at > last) ? at : last;
+          last  = (at > last) ? at : last;
           flits++;
         end
       end
     end
-    $display("tb_rtr: %s: %0d flits on output %0d from cycle %0d to %0d", what, flits, o, first,
-             last);
+    idle   = "";
+    idle_n = 0;
+    gaps   = 0;
+    for (int c = first; c <= last; c++) begin
+      if (busy.exists(c)) continue;
+      if (waiting.exists(c)) begin
+        idle = {idle, $sformatf(" %0d", c)};
+        idle_n++;
+      end else begin
+        gaps++;
+      end
+    end
+    $display(
+        "tb_rtr: %s: %0d flits on output %0d from cycle %0d to %0d, %0d cycles with no flit for it in the router",
+        what, flits, o, first, last, gaps);
     if (flits != expected) begin
       fail($sformatf("%s: %0d flits on output %0d, expected %0d", what, flits, o, expected));
     end
-    idle   = "";
-    idle_n = 0;
-    for (int c = first; c <= last; c++) begin
-      if (!busy.exists(c)) begin
-        idle = {idle, $sformatf(" %0d", c)};
-        idle_n++;
-      end
-    end
     if (idle_n != 0) begin
       fail($sformatf(
-           "%s: %0d flits took %0d cycles on output %0d, idle in cycle%s%s",
+           "%s: %0d flits took %0d cycles on output %0d, idle with a flit waiting in cycle%s%s",
            what,
            flits,
            last - first + 1,
@@ -1659,8 +1670,9 @@ module tb_rtr;
     finish_phase("cells for two outputs");
   endtask
 
-  // Every case on both outputs. Idle cycles are seen on the RTL at both outputs of the first
-  // and third case and at E in the second, so this pattern runs as a known failure.
+  // Every case on both outputs. Near the end of each case only input pm still has cells, for
+  // both outputs, and its one buffer read serves one of them at a time, so on the RTL the other
+  // output idles for five cycles with a flit waiting and this pattern runs as a known failure.
   task automatic run_queue_mixed_both();
     defaults();
     scripted = 1'b1;
@@ -2084,8 +2096,10 @@ module tb_rtr;
   // Input E streams a long packet to N on one output VC with its flits spaced out, so its
   // body flits win SA-O again and again. Inputs S, W and L send cells to N back to back and
   // take turns on the other output VC. A cell from E on its other input VC waits for that VC.
-  // The waiting head must not starve while the slow packet streams: it has to leave before
-  // that packet ends, after at most four heads of the other three inputs.
+  // Its head comes after the first cell of each other input and ahead of their second, since
+  // SA-O serves the older of two waiting heads first. The waiting head must not starve while
+  // the slow packet streams: it has to leave before that packet ends, after at most four heads
+  // of the other three inputs.
   localparam int TurnSpacing = 6;  // cycles between flits of the long packet
   localparam int TurnCells = 8;  // cells from each of the other inputs
 
@@ -2109,7 +2123,7 @@ module tb_rtr;
         plan_packet(senders[s], 0, k % 2, PN, `EUF_CELL_FLITS + 1, t + 2 + s, seqs[senders[s]][k]);
       end
     end
-    plan_packet(PE, 0, 0, PN, `EUF_CELL_FLITS + 1, t + 12, wait_seq);
+    plan_packet(PE, 0, 0, PN, `EUF_CELL_FLITS + 1, t + 5, wait_seq);
     plan_sort(PE);
     wait_quiet("VC allocation order");
 
@@ -2136,6 +2150,140 @@ module tb_rtr;
            ));
     end
     finish_phase("VC allocation order");
+  endtask
+
+  // HEAD ORDER
+  // Heads that wait for a VC of one output leave in the order in which they came, where the
+  // arbiters see them in that order. Both output VCs of N are first filled by cells that the
+  // sink keeps, and the sink then frees them one at a time.
+  //
+  // One input: the head of W VC0 and an older head of S bid when a VC frees, and S wins. W VC0
+  // then waits through cycles in which W picks nothing, and a head arrives in W VC1. At the next
+  // free VC the W VC0 head must leave first.
+  //
+  // Two inputs: the head of W waits 24 cycles longer than that of E. The tails of the filling
+  // cells from L leave the round-robin order of N at E first, yet the head of W must leave
+  // first, because it is older by more than the coarsest age class (microarchitecture, section
+  // Router).
+  task automatic order_fill(int pf, int o);
+    int seq;
+    while (sink_occ[o][0] != 0 || sink_occ[o][1] != 0) @(negedge clk);
+    sink_hold[o][0] = 1'b1;
+    sink_hold[o][1] = 1'b1;
+    plan_packet(pf, 0, 0, o, `EUF_CELL_FLITS + 1, cyc + 3, seq);
+    plan_packet(pf, 0, 1, o, `EUF_CELL_FLITS + 1, cyc + 3, seq);
+    wait_quiet("output VCs filled");
+  endtask
+
+  // The sink frees output VC k of o and waits until the head of packet seq from p has left.
+  task automatic order_release(int o, int k, int p, int seq, string what);
+    sink_hold[o][k] = 1'b0;
+    last_progress   = cyc;
+    while (seq >= 0 && flit_out[p][seq*MAXLEN] < 0) begin
+      @(negedge clk);
+      watchdog_check(what);
+    end
+  endtask
+
+  task automatic order_check(string what, int pa, int a, int pb, int b);
+    wait_quiet(what);
+    $display("tb_rtr: %s: older head from %0d left in cycle %0d, younger head from %0d in %0d",
+             what, pa, flit_out[pa][a*MAXLEN], pb, flit_out[pb][b*MAXLEN]);
+    if (flit_out[pa][a*MAXLEN] > flit_out[pb][b*MAXLEN]) begin
+      fail($sformatf(
+           "%s: the younger head from %0d left ahead of the older one from %0d", what, pb, pa));
+    end
+  endtask
+
+  task automatic order_input_case();
+    int d;
+    int a;
+    int b;
+    string what;
+    what = "heads of one input in order";
+    order_fill(PE, PN);
+    plan_packet(PS, 0, 0, PN, `EUF_CELL_FLITS + 1, cyc + 3, d);
+    repeat (24) @(negedge clk);
+    plan_packet(PW, 0, 0, PN, `EUF_CELL_FLITS + 1, cyc + 3, a);
+    repeat (12) @(negedge clk);
+    order_release(PN, 0, PS, d, what);
+    plan_packet(PW, 0, 1, PN, `EUF_CELL_FLITS + 1, cyc + 1, b);
+    repeat (4) @(negedge clk);
+    order_release(PN, 1, -1, -1, what);
+    order_check(what, PW, a, PW, b);
+    if (flit_out[PS][d*MAXLEN] > flit_out[PW][a*MAXLEN]) begin
+      fail($sformatf("%s: the head from %0d did not leave first", what, PS));
+    end
+    if (flit_time[PW][b*MAXLEN] >= pkt_out_last[PS][d]) begin
+      fail($sformatf("bench: %s: the second head of %0d came after a VC could be free", what, PW));
+    end
+  endtask
+
+  task automatic order_output_case();
+    int a;
+    int b;
+    string what;
+    what = "heads of two inputs in order";
+    order_fill(PL, PN);
+    plan_packet(PW, 0, 0, PN, `EUF_CELL_FLITS + 1, cyc + 3, a);
+    repeat (24) @(negedge clk);
+    plan_packet(PE, 0, 0, PN, `EUF_CELL_FLITS + 1, cyc + 3, b);
+    repeat (8) @(negedge clk);
+    order_release(PN, 0, -1, -1, what);
+    last_progress = cyc;
+    while (flit_out[PW][a*MAXLEN] < 0 && flit_out[PE][b*MAXLEN] < 0) begin
+      @(negedge clk);
+      watchdog_check(what);
+    end
+    order_release(PN, 1, -1, -1, what);
+    order_check(what, PW, a, PE, b);
+  endtask
+
+  // One cell at a time: W holds a cell for N in VC0 and one for E in VC1, both waiting. The
+  // sink frees a VC of N and, offset cycles later, one of E. Once the cell for N has been
+  // picked its flits, all buffered, leave in consecutive cycles, whatever the cycle in which the
+  // head for E can first bid. The sweep of offsets puts that cycle right after the first pick.
+  task automatic order_cell_case(int offset);
+    int a;
+    int b;
+    string what;
+    what = $sformatf("one cell at a time, VC of E free %0d cycles after one of N", offset);
+    order_fill(PL, PN);
+    order_fill(PL, PE);
+    plan_packet(PW, 0, 0, PN, `EUF_CELL_FLITS + 1, cyc + 3, a);
+    plan_packet(PW, 0, 1, PE, `EUF_CELL_FLITS + 1, cyc + 3, b);
+    repeat (20) @(negedge clk);
+    sink_hold[PN][0] = 1'b0;
+    repeat (offset) @(negedge clk);
+    sink_hold[PE][0] = 1'b0;
+    last_progress = cyc;
+    while (flit_out[PW][a*MAXLEN] < 0 || flit_out[PW][b*MAXLEN] < 0) begin
+      @(negedge clk);
+      watchdog_check(what);
+    end
+    sink_hold[PN][1] = 1'b0;
+    sink_hold[PE][1] = 1'b0;
+    wait_quiet(what);
+    for (int i = 1; i <= `EUF_CELL_FLITS; i++) begin
+      if (flit_out[PW][a*MAXLEN+i] != flit_out[PW][a*MAXLEN] + i) begin
+        fail($sformatf(
+             "%s: flit %0d of the cell for N left in cycle %0d, its head in %0d",
+             what,
+             i,
+             flit_out[PW][a*MAXLEN+i],
+             flit_out[PW][a*MAXLEN]
+             ));
+      end
+    end
+  endtask
+
+  task automatic run_head_order();
+    defaults();
+    scripted = 1'b1;
+    order_input_case();
+    order_output_case();
+    for (int offset = 0; offset < 8; offset++) order_cell_case(offset);
+    finish_phase("head order");
   endtask
 
   // Random traffic at three loads. The bench counts the bypassed hops from link timing and
@@ -2243,6 +2391,7 @@ module tb_rtr;
     if (pattern == "bypass_random") run_bypass_random();
     if (pattern == "gate_wake") run_gate_wake();
     if (pattern == "va_turn") run_va_turn();
+    if (pattern == "head_order") run_head_order();
 
     // Statistics against the bench's own count
     $display("tb_rtr: %0d of %0d VN0 flit-hops bypassed; statistics outputs %0d of %0d",
