@@ -443,9 +443,9 @@ SCORPIO: 36-Core Shared Memory Processor slides, section Scalable On-Chip Networ
 
 * BW and SA-I. The flit is written into its VC, a head gets its route, and a round-robin
   arbiter picks one of the four VCs of the input from the state after this cycle's grants.
-* BR, SA-O, VA and lookahead route. A round-robin arbiter per output picks an input, a VN0 head
-  gets a downstream VC, the flit is read into the switch register, and the lookahead goes out
-  with the route at the next router.
+* BR, SA-O, VA and lookahead route. An arbiter per output picks an input by rank and then in
+  round-robin order, a VN0 head gets a downstream VC, the flit is read into the switch
+  register, and the lookahead goes out with the route at the next router.
 * ST. The crossbar drives the output register, which is the link.
 
 A buffered flit spends three cycles per router, so a buffered head crossing h links reaches the
@@ -459,18 +459,40 @@ after the entry is read, and a credit comes back for reuse five cycles after it 
 is below the six entries of a VN0 VC, so one VC streams a cell at one flit per cycle. The tile
 sinks return credits as a router would.
 
-The SA-O arbiter of an output moves its round-robin priority on only when it grants a tail, so
-an output sends one cell at a time while that cell's input keeps requesting. SA-I does the same
-among the VCs of an input: the VC of the last pick stays first until its tail is picked. Two
-cells whose flits alternated would end together and then both wait out the credit loop of their
-tails, and with heads queued the link would carry 10 flits in 12 cycles. Sent one at a time,
-each tail's credit loop is hidden behind the other VC's cell, and the link carries a flit in
-every cycle from the first queued head to the last tail (router bench, rtr_queue). Where the
-inputs also feed other outputs, a head that gets its VC after another input's cell has started
-can still take the output over, both cells end close together, and the link can idle for one
-to four cycles (rtr_queue_mixed_both, a known failure). Another input
-still wins in any cycle in which the holder does not request, and every tail passes the priority
-on, so no input is starved.
+The SA-O arbiter of an output ranks its requests before it applies its round-robin order. A
+flit of a cell that already holds a downstream VC (a payload flit, or any VN1 flit) goes ahead
+of every VN0 head, and among heads the one that has waited longest in its input VC goes first.
+The wait is counted from the head's arrival and compared in four classes (4, 8, 16 and 32
+cycles or more), which SA-I registers with its pick. Requests of one class are served in
+round-robin order, and that priority moves on only when the output grants a tail, so an output
+sends one cell at a time while that cell's input keeps requesting.
+
+SA-I keeps a VN0 cell first from its first pick until its tail is granted, also through cycles
+in which the input picks nothing or picks the other VC because the held one has no flit ready.
+Without this hold the priority moved on after any cycle without a pick, and a later cell in the
+other VC could take a downstream VC ahead of a head that had already bid (Design review, row
+B-7).
+
+Two cells whose flits alternated would end together and then both wait out the credit loop of
+their tails, and with heads queued the link would carry 10 flits in 12 cycles. Sent one at a
+time, each tail's credit loop is hidden behind the other VC's cell, and the link carries a flit
+in every cycle from the first queued head to the last tail (router bench, rtr_queue). The age
+order makes a link that several inputs share serve their cells close to arrival order (router
+bench, rtr_head_order). At 4x4 with the densest beamformer comb the link from tile 9 to BF_TILE
+takes half its cells from one input, and under a plain round-robin share the backlog of that
+input ran back into row 3.
+
+An input reads one flit per cycle, so where its cells wait at two outputs it feeds one of them
+at a time. Once the other inputs of those outputs have no cells left, the second output idles
+while a flit for it waits (rtr_queue_mixed_both, a known failure).
+
+No request waits without bound. Flits that hold a downstream VC get their credits back, at most
+two cells hold the VCs of one output and each ends with its tail, so a VC frees for the heads.
+A waiting head reaches the top class within 32 cycles, and among heads of that class the
+round-robin priority passes on with every tail. The SA-I hold ends with the held cell's tail,
+and the head of the other VC is picked in every cycle in which the held VC has no flit ready.
+We argue this by reasoning and check it in the router benches (rtr_va_turn and the random
+cases). It is not proved.
 
 Deadlock freedom rests on four facts.
 
@@ -519,7 +541,8 @@ update. Three more measures shorten it without moving a decision.
 * Each VC's request and route are formed for both outcomes of the grant, which arrives last,
   and the grant only selects between them.
 * The SA-I and SA-O arbiters decode the order of every pair of requesters from their priority
-  registers, so a late request passes one AND-OR level to its grant.
+  registers (for SA-O with the registered age classes), so a late request passes one AND-OR
+  level to its grant.
 * The 256-bit read register loads whenever a VC is selected, not on the grant. A load that was
   not granted is never read, because the crossbar reads the register only after a grant.
 

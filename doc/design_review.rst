@@ -756,7 +756,10 @@ sign-off scripts, found the faults below.
        cell among four inputs while its south input carries half its cells, so the backlog
        runs back into row 3.
      - medium (target 2 missed at the densest comb; target 1 holds)
-     - none in this tree (README, Known issues). An SA-O that grants the oldest request first
-       met target 2 in the 8+8 sweep but broke the stimulus of two router bench cases and was
-       not synthesized.
-     - top_bf_sweep and top_bf_sweep_44 in make regress, known failures on target 2 only
+     - SA-I holds a picked VN0 cell first until its tail is granted, also through cycles
+       without a pick. SA-O serves flits of cells that hold a downstream VC ahead of heads, and
+       heads by their wait in the input VC in four classes, oldest first (microarchitecture,
+       section Router).
+     - rtr_head_order, failing on the old router; top_bf_sweep and top_bf_sweep_44 in make
+       regress meet targets 1 and 2 at every offset in both formats (cells 47 cycles worst at
+       offsets 3 and 19, copies 46 at 11 and 27, 136.00 cycles per round)

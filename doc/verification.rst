@@ -1258,9 +1258,9 @@ top_bf_sweep_44_2x2           frame each, committed under traffic for its frame'
                               target 1 and the cell and copy latency against target 2,
                               ingress ready per offset, and a verdict per target and
                               offset; nothing lost or dropped over the run
-top_bf_sweep,          4x4    the same at 4x4 on the reference schedule, 8+8 with rq and  fails
-top_bf_sweep_44               4+4, detect set (make regress); target 1 met at every
-                              offset, target 2 missed at eight
+top_bf_sweep,          4x4    the same at 4x4 on the reference schedule, 8+8 with rq and  passes
+top_bf_sweep_44               4+4, detect set (make regress); targets 1 and 2 met at
+                              every offset
 top_bf_target2         4x4    target 2 for every cell and every copy, 64 cycles from      passes
                               head injection to last-flit ejection, and the
                               notification windows
@@ -1282,8 +1282,9 @@ top_bf_reset_2x2       2x2    a reset inside a beamformer block, tvalid low in c
 =====================  =====  ==========================================================  ========
 
 The 4x4 runs measured these figures with the densest comb (L = 32 over the whole band). The
-runs of top_bf_target1_o6, top_bf_target1_44_o22 and the sweeps were made on the RTL of commit
-710bcb7, seed 1, each by ``make test TESTS=NAME``.
+runs of top_bf_target1_o6 and top_bf_target1_44_o22 were made on the RTL of commit 710bcb7,
+and those of the sweeps on the RTL of commit 419df3f (Design review, row B-7), seed 1, each by
+``make test TESTS=NAME``.
 
 =====================  ============================================================================
 make test name         Result
@@ -1298,15 +1299,14 @@ top_bf_target1_o6      offset 6: selected rounds of 144 cycles and the others 12
 top_bf_target1_44_o22  the same at offset 22 in 4+4, selected rounds 144 cycles, X-engine ports
                        51.59 Gb/s worst against 51.60, beamformer 25.81 against 25.80
 top_bf_sweep           8+8 with rq: 136.00 cycles per round at every offset, selected rounds of
-                       144 and the others 128 at offsets 0, 6, 16 and 22, selected rounds of
-                       128 to 168 at offsets 2 and 18; X-engine ports 25.91 Gb/s worst (offset
-                       19) against 26.00, beamformer 25.73 worst (offset 2) against 25.80;
+                       144 and the others 128 at offsets 3 and 19 and all rounds 136 at the
+                       others; X-engine ports 26.00 Gb/s and beamformer 25.80 at every offset;
                        ingress ready never low; 1,024 beamformer blocks matched, none dropped;
-                       target 2 missed at offsets 0 and 16 (cells 86 cycles), 2 and 18 (cells
-                       96), 6 and 22 (copies 65) and 10 and 26 (copies 69)
+                       cells 47 cycles worst (offsets 3 and 19) and copies 46 (offsets 11 and
+                       27), against 64
 top_bf_sweep_44        4+4: the same round times and the same target 2 figures offset by offset,
-                       X-engine ports 51.48 Gb/s worst (offset 2) against 51.60, beamformer
-                       25.73 worst (offset 2)
+                       X-engine ports 51.54 Gb/s worst (offset 19) against 51.60, beamformer
+                       25.80 at every offset
 top_bf_target2         cells at most 15 cycles (mean 7.9) over 43,851 cells, copies at most 11
                        cycles (mean 9.0) over 1,365 copies, 5,125 notification windows agreed
 top_bf_target3         96.4% of 1,683,662 VN0 flit-hops on the bypass, the staging, ejector and

@@ -30,7 +30,3 @@ ARGS_top_bf_reset_2x2 := $(MESH_2X2) +TEST=bf_reset
 # offset at 2x2 in 4+4. The windows at offsets 6 and 22 and the 4x4 sweeps, which take 32 frames
 # and more than half an hour of run time together, run in make regress.
 REGRESS_ONLY += top_bf_target1_o6 top_bf_target1_44_o22 top_bf_sweep top_bf_sweep_44 top_bf_sweep_2x2
-
-# Both 4x4 sweeps meet target 1 at every offset and miss target 2 at offsets 0, 2, 16 and 18
-# (cells) and 6, 10, 22 and 26 (copies) in both formats (README, Known issues).
-KNOWN_FAIL += top_bf_sweep top_bf_sweep_44
