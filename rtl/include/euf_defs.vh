@@ -135,8 +135,10 @@
 `define EUF_VN0_DEPTH 6
 `define EUF_VN1_DEPTH 2
 
-// SA-O AGE CLASSES, thermometer code of the wait of a VN0 head in its input VC
+// SA-O RANK, thermometer code: a request that holds its downstream VC, then the wait classes of
+// a VN0 head in its input VC
 `define EUF_AGE_W 4
+`define EUF_RANK_W 5
 
 // HEAD FLIT FIELDS
 `define EUF_HF_DX_LSB 0

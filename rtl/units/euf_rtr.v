@@ -74,7 +74,8 @@ module euf_rtr #(
   wire [NPORT*PORT_W-1:0] sa_la_port;
   wire [NPORT*DEST_W-1:0] sa_dest;
   wire [NPORT*KIND_W-1:0] sa_kind;
-  wire [NPORT*`EUF_AGE_W-1:0] sa_age;
+  wire [NPORT*`EUF_RANK_W-1:0] sa_rank;
+  wire [NPORT*`EUF_RANK_W-1:0] sa_rank_bf;
   wire [NPORT-1:0] sa_br1;
   wire [NPORT-1:0] sa_ovc1;
   wire [NPORT-1:0] sa_need_va1;
@@ -147,7 +148,8 @@ module euf_rtr #(
           .sa_la_port(sa_la_port[port_i*PORT_W+:PORT_W]),
           .sa_dest(sa_dest[port_i*DEST_W+:DEST_W]),
           .sa_kind(sa_kind[port_i*KIND_W+:KIND_W]),
-          .sa_age(sa_age[port_i*`EUF_AGE_W+:`EUF_AGE_W]),
+          .sa_rank(sa_rank[port_i*`EUF_RANK_W+:`EUF_RANK_W]),
+          .sa_rank_bf(sa_rank_bf[port_i*`EUF_RANK_W+:`EUF_RANK_W]),
           .sa_br1(sa_br1[port_i]),
           .sa_ovc1(sa_ovc1[port_i]),
           .sa_need_va1(sa_need_va1[port_i]),
@@ -186,6 +188,7 @@ module euf_rtr #(
       wire [NPORT*PORT_W-1:0] req_la_port;
       wire [NPORT*DEST_W-1:0] req_dest;
       wire [NPORT*KIND_W-1:0] req_kind;
+      wire [NPORT*`EUF_RANK_W-1:0] req_rank;
 
       for (port_j = 0; port_j < NPORT; port_j = port_j + 1) begin : gen_req
         wire br1 = (BF_DIR != 0) & sa_br1[port_j];
@@ -197,6 +200,8 @@ module euf_rtr #(
         assign req_dest[port_j*DEST_W+:DEST_W] = br1 ? {BF_DY, BF_DX}
             : sa_dest[port_j*DEST_W+:DEST_W];
         assign req_kind[port_j*KIND_W+:KIND_W] = br1 ? KIND_BF : sa_kind[port_j*KIND_W+:KIND_W];
+        assign req_rank[port_j*`EUF_RANK_W+:`EUF_RANK_W] = (BF_DIR != 0)
+            ? sa_rank_bf[port_j*`EUF_RANK_W+:`EUF_RANK_W] : sa_rank[port_j*`EUF_RANK_W+:`EUF_RANK_W];
       end
 
       euf_rtr_output #(
@@ -218,7 +223,7 @@ module euf_rtr #(
           .req_la_port(req_la_port),
           .req_dest(req_dest),
           .req_kind(req_kind),
-          .req_age(sa_age),
+          .req_rank(req_rank),
           .grant(out_grant[port_i*NPORT+:NPORT]),
           .grant_vc(out_grant_vc[port_i]),
           .la_req(la_req),

@@ -21,7 +21,7 @@ module euf_rtr_output #(
     input  wire [`EUF_NPORT*`EUF_PORT_W-1:0] req_la_port,
     input  wire [`EUF_NPORT*2*`EUF_XY_W-1:0] req_dest,
     input  wire [`EUF_NPORT*`EUF_KIND_W-1:0] req_kind,
-    input  wire [ `EUF_NPORT*`EUF_AGE_W-1:0] req_age,
+    input  wire [`EUF_NPORT*`EUF_RANK_W-1:0] req_rank,
     output wire [            `EUF_NPORT-1:0] grant,
     output wire                              grant_vc,
 
@@ -94,24 +94,14 @@ module euf_rtr_output #(
   // their tails, which leaves the link idle for two cycles in twelve. Flits of cells that hold a
   // downstream VC go before heads, and among heads the one that has waited longest in its input
   // goes first, to the resolution of the age classes.
-  localparam AGE_W = `EUF_AGE_W;
-  localparam RANK_W = AGE_W + 1;
+  localparam RANK_W = `EUF_RANK_W;
   wire grant_tail;
-  wire [NPORT*RANK_W-1:0] rank;
 
   // SA-I works from the state after the buffered grants only, so it may pick a head whose VC a
   // lookahead head took in the same cycle. Buffered heads are therefore held for the one cycle
   // after such a take. The hold is a register to keep the credit counters off this path.
   reg la_took_vc_reg;
   wire [NPORT-1:0] req_ok = req & ~(req_need_va &{NPORT{la_took_vc_reg}});
-
-  genvar rank_g;
-  generate
-    for (rank_g = 0; rank_g < NPORT; rank_g = rank_g + 1) begin : gen_rank
-      assign rank[rank_g*RANK_W+:RANK_W] = req_need_va[rank_g]
-          ? {1'b0, req_age[rank_g*AGE_W+:AGE_W]} : {RANK_W{1'b1}};
-    end
-  endgenerate
 
   euf_rr_arb #(
       .N(NPORT),
@@ -120,7 +110,7 @@ module euf_rtr_output #(
       .clk(clk),
       .rst_n(rst_n),
       .req(req_ok),
-      .rank(rank),
+      .rank(req_rank),
       .advance(grant_tail),
       .grant(grant)
   );
