@@ -463,7 +463,7 @@ The SA-O arbiter of an output ranks its requests before it applies its round-rob
 flit of a cell that already holds a downstream VC (a payload flit, or any VN1 flit) goes ahead
 of every VN0 head, and among heads the one that has waited longest in its input VC goes first.
 The wait is counted from the head's arrival and compared in four classes (4, 8, 16 and 32
-cycles or more), which SA-I registers with its pick. Requests of one class are served in
+cycles or more). Requests of one class are served in
 round-robin order, and that priority moves on only when the output grants a tail, so an output
 sends one cell at a time while that cell's input keeps requesting.
 
@@ -541,8 +541,10 @@ update. Three more measures shorten it without moving a decision.
 * Each VC's request and route are formed for both outcomes of the grant, which arrives last,
   and the grant only selects between them.
 * The SA-I and SA-O arbiters decode the order of every pair of requesters from their priority
-  registers (for SA-O with the registered age classes), so a late request passes one AND-OR
-  level to its grant.
+  registers, so a late request passes one AND-OR level to its grant. SA-I registers the SA-O
+  rank of its pick, once for the output of the pick's own route and once for the output toward
+  BF_TILE, so SA-O compares ranks that come straight from registers. The compare still adds a
+  few levels between the registers and the SA-O grant.
 * The 256-bit read register loads whenever a VC is selected, not on the grant. A load that was
   not granted is never read, because the crossbar reads the register only after a grant.
 

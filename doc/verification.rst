@@ -1283,7 +1283,7 @@ top_bf_reset_2x2       2x2    a reset inside a beamformer block, tvalid low in c
 
 The 4x4 runs measured these figures with the densest comb (L = 32 over the whole band). The
 runs of top_bf_target1_o6 and top_bf_target1_44_o22 were made on the RTL of commit 710bcb7,
-and those of the sweeps on the RTL of commit 419df3f (Design review, row B-7), seed 1, each by
+and those of the sweeps on the RTL of commit b085246 (Design review, row B-7), seed 1, each by
 ``make test TESTS=NAME``.
 
 =====================  ============================================================================
