@@ -463,9 +463,9 @@ The SA-O arbiter of an output ranks its requests before it applies its round-rob
 flit of a cell that already holds a downstream VC (a payload flit, or any VN1 flit) goes ahead
 of every VN0 head, and among heads the one that has waited longest in its input VC goes first.
 The wait is counted from the head's arrival and compared in four classes (4, 8, 16 and 32
-cycles or more). Requests of one class are served in
-round-robin order, and that priority moves on only when the output grants a tail, so an output
-sends one cell at a time while that cell's input keeps requesting.
+cycles or more). Requests of one class are served in round-robin order, and that priority moves
+on only when the output grants a tail, so an output sends one cell at a time while that cell's
+input keeps requesting.
 
 SA-I keeps a VN0 cell first from its first pick until its tail is granted, also through cycles
 in which the input picks nothing or picks the other VC because the held one has no flit ready.
@@ -486,13 +486,12 @@ An input reads one flit per cycle, so where its cells wait at two outputs it fee
 at a time. Once the other inputs of those outputs have no cells left, the second output idles
 while a flit for it waits (rtr_queue_mixed_both, a known failure).
 
-No request waits without bound. Flits that hold a downstream VC get their credits back, at most
-two cells hold the VCs of one output and each ends with its tail, so a VC frees for the heads.
-A waiting head reaches the top class within 32 cycles, and among heads of that class the
-round-robin priority passes on with every tail. The SA-I hold ends with the held cell's tail,
-and the head of the other VC is picked in every cycle in which the held VC has no flit ready.
-We argue this by reasoning and check it in the router benches (rtr_va_turn and the random
-cases). It is not proved.
+We rule out starvation by reasoning, not by proof. Flits that hold a downstream VC get their
+credits back, at most two cells hold the VCs of one output and each ends with its tail, so a VC
+frees for the heads. A waiting head reaches the top class within 32 cycles, and among heads of
+that class the round-robin priority passes on with every tail. The SA-I hold ends with the held
+cell's tail, and the head of the other VC is picked in every cycle in which the held VC has no
+flit ready. The router benches check it (rtr_va_turn and the random cases).
 
 Deadlock freedom rests on four facts.
 
