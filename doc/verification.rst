@@ -163,6 +163,11 @@ rtr_head_order       heads waiting for N leave oldest first: a head of W VC0 tha
                      while W also holds a cell for E whose VC frees 0 to 7 cycles
                      after one of N. The first two fail on the router before the
                      SA-I hold and the SA-O age classes
+rtr_head_order       the two-input case of rtr_head_order at S: a head of W that        passes
+_south               waited 24 cycles longer leaves ahead of a head of E. At this
+                     router N is the output toward BF_TILE, whose rank SA-I
+                     registers apart from the rank for the output of a pick's own
+                     route (mutant M74)
 rtr_bypass_random,   random traffic at three loads and once with test_en high, both     passes
 rtr_bypass_random_b  paths taken (bypassed share 57%, 37% and 27% of VN0 flit-hops,
                      35% with test_en high, seed 4; _b runs seed 7)

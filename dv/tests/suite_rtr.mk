@@ -73,3 +73,10 @@ TESTS += rtr_head_order
 BENCH_rtr_head_order := dv/tb/rtr/rtr.f
 TOP_rtr_head_order := tb_rtr
 ARGS_rtr_head_order := +PATTERN=head_order +SEED=1
+
+# The two-input case of head_order at S, an output whose requests take the rank of their own
+# route, where those of N take the rank for the output toward BF_TILE
+TESTS += rtr_head_order_south
+BENCH_rtr_head_order_south := dv/tb/rtr/rtr.f
+TOP_rtr_head_order_south := tb_rtr
+ARGS_rtr_head_order_south := +PATTERN=head_order_south +SEED=1

@@ -2164,7 +2164,9 @@ module tb_rtr;
   // Two inputs: the head of W waits 24 cycles longer than that of E. The tails of the filling
   // cells from L leave the round-robin order of N at E first, yet the head of W must leave
   // first, because it is older by more than the coarsest age class (microarchitecture, section
-  // Router).
+  // Router). The same case runs at S in head_order_south, because SA-I registers the rank of a
+  // pick for the output toward BF_TILE, which is N here, apart from the rank for the output of
+  // its own route.
   task automatic order_fill(int pf, int o);
     int seq;
     while (sink_occ[o][0] != 0 || sink_occ[o][1] != 0) @(negedge clk);
@@ -2219,23 +2221,21 @@ module tb_rtr;
     end
   endtask
 
-  task automatic order_output_case();
+  task automatic order_output_case(int o, string what);
     int a;
     int b;
-    string what;
-    what = "heads of two inputs in order";
-    order_fill(PL, PN);
-    plan_packet(PW, 0, 0, PN, `EUF_CELL_FLITS + 1, cyc + 3, a);
+    order_fill(PL, o);
+    plan_packet(PW, 0, 0, o, `EUF_CELL_FLITS + 1, cyc + 3, a);
     repeat (24) @(negedge clk);
-    plan_packet(PE, 0, 0, PN, `EUF_CELL_FLITS + 1, cyc + 3, b);
+    plan_packet(PE, 0, 0, o, `EUF_CELL_FLITS + 1, cyc + 3, b);
     repeat (8) @(negedge clk);
-    order_release(PN, 0, -1, -1, what);
+    order_release(o, 0, -1, -1, what);
     last_progress = cyc;
     while (flit_out[PW][a*MAXLEN] < 0 && flit_out[PE][b*MAXLEN] < 0) begin
       @(negedge clk);
       watchdog_check(what);
     end
-    order_release(PN, 1, -1, -1, what);
+    order_release(o, 1, -1, -1, what);
     order_check(what, PW, a, PE, b);
   endtask
 
@@ -2281,9 +2281,16 @@ module tb_rtr;
     defaults();
     scripted = 1'b1;
     order_input_case();
-    order_output_case();
+    order_output_case(PN, "heads of two inputs in order");
     for (int offset = 0; offset < 8; offset++) order_cell_case(offset);
     finish_phase("head order");
+  endtask
+
+  task automatic run_head_order_south();
+    defaults();
+    scripted = 1'b1;
+    order_output_case(PS, "heads of two inputs in order at S");
+    finish_phase("head order at S");
   endtask
 
   // Random traffic at three loads. The bench counts the bypassed hops from link timing and
@@ -2392,6 +2399,7 @@ module tb_rtr;
     if (pattern == "gate_wake") run_gate_wake();
     if (pattern == "va_turn") run_va_turn();
     if (pattern == "head_order") run_head_order();
+    if (pattern == "head_order_south") run_head_order_south();
 
     // Statistics against the bench's own count
     $display("tb_rtr: %0d of %0d VN0 flit-hops bypassed; statistics outputs %0d of %0d",
