@@ -1699,9 +1699,10 @@ longer than any row. ``MUTANT_LOGS`` keeps each row's make and test logs. The ru
 wall time and the job time of each step (copy, lint and test of the rows, by test, and each
 equivalence job).
 
-The table holds 47 live rows. M15 (the ingress LATE event) left it with the staging fixes of
-release 1.0, because the first-beat judgement moved a cycle later and its line is gone; the
-LATE event of that line is now checked by the stg_gap cases. After the staging and ingress rework,
+The table holds 54 live rows, 45 drawn and nine placed (M68 to M76, below). M15 (the ingress
+LATE event) left it with the staging fixes of release 1.0, because the first-beat judgement
+moved a cycle later and its line is gone; the LATE event of that line is now checked by the
+stg_gap cases. After the staging and ingress rework,
 M20 and M25 left the table because their scrubber lines are gone, and M14 left because its
 drawn line and that of M09 became one line, so the two planted one fault. A later draw with the
 seed ``eufaula-mutants-fifth-draw`` took only lines changed since the third draw (the router
@@ -1793,7 +1794,8 @@ Waived                       2      M02 and M56, proved equivalent
 Proved beyond the limit      3      M57, M58 and M59, known issue
 ===========================  =====  ==========================================================
 
-The 47 live rows are the 47 rows killed in that run.
+The 45 drawn rows of the table now are among the 47 killed rows (M18 in a run of its own).
+The other two, M52 and M67, left the table later because their lines are gone.
 
 M18 sets the number of flits that an 8+8 header waits for to 0 (``euf_seq.v``). It was killed
 by ``ejc_a`` before the RFI changes and now survives it, because the header also waits for the
@@ -1928,6 +1930,79 @@ bench test of that tree but the known failure rtr_queue_mixed_both, rtr_queue_mi
 them. rtr_head_order got a case for it and became its test. There the cell for E takes that
 cycle, and the cell for N leaves flit 1 five cycles after its head. M68, M69 and M70 were run again with ``dv/mutants/run.sh`` on that tree and are killed by
 the tests in the table.
+
+Rows on the ingress far term and the router's rank
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+M71 to M76 are placed, not drawn, on lines that two later changes added: the stream flag in
+the far term of the ingress nack window, and in the router the SA-I hold register, the wait
+count and SA-O rank of each VN0 head and the rank compare of the round-robin arbiter. Each row
+takes an operator of the fixed list in ``dv/mutants/draw.py``. Two of the lines we meant to
+cover take none of them, so their rows sit on the line that feeds them.
+
+* The age classes are set by a ``>=`` compare of the next wait count with the class bounds,
+  and no operator of the list changes a ``>=``. M75 sits on the wait count. With ``+1`` turned
+  into ``-1`` the count wraps to its saturation value in the first cycle in which its VC holds
+  flits, so every head is in the oldest class at once.
+* The new lines of ``euf_rtr_output.v`` only carry the rank to the SA-O arbiter and tie the
+  rank of the lookahead arbiter to zero by a replication, which the swap operator leaves out.
+  M74 sits where SA-I forms the registered rank of its pick for the output of the pick's own
+  route. With ``&`` turned into ``|`` every VC's rank is ORed in, and every pick ranks highest.
+
+===  ===================  ===============================================  ==================  ====================================
+Row  File                 Fault                                            Test                Result
+===  ===================  ===============================================  ==================  ====================================
+M71  ``euf_ing.v``        far term ORs the stream flag with the other two  stg_start_far       killed (assertion, euf_ing_chk
+                                                                           _down_small         a_start_bits)
+M72  ``euf_rtr_input.v``  hold ends at a tail of the other VCs only        rtr_head_order      killed (assertion, euf_rtr_chk
+                                                                                               a_hold_cell_open)
+M73  ``euf_rtr_input.v``  hold never set                                   rtr_head_order      killed (check, tb_rtr, heads of one
+                                                                                               input)
+M74  ``euf_rtr_input.v``  rank of a pick for its own route all ones        rtr_head_order      killed (check, tb_rtr, heads of two
+                                                                           _south              inputs at S)
+M75  ``euf_rtr_input.v``  wait count counts down, every head in the        rtr_head_order      killed (check, tb_rtr, heads of two
+                          oldest class                                                         inputs)
+M76  ``euf_rr_arb.v``     rank compare ORs, so equal ranks grant together  rtr_queue           killed (assertion, euf_rr_arb_chk
+                                                                                               a_onehot)
+===  ===================  ===============================================  ==================  ====================================
+
+Each row was run with ``dv/mutants/run.sh`` (``MUTANT_IDS`` set to one or two rows) against its
+test, and with ``dv/mutants/pick.py`` against every test whose bench holds its file. A test
+counts as killing a row as in ``make mutants``. rtr_queue_mixed_both fails on the design as
+well, so its failure under a row is no kill.
+
+* M71 is killed by 33 of the 35 staging bench tests, all but stg_gap_gated_load and its 8 KB
+  form. It keeps stg_start_far_down_small, because stg_gap_flush_first was faster by 0.4 s
+  of CPU only.
+* M72 is killed by every router bench test of ``main`` but rtr_la_free and rtr_la_reset.
+* M73 puts back the SA-I order of the router before the hold. It is killed by rtr_head_order
+  (the younger head of W VC1 leaves first) and rtr_queue_mixed, and passes the other 40 router
+  bench tests but the known failure.
+* M74 passed 41 router bench tests of ``main``, and the 42nd, rtr_queue_mixed_both, fails as
+  it does without the row. The rank it breaks is the one for outputs other than the output
+  toward BF_TILE, and at the bench's router (tile (1, 2), with BF_TILE at (1, 1)) that output
+  is N, where every head order case ran. The new test
+  rtr_head_order_south runs the two-input case at S. It passes on the design, and with M74
+  the head from E leaves in cycle 66, ahead of the older head from W in cycle 76.
+* M75 is killed by rtr_head_order and rtr_head_order_south and passes the other 40 router
+  bench tests but the known failure.
+* M76 is killed by 21 router bench tests, the fastest rtr_fork_free_late (0.7 s of CPU
+  against 1.7 s for rtr_queue, within the 1 s by which a row keeps its test). It passes both
+  head order tests, rtr_gate_wake, the lookahead cases but rtr_la_local, rtr_la_two and
+  rtr_la_vs_buf, and the directed fork cases but rtr_fork_free_late and its link form. The
+  staging and injector benches hold the arbiter's file without an instance, and their tests
+  pass.
+
+``pick.py`` counts the known failure rtr_queue_mixed_both as a kill, and for M74 it was the
+only killing test before rtr_head_order_south existed, so ``make mutant-picks-write`` would
+then have given M74 that test. We set the test of each new row by hand, by the rule of
+``pick.py``, and the runs are recorded in ``dv/mutants/picks.tsv``.
+
+The older rows whose lines are in the changed files still find their text: M01, M09 and M40
+(``euf_ing.v``), M17, M49, M53 and M68 (``euf_rtr_output.v``), M69 and M70
+(``euf_rtr_input.v``) and M50 (``euf_rtr.v``). No row left the table. We ran these ten with
+``dv/mutants/run.sh`` on this tree, and each is killed by its test. Neither ``make mutants``
+nor ``make test`` was run as a whole.
 
 
 Run time
