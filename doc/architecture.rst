@@ -541,9 +541,8 @@ update. Three more measures shorten it without moving a decision.
   and the grant only selects between them.
 * The SA-I and SA-O arbiters decode the order of every pair of requesters from their priority
   registers, so a late request passes one AND-OR level to its grant. SA-I registers the SA-O
-  rank of its pick for each branch, as it does the VA need, so the rank does not wait for the
-  branch choice. The output toward BF_TILE selects the branch's rank with the registered branch
-  bit, and SA-O compares ranks that come from registers. The select and the compare still add a
+  rank of its pick, once for the output of the pick's own route and once for the output toward
+  BF_TILE, so SA-O compares ranks that come straight from registers. The compare still adds a
   few levels between the registers and the SA-O grant.
 * The 256-bit read register loads whenever a VC is selected, not on the grant. A load that was
   not granted is never read, because the crossbar reads the register only after a grant.

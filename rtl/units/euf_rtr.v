@@ -75,7 +75,7 @@ module euf_rtr #(
   wire [NPORT*DEST_W-1:0] sa_dest;
   wire [NPORT*KIND_W-1:0] sa_kind;
   wire [NPORT*`EUF_RANK_W-1:0] sa_rank;
-  wire [NPORT*`EUF_RANK_W-1:0] sa_rank1;
+  wire [NPORT*`EUF_RANK_W-1:0] sa_rank_bf;
   wire [NPORT-1:0] sa_br1;
   wire [NPORT-1:0] sa_ovc1;
   wire [NPORT-1:0] sa_need_va1;
@@ -149,7 +149,7 @@ module euf_rtr #(
           .sa_dest(sa_dest[port_i*DEST_W+:DEST_W]),
           .sa_kind(sa_kind[port_i*KIND_W+:KIND_W]),
           .sa_rank(sa_rank[port_i*`EUF_RANK_W+:`EUF_RANK_W]),
-          .sa_rank1(sa_rank1[port_i*`EUF_RANK_W+:`EUF_RANK_W]),
+          .sa_rank_bf(sa_rank_bf[port_i*`EUF_RANK_W+:`EUF_RANK_W]),
           .sa_br1(sa_br1[port_i]),
           .sa_ovc1(sa_ovc1[port_i]),
           .sa_need_va1(sa_need_va1[port_i]),
@@ -200,8 +200,8 @@ module euf_rtr #(
         assign req_dest[port_j*DEST_W+:DEST_W] = br1 ? {BF_DY, BF_DX}
             : sa_dest[port_j*DEST_W+:DEST_W];
         assign req_kind[port_j*KIND_W+:KIND_W] = br1 ? KIND_BF : sa_kind[port_j*KIND_W+:KIND_W];
-        assign req_rank[port_j*`EUF_RANK_W+:`EUF_RANK_W] = br1
-            ? sa_rank1[port_j*`EUF_RANK_W+:`EUF_RANK_W] : sa_rank[port_j*`EUF_RANK_W+:`EUF_RANK_W];
+        assign req_rank[port_j*`EUF_RANK_W+:`EUF_RANK_W] = (BF_DIR != 0)
+            ? sa_rank_bf[port_j*`EUF_RANK_W+:`EUF_RANK_W] : sa_rank[port_j*`EUF_RANK_W+:`EUF_RANK_W];
       end
 
       euf_rtr_output #(

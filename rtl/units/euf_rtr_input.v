@@ -31,7 +31,7 @@ module euf_rtr_input #(
     output wire [  2*`EUF_XY_W-1:0] sa_dest,
     output wire [  `EUF_KIND_W-1:0] sa_kind,
     output wire [  `EUF_RANK_W-1:0] sa_rank,      // SA-O rank of the request
-    output wire [  `EUF_RANK_W-1:0] sa_rank1,     // the same for the second branch
+    output wire [  `EUF_RANK_W-1:0] sa_rank_bf,   // the same at the output toward BF_TILE
     output wire                     sa_br1,       // the request toward BF_TILE is branch two
     output wire                     sa_ovc1,
     output wire                     sa_need_va1,
@@ -250,7 +250,7 @@ module euf_rtr_input #(
   wire [1:0] vn0_cell_buf;
   wire [1:0] vn0_fork_written;
   wire [CR_W*RANK_W-1:0] vc_rank0;  // rank of each VC's request if picked
-  wire [CR_W*RANK_W-1:0] vc_rank1;
+  wire [CR_W*RANK_W-1:0] vc_rank_bf;
   wire buf_clk;
 
   // VN0 VIRTUAL CHANNELS
@@ -442,9 +442,11 @@ module euf_rtr_input #(
       assign vc_rank0[vc_i*RANK_W+:RANK_W] = {
         ~vc_need_va0[vc_i], age_reg | {AGE_W{~vc_need_va0[vc_i]}}
       };
-      assign vc_rank1[vc_i*RANK_W+:RANK_W] = {
+      // Only the second branch of a forking cell goes toward BF_TILE, so the cell's fork bit
+      // stands for the branch choice, which comes too late for the rank.
+      assign vc_rank_bf[vc_i*RANK_W+:RANK_W] = fork_next ? {
         ~vc_need_va1[vc_i], age_reg | {AGE_W{~vc_need_va1[vc_i]}}
-      };
+      } : vc_rank0[vc_i*RANK_W+:RANK_W];
 
       assign vn0_entry[vc_i*VN0_W+:VN0_W] = entry;
       assign vn0_la_port[vc_i*PORT_W+:PORT_W] = la_port_reg;
@@ -516,7 +518,7 @@ module euf_rtr_input #(
 
       assign vn1_entry[vc_i*VN1_W+:VN1_W] = entry;
       assign vc_rank0[(2+vc_i)*RANK_W+:RANK_W] = {RANK_W{1'b1}};
-      assign vc_rank1[(2+vc_i)*RANK_W+:RANK_W] = {RANK_W{1'b1}};
+      assign vc_rank_bf[(2+vc_i)*RANK_W+:RANK_W] = {RANK_W{1'b1}};
       assign vc_busy[2+vc_i] = (count != {VN1_CNT_W{1'b0}});
       assign occupancy[(2+vc_i)*OCC_W+:OCC_W] = {{(OCC_W - VN1_CNT_W) {1'b0}}, count};
     end
@@ -576,13 +578,13 @@ module euf_rtr_input #(
   reg sai_pick1;
   reg sai_need_va0;
   reg sai_need_va1;
-  // The SA-O rank of the pick is registered with it for each branch, like its VA need, so the
-  // rank never waits for the branch choice, which comes last. The output toward BF_TILE selects
-  // between the two with the registered branch bit.
+  // The SA-O rank of the pick is registered with it, once for the output of its own route and
+  // once for the output toward BF_TILE, which may take the second branch. SA-O then decodes the
+  // order of its requesters from registers without a multiplexer.
   reg [RANK_W-1:0] sai_rank0;
-  reg [RANK_W-1:0] sai_rank1;
+  reg [RANK_W-1:0] sai_rank_bf;
   reg [RANK_W-1:0] sel_rank0_reg;
-  reg [RANK_W-1:0] sel_rank1_reg;
+  reg [RANK_W-1:0] sel_rank_bf_reg;
   integer vc_k;
   integer vc_u;
 
@@ -601,7 +603,7 @@ module euf_rtr_input #(
     sai_need_va0 = 1'b0;
     sai_need_va1 = 1'b0;
     sai_rank0 = {RANK_W{1'b0}};
-    sai_rank1 = {RANK_W{1'b0}};
+    sai_rank_bf = {RANK_W{1'b0}};
     for (vc_k = 0; vc_k < CR_W; vc_k = vc_k + 1) begin
       sai_grant[vc_k] = sai_req[vc_k] & ~(|(sai_req & sai_ahead[vc_k*CR_W+:CR_W]));
       sai_out0 = sai_out0 | ({NOUT{sai_grant[vc_k]}} & vc_out0[vc_k*NOUT+:NOUT]);
@@ -609,7 +611,7 @@ module euf_rtr_input #(
       sai_need_va0 = sai_need_va0 | (sai_grant[vc_k] & vc_need_va0[vc_k]);
       sai_need_va1 = sai_need_va1 | (sai_grant[vc_k] & vc_need_va1[vc_k]);
       sai_rank0 = sai_rank0 | ({RANK_W{sai_grant[vc_k]}} & vc_rank0[vc_k*RANK_W+:RANK_W]);
-      sai_rank1 = sai_rank1 | ({RANK_W{sai_grant[vc_k]}} & vc_rank1[vc_k*RANK_W+:RANK_W]);
+      sai_rank_bf = sai_rank_bf | ({RANK_W{sai_grant[vc_k]}} & vc_rank_bf[vc_k*RANK_W+:RANK_W]);
     end
   end
 
@@ -625,7 +627,7 @@ module euf_rtr_input #(
       sel_need_va_reg <= 1'b0;
       sel_need_va1_reg <= 1'b0;
       sel_rank0_reg <= {RANK_W{1'b0}};
-      sel_rank1_reg <= {RANK_W{1'b0}};
+      sel_rank_bf_reg <= {RANK_W{1'b0}};
     end else begin
       sel_valid_reg <= |sai_req;
       sel_req_reg <= sai_out0 | ({{(NOUT - 1) {1'b0}}, sai_pick1} << BF_OUT);
@@ -635,7 +637,7 @@ module euf_rtr_input #(
       sel_need_va_reg <= sai_need_va0;
       sel_need_va1_reg <= sai_need_va1;
       sel_rank0_reg <= sai_rank0;
-      sel_rank1_reg <= sai_rank1;
+      sel_rank_bf_reg <= sai_rank_bf;
       if (|sai_req) begin
         sel_vcid_reg <= {sai_grant[3] | sai_grant[2], sai_grant[3] | sai_grant[1]};
         sel_any_reg  <= 1'b1;
@@ -675,7 +677,7 @@ module euf_rtr_input #(
   assign sa_dest = sel_vn ? sel_vn1_entry[0+:2*XY_W] : vn0_dest[sel_vc*2*XY_W+:2*XY_W];
   assign sa_kind = sel_vn ? `EUF_KIND_NORMAL : vn0_kind[sel_vc*KIND_W+:KIND_W];
   assign sa_rank = sel_rank0_reg;
-  assign sa_rank1 = sel_rank1_reg;
+  assign sa_rank_bf = sel_rank_bf_reg;
   assign sa_br1 = sel_br1_reg;
   assign sa_ovc1 = vn0_ovc1[sel_vc];
   assign sa_need_va1 = sel_need_va1_reg;
