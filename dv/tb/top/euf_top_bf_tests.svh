@@ -2,7 +2,7 @@
   localparam int BfOffset = 5;  // channel 5 of every even group at L = 32
   localparam int BfStallShort = 8000;
   localparam int BfStallWrap = 36000;  // more rounds than the 8-bit round tag holds
-  localparam int BfCopyLimit = 64;  // target 2, head injection to last flit of the copy
+  localparam int Target2Cycles = 64;  // head injection to last-flit ejection
 
   function automatic euf_ref_model::cfg_t with_bf(euf_ref_model::cfg_t c, int stride, int offset,
                                                   int lo = 0, int hi = 8191);
@@ -451,13 +451,133 @@
              euf_scoreboard::pending(P), euf_scoreboard::bf_skipped);
   endtask
 
+  // TARGET 2 PERIODS
+  // A run is cut into periods that follow each other without a gap. Closing a period takes the
+  // cell and copy latency of the monitors and restarts their statistics, while the heads in
+  // flight stay, so every tail ejected in the run falls in exactly one period.
+  typedef struct {
+    longint first;  // first cycle
+    longint cycles;
+    int     cell_max;
+    longint cell_count;
+    longint cell_sum;
+    int     copy_max;
+    longint copy_count;
+    longint copy_sum;
+    int     orphans;  // cell tails without a head
+    int     reused;  // head tags reused in flight
+  } latency_period_t;
+
+  longint period_start;
+  longint period_cells;  // cells measured in the closed periods
+  longint period_copies;
+
+  task automatic start_latency_periods();
+    u_mon.clear_latency();
+    u_bf_mon.clear_latency();
+    period_start = cycle;
+    period_cells = 0;
+    period_copies = 0;
+  endtask
+
+  function automatic latency_period_t close_latency_period();
+    latency_period_t r;
+    r.first = period_start;
+    r.cycles = cycle - period_start;
+    r.cell_max = u_mon.latency_max;
+    r.cell_count = u_mon.latency_count;
+    r.cell_sum = u_mon.latency_sum;
+    r.copy_max = u_bf_mon.copy_latency_max;
+    r.copy_count = u_bf_mon.copy_latency_count;
+    r.copy_sum = u_bf_mon.copy_latency_sum;
+    r.orphans = u_mon.orphan_tails;
+    r.reused = u_mon.reused_tags;
+    period_cells += r.cell_count;
+    period_copies += r.copy_count;
+    u_mon.clear_latency();
+    u_bf_mon.clear_latency();
+    period_start = cycle;
+    return r;
+  endfunction
+
+  function automatic string latency_text(latency_period_t r);
+    return $sformatf("cells %0d cycles worst, %0.1f mean over %0d; copies %0d worst, %0.1f mean over %0d",
+                     r.cell_max, length_mean(r.cell_sum, r.cell_count), r.cell_count, r.copy_max,
+                     length_mean(r.copy_sum, r.copy_count), r.copy_count);
+  endfunction
+
+  task automatic check_latency_period(string what, latency_period_t r, bit need_copies,
+                                      output int fails);
+    int fails_before;
+    fails_before = n_fail;
+    $display("%s: target 2 over cycles %0d to %0d: %s, limit %0d", what, r.first,
+             r.first + r.cycles - 1, latency_text(r), Target2Cycles);
+    check(r.cell_count > 0, $sformatf("%s: no cell latency measured", what));
+    if (need_copies) check(r.copy_count > 0, $sformatf("%s: no copy latency measured", what));
+    check(r.cell_max <= Target2Cycles,
+          $sformatf("%s: cell latency %0d cycles exceeds %0d", what, r.cell_max, Target2Cycles));
+    check(r.copy_max <= Target2Cycles,
+          $sformatf("%s: copy latency %0d cycles exceeds %0d", what, r.copy_max, Target2Cycles));
+    check(r.orphans == 0 && r.reused == 0,
+          $sformatf("%s: %0d cell tails without a head, %0d head tags reused in flight", what,
+                    r.orphans, r.reused));
+    fails = n_fail - fails_before;
+  endtask
+
+  // Once the run has drained, every cell sent and every copy that reached the beamformer
+  // ejector was measured in one of the periods.
+  task automatic check_latency_run(string what);
+    longint cells_sent;
+    cells_sent = 0;
+    for (int t = 0; t < P; t++) cells_sent += longint'(euf_ref_model::sent_cells[t]);
+    check(u_mon.head_cycle.num() == 0,
+          $sformatf("%s: %0d cells injected and never ejected", what, u_mon.head_cycle.num()));
+    check(period_cells == cells_sent,
+          $sformatf("%s: latency measured for %0d cells, %0d cells sent", what, period_cells,
+                    cells_sent));
+    check(period_copies == u_bf_mon.copy_tails,
+          $sformatf("%s: latency measured for %0d copies, %0d copy tails", what, period_copies,
+                    u_bf_mon.copy_tails));
+    $display("%s: latency measured for %0d of %0d cells sent and %0d of %0d copies, %0d cells left in flight",
+             what, period_cells, cells_sent, period_copies, u_bf_mon.copy_tails,
+             u_mon.head_cycle.num());
+  endtask
+
   // TARGETS 1 AND 2 AT EVERY OFFSET
   // One frame for each offset of the densest comb, 0 to 31 in turn, each committed under
   // traffic to take effect at its frame's first group. After its activation the next commit is
   // requested, and a window of whole two-group periods is measured once the blocks of the
-  // previous offset have left, for the rates and round time of target 1 and the cell and copy
-  // latency of target 2. Nothing may be lost or dropped over the run. Each offset ends with a
-  // verdict per target, so that a target 2 miss does not hide the state of target 1.
+  // previous offset have left, for the rates and round time of target 1. Target 2 takes every
+  // cell and copy ejected from one activation to the next, the rounds that settle after the
+  // commit included, and the period of the last offset runs to the end of the drain. Nothing
+  // may be lost or dropped over the run. Each offset ends with a verdict per target, so that a
+  // target 2 miss does not hide the state of target 1.
+  function automatic string sweep_what(bit fmt, int k);
+    return $sformatf("sweep (%s, detect) offset %2d", fmt ? "4+4" : "8+8, rq", k);
+  endfunction
+
+  task automatic sweep_target2(bit fmt, int k, bit last, output int cell_worst,
+                               output int copy_worst, output int fails);
+    latency_period_t r;
+    cell_worst = 0;
+    copy_worst = 0;
+    fails = 0;
+`ifndef EUF_TB_IDEAL
+    r = close_latency_period();
+    cell_worst = r.cell_max;
+    copy_worst = r.copy_max;
+    check_latency_period({sweep_what(fmt, k), last ? ", activation to the end of the drain"
+                                                   : ", activation to the next activation"},
+                         r, 1'b1, fails);
+`endif
+  endtask
+
+  task automatic sweep_verdict(bit fmt, int k, int target1_fails, int target2_fails);
+    $display("%s: target 1 %s, target 2 %s", sweep_what(fmt, k),
+             (target1_fails == 0) ? "met" : $sformatf("FAILED (%0d checks)", target1_fails),
+             (target2_fails == 0) ? "met" : $sformatf("FAILED (%0d checks)", target2_fails));
+  endtask
+
   task automatic test_bf_sweep(bit fmt);
     localparam int Offsets = 32;
     localparam int FirstSettle = 1200;  // start to window, past the first blocks
@@ -481,6 +601,7 @@
     reset_dut();
     euf_scoreboard::clear();
     bf_bench_clear(1'b1);
+    start_latency_periods();
     start_bf_run(segment[0]);
     clear_plan();
     for (int p = 0; p < P; p++)
@@ -500,6 +621,8 @@
       int fails_before;
       if (k > 0) begin
         await_commit(1'b1, 2 * frame_cycles_of(Channels), status);
+        sweep_target2(fmt, k - 1, 1'b0, cell_latency[k-1], copy_latency[k-1], target2_fails[k-1]);
+        sweep_verdict(fmt, k - 1, target1_fails[k-1], target2_fails[k-1]);
         u_apb.read_expect(`EUF_RA_BF_SEL_ACT, cfg_bf_sel(segment[k]),
                           $sformatf("BF_SEL_ACT for offset %0d", k));
       end
@@ -513,13 +636,9 @@
       end
       repeat ((k == 0) ? FirstSettle : Settle) @(posedge clk);
       open_bf_window();
-`ifndef EUF_TB_IDEAL
-      u_mon.clear_latency();
-      u_bf_mon.clear_latency();
-`endif
       while (window_cycles < SweepWindow) @(posedge clk);
       close_bf_window();
-      what = $sformatf("sweep (%s, detect) offset %2d", fmt ? "4+4" : "8+8, rq", k);
+      what = sweep_what(fmt, k);
 
       // Target 1 over the window, with tready since the last offset
       fails_before = n_fail;
@@ -531,29 +650,13 @@
                       u_mon.ready_low_cycles - ready_low_before));
       ready_low_before = u_mon.ready_low_cycles;
       target1_fails[k] = n_fail - fails_before;
-      target2_fails[k] = 0;
-`ifndef EUF_TB_IDEAL
-      // Target 2 over the same window
-      fails_before = n_fail;
-      cell_latency[k] = u_mon.latency_max;
-      copy_latency[k] = u_bf_mon.copy_latency_max;
-      $display("%s: latency %0d cycles worst over %0d cells, %0d worst over %0d copies, limit %0d",
-               what, cell_latency[k], u_mon.latency_count, copy_latency[k],
-               u_bf_mon.copy_latency_count, BfCopyLimit);
-      check(u_mon.latency_count > 0 && u_bf_mon.copy_latency_count > 0,
-            $sformatf("%s: no cell or no copy latency measured", what));
-      check(cell_latency[k] <= BfCopyLimit,
-            $sformatf("%s: cell latency %0d cycles exceeds %0d", what, cell_latency[k],
-                      BfCopyLimit));
-      check(copy_latency[k] <= BfCopyLimit,
-            $sformatf("%s: copy latency %0d cycles exceeds %0d", what, copy_latency[k],
-                      BfCopyLimit));
-      target2_fails[k] = n_fail - fails_before;
-`endif
-      $display("%s: target 1 %s, target 2 %s", what,
-               (target1_fails[k] == 0) ? "met" : $sformatf("FAILED (%0d checks)", target1_fails[k]),
-               (target2_fails[k] == 0) ? "met" : $sformatf("FAILED (%0d checks)", target2_fails[k]));
     end
+    check(u_mon.ready_low_cycles == 0,
+          $sformatf("ingress tready low in %0d cycles", u_mon.ready_low_cycles));
+    wait_traffic();
+    sweep_target2(fmt, Offsets - 1, 1'b1, cell_latency[Offsets-1], copy_latency[Offsets-1],
+                  target2_fails[Offsets-1]);
+    sweep_verdict(fmt, Offsets - 1, target1_fails[Offsets-1], target2_fails[Offsets-1]);
 
     worst_round = 0;
     best_round = 0;
@@ -583,9 +686,9 @@
         if (cell_latency[k] > cell_latency[worst_cell]) worst_cell = k;
         if (copy_latency[k] > copy_latency[worst_copy]) worst_copy = k;
       end
-      $display("sweep (%s, detect) over offsets 0 to %0d: latency %0d cycles worst for cells (offset %0d), %0d for copies (offset %0d), limit %0d",
+      $display("sweep (%s, detect) over offsets 0 to %0d, every cycle of the run: latency %0d cycles worst for cells (offset %0d), %0d for copies (offset %0d), limit %0d",
                fmt ? "4+4" : "8+8, rq", Offsets - 1, cell_latency[worst_cell], worst_cell,
-               copy_latency[worst_copy], worst_copy, BfCopyLimit);
+               copy_latency[worst_copy], worst_copy, Target2Cycles);
     end
 `endif
     target1_failed = "";
@@ -597,51 +700,84 @@
     $display("sweep (%s, detect) by target: target 1 failed at offsets%s, target 2 failed at offsets%s",
              fmt ? "4+4" : "8+8, rq", (target1_failed == "") ? " none" : target1_failed,
              (target2_failed == "") ? " none" : target2_failed);
-    check(u_mon.ready_low_cycles == 0,
-          $sformatf("ingress tready low in %0d cycles", u_mon.ready_low_cycles));
-    wait_traffic();
     check_counters(1'b1, 1'b1);
     check_bf(1'b1, 1'b1);
+`ifndef EUF_TB_IDEAL
+    check_latency_run("sweep");
+`endif
     check_monitors(1'b0);
   endtask
 
+  function automatic int max_of3(int a, int b, int c);
+    return (a > b) ? ((a > c) ? a : c) : ((b > c) ? b : c);
+  endfunction
+
   // TARGET 2
-  // Every cell and every copy within 64 cycles from head injection to last-flit ejection at full
-  // load with the densest comb, and the notification windows in agreement.
-  task automatic test_bf_target2();
-    localparam int Warmup = 3000;
-    cfg = with_bf(make_cfg(1'b0, 0, 0, Channels, StartTs), 0, BfOffset);
+  // The densest comb at the offset given by +BF_OFFSET, 8+8 with rq or 4+4, detect set, at full
+  // load. Every cell and every copy of the run must leave within 64 cycles of its head's
+  // injection, and every tile must take the OR of the own bits of each notification window at
+  // its end. The figures are given for the warm-up, for the 50,000 cycles after it, through
+  // which the F-engines must still be sending, and for the drain.
+  task automatic test_bf_target2(bit fmt);
+    localparam int Warmup = 5000;
+    localparam int Window = 50000;
+    int frames;
+    int offset;
+    int fails;
+    longint windows_before;
+    longint windows_in_window;
+    latency_period_t period[3];
+    string period_names[3];
+    string what;
+    if (!$value$plusargs("BF_OFFSET=%d", offset)) offset = BfOffset;
+    frames = (Warmup + Window) / frame_cycles_of(Channels) + 2;
+    cfg = bf_target_cfg(fmt, offset);
+    watchdog_limit = longint'(frames + 3) * 8704 + 20000;
+    what = $sformatf("target 2 (beamformer on, %s, detect, offset %0d)", fmt ? "4+4" : "8+8, rq",
+                     offset);
     reset_dut();
     bf_bench_clear(1'b1);
+    start_latency_periods();
     start_bf_run(cfg);
     clear_plan();
-    plan_streams(P, StartTs, 3, cfg.fmt, Channels);
+    plan_streams(P, StartTs, frames, cfg.fmt, Channels);
     random_skew(32);
     predict_from_plan(cfg);
     feng_go = 1'b1;
     repeat (Warmup) @(posedge clk);
+    period[0] = close_latency_period();
+    windows_before = u_mon.windows_checked;
+    repeat (Window) @(posedge clk);
 `ifndef EUF_TB_IDEAL
-    u_mon.clear_latency();
-    u_bf_mon.clear_latency();
+    $display("%s, window of %0d cycles after warm-up:", what, Window);
+    u_mon.print_latency();
+    u_bf_mon.print_latency();
 `endif
+    period[1] = close_latency_period();
+    windows_in_window = u_mon.windows_checked - windows_before;
+    check(feng_done !== {P{1'b1}},
+          $sformatf("%s: the F-engines ended before the end of the window", what));
     wait_traffic();
+    period[2] = close_latency_period();
     check_counters(1'b1, 1'b1);
     check_bf(1'b1, 1'b1);
-    check_monitors(1'b1);
+    check_monitors(1'b0);
 `ifndef EUF_TB_IDEAL
-    u_bf_mon.print_latency();
-    check(u_mon.latency_count > 0, "no cell latency measured");
-    check(u_mon.latency_max <= 64,
-          $sformatf("cell latency %0d cycles exceeds 64", u_mon.latency_max));
-    check(u_mon.head_cycle.num() == 0,
-          $sformatf("%0d cells injected and never ejected", u_mon.head_cycle.num()));
-    check(u_bf_mon.copy_latency_count > 0, "no copy latency measured");
-    check(u_bf_mon.copy_latency_max <= BfCopyLimit,
-          $sformatf("copy latency %0d cycles exceeds %0d", u_bf_mon.copy_latency_max,
-                    BfCopyLimit));
-    $display("target 2 (beamformer on): cells max %0d cycles, copies max %0d cycles, limit 64; notification: %0d windows checked, %0d disagreements",
-             u_mon.latency_max, u_bf_mon.copy_latency_max, u_mon.windows_checked,
-             u_mon.window_errors);
+    period_names = '{"start and warm-up", "window", "drain"};
+    foreach (period[i])
+      check_latency_period({what, ", ", period_names[i]}, period[i], i == 1, fails);
+    check_latency_run(what);
+    check(windows_in_window >= Window / 8 - 1,
+          $sformatf("%s: %0d notification windows checked in %0d cycles", what,
+                    windows_in_window, Window));
+    $display("%s: cells %0d cycles worst, %0.1f mean over %0d in the window (%0d worst over the run), copies %0d worst, %0.1f mean over %0d (%0d over the run), limit %0d; notification: %0d windows checked, %0d in the window, %0d disagreements",
+             what, period[1].cell_max, length_mean(period[1].cell_sum, period[1].cell_count),
+             period[1].cell_count,
+             max_of3(period[0].cell_max, period[1].cell_max, period[2].cell_max),
+             period[1].copy_max, length_mean(period[1].copy_sum, period[1].copy_count),
+             period[1].copy_count,
+             max_of3(period[0].copy_max, period[1].copy_max, period[2].copy_max), Target2Cycles,
+             u_mon.windows_checked, windows_in_window, u_mon.window_errors);
 `endif
   endtask
 
@@ -995,7 +1131,7 @@
   `EUF_TOP_TEST("bf_stall", test_bf_stall())
   `EUF_TOP_TEST("bf_target1", test_bf_target1(arg_fmt == 44))
   `EUF_TOP_TEST("bf_sweep", test_bf_sweep(arg_fmt == 44))
-  `EUF_TOP_TEST("bf_target2", test_bf_target2())
+  `EUF_TOP_TEST("bf_target2", test_bf_target2(arg_fmt == 44))
   `EUF_TOP_TEST("bf_target3", test_bf_target3())
   `EUF_TOP_TEST("bf_commits", test_bf_commits())
   `EUF_TOP_TEST("bf_reset", test_bf_reset())
