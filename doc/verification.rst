@@ -1242,15 +1242,28 @@ top_bf_sweep_44_2x2           frame each, committed under traffic for its frame'
                               group; for each a window of 7,072 cycles from 800 cycles
                               after its activation, with the X-engine rate of every
                               port, the beamformer rate and the round time against
-                              target 1 and the cell and copy latency against target 2,
-                              ingress ready per offset, and a verdict per target and
-                              offset; nothing lost or dropped over the run
+                              target 1, and the cell and copy latency against target 2
+                              over every tail ejected from its activation to the next
+                              (for offset 31 to the end of the drain); ingress ready
+                              per offset, a verdict per target and offset, the latency
+                              of every cell and copy of the run measured once, nothing
+                              lost or dropped
 top_bf_sweep,          4x4    the same at 4x4 on the reference schedule, 8+8 with rq and  fails
 top_bf_sweep_44               4+4, detect set (make regress); target 1 met at every
-                              offset, target 2 missed at eight
-top_bf_target2         4x4    target 2 for every cell and every copy, 64 cycles from      passes
-                              head injection to last-flit ejection, and the
-                              notification windows
+                              offset, target 2 missed at ten
+top_bf_target2         4x4    target 2 at offset 5 in 8+8 with rq and detect: every       passes
+                              cell and every copy of the run within 64 cycles from head
+                              injection to last-flit ejection and none left in flight,
+                              over 50,000 cycles after warm-up with the F-engines still
+                              sending, and every notification window of the run agreed
+top_bf_target2_o2      4x4    the same at offset 2                                        fails
+top_bf_target2_o0,     4x4    the same at offsets 0, 6 and 10 (make regress)              fail
+top_bf_target2_o6,
+top_bf_target2_o10
+top_bf_target2_44_o16  4x4    the same in 4+4 with detect at offsets 16, 18, 22 and 26    fail
+top_bf_target2_44_o18         (make regress)
+top_bf_target2_44_o22
+top_bf_target2_44_o26
 top_bf_target3         4x4    target 3 with the beamformer output counted in HOPS and     passes
                               BYPASS, the hop totals of XY routing and the copy
                               branches, then the idle tiles' enables in 8-source mode
@@ -1269,8 +1282,9 @@ top_bf_reset_2x2       2x2    a reset inside a beamformer block, tvalid low in c
 =====================  =====  ==========================================================  ========
 
 The 4x4 runs measured these figures with the densest comb (L = 32 over the whole band). The
-runs of top_bf_target1_o6, top_bf_target1_44_o22 and the sweeps were made on the RTL of commit
-710bcb7, seed 1, each by ``make test TESTS=NAME``.
+runs of top_bf_target1_o6 and top_bf_target1_44_o22 were made on the RTL of commit 710bcb7, and
+those of the sweeps and the target 2 tests, with target 2 taken over every cycle of the run, on
+the RTL of commit b154261. All used seed 1, each run by ``make test TESTS=NAME``.
 
 =====================  ============================================================================
 make test name         Result
@@ -1289,13 +1303,37 @@ top_bf_sweep           8+8 with rq: 136.00 cycles per round at every offset, sel
                        128 to 168 at offsets 2 and 18; X-engine ports 25.91 Gb/s worst (offset
                        19) against 26.00, beamformer 25.73 worst (offset 2) against 25.80;
                        ingress ready never low; 1,024 beamformer blocks matched, none dropped;
-                       target 2 missed at offsets 0 and 16 (cells 86 cycles), 2 and 18 (cells
-                       96), 6 and 22 (copies 65) and 10 and 26 (copies 69)
+                       target 2 over every cycle missed at offsets 0 and 16 (cells 86 cycles),
+                       2 and 18 (cells 96, copies 67), 3 and 19 (cells 67), 6 and 22 (copies
+                       65) and 10 and 26 (copies 69), and met at the others with cells at most
+                       61 cycles and copies at most 64; 524,288 cells and 16,384 copies
+                       measured. The full windows without a commit stay within 64 cycles for
+                       the copies at offset 2 (34 cycles) and the cells at offset 3
+                       (top_bf_target2 with ``+BF_OFFSET=3``, run by hand, cells 58 and copies
+                       49), so those misses lie in the rounds around the commit into the
+                       offset. A period is cut at the activation by tail ejection, so its
+                       first cells may have been injected under the previous offset. Offsets
+                       18 and 19 were not run as full windows in 8+8
 top_bf_sweep_44        4+4: the same round times and the same target 2 figures offset by offset,
                        X-engine ports 51.48 Gb/s worst (offset 2) against 51.60, beamformer
                        25.73 worst (offset 2)
-top_bf_target2         cells at most 15 cycles (mean 7.9) over 43,851 cells, copies at most 11
-                       cycles (mean 9.0) over 1,365 copies, 5,125 notification windows agreed
+top_bf_target2         8+8 with rq and detect, offset 5: in the 50,000 cycles after warm-up cells
+                       at most 15 cycles (mean 7.9) over 94,109 cells and copies at most 11
+                       (mean 9.0) over 2,944 copies, the same worst figures in the warm-up and
+                       the drain; 131,072 cells and 4,096 copies measured, none left in flight;
+                       10,557 notification windows agreed, 6,250 of them in the window
+top_bf_target2_o2      offset 2: cells at most 96 cycles (mean 8.8) in the window and 103 in the
+                       warm-up, copies at most 34 (mean 17.1)
+top_bf_target2_o0      offset 0: cells 86 cycles (mean 9.2), copies 42 (mean 18.3)
+top_bf_target2_o6      offset 6: copies 65 cycles (mean 20.4), cells 43 (mean 8.6) in the window
+                       and 58 in the warm-up
+top_bf_target2_o10     offset 10: copies 69 cycles (mean 21.2), cells 40 (mean 8.8)
+top_bf_target2_44_o16  4+4 with detect, offset 16: cells 86 cycles, copies 42, as at offset 0
+top_bf_target2_44_o18  offset 18: cells 96 cycles in the window and 103 in the warm-up, copies
+                       34, as at offset 2
+top_bf_target2_44_o22  offset 22: copies 65 cycles, cells 43 in the window and 58 in the
+                       warm-up, as at offset 6
+top_bf_target2_44_o26  offset 26: copies 69 cycles, cells 40, as at offset 10
 top_bf_target3         96.4% of 1,683,662 VN0 flit-hops on the bypass, the staging, ejector and
                        sequencer enables of tiles 8 to 15 high in 0.00% of 50,000 cycles
 top_bf_stall           stalls of 6,000 cycles at S = 16 and S = 8, 109 and 112 blocks matched,
@@ -1308,11 +1346,14 @@ its runs check the model and the scoreboard against an independent reading of th
 specification. With it, top_bf_e2e_2x2, top_bf_e2e_e8_2x2, top_bf_nofork_2x2,
 top_bf_stall_2x2, top_bf_reset_2x2 and the 4x4 top_bf_stall, top_bf_target1_44 and
 top_bf_target2 passed (seed 1, run by hand as in section Running, with ``-f
-dv/tb/top/ideal.f``). The stand-in has no observation points, so those runs check only the
-blocks, their order and masks, and the selected-round count, and say nothing of the design. It
-takes a commit after a fixed delay rather than at START_TS, so top_bf_commits_2x2 fails on it,
-it has no requantizer, so top_bf_target1 runs on it only in 4+4, and top_bf_target3 needs the
-power observation points. The bench with a copy of the top whose beamformer port is tied off
+dv/tb/top/ideal.f``). top_bf_target2 then ran in 8+8 without rq. In its present form it passed
+on the stand-in in 4+4 at offset 16, with the arguments of top_bf_target2_44_o16 less
+``+SCHED=ref``, because the stand-in keeps no schedule table. The stand-in has no observation
+points, so those runs check only the blocks, their order and masks, and the selected-round
+count, and say nothing of the design. It takes a commit after a fixed delay rather than at
+START_TS, so top_bf_commits_2x2 fails on it, it has no requantizer, so top_bf_target1 and
+top_bf_target2 run on it only in 4+4, and top_bf_target3 needs the power observation points.
+The bench with a copy of the top whose beamformer port is tied off
 (tvalid low) built in the simulator and in Verilator (lint only), and on it top_bf_e2e_2x2
 failed as it must (no block, no slot) while top_e2e_2x2 and top_dead passed unchanged.
 
@@ -4416,6 +4457,9 @@ top_bf_target1_44_o22             top_bf_target1_44 at 4x4         every offset 
 top_bf_sweep, top_bf_sweep_44,    top_bf_sweep_44_2x2,             each 4x4 sweep runs 32 frames, and at 2x2 no
 top_bf_sweep_2x2                  top_bf_target1 and               offset falls behind
                                   top_bf_target1_44 at 4x4
+top_bf_target2_o0, _o6 and _o10,  top_bf_target2 and               the same task and window at offsets 5 and 2 in
+top_bf_target2_44_o16, _o18,      top_bf_target2_o2 at 4x4         8+8, and every offset of both formats in the
+_o22 and _o26                                                      4x4 sweeps
 top_bf_regs                       top_bf_regs_2x2                  the same task reads the registers and the
                                                                    selection of every tile at both sizes
 ================================  ===============================  ================================================
