@@ -552,6 +552,10 @@
   // commit included, and the period of the last offset runs to the end of the drain. Nothing
   // may be lost or dropped over the run. Each offset ends with a verdict per target, so that a
   // target 2 miss does not hide the state of target 1.
+  //
+  // A period is cut when the STATUS poll first sees the commit applied, a few cycles after the
+  // activation, and by tail ejection. The first tails of a period can therefore belong to cells
+  // injected under the previous offset.
   function automatic string sweep_what(bit fmt, int k);
     return $sformatf("sweep (%s, detect) offset %2d", fmt ? "4+4" : "8+8, rq", k);
   endfunction
