@@ -778,6 +778,10 @@ sign-off scripts, found the faults below.
        without a pick. SA-O serves flits of cells that hold a downstream VC ahead of heads, and
        heads by their wait in the input VC in four classes, oldest first (microarchitecture,
        section Router).
-     - rtr_head_order, failing on the old router; top_bf_sweep and top_bf_sweep_44 in make
-       regress meet targets 1 and 2 at every offset in both formats (cells 47 cycles worst at
-       offsets 3 and 19, copies 46 at 11 and 27, 136.00 cycles per round)
+     - rtr_head_order and rtr_head_order_south, failing on the old router;
+       top_bf_target2_o2 in make test and the target 2 windows at offsets 0, 6, 10, 16, 18,
+       22 and 26 in make regress, each failing on the old router and passing on this one
+       (cells 26 to 44 cycles worst, copies 22 to 32); top_bf_sweep and top_bf_sweep_44
+       meet targets 1 and 2 at every offset over every cycle (cells 52 cycles worst and
+       copies 48, both at offset 19, 136.00 cycles per round); make synth, make pnr and make
+       gates on this RTL

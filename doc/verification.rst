@@ -217,10 +217,10 @@ run in Verilator.
 
 Other unit benches:
 
-===================  ================================================================  ========
-make test name       What it checks                                                    Status
-===================  ================================================================  ========
-inj_a, inj_b         injector and tile target: read timing one slot ahead, head and     passes
+===================  ==================================================================  ========
+make test name       What it checks                                                      Status
+===================  ==================================================================  ========
+inj_a, inj_b         injector and tile target: read timing one slot ahead, head and      passes
                      payload fields, misses, done against its definition every
                      phase 0, back-to-back rounds, slip under congestion, VN1 between
                      cells, schedule tables, counters and window errors; the cell
@@ -229,22 +229,22 @@ inj_a, inj_b         injector and tile target: read timing one slot ahead, head 
                      to back with the last cell of one still leaving, BF_EN clear, and
                      the selection changing every round under congestion; the target
                      as at BF_TILE (FORKS, BF_BLOCKS, BF_DROPPED, BF_MASKED, BF_DROP)
-inj_no_bf            the injector bench with the target of a tile other than BF_TILE:   passes
+inj_no_bf            the injector bench with the target of a tile other than BF_TILE:    passes
                      FORKS counts, the three port counters read zero, no BF_DROP
-pwr_bf               clock gates of the beamformer ejector and sequencer at BF_TILE     passes
+pwr_bf               clock gates of the beamformer ejector and sequencer at BF_TILE      passes
                      and at another tile against the rule: BF_EN of the active or
                      armed pending configuration with run set, one cycle late, or the
                      unit's busy line, open in reset and under test_en; directed
                      steps and 6,000 random cycles with one-cycle resets
-ejc_a, ejc_b         ejector and sequencer: cells of several rounds in any order on     passes
+ejc_a, ejc_b         ejector and sequencer: cells of several rounds in any order on      passes
                      both VCs, every layout and format, drain-bound release with
                      masks, late cells including one in the release cycle, BUSY on a
                      round-table clash, backpressure patterns, one beat per cycle,
                      release to header valid as the interface specification gives
-ejc_dec_early        the ejector bench with each decision one cycle after its          passes
+ejc_dec_early        the ejector bench with each decision one cycle after its            passes
                      release, ahead of the block's first flit: the header still
                      waits for that flit, 6 cycles after the release at 8+8
-ejc_bf_a, ejc_bf_b   beamformer ejector and sequencer (BF_MODE 1) alone: slot or drop  passes
+ejc_bf_a, ejc_bf_b   beamformer ejector and sequencer (BF_MODE 1) alone: slot or drop    passes
                      at every round start against a model of the ring and round
                      table, any channel offset, copies missing, late, stray and of
                      dropped rounds, a round dropped on a held entry, drain expiry
@@ -253,7 +253,7 @@ ejc_bf_a, ejc_bf_b   beamformer ejector and sequencer (BF_MODE 1) alone: slot or
                      meet held entries with their own 8-bit number), every selected
                      round one block or one drop, BF_MASKED and bf_block counts,
                      header bf bit, release to header valid, reset in mid-traffic
-mode_a, mode_b,      mode controller and notification node in 2x2 and 4x4 meshes        passes
+mode_a, mode_b,      mode controller and notification node in 2x2 and 4x4 meshes         passes
 mode_random_state    against a rule model: identical state at every tile, vector is
                      the OR of the own bits, barrier rule, commit, nack, arming,
                      activation only between rounds, halt and resume; bf_sel and bf_j
@@ -263,11 +263,11 @@ mode_random_state    against a rule model: identical state at every tile, vector
                      channel, a range cut at both ends, BF_EN clear, a range past
                      N - 1 across the end of a frame and a commit that changes the
                      comb while rounds run back to back
-mode_shrink_behind   the mode bench with one more case: a commit that halves the        passes
+mode_shrink_behind   the mode bench with one more case: a commit that halves the         passes
                      frame arms with no port past START_TS and activates with the
                      pointer beyond the new frame's end, then a frame jump skips
                      nothing and a near step wraps to the next frame
-stg_a, stg_small,    ingress and staging at 64 KB and 8 KB: every read cell against     passes
+stg_a, stg_small,    ingress and staging at 64 KB and 8 KB: every read cell against      passes
 stg_random_state     an independent pattern, skew and FORCE, the 4,096-cycle window,
                      start-up skew, position recycling (safe and unsafe), late,
                      stale, overflow, header rules, short and long frames, link down,
@@ -277,7 +277,7 @@ stg_random_state     an independent pattern, skew and FORCE, the 4,096-cycle win
                      dead port before a commit, a start or take on each
                      scrubber step, and a round start on the one edge of a
                      gated staging after the pointer has moved
-stg_gap_* (14)       an arrival in the cycle right after a pointer move, judged         passes
+stg_gap_* (14)       an arrival in the cycle right after a pointer move, judged          passes
                      against the pointer in force: the seven cases of
                      ``suite_stg_gap.mk``, each at 64 KB (``stg_<case>``) and at
                      8 KB (``stg_<case>_small``). gap_backward: a backward load from
@@ -296,7 +296,7 @@ stg_gap_* (14)       an arrival in the cycle right after a pointer move, judged 
                      kept).
                      gap_flush_first: a first cell in the flush cycle (no event).
                      Every case failed on the RTL before the fix
-stg_gate_random (2)  the staging clock closed at random in every cycle in which its     passes
+stg_gate_random (2)  the staging clock closed at random in every cycle in which its      passes
                      wake lines are low, at 64 KB and at 8 KB
                      (``stg_gate_random_small``): a frame at full rate, frames
                      paused after every group and one frame skipped, pointer steps,
@@ -309,10 +309,10 @@ stg_gate_random (2)  the staging clock closed at random in every cycle in which 
                      every first cell on a held slot with the slot registers, the
                      round's group and the pointer in force. The case passed on the
                      RTL before the fix as well (Design review, row S-16)
-smoke_2x2,           top level at 2x2 and 4x4: ports in reset, registers, tile          passes
+smoke_2x2,           top level at 2x2 and 4x4: ports in reset, registers, tile           passes
 smoke_4x4            windows over VN1, refusals while pending, commit applied and
                      refused, halt, clock enables of an idle tile
-===================  ================================================================  ========
+===================  ==================================================================  ========
 
 stg_gate_random was run once on the RTL before the change (commit b465062), with the bench's
 two new ports left out and its start select tap pointed at the old register. It passed at both
@@ -1277,19 +1277,19 @@ top_bf_sweep_44_2x2           frame each, committed under traffic for its frame'
                               per offset, a verdict per target and offset, the latency
                               of every cell and copy of the run measured once, nothing
                               lost or dropped
-top_bf_sweep,          4x4    the same at 4x4 on the reference schedule, 8+8 with rq and  fails
-top_bf_sweep_44               4+4, detect set (make regress); target 1 met at every
-                              offset, target 2 missed at ten
+top_bf_sweep,          4x4    the same at 4x4 on the reference schedule, 8+8 with rq and  passes
+top_bf_sweep_44               4+4, detect set (make regress); targets 1 and 2 met at
+                              every offset
 top_bf_target2         4x4    target 2 at offset 5 in 8+8 with rq and detect: every       passes
                               cell and every copy of the run within 64 cycles from head
                               injection to last-flit ejection and none left in flight,
                               over 50,000 cycles after warm-up with the F-engines still
                               sending, and every notification window of the run agreed
-top_bf_target2_o2      4x4    the same at offset 2                                        fails
-top_bf_target2_o0,     4x4    the same at offsets 0, 6 and 10 (make regress)              fail
+top_bf_target2_o2      4x4    the same at offset 2                                        passes
+top_bf_target2_o0,     4x4    the same at offsets 0, 6 and 10 (make regress)              pass
 top_bf_target2_o6,
 top_bf_target2_o10
-top_bf_target2_44_o16  4x4    the same in 4+4 with detect at offsets 16, 18, 22 and 26    fail
+top_bf_target2_44_o16  4x4    the same in 4+4 with detect at offsets 16, 18, 22 and 26    pass
 top_bf_target2_44_o18         (make regress)
 top_bf_target2_44_o22
 top_bf_target2_44_o26
@@ -1311,9 +1311,11 @@ top_bf_reset_2x2       2x2    a reset inside a beamformer block, tvalid low in c
 =====================  =====  ==========================================================  ========
 
 The 4x4 runs measured these figures with the densest comb (L = 32 over the whole band). The
-runs of top_bf_target1_o6 and top_bf_target1_44_o22 were made on the RTL of commit 710bcb7, and
-those of the sweeps and the target 2 tests, with target 2 taken over every cycle of the run, on
-the RTL of commit b154261. All used seed 1, each run by ``make test TESTS=NAME``.
+runs were made on the RTL of commit b8085cc, with target 2 taken over every cycle of the run,
+seed 1, by ``make test TESTS=NAME``. On the router before the SA-I hold and the SA-O ranks
+(commit b154261), the same sweeps missed target 2 at offsets 0, 2, 3, 6 and 10 and at each
+of them plus 16, and the target 2 windows at offsets 0, 2, 6, 10, 16, 18, 22 and 26 failed with
+cells up to 96 cycles and copies up to 69 (Design review, row B-7).
 
 =====================  ============================================================================
 make test name         Result
@@ -1323,45 +1325,36 @@ top_bf_target1         8+8 with rq and detect, 50,000 cycles, ingress ready neve
 top_bf_target1_44      the same in 4+4 with detect, 256 beamformer blocks matched
 top_bf_target1_o6      offset 6: selected rounds of 144 cycles and the others 128, 136.02
                        cycles per round over 183 pairs against a group delivered every 136.02,
-                       X-engine ports 25.96 Gb/s worst against 26.00, beamformer 25.78 against
+                       X-engine ports 25.96 Gb/s worst against 26.00, beamformer 25.77 against
                        25.80, ingress ready never low, no block lost or dropped
 top_bf_target1_44_o22  the same at offset 22 in 4+4, selected rounds 144 cycles, X-engine ports
-                       51.59 Gb/s worst against 51.60, beamformer 25.81 against 25.80
+                       51.59 Gb/s worst against 51.60, beamformer 25.82 against 25.80
 top_bf_sweep           8+8 with rq: 136.00 cycles per round at every offset, selected rounds of
                        144 and the others 128 at offsets 3 and 19 and all rounds 136 at the
                        others; X-engine ports 26.00 Gb/s and beamformer 25.80 at every offset;
                        ingress ready never low; 1,024 beamformer blocks matched, none dropped;
-                       target 2 over every cycle missed at offsets 0 and 16 (cells 86 cycles),
-                       2 and 18 (cells 96, copies 67), 3 and 19 (cells 67), 6 and 22 (copies
-                       65) and 10 and 26 (copies 69), and met at the others with cells at most
-                       61 cycles and copies at most 64; 524,288 cells and 16,384 copies
-                       measured. The full windows without a commit stay within 64 cycles for
-                       the copies at offset 2 (34 cycles) and the cells at offset 3
-                       (top_bf_target2 with ``+BF_OFFSET=3``, run by hand, cells 58 and copies
-                       49), so those misses lie in the rounds around the commit into the
-                       offset. A period is cut at the activation by tail ejection, so its
-                       first cells may have been injected under the previous offset. Offsets
-                       18 and 19 were not run as full windows in 8+8
-top_bf_sweep_44        4+4: the same round times and the same target 2 figures offset by offset,
-                       X-engine ports 51.48 Gb/s worst (offset 2) against 51.60, beamformer
-                       25.73 worst (offset 2)
+                       target 2 over every cycle met at every offset, cells 52 cycles worst
+                       and copies 48, both at offset 19; 524,288 cells and 16,384 copies
+                       measured, none left in flight. A period is cut at the activation by
+                       tail ejection, so its first cells may have been injected under the
+                       previous offset
+top_bf_sweep_44        4+4: the same round times and the same target 2 figures, X-engine ports
+                       51.54 Gb/s worst (offset 19) against 51.60, beamformer 25.80 at every
+                       offset
 top_bf_target2         8+8 with rq and detect, offset 5: in the 50,000 cycles after warm-up cells
                        at most 15 cycles (mean 7.9) over 94,109 cells and copies at most 11
                        (mean 9.0) over 2,944 copies, the same worst figures in the warm-up and
                        the drain; 131,072 cells and 4,096 copies measured, none left in flight;
                        10,557 notification windows agreed, 6,250 of them in the window
-top_bf_target2_o2      offset 2: cells at most 96 cycles (mean 8.8) in the window and 103 in the
-                       warm-up, copies at most 34 (mean 17.1)
-top_bf_target2_o0      offset 0: cells 86 cycles (mean 9.2), copies 42 (mean 18.3)
-top_bf_target2_o6      offset 6: copies 65 cycles (mean 20.4), cells 43 (mean 8.6) in the window
-                       and 58 in the warm-up
-top_bf_target2_o10     offset 10: copies 69 cycles (mean 21.2), cells 40 (mean 8.8)
-top_bf_target2_44_o16  4+4 with detect, offset 16: cells 86 cycles, copies 42, as at offset 0
-top_bf_target2_44_o18  offset 18: cells 96 cycles in the window and 103 in the warm-up, copies
-                       34, as at offset 2
-top_bf_target2_44_o22  offset 22: copies 65 cycles, cells 43 in the window and 58 in the
-                       warm-up, as at offset 6
-top_bf_target2_44_o26  offset 26: copies 69 cycles, cells 40, as at offset 10
+top_bf_target2_o2      offset 2: cells at most 26 cycles (mean 8.3), copies at most 26 (mean
+                       16.4), in the window and over the run
+top_bf_target2_o0      offset 0: cells 44 cycles (mean 8.9), copies 32 (mean 17.5)
+top_bf_target2_o6      offset 6: cells 35 cycles (mean 8.4), copies 22 (mean 16.0)
+top_bf_target2_o10     offset 10: cells 28 cycles (mean 8.5), copies 26 (mean 15.7)
+top_bf_target2_44_o16  4+4 with detect, offset 16: cells 44 cycles, copies 32, as at offset 0
+top_bf_target2_44_o18  offset 18: cells 26 cycles, copies 26, as at offset 2
+top_bf_target2_44_o22  offset 22: cells 35 cycles, copies 22, as at offset 6
+top_bf_target2_44_o26  offset 26: cells 28 cycles, copies 26, as at offset 10
 top_bf_target3         96.4% of 1,683,662 VN0 flit-hops on the bypass, the staging, ejector and
                        sequencer enables of tiles 8 to 15 high in 0.00% of 50,000 cycles
 top_bf_stall           stalls of 6,000 cycles at S = 16 and S = 8, 109 and 112 blocks matched,
@@ -2568,8 +2561,9 @@ credits_rtr00 to 11, flits and links (8)      40-335 s    PASS, proved unbounded
 sample_rtr00, 01, 10, 11                      282-426 s   PASS, proved unbounded
 credits_rsp                                   7 s         PASS, proved unbounded
 fork_rtr10_flits                              1,800 s     FAIL, timed out in step 9 of its 10
-order                                         529 s       FAIL, its prep killed out of memory (twice);
-                                              PASS run alone afterwards, 665 s, unbounded
+order                                         529 s       FAIL, its prep killed out of memory
+                                                          (twice); PASS run alone afterwards,
+                                                          665 s, unbounded
 credits_inj0 to 3, credits_tgt0 to 3          2-6 s       PASS, proved unbounded
 sample_inj0 to 3                              64-77 s     PASS, proved unbounded
 53 other jobs                                 2-1,205 s   PASS (keep_ejc bounded to 24 cycles)
@@ -2582,6 +2576,26 @@ then at 10.9 GB, while other work held most of the memory. The 53 other jobs inc
 sample_once_live (1,205 s) and sample_seq (667 s). sample_once_vc_other_cell and
 sample_once_tail_live_region were not run, nor were the jobs of ``dv/formal/cover`` and
 ``dv/formal/long``.
+
+After the ingress's far term took the stream and the router took its SA-I hold and SA-O ranks,
+the jobs that read the router or the ingress ran on the RTL of commit b8085cc through
+``dv/formal/run.sh``, two at a time beside simulations, and order and fork_rtr10_flits together
+after them. The rank's select changed twice before that RTL, and every job below also passed on
+the first form (commit bb2db86), with the cover job fork_rtr10_reach reaching both its points.
+
+============================================  ==========  ==========================================
+Jobs                                          Time        Result
+============================================  ==========  ==========================================
+sample_rtr00, 01, 10, 11                      136-217 s   PASS, proved unbounded
+credits_rtr00 to 11, flits and links (8)      24-110 s    PASS, proved unbounded
+credits_rsp, sample_ing                       3 s, 4 s    PASS, proved unbounded
+order                                         325 s       PASS, proved unbounded
+fork_rtr10_flits                              489 s       PASS, bounded to 10 cycles
+============================================  ==========  ==========================================
+
+No job asserts the SA-I hold or the SA-O ranks. The router checker's ``a_hold_cell_open`` and
+the arbiter checker's ``a_rank_code`` and ``a_rank_order`` check them in every router bench and
+top-level test.
 
 Every job proves properties of ``euf_top`` at 2x2 with 8 KB staging (``STG_BYTES`` = 8192,
 the smallest the specification allows), 1,024 channels and 256-bit flits, with the RAMs as
