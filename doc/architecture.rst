@@ -833,8 +833,8 @@ only while its commit state is idle. In the commit window all tiles copy the sha
 and all injectors copy their shadow tables. In the next window a tile sets NACK in these cases.
 
 * Its shadow schedule is not a permutation of 0 to 15.
-* The format, source count or channel count changes, and its port has already taken a header
-  at or past START_TS.
+* The format, source count or channel count changes, and its port's last stream position (its
+  last header taken or resynchronising, kept while the port is down) is at or past START_TS.
 * The fabric is idle (run clear or halted), and its port stream is more than one frame past
   START_TS.
 
