@@ -835,8 +835,8 @@ and all injectors copy their shadow tables. In the next window a tile sets NACK 
 * Its shadow schedule is not a permutation of 0 to 15.
 * The format, source count or channel count changes, and its port's last stream position (its
   last header taken or resynchronising, kept while the port is down) is at or past START_TS.
-* The fabric is idle (run clear or halted), and its port stream is more than one frame past
-  START_TS.
+* The fabric is idle (run clear or halted), and its port has a stream (a header taken since it
+  last went down) whose position is more than one frame past START_TS.
 
 On NACK all tiles discard pending and the control block reports the refusal. Otherwise pending
 is armed at the end of the nack window, after that window's round decision. While it is armed,

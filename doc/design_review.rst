@@ -709,9 +709,9 @@ sign-off scripts, found the faults below.
        START_TS with the last header taken, which the ingress keeps until reset, so a port
        without a stream was judged by its old position.
      - high (documented restart refused)
-     - The far term needs the ingress's stream flag, which the link timeout clears. The passed
-       term of the layout check keeps the last header taken, as the specification words it.
-       The drop of the flag is a change of the far bit, so the unit's busy term keeps its
+     - The far term needs the ingress's stream flag, which the link timeout clears. The layout
+       term reads the port's last stream position, which is kept while the port is down (row
+       S-19). The drop of the flag is a change of the far bit, so the unit's busy term keeps its
        clock until the bit has settled. The ingress checker's reference of the start bits
        tracks the stream from the header decisions and LINK_DOWN.
      - top_nack_after_down_2x2 and top_nack_after_down_44_2x2 (loads one to four frames
@@ -761,14 +761,14 @@ sign-off scripts, found the faults below.
        each tail's credit loop is hidden behind the other VC's cell. Target 2 at the densest
        comb is row B-7.
      - rtr_queue (40 flits of 8 cells in 40 cycles, 46 before the change) and rtr_va_turn, both
-       failing on the old router; top_bf_target1_o6 and top_bf_target1_44_o22 pass (136.02
-       cycles per round), and top_bf_sweep and top_bf_sweep_44 meet target 1 at every offset
-       (136.00 cycles per round); make synth, make pnr and make gates on this RTL (Synthesis
-       notes, sections Results and Layout)
+       failing on the old router; top_bf_target1_o6, top_bf_target1_44_o22, top_bf_sweep and
+       top_bf_sweep_44 (target 1 at every offset, README, section Measured results); make
+       synth, make pnr and make gates on the RTL of row B-7, which keeps this rule
    * - B-7
      - At 4x4 with the densest comb, cells and copies exceed the 64 cycles of target 2 at 8 of
-       the 32 offsets in both formats (cells 86 cycles at offsets 0 and 16 and 96 at 2 and 18,
-       copies 65 at 6 and 22 and 69 at 10 and 26). Traced at offset 2: SA-I keeps its VC first
+       the 32 offsets in both formats, measured inside each offset's window (cells 86 cycles at
+       offsets 0 and 16 and 96 at 2 and 18, copies 65 at 6 and 22 and 69 at 10 and 26), and
+       also at offsets 3 and 19 (cells 67) when every cycle is measured. Traced at offset 2: SA-I keeps its VC first
        only while it picks in every cycle, so a later cell in the other VC of an input can take
        a free VC ahead of a waiting head, and the link from tile 9 to BF_TILE is shared cell by
        cell among four inputs while its south input carries half its cells, so the backlog
@@ -780,8 +780,7 @@ sign-off scripts, found the faults below.
        section Router).
      - rtr_head_order and rtr_head_order_south, failing on the old router;
        top_bf_target2_o2 in make test and the target 2 windows at offsets 0, 6, 10, 16, 18,
-       22 and 26 in make regress, each failing on the old router and passing on this one
-       (cells 26 to 44 cycles worst, copies 22 to 32); top_bf_sweep and top_bf_sweep_44
-       meet targets 1 and 2 at every offset over every cycle (cells 52 cycles worst and
-       copies 48, both at offset 19, 136.00 cycles per round); make synth, make pnr and make
-       gates on this RTL
+       22 and 26 in make regress, each failing on the old router and passing on this one;
+       top_bf_sweep and top_bf_sweep_44, which measure targets 1 and 2 over every cycle of
+       every offset (README, section Measured results); make synth, make pnr and make gates on
+       this RTL (Synthesis notes, section Results and section Layout)

@@ -438,11 +438,11 @@ A commit takes two windows.
 #. Nack window: a tile sets NACK if its shadow schedule table is not a permutation of 0 to 15,
    or the new configuration changes the data layout (format, channel count or source count) and
    its port's last stream position is at or past START_TS, or the fabric is idle (run clear
-   or halted) and its port's stream is more than one frame past START_TS. On NACK every tile
-   discards pending, STATUS.refused is set and the refused interrupt is raised. A refused commit
-   changes nothing else: the active configuration and schedule tables, the pointer and the halt
-   state keep their values, and the shadow tables keep what software wrote. Without NACK the
-   pending configuration is armed at every tile.
+   or halted) and its port has a stream whose position is more than one frame past START_TS.
+   On NACK every tile discards pending, STATUS.refused is set and the refused interrupt is
+   raised. A refused commit changes nothing else: the active configuration and schedule
+   tables, the pointer and the halt state keep their values, and the shadow tables keep what
+   software wrote. Without NACK the pending configuration is armed at every tile.
 
 The last stream position of a port is the timestamp of the last header that started, continued
 or resynchronised its stream since reset (section Ingress stream rules), so a resynchronising
