@@ -4,7 +4,7 @@ Release 1.2 (ID register 0x45554612), with the beamformer port. On the RTL of co
 the 4x4 array is synthesized with +99.8 ps of setup slack at 425 MHz (`make synth`), the 2x2
 array is laid out and signed off at both corners with both its netlists equivalent to the RTL
 and its gate-level test passing (`make pnr`, `make gates`), and targets 1 to 4 are met at 4x4,
-at every offset of the densest beamformer comb as well (section Measured results).
+targets 1 and 2 also at every offset of the densest beamformer comb (section Measured results).
 
 Eufaula-CT is a 16-port corner-turn cell fabric for the correlator ASIC of a large-N radio
 array. It takes channelized samples from 16 F-engine links in time order and delivers them to
@@ -76,7 +76,8 @@ same round boundary at every tile:
   (BF_SEL and BF_RANGE);
 - the 16-slot schedule table of every tile, loaded through a shadow copy.
 
-`doc/interface.rst` specifies every port, format, register, error case and ordering rule.
+The interface specification (`doc/interface.rst`) gives every port, format, register, error
+case and ordering rule.
 
 ## Features
 
@@ -143,7 +144,7 @@ make -j$(nproc) -k lint test elab mutants
 | `make coverage` | every test of the suite again in Verilator with line and branch coverage, figures per unit (outside CI) |
 | `make formal` | the SymbiYosys jobs on the 2x2 array (outside CI) |
 | `make model` | the Murphi protocol models (outside CI, needs the `rumur` package) |
-| `make synth` | synthesis of the full 4x4 array at the slow corner of ASAP7 (outside CI, 10 to 16 minutes, 7 to 9 GB) |
+| `make synth` | synthesis of the full 4x4 array at the slow corner of ASAP7 (outside CI, 5 to 16 minutes, 7 to 9 GB) |
 | `make synth-unit` | synthesis of one unit (`SYNTH_UNIT`, `SYNTH_UNIT_PARAMS`) under the array's constraints, for a first look at its paths (outside CI) |
 | `make pnr-synth` | synthesis of the 2x2 array with 8 KB of staging for the layout, with the stages that equivalence checking needs (outside CI) |
 | `make pnr` | synthesis and layout of the 2x2 array with 8 KB of staging to GDS at the WC and BC corners (outside CI, 25 to 55 minutes on four cores) |
@@ -218,13 +219,14 @@ The full 4x4 array is synthesized whole (`make synth`). The layout flow takes th
 (`MESH_X` = `MESH_Y` = 2, four ports) with 8 KB of staging per port (`rtl/euf_top_2x2.f`) from
 the same `syn/config.mk` and `syn/euf_top.sdc`, at 425 MHz with the WC and BC corners. The ports
 are budgeted against the clock as the chip around the array delivers it, one clock tree after
-the clock port, and the layout times them from the arrival of its own tree. `syn/README.rst`
-gives the budgets, the constraints with the reason for every exception, and the full tables.
+the clock port, and the layout times them from the arrival of its own tree. The synthesis notes
+(`syn/README.rst`) give the budgets, the constraints with the reason for every exception, and
+the full tables.
 
 The figures below are of the RTL of commit b8085cc, release 1.2 with the beamformer port, the
-ingress's far term of the nack window taken from the stream (`doc/design_review.rst`, row S-18)
-and the router's SA-I hold and SA-O ranks (row B-7). The layout is judged by the sign-off rule
-of `syn/README.rst` (section Layout), setup and hold at both corners. Each figure is from one
+ingress's far term of the nack window taken from the stream (Design review, row S-18) and the
+router's SA-I hold and SA-O ranks (row B-7). The layout is judged by the sign-off rule of the
+synthesis notes (section Layout), setup and hold at both corners. Each figure is from one
 run, and the layout is a full run from the netlist, with no ECO or metal-change script.
 
 | item | result | target |
@@ -239,7 +241,7 @@ run, and the layout is a full run from the netlist, with no ECO or metal-change 
 | 2x2 power at WC | 139.0 mW | `make pnr` |
 | unrouted nets, router DRC and antenna violations | 0, 0 and 0 | `make pnr` |
 | 2x2 netlists against the RTL | the synthesized and the routed 2x2 netlists each equivalent to the RTL as a whole array (689 outputs, 7,860 pins of the 36 macros), 908 s and 767 s | `make gates` |
-| gate-level test | routed 2x2 array, `top_e2e` from unknown values: 3,072 blocks matched, 120 checks passed, no unknown control output and no difference to the RTL in 28,998 cycles; the beamformer port carries no block in this test | `make gates` |
+| gate-level test | routed 2x2 array, `top_e2e` from unknown values: 3,072 blocks matched, 120 checks passed, no unknown control output and no difference to the RTL in 28,998 cycles | `make gates` |
 
 ## Verification
 
@@ -335,12 +337,9 @@ logic is not measured by these figures.
   2x2 build, with reduced environments that `doc/verification.rst` lists. `make formal-mutants`
   as a whole was not run; F6, FS2, FS15, FS16, FC20, FC21 and FG1 to FG3 were run one row at a
   time, all caught.
-- The timing figures of section Implementation are single runs. Synthesis moves a path by up to
-  about 150 ps between runs, so the staging's +99.8 ps and the router's +107.6 ps in `make
-  synth` are one reading each. The 4x4 array is not laid out. The router's SA-O rank compare
-  lies on its longest path, and the 2x2 synthesis for the layout leaves it +56.1 ps.
-- The layout adds 29,141 hold buffers, most of them on the outputs, against the minimum output
-  delay and the spread of the clock tree's latency over the two corners.
+- The timing figures of section Implementation are single runs, and synthesis moves a path by
+  up to about 150 ps between runs. The router's SA-O rank compare lies on its longest path. The
+  4x4 array is not laid out.
 - The staging reads of a release wait while every injector entry holds an unsent cell, which
   only link backpressure causes. A first cell that meets such a delayed read 0 is kept or
   dropped, as the specification allows, and no test delays read 0 that way.
@@ -374,11 +373,10 @@ logic is not measured by these figures.
 - `make model` takes about ten minutes in all, although each single run stays under five. The
   two-VC run of the forking router model takes up to 214 s on one loaded core, close to that
   limit, and the barrier runs do not finish within five minutes on one thread.
-- The beamformer port meets its targets at 4x4 at every offset of the densest comb (section
-  Measured results), and the layout, synthesis and equivalence of section Implementation
-  include it. Its gaps in verification are these. The fork's flit conservation is
-  proved only to 10 cycles (fork_rtr10_flits, bounded), and the router's other proofs assume
-  heads of kind 0. No mutant rows are drawn on its lines, `make coverage` has not run on it,
+- The beamformer port meets targets 1 and 2 at 4x4 at every offset of the densest comb and
+  target 3 at offset 5 (section Measured results), and the layout, synthesis and equivalence of
+  section Implementation include it. Its gaps in verification are these. The router's proofs
+  other than fork_rtr10_flits assume heads of kind 0. No mutant rows are drawn on its lines, `make coverage` has not run on it,
   and its cover bins (`euf_cov_bf`) were not merged by `make fcov`. The router's VN0 buffers
   moved from the generic FIFO to `euf_rtr_vcbuf` for the second read position, so the FIFO
   checker no longer covers them, and the router checker's occupancy, overflow and held-place
@@ -386,9 +384,9 @@ logic is not measured by these figures.
   round's start, which the benches keep to and nothing asserts. The stall tests accept any
   subset of the sources in the mask of a beamformer block, although the specification puts in it
   every copy that arrived whole before the release, also when the release waits for a stalled
-  beamformer. In top_bf_target3 the beamformer output took the bypass for none of its 14,686
-  flit-hops, which the specification allows but does not lead one to expect; the cause was not
-  traced.
+  beamformer. The beamformer output takes no bypass in top_bf_target3 (section Measured
+  results), which the specification allows but does not lead one to expect, and the cause was
+  not traced.
 - The 2x2 forms that `make test` runs in place of 4x4 tests hit fewer cover bins than their
   4x4 forms (the router's lookahead refusals, a VN1 flit beside VN0 traffic, a schedule reload
   with cells in flight), and every mode table at 2x2 is the rotation, so the 2x2 mode tests
@@ -396,8 +394,7 @@ logic is not measured by these figures.
   4x4 forms.
 - The RFI cover bin release_in_write_pready_cycle is hit only by table writes at the last tile.
   At tile 0, beside the control block, a write whose release fell late in the access ended 3
-  cycles after it, and the cause was not traced (`doc/verification.rst`, section Functional
-  coverage). The detector bench has no cover module.
+  cycles after it, and the cause was not traced (Verification, section Functional coverage). The detector bench has no cover module.
 - The datapath fields that lost their reset were checked by reading every reader of them, not
   by a tool. The four-state simulation starts them unknown, and a reader that was missed and
   that only an `if` condition reads would not show.
