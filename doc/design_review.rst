@@ -785,3 +785,59 @@ sign-off scripts, found the faults below.
        meet targets 1 and 2 at every offset over every cycle (cells 52 cycles worst and
        copies 48, both at offset 19, 136.00 cycles per round); make synth, make pnr and make
        gates on this RTL
+
+A review of the SA-I hold and the SA-O ranks against the microarchitecture found the faults
+below. None is fixed yet. Each test is a router bench case that fails on the RTL of commit
+b8085cc and stands in the known failures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test
+   * - B-8
+     - A head that arrives in the cycle in which a VC of its output frees is picked by SA-I in
+       that cycle, and its rank takes the age register of its VC, which still holds the class
+       of the VC's previous cell. A head from W of wait 0, behind a cell that waited 45 cycles,
+       bids at N with the top class (01111) against a head from E that waited 20 (00111) and
+       leaves first, although the round-robin order also favours E.
+     - low (oldest-first order broken once per such head)
+     - open; the rank of a head written in the cycle of its pick must be class zero
+     - rtr_age_new_head (passes on commit b154261, which has no ranks)
+   * - B-9
+     - The classes are registered from the next wait count, which starts at zero in the cycle
+       after arrival, so a bid sees class 32 only 34 cycles after the head arrived (class 4
+       after 6). A head of W that arrived 32 cycles before its pick bids with 00111, ties
+       with a head of E that waited 20, and loses on the round-robin order.
+     - low (class bounds differ from the stated 4, 8, 16 and 32 cycles)
+     - open; either the compare or the bounds in the microarchitecture
+     - rtr_age_bound
+   * - B-10
+     - A head bids only when SA-I picks it, and SA-I picks it only in a cycle in which its
+       output has a free VC and its input's held cell has no flit ready. The sinks of N and E
+       free one VC each per round, E first and N two cycles later, while W reads its held cell
+       for E. The head of S takes every VC of N, 12 rounds running, and the head of W for N
+       never bids (0 cycles). With N freed 7 cycles after E it leaves after one cell of S. The
+       starvation argument does not cover a head that never bids.
+     - medium (progress under a credit timing that repeats)
+     - open; the same pattern starves the head on commit b154261
+     - rtr_head_starve
+   * - B-11
+     - VN1 flits outrank every VN0 head at SA-O. With VN1 flits from E and S streaming to N on
+       both VCs, a VN0 head of W for N with both VN0 VCs of N free waits 364 cycles, until the
+       streams end. The starvation argument counts only the cells that hold the VN0 VCs.
+     - low (VN1 carries one tile-window access at a time in the fabric)
+     - open
+     - rtr_head_vn1 (passes on commit b154261, where the head leaves after 3 cycles)
+   * - B-12
+     - The SA-I hold of a forking cell ends with the tail of either branch. At the router of
+       BF_TILE the branch of forking cell A (VC0 of W) toward the beamformer output bids and
+       loses to an older head of S, the branch to E then leaves whole, and cell C arriving
+       later in VC1 of W for the beamformer output takes the next free VC there ahead of A.
+     - low (row B-7's order rule broken for the second branch)
+     - open; the hold must last until both branches have granted their tails
+     - rtr_fork_hold_branch

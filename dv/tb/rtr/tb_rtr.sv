@@ -2293,6 +2293,230 @@ module tb_rtr;
     finish_phase("head order at S");
   endtask
 
+  // AGE CLASS OF A BID
+  // Two heads wait for a VC of N, which the sink frees with the last credit of VC0 in cycle r,
+  // so both are picked by SA-I in r and bid in SA-O in r + 1. Head A from pa arrived wait_a
+  // cycles before r and head B from pb wait_b cycles before r. The wait is counted from the
+  // head's arrival and compared in four classes of 4, 8, 16 and 32 cycles or more, and the
+  // older head of a higher class goes first (microarchitecture, section Router). Each case is
+  // set up so that A's class is at least B's and the round-robin order of N also puts A first,
+  // or A's class is higher, so A must leave first. With stale_b set, the VC of B first held a
+  // cell that waited 45 cycles for output S, which the sink kept full.
+  localparam int RankW = `EUF_RANK_W;
+
+  // Class of a wait, named by its lower bound in cycles
+  function automatic int doc_class(int w);
+    if (w >= 32) return 32;
+    if (w >= 16) return 16;
+    if (w >= 8) return 8;
+    if (w >= 4) return 4;
+    return 0;
+  endfunction
+
+  task automatic age_case(string what, int pa, int wait_a, int pb, int wait_b, bit stale_b);
+    int a;
+    int b;
+    int x;
+    int r;
+    logic [RankW-1:0] rank_a;
+    logic [RankW-1:0] rank_b;
+    bit bid_a;
+    bit bid_b;
+    logic [NPORT-1:0] rr_mask;
+    order_fill(PL, PN);
+    if (stale_b) begin
+      order_fill(PL, PS);
+      plan_packet(pb, 0, 0, PS, `EUF_CELL_FLITS + 1, cyc + 3, x);
+      repeat (45) @(negedge clk);
+      sink_hold[PS][0] = 1'b0;
+      last_progress = cyc;
+      while (flit_out[pb][x*MAXLEN+`EUF_CELL_FLITS] < 0) begin
+        @(negedge clk);
+        watchdog_check(what);
+      end
+    end
+    sink_release[PN][0] = `EUF_CELL_FLITS;
+    while (sink_occ[PN][0] != 1) @(negedge clk);
+    r = cyc + 40;
+    plan_packet(pa, 0, 0, PN, `EUF_CELL_FLITS + 1, r - wait_a, a);
+    plan_packet(pb, 0, 0, PN, `EUF_CELL_FLITS + 1, r - wait_b, b);
+    contend_release(PN, 0, r);
+    @(negedge clk);
+    // SA-O of N in cycle r + 1. N is the output toward BF_TILE on this bench.
+    bid_a = dut.sa_req[pa*`EUF_NPORT_BF+PN];
+    bid_b = dut.sa_req[pb*`EUF_NPORT_BF+PN];
+    rank_a = dut.sa_rank_bf[pa*RankW+:RankW];
+    rank_b = dut.sa_rank_bf[pb*RankW+:RankW];
+    rr_mask = dut.gen_out[PN].u_out.u_sao_arb.mask_reg;
+    sink_hold[PN][0] = 1'b0;
+    sink_hold[PN][1] = 1'b0;
+    sink_hold[PS][0] = 1'b0;
+    sink_hold[PS][1] = 1'b0;
+    wait_quiet(what);
+    if (r - flit_time[pa][a*MAXLEN] != wait_a || r - flit_time[pb][b*MAXLEN] != wait_b) begin
+      fail($sformatf(
+           "bench: %s: heads arrived %0d and %0d cycles before the free VC, planned %0d and %0d",
+           what,
+           r - flit_time[pa][a*MAXLEN],
+           r - flit_time[pb][b*MAXLEN],
+           wait_a,
+           wait_b
+           ));
+    end
+    $display(
+        "tb_rtr: %s: in cycle %0d A from %0d (waited %0d, class %0d) bids %b rank %b, B from %0d (waited %0d, class %0d) bids %b rank %b, round-robin mask %b; A left in %0d, B in %0d",
+        what, r + 1, pa, wait_a, doc_class(wait_a), bid_a, rank_a, pb, wait_b, doc_class(wait_b),
+        bid_b, rank_b, rr_mask, flit_out[pa][a*MAXLEN], flit_out[pb][b*MAXLEN]);
+    if (flit_out[pa][a*MAXLEN] > flit_out[pb][b*MAXLEN]) begin
+      fail($sformatf(
+           "%s: the head from %0d that waited %0d cycles left ahead of the head from %0d that waited %0d",
+           what,
+           pb,
+           wait_b,
+           pa,
+           wait_a
+           ));
+    end
+  endtask
+
+  // A head that arrives in the cycle in which a VC of its output frees is picked by SA-I in that
+  // cycle, and bids with the age class left by the previous cell of its VC.
+  task automatic run_age_new_head();
+    defaults();
+    scripted = 1'b1;
+    age_case("new head after a cell that waited, one cycle early", PE, 20, PW, 1, 1'b1);
+    age_case("new head after a cell that waited, on the free cycle", PE, 20, PW, 0, 1'b1);
+    finish_phase("age of a new head");
+  endtask
+
+  // The class bounds at the head's bid: A waited 32 or 33 cycles and B 20. The 32-cycle case
+  // runs first, after reset, where the round-robin order of N puts B first.
+  task automatic run_age_bound();
+    defaults();
+    scripted = 1'b1;
+    age_case("head of 32 cycles against one of 20", PW, 32, PE, 20, 1'b0);
+    age_case("head of 33 cycles against one of 20", PW, 33, PE, 20, 1'b0);
+    finish_phase("age class bounds");
+  endtask
+
+  // HEAD THAT NEVER BIDS
+  // Head H from W waits for a VC of N. W also sends cells to E on its VC1, and S sends cells to
+  // N. Both VCs of N and of E are kept full by the sinks, which free them one at a time: each
+  // round frees a VC of E in cycle e, so W picks its cell for E and holds it first from then
+  // on, and a VC of N two cycles later, while that cell is still being read. The head of S bids
+  // alone and takes the VC, every round. A waiting head reaches the top age class within 32
+  // cycles and the SA-I hold ends with the held cell's tail, so H must not wait behind all of
+  // the cells of S (microarchitecture, section Router, the starvation argument).
+  localparam int StarveRounds = 12;
+  bit starve_watch;
+  int starve_bids;  // cycles in which W requested N in SA-O
+
+  always @(posedge clk) begin
+    if (starve_watch && dut.sa_req[PW*`EUF_NPORT_BF+PN]) starve_bids++;
+  end
+
+  task automatic run_head_starve();
+    int h;
+    int seq;
+    int e;
+    int k;
+    int passed_by;
+    int s_seq[StarveRounds];
+    string what;
+    defaults();
+    scripted = 1'b1;
+    what = "head of W for N while W feeds E and S feeds N";
+    order_fill(PL, PN);
+    order_fill(PL, PE);
+    starve_bids  = 0;
+    starve_watch = 1'b1;
+    plan_packet(PW, 0, 0, PN, `EUF_CELL_FLITS + 1, cyc + 3, h);
+    plan_packet(PW, 0, 1, PE, `EUF_CELL_FLITS + 1, cyc + 4, seq);
+    plan_packet(PS, 0, 0, PN, `EUF_CELL_FLITS + 1, cyc + 3, s_seq[0]);
+    for (int i = 0; i < StarveRounds; i++) begin
+      k = i % 2;
+      repeat (16) @(negedge clk);
+      if (dut.in_occupancy[(PW*CR_W+1)*OCC_W+:OCC_W] != `EUF_CELL_FLITS + 1
+          || dut.in_occupancy[(PS*CR_W+0)*OCC_W+:OCC_W] == 0) begin
+        fail($sformatf("bench: %s: round %0d starts without both cells waiting", what, i));
+      end
+      sink_release[PE][k] = `EUF_CELL_FLITS;
+      sink_release[PN][k] = `EUF_CELL_FLITS;
+      while (sink_occ[PE][k] != 1 || sink_occ[PN][k] != 1) @(negedge clk);
+      e = cyc + 3;
+      contend_release(PE, k, e);
+      contend_release(PN, k, e + 2);
+      if (i + 1 < StarveRounds) begin
+        plan_packet(PW, 0, 1, PE, `EUF_CELL_FLITS + 1, cyc + 3, seq);
+        plan_packet(PS, 0, 0, PN, `EUF_CELL_FLITS + 1, cyc + 3, s_seq[i+1]);
+      end
+    end
+    repeat (16) @(negedge clk);
+    starve_watch = 1'b0;
+    for (int v = 0; v < 2; v++) begin
+      sink_hold[PN][v] = 1'b0;
+      sink_hold[PE][v] = 1'b0;
+    end
+    wait_quiet(what);
+    passed_by = 0;
+    for (int i = 0; i < StarveRounds; i++) begin
+      if (flit_out[PS][s_seq[i]*MAXLEN] > flit_time[PW][h*MAXLEN]
+          && flit_out[PS][s_seq[i]*MAXLEN] < flit_out[PW][h*MAXLEN])
+        passed_by++;
+    end
+    $display(
+        "tb_rtr: %s: H arrived in cycle %0d and left in %0d, %0d heads of S took a VC of N in between, W bid for N in %0d cycles of the rounds",
+        what, flit_time[PW][h*MAXLEN], flit_out[PW][h*MAXLEN], passed_by, starve_bids);
+    if (passed_by >= StarveRounds) begin
+      fail($sformatf(
+           "%s: H waited %0d cycles while all %0d cells of S took a VC of N",
+           what,
+           flit_out[PW][h*MAXLEN] - flit_time[PW][h*MAXLEN],
+           passed_by
+           ));
+    end
+    finish_phase("head that never bids");
+  endtask
+
+  // VN0 HEAD AGAINST A VN1 STREAM
+  // Inputs E and S stream VN1 flits to N on both VCs while head H from W waits for N, whose VN0
+  // VCs are free. Every VN1 flit outranks a VN0 head at SA-O, so H leaves only in a cycle in
+  // which no VN1 flit requests N. The starvation argument of the microarchitecture (section
+  // Router) bounds the wait of a head by the cells that hold the VCs of its output, so H must
+  // leave while the stream lasts.
+  localparam int Vn1Flits = 200;  // VN1 flits from each streaming input
+
+  task automatic run_head_vn1();
+    int h;
+    int seq;
+    int first;
+    int last;
+    string what;
+    defaults();
+    scripted = 1'b1;
+    what = "VN0 head of W for N against VN1 streams from E and S";
+    first = -1;
+    for (int i = 0; i < Vn1Flits; i++) begin
+      plan_packet(PE, 1, i % 2, PN, 1, cyc + 3 + i, seq);
+      if (i == 0) first = seq;
+      plan_packet(PS, 1, i % 2, PN, 1, cyc + 3 + i, seq);
+    end
+    last = seq;
+    plan_packet(PW, 0, 0, PN, `EUF_CELL_FLITS + 1, cyc + 40, h);
+    wait_quiet(what);
+    $display(
+        "tb_rtr: %s: H arrived in cycle %0d and left in %0d; the last VN1 flit of S left in %0d",
+        what, flit_time[PW][h*MAXLEN], flit_out[PW][h*MAXLEN], flit_out[PS][last*MAXLEN]);
+    if (flit_out[PW][h*MAXLEN] > flit_out[PS][last*MAXLEN]) begin
+      fail($sformatf(
+           "%s: H waited %0d cycles, until the VN1 streams ended",
+           what,
+           flit_out[PW][h*MAXLEN] - flit_time[PW][h*MAXLEN]
+           ));
+    end
+    finish_phase("VN0 head against VN1 streams");
+  endtask
+
   // Random traffic at three loads. The bench counts the bypassed hops from link timing and
   // the statistics outputs must agree in every cycle.
   task automatic random_load(string name, int rate, int pop);
@@ -2355,6 +2579,7 @@ module tb_rtr;
     inject_on_release = 1'b0;
     inject_pending = 1'b0;
     scripted = 1'b0;
+    starve_watch = 1'b0;
     reset_low_prev = 1'b0;
     reset_last_cycle = 0;
     hops_seen = 0;
@@ -2400,6 +2625,10 @@ module tb_rtr;
     if (pattern == "va_turn") run_va_turn();
     if (pattern == "head_order") run_head_order();
     if (pattern == "head_order_south") run_head_order_south();
+    if (pattern == "age_new_head") run_age_new_head();
+    if (pattern == "age_bound") run_age_bound();
+    if (pattern == "head_starve") run_head_starve();
+    if (pattern == "head_vn1") run_head_vn1();
 
     // Statistics against the bench's own count
     $display("tb_rtr: %0d of %0d VN0 flit-hops bypassed; statistics outputs %0d of %0d",

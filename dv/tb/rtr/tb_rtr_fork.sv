@@ -1126,6 +1126,102 @@ module tb_rtr_fork;
     finish_phase(name);
   endtask
 
+  // HOLD OF A FORKING CELL
+  // Forking cell A in VC0 of W has branches to E and toward BF_TILE, whose VCs the sinks keep
+  // full. When a VC toward BF_TILE frees, the branch of A bids there and loses to an older head
+  // D of S. Then E frees, the branch of A to E is read whole and its tail is granted. Cell C,
+  // which arrives later in VC1 of W and goes toward BF_TILE only, waits with the branch of A.
+  // SA-I keeps a VN0 cell first from its first pick until its tail is granted, so that a later
+  // cell in the other VC never takes a downstream VC ahead of a head that had already bid
+  // (microarchitecture, section Router, and design review row B-7). The branch of A must
+  // therefore take the next free VC toward BF_TILE, ahead of C.
+  bit branch_watch;
+  bit branch_bid;  // W requested the output toward BF_TILE
+
+  always @(posedge clk) begin
+    if (branch_watch && dut.sa_req[PW*NOUT+bf_out()]) branch_bid = 1'b1;
+  end
+
+  task automatic run_hold_branch();
+    int park;
+    int a;
+    int c;
+    int d;
+    string what;
+    defaults();
+    what = "forking cell of W against a later cell of its other VC";
+    for (int k = 0; k < 2; k++) begin
+      sink_hold[PE][k] = 1'b1;
+      sink_hold[bf_out()][k] = 1'b1;
+    end
+    plan_cell(PL, 0, PE, `EUF_KIND_NORMAL, cyc + 3, 0, park);
+    plan_cell(PL, 1, PE, `EUF_KIND_NORMAL, cyc + 3 + CELL, 0, park);
+    plan_cell(PL, 0, bf_out(), plain_kind(bf_out()), cyc + 3 + 2 * CELL, 0, park);
+    plan_cell(PL, 1, bf_out(), plain_kind(bf_out()), cyc + 3 + 3 * CELL, 0, park);
+    repeat (4 * CELL + 10) @(negedge clk);
+    plan_cell(PS, 0, bf_out(), plain_kind(bf_out()), cyc + 3, 0, d);
+    repeat (12) @(negedge clk);
+    branch_bid   = 1'b0;
+    branch_watch = 1'b1;
+    plan_cell(PW, 0, PE, `EUF_KIND_COPY, cyc + 3, 0, a);
+    repeat (12) @(negedge clk);
+    if (!pkt_fork[PW][a]) fail("bench: cell A does not fork");
+
+    // A VC toward BF_TILE frees, and D takes it.
+    sink_hold[bf_out()][0] = 1'b0;
+    last_progress = cyc;
+    while (dep(
+        PS, d, 0, 0
+    ) < 0) begin
+      @(negedge clk);
+      watchdog(what);
+    end
+    sink_hold[bf_out()][0] = 1'b1;
+    repeat (4) @(negedge clk);
+    branch_watch = 1'b0;
+    if (!branch_bid) fail($sformatf("bench: %s: the branch of A did not bid against D", what));
+
+    // E frees, and the branch of A to E leaves whole.
+    sink_hold[PE][0] = 1'b0;
+    last_progress = cyc;
+    while (dep(
+        PW, a, CELL - 1, 0
+    ) < 0) begin
+      @(negedge clk);
+      watchdog(what);
+    end
+    plan_cell(PW, 1, bf_out(), plain_kind(bf_out()), cyc + 3, 0, c);
+    repeat (12) @(negedge clk);
+
+    // The other VC toward BF_TILE frees.
+    sink_hold[bf_out()][1] = 1'b0;
+    last_progress = cyc;
+    while (dep(
+        PW, a, 0, 1
+    ) < 0 && dep(
+        PW, c, 0, 0
+    ) < 0) begin
+      @(negedge clk);
+      watchdog(what);
+    end
+    for (int k = 0; k < 2; k++) begin
+      sink_hold[PE][k] = 1'b0;
+      sink_hold[bf_out()][k] = 1'b0;
+    end
+    wait_quiet(what);
+    $display(
+        "tb_rtr_fork: %s: A arrived in cycle %0d, its branch to E left from %0d to %0d, its branch toward BF_TILE in %0d; C arrived in %0d and left in %0d",
+        what, arr(PW, a, 0), dep(PW, a, 0, 0), dep(PW, a, CELL - 1, 0), dep(PW, a, 0, 1), arr(
+        PW, c, 0), dep(PW, c, 0, 0));
+    if (dep(PW, c, 0, 0) < dep(PW, a, 0, 1)) begin
+      fail($sformatf(
+           "%s: C took a VC toward BF_TILE ahead of the branch of A, which bid before C arrived",
+           what
+           ));
+    end
+    finish_phase("hold of a forking cell");
+  endtask
+
   task automatic summary();
     $display("tb_rtr_fork: PATTERN=%s SEED=%0d: %0d passed, %0d failed", pattern, seed, passed,
              failed);
@@ -1143,6 +1239,8 @@ module tb_rtr_fork;
     departures_seen = 0;
     forks_seen = 0;
     last_progress = 0;
+    branch_watch = 1'b0;
+    branch_bid = 1'b0;
     for (int p = 0; p < NPORT; p++) begin
       plan_n[p] = 0;
       plan_rd[p] = 0;
@@ -1178,6 +1276,7 @@ module tb_rtr_fork;
     if (pattern == "bf_stall" || pattern == "all") run_bf_stall();
     if (pattern == "ahead" || pattern == "all") run_ahead();
     if (pattern == "vcs" || pattern == "all") run_vcs();
+    if (pattern == "hold_branch") run_hold_branch();
     if (pattern == "random" || pattern == "all") begin
       run_random("random light load", 20, 100, 300);
       run_random("random heavy load", 90, 60, 400);

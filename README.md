@@ -369,6 +369,17 @@ logic is not measured by these figures.
   the next flit had not yet reached the router, as in the last cycles of rtr_queue_mixed on
   this router, so an output that idles because its upstream was held back is not caught
   there.
+- Five router bench cases of the SA-I hold and the SA-O ranks fail on the RTL of commit
+  b8085cc (`doc/design_review.rst`, rows B-8 to B-12), and none is fixed:
+  - rtr_age_new_head: a head picked in its arrival cycle bids with the age class of the
+    previous cell of its VC and passes an older head;
+  - rtr_age_bound: a bid sees each class two cycles after the stated bound (class 32 at 34
+    cycles);
+  - rtr_head_starve: a head whose output frees only while its input reads a held cell for
+    another output never bids, while another input takes every VC (also on commit b154261);
+  - rtr_head_vn1: VN1 streams to an output hold off a VN0 head there for as long as they last;
+  - rtr_fork_hold_branch: the hold of a forking cell ends with its first branch's tail, and a
+    later cell of the other VC takes a VC toward BF_TILE ahead of the waiting branch.
 - At 2x2 with half the egress ports and all sources the ejector holds rounds back (about 270
   cycles per round), as the specification expects for that combination.
 - `make model` takes about ten minutes in all, although each single run stays under five. The
