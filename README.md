@@ -369,7 +369,7 @@ logic is not measured by these figures.
   this router, so an output that idles because its upstream was held back is not caught
   there.
 - Five router bench cases of the SA-I hold and the SA-O ranks fail on the RTL of commit
-  b8085cc (`doc/design_review.rst`, rows B-8 to B-12), and none is fixed:
+  b8085cc (Design review, rows B-8 to B-12), and none is fixed:
   - rtr_age_new_head: a head picked in its arrival cycle bids with the age class of the
     previous cell of its VC and passes an older head;
   - rtr_age_bound: a bid sees each class two cycles after the stated bound (class 32 at 34
