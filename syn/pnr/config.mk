@@ -7,8 +7,8 @@ export DESIGN_NICKNAME = $(DESIGN_NAME)
 export VERILOG_TOP_PARAMS = $(EUF_PNR_PARAMS)
 
 # FLOORPLAN
-# The 24 macros take about 43% of the synthesized area, and the utilization is set low
-# enough for their halos and the channels between them.
+# The utilization is set low enough for the halos of the 36 macros and the channels between
+# them.
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2

@@ -249,13 +249,13 @@ run, and the layout is a full run from the netlist, with no ECO or metal-change 
 | --- | --- | --- |
 | tests | `make test` runs 238 unit and top-level tests: every unit bench test, the top-level tests at the smallest array that shows their purpose, and every target at 4x4 with its full window. `make regress` adds the 50 tests that run only there, 288 in all. One test of `make test` is a known failure, the router bench case rtr_queue_mixed_both (Known issues). `make regress` was not run as a whole on this RTL. Its regress-only tests that measure targets or the new rules (the 4x4 and 2x2 beamformer sweeps, the target 2 windows at offsets 0, 6, 10, 16, 18, 22 and 26, the beamformer target 1 windows at offsets 6 and 22, top_target1, top_target1_44, top_target2, top_skew_past and top_nack_after_down) passed, each in one run on commit 64b4925, which has the RTL of commit b8085cc | `make test`, `make regress` |
 | mutants | 54 deliberate test bugs in the table, each run against its fastest killing test. M67 (the power detector's written bit) and M52 (a router line) left the table because their lines are gone. No row is waived, and no row is drawn on the beamformer's lines yet. M68 to M70 are placed on the router's cell holds, and M71 to M76 on the lines of the two mends of this tree: M71 on the ingress's far term, killed by stg_start_far_down_small, and M72 to M76 on the SA-I hold, the SA-O rank and the wait count, killed by rtr_head_order, rtr_head_order_south and rtr_queue. Each was run alone with `dv/mutants/run.sh` and killed, and the ten older rows on the changed files were run again and killed | `make mutants` |
-| functional coverage | 88 of 88 bins of release 1.0 over the 130 logs of its two-core CI run; of the 17 RFI bins, 15 hit over the logs of 24 RFI top-level tests, and the other 2 (release_in_write_pready_cycle, table_write_meets_release_same_entry) hit over the log of top_rfi_write_windows_2x2 alone; no whole `make test` was merged since. Over the 205 passing Verilator logs of the coverage run, 97 of 99 bins hit (the 2 above missed), and six mode bins were unreadable there because of a print in the cover module, fixed since (`doc/verification.rst`, section Coverage). Until this tree, a list of the cover-case tests in `dv/tests` had the name of the make variable that sets the logs to merge, so `make fcov` without `FCOV_TESTS` on its command line merged those six logs only; whether the figures above were merged that way was not checked, and `make fcov` has not run over a whole `make test` since | `make fcov` |
-| line and branch coverage | 100% of lines and branches in every unit with the exclusions, euf_rfi and euf_requant included, on the RTL of commit b465062 (table below). Every test of the suite ran in Verilator, 205 of the 212 passed and were merged, and 7 failed on the old reset assertions of the top checker, which expected the ready outputs low in the first cycle of a reset; commit b465062 moved that close one cycle later and the specification, the checker and the reset tests followed in the next commits (design review row T-1). The RTL changes after b465062 (the staging, the power detector's written bits, the requantizer's gain, the beamformer port, the ingress's far term and the router's SA-I hold and SA-O ranks) were not measured in Verilator | `make coverage` |
+| functional coverage | FCOV_RESULT | `make fcov` |
+| line and branch coverage | 100% of lines and branches in every unit with the exclusions, euf_rfi and euf_requant included, on the RTL of commit b465062 (table below), over the 205 of the suite's 212 tests that passed in Verilator there. The later RTL (the staging's start terms, the power detector's written bits, the requantizer's gain, the beamformer port, the ingress's far term and the router's SA-I hold and SA-O ranks) was not measured (Known issues) | `make coverage` |
 | formal, order | proved unbounded by k-induction on the RTL of this release (same notification vector at every tile in every decision phase, same active configuration and round), 325 s on the RTL of commit b8085cc | `make formal` |
-| formal, credits | proved by units and links on the 2x2 build by k-induction: the link contract at every injector, ejector, tile target and router and at the control block (17 jobs, 5 to 386 s each), and flit conservation inside each router (4 jobs, 72 to 239 s), in the full `make formal` run of Known issues; the VN1 response sinks at the local output of every tile (credits_rsp, 4 s, run alone); the eight router jobs and credits_rsp proved again on the RTL of commit b8085cc (3 to 110 s) | `make formal` |
+| formal, credits | proved by units and links on the 2x2 build by k-induction: the link contract at every injector, ejector, tile target and router and at the control block, flit conservation inside each router, and the VN1 response sinks at the local output of every tile (credits_rsp); the eight router jobs and credits_rsp on the RTL of commit b8085cc, the others on that of commit 0d343ec, whose other units are the same (Verification, section Formal proofs) | `make formal` |
 | formal, staging gating | stg_gate proved unbounded by k-induction (6 s, run alone) with the staging's clock enable free in every cycle without a wake: start terms, start readiness with the clock open, the wait for a first cell and the pointer-jump judgement; its test bugs FG1 to FG3 caught | `make formal` |
-| formal, drain bound | the ejector's release bound proved unbounded on one tile's egress side by five k-induction jobs with DRAIN free in every cycle and every other assumption asserted in every top-level test; the sequencer's own bound proved unbounded by three k-induction jobs (drain_seq_flits, drain_seq_stalls and drain_seq, 3 to 6 s each, in runs of their own); the whole-array bound composed in `doc/verification.rst` | `make formal` |
-| formal, sample once | unit contracts, one tracked item per unit, proved unbounded by k-induction in the full `make formal` run of Known issues: the ingress link with the word stream that the staging assumes (15 s), the staging's read answers (4 s), the injector link at every tile (56 to 107 s), the router link at every router (231 to 415 s) and the sequencer link (355 s, proved again in 263 s on the sequencer with the egress skid buffer and in 919 s at a load of about 40 after its harness took a shared include); the staging's cell link (sample_stg_cell, 58 s), the round starts and pointer rules of the mode unit that it assumes (round_start, 1 s) and the staging's read answers again (sample_stg, 3 s), proved in runs of their own on the RTL with the staging's pointer move from the mode unit, with two pointer rules of the cell link left to simulation and reading (see Known issues); the ejector link split into 36 jobs with the other assertions assumed one cycle late, its contract (sample_once) proved in 52 s and 32 of its 35 helper jobs in 8 to 471 s, 3 helper jobs not decided (Known issues); the contract checkers run in every top-level test | `make formal` |
+| formal, drain bound | the ejector's release bound proved unbounded on one tile's egress side by five k-induction jobs with DRAIN free in every cycle and every other assumption asserted in every top-level test; the sequencer's own bound proved unbounded by three k-induction jobs (drain_seq_flits, drain_seq_stalls and drain_seq); the whole-array bound composed in Verification, section Formal proofs | `make formal` |
+| formal, sample once | unit contracts, one tracked item per unit, proved unbounded by k-induction: the ingress link with the word stream that the staging assumes and the router link at every router on the RTL of commit b8085cc; the staging's read answers and cell link, the round starts and pointer rules of the mode unit that the cell link assumes, the injector link at every tile and the sequencer link on that of commit 0d343ec; two pointer rules of the cell link are left to simulation and reading; the ejector link split into 36 jobs with the other assertions assumed one cycle late, its contract (sample_once) and 32 of its 35 helper jobs proved, 3 helper jobs not decided (Known issues); the contract checkers run in every top-level test | `make formal` |
 | protocol models | the barrier model passes its six scenarios and the router model passes with the hold of buffered heads. The forking router of the beamformer port passes with one and with two downstream VCs an output (79,250 and 315,430 states). The rejected rules of all three show their counterexamples | `make model` |
 
 The line and branch figures of the table come from `make coverage` on the RTL of commit
@@ -271,7 +271,7 @@ when a run from reset reaches it.
 Verilator puts no coverage point on a continuous assignment, except the arms of a `?:`
 operator. 483 of the 836 continuous assignments of the RTL hold logic (572 lines), most of
 them in the router, staging, ejector, ingress and injector, and every clock enable of
-`euf_pwr` is one. `doc/verification.rst` (section Coverage) gives the count per unit. That
+`euf_pwr` is one. Verification, section Coverage, gives the count per unit. That
 logic is not measured by these figures.
 
 | Unit | Lines | Branches | Lines, with exclusions | Branches, with exclusions |
@@ -295,48 +295,31 @@ logic is not measured by these figures.
 
 ## Known issues
 
-- `make formal` fails, and it is not part of CI. It holds 83 jobs and was not run as a whole
-  on this RTL. On the RTL of commit b8085cc the jobs that read the router or the ingress ran
-  one or two at a time beside other work (`doc/verification.rst`, section Formal proofs): the
-  four router sample jobs, the eight router credit jobs, credits_rsp, sample_ing and order
-  passed, proved unbounded, and fork_rtr10_flits passed its bound of 10 cycles (489 s). No job proves the new
-  arbitration rules themselves (the SA-I hold and the SA-O ranks), which rest on the router
-  checker's assertions in simulation. The other jobs last ran on the RTL of commit 0d343ec,
-  81 of them: 78 passed, order passed run alone, sample_once_vc_live_region was stopped
-  without an answer, and sample_once_vc_other_cell and sample_once_tail_live_region were not
-  run. Its last whole run, on release 1.1 before the timing fixes (`FORMAL_JOBS=3` beside
-  other work), took 4,569 s with 40 of its 43 jobs passing, so the aim of 15 minutes on eight
-  cores is missed and no run on eight free cores was made. Since then every job that had no
-  answer was reworked and run alone or two at a time beside other work:
-  - the sequencer's drain bound is proved in three jobs (drain_seq_flits, drain_seq_stalls and
-    drain_seq, 3 to 6 s each). Their helpers for the beat account and the stalls have no
-    concurrent twin, but for the stall run;
-  - the staging's cell link sample_stg_cell is proved (58 s, bitwuzla) on the RTL in which the
-    staging takes its pointer move and round select from the mode unit. Its harness assumes the
-    mode unit's pointer rules, which round_start proves on the mode unit (depth 12) except two.
-    The frame rule (a frame move at a start leaves a frame's last group) fails on the mode unit
-    with free inputs and holds in the tile while the ingress refuses a commit of fewer channels
-    once START_TS has passed, so it rests on the mode checker's a_ptr_frame_last in simulation.
-    The wait of the first move after a round for a request of each of its cells rests on the
-    injector's done term by reading, which nothing asserts;
-  - the ejector link is split into 36 jobs, each proving a group of assertions with the others
-    assumed one cycle late. The contract job sample_once passes (52 s) and 32 of the 35 helper
-    jobs pass (8 to 471 s), but sample_once_vc_live_region (240 s), sample_once_tail_live_region
-    (15 minutes) and sample_once_vc_other_cell (1,080 s) had no answer from the induction step,
-    so the link is not proved and at the ejector the sample property rests on the checkers and
-    the scoreboard. Their run times vary between runs;
-  - the new job credits_rsp proves the VN1 response sinks at the local output of every tile (4
-    s). No job proves that no VN1 response is addressed to tiles 1 to 3, where it would be
-    dropped with its credit.
-  round_start and the staging cell job run on the plain clock, so a start that would use a start
-  select left stale by the staging's gated clock is covered by stg_gate and the staging
-  checker, not by the cell job. Test bug FS2 of the ejector link is caught by a_ejc_ring_word
-  in its job (step 13). FS16 of the staging cell link (FS14 on the new write data line) is
-  caught by the helper h_trk_ram (step 6); the cell property itself fails on it only in a
-  narrowed bounded check by hand (step 132, 346 s). The unit proofs run at FLIT_W = 64 on the
-  2x2 build, with reduced environments that `doc/verification.rst` lists. `make formal-mutants`
-  as a whole was not run; F6, FS2, FS15, FS16, FC20, FC21 and FG1 to FG3 were run one row at a
-  time, all caught.
+- `make formal` fails, and it is not part of CI. It holds 83 jobs and was never run as a whole
+  on this release. Its last whole run, on release 1.1 before the timing fixes (`FORMAL_JOBS=3`
+  beside other work), took 4,569 s, so the aim of 15 minutes on eight cores is missed, and no
+  run on eight free cores was made. Each job ran alone or two at a time beside other work
+  (Verification, section Formal proofs): the jobs that read the router or the ingress on the RTL
+  of commit b8085cc, all passing, and the others on that of commit 0d343ec, whose other units
+  are the same. There the three ejector-link helper jobs sample_once_vc_live_region,
+  sample_once_tail_live_region and sample_once_vc_other_cell had no answer from the induction
+  step, so the ejector link is not proved, and at the ejector the sample property rests on the
+  checkers and the scoreboard. FORMAL_ROUTER_RANK
+- The proofs leave these gaps. The fork's flit conservation is proved only to 10 cycles
+  (fork_rtr10_flits, bounded). The staging's cell link job assumes the mode unit's pointer
+  rules, which round_start proves on the mode unit (depth 12) except two: the frame rule (a
+  frame move at a start leaves a frame's last group), which fails on the mode unit with free
+  inputs and rests on the mode checker's a_ptr_frame_last in simulation, and the wait of the
+  first move after a round for a request of each of its cells, which rests on the injector's
+  done term by reading. round_start and the cell job run on the plain clock, so a start select
+  left stale by the staging's gated clock is covered by stg_gate and the staging checker. The
+  drain helpers for the beat account and the stalls have no concurrent twin, but for the stall
+  run. No job proves that no VN1 response is addressed to tiles 1 to 3, where it would be
+  dropped with its credit. Test bug FS16 of the staging cell link is caught only by the helper
+  h_trk_ram, and the cell property itself fails on it only in a narrowed bounded check by hand.
+  The unit proofs run at FLIT_W = 64 on the 2x2 build, with reduced environments that
+  Verification lists. `make formal-mutants` as a whole was not run, and its rows were run one at
+  a time, all caught.
 - The timing figures of section Implementation are single runs, and synthesis moves a path by
   up to about 150 ps between runs. The router's SA-O rank compare lies on its longest path. The
   4x4 array is not laid out.
@@ -406,6 +389,9 @@ logic is not measured by these figures.
 - The RFI cover bin release_in_write_pready_cycle is hit only by table writes at the last tile.
   At tile 0, beside the control block, a write whose release fell late in the access ended 3
   cycles after it, and the cause was not traced (Verification, section Functional coverage). The detector bench has no cover module.
+- `make coverage` last ran on the RTL of commit b465062. The later RTL (the staging's start
+  terms, the power detector's written bits, the requantizer's gain, the beamformer port, the
+  ingress's far term and the router's SA-I hold and SA-O ranks) has no line and branch figures.
 - The datapath fields that lost their reset were checked by reading every reader of them, not
   by a tool. The four-state simulation starts them unknown, and a reader that was missed and
   that only an `if` condition reads would not show.
