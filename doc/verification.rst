@@ -96,95 +96,95 @@ specification (sections Cell and flit formats and Router bypass) and the microar
 and credit counts that the bound checker also uses. The directed cases plan each flit for a
 given cycle, and the sinks can hold or free single output VCs at a given cycle.
 
-===================  ================================================================  ========
-make test name       What it checks                                                    Status
-===================  ================================================================  ========
-rtr_all_a, _b, _c    single packets on an idle router (every flit in one cycle),        passes
-                     streams, random, adversarial, hot-spot, all-to-all, full VCs and
-                     credit starvation, reset in traffic (a flit whose lookahead came
-                     in the last reset cycle goes through the buffer)
-rtr_la_free          a packet alone from every input to every output it can reach,      passes
-                     VN0 and VN1, and two cells back to back on the two VCs of one
-                     input: every flit on the output link in the cycle after it is
-                     on the input link, a lone head on VC0, the second cell on VC1
-rtr_la_two           two heads for one output in one cycle, six input pairs: exactly    passes
-                     one bypasses, with its first payload flit, on VC0; the other is
-                     buffered (three cycles), takes VC1 and beats the winner's next
-                     lookahead; the output is busy in every cycle until both cells
-                     have left; the same for two VN1 flits; of eight ties of one
-                     pair neither input wins all
-rtr_queue_mixed      input W sends four cells to S on its VC0 and four to E on its     passes
-                     VC1, in turn, while N sends four cells to S and local four to E,
-                     all at full rate: the link of S carries a flit in every cycle
-                     from its first head to its last tail in which a flit for S has
-                     waited three cycles or more in the router (40 flits in 41
-                     cycles, one cycle with no flit for S in the router), and a
-                     failure names the idle cycles
-rtr_queue_mixed      the same traffic from E (to N and W), W (to S and E) and local    fails,
-_both                (to E and N), with both outputs of each case checked: five idle   known
-                     cycles at W, E and N near the end of each case, with a flit of    issue
-                     the input that feeds both outputs waiting (README, Known issues)
-rtr_la_vs_buf        a head's lookahead in the cycle in which a buffered VN1 flit       passes
-                     requests the output (outputs E, S and local): the buffered flit
-                     leaves as if alone, and the whole cell goes through the buffer
-                     in three cycles a flit; a buffered head written in the cycle
-                     in which a lookahead head takes VC0 is held for one cycle, so
-                     the next payload lookahead still bypasses and the head leaves
-                     on VC1 after four cycles
-rtr_la_swap          design review row 2: the same buffered flit timed at each flit     passes
-                     of a bypassing cell and at two cycles either side, outputs E and
-                     N: the flits ahead of it bypass, it takes the slot of the flit
-                     it meets, and that flit and the rest of the cell take three
-                     cycles each, so no flit overtakes an earlier one
-rtr_la_nocredit      VN1: a flit into an empty output VC bypasses, one with a single    passes
-                     credit is buffered, one with none waits for the credit and
-                     leaves at least two cycles after it, and the other VN1 VC
-                     still bypasses. VN0: with both output VCs holding a cell, and
-                     then with one VC a credit short, a head waits and leaves only
-                     after the last credit of that VC, on that VC
-rtr_la_local         every input into the local output, VN0 and VN1, in one cycle,      passes
-                     and two heads for the local output in one cycle
-rtr_la_reset         reset in each of eight cycles of a cell's crossing, with three     passes
-                     other packets in flight: the links are silent from the second
-                     reset cycle, no flit from before the reset appears after it,
-                     buffers are empty and credits full, and a lookahead in the
-                     first cycle after reset takes the bypass
-rtr_va_turn          input E streams an 8-flit packet to N, a flit every six cycles,    passes
-                     while S, W and local send eight cells each to N back to back; a
-                     cell from E on its other VC, whose head comes after the first
-                     cell of each other input and ahead of their second, must take a
-                     VC of N before the slow packet ends, after at most four heads of
-                     other inputs
-rtr_head_order       heads waiting for N leave oldest first: a head of W VC0 that bid   passes
-                     and lost leaves ahead of a later head of W VC1, across cycles in
-                     which W picks nothing; a head of W that waited 24 cycles longer
-                     leaves ahead of a head of E that the round-robin order favours;
-                     and a buffered cell of W for N leaves in five consecutive cycles
-                     while W also holds a cell for E whose VC frees 0 to 7 cycles
-                     after one of N. The first two fail on the router before the
-                     SA-I hold and the SA-O age classes
-rtr_head_order       the two-input case of rtr_head_order at S: a head of W that        passes
-_south               waited 24 cycles longer leaves ahead of a head of E. At this
-                     router N is the output toward BF_TILE, whose rank SA-I
-                     registers apart from the rank for the output of a pick's own
-                     route (mutant M74)
-rtr_bypass_random,   random traffic at three loads and once with test_en high, both     passes
-rtr_bypass_random_b  paths taken (bypassed share 57%, 37% and 27% of VN0 flit-hops,
-                     35% with test_en high, seed 4; _b runs seed 7)
-rtr_random_state     the random loads from a random start state of every router         passes
-                     register
-rtr_bypass_random    the random loads with FLIT_W = 64, the narrowest flit the          passes
-_w64                 specification allows
-rtr_gate_wake        VN0 flits into an input whose buffer clock is off, checked off     passes
-                     in the cycle before each flit's lookahead. For six input and
-                     output pairs, a cell that finds both output VCs taken is
-                     written into the woken buffer, held, and leaves whole once the
-                     sink frees a VC. A cell with its flits eight cycles apart
-                     bypasses until a buffered VN1 flit takes the output at flit 1,
-                     2, 3 or 4, and from there each flit is written into a buffer
-                     whose clock went off in the gap and leaves in three cycles
-                     (126 flits into a gated input)
-===================  ================================================================  ========
+=====================  ================================================================  ========
+make test name         What it checks                                                    Status
+=====================  ================================================================  ========
+rtr_all_a, _b, _c      single packets on an idle router (every flit in one cycle),        passes
+                       streams, random, adversarial, hot-spot, all-to-all, full VCs and
+                       credit starvation, reset in traffic (a flit whose lookahead came
+                       in the last reset cycle goes through the buffer)
+rtr_la_free            a packet alone from every input to every output it can reach,      passes
+                       VN0 and VN1, and two cells back to back on the two VCs of one
+                       input: every flit on the output link in the cycle after it is
+                       on the input link, a lone head on VC0, the second cell on VC1
+rtr_la_two             two heads for one output in one cycle, six input pairs: exactly    passes
+                       one bypasses, with its first payload flit, on VC0; the other is
+                       buffered (three cycles), takes VC1 and beats the winner's next
+                       lookahead; the output is busy in every cycle until both cells
+                       have left; the same for two VN1 flits; of eight ties of one
+                       pair neither input wins all
+rtr_queue_mixed        input W sends four cells to S on its VC0 and four to E on its     passes
+                       VC1, in turn, while N sends four cells to S and local four to E,
+                       all at full rate: the link of S carries a flit in every cycle
+                       from its first head to its last tail in which a flit for S has
+                       waited three cycles or more in the router (40 flits in 41
+                       cycles, one cycle with no flit for S in the router), and a
+                       failure names the idle cycles
+rtr_queue_mixed_both   the same traffic from E (to N and W), W (to S and E) and local    fails,
+                       (to E and N), with both outputs of each case checked: five idle   known
+                       cycles at W, E and N near the end of each case, with a flit of    issue
+                       the input that feeds both outputs waiting (README, Known issues)
+rtr_la_vs_buf          a head's lookahead in the cycle in which a buffered VN1 flit       passes
+                       requests the output (outputs E, S and local): the buffered flit
+                       leaves as if alone, and the whole cell goes through the buffer
+                       in three cycles a flit; a buffered head written in the cycle
+                       in which a lookahead head takes VC0 is held for one cycle, so
+                       the next payload lookahead still bypasses and the head leaves
+                       on VC1 after four cycles
+rtr_la_swap            design review row 2: the same buffered flit timed at each flit     passes
+                       of a bypassing cell and at two cycles either side, outputs E and
+                       N: the flits ahead of it bypass, it takes the slot of the flit
+                       it meets, and that flit and the rest of the cell take three
+                       cycles each, so no flit overtakes an earlier one
+rtr_la_nocredit        VN1: a flit into an empty output VC bypasses, one with a single    passes
+                       credit is buffered, one with none waits for the credit and
+                       leaves at least two cycles after it, and the other VN1 VC
+                       still bypasses. VN0: with both output VCs holding a cell, and
+                       then with one VC a credit short, a head waits and leaves only
+                       after the last credit of that VC, on that VC
+rtr_la_local           every input into the local output, VN0 and VN1, in one cycle,      passes
+                       and two heads for the local output in one cycle
+rtr_la_reset           reset in each of eight cycles of a cell's crossing, with three     passes
+                       other packets in flight: the links are silent from the second
+                       reset cycle, no flit from before the reset appears after it,
+                       buffers are empty and credits full, and a lookahead in the
+                       first cycle after reset takes the bypass
+rtr_va_turn            input E streams an 8-flit packet to N, a flit every six cycles,    passes
+                       while S, W and local send eight cells each to N back to back; a
+                       cell from E on its other VC, whose head comes after the first
+                       cell of each other input and ahead of their second, must take a
+                       VC of N before the slow packet ends, after at most four heads of
+                       other inputs
+rtr_head_order         heads waiting for N leave oldest first: a head of W VC0 that bid   passes
+                       and lost leaves ahead of a later head of W VC1, across cycles in
+                       which W picks nothing; a head of W that waited 24 cycles longer
+                       leaves ahead of a head of E that the round-robin order favours;
+                       and a buffered cell of W for N leaves in five consecutive cycles
+                       while W also holds a cell for E whose VC frees 0 to 7 cycles
+                       after one of N. The first two fail on the router before the
+                       SA-I hold and the SA-O age classes
+rtr_head_order_south   the two-input case of rtr_head_order at S: a head of W that        passes
+                       waited 24 cycles longer leaves ahead of a head of E. At this
+                       router N is the output toward BF_TILE, whose rank SA-I
+                       registers apart from the rank for the output of a pick's own
+                       route (mutant M74)
+rtr_bypass_random,     random traffic at three loads and once with test_en high, both     passes
+rtr_bypass_random_b    paths taken (bypassed share 57%, 37% and 27% of VN0 flit-hops,
+                       35% with test_en high, seed 4; _b runs seed 7)
+rtr_random_state       the random loads from a random start state of every router         passes
+                       register
+rtr_bypass_random_w64  the random loads with FLIT_W = 64, the narrowest flit the          passes
+                       specification allows
+rtr_gate_wake          VN0 flits into an input whose buffer clock is off, checked off     passes
+                       in the cycle before each flit's lookahead. For six input and
+                       output pairs, a cell that finds both output VCs taken is
+                       written into the woken buffer, held, and leaves whole once the
+                       sink frees a VC. A cell with its flits eight cycles apart
+                       bypasses until a buffered VN1 flit takes the output at flit 1,
+                       2, 3 or 4, and from there each flit is written into a buffer
+                       whose clock went off in the gap and leaves in three cycles
+                       (126 flits into a gated input)
+=====================  ================================================================  ========
 
 Every router test also checks the following, in every cycle or for every flit.
 
@@ -327,138 +327,138 @@ case expects none.
 
 Top-level tests (``dv/tb/top``):
 
-======================  =====  ====================================================  =========
-make test name          Mesh   What it checks                                        Status
-======================  =====  ====================================================  =========
-top_model               2x2    the model maps every sample one to one for every      passes
-                               format, source and egress count
-top_e2e, top_e2e_2x2    4x4,   16 (4) sources, 8+8, reset schedule, 3 frames of      passes
-                        2x2    1,024 channels, every sample, block order, ROUNDS,
-                               SKIPS and every tile's counters
-top_numpy               2x2    NumPy spectra (seed ``numpy_e2e_a``) checked against  passes
-                               the NumPy blocks and the model
-top_target1_ref,        4x4    target 1 with the reference schedule, 8+8 and 4+4:    passes
-top_target1_44_ref             every port at 51.2 Gb/s for 50,000 cycles after
-                               warm-up, tready never low, nothing lost
-top_target2_ref         4x4    target 2 with the reference schedule: cell latency    passes
-                               at most 64 cycles, every tile takes the OR of the
-                               own bits of each window
-top_target1,            4x4    targets 1 and 2 with the rotation schedule, written   known
-top_target1_44,                into every tile over APB (``+SCHED=rot``)             issue
+========================  =====  ====================================================  =========
+make test name            Mesh   What it checks                                        Status
+========================  =====  ====================================================  =========
+top_model                 2x2    the model maps every sample one to one for every      passes
+                                 format, source and egress count
+top_e2e, top_e2e_2x2      4x4,   16 (4) sources, 8+8, reset schedule, 3 frames of      passes
+                          2x2    1,024 channels, every sample, block order, ROUNDS,
+                                 SKIPS and every tile's counters
+top_numpy                 2x2    NumPy spectra (seed ``numpy_e2e_a``) checked against  passes
+                                 the NumPy blocks and the model
+top_target1_ref,          4x4    target 1 with the reference schedule, 8+8 and 4+4:    passes
+top_target1_44_ref               every port at 51.2 Gb/s for 50,000 cycles after
+                                 warm-up, tready never low, nothing lost
+top_target2_ref           4x4    target 2 with the reference schedule: cell latency    passes
+                                 at most 64 cycles, every tile takes the OR of the
+                                 own bits of each window
+top_target1,              4x4    targets 1 and 2 with the rotation schedule, written   known
+top_target1_44,                  into every tile over APB (``+SCHED=rot``)             issue
 top_target2
-top_reset               2x2    resets of 20 cycles and of one cycle in traffic, of   passes
-                               16 cycles and of one cycle alone, a header on every
-                               port and a CTRL, RFI_INDEX or SCHED[1] read set up
-                               in cycle H of each: headers taken at H+2, the CTRL
-                               read done in H+3, SCHED[1] at its reset value within
-                               the tile-window bound, a stalled egress beat held to
-                               L+2, reset values, traffic again. Then, after a run
-                               with the beamformer on, a reset of one cycle at each
-                               edge of a SCHED[1] read (the written entry if done
-                               by edge L, else the reset value, FORKS zero after),
-                               a commit and a halt written in cycle H, and ACTIVE,
-                               BF_RANGE_ACT and BF_SEL_ACT accessed in cycle H+1
-top_reset_4x4           4x4    the same at 4x4, in make regress                      passes
-top_errors              2x2    a flipped sync bit and a duplicate frame per port     passes
-top_skew                2x2    port 1 starts 3,000 cycles late, nothing lost         passes
-top_dead                2x2    port 3 stops in mid-frame, its cells masked           passes
-top_backpressure        2x2    X-engine random, burst and 2,000-cycle stalls         passes
-top_egress_toggle_2x2,  2x2    X-engine ready high in every second cycle, 8+8 and    passes
-top_egress_toggle_44    2x2    4+4: a beat in every ready cycle inside a block
-_2x2                           (16,384 per port), every block matched
-top_random_state_a, _b  2x2    e2e from a random start state of every register       passes
-top_commit_dead         2x2    a dead source, then a commit that halves the sources  passes
-top_silent              2x2    silent links past the timeout: the pointer stays at   passes
-                               (START_TS, 0), then nothing lost
-top_bad_ts              2x2    one port 1,000 frames ahead, resynchronised: only it  passes
-                               is masked
-top_commit_skew         2x2    4,096 cycles of skew and a commit that halves the     passes
-                               egress ports: nothing lost
-top_commit_add          2x2    a commit that adds sources: their first frame kept    passes
-top_recycle             4x4    adversarial recycling schedule at 8 egress ports:     passes
-                               no corrupted sample, every loss counted
-top_xeng_pause          4x4    full load with the reference schedule, every          passes
-                               X-engine stopped for 2,000 cycles: nothing lost,
-                               tready never low, then rounds at the egress bound
-                               (mean 129.0 cycles, 217 of 248 at 128) until the
-                               backlog of 13 groups drains in 32,023 cycles, then
-                               one round every 136 cycles, with one 144-cycle
-                               interval allowed per 8 frames because each
-                               frame's header beat drifts the arrivals by one
-                               cycle against the windows
-top_halt_resume         2x2    halt in frame 1 for 10,000 cycles while the           passes
-                               F-engines send, then a commit with run set and
-                               START_TS at the next frame: output resumes without
-                               reset, every block from START_TS whole, each of the
-                               114 groups lost per port counted once as LATE or
-                               OVERFLOW, STATUS, IRQ HALTED and APPLIED
-top_dead_full           4x4    full load with the reference schedule, port 5 dead    passes
-                               from frame 1, drain bound 96, link timeout 512: no
-                               LATE or OVERFLOW, port 5 masked in every later
-                               block, one round per group delivered (185 in
-                               25,124 cycles)
-top_mode_88_16_16_1k,   4x4    one mode each at full rate, named by format,          passes
-top_mode_44_8_16_1k,           sources, egress ports and channels: every F-engine
-top_mode_88_4_16_4k,           sends, ports above S are dropped without an event,
-top_mode_88_8_8_8k,            ingress at 51.2 Gb/s, egress at its data rate,
-top_mode_44_4_8_8k             tready never low, every sample, ROUNDS, SKIPS and
-                               every tile's counters, one activation on a round
-                               boundary; 8 sources into 8 egress ports commit the
-                               variant schedule
-top_mode_44_16_8_4k     4x4    16 sources into 8 egress ports at full rate: tready   passes
-                               never low, every block that arrives checked under
-                               its mask, each group a source lost counted once as
-                               OVERFLOW or LATE there, ROUNDS and SKIPS against the
-                               groups delivered and passed, cells and masks per
-                               tile (143 of 256 groups delivered, 1,824 source
-                               groups lost, all counted as OVERFLOW)
-top_mode_walk_a, _b     4x4    eight commits under traffic on named seeds, each      passes
-                               changing a random set of format, sources, egress
-                               ports, channels (1,024 or 1,536) and schedule (two
-                               slots swapped), one frame apart: every sample, every
-                               counter, every change in one cycle at every tile in
-                               phase 0 after a window with all done bits, the first
-                               cells after it of one new round, and every changed
-                               table taken from that round on
-top_mode_stall          4x4    8 sources, 8+8 into 16 egress ports, then a commit    passes
-                               to 4+4, 8 egress ports and the variant schedule,
-                               armed before the ports reach START_TS; every
-                               X-engine stops for 3,000 cycles a few rounds before
-                               the pointer gets there, so the change lands in the
-                               stall (cycle 8,930 in 8,415 to 11,415): nothing
-                               lost, tready never low, every sample and counter,
-                               the new table from the round of the change
-top_mode_88_16_16_1k\_  2x2    each of the six tests above at 2x2 with the same      passes
-2x2, and the other             format, channels and frames, and the sources and
-five mode tests with           egress ports of the same codes (16, 8 and 4 sources
-``_2x2``                       are 4, 2 and 1, 16 and 8 egress ports are 4 and 2),
-                               on the rotation, which is the reset schedule and
-                               every mode table at 2x2: every check of the 4x4
-                               form. At 2 sources into 2 egress ports the egress
-                               runs at 54.40 Gb/s, its full rate, and 4 sources
-                               into 2 ports delivered 163 of 256 groups with 385
-                               source groups lost, all counted as OVERFLOW
-top_mode_walk_a_2x2,    2x2    the walks of the same seeds at 2x2, each schedule     passes
-top_mode_walk_b_2x2            change two slots of the rotation swapped
-top_mode_stall_2x2      2x2    top_mode_stall at 2x2: 2 sources into 4 egress        passes
-                               ports, then a commit to 4+4 and 2 egress ports,
-                               which lands in the stall (cycle 8,906 in 8,392 to
-                               11,392)
-top_sched_reload        4x4    new tables (the reference in another slot order)      passes
-                               written into every shadow under full load; a commit
-                               with one table not a permutation and the egress
-                               count halved is refused (STATUS, IRQ REFUSED,
-                               ACTIVE and every SCHED_ACT unchanged); in the
-                               pending window of the next commit a shadow write is
-                               refused and keeps its value and a CELLS_SENT read
-                               is served within the cells injected around it; the
-                               cells of every round follow one table, all tiles
-                               switch on the round of the activation, SCHED_ACT
-                               reads the new tables back, nothing lost
-top_sched_reset         4x4    every tile's SCHED and SCHED_ACT read the reference   passes
-                               schedule after reset, a commit keeps it, and full
-                               load runs without a table written
-======================  =====  ====================================================  =========
+top_reset                 2x2    resets of 20 cycles and of one cycle in traffic, of   passes
+                                 16 cycles and of one cycle alone, a header on every
+                                 port and a CTRL, RFI_INDEX or SCHED[1] read set up
+                                 in cycle H of each: headers taken at H+2, the CTRL
+                                 read done in H+3, SCHED[1] at its reset value within
+                                 the tile-window bound, a stalled egress beat held to
+                                 L+2, reset values, traffic again. Then, after a run
+                                 with the beamformer on, a reset of one cycle at each
+                                 edge of a SCHED[1] read (the written entry if done
+                                 by edge L, else the reset value, FORKS zero after),
+                                 a commit and a halt written in cycle H, and ACTIVE,
+                                 BF_RANGE_ACT and BF_SEL_ACT accessed in cycle H+1
+top_reset_4x4             4x4    the same at 4x4, in make regress                      passes
+top_errors                2x2    a flipped sync bit and a duplicate frame per port     passes
+top_skew                  2x2    port 1 starts 3,000 cycles late, nothing lost         passes
+top_dead                  2x2    port 3 stops in mid-frame, its cells masked           passes
+top_backpressure          2x2    X-engine random, burst and 2,000-cycle stalls         passes
+top_egress_toggle_2x2,    2x2    X-engine ready high in every second cycle, 8+8 and    passes
+top_egress_toggle_44_2x2  2x2    4+4: a beat in every ready cycle inside a block
+                                 (16,384 per port), every block matched
+top_random_state_a, _b    2x2    e2e from a random start state of every register       passes
+top_commit_dead           2x2    a dead source, then a commit that halves the sources  passes
+top_silent                2x2    silent links past the timeout: the pointer stays at   passes
+                                 (START_TS, 0), then nothing lost
+top_bad_ts                2x2    one port 1,000 frames ahead, resynchronised: only it  passes
+                                 is masked
+top_commit_skew           2x2    4,096 cycles of skew and a commit that halves the     passes
+                                 egress ports: nothing lost
+top_commit_add            2x2    a commit that adds sources: their first frame kept    passes
+top_recycle               4x4    adversarial recycling schedule at 8 egress ports:     passes
+                                 no corrupted sample, every loss counted
+top_xeng_pause            4x4    full load with the reference schedule, every          passes
+                                 X-engine stopped for 2,000 cycles: nothing lost,
+                                 tready never low, then rounds at the egress bound
+                                 (mean 129.0 cycles, 217 of 248 at 128) until the
+                                 backlog of 13 groups drains in 32,023 cycles, then
+                                 one round every 136 cycles, with one 144-cycle
+                                 interval allowed per 8 frames because each
+                                 frame's header beat drifts the arrivals by one
+                                 cycle against the windows
+top_halt_resume           2x2    halt in frame 1 for 10,000 cycles while the           passes
+                                 F-engines send, then a commit with run set and
+                                 START_TS at the next frame: output resumes without
+                                 reset, every block from START_TS whole, each of the
+                                 114 groups lost per port counted once as LATE or
+                                 OVERFLOW, STATUS, IRQ HALTED and APPLIED
+top_dead_full             4x4    full load with the reference schedule, port 5 dead    passes
+                                 from frame 1, drain bound 96, link timeout 512: no
+                                 LATE or OVERFLOW, port 5 masked in every later
+                                 block, one round per group delivered (185 in
+                                 25,124 cycles)
+top_mode_88_16_16_1k,     4x4    one mode each at full rate, named by format,          passes
+top_mode_44_8_16_1k,             sources, egress ports and channels: every F-engine
+top_mode_88_4_16_4k,             sends, ports above S are dropped without an event,
+top_mode_88_8_8_8k,              ingress at 51.2 Gb/s, egress at its data rate,
+top_mode_44_4_8_8k               tready never low, every sample, ROUNDS, SKIPS and
+                                 every tile's counters, one activation on a round
+                                 boundary; 8 sources into 8 egress ports commit the
+                                 variant schedule
+top_mode_44_16_8_4k       4x4    16 sources into 8 egress ports at full rate: tready   passes
+                                 never low, every block that arrives checked under
+                                 its mask, each group a source lost counted once as
+                                 OVERFLOW or LATE there, ROUNDS and SKIPS against the
+                                 groups delivered and passed, cells and masks per
+                                 tile (143 of 256 groups delivered, 1,824 source
+                                 groups lost, all counted as OVERFLOW)
+top_mode_walk_a, _b       4x4    eight commits under traffic on named seeds, each      passes
+                                 changing a random set of format, sources, egress
+                                 ports, channels (1,024 or 1,536) and schedule (two
+                                 slots swapped), one frame apart: every sample, every
+                                 counter, every change in one cycle at every tile in
+                                 phase 0 after a window with all done bits, the first
+                                 cells after it of one new round, and every changed
+                                 table taken from that round on
+top_mode_stall            4x4    8 sources, 8+8 into 16 egress ports, then a commit    passes
+                                 to 4+4, 8 egress ports and the variant schedule,
+                                 armed before the ports reach START_TS; every
+                                 X-engine stops for 3,000 cycles a few rounds before
+                                 the pointer gets there, so the change lands in the
+                                 stall (cycle 8,930 in 8,415 to 11,415): nothing
+                                 lost, tready never low, every sample and counter,
+                                 the new table from the round of the change
+top_mode_88_16_16_1k_2x2  2x2    each of the six tests above at 2x2 with the same      passes
+and the other five mode          format, channels and frames, and the sources and
+tests with ``_2x2``              egress ports of the same codes (16, 8 and 4 sources
+                                 are 4, 2 and 1, 16 and 8 egress ports are 4 and 2),
+                                 on the rotation, which is the reset schedule and
+                                 every mode table at 2x2: every check of the 4x4
+                                 form. At 2 sources into 2 egress ports the egress
+                                 runs at 54.40 Gb/s, its full rate, and 4 sources
+                                 into 2 ports delivered 163 of 256 groups with 385
+                                 source groups lost, all counted as OVERFLOW
+top_mode_walk_a_2x2,      2x2    the walks of the same seeds at 2x2, each schedule     passes
+top_mode_walk_b_2x2              change two slots of the rotation swapped
+top_mode_stall_2x2        2x2    top_mode_stall at 2x2: 2 sources into 4 egress        passes
+                                 ports, then a commit to 4+4 and 2 egress ports,
+                                 which lands in the stall (cycle 8,906 in 8,392 to
+                                 11,392)
+top_sched_reload          4x4    new tables (the reference in another slot order)      passes
+                                 written into every shadow under full load; a commit
+                                 with one table not a permutation and the egress
+                                 count halved is refused (STATUS, IRQ REFUSED,
+                                 ACTIVE and every SCHED_ACT unchanged); in the
+                                 pending window of the next commit a shadow write is
+                                 refused and keeps its value and a CELLS_SENT read
+                                 is served within the cells injected around it; the
+                                 cells of every round follow one table, all tiles
+                                 switch on the round of the activation, SCHED_ACT
+                                 reads the new tables back, nothing lost
+top_sched_reset           4x4    every tile's SCHED and SCHED_ACT read the reference   passes
+                                 schedule after reset, a commit keeps it, and full
+                                 load runs without a table written
+========================  =====  ====================================================  =========
 
 The six top_mode tests form a pairwise set over format (8+8, 4+4), sources (16, 8, 4), egress
 ports (16, 8) and channels (1,024, 4,096, 8,192). Every pair of format and sources, sources and
@@ -780,8 +780,13 @@ bounds are taken from the barrier rule. A round starts within two windows of its
 16 slots, and a step or jump is decided at its close, so the pointer leaves a frame within two
 group times (272 cycles) of its last tlast. A commit applies at the boundary after the jump,
 within three group times. The bench polls the pointer registers and STATUS against these bounds
-and prints the vector that tile 0 took when a bound is missed. The 4x4 forms, under the same
-names without ``_2x2``, pass as well.
+and prints the vector that tile 0 took when a bound is missed.
+
+The Status column gives the result of each test's last run. The top_stream tests passed on the
+RTL before the ingress mend of row S-18 (Design review), at 2x2 and in their 4x4 forms under the
+same names without ``_2x2``. top_nack_after_down_2x2 and top_nack_after_down_44_2x2 passed on the
+RTL with that mend, and the 4x4 form top_nack_after_down on the RTL of commit b8085cc. Apart from
+top_nack_after_down, these tests were not run on the RTL of commit b8085cc.
 
 =========================  ============================================================  ========
 make test name             What it checks                                                Status
@@ -919,175 +924,175 @@ flag and rq bits included. The model decides each block from the tables written 
 block released between the two may use either value. Each test ends with DETECTED, FORCED and
 SATURATED of every tile against the model.
 
-======================  =====  ====================================================  =========
-make test name          Mesh   What it checks                                        Status
-======================  =====  ====================================================  =========
-top_rfi_model           2x2    the model itself: 30 requantized values (halves,      passes
-                               clips of both signs, gains 0 and 0xFFFF), the
-                               sample layout, the rq mapping and block length for
-                               every source and egress count, the table ordering
-                               rule (old before the setup phase, either up to
-                               PREADY, new from PREADY, refused writes removed,
-                               reset), detection at, above and below
-                               thr x n x 64, thr 0, n 0, detect clear and force,
-                               a zeroed rq block and its header bits, and a
-                               scoreboard probe that must count a missing flag
-                               and a one-bit data error as bad blocks
-top_rfi_detect,         4x4,   detect set: channels toned at every source exactly    passes
-top_rfi_detect_2x2,     2x2,   at their threshold and one step below it, a loud
-top_rfi_detect_44       2x2    tone in one source and random data just above and
-                               below their threshold, flagged exactly when the
-                               power reaches it (top_rfi_detect_44 at 4+4)
-top_rfi_detect_off      2x2    the same with detect clear: no block flagged          passes
-top_rfi_force           2x2    force with thr 0, force with a detection, force       passes
-                               above the power and a detection alone, two frames:
-                               every flag, DETECTED 4 and FORCED 4
-top_rfi_force_nodetect  2x2    the same with detect clear: the forced channels       passes
-                               flagged (FORCED 6), the threshold alone flags
-                               nothing
-top_rfi_zero,           2x2    detect and zero: detected and forced channels leave   passes
-top_rfi_zero_rq                with zero data and their flag, the others
-                               unchanged; with rq every block carries the rq bit
-                               and clipped components are counted
-top_rfi_gain,           2x2    rq with gains 0, 0x0100, 0x0555, 0x0800, 0x0FFF,      passes
-top_rfi_gain_half              0x1000, 0x1800 and 0xFFFF on toned channels and
-                               random data, at S = E = P and (top_rfi_gain_half)
-                               at P/2: exact halves and clips of both signs in the
-                               stimulus, every requantized sample and SATURATED
-top_rfi_masked          2x2    detect with the last source dead from frame 1, so     passes
-                               later blocks release by the drain bound: a tone at
-                               every source flags at thr on full and masked blocks
-                               alike and not one step below, and a tone on the
-                               dead source alone flags only before it died
-top_rfi_nosource        2x2    one source and a drain bound of 0, so blocks of the   passes
-                               last slots release before their only cell: blocks
-                               with n = 0 are seen and follow the model (never
-                               detected), present blocks at thr are flagged
-top_rfi_last_cell,      4x4    a full-scale tone at every source with thr exactly    passes
-top_rfi_last_cell_dead         at the block's power, and one only in the source
-                               whose cell comes last in the round with thr at the
-                               block's power: both flagged, that cell last in at
-                               least one block, no block released less than 5
-                               cycles after its last tail. With a source dead from
-                               group 10 of frame 0, frame 1 releases by the drain
-                               bound and a tone in the dead source no longer flags
-top_rfi_numpy,          2x2    NumPy spectra with tones, tables and expected         passes
-top_rfi_numpy_b,               blocks from ``dv/scripts/gen_rfi_vectors.py``: the
-top_rfi_numpy_c                model against NumPy block by block before the run,
-                               then every beat against both, at least one block
-                               flagged. Case a requantizes and zeroes flagged
-                               blocks, b flags them and passes the data, c zeroes
-                               flagged blocks of a 4+4 stream
-top_rfi_target1         4x4    target 1 with rq, detect and zero at 16 ports,        passes
-                               tables of 32 entries per tile, skew up to 32
-                               cycles: tready never low over 50,000 cycles after
-                               5,000 of warm-up, every ingress port above 51.1
-                               Gb/s, every egress port above 99% of the rate of
-                               1 + 4S-beat blocks, every block with rq, every
-                               flagged block zeroed, every tile-window access
-                               within 256 cycles
-top_rfi_target1_detect  4x4    the same with detect alone at 8+8, blocks of 1 + 8S   passes
-                               beats
-top_rfi_target1\_       4x4    the same with detect alone at 4+4                     passes
-detect_44
-top_rfi_target2         4x4    target 2 twice on one skew, without the RFI bits and  passes
-                               with rq, detect and a table: cell latency at most
-                               64 cycles, with the same maximum in both runs
-top_rfi_target3_idle    4x4    8 sources and 8 egress ports with rq and detect:      passes
-                               the staging, ejector, sequencer, power detector and
-                               requantizer enables of tiles 8 to 15 high in at
-                               most 1% of a 50,000-cycle window, those of the
-                               working tiles high at some time, tready never low
-top_rfi_latency         4x4    four sources into every port, so that every release   passes
-                               finds the sequencer empty, in five runs on one
-                               skew (8+8 with no RFI bits, with rq and detect and
-                               with detect and zero, 4+4 with no RFI bits and with
-                               detect and zero): every 8+8 header 6 cycles after
-                               its release, every 4+4 header 9 (5 + min(S, 6)),
-                               and the earliest release exactly 5 cycles after
-                               its completing tail
-top_rfi_commit_modes    4x4    six commits under traffic at 8 sources, each          passes
-                               changing rq, detect or zero and some the format
-                               or E (16 and 8), with the mode's schedule and
-                               forced, thresholded and gained entries at tiles e
-                               and e + 8: every sample, flag and counter, every
-                               activation, no ingress loss and no error event
-top_rfi_commit_modes\_  2x2    the same six commits at 2x2 (2 sources, E of 4 and    passes
-2x2                            2) on the rotation tables, entries at tiles e and
-                               e + 2: 7,168 blocks, 198 flagged (119 detected, 79
-                               forced), 120 zeroed
-top_rfi_reset           4x4    an RFI_ENTRY read and a write in the first cycle      passes
-                               after a reset alone, and a read in the first cycle
-                               after a reset in mid-traffic with the F-engines
-                               restarting in that cycle: the default, within 256
-                               cycles. After the reset the counters read zero, the
-                               entries written before it are gone (no block of
-                               groups 0 to 7 flagged), and a new entry is written
-                               and read back under traffic
-top_rfi_table_race      4x4    4 sources into 8 egress ports with rq, detect and     passes
-                               zero. Each table write at tile 0 is aimed at the
-                               release of its entry with a sweep of -32 to +31
-                               cycles, and flips the entry between forced and
-                               plain: every release before the write's setup phase
-                               uses the old value and every release from PREADY on
-                               the new one, by its header flag, with at least 20
-                               releases during a write and 10 within 16 cycles
-                               on either side
-top_rfi_write\_         2x2    2 sources into 4 egress ports with rq, detect and     passes
-windows_2x2                    zero, one table write per round at tile 3 aimed at
-                               the release of its entry and swept from 3 cycles
-                               before the setup phase to 9 after an unhindered
-                               PREADY: the ordering rule by the header flag as in
-                               top_rfi_table_race, and releases before the setup
-                               phase, in its cycle, in every cycle up to the
-                               shortest access, in the PREADY cycle and after it
-top_rfi_regs,           4x4,   CTRL with rq and 4+4 refused whole and by a merged    passes
-top_rfi_regs_2x2        2x2    byte write, the other combinations taken, ACTIVE
-                               after commits of each bit, RFI_INDEX width at every
-                               tile, write and read passes over the wrap,
-                               unwritten entries at the default, a full pass of
-                               the table at the last tile back to index 0, refused
-                               offsets 0xC8 to 0xFC, counter and SCHED_ACT writes
-                               and table writes without all strobes, none moving
-                               the index, then a frame that flags blocks from the
-                               full pass
-top_rfi_counters_irq    4x4    no flag and no interrupt under the default table,     passes
-                               then entries written under traffic: irq with RFI
-                               alone in IRQ_STATUS, DETECTED, FORCED and SATURATED
-                               against the model and the flagged headers of every
-                               port, then the cause masked, the other causes and
-                               RFI cleared by W1C, and no new setting
-top_rfi_counters_irq\_  2x2    the same at 2x2, with the second tone at source 1     passes
-2x2                            (22 blocks flagged, 20 detected and 2 forced)
-top_rfi_latency_s8      4x4    8 sources into 16 egress ports, a 4+4 run with        passes
-                               detect and zero and an 8+8 run with rq and detect
-                               on one skew: every header released into an empty
-                               sequencer valid exactly 11 cycles (5 + min(S, 6))
-                               after its release at 4+4 and 6 cycles at 8+8, no
-                               other header earlier, no release less than 5
-                               cycles after its completing tail, every block and
-                               counter against the model
-top_rfi_latency_s16     4x4    the same at 16 sources, with the F-engines idle in    passes
-                               15% of cycles so that most releases find the
-                               sequencer empty
-top_rfi_random          4x4    seed top_rfi_random_4x4: 16 sources into 16 egress    passes
-                               ports at 8+8 with the F-engines idle in 25% of
-                               cycles, six frames, each with its own rq, detect
-                               and zero (combinations in shuffled order)
-                               committed during the frame before, table entries
-                               with random force, threshold (zero, near the mean
-                               power, small, high, any) and gain (zero, small,
-                               unity, large, in between) written before the
-                               traffic and under it away from their releases, 48
-                               loud tones, X-engines always ready, random, in
-                               bursts or with one stall of 300 to 1,200 cycles:
-                               every block against the model (data, flag and rq
-                               bits, zeroing), every activation, DETECTED, FORCED
-                               and SATURATED of every tile, the RFI cause and irq
-top_rfi_random_2x2      2x2    the same on seed top_rfi_random_2x2 with eight        passes
-                               frames, one for every combination of rq, detect
-                               and zero
-======================  =====  ====================================================  =========
+=========================  =====  ====================================================  =========
+make test name             Mesh   What it checks                                        Status
+=========================  =====  ====================================================  =========
+top_rfi_model              2x2    the model itself: 30 requantized values (halves,      passes
+                                  clips of both signs, gains 0 and 0xFFFF), the
+                                  sample layout, the rq mapping and block length for
+                                  every source and egress count, the table ordering
+                                  rule (old before the setup phase, either up to
+                                  PREADY, new from PREADY, refused writes removed,
+                                  reset), detection at, above and below
+                                  thr x n x 64, thr 0, n 0, detect clear and force,
+                                  a zeroed rq block and its header bits, and a
+                                  scoreboard probe that must count a missing flag
+                                  and a one-bit data error as bad blocks
+top_rfi_detect,            4x4,   detect set: channels toned at every source exactly    passes
+top_rfi_detect_2x2,        2x2,   at their threshold and one step below it, a loud
+top_rfi_detect_44          2x2    tone in one source and random data just above and
+                                  below their threshold, flagged exactly when the
+                                  power reaches it (top_rfi_detect_44 at 4+4)
+top_rfi_detect_off         2x2    the same with detect clear: no block flagged          passes
+top_rfi_force              2x2    force with thr 0, force with a detection, force       passes
+                                  above the power and a detection alone, two frames:
+                                  every flag, DETECTED 4 and FORCED 4
+top_rfi_force_nodetect     2x2    the same with detect clear: the forced channels       passes
+                                  flagged (FORCED 6), the threshold alone flags
+                                  nothing
+top_rfi_zero,              2x2    detect and zero: detected and forced channels leave   passes
+top_rfi_zero_rq                   with zero data and their flag, the others
+                                  unchanged; with rq every block carries the rq bit
+                                  and clipped components are counted
+top_rfi_gain,              2x2    rq with gains 0, 0x0100, 0x0555, 0x0800, 0x0FFF,      passes
+top_rfi_gain_half                 0x1000, 0x1800 and 0xFFFF on toned channels and
+                                  random data, at S = E = P and (top_rfi_gain_half)
+                                  at P/2: exact halves and clips of both signs in the
+                                  stimulus, every requantized sample and SATURATED
+top_rfi_masked             2x2    detect with the last source dead from frame 1, so     passes
+                                  later blocks release by the drain bound: a tone at
+                                  every source flags at thr on full and masked blocks
+                                  alike and not one step below, and a tone on the
+                                  dead source alone flags only before it died
+top_rfi_nosource           2x2    one source and a drain bound of 0, so blocks of the   passes
+                                  last slots release before their only cell: blocks
+                                  with n = 0 are seen and follow the model (never
+                                  detected), present blocks at thr are flagged
+top_rfi_last_cell,         4x4    a full-scale tone at every source with thr exactly    passes
+top_rfi_last_cell_dead            at the block's power, and one only in the source
+                                  whose cell comes last in the round with thr at the
+                                  block's power: both flagged, that cell last in at
+                                  least one block, no block released less than 5
+                                  cycles after its last tail. With a source dead from
+                                  group 10 of frame 0, frame 1 releases by the drain
+                                  bound and a tone in the dead source no longer flags
+top_rfi_numpy,             2x2    NumPy spectra with tones, tables and expected         passes
+top_rfi_numpy_b,                  blocks from ``dv/scripts/gen_rfi_vectors.py``: the
+top_rfi_numpy_c                   model against NumPy block by block before the run,
+                                  then every beat against both, at least one block
+                                  flagged. Case a requantizes and zeroes flagged
+                                  blocks, b flags them and passes the data, c zeroes
+                                  flagged blocks of a 4+4 stream
+top_rfi_target1            4x4    target 1 with rq, detect and zero at 16 ports,        passes
+                                  tables of 32 entries per tile, skew up to 32
+                                  cycles: tready never low over 50,000 cycles after
+                                  5,000 of warm-up, every ingress port above 51.1
+                                  Gb/s, every egress port above 99% of the rate of
+                                  1 + 4S-beat blocks, every block with rq, every
+                                  flagged block zeroed, every tile-window access
+                                  within 256 cycles
+top_rfi_target1_detect     4x4    the same with detect alone at 8+8, blocks of 1 + 8S   passes
+                                  beats
+top_rfi_target1_detect_44  4x4    the same with detect alone at 4+4                     passes
+
+top_rfi_target2            4x4    target 2 twice on one skew, without the RFI bits and  passes
+                                  with rq, detect and a table: cell latency at most
+                                  64 cycles, with the same maximum in both runs
+top_rfi_target3_idle       4x4    8 sources and 8 egress ports with rq and detect:      passes
+                                  the staging, ejector, sequencer, power detector and
+                                  requantizer enables of tiles 8 to 15 high in at
+                                  most 1% of a 50,000-cycle window, those of the
+                                  working tiles high at some time, tready never low
+top_rfi_latency            4x4    four sources into every port, so that every release   passes
+                                  finds the sequencer empty, in five runs on one
+                                  skew (8+8 with no RFI bits, with rq and detect and
+                                  with detect and zero, 4+4 with no RFI bits and with
+                                  detect and zero): every 8+8 header 6 cycles after
+                                  its release, every 4+4 header 9 (5 + min(S, 6)),
+                                  and the earliest release exactly 5 cycles after
+                                  its completing tail
+top_rfi_commit_modes       4x4    six commits under traffic at 8 sources, each          passes
+                                  changing rq, detect or zero and some the format
+                                  or E (16 and 8), with the mode's schedule and
+                                  forced, thresholded and gained entries at tiles e
+                                  and e + 8: every sample, flag and counter, every
+                                  activation, no ingress loss and no error event
+top_rfi_commit_modes_2x2   2x2    the same six commits at 2x2 (2 sources, E of 4 and    passes
+                                  2) on the rotation tables, entries at tiles e and
+                                  e + 2: 7,168 blocks, 198 flagged (119 detected, 79
+                                  forced), 120 zeroed
+top_rfi_reset              4x4    an RFI_ENTRY read and a write in the first cycle      passes
+                                  after a reset alone, and a read in the first cycle
+                                  after a reset in mid-traffic with the F-engines
+                                  restarting in that cycle: the default, within 256
+                                  cycles. After the reset the counters read zero, the
+                                  entries written before it are gone (no block of
+                                  groups 0 to 7 flagged), and a new entry is written
+                                  and read back under traffic
+top_rfi_table_race         4x4    4 sources into 8 egress ports with rq, detect and     passes
+                                  zero. Each table write at tile 0 is aimed at the
+                                  release of its entry with a sweep of -32 to +31
+                                  cycles, and flips the entry between forced and
+                                  plain: every release before the write's setup phase
+                                  uses the old value and every release from PREADY on
+                                  the new one, by its header flag, with at least 20
+                                  releases during a write and 10 within 16 cycles
+                                  on either side
+top_rfi_write_windows_2x2  2x2    2 sources into 4 egress ports with rq, detect and     passes
+                                  zero, one table write per round at tile 3 aimed at
+                                  the release of its entry and swept from 3 cycles
+                                  before the setup phase to 9 after an unhindered
+                                  PREADY: the ordering rule by the header flag as in
+                                  top_rfi_table_race, and releases before the setup
+                                  phase, in its cycle, in every cycle up to the
+                                  shortest access, in the PREADY cycle and after it
+top_rfi_regs,              4x4,   CTRL with rq and 4+4 refused whole and by a merged    passes
+top_rfi_regs_2x2           2x2    byte write, the other combinations taken, ACTIVE
+                                  after commits of each bit, RFI_INDEX width at every
+                                  tile, write and read passes over the wrap,
+                                  unwritten entries at the default, a full pass of
+                                  the table at the last tile back to index 0, refused
+                                  offsets 0xC8 to 0xFC, counter and SCHED_ACT writes
+                                  and table writes without all strobes, none moving
+                                  the index, then a frame that flags blocks from the
+                                  full pass
+top_rfi_counters_irq       4x4    no flag and no interrupt under the default table,     passes
+                                  then entries written under traffic: irq with RFI
+                                  alone in IRQ_STATUS, DETECTED, FORCED and SATURATED
+                                  against the model and the flagged headers of every
+                                  port, then the cause masked, the other causes and
+                                  RFI cleared by W1C, and no new setting
+top_rfi_counters_irq_2x2   2x2    the same at 2x2, with the second tone at source 1     passes
+                                  (22 blocks flagged, 20 detected and 2 forced)
+top_rfi_latency_s8         4x4    8 sources into 16 egress ports, a 4+4 run with        passes
+                                  detect and zero and an 8+8 run with rq and detect
+                                  on one skew: every header released into an empty
+                                  sequencer valid exactly 11 cycles (5 + min(S, 6))
+                                  after its release at 4+4 and 6 cycles at 8+8, no
+                                  other header earlier, no release less than 5
+                                  cycles after its completing tail, every block and
+                                  counter against the model
+top_rfi_latency_s16        4x4    the same at 16 sources, with the F-engines idle in    passes
+                                  15% of cycles so that most releases find the
+                                  sequencer empty
+top_rfi_random             4x4    seed top_rfi_random_4x4: 16 sources into 16 egress    passes
+                                  ports at 8+8 with the F-engines idle in 25% of
+                                  cycles, six frames, each with its own rq, detect
+                                  and zero (combinations in shuffled order)
+                                  committed during the frame before, table entries
+                                  with random force, threshold (zero, near the mean
+                                  power, small, high, any) and gain (zero, small,
+                                  unity, large, in between) written before the
+                                  traffic and under it away from their releases, 48
+                                  loud tones, X-engines always ready, random, in
+                                  bursts or with one stall of 300 to 1,200 cycles:
+                                  every block against the model (data, flag and rq
+                                  bits, zeroing), every activation, DETECTED, FORCED
+                                  and SATURATED of every tile, the RFI cause and irq
+top_rfi_random_2x2         2x2    the same on seed top_rfi_random_2x2 with eight        passes
+                                  frames, one for every combination of rq, detect
+                                  and zero
+=========================  =====  ====================================================  =========
 
 In top_rfi_random and top_rfi_random_2x2 the skew and the readiness of the X-engines from
 cycle to cycle come from the simulator's seed, and every other draw from the named seed.
@@ -1148,10 +1153,15 @@ These tests cover the selection registers, the selection in the committed config
 cell kind at the injector and the new tile counters. The tests of the next section send copies
 and beamformer blocks through the port.
 
+The Status column gives the result of the runs named here, neither of them on the RTL of commit
+b8085cc. top_bf_regs_2x2 passed 294 checks (``make test TESTS=top_bf_regs_2x2``, seed 1) on the
+RTL with the beamformer port wired, and top_bf_regs passed 456 checks in a two-core run of
+``.ci/run`` on the RTL of commit 0d343ec.
+
 ======================  =====  =======================================================  ========
 make test name          Mesh   What it checks                                           Status
 ======================  =====  =======================================================  ========
-top_bf_regs_2x2,        2x2,   reset values and an access in the first cycle after      see below
+top_bf_regs_2x2,        2x2,   reset values and an access in the first cycle after      passes
 top_bf_regs             4x4    each of two resets, writes of all ones, BF_OFFSET at
                                L - 1 for each stride, every refusal (BF_OFFSET of L
                                or 255, BF_LO above BF_HI, writes to the active
@@ -1164,10 +1174,6 @@ top_bf_regs             4x4    each of two resets, writes of all ones, BF_OFFSET
                                its setup cycle, across three activations, and the
                                selection at every tile after a commit
 ======================  =====  =======================================================  ========
-
-On the RTL with the beamformer port wired, top_bf_regs_2x2 passed 294 checks (``make test
-TESTS=top_bf_regs_2x2``, seed 1), and top_bf_regs passed 456 checks in a two-core run of
-``.ci/run`` at commit 0d343ec.
 
 The checkers add these assertions:
 
@@ -1189,8 +1195,7 @@ Beamformer port (release 1.2)
 
 These tests drive the beamformer port of ``euf_top`` and its observation points (interface
 specification, section Beamformer port). They were written from the specification while the
-port was being built, and run against the RTL once the port was wired. The Status column gives
-the result of ``make test TESTS=NAME`` (seed 1) on that RTL.
+port was being built.
 
 The bench adds these parts.
 
@@ -1239,6 +1244,11 @@ rounds the span from the first round start to the last may not exceed 2n deliver
 more than one slot, since a round starts on a slot boundary. The tests print the intervals
 between round starts by length, and the X-engine and beamformer rates of the same window are
 checked against one block per group delivered and one block of 1 + 8S beats per two groups.
+
+The Status column gives the result of each test's last run by ``make test TESTS=NAME`` (seed 1).
+The 4x4 tests and top_bf_sweep_2x2 last ran on the RTL of commit b8085cc. The other 2x2 tests,
+top_bf_sweep_44_2x2 among them, passed on the RTL before rows S-18 and B-7 (Design review) and
+were not run on that of commit b8085cc.
 
 =====================  =====  ==========================================================  ========
 make test name         Mesh   What it checks                                              Status
@@ -1312,10 +1322,7 @@ top_bf_reset_2x2       2x2    a reset inside a beamformer block, tvalid low in c
 
 The 4x4 runs measured these figures with the densest comb (L = 32 over the whole band). The
 runs were made on the RTL of commit b8085cc, with target 2 taken over every cycle of the run,
-seed 1, by ``make test TESTS=NAME``. On the router before the SA-I hold and the SA-O ranks
-(commit b154261), the same sweeps missed target 2 at offsets 0, 2, 3, 6 and 10 and at each
-of them plus 16, and the target 2 windows at offsets 0, 2, 6, 10, 16, 18, 22 and 26 failed with
-cells up to 96 cycles and copies up to 69 (Design review, row B-7).
+seed 1, by ``make test TESTS=NAME``.
 
 =====================  ============================================================================
 make test name         Result
@@ -1361,22 +1368,22 @@ top_bf_stall           stalls of 6,000 cycles at S = 16 and S = 8, 109 and 112 b
                        19 and 16 dropped at their round start and counted, none lost otherwise
 =====================  ============================================================================
 
-The ideal stand-in (``dv/tb/top/ideal.f``) gained the port, the two selection registers and
+The ideal stand-in (``dv/tb/top/ideal.f``) has the port, the two selection registers and
 their active copies. It builds its beamformer blocks from its own copy of the ingress beats, so
 its runs check the model and the scoreboard against an independent reading of the
-specification. With it, top_bf_e2e_2x2, top_bf_e2e_e8_2x2, top_bf_nofork_2x2,
-top_bf_stall_2x2, top_bf_reset_2x2 and the 4x4 top_bf_stall, top_bf_target1_44 and
-top_bf_target2 passed (seed 1, run by hand as in section Running, with ``-f
-dv/tb/top/ideal.f``). top_bf_target2 then ran in 8+8 without rq. In its present form it passed
-on the stand-in in 4+4 at offset 16, with the arguments of top_bf_target2_44_o16 less
-``+SCHED=ref``, because the stand-in keeps no schedule table. The stand-in has no observation
-points, so those runs check only the blocks, their order and masks, and the selected-round
-count, and say nothing of the design. It takes a commit after a fixed delay rather than at
-START_TS, so top_bf_commits_2x2 fails on it, it has no requantizer, so top_bf_target1 and
-top_bf_target2 run on it only in 4+4, and top_bf_target3 needs the power observation points.
-The bench with a copy of the top whose beamformer port is tied off
-(tvalid low) built in the simulator and in Verilator (lint only), and on it top_bf_e2e_2x2
-failed as it must (no block, no slot) while top_e2e_2x2 and top_dead passed unchanged.
+specification. top_bf_e2e_2x2, top_bf_e2e_e8_2x2, top_bf_nofork_2x2, top_bf_stall_2x2,
+top_bf_reset_2x2 and the 4x4 top_bf_stall and top_bf_target1_44 passed on it (seed 1, run by
+hand as in section Running, with ``-f dv/tb/top/ideal.f``). The target 2 task passed on it with
+the arguments of top_bf_target2_44_o16 less ``+SCHED=ref`` (4+4, offset 16), because the
+stand-in keeps no schedule table. The stand-in has no observation points, so these runs check
+only the blocks, their order and masks, and the selected-round count, and say nothing of the
+design. It takes a commit after a fixed delay rather than at START_TS, and top_bf_commits_2x2
+fails on it. It has no requantizer, so top_bf_target1 and top_bf_target2 run on it only in 4+4,
+and top_bf_target3 needs the power observation points.
+
+The bench with a copy of the top whose beamformer port is tied off (tvalid low) built in the
+simulator and in Verilator (lint only). On it top_bf_e2e_2x2 failed as it must (no block, no
+slot), while top_e2e_2x2 and top_dead passed unchanged.
 
 These points of the specification left a choice, and the bench takes the reading stated.
 
@@ -1936,15 +1943,13 @@ M68 to M70 are not drawn. They are placed on the lines that keep a router output
 input on one cell at a time, and each puts back the priority move of the router before that
 change. M69 and M70 plant the same fault in two ways, so they live or die together.
 
-===  =====================  ==================================================  ===========  ================================
-Row  File                   Fault                                               Test         Result
-===  =====================  ==================================================  ===========  ================================
-M68  ``euf_rtr_output.v``   SA-O priority moves at every grant (advance 1)      rtr_va_turn  killed (check, tb_rtr)
-M69  ``euf_rtr_input.v``    SA-I never holds its VC (``sai_stay`` forced to 0)  rtr_queue    killed (check, tb_rtr)
-                                                                                _mixed
-M70  ``euf_rtr_input.v``    SA-I hold mask equal to the move mask               rtr_head     killed (check, tb_rtr)
-                                                                                _order
-===  =====================  ==================================================  ===========  ================================
+===  =====================  ==================================================  ===============  ================================
+Row  File                   Fault                                               Test             Result
+===  =====================  ==================================================  ===============  ================================
+M68  ``euf_rtr_output.v``   SA-O priority moves at every grant (advance 1)      rtr_va_turn      killed (check, tb_rtr)
+M69  ``euf_rtr_input.v``    SA-I never holds its VC (``sai_stay`` forced to 0)  rtr_queue_mixed  killed (check, tb_rtr)
+M70  ``euf_rtr_input.v``    SA-I hold mask equal to the move mask               rtr_head_order   killed (check, tb_rtr)
+===  =====================  ==================================================  ===============  ================================
 
 Each row was run alone with ``dv/mutants/run.sh`` (``MUTANT_IDS`` set to the row). M68 is
 killed by rtr_va_turn (six heads of other inputs take a VC of N before the waiting head from
@@ -1982,22 +1987,22 @@ cover take none of them, so their rows sit on the line that feeds them.
   M74 sits where SA-I forms the registered rank of its pick for the output of the pick's own
   route. With ``&`` turned into ``|`` every VC's rank is ORed in, and every pick ranks highest.
 
-===  ===================  ===============================================  ==================  ====================================
-Row  File                 Fault                                            Test                Result
-===  ===================  ===============================================  ==================  ====================================
-M71  ``euf_ing.v``        far term ORs the stream flag with the other two  stg_start_far       killed (assertion, euf_ing_chk
-                                                                           _down_small         a_start_bits)
-M72  ``euf_rtr_input.v``  hold ends at a tail of the other VCs only        rtr_head_order      killed (assertion, euf_rtr_chk
-                                                                                               a_hold_cell_open)
-M73  ``euf_rtr_input.v``  hold never set                                   rtr_head_order      killed (check, tb_rtr, heads of one
-                                                                                               input)
-M74  ``euf_rtr_input.v``  rank of a pick for its own route all ones        rtr_head_order      killed (check, tb_rtr, heads of two
-                                                                           _south              inputs at S)
-M75  ``euf_rtr_input.v``  wait count counts down, every head in the        rtr_head_order      killed (check, tb_rtr, heads of two
-                          oldest class                                                         inputs)
-M76  ``euf_rr_arb.v``     rank compare ORs, so equal ranks grant together  rtr_queue           killed (assertion, euf_rr_arb_chk
-                                                                                               a_onehot)
-===  ===================  ===============================================  ==================  ====================================
+===  ===================  ===============================================  ========================  ====================================
+Row  File                 Fault                                            Test                      Result
+===  ===================  ===============================================  ========================  ====================================
+M71  ``euf_ing.v``        far term ORs the stream flag with the other two  stg_start_far_down_small  killed (assertion, euf_ing_chk
+                                                                                                     a_start_bits)
+M72  ``euf_rtr_input.v``  hold ends at a tail of the other VCs only        rtr_head_order            killed (assertion, euf_rtr_chk
+                                                                                                     a_hold_cell_open)
+M73  ``euf_rtr_input.v``  hold never set                                   rtr_head_order            killed (check, tb_rtr, heads of one
+                                                                                                     input)
+M74  ``euf_rtr_input.v``  rank of a pick for its own route all ones        rtr_head_order_south      killed (check, tb_rtr, heads of two
+                                                                                                     inputs at S)
+M75  ``euf_rtr_input.v``  wait count counts down, every head in the        rtr_head_order            killed (check, tb_rtr, heads of two
+                          oldest class                                                               inputs)
+M76  ``euf_rr_arb.v``     rank compare ORs, so equal ranks grant together  rtr_queue                 killed (assertion, euf_rr_arb_chk
+                                                                                                     a_onehot)
+===  ===================  ===============================================  ========================  ====================================
 
 Each row was run with ``dv/mutants/run.sh`` (``MUTANT_IDS`` set to one or two rows) against its
 test, and with ``dv/mutants/pick.py`` against every test whose bench holds its file. A test
@@ -2504,84 +2509,21 @@ was added after the export.
 Formal proofs
 -------------
 
-``make formal`` runs every job file in ``dv/formal`` in parallel, one per core at most or
+``make formal`` runs the 83 job files of ``dv/formal`` in parallel, one per core at most or
 ``FORMAL_JOBS`` at once, starting each job as soon as a slot is free, and passes only if each
 job ends PASS. An undecided proof, an error or a job that runs past
 ``FORMAL_TIMEOUT`` (1,800 s by default) fails. A bounded job must state its depth on a
 ``# bounded:`` line of its file and passes only as a completed check of that depth. The
 results go to ``build/formal/results.tsv``.
 
-One full run on the RTL of this release (``FORMAL_JOBS=3 make formal``, three jobs at once,
-held to three cores of this machine while other work ran beside it) took 4,569 s. 40 of its
-43 jobs passed. Three failed. drain_seq and sample_stg_cell were stopped by
-``FORMAL_TIMEOUT`` at 1,800 s with no answer from the induction step. sample_once ended after
-8 s on a counterexample to induction at the helper ``h_full_unreleased`` of its harness, with
-the base case passing, where runs on older RTL had waited 1,700 s for the induction step. The
-README lists the times of the other jobs in that run. Since then the ejector link has been
-reworked and split into 36 jobs (section Sample once by unit contracts), and ``credits_rsp``
-has been added (section Credits and flits by unit), so ``make formal`` now runs 79 jobs. Only
-those jobs were run since, each as that section gives, and ``make formal`` as a whole was not
-run again.
+``make formal`` was not run as a whole on the RTL of commit b8085cc. The last full run, on the
+RTL of release 1.1 before the timing fixes, took 4,569 s with three jobs at once
+(``FORMAL_JOBS=3``), and 40 of its 43 jobs passed. The two tables below give the last result of
+each job since then. Every job in them ran through ``dv/formal/run.sh``, two jobs at once on
+cores shared with other work.
 
-After the sequencer's egress register became a two-entry skid buffer, we ran the sequencer's
-jobs again, each alone through ``dv/formal/run.sh`` on two cores. sample_seq passed, proved
-unbounded (263 s), drain_seq_flits passed (2 s), and drain_seq was again stopped by
-``FORMAL_TIMEOUT`` at 1,800 s undecided (sections Sample once by unit contracts and Sequencer
-bound). Every other job file, those of
-``dv/formal/cover`` and ``dv/formal/long`` included, was read and prepared only (its script up
-to ``prep``) to find names that the RTL no longer has. All of them build except
-``long/drain_bound_top`` (section Whole-array run). No other job was run again.
-
-Since then the sequencer bound is proved in three jobs (section Sequencer bound), the staging
-cell job uses the bitwuzla solver, and a new job, round_start, proves the round starts that
-the staging cell job assumes (section Sample once by unit contracts). drain_seq_flits,
-drain_seq_stalls, drain_seq, sample_seq, sample_stg, sample_stg_cell and round_start were run
-one or two at a time through ``dv/formal/run.sh``, and all seven passed, proved unbounded.
-``make formal`` as a whole was not run again. It now has 45 jobs, of which sample_once is the
-one known not to decide.
-
-The staging then took its pointer move and its round's slot one-hot from the mode unit, and
-the staging harnesses now derive both from their own pointer and round group instead of
-leaving the move free (section Sample once by unit contracts). On that RTL sample_stg_cell at
-first failed its induction step on the helper ``h_writer_slot``. Its harness now also assumes
-the pointer rules of the mode unit, which round_start proves but for one, and with them the job
-is proved again. sample_stg_cell (58 s), round_start (1 s), sample_stg (3 s) and stg_gate (6 s)
-passed, proved unbounded, in one run of the four jobs through ``dv/formal/run.sh`` with two at
-once, at a load average of about 18 from other work.
-
-After the router's SA-O and SA-I began to hold an output and an input on one cell at a time,
-we ran 81 of the 83 job files through ``dv/formal/run.sh`` (``--one`` per job, two jobs at once,
-on six cores shared with other work at a load average of about 30). Each job whose files hold
-the router, the injector or the tile ran first.
-
-============================================  ==========  ==========================================
-Jobs                                          Time        Result
-============================================  ==========  ==========================================
-credits_rtr00 to 11, flits and links (8)      40-335 s    PASS, proved unbounded
-sample_rtr00, 01, 10, 11                      282-426 s   PASS, proved unbounded
-credits_rsp                                   7 s         PASS, proved unbounded
-fork_rtr10_flits                              1,800 s     FAIL, timed out in step 9 of its 10
-order                                         529 s       FAIL, its prep killed out of memory
-                                                          (twice); PASS run alone afterwards,
-                                                          665 s, unbounded
-credits_inj0 to 3, credits_tgt0 to 3          2-6 s       PASS, proved unbounded
-sample_inj0 to 3                              64-77 s     PASS, proved unbounded
-53 other jobs                                 2-1,205 s   PASS (keep_ejc bounded to 24 cycles)
-sample_once_vc_live_region                    298 s       FAIL, stopped by hand to free a slot
-============================================  ==========  ==========================================
-
-fork_rtr10_flits also timed out at 1,800 s in step 9 on a copy of the RTL before the change,
-run beside it. The prep of order was killed by the kernel's out-of-memory killer at 6.4 GB and
-then at 10.9 GB, while other work held most of the memory. The 53 other jobs include
-sample_once_live (1,205 s) and sample_seq (667 s). sample_once_vc_other_cell and
-sample_once_tail_live_region were not run, nor were the jobs of ``dv/formal/cover`` and
-``dv/formal/long``.
-
-After the ingress's far term took the stream and the router took its SA-I hold and SA-O ranks,
-the jobs that read the router or the ingress ran on the RTL of commit b8085cc through
-``dv/formal/run.sh``, two at a time beside simulations, and order and fork_rtr10_flits together
-after them. The rank's select changed twice before that RTL, and every job below also passed on
-the first form (commit bb2db86), with the cover job fork_rtr10_reach reaching both its points.
+The jobs that read the router or the ingress last ran on the RTL of commit b8085cc, with order
+and fork_rtr10_flits run together after the others.
 
 ============================================  ==========  ==========================================
 Jobs                                          Time        Result
@@ -2596,6 +2538,25 @@ fork_rtr10_flits                              489 s       PASS, bounded to 10 cy
 No job asserts the SA-I hold or the SA-O ranks. The router checker's ``a_hold_cell_open`` and
 the arbiter checker's ``a_rank_code`` and ``a_rank_order`` check them in every router bench and
 top-level test.
+
+The cover job fork_rtr10_reach (``dv/formal/cover``) last ran on the RTL of commit bb2db86,
+where it reached both its cover points.
+
+Every other job of ``make formal`` but two last ran on the RTL of commit 0d343ec.
+
+============================================  ==============  ==========================================
+Jobs                                          Time            Result
+============================================  ==============  ==========================================
+credits_inj0 to 3, credits_tgt0 to 3          2-6 s           PASS, proved unbounded
+sample_inj0 to 3                              64-77 s         PASS, proved unbounded
+52 other jobs                                 up to 1,205 s   PASS (keep_ejc bounded to 24 cycles)
+sample_once_vc_live_region                    298 s           FAIL, undecided when stopped by hand
+============================================  ==============  ==========================================
+
+The 52 other jobs include sample_once_live (1,205 s) and sample_seq (667 s). The two jobs not
+run on that RTL are sample_once_vc_other_cell and sample_once_tail_live_region, whose last runs
+were on older RTL (section Sample once by unit contracts). The other jobs of
+``dv/formal/cover`` and the job of ``dv/formal/long`` were not run on it either.
 
 Every job proves properties of ``euf_top`` at 2x2 with 8 KB staging (``STG_BYTES`` = 8192,
 the smallest the specification allows), 1,024 channels and 256-bit flits, with the RAMs as
@@ -2662,18 +2623,14 @@ order (``dv/formal/order.sby``)
 =======  ==========================================  ===========  ====================
 Job      Result                                      Time         Concurrent twins
 =======  ==========================================  ===========  ====================
-order    proved unbounded by k-induction at 6 steps  575 s,       ``a_same_vector``,
-         (3 cycles)                                  1,204 s,     ``a_vector_is_or``,
-                                                     278 s        ``a_same_cfg``,
+order    proved unbounded by k-induction at 6 steps  325 s (RTL   ``a_same_vector``,
+         (3 cycles)                                  of commit    ``a_vector_is_or``,
+                                                     b8085cc)     ``a_same_cfg``,
                                                                   ``a_same_round``,
                                                                   ``a_same_phase``
 =======  ==========================================  ===========  ====================
 
-The order job uses the Yices engine of smtbmc. Its times are runs of the job alone through
-``dv/formal/run.sh``, on the RTL of two earlier releases (575 s and 1,204 s, while other jobs
-kept all eight cores busy, a load of 40 to 70) and on the RTL of this release with its staging
-fixes (278 s, with the sequencer sample job beside it on six cores).
-Reading and preparing the design took five to fifteen minutes of each.
+The order job uses the Yices engine of smtbmc.
 
 The twins are in the bound top checker (``dv/checkers/euf_top_chk.sv``), which every
 ``tb_top`` test loads at 2x2 and at 4x4: ``a_credit_conserved`` of ``euf_link_chk`` on every
@@ -2775,45 +2732,45 @@ no buffer, so there its credit equals owed).
 Jobs
 ~~~~
 
-=====================  ==========================  ====================================  ==================================
-Job                    Unit                        Proves                                Assumes
-=====================  ==========================  ====================================  ==================================
-``credits_inj<t>``     ``euf_inj``, tile t         sender side and ``sender_count`` on   receiver side of the local input;
-                                                   the local input link                  staging read protocol; VN1
-                                                                                         destinations inside the array
-``credits_ejc<t>``     ``euf_ejc``, tile t         receiver side and                     sender side of the local output,
-                                                   ``receiver_occupancy`` on the VN0     VN0 only
-                                                   VCs of the local output
-``credits_tgt<t>``     ``euf_tgt``, tile t         receiver side and                     sender side of the local output,
-                                                   ``receiver_occupancy`` on VN1 VC0     VN1 VC0 only
-                                                   of the local output
-``credits_rtr<xy>``    ``euf_rtr`` at (x, y)       receiver side and                     sender side at every input link,
-``_links``                                         ``receiver_occupancy`` at every       receiver side at every output link
-                                                   input link, sender side and
-                                                   ``sender_count`` at every output
-                                                   link, ``edge_silent``, helpers
-``credits_rtr<xy>``    ``euf_rtr`` at (x, y)       ``flits_conserved``: per input and    sender side at every input link,
-``_flits``                                         VN, the flits of that input held in   receiver side at every output link;
-                                                   the router (its buffers, its buffer   from the links job
-                                                   read register, and the output         ``receiver_occupancy``,
-                                                   registers its flits crossed into)     ``pick_not_empty``,
-                                                   change in every cycle by the flits    ``switch_one_source``,
-                                                   that arrived at the input less its    ``switch_read_granted``,
-                                                   flits on the output links;            ``switch_bypass_granted`` and
-                                                   ``flits_none_after_reset``;           ``bypass_into_empty``
-                                                   ``flits_out_sourced``: every flit on
-                                                   an output link crossed from exactly
-                                                   one input
-``credits_csr``        ``euf_csr``                 receiver side and                     sender side of the local output
-                                                   ``receiver_occupancy`` on VN1 VC1     of tile 0, VN1 VC1 only; the
-                                                   of the local output of tile 0         reset of tile 0
-``credits_rsp``        the local output split of   ``rsp_split`` and                     sender side of the local output of
-                       every tile, and the         ``rsp_credit_routed`` at every tile;  tiles 1 to 3, VN1 VC1 only; reset
-                       response port of tiles 1    receiver side,                        low in the first three cycles
-                       to 3 in ``euf_top``         ``receiver_occupancy`` and
-                                                   ``rsp_credit_per_flit`` on VN1 VC1
-                                                   of the local output of tiles 1 to 3
-=====================  ==========================  ====================================  ==================================
+=========================  ==========================  ====================================  ==================================
+Job                        Unit                        Proves                                Assumes
+=========================  ==========================  ====================================  ==================================
+``credits_inj<t>``         ``euf_inj``, tile t         sender side and ``sender_count`` on   receiver side of the local input;
+                                                       the local input link                  staging read protocol; VN1
+                                                                                             destinations inside the array
+``credits_ejc<t>``         ``euf_ejc``, tile t         receiver side and                     sender side of the local output,
+                                                       ``receiver_occupancy`` on the VN0     VN0 only
+                                                       VCs of the local output
+``credits_tgt<t>``         ``euf_tgt``, tile t         receiver side and                     sender side of the local output,
+                                                       ``receiver_occupancy`` on VN1 VC0     VN1 VC0 only
+                                                       of the local output
+``credits_rtr<xy>_links``  ``euf_rtr`` at (x, y)       receiver side and                     sender side at every input link,
+                                                       ``receiver_occupancy`` at every       receiver side at every output link
+                                                       input link, sender side and
+                                                       ``sender_count`` at every output
+                                                       link, ``edge_silent``, helpers
+``credits_rtr<xy>_flits``  ``euf_rtr`` at (x, y)       ``flits_conserved``: per input and    sender side at every input link,
+                                                       VN, the flits of that input held in   receiver side at every output link;
+                                                       the router (its buffers, its buffer   from the links job
+                                                       read register, and the output         ``receiver_occupancy``,
+                                                       registers its flits crossed into)     ``pick_not_empty``,
+                                                       change in every cycle by the flits    ``switch_one_source``,
+                                                       that arrived at the input less its    ``switch_read_granted``,
+                                                       flits on the output links;            ``switch_bypass_granted`` and
+                                                       ``flits_none_after_reset``;           ``bypass_into_empty``
+                                                       ``flits_out_sourced``: every flit on
+                                                       an output link crossed from exactly
+                                                       one input
+``credits_csr``            ``euf_csr``                 receiver side and                     sender side of the local output
+                                                       ``receiver_occupancy`` on VN1 VC1     of tile 0, VN1 VC1 only; the
+                                                       of the local output of tile 0         reset of tile 0
+``credits_rsp``            the local output split of   ``rsp_split`` and                     sender side of the local output of
+                           every tile, and the         ``rsp_credit_routed`` at every tile;  tiles 1 to 3, VN1 VC1 only; reset
+                           response port of tiles 1    receiver side,                        low in the first three cycles
+                           to 3 in ``euf_top``         ``receiver_occupancy`` and
+                                                       ``rsp_credit_per_flit`` on VN1 VC1
+                                                       of the local output of tiles 1 to 3
+=========================  ==========================  ====================================  ==================================
 
 There are 22 jobs: t is 0 to 3 and (x, y) each corner of the 2x2 mesh. An edge port of a
 router is tied off as in the array, and ``edge_silent`` proves that no lookahead or flit
@@ -3068,29 +3025,29 @@ concurrent assertion that runs in every top-level test, and an assumption about 
 neighbouring unit drives is meant to be proved by that unit's job. The table of assumptions
 below says which ones are.
 
-=========  ===========  =========================================  ================  ===============
-Link       Unit         Contract                                   Job               Status
-=========  ===========  =========================================  ================  ===============
-ingress    ``euf_ing``  a tracked sample goes to its bit in its    ``sample_ing``    proved
+=========  ===========  =========================================  ===================  ===============
+Link       Unit         Contract                                   Job                  Status
+=========  ===========  =========================================  ===================  ===============
+ingress    ``euf_ing``  a tracked sample goes to its bit in its    ``sample_ing``       proved
                         staging word write, or its group's LATE,
                         or an abort of its frame
-staging    ``euf_stg``  a cell write goes to exactly one read in   ``sample_stg``,   read answers
-                        its round, a counted drop or a flush;      ``sample_stg      proved, the
-                        every read is answered once, in order      _cell``           cell part
-                                                                                     proved for at
-                                                                                     most one read
-injector   ``euf_inj``  a cell read from the staging goes into     ``sample_inj0``   proved at every
-                        the flits of its packet, with the head     to ``3``          tile
+staging    ``euf_stg``  a cell write goes to exactly one read in   ``sample_stg``,      read answers
+                        its round, a counted drop or a flush;      ``sample_stg_cell``  proved, the
+                        every read is answered once, in order                           cell part
+                                                                                        proved for at
+                                                                                        most one read
+injector   ``euf_inj``  a cell read from the staging goes into     ``sample_inj0``      proved at every
+                        the flits of its packet, with the head     to ``3``             tile
                         fields that route it
-router     ``euf_rtr``  a flit in leaves exactly once on its XY    ``sample_rtr00``  proved at every
-                        port, and none is created                  to ``11``         router
-ejector    ``euf_ejc``  a flit goes to its ring word and one       ``sample_once``   contract
-                        release, or a counted drop, or a masked    and its helper    proved, 3 of
-                        zero                                       jobs              35 helper jobs
-                                                                                     not decided
-sequencer  ``euf_seq``  a ring word goes to its egress beat and    ``sample_seq``    proved
+router     ``euf_rtr``  a flit in leaves exactly once on its XY    ``sample_rtr00``     proved at every
+                        port, and none is created                  to ``11``            router
+ejector    ``euf_ejc``  a flit goes to its ring word and one       ``sample_once``      contract
+                        release, or a counted drop, or a masked    and its helper       proved, 3 of
+                        zero                                       jobs                 35 helper jobs
+                                                                                        not decided
+sequencer  ``euf_seq``  a ring word goes to its egress beat and    ``sample_seq``       proved
                         bit position
-=========  ===========  =========================================  ================  ===============
+=========  ===========  =========================================  ===================  ===============
 
 The staging contract names the flush as a third outcome, because the interface specification
 (section Staging and lateness) empties the slots on a pointer load or jump without an event.
@@ -3608,7 +3565,8 @@ with no answer from the induction step: ``sample_once_live``, ``sample_once_vc_l
 limits, two at a time, ``sample_once_entry_ahead`` passed in 160 s and ``sample_once_live`` in
 471 s (limit 1,200 s), ``sample_once_vc_other_cell`` was stopped by its limit of 1,080 s, and
 ``sample_once_tail_live_region`` was stopped by hand after 15 minutes in the induction step.
-``sample_once_vc_live_region`` was not run again. Every job passed its base case, the
+``sample_once_vc_live_region`` was next run on the RTL of commit 0d343ec and stopped by hand
+after 298 s without an answer (section Formal proofs). Every job passed its base case, the
 undecided ones included. Until every helper job is decided, the proof of the ejector link is
 not complete, because each job assumes the helpers of the others, and ``make formal`` fails
 on the undecided ones. ``make formal`` as a whole was not run, and the cover ``c_ejc_word_read``
@@ -4281,44 +4239,44 @@ Deliberate test bugs
 ``dv/formal/mutants.tsv`` holds deliberate test bugs for the sample, drain and staging gate jobs, and ``dv/formal/mutants.sh``
 applies each to its own copy of the tree and runs the job, which must fail.
 
-====  ============  ===========================================================  ==============
-Id    Job           Fault                                                         Result
-====  ============  ===========================================================  ==============
-F1    drain_timers  the ejector loads the drain timer with the bound + 300         caught
-F2    sample_once   the ejector releases blocks with channel offset j xor 4        caught
-F3    drain_timers  the ejector loads the drain timer from the pending            caught
-                    configuration instead of the active one
-F4    drain_bound   the ejector releases only complete blocks, never on expiry     caught
-F6    drain_seq     the sequencer's skid buffer takes a beat only when both      caught
-                    entries are empty, so a ready X-engine gets a beat every
-                    second cycle
-FS1   sample_seq    the sequencer sends the low half of a flit in place of the     caught
-                    high half in 8+8
-FS2   sample_once   the bank returns a read from the next bank                     caught
-FS3   sample_once   the ejector reports every source of a block present            caught
-FS4   sample_inj0   the injector keeps the low half of the first staging         caught
-                    word as payload flit 1
-FS5   sample_rtr00  a router input's read register loads the VN0 entry for       caught
-                    a VN1 flit too
-FS6   sample_stg    the staging marks every first answer beat as the last        caught
-FS7   sample_inj1   as FS4                                                       caught
-FS8   sample_inj2   as FS4                                                       caught
-FS9   sample_inj3   as FS4                                                       caught
-FS10  sample_rtr10  as FS5                                                       caught
-FS11  sample_rtr01  as FS5                                                       caught
-FS12  sample_rtr11  as FS5                                                       caught
-FS13  sample_ing    the ingress swaps the two halves of the staging word it        caught
-                    writes
-FS15  round_start   the mode unit starts a round on the group after the          caught
-                    pointer's
-FS16  sample_stg    the staging's RAM port rotates the write data by one bit       caught by a
-      _cell         (FS14 on the write data gated by the buffer's valid bit)       helper
-FG1   stg_gate      the staging's busy leaves out the wait for an announced        caught
-                    first cell
-FG2   stg_gate      the staging's busy leaves out its occupied slots               caught
-FG3   stg_gate      the staging's busy leaves out the change of its               caught
-                    pointer-jump judgement
-====  ============  ===========================================================  ==============
+====  ===============  ===========================================================  ==============
+Id    Job              Fault                                                         Result
+====  ===============  ===========================================================  ==============
+F1    drain_timers     the ejector loads the drain timer with the bound + 300         caught
+F2    sample_once      the ejector releases blocks with channel offset j xor 4        caught
+F3    drain_timers     the ejector loads the drain timer from the pending            caught
+                       configuration instead of the active one
+F4    drain_bound      the ejector releases only complete blocks, never on expiry     caught
+F6    drain_seq        the sequencer's skid buffer takes a beat only when both      caught
+                       entries are empty, so a ready X-engine gets a beat every
+                       second cycle
+FS1   sample_seq       the sequencer sends the low half of a flit in place of the     caught
+                       high half in 8+8
+FS2   sample_once      the bank returns a read from the next bank                     caught
+FS3   sample_once      the ejector reports every source of a block present            caught
+FS4   sample_inj0      the injector keeps the low half of the first staging         caught
+                       word as payload flit 1
+FS5   sample_rtr00     a router input's read register loads the VN0 entry for       caught
+                       a VN1 flit too
+FS6   sample_stg       the staging marks every first answer beat as the last        caught
+FS7   sample_inj1      as FS4                                                       caught
+FS8   sample_inj2      as FS4                                                       caught
+FS9   sample_inj3      as FS4                                                       caught
+FS10  sample_rtr10     as FS5                                                       caught
+FS11  sample_rtr01     as FS5                                                       caught
+FS12  sample_rtr11     as FS5                                                       caught
+FS13  sample_ing       the ingress swaps the two halves of the staging word it        caught
+                       writes
+FS15  round_start      the mode unit starts a round on the group after the          caught
+                       pointer's
+FS16  sample_stg_cell  the staging's RAM port rotates the write data by one bit       caught by a
+                       (FS14 on the write data gated by the buffer's valid bit)       helper
+FG1   stg_gate         the staging's busy leaves out the wait for an announced        caught
+                       first cell
+FG2   stg_gate         the staging's busy leaves out its occupied slots               caught
+FG3   stg_gate         the staging's busy leaves out the change of its               caught
+                       pointer-jump judgement
+====  ===============  ===========================================================  ==============
 
 FS14 left the table when the write data of the staging RAM came to be gated by the write
 buffer's valid bit, which changed its line, and FS16 applies the same fault to the new line
@@ -4450,10 +4408,6 @@ Known issues
 * At 2x2 with E = P/2 and all sources a round takes about 270 cycles and BUSY is set in nearly
   every window, so commit_skew runs the F-engines at about 40% of the beat rate from START_TS.
   The specification runs that combination at full rate only with at most P/2 sources.
-* At S = P each egress port needs 129 cycles per round for its 129-beat block, one more than
-  the 16 slots. After an X-engine stall the rounds therefore run at a mean of 129.0 cycles
-  (top_xeng_pause), not back to back at 128 cycles as the interface specification states in
-  its barrier rule, and a backlog drains at 7 cycles per round rather than 8.
 * The sequencer's bound ``a_sequencer_frees`` is proved by three jobs whose helpers (the beat
   account and the ``h_stall_*`` bounds, but for the stall run) have no concurrent twin in
   simulation. The whole-array
@@ -4462,12 +4416,14 @@ Known issues
 * The sample property is proved by unit contracts for the ingress, staging, injector, router
   and sequencer links (section Sample once by unit contracts). The ejector link is split into
   36 jobs: ``sample_once`` proves the contract with the helpers assumed one cycle late, and
-  32 of the 35 helper jobs pass, but ``sample_once_vc_live_region`` (240 s),
+  32 of the 35 helper jobs pass. The other three had no answer from the induction step within
+  the limits we gave them, so ``make formal`` fails on them. ``sample_once_vc_live_region`` was
+  stopped by hand after 298 s on the RTL of commit 0d343ec (section Formal proofs), and
   ``sample_once_tail_live_region`` (15 minutes) and ``sample_once_vc_other_cell`` (1,080 s)
-  had no answer from the induction step within the limits we gave them, so ``make formal``
-  fails on them. At the ejector the property rests on the SVA twins and the scoreboard. That
-  a round reads each channel offset once, the one step of ``a_env_cell_once`` that no job
-  proves, is checked only in simulation.
+  were stopped in their last runs, on older RTL (section Sample once by unit contracts). At the
+  ejector the property rests on the SVA twins and the scoreboard. That a round reads each
+  channel offset once, the one step of ``a_env_cell_once`` that no job proves, is checked only
+  in simulation.
 * round_start proves the round starts of the mode unit at its outputs, on the plain clock.
   The staging cell job runs the staging on the plain clock too, so that a start never uses a
   start select that the staging's gated clock left stale rests on the design's argument (a
