@@ -783,51 +783,76 @@ within three group times. The bench polls the pointer registers and STATUS again
 and prints the vector that tile 0 took when a bound is missed. The 4x4 forms, under the same
 names without ``_2x2``, pass as well.
 
-=========================  ============================================================  ========
-make test name             What it checks                                                Status
-=========================  ============================================================  ========
-top_stream_short_2x2       every port sends the header of frame 0, the whole groups      passes
-                           before group 2 (group 7 at 4x4) and one beat of it with
-                           tlast, then nothing, with the link timer off. The pointer
-                           reaches (ts0 + 4, 0) within 272 cycles of the last tlast
-                           and stays there for 2,000 cycles (WAIT for the next
-                           header). ROUNDS 2 and SKIPS 62 (7 and 57 at 4x4), LEN_ERR
-                           1 and every other error counter zero at every port, every
-                           block and cell count from the model
-top_stream_last_drop_2x2   frame 0 whole and five groups of frame 1, with the link       passes
-                           timer off, and X-engine 3 stalled for 5,000 cycles from
-                           cycle 900, so the staging overflows and group (ts0 + 4, 4),
-                           the last one sent, is dropped at every port (checked). The
-                           pointer reaches (ts0 + 4, 5) within 32 rounds of two group
-                           times after the last beat and stays there. ROUNDS equals the
-                           groups delivered and SKIPS the rest of the 69 sent. For
-                           every source the groups under its mask bit plus OVERFLOW and
-                           LATE make 69, LATE is zero, CELLS_SENT is 16 per group
-                           delivered, and every block matches under its mask
-top_stream_commit_2x2      S = P, and a commit to S = P/2 from START_TS = A + T armed    passes
-                           in the first group of frame A. Port p ends frame A inside
-                           group 2 + (5p mod 8) and goes on at once with 44 groups of
-                           A + T, link timer off. The commit applies within three
-                           group times of the last tlast of frame A, with the pointer
-                           in frame A + T, SKIPS of frame A only (55) and no port
-                           down. Every block of frame A and of the remaining sources
-                           arrives and matches the model, no OVERFLOW or LATE, LEN_ERR
-                           1 at every port, and the pointer ends at (A + T, 44)
-top_stream_commit_lto_2x2  as top_stream_commit with a link timeout of 300 cycles, so    passes
-                           the dropped ports, which keep streaming, never go down. At
-                           the end the remaining sources are down once each
-top_nack_after_down_2x2    a halted fabric at pointer (A, 0), every port sends the       passes
-                           header of A, groups 0 and 1 and 40 beats of group 2 with
-                           tlast, then is silent for LTO + 150 cycles (LTO 300). Every
-                           port goes down once, LTO + 2 cycles after its last beat.
-                           Loads of START_TS = A - kT for k = 1 to 4 are applied
-                           (STATUS, IRQ APPLIED, pointer (A - kT, 0), halt cleared)
-                           and frame A - kT sent by every port is delivered whole with
-                           no LATE and no skip. A load two frames back 100 cycles after
-                           the last beat, with the streams kept, is refused and leaves
-                           the pointer and the halt. Run at 4+4 as
-                           top_nack_after_down_44_2x2
-=========================  ============================================================  ========
+=============================  ============================================================  ========
+make test name                 What it checks                                                Status
+=============================  ============================================================  ========
+top_stream_short_2x2           every port sends the header of frame 0, the whole groups      passes
+                               before group 2 (group 7 at 4x4) and one beat of it with
+                               tlast, then nothing, with the link timer off. The pointer
+                               reaches (ts0 + 4, 0) within 272 cycles of the last tlast
+                               and stays there for 2,000 cycles (WAIT for the next
+                               header). ROUNDS 2 and SKIPS 62 (7 and 57 at 4x4), LEN_ERR
+                               1 and every other error counter zero at every port, every
+                               block and cell count from the model
+top_stream_last_drop_2x2       frame 0 whole and five groups of frame 1, with the link       passes
+                               timer off, and X-engine 3 stalled for 5,000 cycles from
+                               cycle 900, so the staging overflows and group (ts0 + 4, 4),
+                               the last one sent, is dropped at every port (checked). The
+                               pointer reaches (ts0 + 4, 5) within 32 rounds of two group
+                               times after the last beat and stays there. ROUNDS equals the
+                               groups delivered and SKIPS the rest of the 69 sent. For
+                               every source the groups under its mask bit plus OVERFLOW and
+                               LATE make 69, LATE is zero, CELLS_SENT is 16 per group
+                               delivered, and every block matches under its mask
+top_stream_commit_2x2          S = P, and a commit to S = P/2 from START_TS = A + T armed    passes
+                               in the first group of frame A. Port p ends frame A inside
+                               group 2 + (5p mod 8) and goes on at once with 44 groups of
+                               A + T, link timer off. The commit applies within three
+                               group times of the last tlast of frame A, with the pointer
+                               in frame A + T, SKIPS of frame A only (55) and no port
+                               down. Every block of frame A and of the remaining sources
+                               arrives and matches the model, no OVERFLOW or LATE, LEN_ERR
+                               1 at every port, and the pointer ends at (A + T, 44)
+top_stream_commit_lto_2x2      as top_stream_commit with a link timeout of 300 cycles, so    passes
+                               the dropped ports, which keep streaming, never go down. At
+                               the end the remaining sources are down once each
+top_nack_after_down_2x2        a halted fabric at pointer (A, 0), every port sends the       passes
+                               header of A, groups 0 and 1 and 40 beats of group 2 with
+                               tlast, then is silent for LTO + 150 cycles (LTO 300). Every
+                               port goes down once, LTO + 2 cycles after its last beat.
+                               Loads of START_TS = A - kT for k = 1 to 4 are applied
+                               (STATUS, IRQ APPLIED, pointer (A - kT, 0), halt cleared)
+                               and frame A - kT sent by every port is delivered whole with
+                               no LATE and no skip. A load two frames back 100 cycles after
+                               the last beat, with the streams kept, is refused and leaves
+                               the pointer and the halt. Run at 4+4 as
+                               top_nack_after_down_44_2x2
+top_nack_layout_position_2x2   the layout term of the nack window against the last stream    passes
+                               position, in three cases after a reset each. (1) The ports
+                               are down at A on a halted fabric, as in
+                               top_nack_after_down. A change to N = 2,048 from A is
+                               refused (STATUS, IRQ REFUSED alone, pointer (A, 0), halt,
+                               ACTIVE and the shadow CTRL kept, no second LINK_DOWN). The
+                               same change from A + T is applied with the pointer at
+                               (A + T, 0), and frame A + T is delivered whole with no skip.
+                               Groups (A, 0) and (A, 1), which the forward load keeps and
+                               passes, count LATE 2 at every port. (2) The same ports are
+                               loaded back to A - 2T without a change, which empties the
+                               staging, and restart there with frames A - 2T, A - T and A.
+                               A format change from A, committed once every port has taken
+                               the header of A - T, is armed (pending, not refused, 64
+                               cycles after the CMD write) and applied at most 161 cycles
+                               after the last tlast of A - T (bound 408). All 192 groups
+                               are delivered whole, LATE zero. (3) After frame F0 of a
+                               running fabric, port 2 (port 14 at 4x4) sends F0 + 4T and
+                               F0 + 5T, both outside the window (HDR_ERR 2). Format changes
+                               from F0 + 5T and F0 + 2T, ahead of every other port (F0),
+                               are refused while the pointer stays at (F0 + T, 0) with
+                               ROUNDS 64. Every refusal and every load is decided within 64
+                               cycles of the CMD write (18 to 24 seen). IRQ_STATUS is
+                               checked after each commit and at the end of each case. Run
+                               at 4+4 as top_nack_layout_position_44_2x2
+=============================  ============================================================  ========
 
 RFI flagging and requantization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -4521,7 +4546,7 @@ the whole suite. Tests named on the command line (``make test TESTS=...``) all r
 their tier. ``make test-order`` keeps the old time of every test it did not run, so the order
 file holds the times of both tiers.
 
-We went through the 61 top-level tests that run at 4x4, with their tasks and the interface
+We went through the 62 top-level tests that run at 4x4, with their tasks and the interface
 specification. A 4x4 test runs in ``make regress`` alone only where a 2x2 form of the same task
 runs in ``make test``. Each 2x2 form keeps every check of its 4x4 form, and its arguments differ
 only where the 2x2 array requires it: source and egress counts of the same mode codes, the ports
@@ -4550,6 +4575,9 @@ top_skew_past, top_late_groups    top_skew_past_2x2,               the staging w
 top_nack_after_down               top_nack_after_down_2x2,         the link timeout, the stream and the nack bits
                                   top_nack_after_down_44_2x2       are per port, and the commit is decided alike
                                                                    at every tile
+top_nack_layout_position          top_nack_layout_position_2x2,    the stream position and the nack bits are per
+                                  top_nack_layout_position_44_2x2  port, the resynchronised port is named by P, and
+                                                                   the commit is decided alike at every tile
 top_mode_88_16_16_1k and the      the same names with ``_2x2``     the modes are codes of P (P, P/2 and P/4
 other five mode tests                                              sources, P and P/2 egress ports), and every
                                                                    check of the test is made at 2x2 as well

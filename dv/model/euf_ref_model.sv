@@ -78,11 +78,21 @@ package euf_ref_model;
   longint unsigned stream_ts[MaxPorts];
   bit              stream_fmt[MaxPorts];
 
+  // The layout term reads the last stream position instead, the timestamp of the last header
+  // that started, continued or resynchronised the stream. A resynchronising header outside the
+  // window moves it although its frame is dropped, it stays while the port is down, and it
+  // follows a stream that restarts behind it. A test calls stream_header for exactly those
+  // headers.
+  bit              position_on[MaxPorts];
+  longint unsigned position_ts[MaxPorts];
+
   function automatic void stream_clear();
     for (int p = 0; p < MaxPorts; p++) begin
       stream_on[p] = 1'b0;
       stream_ts[p] = 0;
       stream_fmt[p] = 1'b0;
+      position_on[p] = 1'b0;
+      position_ts[p] = 0;
     end
   endfunction
 
@@ -90,6 +100,8 @@ package euf_ref_model;
     stream_on[port] = 1'b1;
     stream_ts[port] = ts;
     stream_fmt[port] = fmt;
+    position_on[port] = 1'b1;
+    position_ts[port] = ts;
   endfunction
 
   // An active source port goes down link timeout + 2 cycles after its last beat, and never with
@@ -105,6 +117,25 @@ package euf_ref_model;
         return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // Format, channel count or source count
+  function automatic bit layout_changed(cfg_t from, cfg_t to);
+    return from.fmt != to.fmt || from.channels != to.channels || from.sources != to.sources;
+  endfunction
+
+  // Ports whose last stream position is at or past START_TS, one bit each
+  function automatic bit [MaxPorts-1:0] layout_refusers(int ports, longint unsigned start_ts);
+    bit [MaxPorts-1:0] ports_set;
+    ports_set = '0;
+    for (int p = 0; p < ports; p++) ports_set[p] = position_on[p] && position_ts[p] >= start_ts;
+    return ports_set;
+  endfunction
+
+  // Nack window of a commit from the active configuration to the next, with a valid schedule
+  function automatic bit commit_refused(int ports, cfg_t active, cfg_t next, bit idle);
+    if (layout_changed(active, next) && layout_refusers(ports, next.start_ts) != '0) return 1'b1;
+    return idle && idle_commit_refused(ports, next.start_ts);
   endfunction
 
   // ROUND TIMING

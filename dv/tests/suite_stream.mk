@@ -12,12 +12,18 @@ ARGS_top_stream_commit_lto := +TEST=stream_commit +LTO=300
 $(foreach t,$(STREAM_TESTS),$(eval ARGS_$(t)_2x2 := $(MESH_2X2) $(ARGS_$(t))))
 REGRESS_ONLY += $(STREAM_TESTS)
 
-# A load from a halted fabric to one to four frames behind streams that went down, in 8+8 and
-# 4+4 at 2x2 in make test and in 8+8 at 4x4 in make regress.
-NACK_TESTS := top_nack_after_down top_nack_after_down_2x2 top_nack_after_down_44_2x2
+# A load from a halted fabric to one to four frames behind streams that went down, and layout
+# changes against the last stream position of ports that went down, restarted behind or
+# resynchronised outside the window. Each in 8+8 and 4+4 at 2x2 in make test and in 8+8 at 4x4
+# in make regress.
+NACK_TESTS := top_nack_after_down top_nack_after_down_2x2 top_nack_after_down_44_2x2 \
+  top_nack_layout_position top_nack_layout_position_2x2 top_nack_layout_position_44_2x2
 TESTS += $(NACK_TESTS)
 $(foreach t,$(NACK_TESTS),$(eval BENCH_$(t) := dv/tb/top/top.f)$(eval TOP_$(t) := tb_top))
 ARGS_top_nack_after_down := +TEST=nack_after_down
 ARGS_top_nack_after_down_2x2 := $(MESH_2X2) +TEST=nack_after_down
 ARGS_top_nack_after_down_44_2x2 := $(MESH_2X2) +TEST=nack_after_down +FMT=44
-REGRESS_ONLY += top_nack_after_down
+ARGS_top_nack_layout_position := +TEST=nack_layout_position
+ARGS_top_nack_layout_position_2x2 := $(MESH_2X2) +TEST=nack_layout_position
+ARGS_top_nack_layout_position_44_2x2 := $(MESH_2X2) +TEST=nack_layout_position +FMT=44
+REGRESS_ONLY += top_nack_after_down top_nack_layout_position

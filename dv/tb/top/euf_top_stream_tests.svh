@@ -666,6 +666,459 @@
     check_monitors(1'b0);
   endtask
 
+  // LAYOUT TERM AT THE LAST STREAM POSITION
+  // A commit that changes the data layout is refused when a port's last stream position is at
+  // or past START_TS. The position is the timestamp of the last header that started, continued
+  // or resynchronised the stream, and a down port keeps it. Three cases, each after a reset of
+  // its own, with every outcome from the model's nack window.
+  //
+  // The COMMIT bit is loaded at the next phase 0, the commit and nack windows take a slot each,
+  // and on a halted fabric the activation takes the next window, so the outcome is decided
+  // within four slots of the CMD write. Four more are allowed for the register stages between
+  // the control block and tile 0, which the specification does not count.
+  localparam int LayoutDecision = 64;
+  localparam int LayoutPoll = 2000;  // STATUS polls stop here
+  localparam int LayoutHdrErr = 4;  // HDR_ERR in the counter list of stream_check_errors
+  localparam int LayoutAhead = 4;  // frames from F0 to the header outside the window
+  localparam bit [31:0] LayoutLateIrq = 32'h1 << `EUF_IRQ_LATE;
+  localparam bit [31:0] LayoutDownIrq = 32'h1 << `EUF_IRQ_LINK_DOWN;
+  localparam bit [31:0] LayoutAppliedIrq = 32'h1 << `EUF_IRQ_APPLIED;
+
+  task automatic layout_check_pointer(longint unsigned ts, int group, string what);
+    longint unsigned now_ts;
+    int now_group;
+    read_pointer(now_ts, now_group);
+    check(now_ts == ts && now_group == group,
+          $sformatf("%s: pointer (%0h, %0d), expected (%0h, %0d)", what, now_ts, now_group, ts,
+                    group));
+  endtask
+
+  // Commit request for START_TS with the shadow CTRL as it stands, IRQ_STATUS cleared first
+  task automatic layout_request(longint unsigned start_ts, output longint cmd_at);
+    u_apb.write_ok(`EUF_RA_IRQ_STATUS, 32'h3FF);
+    u_apb.write_ok(`EUF_RA_IRQ_ENABLE, NackIrqMask);
+    u_apb.write_ok(`EUF_RA_STS_LO, start_ts[31:0]);
+    u_apb.write_ok(`EUF_RA_STS_HI, start_ts[63:32]);
+    u_apb.request_commit();
+    cmd_at = cycle;
+  endtask
+
+  // STATUS until the commit is no longer pending or the deadline passes, then IRQ_STATUS. An
+  // applied commit starts the F-engines at once when `go` is set.
+  task automatic layout_poll(longint cmd_at, longint deadline, bit go, output bit [31:0] status,
+                             output bit [31:0] irq_status, output longint took);
+    do u_apb.read_ok(`EUF_RA_STATUS, status);
+    while (status[`EUF_ST_PENDING_BIT] && cycle < deadline);
+    took = cycle - cmd_at;
+    if (go && !status[`EUF_ST_PENDING_BIT] && status[`EUF_ST_APPLIED_BIT]) feng_go = 1'b1;
+    u_apb.read_ok(`EUF_RA_IRQ_STATUS, irq_status);
+  endtask
+
+  // STATUS, IRQ_STATUS and irq of a decided commit, then ACTIVE. Causes in `other` may be set
+  // besides the commit's own.
+  task automatic layout_check_commit(string what, bit refused, bit halted, bit [31:0] status,
+                                     bit [31:0] irq_status, bit [31:0] other,
+                                     euf_ref_model::cfg_t active);
+    bit [4:0] expect_status;
+    bit [31:0] expect_irq;
+    expect_status = (5'h1 << (refused ? `EUF_ST_REFUSED_BIT : `EUF_ST_APPLIED_BIT))
+        | (5'h1 << (halted ? `EUF_ST_HALTED_BIT : `EUF_ST_RUNNING_BIT));
+    expect_irq = 32'h1 << (refused ? `EUF_IRQ_REFUSED : `EUF_IRQ_APPLIED);
+    check(status[4:0] == expect_status,
+          $sformatf("%s: STATUS 0x%02h, expected 0x%02h (%s, %s)", what, status, expect_status,
+                    refused ? "refused" : "applied", halted ? "halted" : "running"));
+    check((irq_status & ~other) == expect_irq && irq === 1'b1,
+          $sformatf("%s: IRQ_STATUS 0x%03h, irq %b, expected 0x%03h%s and irq high", what,
+                    irq_status, irq, expect_irq,
+                    (other != 0) ? $sformatf(" besides 0x%03h", other) : ""));
+    u_apb.read_expect(`EUF_RA_ACTIVE, cfg_ctrl(active, 1'b1), {what, ": ACTIVE"});
+  endtask
+
+  // Frame A committed on the idle fabric and halted. Every F-engine sends the header of A,
+  // groups 0 and 1 and NackTailBeats beats of group 2 with tlast, and is silent until its port
+  // is down. The model holds the header of A at every port, then the silence.
+  task automatic layout_down_at_a(bit fmt, string label);
+    int expected[P][StreamCounters];
+    longint last_beat;
+    bit [31:0] status;
+    frame_t f;
+    reset_dut();
+    nack_watch = 1'b1;
+    u_apb.configure(1'b1, fmt, 0, 0, Channels, StartTs, 96, NackLinkTimeout);
+    u_apb.commit(1'b1, status);
+    gap_halt();
+    clear_plan();
+    for (int p = 0; p < P; p++) begin
+      f = normal_frame(StartTs, fmt, Channels);
+      f.length_delta = (1 + StreamGroupBeats * NackWholeGroups + NackTailBeats) - (1 + 8 * Channels);
+      plan[p].push_back(f);
+      port_start_delay[p] = 3 * p;
+    end
+    feng_go = 1'b1;
+    layout_check_pointer(StartTs, 0, {label, ", first commit"});
+    gap_stop_engines();
+
+    last_beat = -1;
+    for (int p = 0; p < P; p++) if (nack_last_beat[p] > last_beat) last_beat = nack_last_beat[p];
+    wait_until(last_beat + NackSilence);
+    nack_check_downs(1, {label, ", silence"});
+    u_apb.read_ok(`EUF_RA_STATUS, status);
+    check(status[`EUF_ST_HALTED_BIT] && !status[`EUF_ST_RUNNING_BIT],
+          $sformatf("%s: STATUS 0x%02h with the ports down, expected halted", label, status));
+    layout_check_pointer(StartTs, 0, {label, ", ports down"});
+    u_apb.read_expect(`EUF_RA_ROUNDS, 0, {label, ": ROUNDS with the ports down"});
+    u_apb.read_expect(`EUF_RA_SKIPS, 0, {label, ": SKIPS with the ports down"});
+    foreach (expected[t, k])
+      expected[t][k] = (k == StreamLinkDown || k == StreamLenErr) ? 1 : 0;
+    stream_check_errors(expected, {label, ", ports down"});
+
+    euf_ref_model::clear();
+    for (int p = 0; p < P; p++) begin
+      euf_ref_model::stream_header(p, StartTs, fmt);
+      euf_ref_model::stream_silence(p, cycle - nack_last_beat[p], NackLinkTimeout);
+    end
+  endtask
+
+  // CASE 1, A DOWN PORT KEEPS ITS POSITION
+  // The change from A is refused by the layout term alone, since no port has a stream for the
+  // idle term. From A + T it is a forward load by less than 4,096 timestamps, so the staging
+  // keeps groups (A, 0) and (A, 1) of every port. The loaded pointer has passed them, so each is
+  // freed once as stale and counted LATE, by the scrub or by the arrival of group 0 or 1 of
+  // A + T into its slot. Frame A + T itself loses nothing.
+  task automatic layout_case_down(bit fmt);
+    euf_ref_model::cfg_t active;
+    euf_ref_model::cfg_t next;
+    longint unsigned ts_ahead;
+    longint cmd_at;
+    longint took;
+    int expected[P][StreamCounters];
+    int blocks_before;
+    int bad_before;
+    bit [31:0] status;
+    bit [31:0] irq_status;
+    string label;
+    label = $sformatf("%s case 1, ports down at A", fmt ? "4+4" : "8+8");
+    active = make_cfg(fmt, 0, 0, Channels, StartTs);
+    next = make_cfg(fmt, 0, 0, 2 * Channels, StartTs);
+    ts_ahead = StartTs + longint'(tsamples(fmt));
+    layout_down_at_a(fmt, label);
+
+    check(euf_ref_model::layout_refusers(P, StartTs) == MaxPorts'((32'h1 << P) - 1)
+          && !euf_ref_model::idle_commit_refused(P, StartTs)
+          && euf_ref_model::commit_refused(P, active, next, 1'b1),
+          $sformatf("%s: model, the change from A is not refused by the layout term alone",
+                    label));
+
+    // Change from A
+    u_apb.write_ok(`EUF_RA_CTRL, cfg_ctrl(next, 1'b1));
+    layout_request(StartTs, cmd_at);
+    layout_poll(cmd_at, cmd_at + LayoutPoll, 1'b0, status, irq_status, took);
+    check(took <= LayoutDecision,
+          $sformatf("%s: change from A decided %0d cycles after the CMD write, bound %0d", label,
+                    took, LayoutDecision));
+    layout_check_commit({label, ", change from A"}, 1'b1, 1'b1, status, irq_status, '0, active);
+    layout_check_pointer(StartTs, 0, {label, ", change from A"});
+    u_apb.read_expect(`EUF_RA_ROUNDS, 0, {label, ": ROUNDS after the change from A"});
+    u_apb.read_expect(`EUF_RA_SKIPS, 0, {label, ": SKIPS after the change from A"});
+    u_apb.read_expect(`EUF_RA_CTRL, cfg_ctrl(next, 1'b1), {label, ": shadow CTRL kept"});
+    nack_check_downs(1, {label, ", change from A"});
+    $display("%s: change from A refused, decided %0d cycles after the CMD write", label, took);
+    if (status[`EUF_ST_PENDING_BIT] || !status[`EUF_ST_REFUSED_BIT]) begin
+      note_fail($sformatf("%s: the change from A was not refused, case abandoned", label));
+      return;
+    end
+
+    // Model: the stale groups of A, then frame A + T in the new layout
+    next.start_ts = ts_ahead;
+    check(!euf_ref_model::commit_refused(P, active, next, 1'b1),
+          $sformatf("%s: model refuses the change from A + T", label));
+    euf_ref_model::hold_from_plan(P);
+    clear_plan();
+    plan_streams(P, ts_ahead, 1, next.fmt, next.channels);
+    euf_ref_model::hold_from_plan(P);
+    euf_ref_model::pointer_load(StartTs, 0, ts_ahead);
+    euf_ref_model::predict(active, ts_ahead);
+    euf_ref_model::predict(next);
+    check(euf_ref_model::predicted_rounds == next.channels / 16
+          && euf_ref_model::skipped_groups == 0,
+          $sformatf("%s: model predicts %0d rounds and %0d skips", label,
+                    euf_ref_model::predicted_rounds, euf_ref_model::skipped_groups));
+    for (int p = 0; p < P; p++)
+      check(euf_ref_model::lost_groups[p] == NackWholeGroups,
+            $sformatf("%s: model loses %0d groups of A at port %0d, expected %0d", label,
+                      euf_ref_model::lost_groups[p], p, NackWholeGroups));
+
+    // Change from A + T
+    layout_request(ts_ahead, cmd_at);
+    layout_poll(cmd_at, cmd_at + LayoutPoll, 1'b1, status, irq_status, took);
+    check(took <= LayoutDecision,
+          $sformatf("%s: change from A + T decided %0d cycles after the CMD write, bound %0d",
+                    label, took, LayoutDecision));
+    layout_check_commit({label, ", change from A + T"}, 1'b0, 1'b0, status, irq_status,
+                        LayoutLateIrq, next);
+    if (!feng_go) begin
+      note_fail($sformatf("%s: frame A + T not sent, the change was not applied", label));
+      euf_ref_model::clear();
+      return;
+    end
+    layout_check_pointer(ts_ahead, 0, {label, ", change from A + T"});
+
+    // Frame A + T whole, then every port down a second time
+    blocks_before = euf_scoreboard::blocks_ok.sum();
+    bad_before = euf_scoreboard::blocks_bad.sum() + euf_scoreboard::unexpected.sum();
+    wait_traffic(NackLinkTimeout + 200, 3000);
+    check(euf_scoreboard::pending(P) == 0,
+          $sformatf("%s: %0d blocks of frame A + T missing", label, euf_scoreboard::pending(P)));
+    check(euf_scoreboard::blocks_bad.sum() + euf_scoreboard::unexpected.sum() == bad_before,
+          $sformatf("%s: %0d blocks mismatched or unexpected", label,
+                    euf_scoreboard::blocks_bad.sum() + euf_scoreboard::unexpected.sum()
+                    - bad_before));
+    check_counters(1'b1, 1'b0);
+    foreach (expected[t, k]) begin
+      case (k)
+        StreamLate: expected[t][k] = euf_ref_model::lost_groups[t];
+        StreamLinkDown: expected[t][k] = 2;
+        StreamLenErr: expected[t][k] = 1;
+        default: expected[t][k] = 0;
+      endcase
+    end
+    stream_check_errors(expected, {label, ", after frame A + T"});
+    nack_check_downs(2, {label, ", after frame A + T"});
+    u_apb.read_expect(`EUF_RA_IRQ_STATUS, LayoutAppliedIrq | LayoutLateIrq | LayoutDownIrq,
+                      {label, ": IRQ_STATUS after frame A + T"});
+    $display("%s: change from A + T applied %0d cycles after the CMD write, %0d blocks matched, %0d rounds, no skip",
+             label, took, euf_scoreboard::blocks_ok.sum() - blocks_before,
+             euf_ref_model::predicted_rounds);
+    euf_ref_model::clear();
+  endtask
+
+  // CASE 2, A STREAM RESTARTED BEHIND AFTER A LOAD THAT EMPTIED THE STAGING
+  // The load to A - 2T changes no layout and finds no stream, so it is applied, and as a
+  // backward load it empties the staging without an event. Every port restarts there and sends
+  // A - 2T, A - T and then A in the new format, back to back. The format change from A is
+  // committed once every port has taken the header of A - T, so the ports stand at A - T in the
+  // nack window, behind START_TS, although they had reached A before the restart. It is armed
+  // long before the header of A arrives, and it is applied at the boundary where the pointer
+  // reaches (A, 0). The round of (A - T, G - 1) starts within two windows of its last cell and
+  // takes 16 slots, and the activation comes at its close, within three group times of the
+  // last tlast of frame A - T.
+  task automatic layout_case_restart(bit fmt);
+    euf_ref_model::cfg_t active;
+    euf_ref_model::cfg_t back;
+    euf_ref_model::cfg_t next;
+    longint unsigned ts_back;
+    longint unsigned now_ts;
+    longint cmd_at;
+    longint took;
+    longint last_tlast;
+    int now_group;
+    int expected[P][StreamCounters];
+    int blocks_before;
+    int bad_before;
+    bit [31:0] status;
+    bit [31:0] irq_status;
+    string label;
+    label = $sformatf("%s case 2, restart behind A", fmt ? "4+4" : "8+8");
+    ts_back = StartTs - longint'(2 * tsamples(fmt));
+    active = make_cfg(fmt, 0, 0, Channels, StartTs);
+    back = make_cfg(fmt, 0, 0, Channels, ts_back);
+    next = make_cfg(!fmt, 0, 0, Channels, StartTs);
+    layout_down_at_a(fmt, label);
+    check(!euf_ref_model::commit_refused(P, active, back, 1'b1),
+          $sformatf("%s: model refuses the load to A - 2T", label));
+
+    // Frames A - 2T and A - T in the old format and A in the new one, predicted before the load
+    clear_plan();
+    plan_streams(P, ts_back, 2, fmt, Channels);
+    for (int p = 0; p < P; p++) plan[p].push_back(normal_frame(StartTs, next.fmt, Channels));
+    euf_ref_model::hold_from_plan(P);
+    euf_ref_model::predict(back, StartTs);
+    euf_ref_model::predict(next);
+    check(euf_ref_model::predicted_rounds == 3 * StreamGroups
+          && euf_ref_model::skipped_groups == 0,
+          $sformatf("%s: model predicts %0d rounds and %0d skips", label,
+                    euf_ref_model::predicted_rounds, euf_ref_model::skipped_groups));
+
+    // Load to A - 2T, CTRL unchanged
+    blocks_before = euf_scoreboard::blocks_ok.sum();
+    bad_before = euf_scoreboard::blocks_bad.sum() + euf_scoreboard::unexpected.sum();
+    layout_request(ts_back, cmd_at);
+    layout_poll(cmd_at, cmd_at + LayoutPoll, 1'b1, status, irq_status, took);
+    check(took <= LayoutDecision,
+          $sformatf("%s: load to A - 2T decided %0d cycles after the CMD write, bound %0d",
+                    label, took, LayoutDecision));
+    layout_check_commit({label, ", load to A - 2T"}, 1'b0, 1'b0, status, irq_status, '0, back);
+    if (!feng_go) begin
+      note_fail($sformatf("%s: frames not sent, the load to A - 2T was not applied", label));
+      euf_ref_model::clear();
+      return;
+    end
+    layout_check_pointer(ts_back, 0, {label, ", load to A - 2T"});
+
+    // Format change from A once every port has taken the header of A - T
+    for (int p = 0; p < P; p++) while (feng_header_cycle[p].size() < 2) @(posedge clk);
+    for (int p = 0; p < P; p++) begin
+      euf_ref_model::stream_header(p, ts_back, fmt);
+      euf_ref_model::stream_header(p, ts_back + longint'(tsamples(fmt)), fmt);
+    end
+    check(!euf_ref_model::commit_refused(P, back, next, 1'b0),
+          $sformatf("%s: model refuses the change from A", label));
+    u_apb.write_ok(`EUF_RA_CTRL, cfg_ctrl(next, 1'b1));
+    layout_request(StartTs, cmd_at);
+    wait_until(cmd_at + LayoutDecision);
+    u_apb.read_ok(`EUF_RA_STATUS, status);
+    check(status[4:0] == ((5'h1 << `EUF_ST_PENDING_BIT) | (5'h1 << `EUF_ST_RUNNING_BIT)),
+          $sformatf("%s: STATUS 0x%02h %0d cycles after the change from A, expected pending and running",
+                    label, status, cycle - cmd_at));
+    check(stream_tlasts.sum() < 3 * P,
+          $sformatf("%s: frame A - T ended at every port before the change from A was armed",
+                    label));
+
+    wait (stream_tlasts.sum() == 3 * P);
+    last_tlast = stream_last_tlast();
+    layout_poll(cmd_at, last_tlast + 3 * StreamGroupCycles, 1'b0, status, irq_status, took);
+    layout_check_commit({label, ", change from A"}, 1'b0, 1'b0, status, irq_status, '0, next);
+    read_pointer(now_ts, now_group);
+    check(now_ts == StartTs,
+          $sformatf("%s: pointer (%0h, %0d) after the change from A, expected frame %0h", label,
+                    now_ts, now_group, StartTs));
+    $display("%s: change from A applied at most %0d cycles after the last tlast of A - T (bound %0d)",
+             label, cycle - last_tlast, 3 * StreamGroupCycles);
+
+    // Frames A - 2T, A - T and A whole, then every port down a second time
+    wait_traffic(NackLinkTimeout + 200, 3000);
+    check(euf_scoreboard::pending(P) == 0,
+          $sformatf("%s: %0d blocks of frames A - 2T to A missing", label,
+                    euf_scoreboard::pending(P)));
+    check(euf_scoreboard::blocks_bad.sum() + euf_scoreboard::unexpected.sum() == bad_before,
+          $sformatf("%s: %0d blocks mismatched or unexpected", label,
+                    euf_scoreboard::blocks_bad.sum() + euf_scoreboard::unexpected.sum()
+                    - bad_before));
+    check_counters(1'b1, 1'b0);
+    foreach (expected[t, k])
+      expected[t][k] = (k == StreamLinkDown) ? 2 : ((k == StreamLenErr) ? 1 : 0);
+    stream_check_errors(expected, {label, ", after frame A"});
+    nack_check_downs(2, {label, ", after frame A"});
+    u_apb.read_expect(`EUF_RA_IRQ_STATUS, LayoutAppliedIrq | LayoutDownIrq,
+                      {label, ": IRQ_STATUS after frame A"});
+    $display("%s: %0d blocks matched, %0d rounds, no skip", label,
+             euf_scoreboard::blocks_ok.sum() - blocks_before, euf_ref_model::predicted_rounds);
+    euf_ref_model::clear();
+  endtask
+
+  // CASE 3, A RESYNCHRONISING HEADER OUTSIDE THE WINDOW
+  // The fabric runs at F0 with the link timer off. Every port sends frame F0, and port
+  // LayoutBad then sends F0 + 4T and F0 + 5T whole. The pointer is in frame F0 or at (F0 + T, 0)
+  // when they arrive, so both are more than one frame ahead of it: the first is a header error,
+  // and the second, in sequence with it, is dropped as one too but moves the port's position
+  // to F0 + 5T. The pointer stops at (F0 + T, 0), where the other ports wait. Their positions
+  // are F0, so of the two format changes below only port LayoutBad can refuse them: from
+  // F0 + 5T (its position, ahead of the header error, so only the resynchronisation can count)
+  // and from F0 + 2T (behind it, ahead of the pointer's frame). The fabric is running, so the
+  // idle term does not apply.
+  task automatic layout_case_resync(bit fmt);
+    localparam int Commits = 2;
+    euf_ref_model::cfg_t active;
+    euf_ref_model::cfg_t next;
+    longint unsigned frame_step;
+    longint unsigned ts_error;
+    longint unsigned ts_starts[Commits];
+    longint cmd_at;
+    longint took;
+    int bad_port;
+    int expected[P][StreamCounters];
+    int bad_before;
+    bit [31:0] status;
+    bit [31:0] irq_status;
+    string label;
+    string what;
+    frame_t f;
+    label = $sformatf("%s case 3, resynchronised port", fmt ? "4+4" : "8+8");
+    bad_port = P - 2;
+    frame_step = longint'(tsamples(fmt));
+    ts_error = StartTs + LayoutAhead * frame_step;
+    ts_starts = '{ts_error + frame_step, StartTs + 2 * frame_step};
+    active = make_cfg(fmt, 0, 0, Channels, StartTs);
+    next = make_cfg(!fmt, 0, 0, Channels, StartTs);
+    reset_dut();
+    nack_watch = 1'b1;
+    start_run(active, 96, 0);
+    clear_plan();
+    plan_streams(P, StartTs, 1, fmt, Channels);
+    for (int k = 0; k < 2; k++) begin
+      f = normal_frame(ts_error + longint'(k) * frame_step, fmt, Channels);
+      f.action = FRAME_REFUSED;
+      plan[bad_port].push_back(f);
+    end
+    for (int p = 0; p < P; p++) port_start_delay[p] = 3 * p;
+    predict_from_plan(active);
+    check(euf_ref_model::predicted_rounds == StreamGroups && euf_ref_model::skipped_groups == 0,
+          $sformatf("%s: model predicts %0d rounds and %0d skips", label,
+                    euf_ref_model::predicted_rounds, euf_ref_model::skipped_groups));
+    bad_before = euf_scoreboard::blocks_bad.sum() + euf_scoreboard::unexpected.sum();
+    // The F-engines still show done from the case before until they have seen go.
+    feng_go = 1'b1;
+    @(posedge clk);
+    wait_traffic();
+    check(feng_header_cycle[bad_port].size() == 3,
+          $sformatf("%s: port %0d sent %0d headers, expected 3", label, bad_port,
+                    feng_header_cycle[bad_port].size()));
+    check(euf_scoreboard::pending(P) == 0,
+          $sformatf("%s: %0d blocks of frame F0 missing", label, euf_scoreboard::pending(P)));
+    check(euf_scoreboard::blocks_bad.sum() + euf_scoreboard::unexpected.sum() == bad_before,
+          $sformatf("%s: %0d blocks mismatched or unexpected", label,
+                    euf_scoreboard::blocks_bad.sum() + euf_scoreboard::unexpected.sum()
+                    - bad_before));
+    stream_check_held(StartTs + frame_step, 0, {label, ", before the commits"});
+    check_counters(1'b1, 1'b0);
+    foreach (expected[t, k]) expected[t][k] = (t == bad_port && k == LayoutHdrErr) ? 2 : 0;
+    stream_check_errors(expected, {label, ", before the commits"});
+
+    // Model: the header error moves nothing, the resynchronising header moves the position
+    for (int p = 0; p < P; p++) euf_ref_model::stream_header(p, StartTs, fmt);
+    euf_ref_model::stream_header(bad_port, ts_error + frame_step, fmt);
+    u_apb.write_ok(`EUF_RA_CTRL, cfg_ctrl(next, 1'b1));
+    for (int i = 0; i < Commits; i++) begin
+      what = $sformatf("%s, change from F0 + %0dT", label,
+                       (ts_starts[i] - StartTs) / frame_step);
+      next.start_ts = ts_starts[i];
+      check(euf_ref_model::layout_refusers(P, next.start_ts) == (MaxPorts'(1) << bad_port)
+            && euf_ref_model::commit_refused(P, active, next, 1'b0),
+            $sformatf("%s: model, port %0d is not the only port to refuse it", what,
+                      bad_port));
+      layout_request(next.start_ts, cmd_at);
+      layout_poll(cmd_at, cmd_at + LayoutPoll, 1'b0, status, irq_status, took);
+      check(took <= LayoutDecision,
+            $sformatf("%s: decided %0d cycles after the CMD write, bound %0d", what, took,
+                      LayoutDecision));
+      layout_check_commit(what, 1'b1, 1'b0, status, irq_status, '0, active);
+      layout_check_pointer(StartTs + frame_step, 0, what);
+      u_apb.read_expect(`EUF_RA_ROUNDS, StreamGroups, {what, ": ROUNDS"});
+      u_apb.read_expect(`EUF_RA_SKIPS, 0, {what, ": SKIPS"});
+      $display("%s: %s, STATUS 0x%02h, decided %0d cycles after the CMD write", what,
+               status[`EUF_ST_REFUSED_BIT] ? "refused" : "not refused", status, took);
+      if (status[`EUF_ST_PENDING_BIT] || !status[`EUF_ST_REFUSED_BIT]) begin
+        note_fail($sformatf("%s: not refused, case abandoned", what));
+        euf_ref_model::clear();
+        return;
+      end
+    end
+    stream_check_errors(expected, {label, ", after the commits"});
+    nack_check_downs(0, {label, ", after the commits"});
+    euf_ref_model::clear();
+  endtask
+
+  task automatic test_nack_layout_position(bit fmt);
+    if (P != 16 && P != 4) $fatal(1, "test %s runs on the 4x4 or the 2x2 array", test_name);
+    // About twice the eight frame times of the three cases
+    watchdog_limit = 20 * longint'(FrameCycles);
+    layout_case_down(fmt);
+    layout_case_restart(fmt);
+    layout_case_resync(fmt);
+    check_monitors(1'b0);
+    $display("nack_layout_position: three cases in %0d cycles", cycle);
+  endtask
+
   `EUF_TOP_TEST("stream_short", test_stream_short())
   `EUF_TOP_TEST("stream_last_drop", test_stream_last_drop())
   // +LTO= sets the link timeout of the commit case, 0 by default.
@@ -677,3 +1130,4 @@
 
   `EUF_TOP_TEST("stream_commit", test_stream_commit(stream_lto()))
   `EUF_TOP_TEST("nack_after_down", test_nack_after_down(arg_fmt == 44))
+  `EUF_TOP_TEST("nack_layout_position", test_nack_layout_position(arg_fmt == 44))
