@@ -719,6 +719,26 @@ sign-off scripts, found the faults below.
        which stays refused), their 4x4 form top_nack_after_down in make regress,
        stg_start_far_down and stg_start_far_down_small, each failing on the old RTL;
        ``a_start_bits`` in every bench
+   * - S-19
+     - The specification made the layout term of the nack window "a header accepted at or past
+       START_TS", while the ingress compares START_TS with its last stream position. A
+       resynchronising header outside the window moves that position without being accepted,
+       and a stream restarted behind it moves it back. After a forward load of less than
+       4,096 timestamps a restarted port still holds its groups from before the restart, and a
+       layout change behind them would be applied and send them under the new layout. Found
+       by reading the ingress against the specification.
+     - medium (a layout change that software can make behind old groups)
+     - The specification now names the last stream position, kept while the port is down and
+       moved by a resynchronising header, so the passed term refuses while the stream may
+       still send frames in the old layout. A backward load, or one of 4,096 timestamps or
+       more, empties the staging, and software must not change the layout behind groups held
+       from before a restart until such a load. The fabric could refuse that case with a
+       high-water timestamp per port since the last emptying, which is not built. No RTL
+       change.
+     - top_nack_layout_position_2x2 and top_nack_layout_position_44_2x2 (a down port refuses a
+       change at its position and takes one a frame ahead, a stream restarted behind after a
+       backward load takes a change at its old position, a resynchronised port refuses), the
+       4x4 form top_nack_layout_position in make regress
    * - V-1
      - After a reset of one cycle the control block still runs in cycle H and forwards a
        tile-window read set up there, and its reset at edge H+1 removes the request. The APB

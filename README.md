@@ -429,11 +429,10 @@ logic is not measured by these figures.
 - `dv/mutants/pick.py`, which names the fastest killing test of a row, counts a known failure
   that fails with the row applied as a kill, although it fails as well without the row. No row
   of the table names a known failure.
-- The layout check of the nack window (a port that has already accepted a header at or past
-  START_TS) compares START_TS with the last stream position only. A port that reached
-  START_TS, went down and restarted behind it reads as not past START_TS, and a header that
-  resynchronizes a stream after an error moves that position although the header is not
-  accepted. Both were found by reading the ingress, and no test covers either case.
+- The nack window does not refuse a change of the data layout behind groups that a port held
+  from before its stream restarted, when no load has emptied the staging since. The interface
+  specification (section Commit, halt and resume) leaves that case to software (Design review,
+  row S-19).
 - The reference model counts the rest of a frame as skipped when its stream stops without
   tlast, while the pointer waits there. The stream tests of a commit after short frames
   (top_stream_commit and its forms) therefore check the skip count of that frame themselves.
