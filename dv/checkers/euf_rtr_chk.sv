@@ -732,6 +732,102 @@ module euf_rtr_chk #(
     else $error("%m: input %0d holds VC %0d with no cell open in it", p, hold_vcid);
   end
 
+  // LONE HEAD PROGRESS
+  // Twin of lone_head_granted of the switch allocation job. A head of a cell that does not fork
+  // waits at the front of its VN0 VC without a downstream VC while its output has a free VN0 VC
+  // with all its credits. In a cycle in which nothing else competes for that output or for the
+  // head's input (the input's other VCs empty with no flit arriving for them, no other input
+  // buffering a flit for the output, and no lookahead other than one of the head's own VC
+  // bidding for it), the wait counts, and the head is granted in the second such cycle at the
+  // latest.
+  localparam int PROGRESS_BOUND = 2;
+
+  logic [NOUT-1:0] out_free;
+  logic [NPORT*CR_W*NOUT-1:0] vc_wants;  // input p, VC k, output o at (p * CR_W + k) * NOUT + o
+  logic [NPORT*CR_W-1:0] vc_arriving;
+
+  for (genvar o = 0; o < NOUT; o++) begin : gen_out_free
+    if (o < NOUT_USED) begin : gen_used
+      wire [CNT_W-1:0] count0 = out_credit_count[(o*CR_W+0)*CNT_W+:CNT_W];
+      wire [CNT_W-1:0] count1 = out_credit_count[(o*CR_W+1)*CNT_W+:CNT_W];
+      wire [1:0] full = {count1 == CNT_W'(`EUF_VN0_DEPTH), count0 == CNT_W'(`EUF_VN0_DEPTH)};
+      assign out_free[o] = |(full & ~gen_out[o].u_out.alloc_reg);
+    end else begin : gen_unused
+      assign out_free[o] = 1'b0;
+    end
+  end
+
+  // A VC wants the output of its route while it holds a flit, and a forking cell the output
+  // toward BF_TILE as well.
+  for (genvar p = 0; p < NPORT; p++) begin : gen_vc_wants
+    wire [CTRL_W-1:0] fi = in_ctrl[p*CTRL_W+:CTRL_W];
+
+    for (genvar k = 0; k < CR_W; k++) begin : gen_vc
+      wire busy = in_occupancy[(p*CR_W+k)*OCC_W+:OCC_W] != '0;
+      wire [`EUF_PORT_W-1:0] route;
+      wire forked;
+
+      if (k < 2) begin : gen_vn0
+        assign route = gen_in[p].u_in.gen_vn0[k].port_reg;
+        assign forked = gen_in[p].u_in.gen_vn0[k].fork_reg;
+      end else begin : gen_vn1
+        assign route = gen_in[p].u_in.gen_vn1[k-2].entry[`EUF_V1_W+:`EUF_PORT_W];
+        assign forked = 1'b0;
+      end
+
+      for (genvar o = 0; o < NOUT; o++) begin : gen_out
+        assign vc_wants[(p*CR_W+k)*NOUT+o] = busy
+            && (int'(route) == o || (forked && bf_out() == o));
+      end
+
+      assign vc_arriving[p*CR_W+k] = fi[`EUF_LF_VALID]
+          && {fi[`EUF_LF_VN], fi[`EUF_LF_VC]} == 2'(k);
+    end
+  end
+
+  for (genvar p = 0; p < NPORT; p++) begin : gen_progress
+    for (genvar c = 0; c < 2; c++) begin : gen_vc
+      wire [`EUF_PORT_W-1:0] route = gen_in[p].u_in.gen_vn0[c].port_reg;
+      wire waiting = in_occupancy[(p*CR_W+c)*OCC_W+:OCC_W] != '0
+          && !gen_in[p].u_in.gen_vn0[c].alloc_reg && !gen_in[p].u_in.gen_vn0[c].fork_reg;
+      wire granted = gen_in[p].u_in.gen_vn0[c].g0;
+      logic alone;
+      logic [2:0] stall_reg;
+
+      always_comb begin
+        alone = 1'b1;
+        for (int q = 0; q < NPORT; q++) begin
+          for (int k = 0; k < CR_W; k++) begin
+            if (q == p && k != c && (in_occupancy[(q*CR_W+k)*OCC_W+:OCC_W] != '0
+                || vc_arriving[q*CR_W+k])) begin
+              alone = 1'b0;
+            end
+            if (q != p && int'(route) < NOUT && vc_wants[(q*CR_W+k)*NOUT+int'(route)]) begin
+              alone = 1'b0;
+            end
+          end
+          if (in_la[q*LA_W+`EUF_LA_VALID] && in_la[q*LA_W+`EUF_LA_PORT_LSB+:`EUF_PORT_W] == route
+              && !(q == p && !in_la[q*LA_W+`EUF_LA_VN] && in_la[q*LA_W+`EUF_LA_VC] == 1'(c))) begin
+            alone = 1'b0;
+          end
+        end
+      end
+
+      wire stalled = waiting && int'(route) < NOUT && out_free[route] && alone && !granted;
+
+      always_ff @(posedge clk) begin
+        if (rst_n !== 1'b1) stall_reg <= '0;
+        else stall_reg <= stalled ? stall_reg + 1'b1 : '0;
+      end
+
+      a_lone_head_granted :
+      assert property (@(posedge clk) disable iff (chk_off)
+          stalled |-> stall_reg < 3'(PROGRESS_BOUND - 1))
+      else $error("%m: input %0d VC %0d head alone for output %0d waited %0d cycles", p, c,
+                  $sampled(route), $sampled(stall_reg) + 1);
+    end
+  end
+
   // FLITS HELD
   // Twin of the flit count of the router jobs: per VN, the flit departures owed by the
   // buffers, the buffer read registers and the output registers are none after reset and
