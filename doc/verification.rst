@@ -2593,9 +2593,10 @@ order                                         325 s       PASS, proved unbounded
 fork_rtr10_flits                              489 s       PASS, bounded to 10 cycles
 ============================================  ==========  ==========================================
 
-No job asserts the SA-I hold or the SA-O ranks. The router checker's ``a_hold_cell_open`` and
-the arbiter checker's ``a_rank_code`` and ``a_rank_order`` check them in every router bench and
-top-level test.
+None of these jobs asserts the SA-I hold or the SA-O ranks. The router checker's
+``a_hold_cell_open`` and the arbiter checker's ``a_rank_code`` and ``a_rank_order`` check them
+in every router bench and top-level test, and the job sa_rtr00 now proves them on the router at
+(0, 0) (section Switch allocation of the router).
 
 Every job proves properties of ``euf_top`` at 2x2 with 8 KB staging (``STG_BYTES`` = 8192,
 the smallest the specification allows), 1,024 channels and 256-bit flits, with the RAMs as
@@ -3047,6 +3048,123 @@ FM3, FC12, FC14 and FC16 (43 to 51 s), each caught by the same assertion at the 
 before. We did not run the injector, ejector and target rows again. Every row was caught.
 The rows of ``credits_rsp`` run as bounded checks of 12 cycles: FC20 was caught in 6 s and FC21
 in 2 s, each run alone by ``dv/formal/mutants.sh`` on a copy of the tree holding that row.
+
+Switch allocation of the router
+-------------------------------
+
+SA-I holds a VN0 cell once it is picked at a flit that is not its tail. The held VC goes first
+at its input until the cell's tail is granted, also across cycles in which it has nothing to
+send. SA-O ranks its requesters with a 5-bit thermometer code: a flit of a cell that holds a
+downstream VC (and every VN1 flit) ranks all ones, and a head ranks by the age class of its
+wait (4, 8, 16 and 32 cycles). Among equal ranks the round-robin order decides.
+
+The job ``dv/formal/sa_rtr00.sby`` proves these rules on the router at (0, 0) of the 2x2 array,
+the smallest router of the credit jobs (three links, FLIT_W = 64, heads of kind 0 and no
+beamformer output). It reads the harness of ``credits_rtr00_links`` with the define
+``EUF_FML_RTR_SA``, which adds ``dv/formal/euf_fml_rtr_sa.svh``, so it takes exactly the
+assumptions of that job (the sender side of every input link, the receiver side of every
+output link, and heads of kind 0). Every assertion of that harness stays an assertion and is
+proved again beside the new ones, the flit counts that the links job leaves to the flits job
+included.
+
+=====================  ==================================================  =======================
+Property               Statement                                           Concurrent twin
+=====================  ==================================================  =======================
+``hold_cell_open``     while an input holds a cell, the held VC is a VN0   ``a_hold_cell_open``
+                       VC that still buffers a flit, or one of its         (``euf_rtr_chk``)
+                       branches holds a downstream VC
+``rank_code``          at every output, each requester of the SA-O         ``a_rank_code``
+                       arbiter has a thermometer rank                      (``euf_rr_arb_chk``)
+``rank_order``         no requester of the SA-O arbiter has a rank bit     ``a_rank_order``
+                       that its grantee lacks, and the same for the        (``euf_rr_arb_chk``)
+                       lookahead arbiter (``la_rank_order``)
+``lone_head_granted``  a head that waits without a downstream VC while     ``a_lone_head_granted``
+                       its output has a free VN0 VC with all its credits   (``euf_rtr_chk``)
+                       is granted in the second cycle at the latest, over
+                       the cycles in which nothing else competes for that
+                       output or that input
+=====================  ==================================================  =======================
+
+In ``lone_head_granted``, nothing competes in a cycle in which the head's input has no flit in
+its other VCs and none arriving for them, no other input buffers a flit for the head's output,
+and no lookahead bids for that output except one of the head's own VC. A head waits one such
+cycle when a lookahead head took a VC of its output in the cycle before, because SA-O then holds
+buffered heads for a cycle (``la_took_vc_reg``). The bound is tight: with a bound of one cycle,
+a bounded run of the job fails at step 5 on that case. The premise reads the router's VCs and
+routes, so the property is a statement about the arbitration logic and not about traffic. Under
+competition no bound holds with the link contracts alone, because they limit neither the length
+of a packet nor the rate of VN1 flits, and a VN1 flit or a flit of a cell holding the output's
+other VC outranks a head.
+
+The induction needs three helpers, each an assertion of the job:
+
+* ``hold_cell_buffered``: a held VC that buffers nothing has a flit of its cell buffered
+  earlier (``cell_buf_reg``).
+* ``cell_buf_of_open``: a VN0 VC that buffers flits marks its cell as buffered exactly while the
+  upstream packet is open.
+* ``age_code``: the age classes of every VN0 VC are a thermometer code, so the rank registered
+  with a pick is one.
+
+Before the progress bound was added, we ran the job once without each helper. The induction
+step failed at ``hold_cell_open`` without ``hold_cell_buffered``, at ``hold_cell_buffered``
+without ``cell_buf_of_open``, and at ``rank_code`` without ``age_code``. A fourth helper, that
+the ranks registered with each pick are codes, was not needed and was dropped.
+
+=========  =====  ========  ==========  =========================================  =========
+Job        Depth  Time      Memory      Result                                     Test bugs
+=========  =====  ========  ==========  =========================================  =========
+sa_rtr00   2      112 s     0.3 GB      PASS, proved unbounded by k-induction      FR1 to
+                                                                                   FR4
+=========  =====  ========  ==========  =========================================  =========
+
+The job ran alone through ``dv/formal/run.sh`` on three cores (``taskset -c 5-7``) while other
+work kept the machine at a load of about 25. An earlier run, with the same logic and a load of
+about 15, took 84 s. The memory is the peak of the job's processes together. Reading and
+preparing the design takes about 20 s of the time.
+
+The twin ``a_lone_head_granted`` is new in ``dv/checkers/euf_rtr_chk.sv``. Like the job, it
+leaves out heads of forking cells and counts the output toward BF_TILE as wanted by a forking
+cell's VC. We ran the 43 tests of the router and forking router benches with it: 42 pass, and
+rtr_queue_mixed_both fails as its known issue, with no failure of this assertion. smoke_2x2 and
+top_e2e_2x2 pass with it. With a bound of one cycle it failed twice in rtr_bypass_random, so
+the premise is met in simulation.
+
+The proofs leave these open.
+
+* Only the router at (0, 0) without forks is proved. The second branch of a forking cell
+  (``alloc1_reg`` in ``hold_cell_open``) and the rank of a forking cell toward BF_TILE never
+  occur in this job, so they rest on the twins in the forking router bench and the top-level
+  tests. No such job was set up for the routers at (0, 1), (1, 0) and (1, 1) or for the router
+  of BF_TILE.
+* The progress bound holds only for a head alone at its output and input, as stated above.
+
+Deliberate test bugs of the switch allocation job
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These are deliberate test bugs, never part of the product. Each is a row of
+``dv/formal/mutants.tsv``, which holds its old and new text, and runs as a bounded check of 12
+cycles. We ran each row alone through ``dv/formal/mutants.sh`` on a copy of the tree holding
+only that row, at a load of about 23. Each run took at most 0.5 GB.
+
+=====  ======================  ============================================  ==========================  =====
+Bug    File                    Fault                                         Caught by                   Time
+=====  ======================  ============================================  ==========================  =====
+FR1    ``euf_rtr_input.v``     the hold ends on a tail of any VC but the     ``hold_cell_open`` and      84 s
+                               held one, so it outlives its cell             ``hold_cell_buffered``,
+                                                                             south input, step 7
+FR2    ``euf_rtr_input.v``     a cell that holds a downstream VC ranks by    ``rank_code``, local        42 s
+                               its age classes under the top bit instead     output, step 6
+                               of all ones
+FR3    ``euf_rr_arb.v``        the arbiter reads each pair's ranks the       ``rank_order``, east        41 s
+                               wrong way round, so the lower rank goes       output, step 5
+                               first
+FR4    ``euf_rtr_output.v``    an output reports a free VC to SA-I only      ``lone_head_granted``,      56 s
+                               when both its VN0 VCs are free                local input VC1, step 6
+=====  ======================  ============================================  ==========================  =====
+
+Every row was caught. We also tried a fault that lets the hold keep the input's other VCs from
+being picked. The job caught it at ``pick_not_empty`` in step 7, before the progress bound
+could fail, so it is not a row.
 
 Proofs of samples and of the drain bound
 ----------------------------------------
@@ -4482,6 +4600,13 @@ Known issues
   top_e2e_2x2 and top_gap_step. With the expected value of ``a_ptr_start_move``, and in a
   second run that of ``a_ptr_frame_last``, changed by hand in the checker and then restored,
   mode_a failed on that assertion, so a start and a frame move at a start are reached there.
+
+* The SA-I hold and the SA-O ranks are proved only on the router at (0, 0) without forks
+  (sa_rtr00, section Switch allocation of the router). Its progress bound holds only for a
+  head that nothing else competes with. A VN1 flit outranks every head and the link contracts
+  limit neither the rate of VN1 flits nor the length of a packet, so no job bounds a head's
+  wait under competition. That heads leave oldest first is tested by rtr_head_order and
+  rtr_head_order_south in simulation.
 
 Not yet covered
 ---------------

@@ -287,5 +287,8 @@ module euf_fml_rtr #(
   end
 
 `include "euf_fml_rtr_helpers.svh"
+`ifdef EUF_FML_RTR_SA
+`include "euf_fml_rtr_sa.svh"
+`endif
 
 endmodule

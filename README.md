@@ -251,6 +251,7 @@ run, and the layout is a full run from the netlist, with no ECO or metal-change 
 | line and branch coverage | 100% of lines and branches in every unit with the exclusions, euf_rfi and euf_requant included, on the RTL of commit b465062 (table below). Every test of the suite ran in Verilator, 205 of the 212 passed and were merged, and 7 failed on the old reset assertions of the top checker, which expected the ready outputs low in the first cycle of a reset; commit b465062 moved that close one cycle later and the specification, the checker and the reset tests followed in the next commits (design review row T-1). The RTL changes after b465062 (the staging, the power detector's written bits, the requantizer's gain, the beamformer port, the ingress's far term and the router's SA-I hold and SA-O ranks) were not measured in Verilator | `make coverage` |
 | formal, order | proved unbounded by k-induction on the RTL of this release (same notification vector at every tile in every decision phase, same active configuration and round), 325 s on the RTL of commit b8085cc | `make formal` |
 | formal, credits | proved by units and links on the 2x2 build by k-induction: the link contract at every injector, ejector, tile target and router and at the control block (17 jobs, 5 to 386 s each), and flit conservation inside each router (4 jobs, 72 to 239 s), in the full `make formal` run of Known issues; the VN1 response sinks at the local output of every tile (credits_rsp, 4 s, run alone); the eight router jobs and credits_rsp proved again on the RTL of commit b8085cc (3 to 110 s) | `make formal` |
+| formal, switch allocation | sa_rtr00 proved unbounded by k-induction at depth 2 (84 to 112 s, run alone beside other work) on the router at (0, 0) without forks: the SA-I hold stays on an open cell, SA-O ranks are thermometer codes and no requester outranks its grantee, and a head alone at its output and input is granted within 2 cycles; its test bugs FR1 to FR4 caught | `make formal` |
 | formal, staging gating | stg_gate proved unbounded by k-induction (6 s, run alone) with the staging's clock enable free in every cycle without a wake: start terms, start readiness with the clock open, the wait for a first cell and the pointer-jump judgement; its test bugs FG1 to FG3 caught | `make formal` |
 | formal, drain bound | the ejector's release bound proved unbounded on one tile's egress side by five k-induction jobs with DRAIN free in every cycle and every other assumption asserted in every top-level test; the sequencer's own bound proved unbounded by three k-induction jobs (drain_seq_flits, drain_seq_stalls and drain_seq, 3 to 6 s each, in runs of their own); the whole-array bound composed in `doc/verification.rst` | `make formal` |
 | formal, sample once | unit contracts, one tracked item per unit, proved unbounded by k-induction in the full `make formal` run of Known issues: the ingress link with the word stream that the staging assumes (15 s), the staging's read answers (4 s), the injector link at every tile (56 to 107 s), the router link at every router (231 to 415 s) and the sequencer link (355 s, proved again in 263 s on the sequencer with the egress skid buffer and in 919 s at a load of about 40 after its harness took a shared include); the staging's cell link (sample_stg_cell, 58 s), the round starts and pointer rules of the mode unit that it assumes (round_start, 1 s) and the staging's read answers again (sample_stg, 3 s), proved in runs of their own on the RTL with the staging's pointer move from the mode unit, with two pointer rules of the cell link left to simulation and reading (see Known issues); the ejector link split into 36 jobs with the other assertions assumed one cycle late, its contract (sample_once) proved in 52 s and 32 of its 35 helper jobs in 8 to 471 s, 3 helper jobs not decided (Known issues); the contract checkers run in every top-level test | `make formal` |
@@ -293,13 +294,15 @@ logic is not measured by these figures.
 
 ## Known issues
 
-- `make formal` fails, and it is not part of CI. It holds 83 jobs and was not run as a whole
+- `make formal` fails, and it is not part of CI. It holds 84 jobs and was not run as a whole
   on this RTL. On the RTL of commit b8085cc the jobs that read the router or the ingress ran
   one or two at a time beside other work (`doc/verification.rst`, section Formal proofs): the
   four router sample jobs, the eight router credit jobs, credits_rsp, sample_ing and order
-  passed, proved unbounded, and fork_rtr10_flits passed its bound of 10 cycles (489 s). No job proves the new
-  arbitration rules themselves (the SA-I hold and the SA-O ranks), which rest on the router
-  checker's assertions in simulation. The other jobs last ran on the RTL of commit 0d343ec,
+  passed, proved unbounded, and fork_rtr10_flits passed its bound of 10 cycles (489 s). The
+  new arbitration rules (the SA-I hold and the SA-O ranks) are proved by sa_rtr00 on the router
+  at (0, 0) without forks only (section Switch allocation of the router). Forking cells and the
+  other routers rest on the router checker's assertions in simulation, and progress is proved
+  only for a head that nothing else competes with. The other jobs last ran on the RTL of commit 0d343ec,
   81 of them: 78 passed, order passed run alone, sample_once_vc_live_region was stopped
   without an answer, and sample_once_vc_other_cell and sample_once_tail_live_region were not
   run. Its last whole run, on release 1.1 before the timing fixes (`FORMAL_JOBS=3` beside
