@@ -253,6 +253,7 @@ run, and the layout is a full run from the netlist, with no ECO or metal-change 
 | line and branch coverage | 100% of lines and branches in every unit with the exclusions, euf_rfi and euf_requant included, on the RTL of commit b465062 (table below), over the 205 of the suite's 212 tests that passed in Verilator there. The later RTL (the staging's start terms, the power detector's written bits, the requantizer's gain, the beamformer port, the ingress's far term and the router's SA-I hold and SA-O ranks) was not measured (Known issues) | `make coverage` |
 | formal, order | proved unbounded by k-induction on the RTL of this release (same notification vector at every tile in every decision phase, same active configuration and round), 325 s on the RTL of commit b8085cc | `make formal` |
 | formal, credits | proved by units and links on the 2x2 build by k-induction: the link contract at every injector, ejector, tile target and router and at the control block, flit conservation inside each router, and the VN1 response sinks at the local output of every tile (credits_rsp); the eight router jobs and credits_rsp on the RTL of commit b8085cc, the others on that of commit 0d343ec, whose other units are the same (Verification, section Formal proofs) | `make formal` |
+| formal, switch allocation | sa_rtr00 proved unbounded by k-induction at depth 2 (84 to 112 s, run alone beside other work) on the router at (0, 0) without forks, on the RTL of commit b8085cc: the SA-I hold stays on an open cell, SA-O ranks are thermometer codes and no requester outranks its grantee, and a head alone at its output and input is granted within 2 cycles; its test bugs FR1 to FR4 caught | `make formal` |
 | formal, staging gating | stg_gate proved unbounded by k-induction (6 s, run alone) with the staging's clock enable free in every cycle without a wake: start terms, start readiness with the clock open, the wait for a first cell and the pointer-jump judgement; its test bugs FG1 to FG3 caught | `make formal` |
 | formal, drain bound | the ejector's release bound proved unbounded on one tile's egress side by five k-induction jobs with DRAIN free in every cycle and every other assumption asserted in every top-level test; the sequencer's own bound proved unbounded by three k-induction jobs (drain_seq_flits, drain_seq_stalls and drain_seq); the whole-array bound composed in Verification, section Formal proofs | `make formal` |
 | formal, sample once | unit contracts, one tracked item per unit, proved unbounded by k-induction: the ingress link with the word stream that the staging assumes and the router link at every router on the RTL of commit b8085cc; the staging's read answers and cell link, the round starts and pointer rules of the mode unit that the cell link assumes, the injector link at every tile and the sequencer link on that of commit 0d343ec; two pointer rules of the cell link are left to simulation and reading; the ejector link split into 36 jobs with the other assertions assumed one cycle late, its contract (sample_once) and 32 of its 35 helper jobs proved, 3 helper jobs not decided (Known issues); the contract checkers run in every top-level test | `make formal` |
@@ -295,16 +296,20 @@ logic is not measured by these figures.
 
 ## Known issues
 
-- `make formal` fails, and it is not part of CI. It holds 83 jobs and was never run as a whole
+- `make formal` fails, and it is not part of CI. It holds 84 jobs and was never run as a whole
   on this release. Its last whole run, on release 1.1 before the timing fixes (`FORMAL_JOBS=3`
   beside other work), took 4,569 s, so the aim of 15 minutes on eight cores is missed, and no
   run on eight free cores was made. Each job ran alone or two at a time beside other work
   (Verification, section Formal proofs): the jobs that read the router or the ingress on the RTL
   of commit b8085cc, all passing, and the others on that of commit 0d343ec, whose other units
-  are the same. There the three ejector-link helper jobs sample_once_vc_live_region,
+  are the same. The three ejector-link helper jobs sample_once_vc_live_region,
   sample_once_tail_live_region and sample_once_vc_other_cell had no answer from the induction
-  step, so the ejector link is not proved, and at the ejector the sample property rests on the
-  checkers and the scoreboard. FORMAL_ROUTER_RANK
+  step in their last runs, so the ejector link is not proved, and at the ejector the sample property rests on the
+  checkers and the scoreboard.
+- The switch allocation job sa_rtr00 proves the SA-I hold and the SA-O ranks on the router at
+  (0, 0) without forks only. Forking cells and the other routers rest on the router checker's
+  assertions in simulation, and progress is proved only for a head that nothing else competes
+  with (Verification, section Switch allocation of the router).
 - The proofs leave these gaps. The fork's flit conservation is proved only to 10 cycles
   (fork_rtr10_flits, bounded). The staging's cell link job assumes the mode unit's pointer
   rules, which round_start proves on the mode unit (depth 12) except two: the frame rule (a
