@@ -1387,7 +1387,7 @@ top_bf_target2_44_o16  4+4 with detect, offset 16: cells 44 cycles, copies 32, a
 top_bf_target2_44_o18  offset 18: cells 26 cycles, copies 26, as at offset 2
 top_bf_target2_44_o22  offset 22: cells 35 cycles, copies 22, as at offset 6
 top_bf_target2_44_o26  offset 26: cells 28 cycles, copies 26, as at offset 10
-top_bf_target3         96.4% of 1,683,662 VN0 flit-hops on the bypass, the staging, ejector and
+top_bf_target3         96.4% of 1,683,665 VN0 flit-hops on the bypass, the staging, ejector and
                        sequencer enables of tiles 8 to 15 high in 0.00% of 50,000 cycles
 top_bf_stall           stalls of 6,000 cycles at S = 16 and S = 8, 109 and 112 blocks matched,
                        19 and 16 dropped at their round start and counted, none lost otherwise
