@@ -782,11 +782,9 @@ group times (272 cycles) of its last tlast. A commit applies at the boundary aft
 within three group times. The bench polls the pointer registers and STATUS against these bounds
 and prints the vector that tile 0 took when a bound is missed.
 
-The Status column gives the result of each test's last run. The top_stream tests passed on the
-RTL before the ingress mend of row S-18 (Design review), at 2x2 and in their 4x4 forms under the
-same names without ``_2x2``. top_nack_after_down_2x2 and top_nack_after_down_44_2x2 passed on the
-RTL with that mend, and the 4x4 form top_nack_after_down on the RTL of commit b8085cc. Apart from
-top_nack_after_down, these tests were not run on the RTL of commit b8085cc.
+The Status column gives the result of each test on commit 4f50dbb, the RTL of commit b8085cc:
+the 2x2 forms in the CI run of ``make test``, and the 4x4 forms, under the same names without
+``_2x2``, by ``make test TESTS=...`` on the same commit.
 
 =============================  ============================================================  ========
 make test name                 What it checks                                                Status
@@ -1178,10 +1176,9 @@ These tests cover the selection registers, the selection in the committed config
 cell kind at the injector and the new tile counters. The tests of the next section send copies
 and beamformer blocks through the port.
 
-The Status column gives the result of the runs named here, neither of them on the RTL of commit
-b8085cc. top_bf_regs_2x2 passed 294 checks (``make test TESTS=top_bf_regs_2x2``, seed 1) on the
-RTL with the beamformer port wired, and top_bf_regs passed 456 checks in a two-core run of
-``.ci/run`` on the RTL of commit 0d343ec.
+The Status column gives the result on commit 4f50dbb, the RTL of commit b8085cc, with seed 1:
+top_bf_regs_2x2 in the CI run of ``make test`` and top_bf_regs by ``make test TESTS=...`` on the
+same commit.
 
 ======================  =====  =======================================================  ========
 make test name          Mesh   What it checks                                           Status
@@ -1270,10 +1267,9 @@ more than one slot, since a round starts on a slot boundary. The tests print the
 between round starts by length, and the X-engine and beamformer rates of the same window are
 checked against one block per group delivered and one block of 1 + 8S beats per two groups.
 
-The Status column gives the result of each test's last run by ``make test TESTS=NAME`` (seed 1).
-The 4x4 tests and top_bf_sweep_2x2 last ran on the RTL of commit b8085cc. The other 2x2 tests,
-top_bf_sweep_44_2x2 among them, passed on the RTL before rows S-18 and B-7 (Design review) and
-were not run on that of commit b8085cc.
+The Status column gives the result of each test on commit 4f50dbb, the RTL of commit b8085cc,
+with seed 1: the tests of ``make test`` in its CI run, and those of ``make regress`` by ``make test
+TESTS=...`` on the same commit.
 
 =====================  =====  ==========================================================  ========
 make test name         Mesh   What it checks                                              Status
@@ -1346,8 +1342,8 @@ top_bf_reset_2x2       2x2    a reset inside a beamformer block, tvalid low in c
 =====================  =====  ==========================================================  ========
 
 The 4x4 runs measured these figures with the densest comb (L = 32 over the whole band). The
-runs were made on the RTL of commit b8085cc, with target 2 taken over every cycle of the run,
-seed 1, by ``make test TESTS=NAME``.
+runs were made on commit 4f50dbb, the RTL of commit b8085cc, with target 2 taken over every
+cycle of the run and seed 1, in the runs named above the table of tests.
 
 =====================  ============================================================================
 make test name         Result
@@ -1485,109 +1481,192 @@ The bins are these.
   drop, a stall of 1,000 cycles or more, one past the 256 rounds of the round tag, the X-engine
   ports ready through a whole long stall, a flit-hop of the beamformer output on the bypass and
   through the buffer, blocks by format, by source and egress count code and with a full or a
-  partial mask, and the forks at each tile. These bins have not been counted yet.
+  partial mask, and the forks at each tile.
 
-The table below is the output of ``make fcov`` over the logs of one complete run of ``make
-test`` on the RTL as released. Hits count only from passing tests, so the two known failures
-(top_mode_walk_b and top_mode_walk_wide) add none. Of 88 bins, 88 were hit and 0 missed. The
-last column names up to three of the passing tests that hit the bin.
+The table below is the output of ``make fcov`` with ``TIER=regress`` over the logs of every test
+of the suite on commit 4f50dbb, the RTL of commit b8085cc: the 245 of ``make test`` from the CI
+run and the 51 regress-only tests run by ``make test TESTS=...`` on the same commit, merged into
+one folder named by ``FCOV_LOGS``. Hits count only from passing tests, so the six known
+failures add none. Of 164 bins, 163 were hit and 1 missed. Over the 245 logs of ``make test``
+alone, 157 were hit. The six fork bins of tiles 4, 7, 8, 11, 12 and 15 are hit only by the 4x4
+sweeps of ``make regress``. The last column names up to three of the passing tests that hit
+the bin.
 
-===========  =================================  ========  ======  ============================================================================
-Group        Bin                                Hits      Status  Tests that hit it
-===========  =================================  ========  ======  ============================================================================
-rtr_bypass   in_N_taken                         8038302   hit     rtr_all_a, rtr_all_b, rtr_all_c and 76 more
-rtr_bypass   in_N_refused_vc_busy               175331    hit     rtr_all_a, rtr_all_b, rtr_all_c and 45 more
-rtr_bypass   in_N_refused_vc_written            70271     hit     rtr_all_a, rtr_all_b, rtr_all_c and 45 more
-rtr_bypass   in_N_refused_cell_buffered         5891      hit     rtr_all_a, rtr_all_b, rtr_all_c and 17 more
-rtr_bypass   in_N_refused_output_not_free       115021    hit     rtr_all_a, rtr_all_b, rtr_all_c and 47 more
-rtr_bypass   in_E_taken                         8127214   hit     rtr_all_a, rtr_all_b, rtr_all_c and 78 more
-rtr_bypass   in_E_refused_vc_busy               322872    hit     rtr_all_a, rtr_all_b, rtr_all_c and 47 more
-rtr_bypass   in_E_refused_vc_written            124875    hit     rtr_all_a, rtr_all_b, rtr_all_c and 48 more
-rtr_bypass   in_E_refused_cell_buffered         10021     hit     rtr_all_a, rtr_all_b, rtr_all_c and 14 more
-rtr_bypass   in_E_refused_output_not_free       148833    hit     rtr_all_a, rtr_all_b, rtr_all_c and 52 more
-rtr_bypass   in_S_taken                         7586146   hit     rtr_all_a, rtr_all_b, rtr_all_c and 77 more
-rtr_bypass   in_S_refused_vc_busy               285238    hit     rtr_all_a, rtr_all_b, rtr_all_c and 47 more
-rtr_bypass   in_S_refused_vc_written            93059     hit     rtr_all_a, rtr_all_b, rtr_all_c and 50 more
-rtr_bypass   in_S_refused_cell_buffered         6766      hit     rtr_all_a, rtr_all_b, rtr_all_c and 13 more
-rtr_bypass   in_S_refused_output_not_free       135103    hit     rtr_all_a, rtr_all_b, rtr_all_c and 52 more
-rtr_bypass   in_W_taken                         7997370   hit     rtr_all_a, rtr_all_b, rtr_all_c and 78 more
-rtr_bypass   in_W_refused_vc_busy               383482    hit     rtr_all_a, rtr_all_b, rtr_all_c and 54 more
-rtr_bypass   in_W_refused_vc_written            161389    hit     rtr_all_a, rtr_all_b, rtr_all_c and 55 more
-rtr_bypass   in_W_refused_cell_buffered         15691     hit     rtr_all_a, rtr_all_b, rtr_all_c and 45 more
-rtr_bypass   in_W_refused_output_not_free       237189    hit     rtr_all_a, rtr_all_b, rtr_all_c and 55 more
-rtr_bypass   in_L_taken                         13754361  hit     rtr_all_a, rtr_all_b, rtr_all_c and 78 more
-rtr_bypass   in_L_refused_vc_busy               532087    hit     rtr_all_a, rtr_all_b, rtr_all_c and 53 more
-rtr_bypass   in_L_refused_vc_written            276796    hit     rtr_all_a, rtr_all_b, rtr_all_c and 53 more
-rtr_bypass   in_L_refused_cell_buffered         2793      hit     rtr_all_a, rtr_all_b, rtr_all_c and 6 more
-rtr_bypass   in_L_refused_output_not_free       283769    hit     rtr_all_a, rtr_all_b, rtr_all_c and 55 more
-rtr_credit   zero_vn0_vc0                       58        hit     rtr_all_a, rtr_all_b, rtr_all_c and 7 more
-rtr_credit   zero_vn0_vc1                       52        hit     rtr_all_a, rtr_all_b, rtr_all_c and 5 more
-rtr_credit   zero_vn1_vc0                       3630      hit     rtr_all_a, rtr_all_b, rtr_all_c and 11 more
-rtr_credit   zero_vn1_vc1                       1841      hit     rtr_all_a, rtr_all_b, rtr_all_c and 6 more
-rtr_vn1      beside_vn0_traffic                 42880     hit     rtr_all_a, rtr_all_b, rtr_all_c and 21 more
-rtr_vn1      vn0_output_blocked                 3         hit     rtr_all_a, rtr_all_c
-top_mode     fmt88_srcP_egrP                    10820     hit     top_e2e, top_e2e_2x2, top_numpy and 50 more
-top_mode     fmt88_srcP_egrP2                   281       hit     top_commit_skew, top_recycle, top_mode_steps_small
-top_mode     fmt88_srcP2_egrP                   576       hit     top_commit_dead, top_commit_add, top_commit_halve and 3 more
-top_mode     fmt88_srcP2_egrP2                  1728      hit     top_mode_steps_small, top_mode_88_8_8_8k, top_mode_walk_a and 3 more
-top_mode     fmt88_srcP4_egrP                   992       hit     top_drain_short_s1, top_mode_steps_small, top_mode_88_4_16_4k and 1 more
-top_mode     fmt88_srcP4_egrP2                  160       hit     top_mode_steps_small, top_mode_walk_a
-top_mode     fmt44_srcP_egrP                    1856      hit     top_target1_44, top_target1_44_ref, top_mode_steps_small and 2 more
-top_mode     fmt44_srcP_egrP2                   224       hit     top_mode_steps_small, top_mode_44_16_8_4k
-top_mode     fmt44_srcP2_egrP                   288       hit     top_mode_steps_small, top_mode_44_8_16_1k, top_mode_walk_a
-top_mode     fmt44_srcP2_egrP2                  192       hit     top_mode_steps_small, top_mode_stall
-top_mode     fmt44_srcP4_egrP                   64        hit     top_mode_steps_small
-top_mode     fmt44_srcP4_egrP2                  832       hit     top_commit_stall_small, top_mode_steps_small, top_mode_44_4_8_8k and 1 more
-top_mode     chan_1024                          15485     hit     top_e2e, top_e2e_2x2, top_numpy and 59 more
-top_mode     chan_between                       992       hit     top_commit_stall_small, top_mode_44_16_8_4k, top_mode_88_4_16_4k and 1 more
-top_mode     chan_8192                          1536      hit     top_mode_steps_small, top_mode_88_8_8_8k, top_mode_44_4_8_8k
-top_commit   landing_no_cells_in_flight         72        hit     top_e2e, top_e2e_2x2, top_numpy and 63 more
-top_commit   landing_cells_in_flight            29        hit     top_commit_dead, top_commit_skew, top_commit_add and 9 more
-top_commit   format_changed                     15        hit     top_target1_44, top_target1_44_ref, top_commit_stall_small and 8 more
-top_commit   sources_changed                    26        hit     top_commit_dead, top_commit_add, top_commit_halve and 12 more
-top_commit   egress_changed                     20        hit     top_commit_skew, top_recycle, top_commit_stall_small and 9 more
-top_commit   channels_changed                   13        hit     top_commit_stall_small, top_mode_steps_small, top_mode_44_16_8_4k and 4 more
-top_commit   schedule_reload                    19        hit     top_target1, top_target1_44, top_target2 and 9 more
-top_commit   schedule_reload_cells_in_flight    11        hit     top_commit_stall_small, top_mode_walk_a, top_mode_stall and 3 more
-top_error    hdr_err_sync_port_format_channels  4         hit     top_errors
-top_error    hdr_err_ahead_of_pointer           35        hit     top_bad_ts, top_hdr_flip, top_xeng_stall_long
-top_error    gap                                2         hit     top_hdr_gap, top_hdr_flip
-top_error    dup_or_backward                    6         hit     top_errors, top_hdr_backward, top_hdr_dup
-top_error    len_err_short                      2         hit     top_hdr_short
-top_error    len_err_long                       1         hit     top_hdr_long
-top_error    late_group                         473       hit     top_halt_resume, top_late_groups, top_halt_resume_b and 1 more
-top_error    overflow_group                     4262      hit     top_recycle, top_halt_resume, top_xeng_stall_reads and 5 more
-top_error    stale_slot_arrival                 1         hit     top_stale_arrival
-top_error    stale_slot_scrub                   519       hit     top_halt_resume, top_skew_past, top_halt_resume_b and 2 more
-top_error    overflow_unsafe_position           10        hit     top_recycle, top_mode_44_16_8_4k
-top_error    link_down                          81        hit     top_dead, top_commit_dead, top_silent and 4 more
-top_error    late_cell                          640       hit     top_drain_short, top_drain_short_s1
-top_error    commit_nack_bad_table              2         hit     top_apb_refusals, top_sched_reload
-top_error    commit_nack_other                  1         hit     top_apb_refusals
-top_error    apb_shadow_write_pending           6         hit     top_apb_refusals, top_sched_reload
-top_error    apb_commit_pending                 2         hit     top_apb_refusals
-top_error    apb_bad_address_read               6         hit     top_apb_refusals
-top_error    apb_bad_address_write              6         hit     top_apb_refusals
-top_error    apb_read_only_write                6         hit     top_apb_refusals
-top_error    apb_illegal_ctrl                   2         hit     top_apb_refusals
-top_error    apb_tile_write_strobe              1         hit     top_apb_refusals
-top_release  complete                           270148    hit     top_e2e, top_e2e_2x2, top_numpy and 63 more
-top_release  drain_bound_one_missing            15730     hit     top_dead, top_commit_dead, top_bad_ts and 9 more
-top_release  drain_bound_some_missing           2177      hit     top_recycle, top_hdr_short, top_skew_past and 2 more
-top_release  drain_bound_all_missing            128       hit     top_drain_short_s1
-top_release  late_cell                          640       hit     top_drain_short, top_drain_short_s1
-top_xeng     none                               256851    hit     top_e2e, top_e2e_2x2, top_numpy and 54 more
-top_xeng     random_stall                       24327     hit     top_backpressure, top_window_reads, top_window_reads_44
-top_xeng     burst_stall                        1         hit     top_apb_refusals
-top_xeng     long_stall                         69        hit     top_backpressure, top_xeng_pause, top_xeng_stall_reads and 3 more
-top_xeng     stall_through_commit               2         hit     top_commit_stall_small, top_mode_stall
-top_vn1      tile_read_full_ingress_load        4714      hit     top_halt_resume, top_xeng_stall_reads, top_xeng_stall_long and 8 more
-top_vn1      tile_read_egress_stalled           1151      hit     top_xeng_stall_reads, top_xeng_stall_long
-===========  =================================  ========  ======  ============================================================================
+===========  ====================================  ========  ======  ====================================================================================
+Group        Bin                                   Hits      Status  Tests that hit it
+===========  ====================================  ========  ======  ====================================================================================
+rtr_bypass   in_N_taken                            23499772  hit     rtr_all_a, rtr_all_b, rtr_all_c and 196 more
+rtr_bypass   in_N_refused_vc_busy                  251226    hit     rtr_all_a, rtr_all_b, rtr_all_c and 99 more
+rtr_bypass   in_N_refused_vc_written               177026    hit     rtr_all_a, rtr_all_b, rtr_all_c and 98 more
+rtr_bypass   in_N_refused_cell_buffered            16316     hit     rtr_all_a, rtr_all_b, rtr_all_c and 40 more
+rtr_bypass   in_N_refused_output_not_free          273959    hit     rtr_all_a, rtr_all_b, rtr_all_c and 105 more
+rtr_bypass   in_E_taken                            23151329  hit     rtr_all_a, rtr_all_b, rtr_all_c and 201 more
+rtr_bypass   in_E_refused_vc_busy                  599942    hit     rtr_all_a, rtr_all_b, rtr_all_c and 115 more
+rtr_bypass   in_E_refused_vc_written               279050    hit     rtr_all_a, rtr_all_b, rtr_all_c and 115 more
+rtr_bypass   in_E_refused_cell_buffered            17692     hit     rtr_all_a, rtr_all_b, rtr_all_c and 41 more
+rtr_bypass   in_E_refused_output_not_free          304451    hit     rtr_all_a, rtr_all_b, rtr_all_c and 128 more
+rtr_bypass   in_S_taken                            21746664  hit     rtr_all_a, rtr_all_b, rtr_all_c and 199 more
+rtr_bypass   in_S_refused_vc_busy                  512976    hit     rtr_all_a, rtr_all_b, rtr_all_c and 118 more
+rtr_bypass   in_S_refused_vc_written               277937    hit     rtr_all_a, rtr_all_b, rtr_all_c and 122 more
+rtr_bypass   in_S_refused_cell_buffered            14666     hit     rtr_all_a, rtr_all_b, rtr_all_c and 38 more
+rtr_bypass   in_S_refused_output_not_free          324657    hit     rtr_all_a, rtr_all_b, rtr_all_c and 128 more
+rtr_bypass   in_W_taken                            23142610  hit     rtr_all_a, rtr_all_b, rtr_all_c and 203 more
+rtr_bypass   in_W_refused_vc_busy                  535842    hit     rtr_all_a, rtr_all_b, rtr_all_c and 131 more
+rtr_bypass   in_W_refused_vc_written               277371    hit     rtr_all_a, rtr_all_b, rtr_all_c and 131 more
+rtr_bypass   in_W_refused_cell_buffered            34401     hit     rtr_all_a, rtr_all_b, rtr_all_c and 97 more
+rtr_bypass   in_W_refused_output_not_free          468873    hit     rtr_all_a, rtr_all_b, rtr_all_c and 136 more
+rtr_bypass   in_L_taken                            40307018  hit     rtr_all_a, rtr_all_b, rtr_all_c and 205 more
+rtr_bypass   in_L_refused_vc_busy                  1109952   hit     rtr_all_a, rtr_all_b, rtr_all_c and 133 more
+rtr_bypass   in_L_refused_vc_written               626988    hit     rtr_all_a, rtr_all_b, rtr_all_c and 131 more
+rtr_bypass   in_L_refused_cell_buffered            3099      hit     rtr_all_a, rtr_all_b, rtr_all_c and 16 more
+rtr_bypass   in_L_refused_output_not_free          635468    hit     rtr_all_a, rtr_all_b, rtr_all_c and 138 more
+rtr_credit   zero_vn0_vc0                          76        hit     rtr_all_a, rtr_all_b, rtr_all_c and 7 more
+rtr_credit   zero_vn0_vc1                          97        hit     rtr_all_a, rtr_all_b, rtr_all_c and 5 more
+rtr_credit   zero_vn1_vc0                          3649      hit     rtr_all_a, rtr_all_b, rtr_all_c and 17 more
+rtr_credit   zero_vn1_vc1                          1865      hit     rtr_all_a, rtr_all_b, rtr_all_c and 12 more
+rtr_vn1      beside_vn0_traffic                    53544     hit     rtr_all_a, rtr_all_b, rtr_all_c and 45 more
+rtr_vn1      vn0_output_blocked                    0         missed
+rtr_fork     own_N_bf_E                            2849      hit     top_bf_sweep, top_bf_sweep_44, top_bf_sweep_2x2 and 4 more
+rtr_fork     own_N_bf_S                            50        hit     rtr_fork_random_south
+rtr_fork     own_N_bf_W                            10564     hit     top_bf_target1_o6, top_bf_target1_44_o22, top_bf_sweep and 8 more
+rtr_fork     own_N_bf_BF                           1807      hit     top_bf_sweep, top_bf_sweep_44, rtr_fork_pairs and 9 more
+rtr_fork     own_E_bf_N                            12613     hit     top_bf_target1_o6, top_bf_target1_44_o22, top_bf_sweep and 16 more
+rtr_fork     own_E_bf_S                            6399      hit     top_bf_target1_o6, top_bf_target1_44_o22, top_bf_sweep and 8 more
+rtr_fork     own_E_bf_W                            2110      hit     top_bf_sweep, top_bf_sweep_44, rtr_fork_random_far
+rtr_fork     own_E_bf_BF                           6758      hit     top_bf_target1_o6, top_bf_target1_44_o22, top_bf_sweep and 17 more
+rtr_fork     own_S_bf_N                            684       hit     top_bf_sweep, top_bf_sweep_44, rtr_fork_pairs_link and 8 more
+rtr_fork     own_S_bf_E                            1386      hit     top_bf_nofork_2x2, top_bf_sweep, top_bf_sweep_44 and 3 more
+rtr_fork     own_S_bf_W                            6436      hit     top_bf_target1_o6, top_bf_target1_44_o22, top_bf_sweep and 6 more
+rtr_fork     own_S_bf_BF                           3517      hit     top_bf_nofork_2x2, top_bf_sweep, top_bf_sweep_44 and 12 more
+rtr_fork     own_W_bf_N                            7378      hit     top_bf_sweep, top_bf_sweep_44, top_bf_sweep_2x2 and 12 more
+rtr_fork     own_W_bf_E                            79        hit     rtr_fork_random_east
+rtr_fork     own_W_bf_S                            3198      hit     top_bf_sweep, top_bf_sweep_44, top_bf_target2_o0 and 2 more
+rtr_fork     own_W_bf_BF                           4476      hit     top_bf_sweep, top_bf_sweep_44, top_bf_sweep_2x2 and 14 more
+rtr_fork     own_L_bf_N                            2758      hit     top_bf_sweep, top_bf_sweep_44, top_bf_sweep_2x2 and 10 more
+rtr_fork     own_L_bf_E                            2134      hit     top_bf_nofork_2x2, top_bf_sweep, top_bf_sweep_44 and 6 more
+rtr_fork     own_L_bf_S                            574       hit     top_bf_sweep, top_bf_sweep_44, rtr_fork_random_south
+rtr_fork     own_L_bf_W                            5673      hit     top_bf_target1_o6, top_bf_target1_44_o22, top_bf_sweep and 8 more
+rtr_fork     own_L_bf_BF                           29898     hit     top_reset, top_reset_4x4, top_bf_e2e_2x2 and 24 more
+rtr_fork     read_for_both                         346416    hit     top_reset, top_reset_4x4, top_bf_e2e_2x2 and 45 more
+rtr_fork     read_for_one_branch                   420594    hit     top_random_state_a, top_bf_target1_o6, top_bf_target1_44_o22 and 27 more
+rtr_fork     branch_whole_cell_ahead               39539     hit     top_random_state_b, top_bf_target1_o6, top_bf_target1_44_o22 and 26 more
+top_mode     fmt88_srcP_egrP                       30888     hit     top_e2e, top_e2e_2x2, top_numpy and 123 more
+top_mode     fmt88_srcP_egrP2                      288       hit     top_commit_skew, top_recycle, top_mode_steps_small
+top_mode     fmt88_srcP2_egrP                      2587      hit     top_commit_dead, top_commit_add, top_commit_halve_2x2 and 20 more
+top_mode     fmt88_srcP2_egrP2                     4608      hit     top_mode_88_8_8_8k_2x2, top_mode_walk_a_2x2, top_mode_walk_b_2x2 and 16 more
+top_mode     fmt88_srcP4_egrP                      2336      hit     top_mode_88_4_16_4k_2x2, top_mode_walk_a_2x2, top_bf_nofork_2x2 and 9 more
+top_mode     fmt88_srcP4_egrP2                     1024      hit     top_mode_walk_a_2x2, top_mode_steps_small, top_mode_walk_a and 2 more
+top_mode     fmt44_srcP_egrP                       10816     hit     top_target1_44, top_target1_44_ref, top_bf_target1_44 and 20 more
+top_mode     fmt44_srcP_egrP2                      384       hit     top_mode_44_16_8_4k_2x2, top_mode_steps_small, top_mode_44_16_8_4k
+top_mode     fmt44_srcP2_egrP                      1024      hit     top_mode_44_8_16_1k_2x2, top_mode_walk_a_2x2, top_mode_walk_b_2x2 and 8 more
+top_mode     fmt44_srcP2_egrP2                     992       hit     top_mode_walk_b_2x2, top_mode_stall_2x2, top_rfi_commit_modes_2x2 and 6 more
+top_mode     fmt44_srcP4_egrP                      1024      hit     top_mode_walk_b_2x2, top_mode_steps_small, top_mode_walk_b and 2 more
+top_mode     fmt44_srcP4_egrP2                     1600      hit     top_mode_44_4_8_8k_2x2, top_mode_walk_a_2x2, top_mode_walk_b_2x2 and 6 more
+top_mode     chan_1024                             51043     hit     top_e2e, top_e2e_2x2, top_numpy and 163 more
+top_mode     chan_between                          2944      hit     top_mode_44_16_8_4k_2x2, top_mode_88_4_16_4k_2x2, top_mode_walk_a_2x2 and 10 more
+top_mode     chan_8192                             3584      hit     top_mode_88_8_8_8k_2x2, top_mode_44_4_8_8k_2x2, top_mode_steps_small and 3 more
+top_commit   landing_no_cells_in_flight            263       hit     top_e2e, top_e2e_2x2, top_numpy and 173 more
+top_commit   landing_cells_in_flight               223       hit     top_commit_dead, top_commit_skew, top_commit_add and 30 more
+top_commit   format_changed                        75        hit     top_target1_44, top_target1_44_ref, top_mode_44_16_8_4k_2x2 and 40 more
+top_commit   sources_changed                       88        hit     top_commit_dead, top_commit_add, top_commit_halve_2x2 and 47 more
+top_commit   egress_changed                        65        hit     top_commit_skew, top_recycle, top_mode_44_16_8_4k_2x2 and 29 more
+top_commit   channels_changed                      41        hit     top_mode_44_16_8_4k_2x2, top_mode_88_8_8_8k_2x2, top_mode_88_4_16_4k_2x2 and 15 more
+top_commit   schedule_reload                       44        hit     top_target1, top_target1_44, top_target2 and 16 more
+top_commit   schedule_reload_cells_in_flight       29        hit     top_mode_walk_a_2x2, top_mode_walk_b_2x2, top_commit_stall_small and 8 more
+top_error    hdr_err_sync_port_format_channels     4         hit     top_errors
+top_error    hdr_err_ahead_of_pointer              30        hit     top_bad_ts, top_hdr_flip_2x2, top_hdr_flip and 5 more
+top_error    gap                                   4         hit     top_hdr_gap_2x2, top_hdr_flip_2x2, top_hdr_gap and 1 more
+top_error    dup_or_backward                       8         hit     top_errors, top_hdr_backward_2x2, top_hdr_dup_2x2 and 2 more
+top_error    len_err_short                         240       hit     top_hdr_short_2x2, top_hdr_short, top_gap_jump and 12 more
+top_error    len_err_long                          2         hit     top_hdr_long_2x2, top_hdr_long
+top_error    late_group                            578       hit     top_halt_resume, top_late_groups_2x2, top_late_groups and 3 more
+top_error    overflow_group                        5152      hit     top_recycle, top_halt_resume, top_mode_44_16_8_4k_2x2 and 10 more
+top_error    stale_slot_arrival                    9         hit     top_stale_arrival, top_nack_layout_position_2x2, top_nack_layout_position_44_2x2
+top_error    stale_slot_scrub                      561       hit     top_halt_resume, top_skew_past_2x2, top_skew_past and 6 more
+top_error    overflow_unsafe_position              4         hit     top_recycle
+top_error    link_down                             426       hit     top_dead, top_commit_dead, top_silent and 19 more
+top_error    late_cell                             1216      hit     top_bf_reset_2x2, top_drain_short, top_drain_short_s1 and 1 more
+top_error    commit_nack_bad_table                 2         hit     top_apb_refusals, top_sched_reload
+top_error    commit_nack_other                     13        hit     top_apb_refusals, top_nack_after_down, top_nack_after_down_2x2 and 4 more
+top_error    apb_shadow_write_pending              14        hit     top_bf_regs, top_bf_regs_2x2, top_apb_refusals and 1 more
+top_error    apb_commit_pending                    2         hit     top_apb_refusals
+top_error    apb_bad_address_read                  72        hit     top_bf_regs, top_bf_regs_2x2, top_apb_refusals and 2 more
+top_error    apb_bad_address_write                 48        hit     top_bf_regs, top_bf_regs_2x2, top_apb_refusals and 2 more
+top_error    apb_read_only_write                   176       hit     top_reset, top_reset_4x4, top_bf_regs and 4 more
+top_error    apb_illegal_ctrl                      32        hit     top_bf_regs, top_bf_regs_2x2, top_apb_refusals and 2 more
+top_error    apb_tile_write_strobe                 9         hit     top_apb_refusals, top_rfi_regs, top_rfi_regs_2x2
+top_release  complete                              888139    hit     top_e2e, top_e2e_2x2, top_numpy and 171 more
+top_release  drain_bound_one_missing               29489     hit     top_dead, top_commit_dead, top_bad_ts and 20 more
+top_release  drain_bound_some_missing              3120      hit     top_recycle, top_hdr_short_2x2, top_skew_past_2x2 and 9 more
+top_release  drain_bound_all_missing               256       hit     top_drain_short_s1, top_rfi_nosource
+top_release  late_cell                             1216      hit     top_bf_reset_2x2, top_drain_short, top_drain_short_s1 and 1 more
+top_xeng     none                                  843223    hit     top_e2e, top_e2e_2x2, top_numpy and 150 more
+top_xeng     random_stall                          182825    hit     top_backpressure, top_egress_toggle_2x2, top_egress_toggle_44_2x2 and 4 more
+top_xeng     burst_stall                           5         hit     top_apb_refusals, top_rfi_random
+top_xeng     long_stall                            88        hit     top_backpressure, top_xeng_pause, top_mode_stall_2x2 and 10 more
+top_xeng     stall_through_commit                  3         hit     top_mode_stall_2x2, top_commit_stall_small, top_mode_stall
+top_vn1      tile_read_full_ingress_load           4935      hit     top_reset, top_reset_4x4, top_halt_resume and 19 more
+top_vn1      tile_read_egress_stalled              1151      hit     top_xeng_stall_reads, top_xeng_stall_long
+top_rfi      flag_detected_only                    4670      hit     top_rfi_counters_irq_2x2, top_rfi_commit_modes_2x2, top_rfi_detect and 24 more
+top_rfi      flag_forced_only                      3098      hit     top_rfi_counters_irq_2x2, top_rfi_commit_modes_2x2, top_rfi_force and 24 more
+top_rfi      flag_detected_and_forced              1242      hit     top_rfi_counters_irq_2x2, top_rfi_commit_modes_2x2, top_rfi_force and 17 more
+top_rfi      flagged_zeroed                        1334      hit     top_rfi_commit_modes_2x2, top_rfi_zero, top_rfi_numpy_c and 6 more
+top_rfi      flagged_zeroed_rq                     2176      hit     top_rfi_commit_modes_2x2, top_rfi_zero_rq, top_rfi_numpy and 7 more
+top_rfi      rq_block_clipped                      182883    hit     top_rfi_counters_irq_2x2, top_rfi_commit_modes_2x2, top_bf_target1 and 27 more
+top_rfi      rq_block_unclipped                    2822      hit     top_reset, top_reset_4x4, top_rfi_counters_irq_2x2 and 18 more
+top_rfi      rq_block_egrP                         168304    hit     top_rfi_counters_irq_2x2, top_rfi_commit_modes_2x2, top_bf_target1 and 24 more
+top_rfi      rq_block_egrP2                        17408     hit     top_rfi_commit_modes_2x2, top_rfi_gain_half, top_rfi_target3_idle and 2 more
+top_rfi      release_in_write_setup_cycle          19        hit     top_rfi_table_race, top_rfi_write_windows_2x2
+top_rfi      release_during_write                  198       hit     top_rfi_counters_irq_2x2, top_rfi_table_race, top_rfi_write_windows_2x2
+top_rfi      release_in_write_pready_cycle         36        hit     top_rfi_write_windows_2x2
+top_rfi      table_write_meets_release             13        hit     top_rfi_counters_irq_2x2, top_rfi_table_race, top_rfi_write_windows_2x2 and 3 more
+top_rfi      table_write_meets_release_same_entry  6         hit     top_rfi_write_windows_2x2
+top_rfi      irq_status_rfi_set                    38        hit     top_rfi_counters_irq_2x2, top_rfi_commit_modes_2x2, top_rfi_detect and 30 more
+top_rfi      irq_raised_with_rfi                   20        hit     top_rfi_counters_irq_2x2, top_rfi_detect, top_rfi_detect_2x2 and 15 more
+top_rfi      ctrl_rq_44_refused                    8         hit     top_rfi_regs, top_rfi_regs_2x2
+top_bf       slot                                  9067      hit     top_reset, top_reset_4x4, top_bf_e2e_2x2 and 24 more
+top_bf       drop                                  173       hit     top_bf_stall_2x2, top_bf_stall
+top_bf       decisions_back_to_back                1         hit     top_bf_commits_2x2
+top_bf       drop_in_stall                         171       hit     top_bf_stall_2x2, top_bf_stall
+top_bf       slot_after_drop                       4         hit     top_bf_stall_2x2, top_bf_stall
+top_bf       stall_long                            4         hit     top_bf_stall_2x2, top_bf_stall
+top_bf       stall_past_tag_wrap                   1         hit     top_bf_stall_2x2
+top_bf       xeng_ready_in_long_stall              4         hit     top_bf_stall_2x2, top_bf_stall
+top_bf       output_bypassed                       206474    hit     top_bf_nofork_2x2, top_bf_target1_o6, top_bf_target1_44_o22 and 13 more
+top_bf       output_buffered                       331111    hit     top_reset, top_reset_4x4, top_bf_e2e_2x2 and 24 more
+top_bf       block_fmt88                           5335      hit     top_reset, top_reset_4x4, top_bf_e2e_2x2 and 16 more
+top_bf       block_fmt44                           3732      hit     top_bf_target1_44, top_bf_target1_44_o22, top_bf_sweep_44 and 6 more
+top_bf       block_scode0                          8359      hit     top_reset, top_reset_4x4, top_bf_e2e_2x2 and 22 more
+top_bf       block_scode1                          580       hit     top_bf_e2e_e8_2x2, top_bf_stall, top_bf_target3 and 1 more
+top_bf       block_scode2                          128       hit     top_bf_nofork_2x2
+top_bf       block_ecode0                          8631      hit     top_reset, top_reset_4x4, top_bf_e2e_2x2 and 23 more
+top_bf       block_ecode1                          436       hit     top_bf_e2e_e8_2x2, top_bf_target3, top_bf_commits_2x2
+top_bf       block_mask_full                       9008      hit     top_reset, top_reset_4x4, top_bf_e2e_2x2 and 24 more
+top_bf       block_mask_partial                    59        hit     top_bf_reset_2x2
+top_bf       fork_tile0                            2128      hit     top_bf_nofork_2x2, top_bf_sweep, top_bf_sweep_44 and 5 more
+top_bf       fork_tile1                            16813     hit     top_reset, top_bf_e2e_2x2, top_bf_e2e_e8_2x2 and 18 more
+top_bf       fork_tile2                            6656      hit     top_bf_target1_o6, top_bf_target1_44_o22, top_bf_sweep and 9 more
+top_bf       fork_tile3                            2560      hit     top_bf_sweep, top_bf_sweep_44, top_bf_sweep_2x2 and 1 more
+top_bf       fork_tile4                            1024      hit     top_bf_sweep, top_bf_sweep_44, top_bf_target2_o0 and 1 more
+top_bf       fork_tile5                            37376     hit     top_reset_4x4, top_bf_stall, top_bf_target1 and 15 more
+top_bf       fork_tile6                            5632      hit     top_bf_target1_o6, top_bf_target1_44_o22, top_bf_sweep and 7 more
+top_bf       fork_tile7                            512       hit     top_bf_sweep, top_bf_sweep_44
+top_bf       fork_tile8                            1024      hit     top_bf_sweep, top_bf_sweep_44, top_bf_target2_o0 and 1 more
+top_bf       fork_tile9                            10752     hit     top_bf_target1_o6, top_bf_target1_44_o22, top_bf_sweep and 9 more
+top_bf       fork_tile10                           5632      hit     top_bf_target1_o6, top_bf_target1_44_o22, top_bf_sweep and 7 more
+top_bf       fork_tile11                           512       hit     top_bf_sweep, top_bf_sweep_44
+top_bf       fork_tile12                           1024      hit     top_bf_sweep, top_bf_sweep_44, top_bf_target2_o0 and 1 more
+top_bf       fork_tile13                           9728      hit     top_bf_target1_o6, top_bf_target1_44_o22, top_bf_sweep and 9 more
+top_bf       fork_tile14                           5632      hit     top_bf_target1_o6, top_bf_target1_44_o22, top_bf_sweep and 7 more
+top_bf       fork_tile15                           512       hit     top_bf_sweep, top_bf_sweep_44
+===========  ====================================  ========  ======  ====================================================================================
 
-88 bins, 88 hit, 0 missed, from 96 logs
+164 bins, 163 hit, 1 missed, from 296 logs
 
-No bin was missed.
+``rtr_vn1 vn0_output_blocked`` (a VN1 flit leaving an output whose two VN0 VCs have no credit)
+was missed. The random router cases rtr_all_a and rtr_all_c hit it three times in the run of
+release 1.0. Which change of the router or of their stimulus since then ended that was not
+traced, and no test aims at the bin.
 
 The tests below were written for the bins that the other tests missed, and for bins that the
 suite reaches only in long 4x4 runs (the mode combinations and a commit in a stall), so that a
@@ -1639,61 +1718,13 @@ top_stale_arrival       2x2    halt in frame 1 while the F-engines send, then a 
                                by an arrival, 127 by the scrubber)
 ======================  =====  =======================================================  ========
 
-The ``top_rfi`` bins were added after that run and were counted only over the 24 top-level
-RFI tests that ``make coverage`` ran in Verilator for the RFI release (section Coverage), all
-passing. The rows below are those of ``make fcov FCOV_LOGS=build/coverage/tests`` with
-``FCOV_TESTS`` naming those 24 tests. The RFI tests of the targets (``top_rfi_target1``, its two
-detect runs, ``top_rfi_target2`` and ``top_rfi_target3_idle``), the latency tests and
-``top_rfi_random`` were not in that run. Of the 17 bins, 15 were hit and 2 missed.
-
-===========  ====================================  =======  ======  =====================================================================
-Group        Bin                                   Hits     Status  Tests that hit it
-===========  ====================================  =======  ======  =====================================================================
-top_rfi      flag_detected_only                    868      hit     top_rfi_detect_2x2, top_rfi_detect_44, top_rfi_force and 12 more
-top_rfi      flag_forced_only                      966      hit     top_rfi_force, top_rfi_force_nodetect, top_rfi_zero and 11 more
-top_rfi      flag_detected_and_forced              195      hit     top_rfi_force, top_rfi_numpy, top_rfi_numpy_b and 5 more
-top_rfi      flagged_zeroed                        430      hit     top_rfi_zero, top_rfi_numpy_c, top_rfi_commit_modes
-top_rfi      flagged_zeroed_rq                     694      hit     top_rfi_zero_rq, top_rfi_numpy, top_rfi_table_race and 2 more
-top_rfi      rq_block_clipped                      21484    hit     top_rfi_zero_rq, top_rfi_gain, top_rfi_gain_half and 7 more
-top_rfi      rq_block_unclipped                    372      hit     top_rfi_gain, top_rfi_gain_half, top_rfi_numpy and 5 more
-top_rfi      rq_block_egrP                         14704    hit     top_rfi_zero_rq, top_rfi_gain, top_rfi_numpy and 5 more
-top_rfi      rq_block_egrP2                        7168     hit     top_rfi_gain_half, top_rfi_table_race, top_rfi_commit_modes
-top_rfi      release_in_write_setup_cycle          12       hit     top_rfi_table_race
-top_rfi      release_during_write                  96       hit     top_rfi_table_race
-top_rfi      release_in_write_pready_cycle         0        missed
-top_rfi      table_write_meets_release             3        hit     top_rfi_table_race, top_rfi_counters_irq
-top_rfi      table_write_meets_release_same_entry  0        missed
-top_rfi      irq_status_rfi_set                    21       hit     top_rfi_detect_2x2, top_rfi_detect_44, top_rfi_force and 17 more
-top_rfi      irq_raised_with_rfi                   16       hit     top_rfi_detect_2x2, top_rfi_detect_44, top_rfi_force and 12 more
-top_rfi      ctrl_rq_44_refused                    8        hit     top_rfi_regs_2x2, top_rfi_regs
-===========  ====================================  =======  ======  =====================================================================
-
-* ``release_in_write_pready_cycle`` was missed. top_rfi_table_race sweeps its writes from 32
-  cycles before a release to 31 after it, and its releases fell in the setup cycle (12) and
-  between setup and PREADY (96), never in the PREADY cycle.
-* ``table_write_meets_release_same_entry`` was missed. A held write was seen three times, in
-  top_rfi_table_race and top_rfi_counters_irq, each on another entry. The detector bench drives
-  a write request of an entry in the cycle of that entry's release (``rfi_table``, the case of a
-  request in the cycle of a release), and its model checks the decision against the old value,
-  but that bench has no cover module, so the bin stays missed.
-
-Both bins were then aimed at by top_rfi_write_windows_2x2, and their definitions are unchanged.
-We ran ``make test TESTS=top_rfi_write_windows_2x2`` and then ``make fcov`` with ``TESTS`` and
-``FCOV_TESTS`` naming that test. Over its log alone the four window bins are hit:
-``release_in_write_setup_cycle`` 7 times, ``release_during_write`` 102,
-``release_in_write_pready_cycle`` 36 and ``table_write_meets_release_same_entry`` 6 (each of
-those 6 also counts under ``table_write_meets_release``). In each of the 188 writes of 190 that
-changed the force bit, a release before the setup phase took the old value and one from PREADY
-on the new one. The detector bench still has no cover module, and ``make fcov`` over the logs of
-a whole ``make test`` was not run again. The test was not run at 4x4.
-
-The test writes at the last tile. A first form of it wrote at tile 0, the tile beside the
-control block, with a sweep that ended 3 cycles past PREADY, and in 190 writes no release fell
-in the PREADY cycle there. Every write
-whose release came 11 to 16 cycles after its setup phase ended exactly 3 cycles after that
-release, apart from one whose release at 15 cycles came a cycle after its PREADY. The ordering
-rule held in all of them. We did not trace what holds the access there. The 4x4
-``top_rfi_table_race`` also writes at tile 0, which may be why it never hit the PREADY bin.
+The window bins ``release_in_write_pready_cycle`` and ``table_write_meets_release_same_entry``
+are hit by top_rfi_write_windows_2x2, which writes at the last tile. A first form of it wrote at
+tile 0, the tile beside the control block, with a sweep that ended 3 cycles past PREADY, and in
+190 writes no release fell in the PREADY cycle there. Every write whose release came 11 to 16
+cycles after its setup phase ended exactly 3 cycles after that release, apart from one whose
+release at 15 cycles came a cycle after its PREADY. The ordering rule held in all of them. We
+did not trace what holds the access there. The detector bench has no cover module.
 
 The cover modules read these signals besides the ports and the observation points. Each is a
 unit port or a signal that a bound checker already reads, and no check depends on them.

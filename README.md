@@ -150,19 +150,17 @@ make -j$(nproc) -k lint test elab mutants
 | `make pnr` | synthesis and layout of the 2x2 array with 8 KB of staging to GDS at the WC and BC corners (outside CI, 25 to 55 minutes on four cores) |
 | `make gates` | equivalence of the synthesized and routed 2x2 netlists with the RTL, and the end-to-end test at 2x2 on the routed netlist from unknown values (outside CI, after `make pnr`, 11 to 30 minutes, up to 12.3 GB; run it without `-j`) |
 
-`.ci/run` on a fresh clone with an empty `HOME` passed on two cores (`taskset -c 0,1`) in
-57.5 minutes on commit c5468c2, before the beamformer port, and in 183 minutes on commit
-cd79b5c, which has the RTL of this tree (lint, elab, 230 tests passed and 1 known failure, 48
-mutant rows killed), each run once. The second run is far over the aim of 90 minutes (Known
-issues). On commit 3a2f355, which adds test and document changes to it, a run on six cores
-(`taskset -c 2-7`, its first quarter of an hour beside the end of the two-core run) passed
-the same checks in 98 minutes.
+`.ci/run` on a fresh clone of commit 4f50dbb with an empty `HOME` passed on six cores
+(`taskset -c 0-5`, beside a two-job test run on the other two) in 48.5 minutes: lint, elab,
+239 tests passed and 6 known failures (Known issues), 54 mutant rows killed. Its tests took
+15,959 CPU seconds, so a run on two cores takes at least 133 minutes (Known issues).
 
 ## Measured results
 
-Each figure comes from one run of the test named, on the 4x4 array at 425 MHz simulated time,
-on the RTL of commit b8085cc, by `make test TESTS=NAME` with seed 1 on commit 64b4925, which
-holds that RTL and its tests. The tests of `make regress` are marked.
+Each figure comes from one run of the test named, with seed 1, at 425 MHz simulated time, on
+the 4x4 array unless the name ends in `_2x2`, on the RTL of commit b8085cc. The tests of `make
+test` ran in the CI run of section Build and test (commit 4f50dbb), and those marked `make
+regress` by `make test TESTS=NAME` on the same commit.
 
 | target | requirement | measured | test |
 | --- | --- | --- | --- |
@@ -247,9 +245,9 @@ run, and the layout is a full run from the netlist, with no ECO or metal-change 
 
 | check | result | target |
 | --- | --- | --- |
-| tests | `make test` runs 238 unit and top-level tests: every unit bench test, the top-level tests at the smallest array that shows their purpose, and every target at 4x4 with its full window. `make regress` adds the 50 tests that run only there, 288 in all. One test of `make test` is a known failure, the router bench case rtr_queue_mixed_both (Known issues). `make regress` was not run as a whole on this RTL. Its regress-only tests that measure targets or the new rules (the 4x4 and 2x2 beamformer sweeps, the target 2 windows at offsets 0, 6, 10, 16, 18, 22 and 26, the beamformer target 1 windows at offsets 6 and 22, top_target1, top_target1_44, top_target2, top_skew_past and top_nack_after_down) passed, each in one run on commit 64b4925, which has the RTL of commit b8085cc | `make test`, `make regress` |
-| mutants | 54 deliberate test bugs in the table, each run against its fastest killing test. M67 (the power detector's written bit) and M52 (a router line) left the table because their lines are gone. No row is waived, and no row is drawn on the beamformer's lines yet. M68 to M70 are placed on the router's cell holds, and M71 to M76 on the lines of the two mends of this tree: M71 on the ingress's far term, killed by stg_start_far_down_small, and M72 to M76 on the SA-I hold, the SA-O rank and the wait count, killed by rtr_head_order, rtr_head_order_south and rtr_queue. Each was run alone with `dv/mutants/run.sh` and killed, and the ten older rows on the changed files were run again and killed | `make mutants` |
-| functional coverage | FCOV_RESULT | `make fcov` |
+| tests | `make test` runs 245 unit and top-level tests: every unit bench test, the top-level tests at the smallest array that shows their purpose, and every target at 4x4 with its full window. `make regress` adds the 51 tests that run only there, 296 in all. Six tests of `make test` are known failures, the router bench cases rtr_queue_mixed_both and the five of design review rows B-8 to B-12 (Known issues). Every other test passed on commit 4f50dbb, those of `make test` in the CI run of section Build and test and the 51 regress-only tests by `make test TESTS=...` (51 passed) | `make test`, `make regress` |
+| mutants | 54 deliberate test bugs in the table, each run against its fastest killing test, all killed in the CI run of section Build and test. M67 (the power detector's written bit) and M52 (a router line) left the table because their lines are gone. No row is waived, and no row is drawn on the beamformer's lines yet. M68 to M70 are placed on the router's cell holds, M71 on the ingress's far term and M72 to M76 on the SA-I hold, the SA-O rank and the wait count | `make mutants` |
+| functional coverage | 163 of 164 bins over the logs of every test of the suite on commit 4f50dbb (the CI run of `make test` and the regress-only run, merged with `TIER=regress` and `FCOV_LOGS`), 157 over those of `make test` alone; the missed bin is rtr_vn1 vn0_output_blocked (Known issues) | `make fcov` |
 | line and branch coverage | 100% of lines and branches in every unit with the exclusions, euf_rfi and euf_requant included, on the RTL of commit b465062 (table below), over the 205 of the suite's 212 tests that passed in Verilator there. The later RTL (the staging's start terms, the power detector's written bits, the requantizer's gain, the beamformer port, the ingress's far term and the router's SA-I hold and SA-O ranks) was not measured (Known issues) | `make coverage` |
 | formal, order | proved unbounded by k-induction on the RTL of this release (same notification vector at every tile in every decision phase, same active configuration and round), 325 s on the RTL of commit b8085cc | `make formal` |
 | formal, credits | proved by units and links on the 2x2 build by k-induction: the link contract at every injector, ejector, tile target and router and at the control block, flit conservation inside each router, and the VN1 response sinks at the local output of every tile (credits_rsp); the eight router jobs and credits_rsp on the RTL of commit b8085cc, the others on that of commit 0d343ec, whose other units are the same (Verification, section Formal proofs) | `make formal` |
@@ -375,8 +373,8 @@ logic is not measured by these figures.
 - The beamformer port meets targets 1 and 2 at 4x4 at every offset of the densest comb and
   target 3 at offset 5 (section Measured results), and the layout, synthesis and equivalence of
   section Implementation include it. Its gaps in verification are these. The router's proofs
-  other than fork_rtr10_flits assume heads of kind 0. No mutant rows are drawn on its lines, `make coverage` has not run on it,
-  and its cover bins (`euf_cov_bf`) were not merged by `make fcov`. The router's VN0 buffers
+  other than fork_rtr10_flits assume heads of kind 0. No mutant rows are drawn on its lines,
+  and `make coverage` has not run on it. The router's VN0 buffers
   moved from the generic FIFO to `euf_rtr_vcbuf` for the second read position, so the FIFO
   checker no longer covers them, and the router checker's occupancy, overflow and held-place
   assertions do. The beamformer ejector relies on copies arriving within 256 rounds of their
@@ -387,10 +385,12 @@ logic is not measured by these figures.
   results), which the specification allows but does not lead one to expect, and the cause was
   not traced.
 - The 2x2 forms that `make test` runs in place of 4x4 tests hit fewer cover bins than their
-  4x4 forms (the router's lookahead refusals, a VN1 flit beside VN0 traffic, a schedule reload
-  with cells in flight), and every mode table at 2x2 is the rotation, so the 2x2 mode tests
-  commit no new table. `make fcov` was not run over the new tier, and `make regress` keeps the
-  4x4 forms.
+  4x4 forms, and every mode table at 2x2 is the rotation, so the 2x2 mode tests commit no new
+  table. Over the logs of `make test` alone, the fork bins of tiles 4, 7, 8, 11, 12 and 15 are
+  missed, and only the 4x4 sweeps of `make regress` hit them.
+- No test hits the cover bin rtr_vn1 vn0_output_blocked, a VN1 flit leaving an output whose two
+  VN0 VCs have no credit. The random router cases hit it in release 1.0, and which change ended
+  that was not traced.
 - The RFI cover bin release_in_write_pready_cycle is hit only by table writes at the last tile.
   At tile 0, beside the control block, a write whose release fell late in the access ended 3
   cycles after it, and the cause was not traced (Verification, section Functional coverage). The detector bench has no cover module.
@@ -418,14 +418,10 @@ logic is not measured by these figures.
   the port's gates are checked by equivalence only. Its `m_axis_bf_tlast` has no reset and is
   read only with `m_axis_bf_tvalid`, unlike `m_axis_tlast`, and is unknown until the port's
   first beat.
-- `.ci/run` took 183 minutes on two cores on commit cd79b5c, over the aim of 90 minutes and
-  the 120 minutes that CI allows. The 20 target tests at 4x4 with their full windows take about
-  9,400 CPU seconds of its 20,700 (78 minutes of the two cores) and the 15 other 4x4 tests of
-  `make test` about 5,300. The machine ran slow that day: top_recycle of commit b6b741e, before
-  the beamformer port, took 200 s there against the 68 s that `dv/tests/times.tsv` holds from
-  an earlier run, and 228 s on this RTL, so the port adds about a seventh to a 4x4 run and most
-  of the rise comes from the machine. No tier was changed for it, and the time on a machine at
-  its usual speed was not measured.
+- The tests of `make test` take about 16,000 CPU seconds (15,959 in the CI run of section Build
+  and test), so `.ci/run` needs at least 133 minutes on two cores, over the aim of 90 minutes
+  and the 120 minutes that CI allows. The target tests at 4x4 with their full windows take the
+  largest share. No run on two cores was made on this tree, and no tier was changed for it.
 - The ready-toggle egress tests would also pass with a one-entry skid buffer. Full rate under
   a ready that stays high rests on the checker's a_skid_room and the target 1 tests.
 - A port that drops group q at its first cell (OVERFLOW) still reports WAIT for q until the
