@@ -81,34 +81,19 @@ BENCH_rtr_head_order_south := dv/tb/rtr/rtr.f
 TOP_rtr_head_order_south := tb_rtr
 ARGS_rtr_head_order_south := +PATTERN=head_order_south +SEED=1
 
-# Age classes of SA-O bids: a head picked in its arrival cycle against an older head, and the
-# class bounds against the wait counted from arrival
-TESTS += rtr_age_new_head rtr_age_bound
-BENCH_rtr_age_new_head := dv/tb/rtr/rtr.f
-TOP_rtr_age_new_head := tb_rtr
-ARGS_rtr_age_new_head := +PATTERN=age_new_head +SEED=1
-BENCH_rtr_age_bound := dv/tb/rtr/rtr.f
-TOP_rtr_age_bound := tb_rtr
-ARGS_rtr_age_bound := +PATTERN=age_bound +SEED=1
-
-# A head whose output frees only while its input streams a held cell to another output
-TESTS += rtr_head_starve
-BENCH_rtr_head_starve := dv/tb/rtr/rtr.f
-TOP_rtr_head_starve := tb_rtr
-ARGS_rtr_head_starve := +PATTERN=head_starve +SEED=1
-
-# The SA-I hold of a forking cell whose branch toward BF_TILE bid and lost, against a later
-# cell of the other VC of its input, at the router of BF_TILE
-TESTS += rtr_fork_hold_branch
+# Cases of the SA-O ranks and the SA-I hold that fail on the RTL (Design review, rows B-8 to
+# B-12): a head picked in its arrival cycle against an older head (age_new_head), the class
+# bounds against the wait counted from arrival (age_bound), a head whose output frees only while
+# its input streams a held cell to another output (head_starve), a VN0 head against VN1 streams
+# to its output from two other inputs (head_vn1), and the SA-I hold of a forking cell whose
+# branch toward BF_TILE bid and lost, against a later cell of the other VC of its input, at the
+# router of BF_TILE (fork_hold_branch)
+RTR_RANK_PATTERNS := age_new_head age_bound head_starve head_vn1
+RTR_RANK_TESTS := $(RTR_RANK_PATTERNS:%=rtr_%)
+TESTS += $(RTR_RANK_TESTS) rtr_fork_hold_branch
+$(foreach t,$(RTR_RANK_TESTS),$(eval BENCH_$(t) := dv/tb/rtr/rtr.f)$(eval TOP_$(t) := tb_rtr))
+$(foreach p,$(RTR_RANK_PATTERNS),$(eval ARGS_rtr_$(p) := +PATTERN=$(p) +SEED=1))
 BENCH_rtr_fork_hold_branch := dv/tb/rtr/rtr_fork.f
 TOP_rtr_fork_hold_branch := tb_rtr_fork
 ARGS_rtr_fork_hold_branch := $(RTR_FORK_AT_BF) +PATTERN=hold_branch +SEED=1
-
-# A VN0 head against VN1 streams to its output from two other inputs
-TESTS += rtr_head_vn1
-BENCH_rtr_head_vn1 := dv/tb/rtr/rtr.f
-TOP_rtr_head_vn1 := tb_rtr
-ARGS_rtr_head_vn1 := +PATTERN=head_vn1 +SEED=1
-
-# The five cases above fail on the RTL (Design review, rows B-8 to B-12).
-KNOWN_FAIL += rtr_age_new_head rtr_age_bound rtr_head_starve rtr_head_vn1 rtr_fork_hold_branch
+KNOWN_FAIL += $(RTR_RANK_TESTS) rtr_fork_hold_branch
