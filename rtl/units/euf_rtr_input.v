@@ -251,6 +251,7 @@ module euf_rtr_input #(
   wire [1:0] vn0_fork_written;
   wire [CR_W*RANK_W-1:0] vc_rank0;  // rank of each VC's request if picked
   wire [CR_W*RANK_W-1:0] vc_rank_bf;
+  wire [CR_W-1:0] vc_starve;  // a head of the top class without its downstream VC
   wire buf_clk;
 
   // VN0 VIRTUAL CHANNELS
@@ -332,9 +333,11 @@ module euf_rtr_input #(
 
       // AGE OF THE HEAD
       // The wait count restarts with every head and runs while the VC holds flits, so an empty
-      // VC does not toggle it. The age classes are registered from the next count, so SA-I only
-      // selects them.
+      // VC does not toggle it. The class of a pick is that of the cycles from the head's arrival
+      // to the pick, so a head picked in its arrival cycle has class zero. The classes are
+      // registered from the next count, one bound early, so SA-I only selects them.
       integer age_k;
+      wire [AGE_W-1:0] age = age_reg & {AGE_W{~arrive_head}};
 
       assign wait_next = arrive_head ? {WAIT_W{1'b0}}
           : (vc_busy[vc_i] & (wait_reg != WAIT_MAX)) ? wait_reg + 1'b1 : wait_reg;
@@ -346,7 +349,7 @@ module euf_rtr_input #(
         end else begin
           wait_reg <= wait_next;
           for (age_k = 0; age_k < AGE_W; age_k = age_k + 1) begin
-            age_reg[age_k] <= (wait_next >= AGE_STEP[age_k*WAIT_W+:WAIT_W]);
+            age_reg[age_k] <= (wait_next >= AGE_STEP[age_k*WAIT_W+:WAIT_W] - 1'b1);
           end
         end
       end
@@ -440,14 +443,18 @@ module euf_rtr_input #(
       assign vc_need_va0[vc_i] = g0 ? sa_tail : ~alloc_reg;
       assign vc_need_va1[vc_i] = g1 ? sa_tail : ~alloc1_reg;
       assign vc_rank0[vc_i*RANK_W+:RANK_W] = {
-        ~vc_need_va0[vc_i], age_reg | {AGE_W{~vc_need_va0[vc_i]}}
+        ~vc_need_va0[vc_i], age | {AGE_W{~vc_need_va0[vc_i]}}
       };
       // Only the second branch of a forking cell goes toward BF_TILE, so the cell's fork bit
       // stands for the branch choice, which comes too late for the rank.
       assign vc_rank_bf[vc_i*RANK_W+:RANK_W] = fork_next ? {
-        ~vc_need_va1[vc_i], age_reg | {AGE_W{~vc_need_va1[vc_i]}}
+        ~vc_need_va1[vc_i], age | {AGE_W{~vc_need_va1[vc_i]}}
       } : vc_rank0[vc_i*RANK_W+:RANK_W];
 
+      // A head of the top class that still needs a downstream VC goes first at SA-I. The term
+      // comes from registers, so a branch granted its head keeps it for one more cycle.
+      assign vc_starve[vc_i] = age[AGE_W-1] & ((~alloc_reg & (pend0_reg != {VN0_CNT_W{1'b0}}))
+          | (fork_reg & ~alloc1_reg & (pend1_reg != {VN0_CNT_W{1'b0}})));
       assign vn0_entry[vc_i*VN0_W+:VN0_W] = entry;
       assign vn0_la_port[vc_i*PORT_W+:PORT_W] = la_port_reg;
       assign vn0_alloc[vc_i] = alloc_reg;
@@ -517,8 +524,11 @@ module euf_rtr_input #(
       assign vc_need_va1[2+vc_i] = 1'b0;
 
       assign vn1_entry[vc_i*VN1_W+:VN1_W] = entry;
-      assign vc_rank0[(2+vc_i)*RANK_W+:RANK_W] = {RANK_W{1'b1}};
-      assign vc_rank_bf[(2+vc_i)*RANK_W+:RANK_W] = {RANK_W{1'b1}};
+      // A VN1 flit ranks as a head of the top class, so it shares the output in round-robin
+      // order with the heads that have waited longest, and cells holding a VC go first.
+      assign vc_rank0[(2+vc_i)*RANK_W+:RANK_W] = {1'b0, {AGE_W{1'b1}}};
+      assign vc_rank_bf[(2+vc_i)*RANK_W+:RANK_W] = {1'b0, {AGE_W{1'b1}}};
+      assign vc_starve[2+vc_i] = 1'b0;
       assign vc_busy[2+vc_i] = (count != {VN1_CNT_W{1'b0}});
       assign occupancy[(2+vc_i)*OCC_W+:OCC_W] = {{(OCC_W - VN1_CNT_W) {1'b0}}, count};
     end
@@ -571,7 +581,11 @@ module euf_rtr_input #(
   wire [CR_W-1:0] sai_mask_move = ~((4'b0010 << sel_vcid_reg) - 4'b0001);
   wire [CR_W-1:0] sai_mask = ~sel_any_reg ? 4'b1111 : hold_reg ? sai_mask_hold
       : sai_stay ? sai_mask_stay : sai_mask_move;
-  wire hold_end = granted & sel_tail & (sel_vcid_reg == hold_vcid_reg);
+  // The hold ends when the tail's place is freed, which for a forking cell is the later
+  // branch's read of it.
+  wire hold_end = deq[hold_vcid_reg] & sel_tail;
+  // A head of the top class goes before every VC without one, and the mask orders the rest. The
+  // order comes from registers only.
   reg [CR_W*CR_W-1:0] sai_ahead;  // bit u of group v: VC u goes before VC v
   reg [CR_W-1:0] sai_grant;
   reg [NOUT-1:0] sai_out0;
@@ -591,8 +605,9 @@ module euf_rtr_input #(
   always @* begin
     for (vc_k = 0; vc_k < CR_W; vc_k = vc_k + 1) begin
       for (vc_u = 0; vc_u < CR_W; vc_u = vc_u + 1) begin
-        sai_ahead[vc_k*CR_W+vc_u] = (sai_mask[vc_u] & ~sai_mask[vc_k])
-            | ((sai_mask[vc_u] == sai_mask[vc_k]) & (vc_u < vc_k));
+        sai_ahead[vc_k*CR_W+vc_u] = (vc_starve[vc_u] & ~vc_starve[vc_k])
+            | ((vc_starve[vc_u] == vc_starve[vc_k]) & ((sai_mask[vc_u] & ~sai_mask[vc_k])
+            | ((sai_mask[vc_u] == sai_mask[vc_k]) & (vc_u < vc_k))));
       end
     end
   end
