@@ -298,6 +298,7 @@ module euf_tile #(
   wire                        ev_late_cell;
   wire                        ev_late;
   wire                        ev_overflow;
+  wire                        stg_flush;
   wire                        ev_gap;
   wire                        ev_dup;
   wire                        ev_hdr_err;
@@ -401,6 +402,7 @@ module euf_tile #(
       .cfg_shadow(cfg_shadow_reg),
       .pend_armed(pend_armed),
       .cfg_activate(cfg_activate),
+      .stg_flush(stg_flush),
       .ptr_ts(ptr_ts),
       .ptr_group(ptr_group),
       .ing_wr_valid(ing_wr_valid),
@@ -478,6 +480,7 @@ module euf_tile #(
       .stg_force(stg_force),
       .ev_late(ev_late),
       .ev_overflow(ev_overflow),
+      .stg_flush(stg_flush),
       .busy(stg_busy)
   );
 

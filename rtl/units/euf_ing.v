@@ -20,6 +20,7 @@ module euf_ing #(
     // verilator lint_on UNUSEDSIGNAL
     input  wire                       pend_armed,
     input  wire                       cfg_activate,
+    input  wire                       stg_flush,
     input  wire [      `EUF_TS_W-1:0] ptr_ts,
     input  wire [   `EUF_GROUP_W-1:0] ptr_group,
     output wire                       ing_wr_valid,
@@ -631,6 +632,39 @@ module euf_ing #(
   wire [SPLIT_W-1:0] held_start_split = split_sub(h_ts, shadow_sts);
   wire [SPLIT_W-1:0] pos_start_split = split_sub(pos_ts_reg, shadow_sts);
 
+  // HIGH WATER
+  // The furthest header accepted since the staging was last emptied. A stream that restarts
+  // behind moves its position back while the staging still holds its groups from ahead, and
+  // those must refuse a layout change too. A flush keeps only the frame of a live stream, whose
+  // groups can still land after it.
+  reg hw_valid_reg;
+  reg [TS_W-1:0] hw_ts_reg;
+  reg [SPLIT_W-1:0] hw_split_reg;
+  wire hw_take = h_accept && (!hw_valid_reg || split_below(hw_ts_reg, h_ts));
+  wire [SPLIT_W-1:0] hw_start_split = split_sub(hw_ts_reg, shadow_sts);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hw_valid_reg <= 1'b0;
+      hw_ts_reg <= {TS_W{1'b0}};
+    end else if (stg_flush) begin
+      hw_valid_reg <= h_accept || (stream_reg && pos_valid_reg);
+      hw_ts_reg <= h_accept ? h_ts : pos_ts_reg;
+    end else if (hw_take) begin
+      hw_valid_reg <= 1'b1;
+      hw_ts_reg <= h_ts;
+    end
+  end
+
+  always @(posedge clk) begin
+    hw_split_reg <= hw_start_split;
+  end
+
+  // verilator lint_off UNUSEDSIGNAL  // only the borrow out is needed
+  wire [JOIN_W-1:0] hw_join = split_join(hw_split_reg);
+  // verilator lint_on UNUSEDSIGNAL
+  wire hw_reached = hw_valid_reg && !hw_join[J_BORROW];
+
   // Both candidates are registered and the late seq_update picks between them after the
   // register, so the header decision and the part subtraction share no cycle.
   reg [SPLIT_W-1:0] held_split_reg;
@@ -662,7 +696,7 @@ module euf_ing #(
       start_far_reg <= 1'b0;
     end else begin
       split_held_reg <= seq_update;
-      start_passed_reg <= start_reached;
+      start_passed_reg <= start_reached || hw_reached;
       start_far_reg <= start_far_next;
     end
   end
@@ -671,8 +705,8 @@ module euf_ing #(
   // The start bits follow the shadow START_TS, which can move while the clock is off, so the
   // unit keeps its clock until they have settled. A running link timer keeps it as well.
   wire start_moving = (held_split_reg != held_start_split) || (pos_split_reg != pos_start_split)
-      || (split_held_reg != seq_update) || (start_passed_reg != start_reached)
-      || (start_far_reg != start_far_next);
+      || (split_held_reg != seq_update) || (start_passed_reg != (start_reached || hw_reached))
+      || (start_far_reg != start_far_next) || (hw_split_reg != hw_start_split);
 
   assign busy = in_valid_reg || a_valid_reg || h_valid_reg || wr_valid_reg || nx_valid_reg
       || judge_reg || abort_reg || late_reg || gap_reg || dup_reg || hdr_err_reg || len_err_reg

@@ -63,6 +63,7 @@ module euf_stg #(
     output wire                       stg_force,
     output wire                       ev_late,
     output wire                       ev_overflow,
+    output wire                       stg_flush,
     output wire                       busy
 );
 
@@ -654,5 +655,7 @@ module euf_stg #(
   assign ev_overflow = overflow_reg;
   assign busy = (|occupied) || buf_valid || wr_act_reg || rq_valid_reg || rd1_valid
       || stg_rsp_valid || rel_act_reg || v_live_reg || ahead_moving;
+
+  assign stg_flush = flush;
 
 endmodule
