@@ -11,6 +11,7 @@ module euf_fml_sample_ing (
     input logic [`EUF_CFG_W-1:0] cfg_shadow,
     input logic pend_armed,
     input logic cfg_activate,
+    input logic stg_flush,
     input logic [`EUF_TS_W-1:0] ptr_ts,
     input logic [`EUF_GROUP_W-1:0] ptr_group,
     input logic trk_pick
@@ -69,6 +70,7 @@ module euf_fml_sample_ing (
       .cfg_shadow(cfg_shadow),
       .pend_armed(pend_armed),
       .cfg_activate(cfg_activate),
+      .stg_flush(stg_flush),
       .ptr_ts(ptr_ts),
       .ptr_group(ptr_group),
       .ing_wr_valid(ing_wr_valid),

@@ -89,6 +89,7 @@ module tb_stg #(
   wire stg_force;
   wire ev_late;
   wire ev_overflow;
+  wire stg_flush;
   wire busy;
 
   // DUT
@@ -108,6 +109,7 @@ module tb_stg #(
       .cfg_shadow      (cfg_shadow),
       .pend_armed      (pend_armed),
       .cfg_activate    (cfg_activate),
+      .stg_flush       (stg_flush),
       .ptr_ts          (ptr_ts),
       .ptr_group       (ptr_group),
       .ing_wr_valid    (ing_wr_valid),
@@ -210,6 +212,7 @@ module tb_stg #(
       .stg_force    (stg_force),
       .ev_late      (ev_late),
       .ev_overflow  (ev_overflow),
+      .stg_flush    (stg_flush),
       .busy         (busy)
   );
 
