@@ -81,13 +81,13 @@ BENCH_rtr_head_order_south := dv/tb/rtr/rtr.f
 TOP_rtr_head_order_south := tb_rtr
 ARGS_rtr_head_order_south := +PATTERN=head_order_south +SEED=1
 
-# Cases of the SA-O ranks and the SA-I hold that fail on the RTL (Design review, rows B-8 to
-# B-12): a head picked in its arrival cycle against an older head (age_new_head), the class
-# bounds against the wait counted from arrival (age_bound), a head whose output frees only while
-# its input streams a held cell to another output (head_starve), a VN0 head against VN1 streams
-# to its output from two other inputs (head_vn1), and the SA-I hold of a forking cell whose
-# branch toward BF_TILE bid and lost, against a later cell of the other VC of its input, at the
-# router of BF_TILE (fork_hold_branch)
+# Cases of the SA-O ranks and the SA-I hold (Design review, rows B-8 to B-12): a head picked in
+# its arrival cycle against an older head (age_new_head), the class bounds against the wait
+# counted from arrival (age_bound), a head whose output frees only while its input streams a
+# held cell to another output (head_starve), a VN0 head against VN1 streams to its output from
+# two other inputs (head_vn1), and the SA-I hold of a forking cell whose branch toward BF_TILE
+# bid and lost, against a later cell of the other VC of its input, at the router of BF_TILE
+# (fork_hold_branch)
 RTR_RANK_PATTERNS := age_new_head age_bound head_starve head_vn1
 RTR_RANK_TESTS := $(RTR_RANK_PATTERNS:%=rtr_%)
 TESTS += $(RTR_RANK_TESTS) rtr_fork_hold_branch
@@ -96,4 +96,3 @@ $(foreach p,$(RTR_RANK_PATTERNS),$(eval ARGS_rtr_$(p) := +PATTERN=$(p) +SEED=1))
 BENCH_rtr_fork_hold_branch := dv/tb/rtr/rtr_fork.f
 TOP_rtr_fork_hold_branch := tb_rtr_fork
 ARGS_rtr_fork_hold_branch := $(RTR_FORK_AT_BF) +PATTERN=hold_branch +SEED=1
-KNOWN_FAIL += $(RTR_RANK_TESTS) rtr_fork_hold_branch
