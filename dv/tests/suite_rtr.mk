@@ -87,12 +87,15 @@ ARGS_rtr_head_order_south := +PATTERN=head_order_south +SEED=1
 # held cell to another output (head_starve), a VN0 head against VN1 streams to its output from
 # two other inputs (head_vn1), and the SA-I hold of a forking cell whose branch toward BF_TILE
 # bid and lost, against a later cell of the other VC of its input, at the router of BF_TILE
-# (fork_hold_branch)
+# (fork_hold_branch, and fork_hold_branch_young, where the branch is below the top class)
 RTR_RANK_PATTERNS := age_new_head age_bound head_starve head_vn1
 RTR_RANK_TESTS := $(RTR_RANK_PATTERNS:%=rtr_%)
-TESTS += $(RTR_RANK_TESTS) rtr_fork_hold_branch
+TESTS += $(RTR_RANK_TESTS) rtr_fork_hold_branch rtr_fork_hold_branch_young
 $(foreach t,$(RTR_RANK_TESTS),$(eval BENCH_$(t) := dv/tb/rtr/rtr.f)$(eval TOP_$(t) := tb_rtr))
 $(foreach p,$(RTR_RANK_PATTERNS),$(eval ARGS_rtr_$(p) := +PATTERN=$(p) +SEED=1))
 BENCH_rtr_fork_hold_branch := dv/tb/rtr/rtr_fork.f
 TOP_rtr_fork_hold_branch := tb_rtr_fork
 ARGS_rtr_fork_hold_branch := $(RTR_FORK_AT_BF) +PATTERN=hold_branch +SEED=1
+BENCH_rtr_fork_hold_branch_young := dv/tb/rtr/rtr_fork.f
+TOP_rtr_fork_hold_branch_young := tb_rtr_fork
+ARGS_rtr_fork_hold_branch_young := $(RTR_FORK_AT_BF) +PATTERN=hold_branch_young +SEED=1

@@ -1142,14 +1142,14 @@ module tb_rtr_fork;
     if (branch_watch && dut.sa_req[PW*NOUT+bf_out()]) branch_bid = 1'b1;
   end
 
-  task automatic run_hold_branch();
+  task automatic hold_branch_case(string what, int gap);
     int park;
+    int freed;
+    int picked;
     int a;
     int c;
     int d;
-    string what;
     defaults();
-    what = "forking cell of W against a later cell of its other VC";
     for (int k = 0; k < 2; k++) begin
       sink_hold[PE][k] = 1'b1;
       sink_hold[bf_out()][k] = 1'b1;
@@ -1164,7 +1164,7 @@ module tb_rtr_fork;
     branch_bid   = 1'b0;
     branch_watch = 1'b1;
     plan_cell(PW, 0, PE, `EUF_KIND_COPY, cyc + 3, 0, a);
-    repeat (12) @(negedge clk);
+    repeat (gap) @(negedge clk);
     if (!pkt_fork[PW][a]) fail("bench: cell A does not fork");
 
     // A VC toward BF_TILE frees, and D takes it.
@@ -1177,7 +1177,7 @@ module tb_rtr_fork;
       watchdog(what);
     end
     sink_hold[bf_out()][0] = 1'b1;
-    repeat (4) @(negedge clk);
+    repeat (gap < 4 ? gap : 4) @(negedge clk);
     branch_watch = 1'b0;
     if (!branch_bid) fail($sformatf("bench: %s: the branch of A did not bid against D", what));
 
@@ -1191,10 +1191,11 @@ module tb_rtr_fork;
       watchdog(what);
     end
     plan_cell(PW, 1, bf_out(), plain_kind(bf_out()), cyc + 3, 0, c);
-    repeat (12) @(negedge clk);
+    repeat (gap < 4 ? 0 : gap) @(negedge clk);
 
     // The other VC toward BF_TILE frees.
     sink_hold[bf_out()][1] = 1'b0;
+    freed = cyc;
     last_progress = cyc;
     while (dep(
         PW, a, 0, 1
@@ -1213,13 +1214,32 @@ module tb_rtr_fork;
         "tb_rtr_fork: %s: A arrived in cycle %0d, its branch to E left from %0d to %0d, its branch toward BF_TILE in %0d; C arrived in %0d and left in %0d",
         what, arr(PW, a, 0), dep(PW, a, 0, 0), dep(PW, a, CELL - 1, 0), dep(PW, a, 0, 1), arr(
         PW, c, 0), dep(PW, c, 0, 0));
+    // A flit leaves three cycles after its pick, so the pick that decided came that long before
+    // the first of the two heads left.
+    picked = ((dep(PW, a, 0, 1) < dep(PW, c, 0, 0)) ? dep(PW, a, 0, 1) : dep(PW, c, 0, 0)) - 3;
+    $display("tb_rtr_fork: %s: released the second VC toward BF_TILE in cycle %0d, the first head picked in %0d, %0d cycles after A arrived",
+             what, freed, picked, picked - arr(PW, a, 0));
+    if (gap < 4 && picked - arr(PW, a, 0) >= 32) begin
+      fail($sformatf("bench: %s: A reached the top class before the pick", what));
+    end
     if (dep(PW, c, 0, 0) < dep(PW, a, 0, 1)) begin
       fail($sformatf(
            "%s: C took a VC toward BF_TILE ahead of the branch of A, which bid before C arrived",
            what
            ));
     end
+  endtask
+
+  // The branch of A competes with C after 12 cycles of each wait, when A is of the top class,
+  // and with shorter waits, when it is not, so that only the SA-I hold keeps A ahead of C.
+  task automatic run_hold_branch();
+    hold_branch_case("forking cell of W against a later cell of its other VC", 12);
     finish_phase("hold of a forking cell");
+  endtask
+
+  task automatic run_hold_branch_young();
+    hold_branch_case("forking cell of W below the top class against a later cell", 2);
+    finish_phase("hold of a forking cell below the top class");
   endtask
 
   task automatic summary();
@@ -1277,6 +1297,7 @@ module tb_rtr_fork;
     if (pattern == "ahead" || pattern == "all") run_ahead();
     if (pattern == "vcs" || pattern == "all") run_vcs();
     if (pattern == "hold_branch") run_hold_branch();
+    if (pattern == "hold_branch_young") run_hold_branch_young();
     if (pattern == "random" || pattern == "all") begin
       run_random("random light load", 20, 100, 300);
       run_random("random heavy load", 90, 60, 400);
