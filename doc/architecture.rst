@@ -460,18 +460,22 @@ is below the six entries of a VN0 VC, so one VC streams a cell at one flit per c
 sinks return credits as a router would.
 
 The SA-O arbiter of an output ranks its requests before it applies its round-robin order. A
-flit of a cell that already holds a downstream VC (a payload flit, or any VN1 flit) goes ahead
-of every VN0 head, and among heads the one that has waited longest in its input VC goes first.
-The wait is counted from the head's arrival and compared in four classes (4, 8, 16 and 32
-cycles or more). Requests of one class are served in round-robin order, and that priority moves
-on only when the output grants a tail, so an output sends one cell at a time while that cell's
-input keeps requesting.
+payload flit, whose cell already holds a downstream VC, goes ahead of every head and VN1 flit,
+and among heads the one that has waited longest in its input VC goes first. The wait runs from
+the head's arrival to its SA-I pick, which registers its class, and is compared in four classes
+(4, 8, 16 and 32 cycles or more). A head picked in its arrival cycle therefore has class zero.
+A VN1 flit ranks as a head of the top class. Requests of one rank are served in round-robin
+order, and that priority moves on only when the output grants a tail, so an output sends one
+cell at a time while that cell's input keeps requesting.
 
-SA-I keeps a VN0 cell first from its first pick until its tail is granted, also through cycles
-in which the input picks nothing or picks the other VC because the held one has no flit ready.
-Without this hold the priority moved on after any cycle without a pick, and a later cell in the
-other VC could take a downstream VC ahead of a head that had already bid (Design review, row
-B-7).
+SA-I keeps a VN0 cell first from its first pick until the place of its tail is freed, also
+through cycles in which the input picks nothing or picks the other VC because the held one has
+no flit ready. For a forking cell that is the later branch's read of the tail. Without this hold
+the priority moved on after any cycle without a pick, and a later cell in the other VC could
+take a downstream VC ahead of a head that had already bid (Design review, rows B-7 and B-12).
+One request goes ahead of the held cell: a head of the top class whose cell still needs a
+downstream VC on one of its branches. It is picked in every cycle in which its output will
+have a free VC, so a cell streaming to another output cannot keep it from bidding.
 
 Two cells whose flits alternated would end together and then both wait out the credit loop of
 their tails, and with heads queued the link would carry 10 flits in 12 cycles. Sent one at a
