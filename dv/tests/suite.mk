@@ -100,6 +100,23 @@ ARGS_stg_start_far_down := +CASE=start_far_down
 BENCH_stg_start_far_down_small := dv/tb/stg/stg.f
 TOP_stg_start_far_down_small := tb_stg
 ARGS_stg_start_far_down_small := -G STG_BYTES=8192 +CASE=start_far_down
+# Groups held a frame ahead, the link lost and the stream restarted behind: the held frame
+# refuses a layout change until a load empties the staging (with the port down, and with the
+# stream up, which keeps the stream's frame)
+TESTS += stg_start_high_water stg_start_high_water_small
+BENCH_stg_start_high_water := dv/tb/stg/stg.f
+TOP_stg_start_high_water := tb_stg
+ARGS_stg_start_high_water := +CASE=start_high_water
+BENCH_stg_start_high_water_small := dv/tb/stg/stg.f
+TOP_stg_start_high_water_small := tb_stg
+ARGS_stg_start_high_water_small := -G STG_BYTES=8192 +CASE=start_high_water
+TESTS += stg_start_high_water_live stg_start_high_water_live_small
+BENCH_stg_start_high_water_live := dv/tb/stg/stg.f
+TOP_stg_start_high_water_live := tb_stg
+ARGS_stg_start_high_water_live := +CASE=start_high_water_live
+BENCH_stg_start_high_water_live_small := dv/tb/stg/stg.f
+TOP_stg_start_high_water_live_small := tb_stg
+ARGS_stg_start_high_water_live_small := -G STG_BYTES=8192 +CASE=start_high_water_live
 
 # TOP LEVEL
 # The NumPy vectors are made at build time in dv/tests/cases and are not committed.

@@ -731,6 +731,7 @@ module tb_stg #(
 
   // EVENT COUNTS
   int n_gap, n_dup, n_hdr_err, n_len_err, n_link_down, n_late, n_overflow;
+  int n_flush;
   int n_load_first = 0;  // first cells on a held slot in the cycle after a load
   int n_refill;
   int n_stale_take;
@@ -748,6 +749,7 @@ module tb_stg #(
       n_link_down += ev_link_down;
       n_late += ev_late;
       n_overflow += ev_overflow;
+      n_flush += stg_flush;
       // white-box count of refills, to show the recycling path ran
       n_refill += u_stg.w_refill;
       n_stale_take += u_stg.w_take && u_stg.w_stale;
@@ -912,6 +914,7 @@ module tb_stg #(
     n_link_down = 0;
     n_late = 0;
     n_overflow = 0;
+    n_flush = 0;
     n_refill = 0;
     n_stale_take = 0;
     n_load_first = 0;
@@ -1759,6 +1762,164 @@ module tb_stg #(
         n_hdr_err,
         n_len_err,
         skips
+        ));
+  endtask
+
+  // HIGH WATER OF THE LAYOUT TERM
+  // The cases run on a halted fabric at (A, 0), A = START_TS. The port holds groups 0 and 1 of
+  // frame A + T, goes down, and restarts behind with a header-only frame A, as an F-engine that
+  // restarts at the pointer does. Its position is then A, while the staging still holds groups
+  // of A + T, so a layout change at A + T must be refused until a load empties the staging.
+  function automatic logic [`EUF_CFG_W-1:0] layout_cfg(input logic [63:0] start_ts);
+    logic [`EUF_CFG_W-1:0] cfg;
+    cfg = make_cfg(1'b1, `EUF_SRC_FULL, start_ts);
+    cfg[`EUF_CFG_FMT_BIT] = `EUF_FMT_4B;
+    cfg[`EUF_CFG_LTO_LSB+:16] = 16'(LTO_SHORT);
+    return cfg;
+  endfunction
+
+  task automatic wait_link_down();
+    while (!ev_link_down) @(negedge clk);
+    @(negedge clk);
+  endtask
+
+  // Load of the halted fabric at the edge into phase 0, as the mode unit makes it, without a
+  // change of layout.
+  task automatic halted_load(input logic [63:0] load_ts);
+    logic [`EUF_CFG_W-1:0] cfg;
+    cfg = make_cfg(1'b1, `EUF_SRC_FULL, load_ts);
+    cfg[`EUF_CFG_LTO_LSB+:16] = 16'(LTO_SHORT);
+    load_shadow(cfg);
+    pend_cfg = cfg;
+    act_cfg  = cfg;
+    hook_kind = HOOK_PHASE_LOAD;
+    while (hook_kind != HOOK_NONE) @(negedge clk);
+    @(negedge clk);
+  endtask
+
+  task automatic held_ahead_restart_behind(input string what);
+    restart(`EUF_SRC_FULL, LTO_SHORT);
+    halted = 1'b1;
+    send_frame(START_TS + T, 2 * 128 + 40);
+    wait_link_down();
+    send_frame(START_TS, 0);
+    settle();
+    check(ing_up && (u_ing.pos_ts_reg == START_TS) && (u_stg.occupied[1:0] == 2'b11)
+            && ($countones(u_stg.occupied) == 2), $sformatf(
+          "%s: restarted at A with groups 0 and 1 of A + T held (up %b position %h occupied %h)",
+          what,
+          ing_up,
+          u_ing.pos_ts_reg,
+          u_stg.occupied
+          ));
+    load_shadow(layout_cfg(START_TS + T));
+    check(ing_start_passed && !ing_start_far, $sformatf(
+          "%s: layout change at the held frame refused (passed %b far %b)",
+          what,
+          ing_start_passed,
+          ing_start_far
+          ));
+    load_shadow(layout_cfg(START_TS + T + 1));
+    check(!ing_start_passed && !ing_start_far, $sformatf(
+          "%s: layout change a spectrum past the held frame taken (passed %b far %b)",
+          what,
+          ing_start_passed,
+          ing_start_far
+          ));
+  endtask
+
+  // The port goes down again and a load a frame back empties the staging. Only the position
+  // counts after it.
+  task automatic test_start_high_water();
+    $display("test_start_high_water");
+    held_ahead_restart_behind("high water");
+
+    wait_link_down();
+    halted_load(START_TS - T);
+    check((n_flush == 1) && (u_stg.occupied == '0) && !u_ing.stream_reg, $sformatf(
+          "high water: one flush with the port down (flushes %0d occupied %h stream %b)",
+          n_flush,
+          u_stg.occupied,
+          u_ing.stream_reg
+          ));
+    load_shadow(layout_cfg(START_TS + T));
+    check(!ing_start_passed && !ing_start_far, $sformatf(
+          "high water: layout change at the flushed frame taken (passed %b far %b)",
+          ing_start_passed,
+          ing_start_far
+          ));
+    load_shadow(layout_cfg(START_TS));
+    check(ing_start_passed && !ing_start_far, $sformatf(
+          "high water: layout change at the down port's position refused (passed %b far %b)",
+          ing_start_passed,
+          ing_start_far
+          ));
+    check(
+        (n_late == 0) && (n_overflow == 0) && (n_gap == 0) && (n_dup == 0) && (n_hdr_err == 0)
+          && (n_len_err == 2) && (n_link_down == 2),
+        $sformatf(
+        "high water: late %0d overflow %0d gap %0d dup %0d header %0d length %0d down %0d",
+        n_late,
+        n_overflow,
+        n_gap,
+        n_dup,
+        n_hdr_err,
+        n_len_err,
+        n_link_down
+        ));
+  endtask
+
+  // The restarted stream at A is still up when a load a frame back empties the staging. The
+  // flush keeps frame A, whose groups could still come, and drops A + T. After the stream
+  // goes down and restarts behind at A - T, frame A still refuses a layout change.
+  task automatic test_start_high_water_live();
+    $display("test_start_high_water_live");
+    held_ahead_restart_behind("high water live");
+
+    halted_load(START_TS - T);
+    check((n_flush == 1) && (u_stg.occupied == '0) && u_ing.stream_reg && (n_link_down == 1),
+          $sformatf(
+          "high water live: one flush with the stream up (flushes %0d occupied %h stream %b)",
+          n_flush,
+          u_stg.occupied,
+          u_ing.stream_reg
+          ));
+    load_shadow(layout_cfg(START_TS + T));
+    check(!ing_start_passed && !ing_start_far, $sformatf(
+          "high water live: layout change at the flushed frame taken (passed %b far %b)",
+          ing_start_passed,
+          ing_start_far
+          ));
+
+    wait_link_down();
+    send_frame(START_TS - T, 0);
+    settle();
+    check(ing_up && (u_ing.pos_ts_reg == START_TS - T), $sformatf(
+          "high water live: restarted at A - T (up %b position %h)", ing_up, u_ing.pos_ts_reg));
+    load_shadow(layout_cfg(START_TS));
+    check(ing_start_passed && !ing_start_far, $sformatf(
+          "high water live: layout change at the stream's frame kept by the flush refused (passed %b far %b)",
+          ing_start_passed,
+          ing_start_far
+          ));
+    load_shadow(layout_cfg(START_TS + 1));
+    check(!ing_start_passed && !ing_start_far, $sformatf(
+          "high water live: layout change a spectrum past it taken (passed %b far %b)",
+          ing_start_passed,
+          ing_start_far
+          ));
+    check(
+        (n_late == 0) && (n_overflow == 0) && (n_gap == 0) && (n_dup == 0) && (n_hdr_err == 0)
+          && (n_len_err == 3) && (n_link_down == 2),
+        $sformatf(
+        "high water live: late %0d overflow %0d gap %0d dup %0d header %0d length %0d down %0d",
+        n_late,
+        n_overflow,
+        n_gap,
+        n_dup,
+        n_hdr_err,
+        n_len_err,
+        n_link_down
         ));
   endtask
 
@@ -3139,6 +3300,8 @@ module tb_stg #(
       "gap_flush_first": test_gap_flush_first();
       "take_next": test_take_next();
       "start_far_down": test_start_far_down();
+      "start_high_water": test_start_high_water();
+      "start_high_water_live": test_start_high_water_live();
       "gate_random": test_gate_random();
       default: check(1'b0, $sformatf("no case named %s", name));
     endcase
