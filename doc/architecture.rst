@@ -24,7 +24,8 @@ requantizer, and the power detector beside the ejector decides whether the block
 Unit            Job                                  Main state                        Clock
 ==============  ===================================  ================================  =======
 euf_ing         frame checks, lateness, link timer,  frame state, expected timestamp,  gated
-                packing beats into staging words     stream position, link timer
+                packing beats into staging words     stream position, high water,
+                                                     link timer
 euf_stg         skew buffer, cell reads, position    slot state, tags and valid bits,  gated
                 recycling, the source barrier bits   position maps, write buffer
 euf_inj         schedule tables, staging reads,      three tables, three-entry cell    gated
@@ -191,6 +192,8 @@ The other arrival cases follow the interface specification.
   flush cycle itself, so no group of the stream position that the fabric has left is held after
   the flush. A group whose first beat falls in the cycle after the load or later is announced
   after the flush and judged against the loaded pointer, so it is kept when it is on time.
+  The staging reports the flush to the ingress (stg_flush), which resets its high water there
+  (see Configuration, commit and halt).
 
 Writer slot view
 ~~~~~~~~~~~~~~~~
@@ -834,9 +837,23 @@ and all injectors copy their shadow tables. In the next window a tile sets NACK 
 
 * Its shadow schedule is not a permutation of 0 to 15.
 * The format, source count or channel count changes, and its port's last stream position (its
-  last header taken or resynchronising, kept while the port is down) is at or past START_TS.
+  last header taken or resynchronising, kept while the port is down) or its high water is at
+  or past START_TS.
 * The fabric is idle (run clear or halted), and its port has a stream (a header taken since it
   last went down) whose position is more than one frame past START_TS.
+
+The stream position moves back when a stream restarts behind it, while a forward load of less
+than 4,096 timestamps leaves the groups from before the restart in the staging. The ingress
+therefore also keeps a high water per port, the latest header accepted since the staging last
+reported a flush. At the flush it takes the header accepted in that cycle, or else the stream
+position of a port that has a stream, since later groups of that frame are still kept, and it
+is cleared otherwise. Both timestamps are compared with the shadow START_TS over two stages of
+16-bit parts, and ing_start_passed is set when either is at or past it. The stream position's
+compare takes the header in hand when the position moves, so the bit is right from the cycle
+after the header. The high water's compare has no such bypass and lags by a cycle. This never
+shows in a nack window. The high water rises only at an accepted header, which moves the stream
+position to the same timestamp in the same cycle, and it falls only at a flush, which comes
+with an activation at least a window before the next nack window.
 
 On NACK all tiles discard pending and the control block reports the refusal. Otherwise pending
 is armed at the end of the nack window, after that window's round decision. While it is armed,

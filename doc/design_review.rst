@@ -720,25 +720,32 @@ sign-off scripts, found the faults below.
        stg_start_far_down and stg_start_far_down_small, each failing on the old RTL;
        ``a_start_bits`` in every bench
    * - S-19
-     - The specification made the layout term of the nack window "a header accepted at or past
-       START_TS", while the ingress compares START_TS with its last stream position. A
-       resynchronising header outside the window moves that position without being accepted,
-       and a stream restarted behind it moves it back. After a forward load of less than
-       4,096 timestamps a restarted port still holds its groups from before the restart, and a
-       layout change behind them would be applied and send them under the new layout. Found
-       by reading the ingress against the specification.
-     - medium (a layout change that software can make behind old groups)
-     - The specification now names the last stream position, kept while the port is down and
-       moved by a resynchronising header, so the passed term refuses while the stream may
-       still send frames in the old layout. A backward load, or one of 4,096 timestamps or
-       more, empties the staging, and software must not change the layout behind groups held
-       from before a restart until such a load. The fabric could refuse that case with a
-       high-water timestamp per port since the last emptying, which is not built. No RTL
-       change.
-     - top_nack_layout_position_2x2 and top_nack_layout_position_44_2x2 (a down port refuses a
+     - The layout term of the nack window compared START_TS only with the port's last stream
+       position, which a stream restarted behind moves back, while a forward load of less than
+       4,096 timestamps keeps the groups held from before the restart. On a fabric halted at
+       pointer A, every F-engine sent frame A + 8, whose groups were held one frame ahead,
+       every link went down, and the F-engines restarted at frame A with a header and tlast
+       (LEN_ERR). A commit from 4+4 to 8+8 with START_TS = A + 8, a forward load by one frame,
+       was then applied instead of refused, and the held 4+4 groups of A + 8 left as 8+8
+       blocks. Found by reading the ingress against the specification.
+     - high (groups sent under the wrong layout)
+     - The ingress keeps a high water per port, the latest header accepted since the staging
+       was last emptied, and sets the layout term when the high water or the last stream
+       position is at or past START_TS. The staging reports its flush to the ingress
+       (stg_flush). At a flush the high water becomes the header accepted in that cycle, or
+       else the stream position of a port that has a stream, whose later groups are still
+       kept, and it is cleared otherwise. The interface specification (section Commit, halt
+       and resume) gives the rule. The ingress checker's reference of the start bits keeps its
+       own high water from the header decisions and the flush.
+     - stg_start_high_water and stg_start_high_water_live with their 8 KB forms (_small), each
+       failing on the old RTL (the held frame refuses a change, and a backward load clears it
+       with the port down and keeps the stream's frame with the stream up);
+       top_nack_layout_restart_2x2 and top_nack_layout_restart_44_2x2 (the failing case at the
+       top level) and their 4x4 form top_nack_layout_restart in make regress;
+       top_nack_layout_position_2x2 and top_nack_layout_position_44_2x2 (a down port refuses a
        change at its position and takes one a frame ahead, a stream restarted behind after a
-       backward load takes a change at its old position, a resynchronised port refuses), the
-       4x4 form top_nack_layout_position in make regress
+       backward load takes a change at its old position, a resynchronised port refuses) and
+       their 4x4 form top_nack_layout_position in make regress; ``a_start_bits`` in every bench
    * - V-1
      - After a reset of one cycle the control block still runs in cycle H and forwards a
        tile-window read set up there, and its reset at edge H+1 removes the request. The APB

@@ -437,8 +437,9 @@ A commit takes two windows.
    shadow schedule table into the pending table.
 #. Nack window: a tile sets NACK if its shadow schedule table is not a permutation of 0 to 15,
    or the new configuration changes the data layout (format, channel count or source count) and
-   its port's last stream position is at or past START_TS, or the fabric is idle (run clear
-   or halted) and its port has a stream whose position is more than one frame past START_TS.
+   its port's last stream position or high water is at or past START_TS, or the fabric is idle
+   (run clear or halted) and its port has a stream whose position is more than one frame past
+   START_TS.
    On NACK every tile discards pending, STATUS.refused is set and the refused interrupt is
    raised. A refused commit changes nothing else: the active configuration and schedule
    tables, the pointer and the halt state keep their values, and the shadow tables keep what
@@ -448,12 +449,16 @@ The last stream position of a port is the timestamp of the last header that star
 or resynchronised its stream since reset (section Ingress stream rules), so a resynchronising
 header outside the window counts although its frame is dropped. The position is kept while the
 port is down, because a down port still sends the groups it holds, and it follows a stream that
-restarts behind it. A load that moves the pointer backward or by 4,096 timestamps or more
-empties the staging (section Staging and lateness), and no group of the old layout is left
-after it. A forward load by less keeps the groups that a port held before its stream
-restarted. The nack window does not see those groups, so software must
-not change the data layout with START_TS at or behind the position that a port had reached
-before its stream restarted, unless a load has emptied the staging since.
+restarts behind it.
+
+The high water of a port is the latest timestamp of the headers it accepted since its staging
+was last emptied. It covers the groups that a port still holds after its stream restarted
+behind them. The staging of a port is emptied by a load that moves the pointer backward or by
+4,096 timestamps or more (section Staging and lateness), and by an activation under which the
+port is not a source. A forward load by less keeps the held groups and the high water. At a
+flush the high water becomes the last stream position if the port has a stream, because groups
+of that frame can still arrive after the flush, and a port without a stream has none. A header
+that the ingress accepts in the cycle of the flush becomes the high water instead.
 
 Armed pending becomes active at the first round boundary where the pointer is at or past
 (START_TS, 0), at every tile in the same cycle. A round boundary is a window at or after the
