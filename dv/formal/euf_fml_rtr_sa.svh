@@ -3,8 +3,8 @@
 // euf_fml_rtr with EUF_FML_RTR_SA.
 
 // SA-I HOLD
-// The hold stays on a VN0 cell whose tail has not been granted, so the cell still has a flit
-// buffered or one of its branches holds a downstream VC. Twin of a_hold_cell_open
+// The hold stays on a VN0 cell until the place of its tail is freed, so the cell still has a
+// flit buffered or one of its branches holds a downstream VC. Twin of a_hold_cell_open
 // (euf_rtr_chk). The helper hold_cell_buffered adds that a held VC that buffers nothing has
 // buffered a flit of its cell before.
 for (genvar p = 0; p < NPORT; p++) begin : gen_sa_hold
@@ -40,8 +40,9 @@ for (genvar p = 0; p < NPORT; p++) begin : gen_sa_hold
 end
 
 // SA-O RANKS
-// Every requester's rank is a thermometer code, and no requester outranks the grantee, at
-// both arbiters of every output. Twins of a_rank_code and a_rank_order (euf_rr_arb_chk).
+// Every requester's rank is a thermometer code (a VN1 flit ranks 01111), and no requester
+// outranks the grantee, at both arbiters of every output. Twins of a_rank_code and a_rank_order
+// (euf_rr_arb_chk).
 localparam int RANK_W = `EUF_RANK_W;
 
 function automatic logic rank_is_code(input logic [RANK_W-1:0] rank);
@@ -98,6 +99,74 @@ for (genvar o = 0; o < NPORT; o++) begin : gen_sa_rank
       if (la_grant != '0) begin
         la_rank_order : assert (la_outranks == '0);
       end
+    end
+  end
+end
+
+// RANK OF A PICK
+// A VN0 head picked by SA-I in cycle c that arrived in cycle a bids from cycle c + 1 with rank
+// {0, class}, where the class has one bit for each of 4, 8, 16 and 32 cycles that c - a reaches.
+// A flit after its head bids 11111 and a VN1 flit 01111. Twin of a_pick_rank (euf_rtr_chk).
+// The helper head_wait gives the wait count and the age classes of a VN0 VC whose head waits
+// without a downstream VC, from the cycles counted here since the head arrived, and
+// since_in_range keeps that count at or below its limit.
+localparam int AGE_W = `EUF_AGE_W;
+localparam int TOP_WAIT = 4 << (AGE_W - 1);
+
+function automatic logic [AGE_W-1:0] age_class(input logic [5:0] waited);
+  logic [AGE_W-1:0] bits;
+  for (int k = 0; k < AGE_W; k++) bits[k] = (waited >= 6'(4 << k));
+  return bits;
+endfunction
+
+for (genvar p = 0; p < NPORT; p++) begin : gen_sa_pick
+  wire [CTRL_W-1:0] in_ctrl = in_flit_link[p*LNK_W+:CTRL_W];
+  wire [2*AGE_W-1:0] picked_class;  // class of each VN0 VC's head in the last cycle
+
+  for (genvar c = 0; c < 2; c++) begin : gen_vc
+    wire arriving = in_ctrl[`EUF_LF_VALID] && !in_ctrl[`EUF_LF_VN] && in_ctrl[`EUF_LF_HEAD]
+        && in_ctrl[`EUF_LF_VC] == c[0];
+    wire waits = u_rtr.gen_in[p].u_in.gen_vn0[c].u_buf.count_reg != '0
+        && !u_rtr.gen_in[p].u_in.gen_vn0[c].alloc_reg;
+    wire [5:0] wait_count = u_rtr.gen_in[p].u_in.gen_vn0[c].wait_reg;
+    wire [AGE_W-1:0] age = u_rtr.gen_in[p].u_in.gen_vn0[c].age_reg;
+    logic [5:0] since_reg;  // cycles since the head arrived, up to TOP_WAIT
+    logic [AGE_W-1:0] class_reg;
+    wire [5:0] waited = arriving ? 6'd0 : since_reg;
+
+    always @(posedge clk) begin
+      if (!rst_n_reg) since_reg <= '0;
+      else if (arriving) since_reg <= 6'd1;
+      else if (since_reg != 6'(TOP_WAIT)) since_reg <= since_reg + 6'd1;
+      class_reg <= age_class(waited);
+    end
+
+    assign picked_class[c*AGE_W+:AGE_W] = class_reg;
+
+    always @(posedge clk) begin
+      if (live) begin
+        since_in_range : assert (since_reg <= 6'(TOP_WAIT));
+      end
+      if (live && waits) begin
+        head_wait : assert (age == age_class(since_reg) && since_reg != '0
+            && ((since_reg == 6'(TOP_WAIT)) ? wait_count >= 6'(TOP_WAIT - 1)
+            : wait_count == since_reg - 6'd1));
+      end
+    end
+  end
+
+  wire sel_valid = u_rtr.gen_in[p].u_in.sel_valid_reg;
+  wire [1:0] sel_vcid = u_rtr.gen_in[p].u_in.sel_vcid_reg;
+  wire sel_br0 = u_rtr.gen_in[p].u_in.sel_br0_reg;
+  wire sel_head = u_rtr.gen_in[p].u_in.sa_head;
+  wire [RANK_W-1:0] rank = u_rtr.gen_in[p].u_in.sa_rank;
+  wire [RANK_W-1:0] rank_bf = u_rtr.gen_in[p].u_in.sa_rank_bf;
+  wire [RANK_W-1:0] want = sel_vcid[1] ? {1'b0, {AGE_W{1'b1}}}
+      : sel_head ? {1'b0, picked_class[sel_vcid[0]*AGE_W+:AGE_W]} : '1;
+
+  always @(posedge clk) begin
+    if (live && sel_valid && sel_br0) begin
+      pick_rank : assert (rank == want && rank_bf == want);
     end
   end
 end
