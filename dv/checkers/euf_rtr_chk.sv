@@ -828,6 +828,166 @@ module euf_rtr_chk #(
     end
   end
 
+  // RANK OF A PICK
+  // Twin of pick_rank of the switch allocation job. The checker keeps the arrival cycle of the
+  // head in each VN0 VC. A VN0 branch picked by SA-I in cycle c bids from cycle c + 1 with rank
+  // 11111 if the flit at its place is not a head, and otherwise with {0, class}, where the class
+  // has one bit for each of 4, 8, 16 and 32 cycles that c - a reaches for a head that arrived in
+  // cycle a. A VN1 flit bids 01111 at every output.
+  localparam int RANK_W = `EUF_RANK_W;
+  localparam int AGE_W = `EUF_AGE_W;
+  localparam int TOP_WAIT = 4 << (AGE_W - 1);  // wait of the top class
+
+  function automatic logic [RANK_W-1:0] head_rank(longint waited);
+    logic [RANK_W-1:0] rank;
+    rank = '0;
+    for (int k = 0; k < AGE_W; k++) rank[k] = (waited >= (longint'(4) << k));
+    return rank;
+  endfunction
+
+  longint head_arrived[NPORT][2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NPORT; p++) begin
+        head_arrived[p][0] <= 0;
+        head_arrived[p][1] <= 0;
+      end
+    end else begin
+      for (int p = 0; p < NPORT; p++) begin
+        logic [CTRL_W-1:0] fi;
+        fi = in_ctrl[p*CTRL_W+:CTRL_W];
+        if (fi[`EUF_LF_VALID] && !fi[`EUF_LF_VN] && fi[`EUF_LF_HEAD]) begin
+          head_arrived[p][fi[`EUF_LF_VC]] <= cycle;
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NPORT; p++) begin : gen_pick_rank
+    wire sel_valid = gen_in[p].u_in.sel_valid_reg;
+    wire [1:0] sel_vcid = gen_in[p].u_in.sel_vcid_reg;
+    wire br0 = gen_in[p].u_in.sel_br0_reg;
+    wire br1 = gen_in[p].u_in.sel_br1_reg;
+    wire head = gen_in[p].u_in.sa_head;
+    wire [RANK_W-1:0] rank = gen_in[p].u_in.sa_rank;
+    wire [RANK_W-1:0] rank_bf = gen_in[p].u_in.sa_rank_bf;
+    wire [1:0] forked = {gen_in[p].u_in.gen_vn0[1].fork_reg, gen_in[p].u_in.gen_vn0[0].fork_reg};
+    logic [RANK_W-1:0] want;
+    logic bad;
+
+    // The pick was made in the cycle before this one.
+    always_comb begin
+      if (sel_vcid[1]) want = {1'b0, {AGE_W{1'b1}}};
+      else if (head) want = head_rank(cycle - 1 - head_arrived[p][sel_vcid[0]]);
+      else want = '1;
+      bad = sel_valid && (sel_vcid[1] ? (rank != want || rank_bf != want)
+          : ((br0 && rank != want) || (br1 && rank_bf != want)
+          || (br0 && !forked[sel_vcid[0]] && rank_bf != rank)));
+    end
+
+    a_pick_rank :
+    assert property (@(posedge clk) disable iff (chk_off) !bad)
+    else $error("%m: input %0d VC %0d picked with rank %b, %b toward BF_TILE, expected %b", p,
+                $sampled(sel_vcid), $sampled(rank), $sampled(rank_bf), $sampled(want));
+  end
+
+  // TOP-CLASS HEAD NOT PASSED
+  // A VN0 branch waits at its head without a downstream VC, and the head has waited TOP_WAIT
+  // cycles or more. From the cycle after the one in which this first holds until the branch is
+  // granted, its output gives VN0 VCs to at most STARVE_BOUND heads of other cells, and to at
+  // most STARVE_BOUND_INPUT of them from one input, counting both buffered and lookahead heads.
+  //
+  // SA-I picks the branch first whenever its output has a free VC in the next cycle, so it bids
+  // in every such cycle, no lookahead wins against it, and only a top-class head ahead of it in
+  // round-robin order takes the VC. An input goes ahead with at most both of its VN0 VCs before
+  // its tail moves the priority past it, and the other VC of the branch's own input can take the
+  // input's turn once, so the branch waits at most two turns of the other inputs, plus one
+  // lookahead head that takes a VC at the start while buffered heads are held.
+  localparam int STARVE_BOUND_INPUT = 2 * 2 + 1;
+  localparam int STARVE_BOUND = 2 * 2 * (NPORT - 1) + 2;
+
+  logic [NOUT-1:0] take_buffered;  // a buffered head takes a VC of the output
+  logic [NOUT-1:0] take_lookahead;
+
+  for (genvar o = 0; o < NOUT; o++) begin : gen_take
+    if (o < NOUT_USED) begin : gen_used
+      assign take_buffered[o] = gen_out[o].u_out.grant_need_va;
+      assign take_lookahead[o] = gen_out[o].u_out.any_bypass && gen_out[o].u_out.bypass_head
+          && !gen_out[o].u_out.bypass_vn;
+    end else begin : gen_unused
+      assign take_buffered[o] = 1'b0;
+      assign take_lookahead[o] = 1'b0;
+    end
+  end
+
+  for (genvar p = 0; p < NPORT; p++) begin : gen_top_head
+    for (genvar c = 0; c < 2; c++) begin : gen_vc
+      for (genvar b = 0; b < 2; b++) begin : gen_branch
+        wire waiting;
+        wire [`EUF_PORT_W-1:0] route;
+        logic top_reg;
+        logic [NPORT-1:0] passer;  // input whose head takes a VC of the output now
+        int passed_reg[NPORT];
+        int passed_total;
+        int passed_most;
+
+        if (b == 0) begin : gen_own
+          assign waiting = gen_in[p].u_in.gen_vn0[c].pend0_reg != '0
+              && !gen_in[p].u_in.gen_vn0[c].alloc_reg;
+          assign route = gen_in[p].u_in.gen_vn0[c].port_reg;
+        end else begin : gen_bf
+          assign waiting = gen_in[p].u_in.gen_vn0[c].fork_reg
+              && gen_in[p].u_in.gen_vn0[c].pend1_reg != '0 && !gen_in[p].u_in.gen_vn0[c].alloc1_reg;
+          assign route = `EUF_PORT_W'(bf_out());
+        end
+
+        wire top = waiting && (cycle - head_arrived[p][c] >= TOP_WAIT);
+
+        // A buffered grant from this input and VC at the branch's output is the branch's own.
+        always_comb begin
+          passer = '0;
+          for (int o = 0; o < NOUT_USED; o++) begin
+            if (int'(route) == o) begin
+              if (take_lookahead[o]) passer = out_bypass_grant[o*NPORT+:NPORT];
+              if (take_buffered[o] && !(out_grant[o*NPORT+p] && in_sel_vcid[p*2+:2] == 2'(c))) begin
+                passer = out_grant[o*NPORT+:NPORT];
+              end
+            end
+          end
+          passed_total = 0;
+          passed_most  = 0;
+          for (int q = 0; q < NPORT; q++) begin
+            passed_total += passed_reg[q] + int'(passer[q]);
+            if (passed_reg[q] + int'(passer[q]) > passed_most) begin
+              passed_most = passed_reg[q] + int'(passer[q]);
+            end
+          end
+        end
+
+        always_ff @(posedge clk) begin
+          if (rst_n !== 1'b1) begin
+            top_reg <= 1'b0;
+            for (int q = 0; q < NPORT; q++) passed_reg[q] <= 0;
+          end else begin
+            top_reg <= top;
+            for (int q = 0; q < NPORT; q++) begin
+              passed_reg[q] <= (top_reg && top) ? passed_reg[q] + int'(passer[q]) : 0;
+            end
+          end
+        end
+
+        a_top_head_passed :
+        assert property (@(posedge clk) disable iff (chk_off)
+            top_reg && top |-> passed_total <= STARVE_BOUND && passed_most <= STARVE_BOUND_INPUT)
+        else
+          $error(
+              "%m: input %0d VC %0d branch %0d passed at output %0d by %0d heads, %0d of one input",
+              p, c, b, $sampled(route), $sampled(passed_total), $sampled(passed_most));
+      end
+    end
+  end
+
   // FLITS HELD
   // Twin of the flit count of the router jobs: per VN, the flit departures owed by the
   // buffers, the buffer read registers and the output registers are none after reset and
