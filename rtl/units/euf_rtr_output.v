@@ -96,6 +96,8 @@ module euf_rtr_output #(
   // goes first, to the resolution of the age classes.
   localparam RANK_W = `EUF_RANK_W;
   wire grant_tail;
+  wire grant_vn;
+  wire sao_advance;
 
   // SA-I works from the state after the buffered grants only, so it may pick a head whose VC a
   // lookahead head took in the same cycle. Buffered heads are therefore held for the one cycle
@@ -111,9 +113,13 @@ module euf_rtr_output #(
       .rst_n(rst_n),
       .req(req_ok),
       .rank(req_rank),
-      .advance(grant_tail),
+      .advance(sao_advance),
       .grant(grant)
   );
+
+  // A VN1 flit moves the priority on only where a head bids beside it. VN1 flits granted while
+  // no VC is free would otherwise put the heads of the same inputs first at every free VC.
+  assign sao_advance = grant_tail & (~grant_vn | (|(req_ok & req_need_va)));
 
   // LOOKAHEAD SA-O
   // A lookahead wins only where no buffered flit requests the output. A payload or VN1
@@ -153,7 +159,7 @@ module euf_rtr_output #(
   wire any_bypass = |bypass_grant;
   wire bypass_vn = |(bypass_grant & la_vn);
   wire bypass_head = |(bypass_grant & la_head);
-  wire grant_vn = |(grant & req_vn);
+  assign grant_vn = |(grant & req_vn);
   wire grant_ovc = |(grant & req_ovc);
   wire grant_need_va = |(grant & req_need_va);
   wire grant_head = |(grant & req_head);
