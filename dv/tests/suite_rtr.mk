@@ -85,10 +85,12 @@ ARGS_rtr_head_order_south := +PATTERN=head_order_south +SEED=1
 # its arrival cycle against an older head (age_new_head), the class bounds against the wait
 # counted from arrival (age_bound), a head whose output frees only while its input streams a
 # held cell to another output (head_starve), a VN0 head against VN1 streams to its output from
-# two other inputs (head_vn1), and the SA-I hold of a forking cell whose branch toward BF_TILE
-# bid and lost, against a later cell of the other VC of its input, at the router of BF_TILE
-# (fork_hold_branch, and fork_hold_branch_young, where the branch is below the top class)
-RTR_RANK_PATTERNS := age_new_head age_bound head_starve head_vn1
+# two other inputs (head_vn1), a top-class head of W against cells of E and L while W's own VN1
+# flits are granted between the free VCs (vn1_pointer), and the SA-I hold of a forking cell
+# whose branch toward BF_TILE bid and lost, against a later cell of the other VC of its input,
+# at the router of BF_TILE (fork_hold_branch, and fork_hold_branch_young, where the branch is
+# below the top class)
+RTR_RANK_PATTERNS := age_new_head age_bound head_starve head_vn1 vn1_pointer
 RTR_RANK_TESTS := $(RTR_RANK_PATTERNS:%=rtr_%)
 TESTS += $(RTR_RANK_TESTS) rtr_fork_hold_branch rtr_fork_hold_branch_young
 $(foreach t,$(RTR_RANK_TESTS),$(eval BENCH_$(t) := dv/tb/rtr/rtr.f)$(eval TOP_$(t) := tb_rtr))

@@ -2517,6 +2517,57 @@ module tb_rtr;
     finish_phase("VN0 head against VN1 streams");
   endtask
 
+  // VN1 FLITS OF THE HEAD'S OWN INPUT
+  // Output N frees a VC in about one cycle in five. E and L send cells to N on both VCs, and W
+  // sends a stream of VN1 flits to N and one cell H. VN1 flits granted while no VC of N is free
+  // must not keep the heads of E and L ahead of H at every free VC: once H has waited 32 cycles,
+  // at most the bound of the router checker's a_top_head_passed may pass it (microarchitecture,
+  // section Router).
+  localparam int PointerCells = 30;
+  localparam int PointerVn1 = 400;
+  localparam int PointerPassed = 18;
+
+  task automatic run_vn1_pointer();
+    int h;
+    int seq;
+    int cells_e[PointerCells];
+    int cells_l[PointerCells];
+    int passed_by;
+    int top_at;
+    string what;
+    defaults();
+    scripted = 1'b1;
+    what = "top-class head of W for N against cells of E and L and VN1 flits of W";
+    sink_pop_pct[PN] = 20;
+    for (int i = 0; i < PointerCells; i++) begin
+      plan_packet(PE, 0, i % 2, PN, `EUF_CELL_FLITS + 1, cyc + 3, cells_e[i]);
+      plan_packet(PL, 0, i % 2, PN, `EUF_CELL_FLITS + 1, cyc + 3, cells_l[i]);
+    end
+    for (int i = 0; i < PointerVn1; i++) plan_packet(PW, 1, i % 2, PN, 1, cyc + 3 + i, seq);
+    plan_packet(PW, 0, 0, PN, `EUF_CELL_FLITS + 1, cyc + 20, h);
+    plan_sort(PW);
+    wait_quiet(what);
+    top_at = flit_time[PW][h*MAXLEN] + 32;
+    passed_by = 0;
+    for (int i = 0; i < PointerCells; i++) begin
+      if (flit_out[PE][cells_e[i]*MAXLEN] - 2 > top_at
+          && flit_out[PE][cells_e[i]*MAXLEN] < flit_out[PW][h*MAXLEN])
+        passed_by++;
+      if (flit_out[PL][cells_l[i]*MAXLEN] - 2 > top_at
+          && flit_out[PL][cells_l[i]*MAXLEN] < flit_out[PW][h*MAXLEN])
+        passed_by++;
+    end
+    $display(
+        "tb_rtr: %s: H arrived in cycle %0d and left in %0d, %0d heads of E and L left between its top class and its departure; last cell of E left in %0d, of L in %0d",
+        what, flit_time[PW][h*MAXLEN], flit_out[PW][h*MAXLEN], passed_by,
+        flit_out[PE][cells_e[PointerCells-1]*MAXLEN], flit_out[PL][cells_l[PointerCells-1]*MAXLEN]);
+    if (passed_by > PointerPassed) begin
+      fail($sformatf("%s: %0d heads passed H after it reached the top class, at most %0d allowed",
+                     what, passed_by, PointerPassed));
+    end
+    finish_phase(what);
+  endtask
+
   // Random traffic at three loads. The bench counts the bypassed hops from link timing and
   // the statistics outputs must agree in every cycle.
   task automatic random_load(string name, int rate, int pop);
@@ -2629,6 +2680,7 @@ module tb_rtr;
     if (pattern == "age_bound") run_age_bound();
     if (pattern == "head_starve") run_head_starve();
     if (pattern == "head_vn1") run_head_vn1();
+    if (pattern == "vn1_pointer") run_vn1_pointer();
 
     // Statistics against the bench's own count
     $display("tb_rtr: %0d of %0d VN0 flit-hops bypassed; statistics outputs %0d of %0d",
