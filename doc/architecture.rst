@@ -493,12 +493,21 @@ An input reads one flit per cycle, so where its cells wait at two outputs it fee
 at a time. Once the other inputs of those outputs have no cells left, the second output idles
 while a flit for it waits (rtr_queue_mixed_both, a known failure).
 
-We rule out starvation by reasoning, not by proof. Flits that hold a downstream VC get their
-credits back, at most two cells hold the VCs of one output and each ends with its tail, so a VC
-frees for the heads. A waiting head reaches the top class within 32 cycles, and among heads of
-that class the round-robin priority passes on with every tail. The SA-I hold ends with the held
-cell's tail, and the head of the other VC is picked in every cycle in which the held VC has no
-flit ready. The router benches check it (rtr_va_turn and the random cases).
+A VN1 flit moves the round-robin priority on only in a cycle in which a head bids beside it.
+VN1 flits of one input, granted while the output had no free VC, would otherwise move the
+priority past that input before every free VC, and its head would stay behind the heads of
+the other inputs (router bench, rtr_vn1_pointer).
+
+We bound the wait of a head by the following argument, which the router checker asserts
+(``a_top_head_passed``) but no proof covers. Flits that hold a downstream VC get their credits
+back, at most two cells hold the VCs of one output and each ends with its tail, so a VC frees
+for the heads. A waiting head reaches the top class 32 cycles after its arrival. From then on
+SA-I picks it in every cycle in which its output will have a free VC, so it bids at every free
+VC, no lookahead takes the VC against it, and only a top-class head or VN1 flit ahead of it in
+round-robin order goes first. An input goes ahead with at most both of its VN0 VCs before its
+tail moves the priority past it, and the other VC of the head's own input can take the input's
+turn once. After reaching the top class a head therefore sees at most 18 heads of other cells
+take a VC of its output before it, at most 5 of them from one input.
 
 Deadlock freedom rests on four facts.
 

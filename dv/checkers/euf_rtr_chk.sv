@@ -903,7 +903,8 @@ module euf_rtr_chk #(
   // round-robin order takes the VC. An input goes ahead with at most both of its VN0 VCs before
   // its tail moves the priority past it, and the other VC of the branch's own input can take the
   // input's turn once, so the branch waits at most two turns of the other inputs, plus one
-  // lookahead head that takes a VC at the start while buffered heads are held.
+  // lookahead head that takes a VC at the start while buffered heads are held. A VN1 flit moves
+  // the priority only in a cycle in which a head bids, so VN1 grants between free VCs add none.
   localparam int STARVE_BOUND_INPUT = 2 * 2 + 1;
   localparam int STARVE_BOUND = 2 * 2 * (NPORT - 1) + 2;
 
