@@ -813,8 +813,9 @@ sign-off scripts, found the faults below.
        this RTL (Synthesis notes, section Results and section Layout)
 
 A review of the SA-I hold and the SA-O ranks against the microarchitecture found the faults
-below. None is fixed yet. Each test is a router bench case that fails on the RTL of commit
-b8085cc and stands in the known failures.
+B-8 to B-12, and the starvation bound that the router checker now asserts found B-13. Each
+test fails on the router before its fix (B-8 to B-12 on commit b8085cc, B-13 on the router of
+commit b59a3b5, which has the fixes of B-8 to B-12) and passes after it.
 
 .. list-table::
    :header-rows: 1
@@ -823,47 +824,62 @@ b8085cc and stands in the known failures.
    * - Case
      - Failing case
      - Severity
-     - Fix or reason for none
+     - Fix
      - Test
    * - B-8
      - A head that arrives in the cycle in which a VC of its output frees is picked by SA-I in
-       that cycle, and its rank takes the age register of its VC, which still holds the class
+       that cycle, and its rank took the age register of its VC, which still held the class
        of the VC's previous cell. A head from W of wait 0, behind a cell that waited 45 cycles,
-       bids at N with the top class (01111) against a head from E that waited 20 (00111) and
-       leaves first, although the round-robin order also favours E.
+       bid at N with the top class (01111) against a head from E that waited 20 (00111) and
+       left first, although the round-robin order also favours E.
      - low (oldest-first order broken once per such head)
-     - open; the rank of a head written in the cycle of its pick must be class zero
-     - rtr_age_new_head (passes on commit b154261, which has no ranks)
+     - A head picked in its arrival cycle ranks with class zero.
+     - rtr_age_new_head; ``a_pick_rank`` in every router bench and in sa_rtr00 (``pick_rank``)
    * - B-9
-     - The classes are registered from the next wait count, which starts at zero in the cycle
-       after arrival, so a bid sees class 32 only 34 cycles after the head arrived (class 4
-       after 6). A head of W that arrived 32 cycles before its pick bids with 00111, ties
-       with a head of E that waited 20, and loses on the round-robin order.
+     - The classes were registered from the next wait count, which starts at zero in the cycle
+       after arrival, so a pick saw class 32 only 34 cycles after the head arrived (class 4
+       after 6). A head of W that arrived 32 cycles before its pick bid with 00111, tied with
+       a head of E that waited 20, and lost on the round-robin order.
      - low (class bounds differ from the stated 4, 8, 16 and 32 cycles)
-     - open; either the compare or the bounds in the microarchitecture
-     - rtr_age_bound
+     - The classes are registered one bound early, so a pick ranks with the class of the
+       cycles from the head's arrival to the pick (microarchitecture, section Router).
+     - rtr_age_bound; ``a_pick_rank`` and ``pick_rank`` as for B-8
    * - B-10
-     - A head bids only when SA-I picks it, and SA-I picks it only in a cycle in which its
-       output has a free VC and its input's held cell has no flit ready. The sinks of N and E
+     - A head bid only when SA-I picked it, and SA-I picked it only in a cycle in which its
+       output had a free VC and its input's held cell had no flit ready. The sinks of N and E
        free one VC each per round, E first and N two cycles later, while W reads its held cell
-       for E. The head of S takes every VC of N, 12 rounds running, and the head of W for N
-       never bids (0 cycles). With N freed 7 cycles after E it leaves after one cell of S. The
-       starvation argument does not cover a head that never bids.
+       for E. The head of S took every VC of N, 12 rounds running, and the head of W for N
+       never bid.
      - medium (progress under a credit timing that repeats)
-     - open; the same pattern starves the head on commit b154261
-     - rtr_head_starve
+     - A head of the top class whose cell still needs a downstream VC goes first at SA-I,
+       ahead of the held cell, so it bids at every free VC of its output. The wait of such a
+       head is bounded by 18 heads of other cells (microarchitecture, section Router).
+     - rtr_head_starve (the head leaves after one cell of S); ``a_top_head_passed`` in every
+       router bench
    * - B-11
-     - VN1 flits outrank every VN0 head at SA-O. With VN1 flits from E and S streaming to N on
-       both VCs, a VN0 head of W for N with both VN0 VCs of N free waits 364 cycles, until the
-       streams end. The starvation argument counts only the cells that hold the VN0 VCs.
+     - VN1 flits outranked every VN0 head at SA-O. With VN1 flits from E and S streaming to N
+       on both VCs, a VN0 head of W for N with both VN0 VCs of N free waited 364 cycles, until
+       the streams ended.
      - low (VN1 carries one tile-window access at a time in the fabric)
-     - open
-     - rtr_head_vn1 (passes on commit b154261, where the head leaves after 3 cycles)
+     - A VN1 flit ranks as a head of the top class, so it shares the output with the heads
+       that waited longest in round-robin order, and payload flits go first.
+     - rtr_head_vn1 (the head leaves 36 cycles after its arrival)
    * - B-12
-     - The SA-I hold of a forking cell ends with the tail of either branch. At the router of
-       BF_TILE the branch of forking cell A (VC0 of W) toward the beamformer output bids and
-       loses to an older head of S, the branch to E then leaves whole, and cell C arriving
-       later in VC1 of W for the beamformer output takes the next free VC there ahead of A.
+     - The SA-I hold of a forking cell ended with the tail of either branch. At the router of
+       BF_TILE the branch of forking cell A (VC0 of W) toward the beamformer output bid and
+       lost to an older head of S, the branch to E then left whole, and cell C arriving later
+       in VC1 of W for the beamformer output took the next free VC there ahead of A.
      - low (row B-7's order rule broken for the second branch)
-     - open; the hold must last until both branches have granted their tails
-     - rtr_fork_hold_branch
+     - The hold ends when the place of the held tail is freed, which for a forking cell is
+       the later branch's read of it.
+     - rtr_fork_hold_branch, and rtr_fork_hold_branch_young, where A's branch is below the top
+       class at the pick, so that only the hold keeps it ahead of C
+   * - B-13
+     - Every tail granted at an output moved its round-robin priority, VN1 flits included.
+       With output N freeing a VC in one cycle of five, cells of E and L queued for N, and a
+       stream of VN1 flits from W to N, every VN1 flit granted while no VC of N was free moved
+       the priority past W, so at each free VC the heads of E and L came first. A top-class
+       head of W waited 1,537 cycles while 31 heads passed it, 25 from one input.
+     - medium (no bound on the wait of a head while its own input sends VN1 flits)
+     - A VN1 flit moves the priority on only in a cycle in which a head bids at the output.
+     - rtr_vn1_pointer (one head passes it); ``a_top_head_passed``
