@@ -119,7 +119,7 @@ module euf_rtr_output #(
 
   // A VN1 flit moves the priority on only where a head bids beside it. VN1 flits granted while
   // no VC is free would otherwise put the heads of the same inputs first at every free VC.
-  assign sao_advance = grant_tail & (~grant_vn | (|(req_ok & req_need_va)));
+  assign sao_advance = grant_tail & (~grant_vn | (|(req & req_need_va)));
 
   // LOOKAHEAD SA-O
   // A lookahead wins only where no buffered flit requests the output. A payload or VN1
