@@ -94,97 +94,136 @@ into sinks that return credits as a router input does. It is written from the in
 specification (sections Cell and flit formats and Router bypass) and the microarchitecture
 (section Router), and reads only the router's ports, the observation points and the buffer
 and credit counts that the bound checker also uses. The directed cases plan each flit for a
-given cycle, and the sinks can hold or free single output VCs at a given cycle.
+given cycle, and the sinks can hold or free single output VCs at a given cycle. The rank and
+hold cases (Design review, rows B-8 to B-13) also read the SA-O requests and ranks at the
+router's ports, and each failed on the router before the fix of its row (rtr_vn1_pointer on
+the router of commit b59a3b5, the others on that of commit b8085cc).
 
-=====================  ================================================================  ========
-make test name         What it checks                                                    Status
-=====================  ================================================================  ========
-rtr_all_a, _b, _c      single packets on an idle router (every flit in one cycle),        passes
-                       streams, random, adversarial, hot-spot, all-to-all, full VCs and
-                       credit starvation, reset in traffic (a flit whose lookahead came
-                       in the last reset cycle goes through the buffer)
-rtr_la_free            a packet alone from every input to every output it can reach,      passes
-                       VN0 and VN1, and two cells back to back on the two VCs of one
-                       input: every flit on the output link in the cycle after it is
-                       on the input link, a lone head on VC0, the second cell on VC1
-rtr_la_two             two heads for one output in one cycle, six input pairs: exactly    passes
-                       one bypasses, with its first payload flit, on VC0; the other is
-                       buffered (three cycles), takes VC1 and beats the winner's next
-                       lookahead; the output is busy in every cycle until both cells
-                       have left; the same for two VN1 flits; of eight ties of one
-                       pair neither input wins all
-rtr_queue_mixed        input W sends four cells to S on its VC0 and four to E on its     passes
-                       VC1, in turn, while N sends four cells to S and local four to E,
-                       all at full rate: the link of S carries a flit in every cycle
-                       from its first head to its last tail in which a flit for S has
-                       waited three cycles or more in the router (40 flits in 41
-                       cycles, one cycle with no flit for S in the router), and a
-                       failure names the idle cycles
-rtr_queue_mixed_both   the same traffic from E (to N and W), W (to S and E) and local    fails,
-                       (to E and N), with both outputs of each case checked: five idle   known
-                       cycles at W, E and N near the end of each case, with a flit of    issue
-                       the input that feeds both outputs waiting (README, Known issues)
-rtr_la_vs_buf          a head's lookahead in the cycle in which a buffered VN1 flit       passes
-                       requests the output (outputs E, S and local): the buffered flit
-                       leaves as if alone, and the whole cell goes through the buffer
-                       in three cycles a flit; a buffered head written in the cycle
-                       in which a lookahead head takes VC0 is held for one cycle, so
-                       the next payload lookahead still bypasses and the head leaves
-                       on VC1 after four cycles
-rtr_la_swap            design review row 2: the same buffered flit timed at each flit     passes
-                       of a bypassing cell and at two cycles either side, outputs E and
-                       N: the flits ahead of it bypass, it takes the slot of the flit
-                       it meets, and that flit and the rest of the cell take three
-                       cycles each, so no flit overtakes an earlier one
-rtr_la_nocredit        VN1: a flit into an empty output VC bypasses, one with a single    passes
-                       credit is buffered, one with none waits for the credit and
-                       leaves at least two cycles after it, and the other VN1 VC
-                       still bypasses. VN0: with both output VCs holding a cell, and
-                       then with one VC a credit short, a head waits and leaves only
-                       after the last credit of that VC, on that VC
-rtr_la_local           every input into the local output, VN0 and VN1, in one cycle,      passes
-                       and two heads for the local output in one cycle
-rtr_la_reset           reset in each of eight cycles of a cell's crossing, with three     passes
-                       other packets in flight: the links are silent from the second
-                       reset cycle, no flit from before the reset appears after it,
-                       buffers are empty and credits full, and a lookahead in the
-                       first cycle after reset takes the bypass
-rtr_va_turn            input E streams an 8-flit packet to N, a flit every six cycles,    passes
-                       while S, W and local send eight cells each to N back to back; a
-                       cell from E on its other VC, whose head comes after the first
-                       cell of each other input and ahead of their second, must take a
-                       VC of N before the slow packet ends, after at most four heads of
-                       other inputs
-rtr_head_order         heads waiting for N leave oldest first: a head of W VC0 that bid   passes
-                       and lost leaves ahead of a later head of W VC1, across cycles in
-                       which W picks nothing; a head of W that waited 24 cycles longer
-                       leaves ahead of a head of E that the round-robin order favours;
-                       and a buffered cell of W for N leaves in five consecutive cycles
-                       while W also holds a cell for E whose VC frees 0 to 7 cycles
-                       after one of N. The first two fail on the router before the
-                       SA-I hold and the SA-O age classes
-rtr_head_order_south   the two-input case of rtr_head_order at S: a head of W that        passes
-                       waited 24 cycles longer leaves ahead of a head of E. At this
-                       router N is the output toward BF_TILE, whose rank SA-I
-                       registers apart from the rank for the output of a pick's own
-                       route (mutant M74)
-rtr_bypass_random,     random traffic at three loads and once with test_en high, both     passes
-rtr_bypass_random_b    paths taken (bypassed share 57%, 37% and 27% of VN0 flit-hops,
-                       35% with test_en high, seed 4; _b runs seed 7)
-rtr_random_state       the random loads from a random start state of every router         passes
-                       register
-rtr_bypass_random_w64  the random loads with FLIT_W = 64, the narrowest flit the          passes
-                       specification allows
-rtr_gate_wake          VN0 flits into an input whose buffer clock is off, checked off     passes
-                       in the cycle before each flit's lookahead. For six input and
-                       output pairs, a cell that finds both output VCs taken is
-                       written into the woken buffer, held, and leaves whole once the
-                       sink frees a VC. A cell with its flits eight cycles apart
-                       bypasses until a buffered VN1 flit takes the output at flit 1,
-                       2, 3 or 4, and from there each flit is written into a buffer
-                       whose clock went off in the gap and leaves in three cycles
-                       (126 flits into a gated input)
-=====================  ================================================================  ========
+The statuses of the router and forking router bench tests are from one run of all 50 on commit
+050b27d (``make test TESTS=...``): 49 passed, and rtr_queue_mixed_both failed as its known
+issue.
+
+==========================  ================================================================  ========
+make test name              What it checks                                                    Status
+==========================  ================================================================  ========
+rtr_all_a, _b, _c           single packets on an idle router (every flit in one cycle),        passes
+                            streams, random, adversarial, hot-spot, all-to-all, full VCs and
+                            credit starvation, reset in traffic (a flit whose lookahead came
+                            in the last reset cycle goes through the buffer)
+rtr_la_free                 a packet alone from every input to every output it can reach,      passes
+                            VN0 and VN1, and two cells back to back on the two VCs of one
+                            input: every flit on the output link in the cycle after it is
+                            on the input link, a lone head on VC0, the second cell on VC1
+rtr_la_two                  two heads for one output in one cycle, six input pairs: exactly    passes
+                            one bypasses, with its first payload flit, on VC0; the other is
+                            buffered (three cycles), takes VC1 and beats the winner's next
+                            lookahead; the output is busy in every cycle until both cells
+                            have left; the same for two VN1 flits; of eight ties of one
+                            pair neither input wins all
+rtr_queue_mixed             input W sends four cells to S on its VC0 and four to E on its     passes
+                            VC1, in turn, while N sends four cells to S and local four to E,
+                            all at full rate: the link of S carries a flit in every cycle
+                            from its first head to its last tail in which a flit for S has
+                            waited three cycles or more in the router (40 flits in 41
+                            cycles, one cycle with no flit for S in the router), and a
+                            failure names the idle cycles
+rtr_queue_mixed_both        the same traffic from E (to N and W), W (to S and E) and local    fails,
+                            (to E and N), with both outputs of each case checked: W and E     known
+                            idle for five cycles near the end of the first and the second     issue
+                            case, and E and N for one cycle each in the third, each time
+                            with a flit of the input that feeds both outputs waiting
+                            (README, Known issues)
+rtr_la_vs_buf               a head's lookahead in the cycle in which a buffered VN1 flit       passes
+                            requests the output (outputs E, S and local): the buffered flit
+                            leaves as if alone, and the whole cell goes through the buffer
+                            in three cycles a flit; a buffered head written in the cycle
+                            in which a lookahead head takes VC0 is held for one cycle, so
+                            the next payload lookahead still bypasses and the head leaves
+                            on VC1 after four cycles
+rtr_la_swap                 design review row 2: the same buffered flit timed at each flit     passes
+                            of a bypassing cell and at two cycles either side, outputs E and
+                            N: the flits ahead of it bypass, it takes the slot of the flit
+                            it meets, and that flit and the rest of the cell take three
+                            cycles each, so no flit overtakes an earlier one
+rtr_la_nocredit             VN1: a flit into an empty output VC bypasses, one with a single    passes
+                            credit is buffered, one with none waits for the credit and
+                            leaves at least two cycles after it, and the other VN1 VC
+                            still bypasses. VN0: with both output VCs holding a cell, and
+                            then with one VC a credit short, a head waits and leaves only
+                            after the last credit of that VC, on that VC
+rtr_la_local                every input into the local output, VN0 and VN1, in one cycle,      passes
+                            and two heads for the local output in one cycle
+rtr_la_reset                reset in each of eight cycles of a cell's crossing, with three     passes
+                            other packets in flight: the links are silent from the second
+                            reset cycle, no flit from before the reset appears after it,
+                            buffers are empty and credits full, and a lookahead in the
+                            first cycle after reset takes the bypass
+rtr_va_turn                 input E streams an 8-flit packet to N, a flit every six cycles,    passes
+                            while S, W and local send eight cells each to N back to back; a
+                            cell from E on its other VC, whose head comes after the first
+                            cell of each other input and ahead of their second, must take a
+                            VC of N before the slow packet ends, after at most four heads of
+                            other inputs
+rtr_head_order              heads waiting for N leave oldest first: a head of W VC0 that bid   passes
+                            and lost leaves ahead of a later head of W VC1, across cycles in
+                            which W picks nothing; a head of W that waited 24 cycles longer
+                            leaves ahead of a head of E that the round-robin order favours;
+                            and a buffered cell of W for N leaves in five consecutive cycles
+                            while W also holds a cell for E whose VC frees 0 to 7 cycles
+                            after one of N. The first two fail on the router before the
+                            SA-I hold and the SA-O age classes
+rtr_head_order_south        the two-input case of rtr_head_order at S: a head of W that        passes
+                            waited 24 cycles longer leaves ahead of a head of E. At this
+                            router N is the output toward BF_TILE, whose rank SA-I
+                            registers apart from the rank for the output of a pick's own
+                            route (mutant M74)
+rtr_age_new_head            two heads bid for N in the cycle after a VC of N frees: a head    passes
+                            of E that waited 20 cycles (rank 00111) and a head of W that
+                            arrived one cycle before, and then in that cycle, behind a cell
+                            of its VC that waited 45 cycles for S. The head of W ranks 00000
+                            and leaves second (B-8)
+rtr_age_bound               a head of W that waited 32 cycles, and then 33, up to the cycle   passes
+                            in which N frees a VC, against a head of E that waited 20: W
+                            bids with the top class (01111) against 00111 and leaves first,
+                            the first time against the round-robin order of N (B-9)
+rtr_head_starve             a head of W for N over 12 rounds in which the sinks free a VC of  passes
+                            E and, two cycles later, one of N, while W reads a held cell for
+                            E and S sends a cell to N in every round: the head must leave
+                            before all 12 cells of S have taken a VC of N (one does, and the
+                            head leaves 50 cycles after its arrival) (B-10)
+rtr_head_vn1                E and S stream 200 VN1 flits each to N on both VCs while a VN0    passes
+                            head of W waits for N with both VN0 VCs of N free: the head must
+                            leave before the streams end (it leaves 36 cycles after its
+                            arrival) (B-11)
+rtr_vn1_pointer             N frees a VC in about one cycle in five, E and L send 30 cells    passes
+                            each to N on both VCs, and W sends 400 VN1 flits and one cell to
+                            N: once the head of W has waited 32 cycles, at most 18 heads of
+                            E and L may take a VC of N ahead of it (one does) (B-13)
+rtr_fork_hold_branch        forking router bench (``tb_rtr_fork``) at the router of BF_TILE:  passes
+                            the branch toward BF_TILE of a forking cell A in VC0 of W bids
+                            and loses to an older cell, its branch to E leaves whole, and a
+                            later cell C in VC1 of W waits for the output toward BF_TILE.
+                            The branch of A takes the next free VC there ahead of C (B-12)
+rtr_fork_hold_branch_young  the same with shorter waits, so that the branch of A is below     passes
+                            the top class at the pick (28 cycles, checked) and only the SA-I
+                            hold keeps it ahead of C
+rtr_bypass_random,          random traffic at three loads and once with test_en high, both     passes
+rtr_bypass_random_b         paths taken (bypassed share 57%, 35% and 26% of VN0 flit-hops,
+                            36% with test_en high, seed 4; _b runs seed 7)
+rtr_random_state            the random loads from a random start state of every router         passes
+                            register
+rtr_bypass_random_w64       the random loads with FLIT_W = 64, the narrowest flit the          passes
+                            specification allows
+rtr_gate_wake               VN0 flits into an input whose buffer clock is off, checked off     passes
+                            in the cycle before each flit's lookahead. For six input and
+                            output pairs, a cell that finds both output VCs taken is
+                            written into the woken buffer, held, and leaves whole once the
+                            sink frees a VC. A cell with its flits eight cycles apart
+                            bypasses until a buffered VN1 flit takes the output at flit 1,
+                            2, 3 or 4, and from there each flit is written into a buffer
+                            whose clock went off in the gap and leaves in three cycles
+                            (126 flits into a gated input)
+==========================  ================================================================  ========
 
 Every router test also checks the following, in every cycle or for every flit.
 
@@ -210,6 +249,19 @@ Every router test also checks the following, in every cycle or for every flit.
   router. test_en acts inside the clock gate wrapper, which no port shows, so the test_en
   load checks only that traffic is unchanged.
 
+The router checker (``dv/checkers/euf_rtr_chk.sv``) adds two assertions on the arbitration in
+every bench that builds the router.
+
+* ``a_pick_rank``: the checker stamps the arrival of each VN0 head. A head picked by SA-I in
+  cycle c that arrived in cycle a bids from c + 1 with rank {0, class}, where the class has
+  one bit for each of 4, 8, 16 and 32 cycles that c - a reaches. A later flit of its cell
+  bids 11111 and a VN1 flit 01111, at the output of the route and at the output toward
+  BF_TILE alike.
+* ``a_top_head_passed``: once the head of a VN0 branch has waited 32 cycles without a
+  downstream VC, its output gives VCs to at most 18 heads of other cells before the branch is
+  granted, and to at most 5 from one input, buffered and lookahead heads both counted
+  (microarchitecture, section Router).
+
 The router bench also builds and runs in Verilator 5 (``--binary --timing --assert``). The
 runs of rtr_all_a, the seven directed bypass cases and rtr_bypass_random there gave the same
 closing lines as in the simulator. rtr_all_b, rtr_all_c and the random start state were not
@@ -217,102 +269,124 @@ run in Verilator.
 
 Other unit benches:
 
-===================  ==================================================================  ========
-make test name       What it checks                                                      Status
-===================  ==================================================================  ========
-inj_a, inj_b         injector and tile target: read timing one slot ahead, head and      passes
-                     payload fields, misses, done against its definition every
-                     phase 0, back-to-back rounds, slip under congestion, VN1 between
-                     cells, schedule tables, counters and window errors; the cell
-                     kind in every head and lookahead from the round's selection, with
-                     bf_sel and bf_j random outside ``rnd_start``, selected rounds back
-                     to back with the last cell of one still leaving, BF_EN clear, and
-                     the selection changing every round under congestion; the target
-                     as at BF_TILE (FORKS, BF_BLOCKS, BF_DROPPED, BF_MASKED, BF_DROP)
-inj_no_bf            the injector bench with the target of a tile other than BF_TILE:    passes
-                     FORKS counts, the three port counters read zero, no BF_DROP
-pwr_bf               clock gates of the beamformer ejector and sequencer at BF_TILE      passes
-                     and at another tile against the rule: BF_EN of the active or
-                     armed pending configuration with run set, one cycle late, or the
-                     unit's busy line, open in reset and under test_en; directed
-                     steps and 6,000 random cycles with one-cycle resets
-ejc_a, ejc_b         ejector and sequencer: cells of several rounds in any order on      passes
-                     both VCs, every layout and format, drain-bound release with
-                     masks, late cells including one in the release cycle, BUSY on a
-                     round-table clash, backpressure patterns, one beat per cycle,
-                     release to header valid as the interface specification gives
-ejc_dec_early        the ejector bench with each decision one cycle after its            passes
-                     release, ahead of the block's first flit: the header still
-                     waits for that flit, 6 cycles after the release at 8+8
-ejc_bf_a, ejc_bf_b   beamformer ejector and sequencer (BF_MODE 1) alone: slot or drop    passes
-                     at every round start against a model of the ring and round
-                     table, any channel offset, copies missing, late, stray and of
-                     dropped rounds, a round dropped on a held entry, drain expiry
-                     with a dead source, layout changes, stalls of 4,000 to 12,000
-                     cycles at S of 4, 8 and 16 (one over 256 rounds, so rounds
-                     meet held entries with their own 8-bit number), every selected
-                     round one block or one drop, BF_MASKED and bf_block counts,
-                     header bf bit, release to header valid, reset in mid-traffic
-mode_a, mode_b,      mode controller and notification node in 2x2 and 4x4 meshes         passes
-mode_random_state    against a rule model: identical state at every tile, vector is
-                     the OR of the own bits, barrier rule, commit, nack, arming,
-                     activation only between rounds, halt and resume; bf_sel and bf_j
-                     every cycle against the channel rule applied to the round's
-                     configuration and group, random selections in the random
-                     commits, and directed cases for each stride, BF_HI on the
-                     channel, a range cut at both ends, BF_EN clear, a range past
-                     N - 1 across the end of a frame and a commit that changes the
-                     comb while rounds run back to back
-mode_shrink_behind   the mode bench with one more case: a commit that halves the         passes
-                     frame arms with no port past START_TS and activates with the
-                     pointer beyond the new frame's end, then a frame jump skips
-                     nothing and a near step wraps to the next frame
-stg_a, stg_small,    ingress and staging at 64 KB and 8 KB: every read cell against      passes
-stg_random_state     an independent pattern, skew and FORCE, the 4,096-cycle window,
-                     start-up skew, position recycling (safe and unsafe), late,
-                     stale, overflow, header rules, short and long frames, link down,
-                     a round start (with a read), release end, scrub and flush on
-                     the cycle of the writer's slot lookup, an abort ahead of it,
-                     loads with a group in flight, a load with a stale slot, a
-                     dead port before a commit, a start or take on each
-                     scrubber step, and a round start on the one edge of a
-                     gated staging after the pointer has moved
-stg_gap_* (14)       an arrival in the cycle right after a pointer move, judged          passes
-                     against the pointer in force: the seven cases of
-                     ``suite_stg_gap.mk``, each at 64 KB (``stg_<case>``) and at
-                     8 KB (``stg_<case>_small``). gap_backward: a backward load from
-                     group 40 to 0 with group 25's first beat in the cycle after
-                     (one flush, kept, LATE only for groups 0 to 24).
-                     gap_backward_full: the same load onto a staging whose every
-                     slot is held, in a phase 0 cycle with the stream past group 0
-                     (one flush, no OVERFLOW, held groups never released, the rest
-                     of the frame and the next frame whole). gap_backward_flush: a
-                     flushing load back by a frame with a first beat in the cycle
-                     after (kept, no event). gap_step and gap_jump: a first cell
-                     in the cycle after a step and after a frame jump (taken over
-                     the passed group, which counts LATE once, no OVERFLOW,
-                     released whole). gap_gated_load: the jump judgement after the
-                     pointer moved with the staging clock off (no flush, group
-                     kept).
-                     gap_flush_first: a first cell in the flush cycle (no event).
-                     Every case failed on the RTL before the fix
-stg_gate_random (2)  the staging clock closed at random in every cycle in which its      passes
-                     wake lines are low, at 64 KB and at 8 KB
-                     (``stg_gate_random_small``): a frame at full rate, frames
-                     paused after every group and one frame skipped, pointer steps,
-                     frame moves and round starts with the staging empty, then a
-                     frame, the gap_step and gap_jump cases and two soak runs, with
-                     the gate open in half, a third, a quarter, an eighth, a
-                     sixteenth or none of those cycles. Every read is checked
-                     against the pattern and every group is released whole or
-                     counted. Checks on the free clock compare every round start and
-                     every first cell on a held slot with the slot registers, the
-                     round's group and the pointer in force. The case passed on the
-                     RTL before the fix as well (Design review, row S-16)
-smoke_2x2,           top level at 2x2 and 4x4: ports in reset, registers, tile           passes
-smoke_4x4            windows over VN1, refusals while pending, commit applied and
-                     refused, halt, clock enables of an idle tile
-===================  ==================================================================  ========
+===========================  ==================================================================  ========
+make test name               What it checks                                                      Status
+===========================  ==================================================================  ========
+inj_a, inj_b                 injector and tile target: read timing one slot ahead, head and      passes
+                             payload fields, misses, done against its definition every
+                             phase 0, back-to-back rounds, slip under congestion, VN1 between
+                             cells, schedule tables, counters and window errors; the cell
+                             kind in every head and lookahead from the round's selection, with
+                             bf_sel and bf_j random outside ``rnd_start``, selected rounds back
+                             to back with the last cell of one still leaving, BF_EN clear, and
+                             the selection changing every round under congestion; the target
+                             as at BF_TILE (FORKS, BF_BLOCKS, BF_DROPPED, BF_MASKED, BF_DROP)
+inj_no_bf                    the injector bench with the target of a tile other than BF_TILE:    passes
+                             FORKS counts, the three port counters read zero, no BF_DROP
+pwr_bf                       clock gates of the beamformer ejector and sequencer at BF_TILE      passes
+                             and at another tile against the rule: BF_EN of the active or
+                             armed pending configuration with run set, one cycle late, or the
+                             unit's busy line, open in reset and under test_en; directed
+                             steps and 6,000 random cycles with one-cycle resets
+ejc_a, ejc_b                 ejector and sequencer: cells of several rounds in any order on      passes
+                             both VCs, every layout and format, drain-bound release with
+                             masks, late cells including one in the release cycle, BUSY on a
+                             round-table clash, backpressure patterns, one beat per cycle,
+                             release to header valid as the interface specification gives
+ejc_dec_early                the ejector bench with each decision one cycle after its            passes
+                             release, ahead of the block's first flit: the header still
+                             waits for that flit, 6 cycles after the release at 8+8
+ejc_bf_a, ejc_bf_b           beamformer ejector and sequencer (BF_MODE 1) alone: slot or drop    passes
+                             at every round start against a model of the ring and round
+                             table, any channel offset, copies missing, late, stray and of
+                             dropped rounds, a round dropped on a held entry, drain expiry
+                             with a dead source, layout changes, stalls of 4,000 to 12,000
+                             cycles at S of 4, 8 and 16 (one over 256 rounds, so rounds
+                             meet held entries with their own 8-bit number), every selected
+                             round one block or one drop, BF_MASKED and bf_block counts,
+                             header bf bit, release to header valid, reset in mid-traffic
+mode_a, mode_b,              mode controller and notification node in 2x2 and 4x4 meshes         passes
+mode_random_state            against a rule model: identical state at every tile, vector is
+                             the OR of the own bits, barrier rule, commit, nack, arming,
+                             activation only between rounds, halt and resume; bf_sel and bf_j
+                             every cycle against the channel rule applied to the round's
+                             configuration and group, random selections in the random
+                             commits, and directed cases for each stride, BF_HI on the
+                             channel, a range cut at both ends, BF_EN clear, a range past
+                             N - 1 across the end of a frame and a commit that changes the
+                             comb while rounds run back to back
+mode_shrink_behind           the mode bench with one more case: a commit that halves the         passes
+                             frame arms with no port past START_TS and activates with the
+                             pointer beyond the new frame's end, then a frame jump skips
+                             nothing and a near step wraps to the next frame
+stg_a, stg_small,            ingress and staging at 64 KB and 8 KB: every read cell against      passes
+stg_random_state             an independent pattern, skew and FORCE, the 4,096-cycle window,
+                             start-up skew, position recycling (safe and unsafe), late,
+                             stale, overflow, header rules, short and long frames, link down,
+                             a round start (with a read), release end, scrub and flush on
+                             the cycle of the writer's slot lookup, an abort ahead of it,
+                             loads with a group in flight, a load with a stale slot, a
+                             dead port before a commit, a start or take on each
+                             scrubber step, and a round start on the one edge of a
+                             gated staging after the pointer has moved
+stg_gap_* (14)               an arrival in the cycle right after a pointer move, judged          passes
+                             against the pointer in force: the seven cases of
+                             ``suite_stg_gap.mk``, each at 64 KB (``stg_<case>``) and at
+                             8 KB (``stg_<case>_small``). gap_backward: a backward load from
+                             group 40 to 0 with group 25's first beat in the cycle after
+                             (one flush, kept, LATE only for groups 0 to 24).
+                             gap_backward_full: the same load onto a staging whose every
+                             slot is held, in a phase 0 cycle with the stream past group 0
+                             (one flush, no OVERFLOW, held groups never released, the rest
+                             of the frame and the next frame whole). gap_backward_flush: a
+                             flushing load back by a frame with a first beat in the cycle
+                             after (kept, no event). gap_step and gap_jump: a first cell
+                             in the cycle after a step and after a frame jump (taken over
+                             the passed group, which counts LATE once, no OVERFLOW,
+                             released whole). gap_gated_load: the jump judgement after the
+                             pointer moved with the staging clock off (no flush, group
+                             kept).
+                             gap_flush_first: a first cell in the flush cycle (no event).
+                             Every case failed on the RTL before the fix
+stg_gate_random (2)          the staging clock closed at random in every cycle in which its      passes
+                             wake lines are low, at 64 KB and at 8 KB
+                             (``stg_gate_random_small``): a frame at full rate, frames
+                             paused after every group and one frame skipped, pointer steps,
+                             frame moves and round starts with the staging empty, then a
+                             frame, the gap_step and gap_jump cases and two soak runs, with
+                             the gate open in half, a third, a quarter, an eighth, a
+                             sixteenth or none of those cycles. Every read is checked
+                             against the pattern and every group is released whole or
+                             counted. Checks on the free clock compare every round start and
+                             every first cell on a held slot with the slot registers, the
+                             round's group and the pointer in force. The case passed on the
+                             RTL before the fix as well (Design review, row S-16)
+stg_start_far_down,          a stream past START_TS goes down on a halted fabric, and a load     passes
+stg_start_far_down_small     two frames back is taken with the far bit clear: the frame sent at
+                             the loaded START_TS is released whole, with LEN_ERR once and no
+                             other event (Design review, row S-18)
+stg_start_high_water,        the high water of the layout term on a fabric halted at (A, 0):     passes
+stg_start_high_water_live    the port holds groups 0 and 1 of frame A + T, goes down and
+and both with ``_small``     restarts behind with a header-only frame A. A layout change at
+                             A + T must be refused and one a spectrum later taken. In
+                             stg_start_high_water the port goes down again and a load a frame
+                             back empties the staging, after which a change at A + T is taken
+                             and one at A, the down port's position, is still refused. In
+                             stg_start_high_water_live the load comes while the restarted
+                             stream is up, so the flush keeps frame A, which still refuses a
+                             change after the stream restarts at A - T. Every event counter is
+                             checked. All four failed on the RTL of commit b59a3b5 (Design
+                             review, row S-19)
+smoke_2x2,                   top level at 2x2 and 4x4: ports in reset, registers, tile           passes
+smoke_4x4                    windows over VN1, refusals while pending, commit applied and
+                             refused, halt, clock enables of an idle tile
+===========================  ==================================================================  ========
+
+The six start-bit cases (stg_start_far_down and the two high-water cases, each at both sizes)
+passed in one run on commit 050b27d (``make test TESTS=...``). The ingress checker's
+``a_start_bits`` keeps its own high water of the headers accepted since the last staging flush,
+from the header decisions and the flush, and checks the start bits against it in every bench
+that builds the ingress.
 
 stg_gate_random was run once on the RTL before the change (commit b465062), with the bench's
 two new ports left out and its start select tap pointed at the old register. It passed at both
@@ -785,6 +859,11 @@ and prints the vector that tile 0 took when a bound is missed.
 The Status column gives the result of each test on commit 4f50dbb, the RTL of commit b8085cc:
 the 2x2 forms in the CI run of ``make test``, and the 4x4 forms, under the same names without
 ``_2x2``, by ``make test TESTS=...`` on the same commit.
+top_nack_layout_position_2x2 and top_nack_layout_position_44_2x2 passed again in one run on
+commit 050b27d, with the ingress high water. The top_nack_layout_restart forms passed at 2x2
+and at 4x4 on the RTL with the high water (commit c43e09c). Both 2x2 forms fail on the RTL of
+commit b59a3b5, where the change from A + T is applied and the 64 blocks of the held groups
+leave under the new layout.
 
 =============================  ============================================================  ========
 make test name                 What it checks                                                Status
@@ -831,30 +910,47 @@ top_nack_after_down_2x2        a halted fabric at pointer (A, 0), every port sen
                                the pointer and the halt. Run at 4+4 as
                                top_nack_after_down_44_2x2
 top_nack_layout_position_2x2   the layout term of the nack window against the last stream    passes
-                               position, in three cases after a reset each. (1) The ports
-                               are down at A on a halted fabric, as in
-                               top_nack_after_down. A change to N = 2,048 from A is
-                               refused (STATUS, IRQ REFUSED alone, pointer (A, 0), halt,
-                               ACTIVE and the shadow CTRL kept, no second LINK_DOWN). The
-                               same change from A + T is applied with the pointer at
-                               (A + T, 0), and frame A + T is delivered whole with no skip.
-                               Groups (A, 0) and (A, 1), which the forward load keeps and
-                               passes, count LATE 2 at every port. (2) The same ports are
-                               loaded back to A - 2T without a change, which empties the
-                               staging, and restart there with frames A - 2T, A - T and A.
-                               A format change from A, committed once every port has taken
-                               the header of A - T, is armed (pending, not refused, 64
-                               cycles after the CMD write) and applied at most 161 cycles
-                               after the last tlast of A - T (bound 408). All 192 groups
-                               are delivered whole, LATE zero. (3) After frame F0 of a
-                               running fabric, port 2 (port 14 at 4x4) sends F0 + 4T and
-                               F0 + 5T, both outside the window (HDR_ERR 2). Format changes
-                               from F0 + 5T and F0 + 2T, ahead of every other port (F0),
-                               are refused while the pointer stays at (F0 + T, 0) with
-                               ROUNDS 64. Every refusal and every load is decided within 64
-                               cycles of the CMD write (18 to 24 seen). IRQ_STATUS is
-                               checked after each commit and at the end of each case. Run
-                               at 4+4 as top_nack_layout_position_44_2x2
+                               position and the high water, in three cases after a reset
+                               each. (1) The ports are down at A on a halted fabric, as in
+                               top_nack_after_down. A change to N = 2,048 from A is refused
+                               (STATUS, IRQ REFUSED alone, pointer (A, 0), halt, ACTIVE and
+                               the shadow CTRL kept, no second LINK_DOWN). The same change
+                               from A + T is applied with the pointer at (A + T, 0), and
+                               frame A + T is delivered whole with no skip. Groups (A, 0)
+                               and (A, 1), which the forward load keeps and passes, count
+                               LATE 2 at every port. (2) The same ports are loaded back to
+                               A - 2T without a change, which empties the staging, and
+                               restart there with frames A - 2T, A - T and A. A format
+                               change from A, committed once every port has taken the
+                               header of A - T, is armed (pending, not refused, 64 cycles
+                               after the CMD write) and applied at most 161 cycles after
+                               the last tlast of A - T (bound 408). All 192 groups are
+                               delivered whole, LATE zero. (3) After frame F0 of a running
+                               fabric, port 2 (port 14 at 4x4) sends F0 + 4T and F0 + 5T,
+                               both outside the window (HDR_ERR 2). Format changes from F0
+                               + 5T and F0 + 2T, ahead of every other port (F0), are
+                               refused while the pointer stays at (F0 + T, 0) with ROUNDS
+                               64. Every refusal and every load is decided within 64 cycles
+                               of the CMD write (18 to 24 seen). IRQ_STATUS is checked
+                               after each commit and at the end of each case. Run at 4+4 as
+                               top_nack_layout_position_44_2x2
+top_nack_layout_restart_2x2    the failing case of Design review, row S-19, twice after a    passes
+                               reset each. Frame A is committed on the idle fabric with a
+                               link timeout of 300 cycles and halted. Every port sends the
+                               header of A + T and groups 0 and 1 without tlast, goes down,
+                               and restarts behind with the header of A alone, with tlast.
+                               A layout change from A + T, a forward load of less than
+                               4,096 timestamps, must be refused (STATUS, IRQ REFUSED,
+                               ACTIVE, pointer and halt kept) although every position is
+                               behind START_TS, and frame A + T in the new layout is a
+                               header error. The first case then applies the change from
+                               A + 4,096, which empties the staging without an event. The
+                               second has the change from A - T refused too, applies a load
+                               to A - T in the old layout, halts and applies the change
+                               from A + T. The last frame in the new layout is checked
+                               block by block against the model, with ROUNDS, SKIPS, the
+                               cell and error counters, LINK_DOWN and IRQ_STATUS. 4+4 to
+                               8+8, and 8+8 to 4+4 as top_nack_layout_restart_44_2x2
 =============================  ============================================================  ========
 
 RFI flagging and requantization
@@ -1795,23 +1891,22 @@ longer than any row. ``MUTANT_LOGS`` keeps each row's make and test logs. The ru
 wall time and the job time of each step (copy, lint and test of the rows, by test, and each
 equivalence job).
 
-The table holds 54 live rows, 45 drawn and nine placed (M68 to M76, below). M15 (the ingress
-LATE event) left it with the staging fixes of release 1.0, because the first-beat judgement
-moved a cycle later and its line is gone; the LATE event of that line is now checked by the
-stg_gap cases. After the staging and ingress rework,
-M20 and M25 left the table because their scrubber lines are gone, and M14 left because its
-drawn line and that of M09 became one line, so the two planted one fault. A later draw with the
-seed ``eufaula-mutants-fifth-draw`` took only lines changed since the third draw (the router
-bypass and its buffer gating, operand isolation and the staging and ingress rework) and added
-M41 to M53, eight of them on the staging writer, its slot view, the read lookup and the
-pointer-jump judgement. Four of those (M41, M47, M48 and M51) survived ``stg_a`` at first and
-are killed by the staging bench cases test_reset_short, test_jump_borrow and test_partial_map.
-M48 is caught only by the checker's assertion that the writer's view equals the slot, because
-the wrong flag is reloaded before any first cell reads it, and M41 only with a reset of one
-cycle. The results below are from ``make mutants`` on the RTL before the staging fixes of
-release 1.0. On the fixed RTL the 15 rows on the ingress and staging files (M01, M09, M11, M31,
-M39 to M48 and M51, M39 next to the changed NEAR comparison) were run again, and all were
-killed by ``stg_a``.
+The table holds 61 rows, 45 drawn and 16 placed (M68 to M71 and M73 to M84, below). M15 (the
+ingress LATE event) left it with the staging fixes of release 1.0, because the first-beat
+judgement moved a cycle later and its line is gone; the LATE event of that line is now checked
+by the stg_gap cases. After the staging and ingress rework, M20 and M25 left the table because
+their scrubber lines are gone, and M14 left because its drawn line and that of M09 became one
+line, so the two planted one fault. A later draw with the seed ``eufaula-mutants-fifth-draw``
+took only lines changed since the third draw (the router bypass and its buffer gating, operand
+isolation and the staging and ingress rework) and added M41 to M53, eight of them on the staging
+writer, its slot view, the read lookup and the pointer-jump judgement. Four of those (M41, M47,
+M48 and M51) survived ``stg_a`` at first and are killed by the staging bench cases
+test_reset_short, test_jump_borrow and test_partial_map. M48 is caught only by the checker's
+assertion that the writer's view equals the slot, because the wrong flag is reloaded before any
+first cell reads it, and M41 only with a reset of one cycle. The results below are from ``make
+mutants`` on the RTL before the staging fixes of release 1.0. On the fixed RTL the 15 rows on
+the ingress and staging files (M01, M09, M11, M31, M39 to M48 and M51, M39 next to the changed
+NEAR comparison) were run again, and all were killed by ``stg_a``.
 
 The seed ``eufaula-mutants-rfi-draw`` took only the lines changed by the RFI flagging and
 requantization work and added M54 to M67, seven of them in control logic. M61 left the table at
@@ -2025,17 +2120,25 @@ them. rtr_head_order got a case for it and became its test. There the cell for E
 cycle, and the cell for N leaves flit 1 five cycles after its head. M68, M69 and M70 were run again with ``dv/mutants/run.sh`` on that tree and are killed by
 the tests in the table.
 
+The line of M68 is gone from the RTL. The SA-O arbiter of a router output now takes its priority
+move from ``sao_advance``, which holds the move at a VN1 grant without a bidding head (Design
+review, row B-13), and M84 sits on the line that forms it. ``make mutants`` reports M68 open
+(line gone) and fails on it until the row leaves the table with its note (section Known issues).
+
 Rows on the ingress far term and the router's rank
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-M71 to M76 are placed, not drawn, on lines that two later changes added: the stream flag in
-the far term of the ingress nack window, and in the router the SA-I hold register, the wait
-count and SA-O rank of each VN0 head and the rank compare of the round-robin arbiter. Each row
-takes an operator of the fixed list in ``dv/mutants/draw.py``. Two of the lines we meant to
-cover take none of them, so their rows sit on the line that feeds them.
+M71 and M73 to M76 are placed, not drawn, on lines that two later changes added: the stream flag
+in the far term of the ingress nack window, and in the router the SA-I hold register, the wait
+count and SA-O rank of each VN0 head and the rank compare of the round-robin arbiter. M72, on
+the end of the SA-I hold, left the table when the hold came to end at the freeing of the held
+tail's place, which removed its line (M81 sits on the new one). Each row takes an operator of
+the fixed list in ``dv/mutants/draw.py``. Two of the lines we meant to cover take none of
+them, so their rows sit on the line that feeds them.
 
-* The age classes are set by a ``>=`` compare of the next wait count with the class bounds,
-  and no operator of the list changes a ``>=``. M75 sits on the wait count. With ``+1`` turned
+* The age classes are set by a ``>=`` compare of the next wait count with each class bound
+  less one, and no operator of the list changes a ``>=``. M75 sits on the wait count, and M78
+  on the bound (below). With ``+1`` turned
   into ``-1`` the count wraps to its saturation value in the first cycle in which its VC holds
   flits, so every head is in the oldest class at once.
 * The new lines of ``euf_rtr_output.v`` only carry the rank to the SA-O arbiter and tie the
@@ -2048,8 +2151,6 @@ Row  File                 Fault                                            Test 
 ===  ===================  ===============================================  ========================  ====================================
 M71  ``euf_ing.v``        far term ORs the stream flag with the other two  stg_start_far_down_small  killed (assertion, euf_ing_chk
                                                                                                      a_start_bits)
-M72  ``euf_rtr_input.v``  hold ends at a tail of the other VCs only        rtr_head_order            killed (assertion, euf_rtr_chk
-                                                                                                     a_hold_cell_open)
 M73  ``euf_rtr_input.v``  hold never set                                   rtr_head_order            killed (check, tb_rtr, heads of one
                                                                                                      input)
 M74  ``euf_rtr_input.v``  rank of a pick for its own route all ones        rtr_head_order_south      killed (check, tb_rtr, heads of two
@@ -2068,7 +2169,6 @@ well, so its failure under a row is no kill.
 * M71 is killed by 33 of the 35 staging bench tests, all but stg_gap_gated_load and its 8 KB
   form. It keeps stg_start_far_down_small, because stg_gap_flush_first was faster by 0.4 s
   of CPU only.
-* M72 is killed by every router bench test of ``main`` but rtr_la_free and rtr_la_reset.
 * M73 puts back the SA-I order of the router before the hold. It is killed by rtr_head_order
   (the younger head of W VC1 leaves first) and rtr_queue_mixed, and passes the other 40 router
   bench tests but the known failure.
@@ -2092,11 +2192,55 @@ only killing test before rtr_head_order_south existed, so ``make mutant-picks-wr
 then have given M74 that test. We set the test of each new row by hand, by the rule of
 ``pick.py``, and the runs are recorded in ``dv/mutants/picks.tsv``.
 
-The older rows whose lines are in the changed files still find their text: M01, M09 and M40
-(``euf_ing.v``), M17, M49, M53 and M68 (``euf_rtr_output.v``), M69 and M70
-(``euf_rtr_input.v``) and M50 (``euf_rtr.v``). No row left the table. We ran these ten with
-``dv/mutants/run.sh`` on this tree, and each is killed by its test. Neither ``make mutants``
-nor ``make test`` was run as a whole.
+The older rows on ``euf_ing.v``, ``euf_rtr_input.v`` and ``euf_rtr_output.v``, whose lines
+changed since, all find their text but M68 (above). On commit 050b27d ``make mutants`` with
+M17, M49, M53, M69, M70, M73, M74 and M75 killed each row with its test, and M01, M09, M40
+and M71 were killed in one run with M82 and M83 on the ingress of commit c43e09c. M50
+(``euf_rtr.v``) and M76 (``euf_rr_arb.v``) sit in files that did not change. Neither ``make
+mutants`` nor ``make test`` was run as a whole.
+
+Rows on the router's head class and the ingress high water
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+M77 to M84 are placed, not drawn, each on a line of the fixes of design review rows B-8 to
+B-13 and S-19, and each puts back the fault that its line mends, or a near one, with an
+operator of the list.
+
+===  ====================  ===============================================  ============================  ====================================
+Row  File                  Fault                                            Test                          Result
+===  ====================  ===============================================  ============================  ====================================
+M77  ``euf_rtr_input.v``   a head picked in its arrival cycle bids with     rtr_age_new_head              killed (assertion, euf_rtr_chk
+                           the class left by its VC's previous cell                                       a_pick_rank)
+M78  ``euf_rtr_input.v``   each class bound compared plus one instead of    rtr_age_bound                 killed (assertion, euf_rtr_chk
+                           less one, so a pick sees it two cycles late                                    a_pick_rank)
+M79  ``euf_rtr_input.v``   a top-class head without a VC never goes first   rtr_head_starve               killed (assertion, euf_rtr_chk
+                           at SA-I                                                                        a_top_head_passed)
+M80  ``euf_rtr_input.v``   a VN1 flit ranks 11111 toward BF_TILE            rtr_head_vn1                  killed (assertion, euf_rtr_chk
+                                                                                                          a_pick_rank)
+M81  ``euf_rtr_input.v``   the hold ends at any granted tail                rtr_fork_hold_branch_young    killed (check, tb_rtr_fork, C ahead
+                                                                                                          of the branch of A)
+M82  ``euf_ing.v``         layout term without the high water               stg_start_high_water_small    killed (assertion, euf_ing_chk
+                                                                                                          a_start_bits)
+M83  ``euf_ing.v``         a flush keeps the position of a port without a   top_nack_layout_position_2x2  killed (assertion, euf_ing_chk
+                           stream in the high water                                                       a_start_bits)
+M84  ``euf_rtr_output.v``  the SA-O priority moves at every tail grant,     rtr_vn1_pointer               killed (assertion, euf_rtr_chk
+                           VN1 flits included                                                             a_top_head_passed)
+===  ====================  ===============================================  ============================  ====================================
+
+We ran ``make mutants`` with ``MUTANT_IDS`` set to M77 to M84 on commit 050b27d, on one core.
+All eight rows were killed by their tests in 514 s of wall time, 172 s of it the test of M83.
+In every router row the bench's own check of the case failed as well. With M79 the head of W
+left after all 12 cells of S, and with M84 after 31 heads of E and L.
+
+* M80 changes only the rank toward BF_TILE. At the bench's router that output is N, where the
+  VN1 streams of rtr_head_vn1 go, so the VN0 head waits until they end (364 cycles).
+* In rtr_fork_hold_branch the branch of A is of the top class when C competes, so it goes
+  first at SA-I without the hold. rtr_fork_hold_branch_young picks A after 28 cycles, so only
+  the hold keeps it ahead of C, and with M81 C leaves first.
+* M83 survived stg_start_high_water, where the down port's position refuses the same change
+  as the kept high water. It is killed in case (2) of top_nack_layout_position_2x2, where the
+  ports down at A are loaded back to A - 2T. The kept high water then refuses the change from
+  A that must be armed.
 
 
 Run time
@@ -2592,9 +2736,9 @@ fork_rtr10_flits                              489 s       PASS, bounded to 10 cy
 ============================================  ==========  ==========================================
 
 None of these jobs asserts the SA-I hold or the SA-O ranks. The router checker's
-``a_hold_cell_open`` and the arbiter checker's ``a_rank_code`` and ``a_rank_order`` check them
-in every router bench and top-level test, and the job sa_rtr00 now proves them on the router at
-(0, 0) (section Switch allocation of the router).
+``a_hold_cell_open`` and ``a_pick_rank`` and the arbiter checker's ``a_rank_code`` and
+``a_rank_order`` check them in every router bench and top-level test, and the job sa_rtr00
+proves them on the router at (0, 0) (section Switch allocation of the router).
 
 The cover job fork_rtr10_reach (``dv/formal/cover``) last ran on the RTL of commit bb2db86,
 where it reached both its cover points.
@@ -3066,19 +3210,23 @@ Switch allocation of the router
 -------------------------------
 
 SA-I holds a VN0 cell once it is picked at a flit that is not its tail. The held VC goes first
-at its input until the cell's tail is granted, also across cycles in which it has nothing to
-send. SA-O ranks its requesters with a 5-bit thermometer code: a flit of a cell that holds a
-downstream VC (and every VN1 flit) ranks all ones, and a head ranks by the age class of its
-wait (4, 8, 16 and 32 cycles). Among equal ranks the round-robin order decides.
+at its input, also across cycles in which it has nothing to send, until the place of the cell's
+tail is freed (for a forking cell, by the later branch's read). A head of the top class whose
+cell still needs a downstream VC goes first at SA-I, ahead of the held cell. SA-O ranks its
+requesters with a 5-bit thermometer code. A flit of a cell that holds a downstream VC ranks
+11111, and a head ranks {0, class}, where the class is that of its wait from its arrival to its
+SA-I pick (4, 8, 16 and 32 cycles) and is zero in its arrival cycle. A VN1 flit ranks 01111, as
+a head of the top class. Among equal ranks the round-robin order decides. It moves on at a tail
+grant, and at the grant of a VN1 flit only when a head bids at the output.
 
-The job ``dv/formal/sa_rtr00.sby`` proves these rules on the router at (0, 0) of the 2x2 array,
-the smallest router of the credit jobs (three links, FLIT_W = 64, heads of kind 0 and no
-beamformer output). It reads the harness of ``credits_rtr00_links`` with the define
-``EUF_FML_RTR_SA``, which adds ``dv/formal/euf_fml_rtr_sa.svh``, so it takes exactly the
-assumptions of that job (the sender side of every input link, the receiver side of every
-output link, and heads of kind 0). Every assertion of that harness stays an assertion and is
-proved again beside the new ones, the flit counts that the links job leaves to the flits job
-included.
+The job ``dv/formal/sa_rtr00.sby`` proves the hold, the ranks and the progress of a lone head
+(table below) on the router at (0, 0) of the 2x2 array, the smallest router of the credit jobs
+(three links, FLIT_W = 64, heads of kind 0 and no beamformer output). It reads the harness of
+``credits_rtr00_links`` with the define ``EUF_FML_RTR_SA``, which adds
+``dv/formal/euf_fml_rtr_sa.svh``, so it takes exactly the assumptions of that job (the sender
+side of every input link, the receiver side of every output link, and heads of kind 0). Every
+assertion of that harness stays an assertion and is proved again beside the new ones, the flit
+counts that the links job leaves to the flits job included.
 
 =====================  ==================================================  =======================
 Property               Statement                                           Concurrent twin
@@ -3091,6 +3239,10 @@ Property               Statement                                           Concu
 ``rank_order``         no requester of the SA-O arbiter has a rank bit     ``a_rank_order``
                        that its grantee lacks, and the same for the        (``euf_rr_arb_chk``)
                        lookahead arbiter (``la_rank_order``)
+``pick_rank``          a VN0 head picked by SA-I in cycle c that arrived   ``a_pick_rank``
+                       in cycle a bids from c + 1 with {0, class of        (``euf_rtr_chk``)
+                       c - a}, a later flit of its cell with 11111 and a
+                       VN1 flit with 01111
 ``lone_head_granted``  a head that waits without a downstream VC while     ``a_lone_head_granted``
                        its output has a free VN0 VC with all its credits   (``euf_rtr_chk``)
                        is granted in the second cycle at the latest, over
@@ -3106,10 +3258,12 @@ buffered heads for a cycle (``la_took_vc_reg``). The bound is tight: with a boun
 a bounded run of the job fails at step 5 on that case. The premise reads the router's VCs and
 routes, so the property is a statement about the arbitration logic and not about traffic. Under
 competition no bound holds with the link contracts alone, because they limit neither the length
-of a packet nor the rate of VN1 flits, and a VN1 flit or a flit of a cell holding the output's
-other VC outranks a head.
+of a packet nor the rate of VN1 flits. A flit of a cell holding the output's other VC outranks
+every head, and a VN1 flit every head below the top class. In simulation the router checker's
+``a_top_head_passed`` bounds the heads that pass a top-class head (section Test plan, Router
+bench), and no job proves that bound.
 
-The induction needs three helpers, each an assertion of the job:
+The induction needs five helpers, each an assertion of the job:
 
 * ``hold_cell_buffered``: a held VC that buffers nothing has a flit of its cell buffered
   earlier (``cell_buf_reg``).
@@ -3117,6 +3271,11 @@ The induction needs three helpers, each an assertion of the job:
   upstream packet is open.
 * ``age_code``: the age classes of every VN0 VC are a thermometer code, so the rank registered
   with a pick is one.
+* ``head_wait``: a VN0 VC whose head waits without a downstream VC holds the wait count and the
+  age classes that follow from the cycles since the head arrived, which the harness counts up
+  to 32.
+* ``since_in_range``: that count stays at or below 32. Without it the induction step failed at
+  ``head_wait`` on a count that had wrapped past 63.
 
 Before the progress bound was added, we ran the job once without each helper. The induction
 step failed at ``hold_cell_open`` without ``hold_cell_buffered``, at ``hold_cell_buffered``
@@ -3126,53 +3285,60 @@ the ranks registered with each pick are codes, was not needed and was dropped.
 =========  =====  ========  ==========  =========================================  =========
 Job        Depth  Time      Memory      Result                                     Test bugs
 =========  =====  ========  ==========  =========================================  =========
-sa_rtr00   2      112 s     0.3 GB      PASS, proved unbounded by k-induction      FR1 to
-                                                                                   FR4
+sa_rtr00   2      224 s     0.23 GB     PASS, proved unbounded by k-induction      FR3 to
+                                                                                   FR7
 =========  =====  ========  ==========  =========================================  =========
 
-The job ran alone through ``dv/formal/run.sh`` on three cores (``taskset -c 5-7``) while other
-work kept the machine at a load of about 25. An earlier run, with the same logic and a load of
-about 15, took 84 s. The memory is the peak of the job's processes together. Reading and
-preparing the design takes about 20 s of the time.
+The job ran on the router of commit b59a3b5, on two cores shared with other work (109 s of
+CPU). The memory is the peak of the job's processes together.
 
-The twin ``a_lone_head_granted`` is new in ``dv/checkers/euf_rtr_chk.sv``. Like the job, it
-leaves out heads of forking cells and counts the output toward BF_TILE as wanted by a forking
-cell's VC. We ran the 43 tests of the router and forking router benches with it: 42 pass, and
-rtr_queue_mixed_both fails as its known issue, with no failure of this assertion. smoke_2x2 and
-top_e2e_2x2 pass with it. With a bound of one cycle it failed twice in rtr_bypass_random, so
-the premise is met in simulation.
+The twin ``a_lone_head_granted`` in ``dv/checkers/euf_rtr_chk.sv`` leaves out heads of forking
+cells, like the job, and counts the output toward BF_TILE as wanted by a forking cell's VC.
+With a bound of one cycle it failed twice in rtr_bypass_random, so the premise is met in
+simulation. The twin ``a_pick_rank`` also checks the rank toward BF_TILE of the second branch of
+a forking cell, which the job never sees. Both pass in the 50 tests of the router and forking
+router benches on commit 050b27d but the known failure rtr_queue_mixed_both, which fails on
+its own check and on neither assertion.
 
 The proofs leave these open.
 
 * Only the router at (0, 0) without forks is proved. The second branch of a forking cell
-  (``alloc1_reg`` in ``hold_cell_open``) and the rank of a forking cell toward BF_TILE never
-  occur in this job, so they rest on the twins in the forking router bench and the top-level
-  tests. No such job was set up for the routers at (0, 1), (1, 0) and (1, 1) or for the router
-  of BF_TILE.
+  (``alloc1_reg`` in ``hold_cell_open``), the rank of a forking cell toward BF_TILE and the end
+  of the hold at the later branch's read never occur in this job, so they rest on the twins in
+  the forking router bench and the top-level tests. No such job was set up for the routers at
+  (0, 1), (1, 0) and (1, 1) or for the router of BF_TILE.
 * The progress bound holds only for a head alone at its output and input, as stated above.
+* The job ran on the router of commit b59a3b5. The final router differs from it only at the
+  output, in the priority move at VN1 grants, which no property of the job states. No run on
+  the final router is recorded here.
 
 Deliberate test bugs of the switch allocation job
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These are deliberate test bugs, never part of the product. Each is a row of
 ``dv/formal/mutants.tsv``, which holds its old and new text, and runs as a bounded check of 12
-cycles. We ran each row alone through ``dv/formal/mutants.sh`` on a copy of the tree holding
-only that row, at a load of about 23. Each run took at most 0.5 GB.
+cycles. We ran each row alone through ``dv/formal/mutants.sh`` on a copy of the tree at the
+router of commit b59a3b5 holding only that row. FR1 and FR2 left the table because their lines
+are gone with the new end of the hold and the class of a head in its arrival cycle, and FR5
+and FR6 carry the same faults on the new lines.
 
 =====  ======================  ============================================  ==========================  =====
 Bug    File                    Fault                                         Caught by                   Time
 =====  ======================  ============================================  ==========================  =====
-FR1    ``euf_rtr_input.v``     the hold ends on a tail of any VC but the     ``hold_cell_open`` and      84 s
-                               held one, so it outlives its cell             ``hold_cell_buffered``,
-                                                                             south input, step 7
-FR2    ``euf_rtr_input.v``     a cell that holds a downstream VC ranks by    ``rank_code``, local        42 s
-                               its age classes under the top bit instead     output, step 6
-                               of all ones
-FR3    ``euf_rr_arb.v``        the arbiter reads each pair's ranks the       ``rank_order``, east        41 s
-                               wrong way round, so the lower rank goes       output, step 5
+FR3    ``euf_rr_arb.v``        the arbiter reads each pair's ranks the       ``rank_order``, step 5      108 s
+                               wrong way round, so the lower rank goes
                                first
-FR4    ``euf_rtr_output.v``    an output reports a free VC to SA-I only      ``lone_head_granted``,      56 s
-                               when both its VN0 VCs are free                local input VC1, step 6
+FR4    ``euf_rtr_output.v``    an output reports a free VC to SA-I only      ``lone_head_granted``,      137 s
+                               when both its VN0 VCs are free                step 6
+FR5    ``euf_rtr_input.v``     the hold ends when a tail's place in the      ``hold_cell_open`` and      159 s
+                               other VC of its VN is freed                   ``hold_cell_buffered``,
+                                                                             step 7
+FR6    ``euf_rtr_input.v``     a cell that holds a downstream VC ranks by    ``pick_rank`` and           61 s
+                               its age classes under the top bit instead     ``rank_code``, step 6
+                               of all ones
+FR7    ``euf_rtr_input.v``     the age classes are registered from the       helper ``head_wait``,       292 s
+                               class bounds and not one bound early, as      step 8
+                               before the fix of design review row B-9
 =====  ======================  ============================================  ==========================  =====
 
 Every row was caught. We also tried a fault that lets the hold keep the input's other VCs from
@@ -4614,11 +4780,15 @@ Known issues
   mode_a failed on that assertion, so a start and a frame move at a start are reached there.
 
 * The SA-I hold and the SA-O ranks are proved only on the router at (0, 0) without forks
-  (sa_rtr00, section Switch allocation of the router). Its progress bound holds only for a
-  head that nothing else competes with. A VN1 flit outranks every head and the link contracts
+  (sa_rtr00, section Switch allocation of the router), on the router of commit b59a3b5. Its
+  progress bound holds only for a head that nothing else competes with. The link contracts
   limit neither the rate of VN1 flits nor the length of a packet, so no job bounds a head's
-  wait under competition. That heads leave oldest first is tested by rtr_head_order and
-  rtr_head_order_south in simulation.
+  wait under competition. In simulation ``a_top_head_passed`` bounds the heads that pass a
+  top-class head, and the order of heads is tested by rtr_head_order, rtr_head_order_south
+  and the rank cases of the router bench.
+* Mutant row M68 stands on a line that the SA-O priority move at VN1 grants replaced, so
+  ``make mutants`` reports it open (line gone) and fails until the row leaves the table with
+  its note (section Mutants).
 
 Not yet covered
 ---------------
@@ -4690,6 +4860,8 @@ top_nack_after_down               top_nack_after_down_2x2,         the link time
 top_nack_layout_position          top_nack_layout_position_2x2,    the stream position and the nack bits are per
                                   top_nack_layout_position_44_2x2  port, the resynchronised port is named by P, and
                                                                    the commit is decided alike at every tile
+top_nack_layout_restart           top_nack_layout_restart_2x2,     the high water and the nack bits are per port,
+                                  top_nack_layout_restart_44_2x2   and the commit is decided alike at every tile
 top_mode_88_16_16_1k and the      the same names with ``_2x2``     the modes are codes of P (P, P/2 and P/4
 other five mode tests                                              sources, P and P/2 egress ports), and every
                                                                    check of the test is made at 2x2 as well
