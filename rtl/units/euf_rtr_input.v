@@ -244,6 +244,8 @@ module euf_rtr_input #(
   wire [1:0] vn0_ovc;
   wire [1:0] vn0_ovc1;
   wire [1:0] vn0_fork;
+  wire [1:0] vn0_first_done;  // a forking cell's first branch has read its tail
+  wire [1:0] vn0_held_vc;  // the cell holds a downstream VC on a branch
   wire [2*KIND_W-1:0] vn0_kind;
   wire [2*VN1_W-1:0] vn1_entry;
   wire [2*2*XY_W-1:0] vn0_dest;
@@ -461,6 +463,8 @@ module euf_rtr_input #(
       assign vn0_ovc[vc_i] = ovc_reg;
       assign vn0_ovc1[vc_i] = ovc1_reg;
       assign vn0_fork[vc_i] = fork_reg;
+      assign vn0_first_done[vc_i] = fork_reg & (pend0_reg == {VN0_CNT_W{1'b0}});
+      assign vn0_held_vc[vc_i] = alloc_reg | alloc1_reg;
       assign vn0_kind[vc_i*KIND_W+:KIND_W] = kind_reg;
       assign vn0_dest[vc_i*2*XY_W+:2*XY_W] = dest_reg;
       assign vn0_cell_buf[vc_i] = cell_buf_reg;
@@ -579,7 +583,10 @@ module euf_rtr_input #(
   wire [CR_W-1:0] sai_mask_hold = ~((4'b0001 << hold_vcid_reg) - 4'b0001);
   wire [CR_W-1:0] sai_mask_stay = ~((4'b0001 << sel_vcid_reg) - 4'b0001);
   wire [CR_W-1:0] sai_mask_move = ~((4'b0010 << sel_vcid_reg) - 4'b0001);
-  wire [CR_W-1:0] sai_mask = ~sel_any_reg ? 4'b1111 : hold_reg ? sai_mask_hold
+  // Once the first branch of a held forking cell is done, a cell of the other VC that holds its
+  // downstream VC is no longer stopped for the second branch, which is ahead of heads only.
+  wire hold_branch2 = vn0_first_done[hold_vcid_reg[0]] & vn0_held_vc[~hold_vcid_reg[0]];
+  wire [CR_W-1:0] sai_mask = ~sel_any_reg ? 4'b1111 : (hold_reg & ~hold_branch2) ? sai_mask_hold
       : sai_stay ? sai_mask_stay : sai_mask_move;
   // The hold ends when the tail's place is freed, which for a forking cell is the later
   // branch's read of it.
