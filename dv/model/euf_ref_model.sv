@@ -86,6 +86,15 @@ package euf_ref_model;
   bit              position_on[MaxPorts];
   longint unsigned position_ts[MaxPorts];
 
+  // The staging may still hold groups of every header that a port accepted since its staging
+  // was last emptied (reset, or a pointer load backward or forward by LoadFlushTs or more), so
+  // the layout term also reads the highest of those timestamps. It is what refuses a change
+  // after a stream restarted behind, where the position has moved back but the groups of the
+  // frame it had reached are still held.
+  localparam longint unsigned LoadFlushTs = 4096;
+  bit              high_on[MaxPorts];
+  longint unsigned high_ts[MaxPorts];
+
   function automatic void stream_clear();
     for (int p = 0; p < MaxPorts; p++) begin
       stream_on[p] = 1'b0;
@@ -93,15 +102,42 @@ package euf_ref_model;
       stream_fmt[p] = 1'b0;
       position_on[p] = 1'b0;
       position_ts[p] = 0;
+      high_on[p] = 1'b0;
+      high_ts[p] = 0;
     end
   endfunction
 
-  function automatic void stream_header(int port, longint unsigned ts, bit fmt);
+  // A header that started, continued or resynchronised the stream. A resynchronising header
+  // outside the window moves the position, but its frame is dropped (accepted clear), so the
+  // staging holds nothing of it.
+  function automatic void stream_header(int port, longint unsigned ts, bit fmt,
+                                        bit accepted = 1'b1);
     stream_on[port] = 1'b1;
     stream_ts[port] = ts;
     stream_fmt[port] = fmt;
     position_on[port] = 1'b1;
     position_ts[port] = ts;
+    if (accepted && (!high_on[port] || ts > high_ts[port])) begin
+      high_on[port] = 1'b1;
+      high_ts[port] = ts;
+    end
+  endfunction
+
+  // Pointer load of an applied commit on an idle or halted fabric
+  function automatic bit load_empties(longint unsigned from_ts, int from_group,
+                                      longint unsigned to_ts);
+    if (to_ts < from_ts || (to_ts == from_ts && from_group > 0)) return 1'b1;
+    return to_ts - from_ts >= LoadFlushTs;
+  endfunction
+
+  // A port with a stream can still deliver the rest of its frame after the staging is emptied.
+  function automatic void stream_load(longint unsigned from_ts, int from_group,
+                                      longint unsigned to_ts);
+    if (!load_empties(from_ts, from_group, to_ts)) return;
+    for (int p = 0; p < MaxPorts; p++) begin
+      high_on[p] = stream_on[p];
+      high_ts[p] = position_ts[p];
+    end
   endfunction
 
   // An active source port goes down link timeout + 2 cycles after its last beat, and never with
@@ -125,11 +161,23 @@ package euf_ref_model;
   endfunction
 
   // Ports whose last stream position is at or past START_TS, one bit each
-  function automatic bit [MaxPorts-1:0] layout_refusers(int ports, longint unsigned start_ts);
+  function automatic bit [MaxPorts-1:0] position_refusers(int ports, longint unsigned start_ts);
     bit [MaxPorts-1:0] ports_set;
     ports_set = '0;
     for (int p = 0; p < ports; p++) ports_set[p] = position_on[p] && position_ts[p] >= start_ts;
     return ports_set;
+  endfunction
+
+  // Ports that accepted a header at or past START_TS since their staging was last emptied
+  function automatic bit [MaxPorts-1:0] staging_refusers(int ports, longint unsigned start_ts);
+    bit [MaxPorts-1:0] ports_set;
+    ports_set = '0;
+    for (int p = 0; p < ports; p++) ports_set[p] = high_on[p] && high_ts[p] >= start_ts;
+    return ports_set;
+  endfunction
+
+  function automatic bit [MaxPorts-1:0] layout_refusers(int ports, longint unsigned start_ts);
+    return position_refusers(ports, start_ts) | staging_refusers(ports, start_ts);
   endfunction
 
   // Nack window of a commit from the active configuration to the next, with a valid schedule

@@ -954,6 +954,7 @@
       return;
     end
     layout_check_pointer(ts_back, 0, {label, ", load to A - 2T"});
+    euf_ref_model::stream_load(StartTs, 0, ts_back);
 
     // Format change from A once every port has taken the header of A - T
     for (int p = 0; p < P; p++) while (feng_header_cycle[p].size() < 2) @(posedge clk);
@@ -1074,9 +1075,10 @@
     foreach (expected[t, k]) expected[t][k] = (t == bad_port && k == LayoutHdrErr) ? 2 : 0;
     stream_check_errors(expected, {label, ", before the commits"});
 
-    // Model: the header error moves nothing, the resynchronising header moves the position
+    // Model: the header error moves nothing, and the resynchronising header moves the position
+    // although its frame is dropped
     for (int p = 0; p < P; p++) euf_ref_model::stream_header(p, StartTs, fmt);
-    euf_ref_model::stream_header(bad_port, ts_error + frame_step, fmt);
+    euf_ref_model::stream_header(bad_port, ts_error + frame_step, fmt, 1'b0);
     u_apb.write_ok(`EUF_RA_CTRL, cfg_ctrl(next, 1'b1));
     for (int i = 0; i < Commits; i++) begin
       what = $sformatf("%s, change from F0 + %0dT", label,
