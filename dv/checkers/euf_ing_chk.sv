@@ -25,6 +25,9 @@ module euf_ing_chk (
     input logic [      `EUF_TS_W-1:0] pos_ts,
     input logic                       pos_valid,
     input logic                       pos_update,
+    input logic                       hdr_accept,
+    input logic [      `EUF_TS_W-1:0] hdr_ts,
+    input logic                       stg_flush,
     input logic                       ing_start_passed,
     input logic                       ing_start_far
 );
@@ -87,16 +90,39 @@ module euf_ing_chk (
 
   wire ref_stream = ref_stream_reg && !ev_link_down;
 
+  // HIGH WATER
+  // The furthest header accepted since the staging was last emptied. A flush keeps the header
+  // accepted in its own cycle, or else the position of a live stream, whose later groups are
+  // still written after it.
+  localparam int TS_W = `EUF_TS_W;
+  logic ref_hw_valid_reg;
+  logic [TS_W-1:0] ref_hw_ts_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ref_hw_valid_reg <= 1'b0;
+      ref_hw_ts_reg <= '0;
+    end else if (stg_flush) begin
+      ref_hw_valid_reg <= hdr_accept || (ref_stream && pos_valid);
+      ref_hw_ts_reg <= hdr_accept ? hdr_ts : pos_ts;
+    end else if (hdr_accept && (!ref_hw_valid_reg || (hdr_ts > ref_hw_ts_reg))) begin
+      ref_hw_valid_reg <= 1'b1;
+      ref_hw_ts_reg <= hdr_ts;
+    end
+  end
+
   // START BIT REFERENCE
   // The bits are registered from a split compare, so they are checked once the stream and its
-  // position have held for a cycle and the shadow START_TS and format for two. The passed bit
-  // is history and keeps the last position after a link loss, while the far bit needs a stream.
-  localparam int TS_W = `EUF_TS_W;
+  // position have held for a cycle and the shadow START_TS and format for two. The high water
+  // has no bypass around its compare and must hold for two cycles as well. The passed bit is
+  // history and keeps the last position after a link loss, while the far bit needs a stream.
   wire [TS_W-1:0] shadow_sts = cfg_shadow[`EUF_CFG_STS_LSB+:TS_W];
   wire shadow_fmt = cfg_shadow[`EUF_CFG_FMT_BIT];
   wire [TS_W-1:0] start_t = (shadow_fmt == `EUF_FMT_4B) ? TS_W'(8) : TS_W'(4);
-  wire ref_passed = pos_valid && (pos_ts >= shadow_sts);
-  wire ref_far = ref_stream && ref_passed && (pos_ts - shadow_sts > start_t);
+  wire ref_pos_passed = pos_valid && (pos_ts >= shadow_sts);
+  wire ref_hw_passed = ref_hw_valid_reg && (ref_hw_ts_reg >= shadow_sts);
+  wire ref_passed = ref_pos_passed || ref_hw_passed;
+  wire ref_far = ref_stream && ref_pos_passed && (pos_ts - shadow_sts > start_t);
 
   logic [TS_W-1:0] sts_d1;
   logic [TS_W-1:0] sts_d2;
@@ -105,6 +131,9 @@ module euf_ing_chk (
   logic fmt_d2;
   logic valid_d1;
   logic ref_stream_d1;
+  logic hw_valid_d1;
+  logic [TS_W-1:0] hw_d1;
+  logic [TS_W-1:0] hw_d2;
   logic [1:0] history;
 
   always_ff @(posedge clk) begin
@@ -115,13 +144,18 @@ module euf_ing_chk (
     pos_d1 <= pos_ts;
     valid_d1 <= pos_valid;
     ref_stream_d1 <= ref_stream;
+    hw_valid_d1 <= ref_hw_valid_reg;
+    hw_d1 <= ref_hw_ts_reg;
+    hw_d2 <= hw_d1;
     if (!rst_n) history <= '0;
     else if (history != 2'd2) history <= history + 1'b1;
   end
 
+  wire hw_settled = (hw_valid_d1 == ref_hw_valid_reg)
+      && (!ref_hw_valid_reg || ((hw_d1 == ref_hw_ts_reg) && (hw_d2 == ref_hw_ts_reg)));
   wire start_settled = (history == 2'd2) && (sts_d1 == shadow_sts) && (sts_d2 == shadow_sts)
       && (fmt_d1 == shadow_fmt) && (fmt_d2 == shadow_fmt) && (pos_d1 == pos_ts)
-      && (valid_d1 == pos_valid) && (ref_stream_d1 == ref_stream);
+      && (valid_d1 == pos_valid) && (ref_stream_d1 == ref_stream) && hw_settled;
 
   // READY
   a_ready_in_reset :
@@ -283,6 +317,9 @@ bind euf_ing euf_ing_chk u_ing_chk (
     .pos_ts          (pos_ts_reg),
     .pos_valid       (pos_valid_reg),
     .pos_update      (seq_update),
+    .hdr_accept      (h_accept),
+    .hdr_ts          (h_ts),
+    .stg_flush       (stg_flush),
     .ing_start_passed(ing_start_passed),
     .ing_start_far   (ing_start_far)
 );
