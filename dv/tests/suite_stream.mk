@@ -15,9 +15,11 @@ REGRESS_ONLY += $(STREAM_TESTS)
 # A load from a halted fabric to one to four frames behind streams that went down, and layout
 # changes against the last stream position of ports that went down, restarted behind or
 # resynchronised outside the window. Each in 8+8 and 4+4 at 2x2 in make test and in 8+8 at 4x4
-# in make regress.
+# in make regress. The layout changes after streams restarted behind groups that the staging
+# still holds go from 4+4 to 8+8, and with +FMT=44 from 8+8 to 4+4.
 NACK_TESTS := top_nack_after_down top_nack_after_down_2x2 top_nack_after_down_44_2x2 \
-  top_nack_layout_position top_nack_layout_position_2x2 top_nack_layout_position_44_2x2
+  top_nack_layout_position top_nack_layout_position_2x2 top_nack_layout_position_44_2x2 \
+  top_nack_layout_restart top_nack_layout_restart_2x2 top_nack_layout_restart_44_2x2
 TESTS += $(NACK_TESTS)
 $(foreach t,$(NACK_TESTS),$(eval BENCH_$(t) := dv/tb/top/top.f)$(eval TOP_$(t) := tb_top))
 ARGS_top_nack_after_down := +TEST=nack_after_down
@@ -26,4 +28,8 @@ ARGS_top_nack_after_down_44_2x2 := $(MESH_2X2) +TEST=nack_after_down +FMT=44
 ARGS_top_nack_layout_position := +TEST=nack_layout_position
 ARGS_top_nack_layout_position_2x2 := $(MESH_2X2) +TEST=nack_layout_position
 ARGS_top_nack_layout_position_44_2x2 := $(MESH_2X2) +TEST=nack_layout_position +FMT=44
-REGRESS_ONLY += top_nack_after_down top_nack_layout_position
+ARGS_top_nack_layout_restart := +TEST=nack_layout_restart
+ARGS_top_nack_layout_restart_2x2 := $(MESH_2X2) +TEST=nack_layout_restart
+ARGS_top_nack_layout_restart_44_2x2 := $(MESH_2X2) +TEST=nack_layout_restart +FMT=44
+REGRESS_ONLY += top_nack_after_down top_nack_layout_position top_nack_layout_restart
+

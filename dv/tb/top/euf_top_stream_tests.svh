@@ -1121,6 +1121,332 @@
     $display("nack_layout_position: three cases in %0d cycles", cycle);
   endtask
 
+  // LAYOUT CHANGE AFTER A STREAM RESTARTED BEHIND
+  // T is that of the old format here. Frame A is committed on the idle fabric, which is then
+  // halted. Every F-engine sends the header of A + T and groups 0 and 1 of that frame without
+  // tlast, and stops, so the staging holds them one frame ahead of the pointer (A, 0). Once
+  // every port is down, each restarts behind with the header of A alone, with tlast (LEN_ERR),
+  // and its position moves back to A. A layout change from A + T is then a forward load by less
+  // than 4,096 timestamps, which would keep the held groups, so the nack window must refuse it
+  // although no position is at or past START_TS. The F-engines send frame A + T in the new
+  // layout, which is a header error under the active configuration. Two cases, each after a
+  // reset of its own:
+  //
+  // * the frame after 1,000 silent cycles, then a layout change from A + 4,096, which is applied
+  //   and empties the staging without an event, and frame A + 4,096 in the new layout;
+  // * the frame at the CMD write, then a layout change from A - T, refused by the position and
+  //   the high water alike, a load to A - T in the old layout, which empties the staging, a halt,
+  //   and the change from A + T again, now applied, with frame A + T in the new layout.
+  //
+  // Every outcome of the nack window comes from the model.
+  localparam int RestartHeldGroups = 2;
+  localparam int RestartSilence = 1000;  // from the refused CMD write to the new layout's frame
+  localparam bit [31:0] RestartHdrIrq = 32'h1 << `EUF_IRQ_HDR_ERR;
+
+  // Every port down exactly `downs` times so far, without the timing of the last one
+  task automatic nack_check_down_count(int downs, string what);
+`ifndef EUF_TB_IDEAL
+    for (int p = 0; p < P; p++)
+      check(nack_down_at[p].size() == downs,
+            $sformatf("%s: port %0d went down %0d times, expected %0d", what, p,
+                      nack_down_at[p].size(), downs));
+`endif
+  endtask
+
+  function automatic longint nack_latest_beat();
+    longint last;
+    last = -1;
+    for (int p = 0; p < P; p++) if (nack_last_beat[p] > last) last = nack_last_beat[p];
+    return last;
+  endfunction
+
+  // Commit of `next` from the halted fabric with the pointer at (ptr_ts, ptr_group). Refused, it
+  // keeps ACTIVE, the pointer and the halt. Applied, it loads the pointer with (START_TS, 0), the
+  // fabric runs and the model takes the load. The F-engines start at the CMD write with
+  // go_at_write, or once the commit is applied with go_applied.
+  task automatic restart_commit(string what, euf_ref_model::cfg_t active,
+                                euf_ref_model::cfg_t next, longint unsigned ptr_ts,
+                                int ptr_group, bit go_at_write, bit go_applied,
+                                bit [31:0] other, output bit applied, output longint cmd_at);
+    bit expect_refused;
+    longint took;
+    bit [31:0] status;
+    bit [31:0] irq_status;
+    expect_refused = euf_ref_model::commit_refused(P, active, next, 1'b1);
+    u_apb.write_ok(`EUF_RA_CTRL, cfg_ctrl(next, 1'b1));
+    layout_request(next.start_ts, cmd_at);
+    if (go_at_write) feng_go = 1'b1;
+    layout_poll(cmd_at, cmd_at + LayoutPoll, go_applied, status, irq_status, took);
+    applied = !status[`EUF_ST_PENDING_BIT] && status[`EUF_ST_APPLIED_BIT];
+    check(took <= LayoutDecision,
+          $sformatf("%s: decided %0d cycles after the CMD write, bound %0d", what, took,
+                    LayoutDecision));
+    layout_check_commit(what, expect_refused, expect_refused, status, irq_status, other,
+                        expect_refused ? active : next);
+    if (expect_refused) layout_check_pointer(ptr_ts, ptr_group, what);
+    else layout_check_pointer(next.start_ts, 0, what);
+    if (applied) euf_ref_model::stream_load(ptr_ts, ptr_group, next.start_ts);
+    $display("%s: %s, STATUS 0x%02h, decided %0d cycles after the CMD write (model: %s)", what,
+             status[`EUF_ST_PENDING_BIT] ? "pending" : (applied ? "applied" : "refused"), status,
+             took, expect_refused ? "refused" : "applied");
+  endtask
+
+  task automatic layout_restart_case(bit to_fmt, bit at_once);
+    euf_ref_model::cfg_t active;
+    euf_ref_model::cfg_t back;
+    euf_ref_model::cfg_t next;
+    longint unsigned step;
+    longint unsigned ts_ahead;
+    longint unsigned ts_back;
+    longint unsigned ts_far;
+    longint unsigned ts_final;
+    longint cmd_at;
+    longint load_at;
+    int expected[P][StreamCounters];
+    int blocks_before;
+    int bad_before;
+    int seen_before;
+    bit applied;
+    bit [31:0] status;
+    bit [MaxPorts-1:0] every_port;
+    string label;
+    frame_t f;
+    label = $sformatf("%s to %s, frame in the new layout %s", to_fmt ? "8+8" : "4+4",
+                      to_fmt ? "4+4" : "8+8", at_once ? "at once" : "after silence");
+    step = longint'(tsamples(!to_fmt));
+    ts_ahead = StartTs + step;
+    ts_back = StartTs - step;
+    ts_far = StartTs + euf_ref_model::LoadFlushTs;
+    active = make_cfg(!to_fmt, 0, 0, Channels, StartTs);
+    back = make_cfg(!to_fmt, 0, 0, Channels, ts_back);
+    next = make_cfg(to_fmt, 0, 0, Channels, ts_ahead);
+    every_port = MaxPorts'((32'h1 << P) - 1);
+    reset_dut();
+    nack_watch = 1'b1;
+    euf_ref_model::clear();
+    blocks_before = euf_scoreboard::blocks_ok.sum();
+    bad_before = euf_scoreboard::blocks_bad.sum() + euf_scoreboard::unexpected.sum();
+    seen_before = euf_scoreboard::block_count.sum();
+
+    // Frame A committed on the idle fabric, then the halt. The F-engines start at once, so that
+    // no port goes down before its first header.
+    u_apb.configure(1'b1, active.fmt, 0, 0, Channels, StartTs, 96, NackLinkTimeout);
+    u_apb.commit(1'b1, status);
+    gap_halt();
+
+    // Header of A + T and groups 0 and 1, without tlast
+    clear_plan();
+    for (int p = 0; p < P; p++) begin
+      f = normal_frame(ts_ahead, active.fmt, Channels);
+      f.action = FRAME_DIE;
+      f.die_beat = 1 + StreamGroupBeats * RestartHeldGroups;
+      plan[p].push_back(f);
+      port_start_delay[p] = 3 * p;
+    end
+    feng_go = 1'b1;
+    layout_check_pointer(StartTs, 0, {label, ", first commit"});
+    gap_stop_engines();
+    for (int p = 0; p < P; p++) euf_ref_model::stream_header(p, ts_ahead, active.fmt);
+
+    // Silence until every port is down
+    wait_until(nack_latest_beat() + NackSilence);
+    nack_check_downs(1, {label, ", silence"});
+    u_apb.read_ok(`EUF_RA_STATUS, status);
+    check(status[`EUF_ST_HALTED_BIT] && !status[`EUF_ST_RUNNING_BIT],
+          $sformatf("%s: STATUS 0x%02h with the ports down, expected halted", label, status));
+    layout_check_pointer(StartTs, 0, {label, ", ports down"});
+    u_apb.read_expect(`EUF_RA_ROUNDS, 0, {label, ": ROUNDS with the ports down"});
+    u_apb.read_expect(`EUF_RA_SKIPS, 0, {label, ": SKIPS with the ports down"});
+    foreach (expected[t, k]) expected[t][k] = (k == StreamLinkDown) ? 1 : 0;
+    stream_check_errors(expected, {label, ", ports down"});
+    for (int p = 0; p < P; p++)
+      euf_ref_model::stream_silence(p, cycle - nack_last_beat[p], NackLinkTimeout);
+
+    // Restart behind, the header of A alone with tlast
+    clear_plan();
+    for (int p = 0; p < P; p++) begin
+      f = normal_frame(StartTs, active.fmt, Channels);
+      f.length_delta = 1 - (1 + 8 * Channels);
+      plan[p].push_back(f);
+      port_start_delay[p] = 3 * p;
+    end
+    // The F-engines still show done from the frame before until they have seen go.
+    feng_go = 1'b1;
+    @(posedge clk);
+    gap_stop_engines();
+    for (int p = 0; p < P; p++) euf_ref_model::stream_header(p, StartTs, active.fmt);
+
+    // Change from A + T, refused by the high water alone
+    check(euf_ref_model::position_refusers(P, ts_ahead) == '0
+          && euf_ref_model::staging_refusers(P, ts_ahead) == every_port
+          && euf_ref_model::commit_refused(P, active, next, 1'b1),
+          $sformatf("%s: model, the change from A + T is not refused by the high water alone",
+                    label));
+    clear_plan();
+    plan_streams(P, ts_ahead, 1, next.fmt, Channels);
+    restart_commit({label, ", change from A + T"}, active, next, StartTs, 0, at_once, 1'b0,
+                   LayoutDownIrq | RestartHdrIrq, applied, cmd_at);
+    if (applied) begin
+      note_fail($sformatf("%s: the change from A + T was applied, case abandoned after %0d cycles",
+                          label, RestartSilence));
+      repeat (RestartSilence) @(posedge clk);
+      return;
+    end
+    u_apb.read_expect(`EUF_RA_ROUNDS, 0, {label, ": ROUNDS after the change from A + T"});
+    u_apb.read_expect(`EUF_RA_SKIPS, 0, {label, ": SKIPS after the change from A + T"});
+    u_apb.read_expect(`EUF_RA_CTRL, cfg_ctrl(next, 1'b1), {label, ": shadow CTRL kept"});
+
+    // Frame A + T in the new layout, a header error at every port
+    if (!at_once) begin
+      // The count alone, because a port that restarts with a frame of one beat goes down later
+      // than link timeout + 2 cycles after it.
+      wait_until(cmd_at + RestartSilence);
+      nack_check_down_count(2, {label, ", before the frame in the new layout"});
+      feng_go = 1'b1;
+      @(posedge clk);
+    end
+    gap_stop_engines();
+    wait_until(nack_latest_beat() + NackSilence);
+    u_apb.read_ok(`EUF_RA_STATUS, status);
+    check(status[4:0] == ((5'h1 << `EUF_ST_REFUSED_BIT) | (5'h1 << `EUF_ST_HALTED_BIT)),
+          $sformatf("%s: STATUS 0x%02h after the frame in the new layout, expected refused and halted",
+                    label, status));
+    layout_check_pointer(StartTs, 0, {label, ", after the frame in the new layout"});
+    u_apb.read_expect(`EUF_RA_ROUNDS, 0, {label, ": ROUNDS after the frame in the new layout"});
+    u_apb.read_expect(`EUF_RA_SKIPS, 0, {label, ": SKIPS after the frame in the new layout"});
+    u_apb.read_expect(`EUF_RA_ACTIVE, cfg_ctrl(active, 1'b1),
+                      {label, ": ACTIVE after the frame in the new layout"});
+    check(euf_scoreboard::block_count.sum() == seen_before,
+          $sformatf("%s: %0d blocks left the halted fabric", label,
+                    euf_scoreboard::block_count.sum() - seen_before));
+    if (at_once) nack_check_downs(2, {label, ", after the frame in the new layout"});
+    else nack_check_down_count(2, {label, ", after the frame in the new layout"});
+    foreach (expected[t, k]) begin
+      case (k)
+        LayoutHdrErr: expected[t][k] = 1;
+        StreamLinkDown: expected[t][k] = 2;
+        StreamLenErr: expected[t][k] = 1;
+        default: expected[t][k] = 0;
+      endcase
+    end
+    stream_check_errors(expected, {label, ", after the frame in the new layout"});
+    for (int p = 0; p < P; p++)
+      euf_ref_model::stream_silence(p, cycle - nack_last_beat[p], NackLinkTimeout);
+
+    if (!at_once) begin
+      // Change from A + 4,096, a load that empties the staging
+      ts_final = ts_far;
+      next.start_ts = ts_far;
+      check(euf_ref_model::load_empties(StartTs, 0, ts_far)
+            && !euf_ref_model::commit_refused(P, active, next, 1'b1),
+            $sformatf("%s: model, the change from A + 4,096 keeps the staging or is refused",
+                      label));
+      clear_plan();
+      plan_streams(P, ts_far, 1, next.fmt, Channels);
+      euf_ref_model::hold_from_plan(P);
+      euf_ref_model::predict(next);
+      restart_commit({label, ", change from A + 4,096"}, active, next, StartTs, 0, 1'b0, 1'b1,
+                     '0, applied, cmd_at);
+    end else begin
+      // Change from A - T, refused by the position and the high water
+      next.start_ts = ts_back;
+      check(euf_ref_model::position_refusers(P, ts_back) == every_port
+            && euf_ref_model::staging_refusers(P, ts_back) == every_port
+            && euf_ref_model::commit_refused(P, active, next, 1'b1),
+            $sformatf("%s: model, the change from A - T is not refused by both terms", label));
+      restart_commit({label, ", change from A - T"}, active, next, StartTs, 0, 1'b0, 1'b0, '0,
+                     applied, cmd_at);
+      if (applied) begin
+        note_fail($sformatf("%s: the change from A - T was applied, case abandoned", label));
+        euf_ref_model::clear();
+        return;
+      end
+
+      // Load to A - T in the old layout, which empties the staging
+      check(euf_ref_model::load_empties(StartTs, 0, ts_back)
+            && !euf_ref_model::commit_refused(P, active, back, 1'b1),
+            $sformatf("%s: model, the load to A - T keeps the staging or is refused", label));
+      restart_commit({label, ", load to A - T"}, active, back, StartTs, 0, 1'b0, 1'b0, '0,
+                     applied, load_at);
+      if (!applied) begin
+        note_fail($sformatf("%s: the load to A - T was not applied, case abandoned", label));
+        euf_ref_model::clear();
+        return;
+      end
+      gap_halt();
+      layout_check_pointer(ts_back, 0, {label, ", halt after the load to A - T"});
+
+      // Change from A + T again, with nothing held ahead of it
+      ts_final = ts_ahead;
+      next.start_ts = ts_ahead;
+      check(euf_ref_model::staging_refusers(P, ts_ahead) == '0
+            && !euf_ref_model::commit_refused(P, back, next, 1'b1),
+            $sformatf("%s: model refuses the change from A + T after the load to A - T", label));
+      clear_plan();
+      plan_streams(P, ts_ahead, 1, next.fmt, Channels);
+      euf_ref_model::hold_from_plan(P);
+      euf_ref_model::predict(next);
+      restart_commit({label, ", change from A + T after the load to A - T"}, back, next, ts_back,
+                     0, 1'b0, 1'b1, '0, applied, cmd_at);
+    end
+    if (!applied) begin
+      note_fail($sformatf("%s: frame %0h in the new layout not sent, the change was not applied",
+                          label, ts_final));
+      euf_ref_model::clear();
+      return;
+    end
+    check(euf_ref_model::predicted_rounds == StreamGroups && euf_ref_model::skipped_groups == 0,
+          $sformatf("%s: model predicts %0d rounds and %0d skips", label,
+                    euf_ref_model::predicted_rounds, euf_ref_model::skipped_groups));
+    if (at_once) begin
+      // Each activation presumes a down port up and restarts its timer, so the ports take the
+      // header of the new layout's frame within the link timeout of the load to A - T, or each
+      // would go down once more.
+      for (int p = 0; p < P; p++) while (feng_header_cycle[p].size() == 0) @(posedge clk);
+      for (int p = 0; p < P; p++)
+        check(feng_header_cycle[p][0] - load_at < NackLinkTimeout,
+              $sformatf("%s: stimulus, port %0d took its header %0d cycles after the load to A - T",
+                        label, p, feng_header_cycle[p][0] - load_at));
+    end
+
+    // The frame whole in the new layout, then every port down a third time
+    wait_traffic(NackLinkTimeout + 200, 3000);
+    check(euf_scoreboard::pending(P) == 0,
+          $sformatf("%s: %0d blocks of frame %0h missing", label, euf_scoreboard::pending(P),
+                    ts_final));
+    check(euf_scoreboard::blocks_bad.sum() + euf_scoreboard::unexpected.sum() == bad_before,
+          $sformatf("%s: %0d blocks mismatched or unexpected", label,
+                    euf_scoreboard::blocks_bad.sum() + euf_scoreboard::unexpected.sum()
+                    - bad_before));
+    check_counters(1'b1, 1'b0);
+    foreach (expected[t, k]) begin
+      case (k)
+        LayoutHdrErr: expected[t][k] = 1;
+        StreamLinkDown: expected[t][k] = 3;
+        StreamLenErr: expected[t][k] = 1;
+        default: expected[t][k] = 0;
+      endcase
+    end
+    stream_check_errors(expected, {label, ", after the new layout's frame"});
+    nack_check_downs(3, {label, ", after the new layout's frame"});
+    u_apb.read_expect(`EUF_RA_IRQ_STATUS, LayoutAppliedIrq | LayoutDownIrq,
+                      {label, ": IRQ_STATUS after the new layout's frame"});
+    $display("%s: frame %0h in the new layout, %0d blocks matched, %0d rounds, no skip", label,
+             ts_final, euf_scoreboard::blocks_ok.sum() - blocks_before,
+             euf_ref_model::predicted_rounds);
+    euf_ref_model::clear();
+  endtask
+
+  // +FMT=44 changes 8+8 to 4+4, and the default 4+4 to 8+8.
+  task automatic test_nack_layout_restart(bit to_fmt);
+    if (P != 16 && P != 4) $fatal(1, "test %s runs on the 4x4 or the 2x2 array", test_name);
+    // About twice the four frame times of the two cases
+    watchdog_limit = 8 * longint'(FrameCycles);
+    layout_restart_case(to_fmt, 1'b0);
+    layout_restart_case(to_fmt, 1'b1);
+    check_monitors(1'b0);
+  endtask
+
   `EUF_TOP_TEST("stream_short", test_stream_short())
   `EUF_TOP_TEST("stream_last_drop", test_stream_last_drop())
   // +LTO= sets the link timeout of the commit case, 0 by default.
@@ -1133,3 +1459,4 @@
   `EUF_TOP_TEST("stream_commit", test_stream_commit(stream_lto()))
   `EUF_TOP_TEST("nack_after_down", test_nack_after_down(arg_fmt == 44))
   `EUF_TOP_TEST("nack_layout_position", test_nack_layout_position(arg_fmt == 44))
+  `EUF_TOP_TEST("nack_layout_restart", test_nack_layout_restart(arg_fmt == 44))
