@@ -33,3 +33,10 @@ ARGS_top_nack_layout_restart_2x2 := $(MESH_2X2) +TEST=nack_layout_restart
 ARGS_top_nack_layout_restart_44_2x2 := $(MESH_2X2) +TEST=nack_layout_restart +FMT=44
 REGRESS_ONLY += top_nack_after_down top_nack_layout_position top_nack_layout_restart
 
+# The link timeout after frames of 1, 2, 3 and 9 beats that restart the stream of a down port,
+# at 2x2 in make test. It fails (README, Known issues).
+TESTS += top_link_down_short_2x2
+BENCH_top_link_down_short_2x2 := dv/tb/top/top.f
+TOP_top_link_down_short_2x2 := tb_top
+ARGS_top_link_down_short_2x2 := $(MESH_2X2) +TEST=link_down_short
+KNOWN_FAIL += top_link_down_short_2x2

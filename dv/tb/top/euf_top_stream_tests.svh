@@ -1299,7 +1299,7 @@
     // Frame A + T in the new layout, a header error at every port
     if (!at_once) begin
       // The count alone, because a port that restarts with a frame of one beat goes down later
-      // than link timeout + 2 cycles after it.
+      // than link timeout + 2 cycles after it (top_link_down_short_2x2).
       wait_until(cmd_at + RestartSilence);
       nack_check_down_count(2, {label, ", before the frame in the new layout"});
       feng_go = 1'b1;
@@ -1447,6 +1447,74 @@
     check_monitors(1'b0);
   endtask
 
+  // LINK DOWN AFTER A SHORT FRAME
+  // A port goes down exactly link timeout + 2 cycles after its last beat (interface
+  // specification, section Ingress stream rules), also when that beat closes a frame of a few
+  // beats that restarted the stream of a down port. Every F-engine sends frame A whole and stays
+  // silent until its port is down, and the fabric is halted at (A + T, 0). Each F-engine then
+  // sends frame A + T cut to each length of DownShortBeats in turn, with tlast, and stays silent
+  // again until its port is down.
+  localparam int DownShortFrames = 4;
+  localparam int DownShortBeats[DownShortFrames] = '{1, 2, 3, 9};
+
+  task automatic test_link_down_short();
+    longint unsigned ts_next;
+    int expected[P][StreamCounters];
+    bit [31:0] status;
+    frame_t f;
+    if (P != 16 && P != 4) $fatal(1, "test %s runs on the 4x4 or the 2x2 array", test_name);
+    watchdog_limit = 3 * longint'(FrameCycles);
+    ts_next = StartTs + 4;
+    cfg = make_cfg(1'b0, 0, 0, Channels, StartTs);
+    reset_dut();
+    nack_watch = 1'b1;
+    clear_plan();
+    plan_streams(P, StartTs, 1, cfg.fmt, Channels);
+    predict_from_plan(cfg);
+    start_run(cfg, 96, NackLinkTimeout);
+    feng_go = 1'b1;
+    wait_traffic(NackSilence, 3000);
+    nack_check_downs(1, "whole frame");
+    gap_halt();
+    layout_check_pointer(ts_next, 0, "halt after the whole frame");
+
+    for (int k = 0; k < DownShortFrames; k++) begin
+      feng_go = 1'b0;
+      @(posedge clk);
+      clear_plan();
+      for (int p = 0; p < P; p++) begin
+        f = normal_frame(ts_next, cfg.fmt, Channels);
+        f.length_delta = DownShortBeats[k] - (1 + 8 * Channels);
+        plan[p].push_back(f);
+        port_start_delay[p] = 3 * p;
+      end
+      // The F-engines still show done from the frame before until they have seen go.
+      feng_go = 1'b1;
+      @(posedge clk);
+      gap_stop_engines();
+      wait_until(nack_latest_beat() + NackSilence);
+      nack_check_downs(k + 2, $sformatf("frame of %0d beats", DownShortBeats[k]));
+`ifndef EUF_TB_IDEAL
+      for (int p = 0; p < P; p++) begin
+        if (nack_down_at[p].size() == k + 2)
+          $display("frame of %0d beats: port %0d down %0d cycles after its last beat",
+                   DownShortBeats[k], p, nack_down_at[p][k+1] - nack_last_beat[p]);
+      end
+`endif
+    end
+    layout_check_pointer(ts_next, 0, "short frames");
+    check_counters(1'b1, 1'b0);
+    foreach (expected[t, c]) begin
+      case (c)
+        StreamLinkDown: expected[t][c] = 1 + DownShortFrames;
+        StreamLenErr: expected[t][c] = DownShortFrames;
+        default: expected[t][c] = 0;
+      endcase
+    end
+    stream_check_errors(expected, "short frames");
+    check_monitors(1'b0);
+  endtask
+
   `EUF_TOP_TEST("stream_short", test_stream_short())
   `EUF_TOP_TEST("stream_last_drop", test_stream_last_drop())
   // +LTO= sets the link timeout of the commit case, 0 by default.
@@ -1460,3 +1528,4 @@
   `EUF_TOP_TEST("nack_after_down", test_nack_after_down(arg_fmt == 44))
   `EUF_TOP_TEST("nack_layout_position", test_nack_layout_position(arg_fmt == 44))
   `EUF_TOP_TEST("nack_layout_restart", test_nack_layout_restart(arg_fmt == 44))
+  `EUF_TOP_TEST("link_down_short", test_link_down_short())

@@ -345,6 +345,11 @@ logic is not measured by these figures.
   it. Its proof helpers count the blocks of tile 0 only.
 - Mutant M48 is caught only by the staging checker's view assertion, and M41 only with a
   reset of one cycle.
+- top_link_down_short_2x2 fails. A port that went down and restarts its stream with a frame of
+  one or two beats, tlast on the last, goes down 304 or 303 cycles after that last beat at a
+  link timeout of 300, where the interface specification (section Ingress stream rules) has
+  exactly link timeout + 2. Frames of three and nine beats are timed as specified. The commit
+  b59a3b5, before the ingress's high water, gives the same counts.
 - rtr_queue_mixed_both fails. When one input sends cells to two outputs in turn and another
   input sends cells to each of those outputs, an output idles for five cycles with a flit
   waiting near the end of each of its three cases (15 cycles in all). By then only the input
