@@ -855,6 +855,31 @@ top_nack_layout_position_2x2   the layout term of the nack window against the la
                                cycles of the CMD write (18 to 24 seen). IRQ_STATUS is
                                checked after each commit and at the end of each case. Run
                                at 4+4 as top_nack_layout_position_44_2x2
+top_nack_layout_restart_2x2    a halted fabric at (A, 0) with LTO 300, every port sends the  passes
+                               header of A + T and groups 0 and 1 without tlast, goes down,
+                               and restarts behind with the header of A alone with tlast
+                               (LEN_ERR). A layout change from A + T (4+4 to 8+8), behind
+                               every position, is refused by the high water (STATUS 0x0a,
+                               IRQ REFUSED, ACTIVE, pointer (A, 0) and halt kept, ROUNDS
+                               0). Frame A + T in the new layout, after 1,000 silent cycles
+                               or at the CMD write, is HDR_ERR 1 and no block leaves. (1)
+                               The change from A + 4,096 is applied and empties the staging
+                               without an event. (2) The change from A - T is refused, a
+                               load to A - T in the old layout is applied, and after a halt
+                               the change from A + T is applied. Each case ends with its
+                               frame in the new layout delivered whole (1,024 blocks
+                               matched, 64 rounds, no skip, LATE 0, LINK_DOWN 3). Every
+                               outcome is the model's, decided within 18 to 26 cycles of
+                               the CMD write. Run from 8+8 to 4+4 as
+                               top_nack_layout_restart_44_2x2. On b59a3b5 both fail: the
+                               change from A + T is applied and the held groups leave as 64
+                               blocks of the new layout
+top_link_down_short_2x2        frame A whole with LTO 300, every port down, a halt at (A +   fails,
+                               T, 0), then frame A + T cut to 1, 2, 3 and 9 beats with       known
+                               tlast, each on a down port and followed by silence. The       issue
+                               ports go down 304, 303, 302 and 302 cycles after the last
+                               beat, where the specification has LTO + 2 for every length
+                               (README, Known issues)
 =============================  ============================================================  ========
 
 RFI flagging and requantization
@@ -4658,7 +4683,7 @@ the whole suite. Tests named on the command line (``make test TESTS=...``) all r
 their tier. ``make test-order`` keeps the old time of every test it did not run, so the order
 file holds the times of both tiers.
 
-We went through the 62 top-level tests that run at 4x4, with their tasks and the interface
+We went through the 63 top-level tests that run at 4x4, with their tasks and the interface
 specification. A 4x4 test runs in ``make regress`` alone only where a 2x2 form of the same task
 runs in ``make test``. Each 2x2 form keeps every check of its 4x4 form, and its arguments differ
 only where the 2x2 array requires it: source and egress counts of the same mode codes, the ports
@@ -4690,6 +4715,9 @@ top_nack_after_down               top_nack_after_down_2x2,         the link time
 top_nack_layout_position          top_nack_layout_position_2x2,    the stream position and the nack bits are per
                                   top_nack_layout_position_44_2x2  port, the resynchronised port is named by P, and
                                                                    the commit is decided alike at every tile
+top_nack_layout_restart           top_nack_layout_restart_2x2,     the stream position, the high water and the
+                                  top_nack_layout_restart_44_2x2   nack bits are per port, and the commit is
+                                                                   decided alike at every tile
 top_mode_88_16_16_1k and the      the same names with ``_2x2``     the modes are codes of P (P, P/2 and P/4
 other five mode tests                                              sources, P and P/2 egress ports), and every
                                                                    check of the test is made at 2x2 as well
