@@ -476,6 +476,10 @@ through cycles in which the input picks nothing or picks the other VC because th
 no flit ready. For a forking cell that is the later branch's read of the tail. Without this hold
 the priority moved on after any cycle without a pick, and a later cell in the other VC could
 take a downstream VC ahead of a head that had already bid (Design review, rows B-7 and B-12).
+Once the first branch of a held forking cell is done, its second branch stays ahead of heads
+only, and a cell of the other VC that already holds its downstream VC goes first. Ahead of such
+a cell the waiting branch would interleave the two cells whenever it got its VC, and both
+outputs would lose their pace.
 One request goes ahead of the held cell: a head of the top class whose cell still needs a
 downstream VC on one of its branches. It is picked in every cycle in which its output will
 have a free VC, so a cell streaming to another output cannot keep it from bidding.

@@ -871,7 +871,10 @@ commit b59a3b5, which has the fixes of B-8 to B-12) and passes after it.
        in VC1 of W for the beamformer output took the next free VC there ahead of A.
      - low (row B-7's order rule broken for the second branch)
      - The hold ends when the place of the held tail is freed, which for a forking cell is
-       the later branch's read of it.
+       the later branch's read of it. Once the first branch is done, the second stays ahead of
+       heads only, and a cell of the other VC that holds its downstream VC goes first, which
+       keeps target 2 at the densest comb (top_bf_target2_o2, cells and copies 26 cycles
+       worst, 42 and 34 with the second branch ahead of every cell).
      - rtr_fork_hold_branch, and rtr_fork_hold_branch_young, where A's branch is below the top
        class at the pick, so that only the hold keeps it ahead of C
    * - B-13
