@@ -2128,10 +2128,12 @@ them. rtr_head_order got a case for it and became its test. There the cell for E
 cycle, and the cell for N leaves flit 1 five cycles after its head. M68, M69 and M70 were run again with ``dv/mutants/run.sh`` on that tree and are killed by
 the tests in the table.
 
-The line of M68 is gone from the RTL. The SA-O arbiter of a router output now takes its priority
-move from ``sao_advance``, which holds the move at a VN1 grant without a bidding head (Design
-review, row B-13), and M84 sits on the line that forms it. ``make mutants`` reports M68 open
-(line gone) and fails on it until the row leaves the table with its note (section Known issues).
+The SA-O arbiter of a router output now takes its priority move from ``sao_advance``, which
+holds the move at a VN1 grant without a bidding head (Design review, row B-13). M68 sits on the
+line that forms it, where ``1'b1 |`` moves the priority at every grant as ``.advance(1'b1)``
+did, with every signal of the line still read, and M84 on the same line drops the VN1 term.
+``make mutants`` with M68 and M84 killed both on commit 050b27d's RTL with the line as it is
+now.
 
 Rows on the ingress far term and the router's rank
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2201,7 +2203,7 @@ then have given M74 that test. We set the test of each new row by hand, by the r
 ``pick.py``, and the runs are recorded in ``dv/mutants/picks.tsv``.
 
 The older rows on ``euf_ing.v``, ``euf_rtr_input.v`` and ``euf_rtr_output.v``, whose lines
-changed since, all find their text but M68 (above). On commit 050b27d ``make mutants`` with
+changed since, all find their text, M68 on its new line (above). On commit 050b27d ``make mutants`` with
 M17, M49, M53, M69, M70, M73, M74 and M75 killed each row with its test, and M01, M09, M40
 and M71 were killed in one run with M82 and M83 on the ingress of commit c43e09c. M50
 (``euf_rtr.v``) and M76 (``euf_rr_arb.v``) sit in files that did not change. Neither ``make
@@ -4794,9 +4796,10 @@ Known issues
   wait under competition. In simulation ``a_top_head_passed`` bounds the heads that pass a
   top-class head, and the order of heads is tested by rtr_head_order, rtr_head_order_south
   and the rank cases of the router bench.
-* Mutant row M68 stands on a line that the SA-O priority move at VN1 grants replaced, so
-  ``make mutants`` reports it open (line gone) and fails until the row leaves the table with
-  its note (section Mutants).
+* No mutant row and no router bench case stands on the rule that lets a cell of the other VC
+  that holds its downstream VC go ahead of the second branch of a held forking cell. Only the
+  target 2 window at offset 2 (top_bf_target2_o2, 4x4) shows it, which is too slow for a row's
+  test.
 
 Not yet covered
 ---------------
