@@ -1,7 +1,7 @@
 # Eufaula-CT
 
-Release 1.2 (ID register 0x45554612), with the beamformer port. On the RTL of commit b8085cc
-the 4x4 array is synthesized with +99.8 ps of setup slack at 425 MHz (`make synth`), the 2x2
+Release 1.2 (ID register 0x45554612), with the beamformer port. On the RTL of commit e5442f5
+the 4x4 array is synthesized with +78.2 ps of setup slack at 425 MHz (`make synth`), the 2x2
 array is laid out and signed off at both corners with both its netlists equivalent to the RTL
 and its gate-level test passing (`make pnr`, `make gates`), and targets 1 to 4 are met at 4x4,
 targets 1 and 2 also at every offset of the densest beamformer comb (section Measured results).
@@ -150,17 +150,18 @@ make -j$(nproc) -k lint test elab mutants
 | `make pnr` | synthesis and layout of the 2x2 array with 8 KB of staging to GDS at the WC and BC corners (outside CI, 25 to 55 minutes on four cores) |
 | `make gates` | equivalence of the synthesized and routed 2x2 netlists with the RTL, and the end-to-end test at 2x2 on the routed netlist from unknown values (outside CI, after `make pnr`, 11 to 30 minutes, up to 12.3 GB; run it without `-j`) |
 
-`.ci/run` on a fresh clone of commit 4f50dbb with an empty `HOME` passed on six cores
-(`taskset -c 0-5`, beside a two-job test run on the other two) in 48.5 minutes: lint, elab,
-239 tests passed and 6 known failures (Known issues), 54 mutant rows killed. Its tests took
-15,959 CPU seconds, so a run on two cores takes at least 133 minutes (Known issues).
+`.ci/run` passed on a fresh clone of commit 4f50dbb (the previous RTL) with an empty `HOME` on
+six cores in 48.5 minutes, and its tests took 15,959 CPU seconds, so a run on two cores takes at
+least 133 minutes (Known issues). It was not run to its end on the current tree before this
+README was written.
 
 ## Measured results
 
 Each figure comes from one run of the test named, with seed 1, at 425 MHz simulated time, on
-the 4x4 array unless the name ends in `_2x2`, on the RTL of commit b8085cc. The tests of `make
-test` ran in the CI run of section Build and test (commit 4f50dbb), and those marked `make
-regress` by `make test TESTS=NAME` on the same commit.
+the 4x4 array unless the name ends in `_2x2`. The figures of the reference and rotation
+schedules and of the RFI units are from the RTL of commit b8085cc, and the router of commit
+b59a3b5 gave the same figures or better (top_target2: 27 worst). Those marked `make regress`
+ran by `make test TESTS=NAME`. The beamformer rows name their RTL below their table.
 
 | target | requirement | measured | test |
 | --- | --- | --- | --- |
@@ -192,20 +193,23 @@ targets were measured with a beamformer that never stalls, at every offset of th
 | --- | --- | --- | --- |
 | 1, throughput | 8+8 with rq and detect on the X-engine ports, offset 5, 50,000 cycles | tready low in 0 cycles, 51.20 Gb/s in per port, 25.96 Gb/s out per X-engine port worst (26.00 expected), 8,192 blocks matched, 0 lost; beamformer 25.77 Gb/s (25.80 for one 129-beat block per two groups), 256 blocks matched, 0 dropped | top_bf_target1 |
 | 1, throughput | 4+4, offset 5 | as above, 51.59 Gb/s out per X-engine port worst, beamformer 25.78 Gb/s | top_bf_target1_44 |
-| 1, offsets 6 and 22 | 8+8 with rq and detect at 6, 4+4 at 22 | 136.02 cycles per round (selected rounds 144, the others 128) against a group delivered every 136.02; X-engine ports 25.96 and 51.59 Gb/s worst, beamformer 25.77 and 25.82 Gb/s, tready low in 0 cycles, 0 blocks lost or dropped | top_bf_target1_o6, top_bf_target1_44_o22 (make regress) |
-| 1, every offset | 8+8 with rq and detect, and 4+4, 7,072 cycles an offset | 136.00 cycles per round at every offset; X-engine ports 26.00 Gb/s (8+8) and 51.54 worst (4+4, offset 19) against 26.00 and 51.60, beamformer 25.80 at every offset, tready low in 0 cycles, 1,024 beamformer blocks matched, 0 dropped | top_bf_sweep, top_bf_sweep_44 (make regress) |
+| 1, offsets 6 and 22 | 8+8 with rq and detect at 6, 4+4 at 22 | 136.02 cycles per round (366 rounds of 136 cycles and one of 144) against a group delivered every 136.02; X-engine ports 25.96 and 51.59 Gb/s worst, beamformer 25.77 and 25.82 Gb/s, tready low in 0 cycles, 0 blocks lost or dropped | top_bf_target1_o6, top_bf_target1_44_o22 (make regress) |
+| 1, every offset | 8+8 with rq and detect, and 4+4, 7,072 cycles an offset | 136.00 cycles per round at every offset, every round 136 cycles; X-engine ports 26.00 Gb/s (8+8) and 51.60 (4+4) at every offset against 26.00 and 51.60, beamformer 25.80 at every offset, tready low in 0 cycles, 1,024 beamformer blocks matched, 0 dropped | top_bf_sweep, top_bf_sweep_44 (make regress) |
 | 2, latency | cells and copies, 8+8 with rq and detect, offset 5, 50,000 cycles | cells 15 cycles worst (7.9 mean over 94,109), copies 11 worst (9.0 mean over 2,944), every cell and copy of the run measured, 10,557 notification windows with no disagreement | top_bf_target2 |
 | 2, offset 2 | as above | cells 26 cycles worst (8.3 mean), copies 26 (16.4 mean) | top_bf_target2_o2 |
-| 2, offsets 0, 6, 10 (8+8) and 16, 18, 22, 26 (4+4) | as above, 50,000 cycles each | cells 44, 35 and 28 cycles worst and copies 32, 22 and 26 at offsets 0, 6 and 10, and the same at 16, 22 and 26; cells and copies 26 at 18 | top_bf_target2_o0 and the six others (make regress) |
-| 2, every offset | both formats, over every cycle of the sweep | cells 52 cycles worst and copies 48, both at offset 19, 524,288 cells and 16,384 copies measured | top_bf_sweep, top_bf_sweep_44 (make regress) |
+| 2, offsets 0, 6, 10 (8+8) and 16, 18, 22, 26 (4+4) | as above, 50,000 cycles each | cells 36, 28 and 21 cycles worst and copies 31, 29 and 26 at offsets 0, 6 and 10, and the same at 16, 22 and 26; cells and copies 26 at 18 (Known issues on offsets 6 and 22) | top_bf_target2_o0 and the six others (make regress) |
+| 2, every offset | both formats, over every cycle of the sweep | cells 52 cycles worst and copies 44, both at offset 3, 524,288 cells and 16,384 copies measured | top_bf_sweep, top_bf_sweep_44 (make regress) |
 | 3, bypass | 8+8, offset 5 | 96.4% of VN0 flit-hops (1,622,944 of 1,683,665); the beamformer output took the bypass for 0 of its 14,686 flit-hops (Known issues) | top_bf_target3 |
 | 3, idle tiles | 8 sources, beamformer on | staging, ejector and sequencer enables of tiles 8 to 15 high in 0.00% of 50,000 cycles | top_bf_target3 |
 | stall | 6,000-cycle beamformer stall at S = 16 and S = 8 | X-engine ports 4,096 blocks matched, 0 missing; beamformer 109 and 112 blocks matched, 19 and 16 dropped, each counted once at its round start | top_bf_stall |
 | 1 and 2, every offset at 2x2 | 8+8 with rq and 4+4 | 136.00 cycles per round at every offset, targets 1 and 2 met | top_bf_sweep_2x2 (make regress), top_bf_sweep_44_2x2 |
 
 The sweeps measure the round time as the mean interval between round starts over whole pairs
-of rounds. At offsets 3 and 19 the selected rounds take 144 cycles and the others 128, and at
-the other offsets every round takes 136.
+of rounds, and every round of the sweeps took 136 cycles. The beamformer rows come from the
+RTL of commit e5442f5: the sweeps, offsets 0, 6, 10, 16, 18, 22 and 26 and the offset 6 and 22
+rows of target 1 by `make test TIER=regress TESTS=...`, and offset 2 by the same test on a copy
+of that RTL. The other beamformer rows were last measured on the router of commit b59a3b5,
+where they gave these figures, and `make test` runs them again.
 
 The reference schedule (`sw/euf_ref_sched.h`, made by `sw/gen_ref_sched.py`) is the reset value
 of every schedule table at 4x4. The rotation schedule also meets targets 1 and 2. The
@@ -221,40 +225,41 @@ the clock port, and the layout times them from the arrival of its own tree. The 
 (`syn/README.rst`) give the budgets, the constraints with the reason for every exception, and
 the full tables.
 
-The figures below are of the RTL of commit b8085cc, release 1.2 with the beamformer port, the
-ingress's far term of the nack window taken from the stream (Design review, row S-18) and the
-router's SA-I hold and SA-O ranks (row B-7). The layout is judged by the sign-off rule of the
+The figures below are of the RTL of commit e5442f5, release 1.2 with the beamformer port, the
+ingress's high water in the layout term of the nack window (Design review, row S-19) and the
+router's head classes, top-class SA-I priority, VN1 rank, hold of forking cells and priority
+move at VN1 grants (rows B-8 to B-13). The layout is judged by the sign-off rule of the
 synthesis notes (section Layout), setup and hold at both corners. Each figure is from one
 run, and the layout is a full run from the netlist, with no ECO or metal-change script.
 
 | item | result | target |
 | --- | --- | --- |
-| 4x4 array cells | 2,858,167 (654,009 registers), 923,453 um2 with 212 SRAM macros | `make synth` |
-| 4x4 array worst setup slack, slow corner, ideal clocks | +99.8 ps (the ingress cell register to the staging's slot tags), no failing endpoint; router +107.6 ps, requantizer +143.3 ps | `make synth` |
+| 4x4 array cells | 2,864,312 (655,318 registers), 925,434 um2 with 212 SRAM macros | `make synth` |
+| 4x4 array worst setup slack, slow corner, ideal clocks | +78.2 ps (the ingress cell register to the staging's slot map), no failing endpoint; tile target +78.8 ps, router +95.5 ps | `make synth` |
 | paths from an input port to an output port | 0 in the 4x4 synthesis, 0 in the 2x2 synthesis, and 0 at WC and 0 at BC in the routed 2x2 array | `make synth`, `make pnr` |
-| 2x2 synthesis | 729,731 cells (166,173 registers), 36 SRAM macros, +56.1 ps with ideal clocks (router) | `make pnr-synth` |
-| 2x2 die | 685.55 x 685.55 um, 41.9% utilization, 854,797 cells, 29,141 hold buffers | `make pnr` |
-| 2x2 setup slack at WC and at BC | +34.1 ps (an APB write data input to the beamformer range register), +544.1 ps | `make pnr` |
-| 2x2 hold slack at WC and at BC | +31.8 ps, +15.3 ps (router read register; outputs +58.2 ps) | `make pnr` |
+| 2x2 synthesis | 726,572 cells (166,503 registers), 36 SRAM macros, -20.1 ps with ideal clocks (router), which the layout judges | `make pnr-synth` |
+| 2x2 die | 685.81 x 685.81 um, 41.9% utilization, 852,698 cells, 24,218 hold buffers | `make pnr` |
+| 2x2 setup slack at WC and at BC | +302.3 ps (a requantizer output register to its port; +346.9 ps to a flop, an APB strobe input to the beamformer range register), +703.9 ps | `make pnr` |
+| 2x2 hold slack at WC and at BC | +37.5 ps, +19.8 ps (staging write buffer to its macro; outputs +22.4 ps) | `make pnr` |
 | 2x2 power at WC | 139.0 mW | `make pnr` |
 | unrouted nets, router DRC and antenna violations | 0, 0 and 0 | `make pnr` |
-| 2x2 netlists against the RTL | the synthesized and the routed 2x2 netlists each equivalent to the RTL as a whole array (689 outputs, 7,860 pins of the 36 macros), 908 s and 767 s | `make gates` |
+| 2x2 netlists against the RTL | the synthesized and the routed 2x2 netlists each equivalent to the RTL as a whole array (36 macros compared at their pins) | `make gates` |
 | gate-level test | routed 2x2 array, `top_e2e` from unknown values: 3,072 blocks matched, 120 checks passed, no unknown control output and no difference to the RTL in 28,998 cycles | `make gates` |
 
 ## Verification
 
 | check | result | target |
 | --- | --- | --- |
-| tests | `make test` runs 245 unit and top-level tests: every unit bench test, the top-level tests at the smallest array that shows their purpose, and every target at 4x4 with its full window. `make regress` adds the 51 tests that run only there, 296 in all. Six tests of `make test` are known failures, the router bench cases rtr_queue_mixed_both and the five of design review rows B-8 to B-12 (Known issues). Every other test passed on commit 4f50dbb, those of `make test` in the CI run of section Build and test and the 51 regress-only tests by `make test TESTS=...` (51 passed) | `make test`, `make regress` |
-| mutants | 54 deliberate test bugs in the table, each run against its fastest killing test, all killed in the CI run of section Build and test. M67 (the power detector's written bit) and M52 (a router line) left the table because their lines are gone. No row is waived, and no row is drawn on the beamformer's lines yet. M68 to M70 are placed on the router's cell holds, M71 on the ingress's far term and M72 to M76 on the SA-I hold, the SA-O rank and the wait count | `make mutants` |
+| tests | `make test` runs 254 unit and top-level tests: every unit bench test, the top-level tests at the smallest array that shows their purpose, and every target at 4x4 with its full window. `make regress` adds the 52 tests that run only there, 306 in all. Two tests of `make test` are known failures, rtr_queue_mixed_both and top_link_down_short_2x2 (Known issues). On the RTL of commit e5442f5, 27 of the regress-only tests (the 4x4 sweeps and target windows, the nack, stream, mode, reset, RFI and skew tests) passed by `make test TIER=regress TESTS=...`; the other 25 were not run on it. `make test` was not run as a whole on this RTL before this README was written; the CI run of the submission runs it | `make test`, `make regress` |
+| mutants | 61 deliberate test bugs in the table, each run against its fastest killing test. M72 left the table because its line is gone, M68 moved to the SA-O advance term, and M77 to M84 are placed on the router's head class, class bounds, top-class priority, VN1 rank, hold end and priority move at VN1 grants and on the ingress high water, each killed by `make mutants MUTANT_IDS=...` on the RTL of commit 050b27d or c43e09c. The whole table runs in CI; no row is waived, and no row is drawn on the beamformer's lines yet | `make mutants` |
 | functional coverage | 163 of 164 bins over the logs of every test of the suite on commit 4f50dbb (the CI run of `make test` and the regress-only run, merged with `TIER=regress` and `FCOV_LOGS`), 157 over those of `make test` alone; the missed bin is rtr_vn1 vn0_output_blocked (Known issues) | `make fcov` |
 | line and branch coverage | 100% of lines and branches in every unit with the exclusions, euf_rfi and euf_requant included, on the RTL of commit b465062 (table below), over the 205 of the suite's 212 tests that passed in Verilator there. The later RTL (the staging's start terms, the power detector's written bits, the requantizer's gain, the beamformer port, the ingress's far term and the router's SA-I hold and SA-O ranks) was not measured (Known issues) | `make coverage` |
 | formal, order | proved unbounded by k-induction on the RTL of this release (same notification vector at every tile in every decision phase, same active configuration and round), 325 s on the RTL of commit b8085cc | `make formal` |
-| formal, credits | proved by units and links on the 2x2 build by k-induction: the link contract at every injector, ejector, tile target and router and at the control block, flit conservation inside each router, and the VN1 response sinks at the local output of every tile (credits_rsp); the eight router jobs and credits_rsp on the RTL of commit b8085cc, the others on that of commit 0d343ec, whose other units are the same (Verification, section Formal proofs) | `make formal` |
-| formal, switch allocation | sa_rtr00 proved unbounded by k-induction at depth 2 (84 to 112 s, run alone beside other work) on the router at (0, 0) without forks, on the RTL of commit b8085cc: the SA-I hold stays on an open cell, SA-O ranks are thermometer codes and no requester outranks its grantee, and a head alone at its output and input is granted within 2 cycles; its test bugs FR1 to FR4 caught | `make formal` |
+| formal, credits | proved by units and links on the 2x2 build by k-induction: the link contract at every injector, ejector, tile target and router and at the control block, flit conservation inside each router, and the VN1 response sinks at the local output of every tile (credits_rsp); the eight router jobs on the RTL of commit 5775aba (two later router changes, the source of the priority move at VN1 grants and the SA-I order of a forking cell's second branch, were not proved by them), credits_rsp on that of commit b8085cc and the others on that of commit 0d343ec, whose other units are the same (Verification, section Formal proofs) | `make formal` |
+| formal, switch allocation | sa_rtr00 proved unbounded by k-induction at depth 2 on the router at (0, 0) without forks, on the RTL of commit e5442f5 (888 s on one loaded core): the SA-I hold stays on an open cell, SA-O ranks are thermometer codes and no requester outranks its grantee, each pick ranks with the class of its wait from arrival, and a head alone at its output and input is granted within 2 cycles; its test bugs FR3 to FR7 caught on the RTL of commit 5775aba | `make formal` |
 | formal, staging gating | stg_gate proved unbounded by k-induction (6 s, run alone) with the staging's clock enable free in every cycle without a wake: start terms, start readiness with the clock open, the wait for a first cell and the pointer-jump judgement; its test bugs FG1 to FG3 caught | `make formal` |
 | formal, drain bound | the ejector's release bound proved unbounded on one tile's egress side by five k-induction jobs with DRAIN free in every cycle and every other assumption asserted in every top-level test; the sequencer's own bound proved unbounded by three k-induction jobs (drain_seq_flits, drain_seq_stalls and drain_seq); the whole-array bound composed in Verification, section Formal proofs | `make formal` |
-| formal, sample once | unit contracts, one tracked item per unit, proved unbounded by k-induction: the ingress link with the word stream that the staging assumes and the router link at every router on the RTL of commit b8085cc; the staging's read answers and cell link, the round starts and pointer rules of the mode unit that the cell link assumes, the injector link at every tile and the sequencer link on that of commit 0d343ec; two pointer rules of the cell link are left to simulation and reading; the ejector link split into 36 jobs with the other assertions assumed one cycle late, its contract (sample_once) and 32 of its 35 helper jobs proved, 3 helper jobs not decided (Known issues); the contract checkers run in every top-level test | `make formal` |
+| formal, sample once | unit contracts, one tracked item per unit, proved unbounded by k-induction: the ingress link with the word stream that the staging assumes, the round starts and pointer rules of the mode unit, and the router link at every router on the RTL of commit 5775aba; the staging's read answers and cell link, the injector link at every tile and the sequencer link on that of commit 0d343ec; two pointer rules of the cell link are left to simulation and reading; the ejector link split into 36 jobs with the other assertions assumed one cycle late, its contract (sample_once) and 32 of its 35 helper jobs proved, 3 helper jobs not decided (Known issues); the contract checkers run in every top-level test | `make formal` |
 | protocol models | the barrier model passes its six scenarios and the router model passes with the hold of buffered heads. The forking router of the beamformer port passes with one and with two downstream VCs an output (79,250 and 315,430 states). The rejected rules of all three show their counterexamples | `make model` |
 
 The line and branch figures of the table come from `make coverage` on the RTL of commit
@@ -299,8 +304,12 @@ logic is not measured by these figures.
   beside other work), took 4,569 s, so the aim of 15 minutes on eight cores is missed, and no
   run on eight free cores was made. Each job ran alone or two at a time beside other work
   (Verification, section Formal proofs): the jobs that read the router or the ingress on the RTL
-  of commit b8085cc, all passing, and the others on that of commit 0d343ec, whose other units
-  are the same. The three ejector-link helper jobs sample_once_vc_live_region,
+  of commit 5775aba, all passing, with sa_rtr00 again on commit e5442f5, the order job and
+  credits_rsp on that of commit b8085cc, and the others on that of commit 0d343ec, whose other
+  units are the same. The two router changes after commit 5775aba (the source of the priority
+  move at VN1 grants and the SA-I order of a forking cell's second branch) were proved by
+  sa_rtr00 only. The bounded job fork_rtr10_flits took 1,449 s of its 1,800 s limit on a
+  loaded core. The three ejector-link helper jobs sample_once_vc_live_region,
   sample_once_tail_live_region and sample_once_vc_other_cell had no answer from the induction
   step in their last runs, so the ejector link is not proved, and at the ejector the sample property rests on the
   checkers and the scoreboard.
@@ -324,8 +333,10 @@ logic is not measured by these figures.
   Verification lists. `make formal-mutants` as a whole was not run, and its rows were run one at
   a time, all caught.
 - The timing figures of section Implementation are single runs, and synthesis moves a path by
-  up to about 150 ps between runs. The router's SA-O rank compare lies on its longest path. The
-  4x4 array is not laid out.
+  up to about 150 ps between runs. The router's path from one input's pick through SA-O to
+  another input's SA-I pick is among the longest: +95.5 ps in the 4x4 synthesis, -20.1 ps in
+  the 2x2 synthesis before the layout's repair, so the 4x4 margin on it is within the spread
+  between runs. The 4x4 array is not laid out.
 - The staging reads of a release wait while every injector entry holds an unsent cell, which
   only link backpressure causes. A first cell that meets such a delayed read 0 is kept or
   dropped, as the specification allows, and no test delays read 0 that way.
@@ -359,17 +370,17 @@ logic is not measured by these figures.
   the next flit had not yet reached the router, as in the last cycles of rtr_queue_mixed on
   this router, so an output that idles because its upstream was held back is not caught
   there.
-- Five router bench cases of the SA-I hold and the SA-O ranks fail on the RTL of commit
-  b8085cc (Design review, rows B-8 to B-12), and none is fixed:
-  - rtr_age_new_head: a head picked in its arrival cycle bids with the age class of the
-    previous cell of its VC and passes an older head;
-  - rtr_age_bound: a bid sees each class two cycles after the stated bound (class 32 at 34
-    cycles);
-  - rtr_head_starve: a head whose output frees only while its input reads a held cell for
-    another output never bids, while another input takes every VC (also on commit b154261);
-  - rtr_head_vn1: VN1 streams to an output hold off a VN0 head there for as long as they last;
-  - rtr_fork_hold_branch: the hold of a forking cell ends with its first branch's tail, and a
-    later cell of the other VC takes a VC toward BF_TILE ahead of the waiting branch.
+- At offsets 6 and 22 of the densest comb the worst copy takes 29 cycles (top_bf_target2_o6,
+  top_bf_target2_44_o22), against 22 on the router before the changes of design review rows
+  B-8 to B-13. Target 2 (64 cycles) holds. Two router changes were tried against the target
+  windows: the second brought offsets 2 and 18 back to 26 cycles, and the copies at 6 and 22
+  stay above their earlier figure. Which of the new rules delays them was not traced.
+- The wait of a head at a router is bounded by argument (microarchitecture, section Router),
+  and the router checker asserts the bound (a_top_head_passed, at most 18 heads of other cells
+  after the head reached the top class) in every bench. No proof covers it: sa_rtr00 proves
+  progress only for a head that nothing else competes with. The most heads seen passing a
+  top-class head in the router bench were 16, 5 of them from one input (rtr_all_b, on the
+  router of commit b59a3b5, before the priority move at VN1 grants).
 - At 2x2 with half the egress ports and all sources the ejector holds rounds back (about 270
   cycles per round), as the specification expects for that combination.
 - `make model` takes about ten minutes in all, although each single run stays under five. The
@@ -401,7 +412,8 @@ logic is not measured by these figures.
   cycles after it, and the cause was not traced (Verification, section Functional coverage). The detector bench has no cover module.
 - `make coverage` last ran on the RTL of commit b465062. The later RTL (the staging's start
   terms, the power detector's written bits, the requantizer's gain, the beamformer port, the
-  ingress's far term and the router's SA-I hold and SA-O ranks) has no line and branch figures.
+  ingress's far term and high water, and the router's SA-I hold, SA-O ranks, head classes and
+  priority moves) has no line and branch figures.
 - The datapath fields that lost their reset were checked by reading every reader of them, not
   by a tool. The four-state simulation starts them unknown, and a reader that was missed and
   that only an `if` condition reads would not show.
@@ -435,10 +447,6 @@ logic is not measured by these figures.
 - `dv/mutants/pick.py`, which names the fastest killing test of a row, counts a known failure
   that fails with the row applied as a kill, although it fails as well without the row. No row
   of the table names a known failure.
-- The nack window does not refuse a change of the data layout behind groups that a port held
-  from before its stream restarted, when no load has emptied the staging since. The interface
-  specification (section Commit, halt and resume) leaves that case to software (Design review,
-  row S-19).
 - The reference model counts the rest of a frame as skipped when its stream stops without
   tlast, while the pointer waits there. The stream tests of a commit after short frames
   (top_stream_commit and its forms) therefore check the skip count of that frame themselves.
