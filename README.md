@@ -372,9 +372,7 @@ logic is not measured by these figures.
   there.
 - At offsets 6 and 22 of the densest comb the worst copy takes 29 cycles (top_bf_target2_o6,
   top_bf_target2_44_o22), against 22 on the router before the changes of design review rows
-  B-8 to B-13. Target 2 (64 cycles) holds. Two router changes were tried against the target
-  windows: the second brought offsets 2 and 18 back to 26 cycles, and the copies at 6 and 22
-  stay above their earlier figure. Which of the new rules delays them was not traced.
+  B-8 to B-13. Target 2 (64 cycles) holds. Which of the new rules delays them was not traced.
 - The wait of a head at a router is bounded by argument (microarchitecture, section Router),
   and the router checker asserts the bound (a_top_head_passed, at most 18 heads of other cells
   after the head reached the top class) in every bench. No proof covers it: sa_rtr00 proves
